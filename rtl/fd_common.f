@@ -1,0 +1,7 @@
+rtl/fd_pkg.sv
+rtl/fd_trig_rom.sv
+rtl/fd_trig.sv
+rtl/fd_cordic.sv
+rtl/fd_ram_1r1w.sv
+rtl/fd_ram_1rw.sv
+rtl/fd_reset_sync.sv

@@ -1,0 +1,300 @@
+// Fulton-DSP shared definitions
+// Some constants serve only one build size or a later unit, so unused ones are not flagged.
+/* verilator lint_off UNUSEDPARAM */
+package fd_pkg;
+
+  // Build size
+`ifdef FD_LANES
+  localparam int LANES = `FD_LANES;
+`else
+  localparam int LANES = 128;
+`endif
+  localparam int SPB = 2 * LANES;
+  localparam int FFT_N = 4 * LANES;
+  localparam int LANE_W = $clog2(LANES);
+
+  // Numeric formats
+  localparam int ADC_W = 8;
+  localparam int DATA_W = 12;
+  localparam int PHASE_W = 16;
+  localparam int NCO_W = 32;
+  localparam int TRIG_W = 13;
+  localparam int TRIG_FRAC = 12;
+  localparam int LLR_W = 6;
+  localparam int LLR_FIELDS = 6;
+  localparam int CORDIC_ITER = 14;
+  localparam int CORDIC_LAT = 1 + CORDIC_ITER / 2;
+  localparam int POWER_W = 32;
+
+  // Constellation grid unit per format, chosen for an RMS of 512 per component
+  localparam int UNIT_QPSK = 512;
+  localparam int UNIT_16QAM = 229;
+  localparam int UNIT_64QAM = 112;
+
+  // Frame format
+  localparam int FRAME_LEN = 16384;
+  localparam int INDEX_W = 14;
+  localparam int HEADER_LEN = 64;
+  localparam int SPACING_MIN = 16;
+  localparam int SPACING_MAX = 128;
+  localparam int SPACING_W = 8;
+  localparam int PRBS_W = 15;
+  localparam logic [PRBS_W-1:0] SEED_X_DEFAULT = 15'h6EDD;
+  localparam logic [PRBS_W-1:0] SEED_Y_DEFAULT = 15'h521D;
+
+  // Carrier recovery limits
+  localparam int AVG_M_MAX = 2;
+  localparam int WINDOW_N_MAX = 15;
+  localparam int ML_STAGES_MAX = 2;
+  localparam int HALO_MAX = (1 + ML_STAGES_MAX) * WINDOW_N_MAX;
+  localparam int CPR_LOOKAHEAD_SYMBOLS = (AVG_M_MAX + 2) * SPACING_MAX + 3 * WINDOW_N_MAX;
+  localparam int CPR_LOOKAHEAD_BLOCKS = (CPR_LOOKAHEAD_SYMBOLS + LANES - 1) / LANES + 1;
+  localparam int CPR_REFS_MAX = (LANES + 15) / 16 + 1;
+
+  // Frame synchronizer window
+  localparam int FS_WINDOW_BLOCKS = (LANES + HEADER_LEN - 1 + LANES - 1) / LANES;
+
+  // Pipeline latency budgets in cycles, valid in to valid out
+  localparam int LAT_FE = 12;
+  localparam int LAT_CDC = 96;
+  localparam int LAT_TR = 24;
+  localparam int LAT_EQ = 24;
+  localparam int LAT_FOE = 12;
+  localparam int LAT_FS = 16;
+  localparam int LAT_CPR = 48;
+  localparam int LAT_DM = 24;
+
+  // Feedback delays in valid blocks of the path they close
+  localparam int SEQ_W = 10;
+  localparam int DELAY_TONE = 8;
+  localparam int DELAY_CENTROID = LAT_TR + LAT_EQ + 16;
+  localparam int DELAY_EQ_SHORT = 32;
+  localparam int DELAY_CPR_PATH = LAT_FOE + LAT_FS + (FS_WINDOW_BLOCKS - 1) + LAT_CPR
+                                 + CPR_LOOKAHEAD_BLOCKS;
+  localparam int DELAY_EQ_LONG = LAT_EQ + DELAY_CPR_PATH + 16;
+  localparam int DELAY_FREQ = DELAY_CPR_PATH + 8;
+
+  // Sample and symbol blocks, index 0 is the earliest
+  typedef logic signed [ADC_W-1:0] adc_t;
+  typedef adc_t [SPB-1:0] adc_vec_t;
+  typedef logic signed [DATA_W-1:0] comp_t;
+
+  typedef struct packed {
+    comp_t re;
+    comp_t im;
+  } cplx_t;
+
+  typedef cplx_t [SPB-1:0] sample_vec_t;
+  typedef cplx_t [LANES-1:0] symbol_vec_t;
+
+  typedef struct packed {
+    sample_vec_t x;
+    sample_vec_t y;
+  } sample_block_t;
+
+  typedef struct packed {
+    symbol_vec_t x;
+    symbol_vec_t y;
+  } symbol_block_t;
+
+  // Block sideband
+  typedef struct packed {
+    logic [SEQ_W-1:0] seq;
+    logic commit;
+    logic drop;
+  } block_tag_t;
+
+  typedef struct packed {
+    logic [PHASE_W-1:0] phase;
+    logic [NCO_W-1:0] freq;
+  } nco_tag_t;
+
+  typedef struct packed {
+    logic lock;
+    logic [INDEX_W-1:0] index;
+    logic [LANES-1:0] epoch;
+    logic cfg_epoch;
+  } frame_tag_t;
+
+  typedef enum logic [1:0] {
+    FMT_QPSK  = 2'd0,
+    FMT_16QAM = 2'd1,
+    FMT_64QAM = 2'd2
+  } format_e;
+
+  typedef enum logic [1:0] {
+    EQ_CMA = 2'd0,
+    EQ_RDE = 2'd1,
+    EQ_DD  = 2'd2
+  } eq_mode_e;
+
+  // Unit configuration, one committed copy per unit
+  typedef struct packed {
+    logic [3:0][2:0] skew_int;
+    logic [3:0][5:0] skew_frac;
+    logic dc_enable;
+    logic gain_enable;
+    logic orth_enable;
+    logic [3:0] dc_shift;
+    logic [3:0] gain_shift;
+    logic [3:0] orth_shift;
+    logic [23:0] power_target;
+  } fe_cfg_t;
+
+  typedef struct packed {
+    logic signed [31:0] beta;
+    logic [15:0] scan_blocks;
+    logic scan_start;
+  } cdc_cfg_t;
+
+  typedef struct packed {
+    logic loop_enable;
+    logic track;
+    logic centroid_enable;
+    logic [4:0] kp_shift_acq;
+    logic [4:0] ki_shift_acq;
+    logic [4:0] kp_shift_trk;
+    logic [4:0] ki_shift_trk;
+  } tr_cfg_t;
+
+  typedef struct packed {
+    eq_mode_e mode;
+    format_e format;
+    logic freeze;
+    logic tap_init;
+    logic row_exchange;
+    logic signed [3:0] y_shift;
+    logic [4:0] mu_shift_cma;
+    logic [4:0] mu_shift_rde;
+    logic [4:0] mu_shift_dd;
+    logic guard_enable;
+    logic [15:0] guard_threshold;
+    logic [7:0] guard_blocks;
+    logic center_enable;
+  } eq_cfg_t;
+
+  typedef struct packed {
+    logic signed [NCO_W-1:0] freq_base;
+    logic track_enable;
+    logic [4:0] ki_shift;
+    logic search_start;
+    logic [23:0] search_coarse;
+    logic [23:0] search_fine;
+  } foe_cfg_t;
+
+  typedef struct packed {
+    logic [3:0] lock_hits;
+    logic [3:0] unlock_misses;
+    logic [7:0] threshold;
+  } fs_cfg_t;
+
+  // Configuration that units from the frame synchronizer on select per lane by epoch
+  typedef struct packed {
+    format_e format;
+    logic [SPACING_W-1:0] spacing;
+    logic [PRBS_W-1:0] seed_x;
+    logic [PRBS_W-1:0] seed_y;
+    logic blind;
+    logic [1:0] avg_m;
+    logic [3:0] window_n;
+    logic [1:0] ml_stages;
+    logic bps_16;
+    logic triangular;
+    logic [3:0] noise_shift;
+    logic [3:0] llr_shift;
+  } frame_cfg_t;
+
+  // Unit status toward control
+  typedef struct packed {
+    logic valid;
+    logic [POWER_W-1:0] power;
+  } fe_status_t;
+
+  typedef struct packed {
+    logic bank_ready;
+    logic scan_done;
+    logic signed [31:0] scan_beta;
+  } cdc_status_t;
+
+  typedef struct packed {
+    logic overflow;
+    logic signed [31:0] clock_offset;
+  } tr_status_t;
+
+  typedef struct packed {
+    logic singularity;
+    logic signed [7:0] centroid;
+  } eq_status_t;
+
+  typedef struct packed {
+    logic search_done;
+    logic signed [NCO_W-1:0] freq;
+  } foe_status_t;
+
+  typedef struct packed {
+    logic lock;
+    logic locked_event;
+    logic unlocked_event;
+    logic header_found;
+    logic swap;
+    logic signed [LANE_W:0] lane_distance;
+    logic [1:0] quadrant_x;
+    logic [1:0] quadrant_y;
+  } fs_status_t;
+
+  typedef struct packed {
+    logic slip_x;
+    logic slip_y;
+  } cpr_status_t;
+
+  typedef struct packed {
+    logic commit_done;
+    logic frame_out;
+  } dm_status_t;
+
+  // Feedback between units, each tagged with the block it was measured on
+  typedef struct packed {
+    logic signed [31:0] re;
+    logic signed [31:0] im;
+  } tone_t;
+
+  // Clock tone products of the four polarization pairs, X(k)·X*(k + FFT_N/2) and so on
+  typedef struct packed {
+    logic valid;
+    logic [SEQ_W-1:0] seq;
+    tone_t xx;
+    tone_t xy;
+    tone_t yx;
+    tone_t yy;
+  } tone_fb_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [SEQ_W-1:0] seq;
+    logic signed [7:0] offset;
+  } centroid_fb_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [SEQ_W-1:0] seq;
+    symbol_block_t error;
+  } error_fb_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [SEQ_W-1:0] seq;
+    logic signed [23:0] error;
+  } freq_fb_t;
+
+  // FEC output word
+  typedef logic signed [LLR_W-1:0] llr_t;
+  typedef llr_t [LLR_FIELDS-1:0] llr_symbol_t;
+  typedef llr_symbol_t [LANES-1:0] llr_vec_t;
+
+  typedef struct packed {
+    llr_vec_t x;
+    llr_vec_t y;
+  } llr_block_t;
+
+endpackage
+/* verilator lint_on UNUSEDPARAM */
