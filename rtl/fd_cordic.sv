@@ -38,6 +38,7 @@ module fd_cordic
   };
 
   typedef struct packed {
+    logic zero;
     logic signed [WORK_W-1:0] x;
     logic signed [WORK_W-1:0] y;
     logic [PHASE_W-1:0] phase;
@@ -58,6 +59,7 @@ module fd_cordic
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
+      vector_q[0].zero <= (in_x == '0) && (in_y == '0);
       if (in_x < 0) begin
         vector_q[0].x     <= -WORK_W'(in_x);
         vector_q[0].y     <= -WORK_W'(in_y);
@@ -117,7 +119,8 @@ module fd_cordic
   end
 
   assign out_valid = valid_q[STAGES];
-  assign out_phase = vector_q[STAGES].phase;
+  // The iterations drift on a zero input, so its angle is forced to 0
+  assign out_phase = vector_q[STAGES].zero ? '0 : vector_q[STAGES].phase;
   assign out_magnitude = vector_q[STAGES].x;
 
 endmodule

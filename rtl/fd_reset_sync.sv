@@ -5,7 +5,11 @@ module fd_reset_sync (
     output logic rst_n
 );
 
+  // The second stage drives the asynchronous reset of the domain, which is the
+  // purpose of this wrapper.
+  /* verilator lint_off SYNCASYNCNET */
   logic [1:0] sync_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always_ff @(posedge clk or negedge arst_n) begin
     if (!arst_n) begin
