@@ -5,3 +5,5 @@ rtl/fd_cordic.sv
 rtl/fd_ram_1r1w.sv
 rtl/fd_ram_1rw.sv
 rtl/fd_reset_sync.sv
+rtl/fd_prbs_lanes.sv
+rtl/fd_frame_mask.sv

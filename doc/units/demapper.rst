@@ -1,0 +1,219 @@
+Demapper
+========
+
+The demapper turns the corrected symbols of carrier recovery into max-log
+LLRs for the FEC decoder. Each dimension of a symbol gives its LLRs as a
+piecewise linear function of the coordinate, scaled by the reciprocal of a
+noise power that the unit estimates per polarization from the pilot errors.
+Header and pilot symbols are then removed, the payload of each block is
+compacted to the low lanes, and the symbols are packed across blocks into
+full words of LANES symbols, at most one word per cycle.
+
+64QAM and differential decoding belong to a later release. A 64QAM lane is
+still counted and packed as payload, and all six of its fields are zero.
+
+Formats
+-------
+
+==================  =========  ================================================
+Quantity            Width      Format
+==================  =========  ================================================
+Pilot error         13 signed  per component, symbol minus known symbol
+Error energy        27         sum over the block's pilots
+Noise power ``P``   24         mean squared pilot error magnitude
+Gain ``G``          16         per copy and polarization
+LLR                 6 signed   ``sat(x, 6)``, positive means bit 0
+==================  =========  ================================================
+
+Configuration
+-------------
+
+The unit keeps two copies of ``frame_cfg_t`` and loads and selects them as
+carrier recovery does: a valid block whose tag has ``commit`` set loads copy
+``cfg_epoch`` from ``ctrl_dm_frame_cfg`` before the block is processed, lane
+``l`` uses the copy named by ``epoch[l]``, and both copies load on every
+cycle in reset. From a copy the unit takes ``format``, ``spacing`` (limited
+to 16 … 128), the seeds, ``noise_shift`` and ``llr_shift``. Format code 3 is
+treated as QPSK.
+
+Header, pilot and payload lanes follow the carrier recovery section (Known
+symbols), with the same shared modules. A lane is payload when its block has
+``lock`` set and the lane is neither a header nor a pilot symbol. An
+unlocked block has no payload.
+
+Labels
+------
+
+A symbol's label has ``2`` bits in QPSK and ``4`` in 16QAM. The in-phase
+component carries the first half of the label and the quadrature component
+the second half. Within a dimension the first bit is the sign (0 for a
+positive coordinate) and, in 16QAM, the second bit is the amplitude (0 for
+the inner level ``±u``, 1 for the outer level ``±3u``):
+
+======  ==========================  ==================================
+Format  Field                       Bit
+======  ==========================  ==================================
+QPSK    0, 1                        sign of re, sign of im
+16QAM   0, 1, 2, 3                  sign of re, amplitude of re,
+                                    sign of im, amplitude of im
+======  ==========================  ==================================
+
+So the 16QAM levels of one dimension, from −3u to +3u, carry the bit pairs
+11, 10, 00 and 01, which is a Gray sequence. Fields that a format does not
+use are zero.
+
+Noise estimate
+--------------
+
+For each pilot lane of a locked block the error is ``e = z − UNIT_QPSK · (a
++ jb)`` with the known sign pair of the lane. Per polarization and block::
+
+   E = Σ (e.re² + e.im²)          over the pilot lanes
+   c = number of pilot lanes
+
+When ``c > 0`` the noise power is updated::
+
+   m = round(E · RC[c], 16)
+   P = P + rshift(m − P, noise_shift)
+
+with ``RC[c] = floor((131072 + c) / (2c))``, that is ``65536 / c`` rounded
+half up, and ``noise_shift`` from the copy of lane 0. A block without pilots
+leaves ``P`` unchanged. ``P`` is 16384 after reset. The LLRs of a block use
+``P`` after the update by that same block.
+
+Gain
+----
+
+For each polarization, block and copy the unit finds a gain from ``P``
+without a divider. With ``Q = max(P, 1)``:
+
+1. ``x`` is the position of the leading one of ``Q`` (0 … 23);
+2. the mantissa is ``n = floor(Q · 2^(7 − x))`` (128 … 255);
+3. ``RP[n] = floor((131072 + n) / (2n))``, ``65536 / n`` rounded half up;
+4. ``v = 4u · RP[n]``, with ``u = UNIT_16QAM`` when the copy's format is
+   16QAM and ``u = UNIT_QPSK`` otherwise;
+5. ``s = x − 7 − llr_shift``, and ``G = round(v, s)`` when ``s > 0``,
+   otherwise ``G = v · 2^(−s)``;
+6. ``G = min(G, 65535)``.
+
+``G / 2^20`` is close to ``4u · 2^(llr_shift − 4) / P``, so with
+``llr_shift`` = 4 one LLR step is one nat, and each further step of
+``llr_shift`` halves it.
+
+LLRs
+----
+
+Each lane uses the gain of its own copy and polarization. For a coordinate
+``y`` (``re`` or ``im`` of the symbol) the unit forms the terms
+
+========================  =====================================================
+Bit                       ``t``
+========================  =====================================================
+QPSK sign                 ``y``
+16QAM sign                ``y`` when ``|y| ≤ 2u``, otherwise ``2 · (y − u)``
+                          for ``y > 0`` and ``2 · (y + u)`` for ``y < 0``
+16QAM amplitude           ``2u − |y|``
+========================  =====================================================
+
+and the field is ``sat(round(t · G, 20), 6)``. These are the max-log LLRs
+``(d1² − d0²) / P`` of a Gray-mapped dimension, with ``d0`` and ``d1`` the
+distances to the nearest level whose bit is 0 and 1, at the scale of the
+gain.
+
+Payload packing
+---------------
+
+The payload lanes of a block keep their order and move to the low lanes of
+a compacted vector, whose length ``c`` is the payload count. A packing
+buffer of fewer than LANES symbols holds what is left from earlier blocks.
+The block's symbols are appended after them. When the buffer then holds at
+least LANES symbols, the first LANES leave as one word with
+``dm_fec_lane_mask`` all ones, and the rest stay. A block therefore gives at
+most one word. The X and Y LLRs of a symbol sit in the same lane of
+``dm_fec_llr.x`` and ``dm_fec_llr.y``.
+
+``dm_fec_frame_start`` is set on the word that holds the payload symbol of
+frame index 65, and ``dm_fec_start_lane`` is its lane in the word (0 when
+the flag is clear).
+
+Damaged frames
+--------------
+
+Each payload symbol carries a damaged bit, and ``dm_fec_damaged`` is the OR
+of the damaged bits of the symbols in the word. The unit keeps one state bit
+``D`` for the frame in progress, which is 0 after reset. For each locked
+block, in order:
+
+1. ``D`` clears if lane 0 has frame index 0, and then sets if the block's tag
+   has ``drop`` set.
+2. Every payload symbol on a lane before the block's next frame index 0 takes
+   ``D`` as its damaged bit. If the block holds a frame index 0 on a later
+   lane, ``D`` clears there, and the symbols from that lane on are not
+   damaged.
+3. If ``drop`` is set, every symbol that is still in the packing buffer when
+   the block's symbols join it becomes damaged as well.
+
+An unlocked block clears ``D``. So the frame in which the drop was seen is
+marked from the drop to its end, including what was still waiting in the
+buffer, while words that left before the drop are not marked.
+
+Flush and lock
+--------------
+
+No word is produced while the frame synchronizer is unlocked. The first
+valid block with ``lock`` clear after a locked one flushes the buffer: if it
+holds ``b > 0`` symbols they leave as one word in lanes 0 … b−1 with
+``dm_fec_lane_mask`` set on those lanes, with the frame start and damaged
+flags by the rules above, and the buffer empties. Lanes outside the mask are
+not defined. The reset of the datapath clears the buffer at once, and its
+content is lost, because the interface specification holds ``fec_valid`` low
+while reset is asserted.
+
+Commit done
+-----------
+
+A marked block (``commit`` set) arms the unit with its ``cfg_epoch``. The
+first block, the marked block included, whose ``epoch[0]`` equals the armed
+copy is the first block that uses the new copy on lane 0. When its LLRs
+leave the LLR stage, ``dm_ctrl_status.commit_done`` is 1 for one cycle and
+the unit disarms. The marker alone is not enough, because lanes before a
+frame start in a later block may still use the old copy. A new marker
+re-arms the unit with its own copy.
+
+``dm_ctrl_status.frame_out`` is 1 for one cycle with every word that has
+``dm_fec_frame_start`` set.
+
+Microarchitecture
+-----------------
+
+The frame masks and PRBS bits take five cycles. The pilot errors, the block
+energy, the mean and the noise update follow in eight stages, and the gains
+in three more. Meanwhile the symbols and their sideband (frame tag, lane
+masks, damaged and start bits, flush, drop and commit marks, copy fields)
+wait in an ``fd_ram_1r1w`` delay line, so that they meet the gains at the LLR
+stage. Compaction and packing take the last four stages. The compaction
+network works on a vector of 2·LANES positions. Payload symbols start in the
+upper half and each moves down by LANES minus the packing offset plus the
+number of non-payload lanes before it, so a single pass both compacts the block
+and places it behind the symbols already in the buffer.
+
+Latency
+-------
+
+==============================================  =======
+Path                                            Cycles
+==============================================  =======
+``cpr_dm_valid`` to ``dm_fec_valid``            23
+``cpr_dm_valid`` to ``commit_done``             19
+==============================================  =======
+
+The first figure is counted from the block that completes the word, or from
+the unlocked block that flushes it. Both are the same at every build size and
+within ``LAT_DM``.
+
+Reset
+-----
+
+Reset clears every valid, the packing buffer and its flags, the damaged
+state, the commit arming and the lock history, and sets ``P`` to 16384. Both
+configuration copies load from ``ctrl_dm_frame_cfg`` while reset is held.

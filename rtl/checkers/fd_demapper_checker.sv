@@ -1,0 +1,75 @@
+// Assertions of the demapper
+module fd_demapper_checker
+  import fd_pkg::*;
+  import fd_demapper_pkg::*;
+(
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           pilot_valid,
+    input logic       [PILOT_COUNT_W-1:0] pilot_count,
+    input logic                           dm_fec_valid,
+    input llr_block_t                     dm_fec_llr,
+    input logic       [        LANES-1:0] dm_fec_lane_mask,
+    input logic                           dm_fec_frame_start,
+    input logic       [       LANE_W-1:0] dm_fec_start_lane,
+    input logic                           dm_fec_damaged,
+    input dm_status_t                     dm_ctrl_status
+);
+
+  // A word is full, or a flush that fills the low lanes
+  a_word_mask :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !dm_fec_valid || ((dm_fec_lane_mask != '0)
+      && ((dm_fec_lane_mask & (dm_fec_lane_mask + LANES'(1))) == '0)));
+
+  // The frame start lies inside the word
+  a_start_in_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(dm_fec_valid && dm_fec_frame_start) || dm_fec_lane_mask[dm_fec_start_lane]);
+
+  // The frame-out pulse marks the frame start word
+  a_frame_out :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dm_ctrl_status.frame_out == (dm_fec_valid && dm_fec_frame_start));
+
+  // Commit done is a single-cycle pulse
+  a_commit_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) !(dm_ctrl_status.commit_done && $past(
+      dm_ctrl_status.commit_done
+  )));
+
+  // The pilot count stays within the count table
+  /* verilator lint_off CMPCONST */
+  // At some sizes the count width holds nothing larger
+  a_pilot_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !pilot_valid || (pilot_count <= PILOT_COUNT_W'(PILOTS_MAX)));
+  /* verilator lint_on CMPCONST */
+
+  // Known outputs
+  a_word_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !dm_fec_valid || !$isunknown(
+      {dm_fec_lane_mask, dm_fec_frame_start, dm_fec_damaged}
+  ));
+
+  a_llr_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !dm_fec_valid || !$isunknown(dm_fec_llr));
+
+  a_status_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(dm_ctrl_status));
+
+endmodule
+
+bind fd_demapper fd_demapper_checker u_fd_demapper_checker (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .pilot_valid       (aligned_valid),
+    .pilot_count       (u_noise_x.count),
+    .dm_fec_valid      (dm_fec_valid),
+    .dm_fec_llr        (dm_fec_llr),
+    .dm_fec_lane_mask  (dm_fec_lane_mask),
+    .dm_fec_frame_start(dm_fec_frame_start),
+    .dm_fec_start_lane (dm_fec_start_lane),
+    .dm_fec_damaged    (dm_fec_damaged),
+    .dm_ctrl_status    (dm_ctrl_status)
+);

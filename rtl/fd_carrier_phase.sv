@@ -1,0 +1,278 @@
+// Symbol path front of carrier recovery. The reference mask of the delayed
+// block gives each lane the number of references at or before it, the head
+// of the phase queue gives the references themselves, and each lane gets the
+// segment between the reference before it and the one after it. The phase
+// steps between the block's references also make the frequency error.
+module fd_carrier_phase
+  import fd_pkg::*;
+  import fd_carrier_pkg::*;
+(
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             in_valid,
+    input  logic                             in_lock,
+    input  logic         [        LANES-1:0] in_ref_mask,
+    input  logic         [QUEUE_COUNT_W-1:0] queue_count,
+    input  phase_entry_t [           REFS:0] queue_head,
+    output logic                             pop_valid,
+    output logic         [  REF_COUNT_W-1:0] pop_count,
+    output logic                             out_valid,
+    output segment_t     [        LANES-1:0] out_segment,
+    output logic                             freq_valid,
+    output logic signed  [             23:0] freq_error
+);
+
+  localparam int SEGMENTS = REFS + 1;
+  localparam int LANE_COUNT_W = $clog2(LANES + 1);
+  localparam int LEVELS = $clog2(LANES);
+  localparam int PAIR_W = PHASE_W + 1;
+  localparam int GROUPS = (SEGMENTS + 3) / 4;
+  localparam int GROUP_W = PAIR_W + 2;
+  localparam int TOTAL_W = PAIR_W + $clog2(SEGMENTS + 1);
+  localparam int FREQ_W = 24;
+  localparam int FREQ_SHIFT = 15 - LANE_W;
+  localparam int SCALED_W = TOTAL_W + FREQ_SHIFT;
+  localparam int TABLE_SIZE = 1 << GAP_W;
+
+  typedef logic [TABLE_SIZE-1:0][RECIP_W-1:0] recip_table_t;
+  typedef logic signed [PAIR_W-1:0] pair_t;
+  typedef logic signed [GROUP_W-1:0] group_t;
+
+  function automatic recip_table_t recip_table();
+    recip_table_t table_value;
+    for (int gap = 0; gap < TABLE_SIZE; gap++) begin
+      table_value[gap] = spacing_recip(gap);
+    end
+    return table_value;
+  endfunction
+
+  localparam recip_table_t RECIP = recip_table();
+
+  // Stage 1: references at or before each lane
+  logic valid_1_q;
+  logic lock_1_q;
+  logic [LANES-1:0][REF_COUNT_W-1:0] before_1_q;
+  logic [REF_COUNT_W-1:0] total_1_q;
+  logic [LANES-1:0][LANE_COUNT_W-1:0] prefix;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      prefix[lane] = LANE_COUNT_W'(in_ref_mask[lane]);
+    end
+    for (int level = 0; level < LEVELS; level++) begin
+      for (int lane = LANES - 1; lane >= (1 << level); lane--) begin
+        prefix[lane] = prefix[lane] + prefix[lane-(1<<level)];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_1_q <= 1'b0;
+    end else begin
+      valid_1_q <= in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      lock_1_q  <= in_lock;
+      total_1_q <= REF_COUNT_W'(prefix[LANES-1]);
+      for (int lane = 0; lane < LANES; lane++) begin
+        before_1_q[lane] <= REF_COUNT_W'(prefix[lane]);
+      end
+    end
+  end
+
+  // Stage 2: segments from the previous reference and the queue head
+  logic previous_valid_q;
+  phase_entry_t previous_q;
+  logic previous_lock_q;
+  logic valid_2_q;
+  logic lock_2_q;
+  logic [LANES-1:0][REF_COUNT_W-1:0] before_2_q;
+  segment_t [SEGMENTS-1:0] segment_2_q;
+  pair_t [SEGMENTS-1:0] pair_2_q;
+  segment_t [SEGMENTS-1:0] segment;
+  pair_t [SEGMENTS-1:0] pair;
+
+  always_comb begin
+    for (int index = 0; index < SEGMENTS; index++) begin
+      /* verilator lint_off UNUSEDSIGNAL */
+      // A segment never starts on an end marker
+      phase_entry_t start;
+      /* verilator lint_on UNUSEDSIGNAL */
+      phase_entry_t stop;
+      logic start_exists;
+      logic stop_exists;
+      logic [INDEX_W-1:0] distance;
+
+      start = (index == 0) ? previous_q : queue_head[(index==0)?0 : index-1];
+      stop = queue_head[index];
+      start_exists = (index == 0) ? previous_valid_q : 1'b1;
+      stop_exists = (REF_COUNT_W'(index) < total_1_q)
+          || ((queue_count > QUEUE_COUNT_W'(index)) && !stop.last);
+      distance = stop.position - start.position;
+
+      segment[index] = '0;
+      if (start_exists && stop_exists) begin
+        segment[index].base_x = start.phase_x;
+        segment[index].base_y = start.phase_y;
+        segment[index].delta_x = stop.phase_x - start.phase_x;
+        segment[index].delta_y = stop.phase_y - start.phase_y;
+        segment[index].position = start.position;
+        segment[index].gap = (distance > INDEX_W'(TABLE_SIZE - 1)) ? GAP_W'(TABLE_SIZE - 1)
+                                                                    : GAP_W'(distance);
+      end else if (start_exists) begin
+        segment[index].base_x = start.phase_x;
+        segment[index].base_y = start.phase_y;
+      end else if (stop_exists) begin
+        segment[index].base_x = stop.phase_x;
+        segment[index].base_y = stop.phase_y;
+      end
+
+      // A pair ends on a reference of this block
+      pair[index] = '0;
+      if (lock_1_q && start_exists && (REF_COUNT_W'(index) < total_1_q)) begin
+        pair[index] = PAIR_W'(segment[index].delta_x) + PAIR_W'(segment[index].delta_y);
+      end
+    end
+  end
+
+  // One end marker leaves with the first unlocked block after an interval
+  assign pop_valid = valid_1_q;
+  assign pop_count = lock_1_q ? total_1_q : REF_COUNT_W'(previous_lock_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_2_q <= 1'b0;
+      previous_valid_q <= 1'b0;
+      previous_lock_q <= 1'b0;
+    end else begin
+      valid_2_q <= valid_1_q;
+      if (valid_1_q) begin
+        previous_lock_q <= lock_1_q;
+        if (!lock_1_q) begin
+          previous_valid_q <= 1'b0;
+        end else if (total_1_q != '0) begin
+          previous_valid_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_1_q && lock_1_q) begin
+      for (int count = 1; count <= REFS; count++) begin
+        if (total_1_q == REF_COUNT_W'(count)) begin
+          previous_q <= queue_head[count-1];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_1_q) begin
+      lock_2_q <= lock_1_q;
+      before_2_q <= before_1_q;
+      segment_2_q <= segment;
+      pair_2_q <= pair;
+    end
+  end
+
+  // Stage 3: per-lane segment and the spacing reciprocal
+  logic valid_3_q;
+  logic lock_3_q;
+  group_t [GROUPS-1:0] group_3_q;
+  segment_t [SEGMENTS-1:0] segment_recip;
+  group_t [GROUPS-1:0] group_sum;
+
+  always_comb begin
+    for (int group = 0; group < GROUPS; group++) begin
+      group_sum[group] = '0;
+      for (int member = 0; member < 4; member++) begin
+        if (4 * group + member < SEGMENTS) begin
+          group_sum[group] = group_sum[group] + GROUP_W'(pair_2_q[4*group+member]);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    segment_recip = segment_2_q;
+    for (int index = 0; index < SEGMENTS; index++) begin
+      segment_recip[index].recip = RECIP[segment_2_q[index].gap];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_3_q <= 1'b0;
+    end else begin
+      valid_3_q <= valid_2_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_2_q) begin
+      lock_3_q <= lock_2_q;
+      for (int lane = 0; lane < LANES; lane++) begin
+        out_segment[lane] <= segment_recip[0];
+        for (int index = 1; index < SEGMENTS; index++) begin
+          if (before_2_q[lane] == REF_COUNT_W'(index)) begin
+            out_segment[lane] <= segment_recip[index];
+          end
+        end
+      end
+      group_3_q <= group_sum;
+    end
+  end
+
+  assign out_valid = valid_3_q;
+
+  // Stages 4 and 5: frequency error
+  logic valid_4_q;
+  logic lock_4_q;
+  logic signed [TOTAL_W-1:0] total;
+  logic signed [TOTAL_W-1:0] total_4_q;
+  logic signed [SCALED_W-1:0] scaled;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_4_q  <= 1'b0;
+      freq_valid <= 1'b0;
+    end else begin
+      valid_4_q  <= valid_3_q;
+      freq_valid <= valid_4_q && lock_4_q;
+    end
+  end
+
+  always_comb begin
+    total = '0;
+    for (int group = 0; group < GROUPS; group++) begin
+      total = total + TOTAL_W'(group_3_q[group]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_3_q) begin
+      lock_4_q  <= lock_3_q;
+      total_4_q <= total;
+    end
+  end
+
+  assign scaled = SCALED_W'(total_4_q) <<< FREQ_SHIFT;
+
+  always_ff @(posedge clk) begin
+    if (valid_4_q) begin
+      if (scaled > SCALED_W'(2 ** (FREQ_W - 1) - 1)) begin
+        freq_error <= FREQ_W'(2 ** (FREQ_W - 1) - 1);
+      end else if (scaled < -SCALED_W'(2 ** (FREQ_W - 1))) begin
+        freq_error <= FREQ_W'(-(2 ** (FREQ_W - 1)));
+      end else begin
+        freq_error <= FREQ_W'(scaled);
+      end
+    end
+  end
+
+endmodule

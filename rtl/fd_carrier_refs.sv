@@ -1,0 +1,528 @@
+// Reference path of carrier recovery. Known lanes give the symbol times the
+// conjugate known sign pair, header groups of 16 are summed by a sliding
+// window over the lane stream, and the references of a block are compacted
+// to CPR_REFS_MAX slots. Each reference is averaged with up to two neighbours on
+// either side, weighted by its own M, once the second reference after it has
+// arrived or its lock interval has ended, and a CORDIC per slot gives its
+// phase. The block's finished phases leave as one ordered push list.
+module fd_carrier_refs
+  import fd_pkg::*;
+  import fd_carrier_pkg::*;
+(
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic                                 in_valid,
+    input  logic                                 in_lock,
+    input  logic          [    INDEX_W-1:0]      in_index,
+    input  symbol_block_t                        in_block,
+    input  logic          [      LANES-1:0]      in_known,
+    input  known_bits_t   [      LANES-1:0]      in_known_x,
+    input  known_bits_t   [      LANES-1:0]      in_known_y,
+    input  logic          [      LANES-1:0]      in_group_end,
+    input  logic          [      LANES-1:0]      in_pilot,
+    input  logic          [      LANES-1:0][1:0] in_avg_m,
+    output logic                                 out_valid,
+    output logic          [REF_COUNT_W-1:0]      out_count,
+    output phase_entry_t  [         REFS:0]      out_entry
+);
+
+  localparam int EXT = HISTORY_LANES + LANES;
+  localparam int SUM2_W = PRODUCT_W + 1;
+  localparam int SUM4_W = PRODUCT_W + 2;
+  localparam int SUM8_W = PRODUCT_W + 3;
+  localparam int ENTRIES = REF_HISTORY + REFS;
+  localparam int LANE_COUNT_W = $clog2(LANES + 1);
+  localparam int SLOT_W = $bits(ref_slot_t);
+
+  typedef struct packed {
+    logic signed [SUM4_W-1:0] re;
+    logic signed [SUM4_W-1:0] im;
+  } sum4_t;
+
+  typedef struct packed {
+    logic real_ref;
+    ref_slot_t slot;
+  } stream_entry_t;
+
+  // Symbol times conjugate sign pair, adds only
+  function automatic product_t known_product(cplx_t symbol, known_bits_t bits);
+    logic signed [PRODUCT_W-1:0] re;
+    logic signed [PRODUCT_W-1:0] im;
+    re = PRODUCT_W'(symbol.re);
+    im = PRODUCT_W'(symbol.im);
+    known_product.re = (bits.re ? -re : re) + (bits.im ? -im : im);
+    known_product.im = (bits.re ? -im : im) - (bits.im ? -re : re);
+  endfunction
+
+  function automatic ref_value_t widen_product(product_t value);
+    widen_product.re = REF_W'(value.re);
+    widen_product.im = REF_W'(value.im);
+  endfunction
+
+  // Stage 1: products and lane history
+  logic valid_1_q;
+  logic lock_1_q;
+  logic [INDEX_W-1:0] index_1_q;
+  product_t [LANES-1:0] product_x;
+  product_t [LANES-1:0] product_y;
+  product_t [LANES-1:0] product_x_1_q;
+  product_t [LANES-1:0] product_y_1_q;
+  product_t [HISTORY_LANES-1:0] history_x_q;
+  product_t [HISTORY_LANES-1:0] history_y_q;
+  product_t [HISTORY_LANES-1:0] history_x_1_q;
+  product_t [HISTORY_LANES-1:0] history_y_1_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the newest lanes of the stream stay in the history
+  product_t [EXT-1:0] stream_x;
+  product_t [EXT-1:0] stream_y;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [LANES-1:0] group_end_1_q;
+  logic [LANES-1:0] pilot_1_q;
+  logic [LANES-1:0][1:0] avg_m_1_q;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_product
+    assign product_x[lane] = in_known[lane] ? known_product(
+        in_block.x[lane], in_known_x[lane]
+    ) : '0;
+    assign product_y[lane] = in_known[lane] ? known_product(
+        in_block.y[lane], in_known_y[lane]
+    ) : '0;
+  end
+
+  // Index 0 of the stream is the oldest lane
+  assign stream_x = {product_x, history_x_q};
+  assign stream_y = {product_y, history_y_q};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_1_q   <= 1'b0;
+      history_x_q <= '0;
+      history_y_q <= '0;
+    end else begin
+      valid_1_q <= in_valid;
+      if (in_valid) begin
+        history_x_q <= stream_x[EXT-1-:HISTORY_LANES];
+        history_y_q <= stream_y[EXT-1-:HISTORY_LANES];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      lock_1_q <= in_lock;
+      index_1_q <= in_index;
+      product_x_1_q <= product_x;
+      product_y_1_q <= product_y;
+      history_x_1_q <= history_x_q;
+      history_y_1_q <= history_y_q;
+      group_end_1_q <= in_group_end;
+      pilot_1_q <= in_pilot;
+      avg_m_1_q <= in_avg_m;
+    end
+  end
+
+  // Stage 2: window sums over two and four lanes
+  logic valid_2_q;
+  logic lock_2_q;
+  logic [INDEX_W-1:0] index_2_q;
+  product_t [EXT-1:0] ext_x;
+  product_t [EXT-1:0] ext_y;
+  sum4_t [EXT-1:0] sum4_x;
+  sum4_t [EXT-1:0] sum4_y;
+  sum4_t [EXT-1:0] sum4_x_2_q;
+  sum4_t [EXT-1:0] sum4_y_2_q;
+  product_t [LANES-1:0] product_x_2_q;
+  product_t [LANES-1:0] product_y_2_q;
+  logic [LANES-1:0] group_end_2_q;
+  logic [LANES-1:0] pilot_2_q;
+  logic [LANES-1:0][1:0] avg_m_2_q;
+
+  assign ext_x = {product_x_1_q, history_x_1_q};
+  assign ext_y = {product_y_1_q, history_y_1_q};
+
+  function automatic sum4_t window4(product_t [EXT-1:0] ext, int position);
+    logic signed [SUM2_W-1:0] pair_re[2];
+    logic signed [SUM2_W-1:0] pair_im[2];
+    for (int half = 0; half < 2; half++) begin
+      pair_re[half] = '0;
+      pair_im[half] = '0;
+      for (int offset = 0; offset < 2; offset++) begin
+        if (position - 2 * half - offset >= 0) begin
+          pair_re[half] = pair_re[half] + SUM2_W'(ext[position-2*half-offset].re);
+          pair_im[half] = pair_im[half] + SUM2_W'(ext[position-2*half-offset].im);
+        end
+      end
+    end
+    window4.re = SUM4_W'(pair_re[0]) + SUM4_W'(pair_re[1]);
+    window4.im = SUM4_W'(pair_im[0]) + SUM4_W'(pair_im[1]);
+  endfunction
+
+  for (genvar position = 0; position < EXT; position++) begin : g_window4
+    assign sum4_x[position] = window4(ext_x, position);
+    assign sum4_y[position] = window4(ext_y, position);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_2_q <= 1'b0;
+    end else begin
+      valid_2_q <= valid_1_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_1_q) begin
+      lock_2_q <= lock_1_q;
+      index_2_q <= index_1_q;
+      sum4_x_2_q <= sum4_x;
+      sum4_y_2_q <= sum4_y;
+      product_x_2_q <= product_x_1_q;
+      product_y_2_q <= product_y_1_q;
+      group_end_2_q <= group_end_1_q;
+      pilot_2_q <= pilot_1_q;
+      avg_m_2_q <= avg_m_1_q;
+    end
+  end
+
+  // Stage 3: group sums and reference values
+  logic valid_3_q;
+  logic lock_3_q;
+  logic [LANES-1:0] ref_3_q;
+  ref_slot_t [LANES-1:0] slot_3;
+  ref_slot_t [LANES-1:0] slot_3_q;
+
+  function automatic ref_value_t window16(sum4_t [EXT-1:0] sum4, int position);
+    logic signed [SUM8_W-1:0] high_re;
+    logic signed [SUM8_W-1:0] high_im;
+    logic signed [SUM8_W-1:0] low_re;
+    logic signed [SUM8_W-1:0] low_im;
+    high_re = SUM8_W'(sum4[position].re) + SUM8_W'(sum4[position-4].re);
+    high_im = SUM8_W'(sum4[position].im) + SUM8_W'(sum4[position-4].im);
+    low_re = SUM8_W'(sum4[position-8].re) + SUM8_W'(sum4[position-12].re);
+    low_im = SUM8_W'(sum4[position-8].im) + SUM8_W'(sum4[position-12].im);
+    window16.re = REF_W'(high_re) + REF_W'(low_re);
+    window16.im = REF_W'(high_im) + REF_W'(low_im);
+  endfunction
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_reference
+    always_comb begin
+      if (group_end_2_q[lane]) begin
+        slot_3[lane].x = window16(sum4_x_2_q, HISTORY_LANES + lane);
+        slot_3[lane].y = window16(sum4_y_2_q, HISTORY_LANES + lane);
+      end else begin
+        slot_3[lane].x = widen_product(product_x_2_q[lane]);
+        slot_3[lane].y = widen_product(product_y_2_q[lane]);
+      end
+      slot_3[lane].position = index_2_q + INDEX_W'(lane);
+      slot_3[lane].avg_m = (avg_m_2_q[lane] > 2'(AVG_M_MAX)) ? 2'(AVG_M_MAX) : avg_m_2_q[lane];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_3_q <= 1'b0;
+    end else begin
+      valid_3_q <= valid_2_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_2_q) begin
+      lock_3_q <= lock_2_q;
+      ref_3_q  <= group_end_2_q | pilot_2_q;
+      slot_3_q <= slot_3;
+    end
+  end
+
+  // Stages 4 to 6: compaction to the reference slots
+  logic compact_valid;
+  logic [LANE_COUNT_W-1:0] compact_count;
+  logic [REFS-1:0] compact_keep;
+  logic [REFS-1:0][SLOT_W-1:0] compact_data;
+  logic [2:0] lock_compact_q;
+
+  fd_compact #(
+      .ITEMS    (LANES),
+      .OUT_ITEMS(REFS),
+      .WIDTH    (SLOT_W)
+  ) u_compact (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (valid_3_q),
+      .in_keep  (ref_3_q),
+      .in_data  (slot_3_q),
+      .out_valid(compact_valid),
+      .out_count(compact_count),
+      .out_keep (compact_keep),
+      .out_data (compact_data)
+  );
+
+  always_ff @(posedge clk) begin
+    lock_compact_q <= {lock_compact_q[1:0], lock_3_q};
+  end
+
+  // Stage 7: reference stream, the history holds the last four references
+  logic valid_7_q;
+  logic last_7_q;
+  logic [REF_COUNT_W-1:0] complete_7_q;
+  stream_entry_t [ENTRIES-1:0] entry_7_q;
+  stream_entry_t [REF_HISTORY-1:0] history_q;
+  logic lock_previous_q;
+  logic block_lock;
+  logic block_last;
+  logic [REF_COUNT_W-1:0] complete;
+  stream_entry_t [ENTRIES-1:0] entry;
+  stream_entry_t [REF_HISTORY-1:0] history_next;
+
+  assign block_lock = lock_compact_q[2];
+  assign block_last = !block_lock && lock_previous_q;
+
+  always_comb begin
+    entry[REF_HISTORY-1:0] = history_q;
+    for (int slot = 0; slot < REFS; slot++) begin
+      entry[REF_HISTORY+slot].real_ref = block_lock && compact_keep[slot];
+      entry[REF_HISTORY+slot].slot = '0;
+      if (entry[REF_HISTORY+slot].real_ref) begin
+        entry[REF_HISTORY+slot].slot = ref_slot_t'(compact_data[slot]);
+      end
+    end
+
+    // An interval end completes the last two references against zeros
+    if (block_lock) begin
+      complete = REF_COUNT_W'(compact_count);
+    end else if (block_last) begin
+      complete = REF_COUNT_W'(REF_HISTORY / 2);
+    end else begin
+      complete = '0;
+    end
+
+    history_next = '0;
+    if (block_lock) begin
+      for (int count = 0; count <= REFS; count++) begin
+        if (compact_count == LANE_COUNT_W'(count)) begin
+          history_next = entry[count+:REF_HISTORY];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_7_q <= 1'b0;
+      history_q <= '0;
+      lock_previous_q <= 1'b0;
+    end else begin
+      valid_7_q <= compact_valid;
+      if (compact_valid) begin
+        history_q <= history_next;
+        lock_previous_q <= block_lock;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (compact_valid) begin
+      last_7_q <= block_last;
+      complete_7_q <= complete;
+      entry_7_q <= entry;
+    end
+  end
+
+  // Stage 8: neighbour pairs by M of the centre
+  logic valid_8_q;
+  logic last_8_q;
+  logic [REF_COUNT_W-1:0] complete_8_q;
+  logic [REFS-1:0] slot_valid_8_q;
+  logic [REFS-1:0][INDEX_W-1:0] position_8_q;
+  average_t [REFS-1:0] center_x_8_q;
+  average_t [REFS-1:0] center_y_8_q;
+  average_t [REFS-1:0] near_x_8_q;
+  average_t [REFS-1:0] near_y_8_q;
+  average_t [REFS-1:0] far_x_8_q;
+  average_t [REFS-1:0] far_y_8_q;
+
+  function automatic average_t widen_ref(ref_value_t value);
+    widen_ref.re = AVG_W'(value.re);
+    widen_ref.im = AVG_W'(value.im);
+  endfunction
+
+  function automatic average_t add_refs(ref_value_t left, ref_value_t right, logic enable);
+    add_refs.re = enable ? AVG_W'(left.re) + AVG_W'(right.re) : '0;
+    add_refs.im = enable ? AVG_W'(left.im) + AVG_W'(right.im) : '0;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_8_q <= 1'b0;
+    end else begin
+      valid_8_q <= valid_7_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_7_q) begin
+      last_8_q <= last_7_q;
+      complete_8_q <= complete_7_q;
+      for (int slot = 0; slot < REFS; slot++) begin
+        slot_valid_8_q[slot] <= (REF_COUNT_W'(slot) < complete_7_q) && entry_7_q[slot+2].real_ref;
+        position_8_q[slot] <= entry_7_q[slot+2].slot.position;
+        center_x_8_q[slot] <= widen_ref(entry_7_q[slot+2].slot.x);
+        center_y_8_q[slot] <= widen_ref(entry_7_q[slot+2].slot.y);
+        near_x_8_q[slot] <= add_refs(
+            entry_7_q[slot+1].slot.x, entry_7_q[slot+3].slot.x, entry_7_q[slot+2].slot.avg_m != 2'd0
+        );
+        near_y_8_q[slot] <= add_refs(
+            entry_7_q[slot+1].slot.y, entry_7_q[slot+3].slot.y, entry_7_q[slot+2].slot.avg_m != 2'd0
+        );
+        far_x_8_q[slot] <= add_refs(
+            entry_7_q[slot].slot.x, entry_7_q[slot+4].slot.x, entry_7_q[slot+2].slot.avg_m == 2'd2
+        );
+        far_y_8_q[slot] <= add_refs(
+            entry_7_q[slot].slot.y, entry_7_q[slot+4].slot.y, entry_7_q[slot+2].slot.avg_m == 2'd2
+        );
+      end
+    end
+  end
+
+  // Stage 9: averages
+  logic valid_9_q;
+  average_t [REFS-1:0] average_x_9_q;
+  average_t [REFS-1:0] average_y_9_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_9_q <= 1'b0;
+    end else begin
+      valid_9_q <= valid_8_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_8_q) begin
+      for (int slot = 0; slot < REFS; slot++) begin
+        average_x_9_q[slot].re <= center_x_8_q[slot].re + near_x_8_q[slot].re + far_x_8_q[slot].re;
+        average_x_9_q[slot].im <= center_x_8_q[slot].im + near_x_8_q[slot].im + far_x_8_q[slot].im;
+        average_y_9_q[slot].re <= center_y_8_q[slot].re + near_y_8_q[slot].re + far_y_8_q[slot].re;
+        average_y_9_q[slot].im <= center_y_8_q[slot].im + near_y_8_q[slot].im + far_y_8_q[slot].im;
+      end
+    end
+  end
+
+  // Slot sideband alongside the CORDIC
+  typedef struct packed {
+    logic last;
+    logic [REF_COUNT_W-1:0] complete;
+    logic [REFS-1:0] slot_valid;
+    logic [REFS-1:0][INDEX_W-1:0] position;
+  } slot_side_t;
+
+  slot_side_t side_q[CORDIC_LAT+1];
+
+  always_ff @(posedge clk) begin
+    if (valid_8_q) begin
+      side_q[0] <= '{
+          last: last_8_q,
+          complete: complete_8_q,
+          slot_valid: slot_valid_8_q,
+          position: position_8_q
+      };
+    end
+    for (int stage = 1; stage <= CORDIC_LAT; stage++) begin
+      side_q[stage] <= side_q[stage-1];
+    end
+  end
+
+  // Stages 10 to 17: phases
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Every CORDIC runs on the same valid, so one of them stands for all
+  logic [REFS-1:0] cordic_valid_x;
+  logic [REFS-1:0] cordic_valid_y;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [REFS-1:0][PHASE_W-1:0] phase_x;
+  logic [REFS-1:0][PHASE_W-1:0] phase_y;
+
+  for (genvar slot = 0; slot < REFS; slot++) begin : g_cordic
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The reference magnitude is not used by the pilot stage
+    logic [AVG_W+1:0] magnitude_x;
+    logic [AVG_W+1:0] magnitude_y;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    fd_cordic #(
+        .IN_W(AVG_W)
+    ) u_cordic_x (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .in_valid     (valid_9_q),
+        .in_x         (average_x_9_q[slot].re),
+        .in_y         (average_x_9_q[slot].im),
+        .out_valid    (cordic_valid_x[slot]),
+        .out_phase    (phase_x[slot]),
+        .out_magnitude(magnitude_x)
+    );
+
+    fd_cordic #(
+        .IN_W(AVG_W)
+    ) u_cordic_y (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .in_valid     (valid_9_q),
+        .in_x         (average_y_9_q[slot].re),
+        .in_y         (average_y_9_q[slot].im),
+        .out_valid    (cordic_valid_y[slot]),
+        .out_phase    (phase_y[slot]),
+        .out_magnitude(magnitude_y)
+    );
+  end
+
+  // Stage 18: push list, leading empty slots removed and the end marker added
+  logic cordic_valid;
+  slot_side_t side;
+  logic [REF_COUNT_W-1:0] finished;
+  logic [REF_COUNT_W-1:0] skipped;
+  phase_entry_t [REFS:0] push_entry;
+
+  assign cordic_valid = cordic_valid_x[0];
+  assign side = side_q[CORDIC_LAT];
+
+  // The finished slots are a contiguous run that ends at the complete count
+  always_comb begin
+    finished = '0;
+    for (int slot = 0; slot < REFS; slot++) begin
+      finished = finished + REF_COUNT_W'(side.slot_valid[slot]);
+    end
+    skipped = side.complete - finished;
+
+    push_entry = '0;
+    for (int slot = 0; slot < REFS; slot++) begin
+      for (int shift = 0; shift <= REF_HISTORY / 2; shift++) begin
+        if ((skipped == REF_COUNT_W'(shift)) && (slot + shift < REFS)) begin
+          push_entry[slot].phase_x  = phase_x[slot+shift];
+          push_entry[slot].phase_y  = phase_y[slot+shift];
+          push_entry[slot].position = side.position[slot+shift];
+        end
+      end
+    end
+    for (int slot = 0; slot <= REFS; slot++) begin
+      if (REF_COUNT_W'(slot) == finished) begin
+        push_entry[slot].last = side.last;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+    end else begin
+      out_valid <= cordic_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cordic_valid) begin
+      out_count <= finished + REF_COUNT_W'(side.last);
+      out_entry <= push_entry;
+    end
+  end
+
+endmodule

@@ -1,0 +1,128 @@
+// Log-depth compaction. Each kept item moves down by the number of dropped
+// items before it, one binary digit of that distance per network level,
+// lowest digit first, which keeps the items in order and never lets two of
+// them meet. The first stage counts, the next two run the network.
+module fd_compact #(
+    parameter int ITEMS = 8,
+    parameter int OUT_ITEMS = ITEMS,
+    parameter int WIDTH = 8,
+    localparam int COUNT_W = $clog2(ITEMS + 1)
+) (
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            in_valid,
+    input  logic [    ITEMS-1:0]            in_keep,
+    input  logic [    ITEMS-1:0][WIDTH-1:0] in_data,
+    output logic                            out_valid,
+    output logic [  COUNT_W-1:0]            out_count,
+    output logic [OUT_ITEMS-1:0]            out_keep,
+    output logic [OUT_ITEMS-1:0][WIDTH-1:0] out_data
+);
+
+  localparam int LEVELS = $clog2(ITEMS);
+  localparam int DISTANCE_W = (LEVELS > 0) ? LEVELS : 1;
+  localparam int FIRST_LEVELS = (LEVELS + 1) / 2;
+
+  typedef struct packed {
+    logic keep;
+    logic [DISTANCE_W-1:0] distance;
+    logic [WIDTH-1:0] data;
+  } item_t;
+
+  // One network level, a move of 2^level
+  function automatic item_t [ITEMS-1:0] network_level(item_t [ITEMS-1:0] items, int level);
+    item_t [ITEMS-1:0] moved;
+    for (int position = 0; position < ITEMS; position++) begin
+      moved[position] = items[position];
+      moved[position].keep = items[position].keep && !items[position].distance[level];
+      if (position + (1 << level) < ITEMS) begin
+        if (items[position+(1<<level)].keep && items[position+(1<<level)].distance[level]) begin
+          moved[position] = items[position+(1<<level)];
+        end
+      end
+    end
+    return moved;
+  endfunction
+
+  logic [2:0] valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[1:0], in_valid};
+    end
+  end
+
+  assign out_valid = valid_q[2];
+
+  // Stage 1: prefix count and move distances
+  logic [ITEMS-1:0][COUNT_W-1:0] prefix;
+  item_t [ITEMS-1:0] items_1;
+  item_t [ITEMS-1:0] items_1_q;
+  logic [COUNT_W-1:0] count_1_q;
+
+  always_comb begin
+    for (int position = 0; position < ITEMS; position++) begin
+      prefix[position] = COUNT_W'(in_keep[position]);
+    end
+    for (int level = 0; level < LEVELS; level++) begin
+      for (int position = ITEMS - 1; position >= (1 << level); position--) begin
+        prefix[position] = prefix[position] + prefix[position-(1<<level)];
+      end
+    end
+    for (int position = 0; position < ITEMS; position++) begin
+      items_1[position].keep = in_keep[position];
+      items_1[position].distance = DISTANCE_W'(COUNT_W'(position) + COUNT_W'(in_keep[position])
+                                               - prefix[position]);
+      items_1[position].data = in_data[position];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      items_1_q <= items_1;
+      count_1_q <= prefix[ITEMS-1];
+    end
+  end
+
+  // Stage 2: low levels
+  item_t [  ITEMS-1:0] items_2;
+  item_t [  ITEMS-1:0] items_2_q;
+  logic  [COUNT_W-1:0] count_2_q;
+
+  always_comb begin
+    items_2 = items_1_q;
+    for (int level = 0; level < FIRST_LEVELS; level++) begin
+      items_2 = network_level(items_2, level);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[0]) begin
+      items_2_q <= items_2;
+      count_2_q <= count_1_q;
+    end
+  end
+
+  // Stage 3: high levels
+  item_t [ITEMS-1:0] items_3;
+
+  always_comb begin
+    items_3 = items_2_q;
+    for (int level = FIRST_LEVELS; level < LEVELS; level++) begin
+      items_3 = network_level(items_3, level);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[1]) begin
+      out_count <= count_2_q;
+      for (int position = 0; position < OUT_ITEMS; position++) begin
+        out_keep[position] <= items_3[position].keep;
+        out_data[position] <= items_3[position].data;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,5 @@
+rtl/fd_demapper_pkg.sv
+rtl/fd_demapper_noise.sv
+rtl/fd_demapper_lane.sv
+rtl/fd_demapper_pack.sv
+rtl/fd_demapper.sv

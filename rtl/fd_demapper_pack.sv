@@ -1,0 +1,227 @@
+// Payload compaction and packing. The payload symbols of a block move in one
+// log-depth network from the upper half of a double-width vector down to the
+// packing offset, which compacts them and places them behind the symbols the
+// buffer already holds. The merge stage then sends a full word, or a partial
+// one on a flush, and keeps the rest.
+module fd_demapper_pack
+  import fd_pkg::*;
+  import fd_demapper_pkg::*;
+(
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    in_valid,
+    input  logic       [ LANES-1:0] in_keep,
+    input  payload_t   [ LANES-1:0] in_payload,
+    input  logic                    in_flush,
+    input  logic                    in_drop,
+    output logic                    out_valid,
+    output llr_block_t              out_llr,
+    output logic       [ LANES-1:0] out_lane_mask,
+    output logic                    out_frame_start,
+    output logic       [LANE_W-1:0] out_start_lane,
+    output logic                    out_damaged,
+    output logic                    out_frame_pulse
+);
+
+  localparam int SPAN = 2 * LANES;
+  localparam int LEVELS = LANE_W + 1;
+  localparam int FIRST_LEVELS = (LEVELS + 1) / 2;
+  localparam int COUNT_W = LANE_W + 1;
+  localparam int MOVE_W = LANE_W + 1;
+
+  typedef struct packed {
+    logic keep;
+    logic [MOVE_W-1:0] move;
+    payload_t payload;
+  } item_t;
+
+  function automatic item_t [SPAN-1:0] network_level(item_t [SPAN-1:0] items, int level);
+    item_t [SPAN-1:0] moved;
+    for (int position = 0; position < SPAN; position++) begin
+      moved[position] = items[position];
+      moved[position].keep = items[position].keep && !items[position].move[level];
+      if (position + (1 << level) < SPAN) begin
+        if (items[position+(1<<level)].keep && items[position+(1<<level)].move[level]) begin
+          moved[position] = items[position+(1<<level)];
+        end
+      end
+    end
+    return moved;
+  endfunction
+
+  // Stage 1: counts, packing offset and move distances
+  logic [2:0] valid_q;
+  logic [LANE_W-1:0] offset_q;
+  logic [LANES-1:0][COUNT_W-1:0] prefix;
+  item_t [SPAN-1:0] items_1;
+  item_t [SPAN-1:0] items_1_q;
+  logic [LANE_W-1:0] offset_1_q;
+  logic [COUNT_W-1:0] count_1_q;
+  logic flush_1_q;
+  logic drop_1_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // A full word leaves, so the offset wraps modulo LANES
+  logic [COUNT_W-1:0] filled;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      prefix[lane] = COUNT_W'(in_keep[lane]);
+    end
+    for (int level = 0; level < LANE_W; level++) begin
+      for (int lane = LANES - 1; lane >= (1 << level); lane--) begin
+        prefix[lane] = prefix[lane] + prefix[lane-(1<<level)];
+      end
+    end
+
+    // Lane l starts at LANES + l and ends at offset + rank
+    for (int position = 0; position < LANES; position++) begin
+      items_1[position].keep = 1'b0;
+      items_1[position].move = '0;
+      items_1[position].payload = '0;
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      items_1[LANES+lane].keep = in_keep[lane];
+      items_1[LANES+lane].move = MOVE_W'(LANES) - MOVE_W'(offset_q) + MOVE_W'(lane)
+          - (prefix[lane] - COUNT_W'(in_keep[lane]));
+      items_1[LANES+lane].payload = in_payload[lane];
+    end
+  end
+
+  assign filled = COUNT_W'(offset_q) + prefix[LANES-1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q  <= '0;
+      offset_q <= '0;
+    end else begin
+      valid_q <= {valid_q[1:0], in_valid};
+      if (in_valid) begin
+        offset_q <= in_flush ? '0 : filled[LANE_W-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      items_1_q  <= items_1;
+      offset_1_q <= offset_q;
+      count_1_q  <= prefix[LANES-1];
+      flush_1_q  <= in_flush;
+      drop_1_q   <= in_drop;
+    end
+  end
+
+  // Stages 2 and 3: network
+  item_t [SPAN-1:0] items_2;
+  item_t [SPAN-1:0] items_2_q;
+  item_t [SPAN-1:0] items_3;
+  item_t [SPAN-1:0] items_3_q;
+  logic [LANE_W-1:0] offset_3_q;
+  logic [LANE_W-1:0] offset_2_q;
+  logic [COUNT_W-1:0] count_2_q;
+  logic [COUNT_W-1:0] count_3_q;
+  logic flush_2_q;
+  logic flush_3_q;
+  logic drop_2_q;
+  logic drop_3_q;
+
+  always_comb begin
+    items_2 = items_1_q;
+    for (int level = 0; level < FIRST_LEVELS; level++) begin
+      items_2 = network_level(items_2, level);
+    end
+    items_3 = items_2_q;
+    for (int level = FIRST_LEVELS; level < LEVELS; level++) begin
+      items_3 = network_level(items_3, level);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[0]) begin
+      items_2_q  <= items_2;
+      offset_2_q <= offset_1_q;
+      count_2_q  <= count_1_q;
+      flush_2_q  <= flush_1_q;
+      drop_2_q   <= drop_1_q;
+    end
+    if (valid_q[1]) begin
+      items_3_q  <= items_3;
+      offset_3_q <= offset_2_q;
+      count_3_q  <= count_2_q;
+      flush_3_q  <= flush_2_q;
+      drop_3_q   <= drop_2_q;
+    end
+  end
+
+  // Stage 4: merge with the buffer
+  payload_t [LANES-1:0] buffer_q;
+  payload_t [SPAN-1:0] merged;
+  logic full;
+  logic send;
+  payload_t [LANES-1:0] word;
+  logic [LANES-1:0] word_mask;
+  logic word_start;
+  logic [LANE_W-1:0] word_start_lane;
+  logic word_damaged;
+
+  always_comb begin
+    for (int position = 0; position < SPAN; position++) begin
+      merged[position] = items_3_q[position].payload;
+      if (position < LANES) begin
+        if (LANE_W'(position) < offset_3_q) begin
+          merged[position] = buffer_q[position];
+          merged[position].damaged = buffer_q[position].damaged || drop_3_q;
+        end
+      end
+    end
+
+    full = (COUNT_W'(offset_3_q) + count_3_q) >= COUNT_W'(LANES);
+    send = full || (flush_3_q && (offset_3_q != '0));
+    word = merged[LANES-1:0];
+    for (int lane = 0; lane < LANES; lane++) begin
+      word_mask[lane] = full || (LANE_W'(lane) < offset_3_q);
+    end
+
+    word_start = 1'b0;
+    word_start_lane = '0;
+    word_damaged = 1'b0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (word_mask[lane]) begin
+        word_start = word_start || word[lane].start;
+        word_start_lane = word_start_lane | (word[lane].start ? LANE_W'(lane) : '0);
+        word_damaged = word_damaged || word[lane].damaged;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[2]) begin
+      buffer_q <= full ? merged[SPAN-1:LANES] : merged[LANES-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+      out_frame_pulse <= 1'b0;
+    end else begin
+      out_valid <= valid_q[2] && send;
+      out_frame_pulse <= valid_q[2] && send && word_start;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[2] && send) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        out_llr.x[lane] <= word[lane].x;
+        out_llr.y[lane] <= word[lane].y;
+      end
+      out_lane_mask <= word_mask;
+      out_frame_start <= word_start;
+      out_start_lane <= word_start_lane;
+      out_damaged <= word_damaged;
+    end
+  end
+
+endmodule
