@@ -1,0 +1,137 @@
+// Assertions of the dispersion compensator, bound into fd_cdc
+module fd_cdc_checker
+  import fd_pkg::*;
+(
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        fe_cdc_valid,
+    input block_tag_t                  fe_cdc_tag,
+    input logic                        ctrl_cdc_prepare,
+    input logic                        cdc_tr_valid,
+    input sample_block_t               cdc_tr_block,
+    input block_tag_t                  cdc_tr_tag,
+    input tone_fb_t                    cdc_tr_tone,
+    input cdc_status_t                 cdc_ctrl_status,
+    input logic                        forward_valid,
+    input logic                        forward_valid_y,
+    input logic                        inverse_valid,
+    input logic                        inverse_valid_y,
+    input logic                        bank_active_q,
+    input logic                        write_bank,
+    input logic          [FFT_N/4-1:0] write_row
+);
+
+  localparam int STAGES = $clog2(FFT_N);
+  localparam int FORWARD_LAT = 3 * STAGES - 4;
+  localparam int UNIT_LAT = 2 * FORWARD_LAT + 3;
+  localparam int TONE_LAT = FORWARD_LAT + 2 + STAGES / 2;
+  localparam int COUNT_W = 8;
+  localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
+
+  // Assertions are disabled from a flop, because rst_n itself is an
+  // asynchronous reset and Verilator rejects it in a synchronous role.
+  logic checking_q;
+  logic [COUNT_W-1:0] marked_age_q;
+  logic prepare_q;
+  logic [UNIT_LAT-1:0] valid_history_q;
+  block_tag_t [UNIT_LAT-1:0] tag_history_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checking_q <= 1'b0;
+      marked_age_q <= COUNT_MAX;
+      prepare_q <= 1'b0;
+      valid_history_q <= '0;
+    end else begin
+      checking_q <= 1'b1;
+      prepare_q <= ctrl_cdc_prepare;
+      valid_history_q <= {valid_history_q[UNIT_LAT-2:0], fe_cdc_valid};
+      if (fe_cdc_valid && fe_cdc_tag.commit) begin
+        marked_age_q <= '0;
+      end else if (marked_age_q != COUNT_MAX) begin
+        marked_age_q <= marked_age_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tag_history_q <= {tag_history_q[UNIT_LAT-2:0], fe_cdc_tag};
+  end
+
+  // Control marks a block only when the idle bank is full
+  a_marked_during_fill :
+  assert property (@(posedge clk) disable iff (!checking_q)
+      !(fe_cdc_valid && fe_cdc_tag.commit && !cdc_ctrl_status.bank_ready));
+
+  // No fill while earlier blocks may still read the bank it writes
+  a_prepare_after_mark :
+  assert property (@(posedge clk) disable iff (!checking_q)
+      !(ctrl_cdc_prepare && (marked_age_q <= COUNT_W'(FORWARD_LAT))));
+
+  a_write_idle_bank :
+  assert property (@(posedge clk) disable iff (!checking_q)
+      !((write_row != '0) && (write_bank == bank_active_q)));
+
+  a_write_one_row :
+  assert property (@(posedge clk) disable iff (!checking_q) $onehot0(write_row));
+
+  a_prepare_clears_ready :
+  assert property (@(posedge clk) disable iff (!checking_q)
+      !(prepare_q && cdc_ctrl_status.bank_ready));
+
+  // One output block and one tone per input block, at fixed latencies
+  a_output_valid :
+  assert property (@(posedge clk) disable iff (!checking_q)
+      cdc_tr_valid == valid_history_q[UNIT_LAT-1]);
+
+  a_output_tag :
+  assert property (@(posedge clk) disable iff (!checking_q)
+      !cdc_tr_valid || (cdc_tr_tag == tag_history_q[UNIT_LAT-1]));
+
+  a_tone_valid :
+  assert property (@(posedge clk) disable iff (!checking_q)
+      cdc_tr_tone.valid == valid_history_q[TONE_LAT-1]);
+
+  a_tone_seq :
+  assert property (@(posedge clk) disable iff (!checking_q)
+      !cdc_tr_tone.valid || (cdc_tr_tone.seq == tag_history_q[TONE_LAT-1].seq));
+
+  a_polarization_valids :
+  assert property (@(posedge clk) disable iff (!checking_q)
+      (forward_valid == forward_valid_y) && (inverse_valid == inverse_valid_y));
+
+  a_output_known :
+  assert property (@(posedge clk) disable iff (!checking_q) !cdc_tr_valid || !$isunknown(
+      {cdc_tr_block, cdc_tr_tag}
+  ));
+
+  a_tone_known :
+  assert property (@(posedge clk) disable iff (!checking_q) !cdc_tr_tone.valid || !$isunknown(
+      cdc_tr_tone
+  ));
+
+  a_scan_idle :
+  assert property (@(posedge clk) disable iff (!checking_q)
+      !cdc_ctrl_status.scan_done && (cdc_ctrl_status.scan_beta == '0));
+
+endmodule
+
+bind fd_cdc fd_cdc_checker u_cdc_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .fe_cdc_valid    (fe_cdc_valid),
+    .fe_cdc_tag      (fe_cdc_tag),
+    .ctrl_cdc_prepare(ctrl_cdc_prepare),
+    .cdc_tr_valid    (cdc_tr_valid),
+    .cdc_tr_block    (cdc_tr_block),
+    .cdc_tr_tag      (cdc_tr_tag),
+    .cdc_tr_tone     (cdc_tr_tone),
+    .cdc_ctrl_status (cdc_ctrl_status),
+    .forward_valid   (forward_valid),
+    .forward_valid_y (forward_valid_y),
+    .inverse_valid   (inverse_valid),
+    .inverse_valid_y (inverse_valid_y),
+    .bank_active_q   (bank_active_q),
+    .write_bank      (write_bank),
+    .write_row       (write_row)
+);

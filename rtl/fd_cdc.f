@@ -1,0 +1,9 @@
+rtl/fd_twiddle_rom.sv
+rtl/fd_fft_butterfly.sv
+rtl/fd_fft_stage.sv
+rtl/fd_fft.sv
+rtl/fd_cdc_coeff_gen.sv
+rtl/fd_cdc_bin.sv
+rtl/fd_cdc_tone_bin.sv
+rtl/fd_cdc_tone.sv
+rtl/fd_cdc.sv

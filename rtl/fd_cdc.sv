@@ -1,0 +1,347 @@
+// Chromatic dispersion compensator. Each polarization is filtered by overlap-save:
+// the previous and the current block form an FFT_N-point frame, which goes
+// through the forward FFT, a bin-by-bin multiply with one of two coefficient
+// banks and the inverse FFT, and the second half of the result is the output
+// block. The forward bins also feed the clock tone sums for timing recovery.
+module fd_cdc
+  import fd_pkg::*;
+(
+    input  logic          clk,
+    input  logic          rst_n,
+    input  logic          fe_cdc_valid,
+    input  sample_block_t fe_cdc_block,
+    input  block_tag_t    fe_cdc_tag,
+    // The scan fields belong to the dispersion scan of a later release.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cdc_cfg_t      ctrl_cdc_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic          ctrl_cdc_prepare,
+    output logic          cdc_tr_valid,
+    output sample_block_t cdc_tr_block,
+    output block_tag_t    cdc_tr_tag,
+    output tone_fb_t      cdc_tr_tone,
+    output cdc_status_t   cdc_ctrl_status
+);
+
+  localparam int FFT_W = 16;
+  localparam int INPUT_SHIFT = 3;
+  localparam int OUTPUT_SHIFT = 3;
+  localparam int STAGES = $clog2(FFT_N);
+  localparam int FORWARD_LAT = 3 * STAGES - 4;
+  localparam int FILTER_LAT = 2;
+  localparam int UNIT_LAT = 2 * FORWARD_LAT + FILTER_LAT + 1;
+  localparam int TAG_DEPTH = 64;
+  localparam int TAG_ADDR_W = $clog2(TAG_DEPTH);
+  localparam int ROWS = FFT_N / 4;
+  localparam int WIDE_W = FFT_W + 1;
+  localparam logic signed [WIDE_W-1:0] OUTPUT_HALF = WIDE_W'(1) <<< (OUTPUT_SHIFT - 1);
+  localparam logic signed [WIDE_W-1:0] DATA_MAX = (WIDE_W'(1) <<< (DATA_W - 1)) - 1;
+  localparam logic signed [WIDE_W-1:0] DATA_MIN = -(WIDE_W'(1) <<< (DATA_W - 1));
+
+  // Table ends T[255] and T[0] of the sine table, which fd_trig returns at
+  // quarter turns. They make the reset banks equal to the table for beta = 0.
+  localparam logic signed [TRIG_W-1:0] TABLE_PEAK = 13'sd4095;
+  localparam logic signed [TRIG_W-1:0] TABLE_FIRST = 13'sd13;
+  localparam logic signed [TRIG_W-1:0] FLAT_RE[4] = '{
+      TABLE_PEAK,
+      TABLE_FIRST,
+      -TABLE_PEAK,
+      -TABLE_FIRST
+  };
+  localparam logic signed [TRIG_W-1:0] FLAT_IM[4] = '{
+      TABLE_FIRST,
+      -TABLE_PEAK,
+      -TABLE_FIRST,
+      TABLE_PEAK
+  };
+
+  if (UNIT_LAT > TAG_DEPTH) begin : g_tag_depth_check
+    $error("tag delay RAM is shallower than the unit latency");
+  end
+
+  if (UNIT_LAT > LAT_CDC) begin : g_latency_check
+    $error("unit latency exceeds LAT_CDC");
+  end
+
+  typedef struct packed {
+    logic signed [FFT_W-1:0] re;
+    logic signed [FFT_W-1:0] im;
+  } value_t;
+
+  typedef value_t [FFT_N-1:0] frame_t;
+
+  typedef struct packed {
+    logic select;
+    logic [SEQ_W-1:0] seq;
+  } forward_tag_t;
+
+  function automatic value_t widen(input cplx_t source);
+    value_t value;
+    value.re = FFT_W'(source.re) <<< INPUT_SHIFT;
+    value.im = FFT_W'(source.im) <<< INPUT_SHIFT;
+    return value;
+  endfunction
+
+  function automatic comp_t narrow(input logic signed [FFT_W-1:0] component);
+    logic signed [WIDE_W-1:0] rounded;
+    rounded = (WIDE_W'(component) + OUTPUT_HALF) >>> OUTPUT_SHIFT;
+    if (rounded > DATA_MAX) begin
+      return DATA_MAX[DATA_W-1:0];
+    end
+    if (rounded < DATA_MIN) begin
+      return DATA_MIN[DATA_W-1:0];
+    end
+    return rounded[DATA_W-1:0];
+  endfunction
+
+  // Overlap history
+  sample_block_t history_q;
+  frame_t frame_x;
+  frame_t frame_y;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int index = 0; index < SPB; index++) begin
+        history_q.x[index] <= '0;
+        history_q.y[index] <= '0;
+      end
+    end else if (fe_cdc_valid) begin
+      history_q <= fe_cdc_block;
+    end
+  end
+
+  for (genvar index = 0; index < SPB; index++) begin : g_frame
+    assign frame_x[index] = widen(history_q.x[index]);
+    assign frame_x[SPB+index] = widen(fe_cdc_block.x[index]);
+    assign frame_y[index] = widen(history_q.y[index]);
+    assign frame_y[SPB+index] = widen(fe_cdc_block.y[index]);
+  end
+
+  // Bank selection, toggled by the marked block at the input
+  logic bank_active_q;
+  logic input_select;
+
+  assign input_select = bank_active_q ^ fe_cdc_tag.commit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_active_q <= 1'b0;
+    end else if (fe_cdc_valid) begin
+      bank_active_q <= input_select;
+    end
+  end
+
+  // Tag delay lines
+  logic [TAG_ADDR_W-1:0] cycle_q;
+  forward_tag_t forward_tag;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_q <= '0;
+    end else begin
+      cycle_q <= cycle_q + 1'b1;
+    end
+  end
+
+  fd_ram_1r1w #(
+      .WIDTH($bits(forward_tag_t)),
+      .DEPTH(TAG_DEPTH)
+  ) u_forward_tag_ram (
+      .clk         (clk),
+      .write_enable(fe_cdc_valid),
+      .write_addr  (cycle_q),
+      .write_data  ({input_select, fe_cdc_tag.seq}),
+      .read_enable (1'b1),
+      .read_addr   (cycle_q - TAG_ADDR_W'(FORWARD_LAT - 1)),
+      .read_data   (forward_tag)
+  );
+
+  logic inverse_valid;
+
+  fd_ram_1r1w #(
+      .WIDTH($bits(block_tag_t)),
+      .DEPTH(TAG_DEPTH)
+  ) u_output_tag_ram (
+      .clk         (clk),
+      .write_enable(fe_cdc_valid),
+      .write_addr  (cycle_q),
+      .write_data  (fe_cdc_tag),
+      .read_enable (inverse_valid),
+      .read_addr   (cycle_q - TAG_ADDR_W'(UNIT_LAT - 1)),
+      .read_data   (cdc_tr_tag)
+  );
+
+  // Forward transforms
+  logic   forward_valid;
+  // Both transforms see the same valids, so only the X valid is used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic   forward_valid_y;
+  /* verilator lint_on UNUSEDSIGNAL */
+  frame_t forward_x;
+  frame_t forward_y;
+
+  fd_fft #(
+      .FFT_SIZE(FFT_N),
+      .INVERSE (1'b0),
+      .SHIFT   (1),
+      .DATA_W  (FFT_W)
+  ) u_forward_x (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (fe_cdc_valid),
+      .in_data  (frame_x),
+      .out_valid(forward_valid),
+      .out_data (forward_x)
+  );
+
+  fd_fft #(
+      .FFT_SIZE(FFT_N),
+      .INVERSE (1'b0),
+      .SHIFT   (1),
+      .DATA_W  (FFT_W)
+  ) u_forward_y (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (fe_cdc_valid),
+      .in_data  (frame_y),
+      .out_valid(forward_valid_y),
+      .out_data (forward_y)
+  );
+
+  // Clock tone
+  fd_cdc_tone #(
+      .FFT_SIZE(FFT_N),
+      .VALUE_W (FFT_W)
+  ) u_tone (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_valid(forward_valid),
+      .in_seq  (forward_tag.seq),
+      .x_bins  (forward_x),
+      .y_bins  (forward_y),
+      .tone    (cdc_tr_tone)
+  );
+
+  // Coefficient generator
+  logic [ROWS-1:0] write_row;
+  logic write_bank;
+  logic [3:0][2*TRIG_W-1:0] write_coeff;
+  logic bank_ready;
+
+  fd_cdc_coeff_gen #(
+      .FFT_SIZE(FFT_N)
+  ) u_coeff_gen (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ctrl_cdc_prepare(ctrl_cdc_prepare),
+      .beta            (ctrl_cdc_cfg.beta),
+      .target_bank     (~bank_active_q),
+      .write_row       (write_row),
+      .write_bank      (write_bank),
+      .write_coeff     (write_coeff),
+      .bank_ready      (bank_ready)
+  );
+
+  // Filter
+  logic [FILTER_LAT-1:0] filter_valid_q;
+  frame_t filtered_x;
+  frame_t filtered_y;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      filter_valid_q <= '0;
+    end else begin
+      filter_valid_q <= {filter_valid_q[FILTER_LAT-2:0], forward_valid};
+    end
+  end
+
+  for (genvar bin = 0; bin < FFT_N; bin++) begin : g_bin
+    fd_cdc_bin #(
+        .DATA_W    (FFT_W),
+        .COEFF_W   (TRIG_W),
+        .COEFF_FRAC(TRIG_FRAC),
+        .FLAT_RE   (FLAT_RE[bin%4]),
+        .FLAT_IM   (FLAT_IM[bin%4])
+    ) u_bin (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .write_enable(write_row[bin/4]),
+        .write_bank  (write_bank),
+        .write_coeff (write_coeff[bin%4]),
+        .select      (forward_tag.select),
+        .load        ({filter_valid_q[0], forward_valid}),
+        .x_in        (forward_x[bin]),
+        .y_in        (forward_y[bin]),
+        .x_out       (filtered_x[bin]),
+        .y_out       (filtered_y[bin])
+    );
+  end
+
+  // Inverse transforms
+  // The first half of each inverse result is the discarded overlap.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic   inverse_valid_y;
+  frame_t inverse_x;
+  frame_t inverse_y;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  fd_fft #(
+      .FFT_SIZE(FFT_N),
+      .INVERSE (1'b1),
+      .SHIFT   (0),
+      .DATA_W  (FFT_W)
+  ) u_inverse_x (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (filter_valid_q[FILTER_LAT-1]),
+      .in_data  (filtered_x),
+      .out_valid(inverse_valid),
+      .out_data (inverse_x)
+  );
+
+  fd_fft #(
+      .FFT_SIZE(FFT_N),
+      .INVERSE (1'b1),
+      .SHIFT   (0),
+      .DATA_W  (FFT_W)
+  ) u_inverse_y (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (filter_valid_q[FILTER_LAT-1]),
+      .in_data  (filtered_y),
+      .out_valid(inverse_valid_y),
+      .out_data (inverse_y)
+  );
+
+  // Output rounding
+  logic output_valid_q;
+  sample_block_t output_block_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      output_valid_q <= 1'b0;
+    end else begin
+      output_valid_q <= inverse_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (inverse_valid) begin
+      for (int index = 0; index < SPB; index++) begin
+        output_block_q.x[index].re <= narrow(inverse_x[SPB+index].re);
+        output_block_q.x[index].im <= narrow(inverse_x[SPB+index].im);
+        output_block_q.y[index].re <= narrow(inverse_y[SPB+index].re);
+        output_block_q.y[index].im <= narrow(inverse_y[SPB+index].im);
+      end
+    end
+  end
+
+  assign cdc_tr_valid = output_valid_q;
+  assign cdc_tr_block = output_block_q;
+
+  // Status
+  assign cdc_ctrl_status.bank_ready = bank_ready;
+  assign cdc_ctrl_status.scan_done = 1'b0;
+  assign cdc_ctrl_status.scan_beta = '0;
+
+endmodule

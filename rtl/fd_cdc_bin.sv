@@ -1,0 +1,115 @@
+// One bin of the dispersion filter. It holds the bin's entry of both
+// coefficient banks and multiplies the forward bins of both polarizations by
+// the entry of the bank that the block selects.
+module fd_cdc_bin #(
+    parameter int DATA_W = 16,
+    parameter int COEFF_W = 13,
+    parameter int COEFF_FRAC = 12,
+    parameter logic signed [COEFF_W-1:0] FLAT_RE = 4095,
+    parameter logic signed [COEFF_W-1:0] FLAT_IM = 0
+) (
+    input  logic                 clk,
+    input  logic                 rst_n,
+    input  logic                 write_enable,
+    input  logic                 write_bank,
+    input  logic [2*COEFF_W-1:0] write_coeff,
+    input  logic                 select,
+    input  logic [          1:0] load,
+    input  logic [ 2*DATA_W-1:0] x_in,
+    input  logic [ 2*DATA_W-1:0] y_in,
+    output logic [ 2*DATA_W-1:0] x_out,
+    output logic [ 2*DATA_W-1:0] y_out
+);
+
+  localparam int BANKS = 2;
+  localparam int PRODUCT_W = DATA_W + COEFF_W;
+  localparam int WIDE_W = PRODUCT_W + 1;
+  localparam logic signed [WIDE_W-1:0] HALF = WIDE_W'(1) <<< (COEFF_FRAC - 1);
+  localparam logic signed [WIDE_W-1:0] DATA_MAX = (WIDE_W'(1) <<< (DATA_W - 1)) - 1;
+  localparam logic signed [WIDE_W-1:0] DATA_MIN = -(WIDE_W'(1) <<< (DATA_W - 1));
+
+  typedef struct packed {
+    logic signed [DATA_W-1:0] re;
+    logic signed [DATA_W-1:0] im;
+  } value_t;
+
+  typedef struct packed {
+    logic signed [COEFF_W-1:0] re;
+    logic signed [COEFF_W-1:0] im;
+  } coeff_t;
+
+  typedef struct packed {
+    logic signed [PRODUCT_W-1:0] rr;
+    logic signed [PRODUCT_W-1:0] ii;
+    logic signed [PRODUCT_W-1:0] ri;
+    logic signed [PRODUCT_W-1:0] ir;
+  } products_t;
+
+  localparam coeff_t FLAT = '{re: FLAT_RE, im: FLAT_IM};
+
+  function automatic products_t multiply(input value_t value, input coeff_t coeff);
+    products_t products;
+    products.rr = PRODUCT_W'(value.re) * PRODUCT_W'(coeff.re);
+    products.ii = PRODUCT_W'(value.im) * PRODUCT_W'(coeff.im);
+    products.ri = PRODUCT_W'(value.re) * PRODUCT_W'(coeff.im);
+    products.ir = PRODUCT_W'(value.im) * PRODUCT_W'(coeff.re);
+    return products;
+  endfunction
+
+  function automatic logic signed [DATA_W-1:0] saturate(input logic signed [WIDE_W-1:0] value);
+    if (value > DATA_MAX) begin
+      return DATA_MAX[DATA_W-1:0];
+    end
+    if (value < DATA_MIN) begin
+      return DATA_MIN[DATA_W-1:0];
+    end
+    return value[DATA_W-1:0];
+  endfunction
+
+  function automatic value_t finish(input products_t products);
+    value_t value;
+    value.re = saturate((WIDE_W'(products.rr) - WIDE_W'(products.ii) + HALF) >>> COEFF_FRAC);
+    value.im = saturate((WIDE_W'(products.ri) + WIDE_W'(products.ir) + HALF) >>> COEFF_FRAC);
+    return value;
+  endfunction
+
+  coeff_t [BANKS-1:0] bank_q;
+  coeff_t coeff;
+  products_t x_products_q1;
+  products_t y_products_q1;
+  value_t x_q2;
+  value_t y_q2;
+
+  // Coefficient banks
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bank_q[bank] <= FLAT;
+      end else if (write_enable && (write_bank == 1'(bank))) begin
+        bank_q[bank] <= write_coeff;
+      end
+    end
+  end
+
+  assign coeff = bank_q[select];
+
+  // Products
+  always_ff @(posedge clk) begin
+    if (load[0]) begin
+      x_products_q1 <= multiply(x_in, coeff);
+      y_products_q1 <= multiply(y_in, coeff);
+    end
+  end
+
+  // Final add, rounding and saturation
+  always_ff @(posedge clk) begin
+    if (load[1]) begin
+      x_q2 <= finish(x_products_q1);
+      y_q2 <= finish(y_products_q1);
+    end
+  end
+
+  assign x_out = x_q2;
+  assign y_out = y_q2;
+
+endmodule
