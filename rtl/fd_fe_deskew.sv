@@ -1,0 +1,144 @@
+// Deskew of one ADC tributary by skew_int whole samples and skew_frac/64 of
+// a sample. A four-tap cubic Lagrange filter runs over the block and the
+// last seven samples of the previous valid block, with taps looked up once
+// per block from the fraction.
+module fd_fe_deskew
+  import fd_pkg::*;
+#(
+    localparam int SAMPLE_W = 13
+) (
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             in_valid,
+    input  adc_vec_t                         in_samples,
+    input  logic     [    2:0]               in_skew_int,
+    input  logic     [    5:0]               in_skew_frac,
+    output logic                             out_valid,
+    output logic     [SPB-1:0][SAMPLE_W-1:0] out_samples
+);
+
+  localparam int TAPS = 4;
+  localparam int TAP_W = 14;
+  localparam int TAP_FRAC = 12;
+  localparam int FRAC_W = 6;
+  localparam int FRACS = 1 << FRAC_W;
+  localparam int SKEW_MAX = 4;
+  localparam int HISTORY = SKEW_MAX + TAPS - 1;
+  localparam int EXTENDED = HISTORY + SPB;
+  localparam int WINDOW = SPB + TAPS - 1;
+  localparam int PRODUCT_W = ADC_W + TAP_W;
+  localparam int SUM_W = PRODUCT_W + 2;
+  localparam int ROUND_SHIFT = 8;
+
+  typedef logic signed [TAP_W-1:0] tap_t;
+  typedef tap_t [TAPS-1:0] tap_set_t;
+  typedef tap_set_t [FRACS-1:0] tap_table_t;
+  typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+
+  // Lagrange taps for the points -1, 0, 1, 2 at f/64, rounded half away
+  function automatic longint round_ratio(longint numerator, longint denominator);
+    longint magnitude;
+    magnitude = (numerator < 0) ? -numerator : numerator;
+    magnitude = (2 * magnitude + denominator) / (2 * denominator);
+    return (numerator < 0) ? -magnitude : magnitude;
+  endfunction
+
+  function automatic tap_table_t build_taps();
+    tap_table_t table_value;
+    longint m;
+    longint f;
+    longint scale;
+    m = longint'(FRACS);
+    scale = longint'(1) << TAP_FRAC;
+    for (int frac = 0; frac < FRACS; frac++) begin
+      f = longint'(frac);
+      table_value[frac][0] = tap_t'(round_ratio(-scale * f * (f - m) * (f - 2 * m), 6 * m * m * m));
+      table_value[frac][1] =
+          tap_t'(round_ratio(scale * (f + m) * (f - m) * (f - 2 * m), 2 * m * m * m));
+      table_value[frac][2] = tap_t'(round_ratio(-scale * (f + m) * f * (f - 2 * m), 2 * m * m * m));
+      table_value[frac][3] = tap_t'(round_ratio(scale * (f + m) * f * (f - m), 6 * m * m * m));
+    end
+    return table_value;
+  endfunction
+
+  localparam tap_table_t TAP_TABLE = build_taps();
+
+  logic [2:0] valid_q;
+  adc_t [HISTORY-1:0] history_q;
+  adc_t [EXTENDED-1:0] extended;
+  adc_t [WINDOW-1:0] window;
+  logic [2:0] shift;
+  adc_t [WINDOW-1:0] window_q;
+  tap_set_t taps_q;
+  product_t [SPB-1:0][TAPS-1:0] product_q;
+  logic [SPB-1:0][SAMPLE_W-1:0] sample_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[1:0], in_valid};
+    end
+  end
+
+  // History of the previous valid block
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      history_q <= '0;
+    end else if (in_valid) begin
+      history_q <= in_samples[SPB-1-:HISTORY];
+    end
+  end
+
+  // Whole-sample window
+  always_comb begin
+    for (int i = 0; i < HISTORY; i++) begin
+      extended[i] = history_q[i];
+    end
+    for (int i = 0; i < SPB; i++) begin
+      extended[HISTORY+i] = in_samples[i];
+    end
+  end
+
+  assign shift = (in_skew_int > 3'(SKEW_MAX)) ? 3'(SKEW_MAX) : in_skew_int;
+
+  always_comb begin
+    for (int i = 0; i < WINDOW; i++) begin
+      window[i] = extended[i+SKEW_MAX-int'(shift)];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      window_q <= window;
+      taps_q   <= TAP_TABLE[in_skew_frac];
+    end
+  end
+
+  // Tap products
+  always_ff @(posedge clk) begin
+    if (valid_q[0]) begin
+      for (int n = 0; n < SPB; n++) begin
+        for (int j = 0; j < TAPS; j++) begin
+          product_q[n][j] <= product_t'(taps_q[j]) * product_t'(window_q[n+TAPS-1-j]);
+        end
+      end
+    end
+  end
+
+  // Tap sum and rounding
+  always_ff @(posedge clk) begin
+    if (valid_q[1]) begin
+      for (int n = 0; n < SPB; n++) begin
+        sample_q[n] <= SAMPLE_W'((sum_t'(product_q[n][0]) + sum_t'(product_q[n][1])
+            + sum_t'(product_q[n][2]) + sum_t'(product_q[n][3])
+            + (sum_t'(1) <<< (ROUND_SHIFT - 1))) >>> ROUND_SHIFT);
+      end
+    end
+  end
+
+  assign out_valid   = valid_q[2];
+  assign out_samples = sample_q;
+
+endmodule

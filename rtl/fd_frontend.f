@@ -1,0 +1,5 @@
+rtl/fd_fe_sum.sv
+rtl/fd_fe_deskew.sv
+rtl/fd_fe_correct.sv
+rtl/fd_fe_loops.sv
+rtl/fd_frontend.sv

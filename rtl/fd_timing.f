@@ -1,0 +1,5 @@
+rtl/fd_tr_tone.sv
+rtl/fd_tr_loop.sv
+rtl/fd_tr_farrow.sv
+rtl/fd_tr_repacker.sv
+rtl/fd_timing.sv

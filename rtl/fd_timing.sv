@@ -1,0 +1,246 @@
+// Timing recovery. The clock tone of each block gives its sampling phase, a
+// second-order loop follows it, and the loop's accumulator sets a cubic
+// interpolator held for the block and, by whole symbols, the block boundary
+// in the repacker. The repacker emits exactly SPB samples per valid output
+// cycle, skipping when short and inserting on idle input cycles.
+module fd_timing
+  import fd_pkg::*;
+(
+    input  logic          clk,
+    input  logic          rst_n,
+    input  logic          cdc_tr_valid,
+    input  sample_block_t cdc_tr_block,
+    // Upstream units never drop, so the incoming drop flag is not used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  block_tag_t    cdc_tr_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  tone_fb_t      cdc_tr_tone,
+    input  centroid_fb_t  eq_tr_centroid,
+    input  tr_cfg_t       ctrl_tr_cfg,
+    output logic          tr_eq_valid,
+    output sample_block_t tr_eq_block,
+    output block_tag_t    tr_eq_tag,
+    output tr_status_t    tr_ctrl_status
+);
+
+  localparam int HISTORY = 6;
+  localparam int EXTENDED = SPB + HISTORY;
+  localparam int OUTPUTS = SPB + 2;
+  localparam int SLOT_W = 5;
+  // Cycles from the input register to the loop's interpolator settings
+  localparam int LOOP_LAT = 7;
+  localparam int FARROW_LAT = 5;
+  localparam int PHASE_ACC_W = 32;
+
+  // Configuration copy, also loaded on every cycle in reset
+  tr_cfg_t cfg_q;
+
+  /* verilator lint_off SYNCASYNCNET */
+  // The copy follows the active configuration while the unit is in reset,
+  // so rst_n is also a load enable here.
+  always_ff @(posedge clk) begin
+    if (!rst_n || (cdc_tr_valid && cdc_tr_tag.commit)) begin
+      cfg_q <= ctrl_tr_cfg;
+    end
+  end
+  /* verilator lint_on SYNCASYNCNET */
+
+  // Input register with the tail of the previous valid block
+  logic [LOOP_LAT:0] valid_q;
+  cplx_t [LOOP_LAT:0][EXTENDED-1:0] x_q;
+  cplx_t [LOOP_LAT:0][EXTENDED-1:0] y_q;
+  logic [SEQ_W-1:0] seq_q;
+  cplx_t [HISTORY-1:0] x_tail_q;
+  cplx_t [HISTORY-1:0] y_tail_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q  <= '0;
+      x_tail_q <= '0;
+      y_tail_q <= '0;
+    end else begin
+      valid_q <= {valid_q[LOOP_LAT-1:0], cdc_tr_valid};
+      if (cdc_tr_valid) begin
+        x_tail_q <= cdc_tr_block.x[SPB-1-:HISTORY];
+        y_tail_q <= cdc_tr_block.y[SPB-1-:HISTORY];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cdc_tr_valid) begin
+      x_q[0] <= {cdc_tr_block.x, x_tail_q};
+      y_q[0] <= {cdc_tr_block.y, y_tail_q};
+      seq_q  <= cdc_tr_tag.seq;
+    end
+    for (int stage = 1; stage <= LOOP_LAT; stage++) begin
+      if (valid_q[stage-1]) begin
+        x_q[stage] <= x_q[stage-1];
+        y_q[stage] <= y_q[stage-1];
+      end
+    end
+  end
+
+  logic farrow_valid;
+
+  // Marked block, found again at the repacker by its block number rather
+  // than by a flag chain through the whole pipeline. Blocks stay in order.
+  logic [SEQ_W-1:0] in_count_q;
+  logic [SEQ_W-1:0] append_count_q;
+  logic marker_pending_q;
+  logic [SEQ_W-1:0] marker_count_q;
+  logic append_commit;
+
+  assign append_commit = marker_pending_q && (marker_count_q == append_count_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_count_q       <= '0;
+      append_count_q   <= '0;
+      marker_pending_q <= 1'b0;
+      marker_count_q   <= '0;
+    end else begin
+      if (cdc_tr_valid) begin
+        in_count_q <= in_count_q + 1'b1;
+      end
+      if (farrow_valid) begin
+        append_count_q <= append_count_q + 1'b1;
+      end
+      if (cdc_tr_valid && cdc_tr_tag.commit) begin
+        marker_pending_q <= 1'b1;
+        marker_count_q   <= in_count_q;
+      end else if (farrow_valid && append_commit) begin
+        marker_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  // Tone phase
+  logic phase_valid;
+  logic [SEQ_W-1:0] phase_seq;
+  logic [PHASE_ACC_W-1:0] phase_unwrapped;
+
+  fd_tr_tone u_tone (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cdc_tr_tone    (cdc_tr_tone),
+      .phase_valid    (phase_valid),
+      .phase_seq      (phase_seq),
+      .phase_unwrapped(phase_unwrapped)
+  );
+
+  // Loop
+  logic loop_sample;
+  logic [7:0] loop_mu;
+  logic signed [1:0] loop_step;
+  logic signed [31:0] loop_clock_offset;
+  logic drop_valid;
+  logic [SLOT_W-1:0] drop_index;
+  logic drop_flag;
+  // Signals read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic loop_valid;
+  logic tone_check;
+  logic [SEQ_W-1:0] tone_stored_seq;
+  logic [SEQ_W-1:0] tone_expected_seq;
+  logic centroid_check;
+  logic [SEQ_W-1:0] centroid_stored_seq;
+  logic [SEQ_W-1:0] centroid_expected_seq;
+  logic [$clog2(3*SPB+1)-1:0] occupancy;
+  logic marker_pending;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  fd_tr_loop u_loop (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .phase_valid          (phase_valid),
+      .phase_seq            (phase_seq),
+      .phase_unwrapped      (phase_unwrapped),
+      .in_valid             (valid_q[0]),
+      .in_seq               (seq_q),
+      .in_cfg               (cfg_q),
+      .eq_tr_centroid       (eq_tr_centroid),
+      .drop_valid           (drop_valid),
+      .drop_index           (drop_index),
+      .drop_flag            (drop_flag),
+      .out_valid            (loop_valid),
+      .out_sample           (loop_sample),
+      .out_mu               (loop_mu),
+      .out_step             (loop_step),
+      .clock_offset         (loop_clock_offset),
+      .tone_check           (tone_check),
+      .tone_stored_seq      (tone_stored_seq),
+      .tone_expected_seq    (tone_expected_seq),
+      .centroid_check       (centroid_check),
+      .centroid_stored_seq  (centroid_stored_seq),
+      .centroid_expected_seq(centroid_expected_seq)
+  );
+
+  // Interpolator
+  cplx_t [OUTPUTS-1:0] farrow_x;
+  cplx_t [OUTPUTS-1:0] farrow_y;
+
+  fd_tr_farrow u_farrow (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (valid_q[LOOP_LAT]),
+      .in_x     (x_q[LOOP_LAT]),
+      .in_y     (y_q[LOOP_LAT]),
+      .in_sample(loop_sample),
+      .in_mu    (loop_mu),
+      .out_valid(farrow_valid),
+      .out_x    (farrow_x),
+      .out_y    (farrow_y)
+  );
+
+  // Block sideband alongside the interpolator
+  logic [FARROW_LAT-1:0] side_valid_q;
+  typedef logic signed [1:0] step_t;
+  step_t [FARROW_LAT-1:0] side_step_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      side_valid_q <= '0;
+    end else begin
+      side_valid_q <= {side_valid_q[FARROW_LAT-2:0], valid_q[LOOP_LAT]};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[LOOP_LAT]) begin
+      side_step_q[0] <= loop_step;
+    end
+    for (int stage = 1; stage < FARROW_LAT; stage++) begin
+      if (side_valid_q[stage-1]) begin
+        side_step_q[stage] <= side_step_q[stage-1];
+      end
+    end
+  end
+
+  // Repacker
+  logic overflow;
+
+  fd_tr_repacker u_repacker (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_valid      (farrow_valid),
+      .in_x          (farrow_x),
+      .in_y          (farrow_y),
+      .in_step       (side_step_q[FARROW_LAT-1]),
+      .in_commit     (append_commit),
+      .in_index      (append_count_q[SLOT_W-1:0]),
+      .out_valid     (tr_eq_valid),
+      .out_block     (tr_eq_block),
+      .out_tag       (tr_eq_tag),
+      .overflow      (overflow),
+      .drop_valid    (drop_valid),
+      .drop_index    (drop_index),
+      .drop_flag     (drop_flag),
+      .occupancy     (occupancy),
+      .marker_pending(marker_pending)
+  );
+
+  assign tr_ctrl_status.overflow     = overflow;
+  assign tr_ctrl_status.clock_offset = loop_clock_offset;
+
+endmodule

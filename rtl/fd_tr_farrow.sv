@@ -1,0 +1,173 @@
+// Cubic Lagrange (Farrow) interpolator of both polarizations, with the
+// fraction held for the block. The four Farrow polynomials are evaluated
+// once per block by a table lookup on mu, and each output sample is a
+// four-tap filter over the block and the last six samples of the previous
+// valid block.
+module fd_tr_farrow
+  import fd_pkg::*;
+#(
+    localparam int HISTORY  = 6,
+    localparam int EXTENDED = SPB + HISTORY,
+    localparam int OUTPUTS  = SPB + 2
+) (
+    input  logic                 clk,
+    input  logic                 rst_n,
+    input  logic                 in_valid,
+    input  cplx_t [EXTENDED-1:0] in_x,
+    input  cplx_t [EXTENDED-1:0] in_y,
+    input  logic                 in_sample,
+    input  logic  [         7:0] in_mu,
+    output logic                 out_valid,
+    output cplx_t [ OUTPUTS-1:0] out_x,
+    output cplx_t [ OUTPUTS-1:0] out_y
+);
+
+  localparam int TAPS = 4;
+  localparam int TAP_W = 16;
+  localparam int TAP_FRAC = 14;
+  localparam int MU_W = 8;
+  localparam int MUS = 1 << MU_W;
+  localparam int GROUP_W = 4;
+  localparam int GROUPS = 1 << GROUP_W;
+  localparam int WINDOW = SPB + 5;
+  localparam int COMPONENTS = 4;
+  localparam int PRODUCT_W = DATA_W + TAP_W;
+  localparam int PAIR_W = PRODUCT_W + 1;
+  localparam int SUM_W = PRODUCT_W + 2;
+  localparam int ROUND_HALF = 1 << (TAP_FRAC - 1);
+  localparam int DATA_MAX = (1 << (DATA_W - 1)) - 1;
+  localparam int DATA_MIN = -(1 << (DATA_W - 1));
+
+  typedef logic signed [TAP_W-1:0] tap_t;
+  typedef tap_t [TAPS-1:0] tap_set_t;
+  typedef tap_set_t [MUS-1:0] tap_table_t;
+  typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic signed [PAIR_W-1:0] pair_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+
+  // Lagrange taps for the points -1, 0, 1, 2 at mu/256, rounded half away
+  function automatic longint round_ratio(longint numerator, longint denominator);
+    longint magnitude;
+    magnitude = (numerator < 0) ? -numerator : numerator;
+    magnitude = (2 * magnitude + denominator) / (2 * denominator);
+    return (numerator < 0) ? -magnitude : magnitude;
+  endfunction
+
+  function automatic tap_table_t build_taps();
+    tap_table_t table_value;
+    longint m;
+    longint u;
+    longint scale;
+    m = longint'(MUS);
+    scale = longint'(1) << TAP_FRAC;
+    for (int mu = 0; mu < MUS; mu++) begin
+      u = longint'(mu);
+      table_value[mu][0] = tap_t'(round_ratio(-scale * u * (u - m) * (u - 2 * m), 6 * m * m * m));
+      table_value[mu][1] =
+          tap_t'(round_ratio(scale * (u + m) * (u - m) * (u - 2 * m), 2 * m * m * m));
+      table_value[mu][2] = tap_t'(round_ratio(-scale * (u + m) * u * (u - 2 * m), 2 * m * m * m));
+      table_value[mu][3] = tap_t'(round_ratio(scale * (u + m) * u * (u - m), 6 * m * m * m));
+    end
+    return table_value;
+  endfunction
+
+  localparam tap_table_t TAP_TABLE = build_taps();
+
+  function automatic comp_t saturate(sum_t value);
+    if (value > sum_t'(DATA_MAX)) begin
+      return comp_t'(DATA_MAX);
+    end else if (value < sum_t'(DATA_MIN)) begin
+      return comp_t'(DATA_MIN);
+    end
+    return comp_t'(value);
+  endfunction
+
+  logic [4:0] valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[3:0], in_valid};
+    end
+  end
+
+  // Tap lookup in two 16:1 steps, window shift by the whole sample
+  tap_set_t [GROUPS-1:0] candidate_q;
+  logic [MU_W-GROUP_W-1:0] group_q;
+  tap_set_t taps_q;
+  comp_t [COMPONENTS-1:0][WINDOW-1:0] window_q;
+  comp_t [COMPONENTS-1:0][WINDOW-1:0] window_r2_q;
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      for (int group = 0; group < GROUPS; group++) begin
+        candidate_q[group] <= TAP_TABLE[group*GROUPS+int'(in_mu[GROUP_W-1:0])];
+      end
+      group_q <= in_mu[MU_W-1:GROUP_W];
+      for (int q = 0; q < WINDOW; q++) begin
+        window_q[0][q] <= in_x[q+1-int'(in_sample)].re;
+        window_q[1][q] <= in_x[q+1-int'(in_sample)].im;
+        window_q[2][q] <= in_y[q+1-int'(in_sample)].re;
+        window_q[3][q] <= in_y[q+1-int'(in_sample)].im;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[0]) begin
+      taps_q      <= candidate_q[group_q];
+      window_r2_q <= window_q;
+    end
+  end
+
+  // Products
+  product_t [COMPONENTS-1:0][OUTPUTS-1:0][TAPS-1:0] product_q;
+
+  for (genvar c = 0; c < COMPONENTS; c++) begin : g_component
+    always_ff @(posedge clk) begin
+      if (valid_q[1]) begin
+        for (int i = 0; i < OUTPUTS; i++) begin
+          for (int j = 0; j < TAPS; j++) begin
+            product_q[c][i][j] <= product_t'(taps_q[j]) * product_t'(window_r2_q[c][i+3-j]);
+          end
+        end
+      end
+    end
+  end
+
+  // Pair sums, then the final sum with rounding and saturation
+  pair_t [COMPONENTS-1:0][OUTPUTS-1:0][1:0] pair_q;
+  comp_t [COMPONENTS-1:0][OUTPUTS-1:0] result_q;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[2]) begin
+      for (int c = 0; c < COMPONENTS; c++) begin
+        for (int i = 0; i < OUTPUTS; i++) begin
+          pair_q[c][i][0] <= pair_t'(product_q[c][i][0]) + pair_t'(product_q[c][i][1]);
+          pair_q[c][i][1] <= pair_t'(product_q[c][i][2]) + pair_t'(product_q[c][i][3]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[3]) begin
+      for (int c = 0; c < COMPONENTS; c++) begin
+        for (int i = 0; i < OUTPUTS; i++) begin
+          result_q[c][i] <= saturate((sum_t'(pair_q[c][i][0]) + sum_t'(pair_q[c][i][1]) +
+                                      sum_t'(ROUND_HALF)) >>> TAP_FRAC);
+        end
+      end
+    end
+  end
+
+  assign out_valid = valid_q[4];
+  for (genvar i = 0; i < OUTPUTS; i++) begin : g_out
+    assign out_x[i].re = result_q[0][i];
+    assign out_x[i].im = result_q[1][i];
+    assign out_y[i].re = result_q[2][i];
+    assign out_y[i].im = result_q[3][i];
+  end
+
+endmodule

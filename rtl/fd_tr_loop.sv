@@ -1,0 +1,378 @@
+// Second-order timing loop, one update per valid input block. Block n
+// compares the tone phase of block n - DELAY_TONE with the accumulator that
+// block used, adds the equalizer's centroid offset, and steps the integrator
+// and accumulator. Small buffers addressed by block number hold the tone
+// phases, the past accumulators, the stream positions and the centroids.
+module fd_tr_loop
+  import fd_pkg::*;
+#(
+    localparam int PHASE_ACC_W = 32,
+    localparam int SLOT_W = 5
+) (
+    input  logic                           clk,
+    input  logic                           rst_n,
+    // Tone phases
+    input  logic                           phase_valid,
+    input  logic         [      SEQ_W-1:0] phase_seq,
+    input  logic         [PHASE_ACC_W-1:0] phase_unwrapped,
+    // Block, input register
+    input  logic                           in_valid,
+    input  logic         [      SEQ_W-1:0] in_seq,
+    input  tr_cfg_t                        in_cfg,
+    // Centroid feedback
+    input  centroid_fb_t                   eq_tr_centroid,
+    // Drops, reported by the repacker for every appended block
+    input  logic                           drop_valid,
+    input  logic         [     SLOT_W-1:0] drop_index,
+    input  logic                           drop_flag,
+    // Interpolator settings of the block, seven cycles after the input register
+    output logic                           out_valid,
+    output logic                           out_sample,
+    output logic         [            7:0] out_mu,
+    output logic signed  [            1:0] out_step,
+    output logic signed  [           31:0] clock_offset,
+    // Buffer tags for the checker
+    output logic                           tone_check,
+    output logic         [      SEQ_W-1:0] tone_stored_seq,
+    output logic         [      SEQ_W-1:0] tone_expected_seq,
+    output logic                           centroid_check,
+    output logic         [      SEQ_W-1:0] centroid_stored_seq,
+    output logic         [      SEQ_W-1:0] centroid_expected_seq
+);
+
+  localparam int SPB_LOG = $clog2(SPB);
+  localparam int STAGES = 7;
+  localparam int TONE_DEPTH = 64;
+  localparam int TONE_ADDR_W = $clog2(TONE_DEPTH);
+  localparam int HISTORY_DEPTH = 16;
+  localparam int HISTORY_ADDR_W = $clog2(HISTORY_DEPTH);
+  localparam int DROP_DEPTH = 1 << SLOT_W;
+  localparam int CENTROID_DEPTH = 128;
+  localparam int CENTROID_ADDR_W = $clog2(CENTROID_DEPTH);
+  localparam int CENTROID_SCALE = 12;
+  localparam int AGE_W = 5;
+  localparam int POSITION_W = SPB_LOG + SEQ_W;
+  localparam int ERROR_W = PHASE_ACC_W + 1;
+  localparam int INTEGRATOR_W = 24;
+  localparam int INTEGRATOR_SHIFT = 8;
+  localparam int INCREMENT_W = INTEGRATOR_W + 2;
+  localparam int PROPORTIONAL_W = 16;
+  localparam int SCALED_W = ERROR_W + INTEGRATOR_SHIFT;
+  localparam int SYMBOL_FRAC = 17;
+
+  typedef logic signed [ERROR_W-1:0] error_t;
+  typedef logic signed [SCALED_W-1:0] scaled_t;
+  typedef logic signed [INTEGRATOR_W-1:0] integrator_t;
+  typedef logic signed [INCREMENT_W-1:0] increment_t;
+  typedef logic signed [PROPORTIONAL_W-1:0] proportional_t;
+
+  typedef struct packed {
+    logic [SEQ_W-1:0] seq;
+    logic [PHASE_ACC_W-1:0] phase;
+  } tone_word_t;
+
+  typedef struct packed {
+    logic [SEQ_W-1:0]  seq;
+    logic signed [7:0] offset;
+  } centroid_word_t;
+
+  // Stage valids and the block's own fields
+  logic [STAGES-1:0] valid_q;
+  logic [STAGES-1:0][SEQ_W-1:0] seq_q;
+  logic [STAGES-1:0][SEQ_W-1:0] count_q;
+  logic [STAGES-1:0] tone_warm_q;
+  logic [STAGES-1:0] history_warm_q;
+  tr_cfg_t [STAGES-1:0] cfg_q;
+  logic [SEQ_W-1:0] next_count_q;
+  logic [AGE_W-1:0] age_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q      <= '0;
+      next_count_q <= '0;
+      age_q        <= '0;
+    end else begin
+      valid_q <= {valid_q[STAGES-2:0], in_valid};
+      if (in_valid) begin
+        next_count_q <= next_count_q + 1'b1;
+        if (age_q != AGE_W'(HISTORY_DEPTH)) begin
+          age_q <= age_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      seq_q[0]          <= in_seq;
+      count_q[0]        <= next_count_q;
+      tone_warm_q[0]    <= age_q >= AGE_W'(DELAY_TONE);
+      history_warm_q[0] <= age_q == AGE_W'(HISTORY_DEPTH);
+      cfg_q[0]          <= in_cfg;
+    end
+    for (int stage = 1; stage < STAGES; stage++) begin
+      if (valid_q[stage-1]) begin
+        seq_q[stage]          <= seq_q[stage-1];
+        count_q[stage]        <= count_q[stage-1];
+        tone_warm_q[stage]    <= tone_warm_q[stage-1];
+        history_warm_q[stage] <= history_warm_q[stage-1];
+        cfg_q[stage]          <= cfg_q[stage-1];
+      end
+    end
+  end
+
+  // Stream position and drops of block n - 16
+  logic position_write;
+  logic [POSITION_W-1:0] position_q;
+  logic [POSITION_W-1:0] position_next;
+  logic [SEQ_W-1:0] position_read;
+  logic [DROP_DEPTH-1:0] drop_bits_q;
+  logic drop_bit_q;
+  logic [SEQ_W-1:0] drops_q;
+  logic [SEQ_W-1:0] drops_next;
+  logic [SEQ_W-1:0] output_count_q;
+
+  fd_ram_1r1w #(
+      .WIDTH(SEQ_W),
+      .DEPTH(HISTORY_DEPTH)
+  ) u_position_buffer (
+      .clk         (clk),
+      .write_enable(position_write),
+      .write_addr  (count_q[STAGES-1][HISTORY_ADDR_W-1:0]),
+      .write_data  (position_next[POSITION_W-1:SPB_LOG]),
+      .read_enable (in_valid),
+      .read_addr   (next_count_q[HISTORY_ADDR_W-1:0]),
+      .read_data   (position_read)
+  );
+
+  always_ff @(posedge clk) begin
+    if (drop_valid) begin
+      drop_bits_q[drop_index] <= drop_flag;
+    end
+    if (in_valid) begin
+      drop_bit_q <= drop_bits_q[next_count_q[SLOT_W-1:0]-SLOT_W'(HISTORY_DEPTH)];
+    end
+  end
+
+  assign drops_next = drops_q + SEQ_W'(drop_bit_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drops_q <= '0;
+    end else if (valid_q[0] && history_warm_q[0]) begin
+      drops_q <= drops_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[0]) begin
+      output_count_q <= position_read - drops_next;
+    end
+  end
+
+  // Centroid of output block o_n - DELAY_CENTROID. Up to about 17 output
+  // blocks beyond o_n can be complete when block n reads, so the buffer holds
+  // 128 words to keep the centroid of o_n from overwriting that of o_n - 64.
+  centroid_word_t centroid_read;
+  logic warm_q;
+  logic warm_now;
+  logic centroid_use_q;
+  logic [SEQ_W-1:0] centroid_expected_seq_r2_q;
+  logic signed [ERROR_W-1:0] centroid_error_q;
+
+  fd_ram_1r1w #(
+      .WIDTH($bits(centroid_word_t)),
+      .DEPTH(CENTROID_DEPTH)
+  ) u_centroid_buffer (
+      .clk         (clk),
+      .write_enable(eq_tr_centroid.valid),
+      .write_addr  (eq_tr_centroid.seq[CENTROID_ADDR_W-1:0]),
+      .write_data  ({eq_tr_centroid.seq, eq_tr_centroid.offset}),
+      .read_enable (valid_q[1]),
+      .read_addr   (CENTROID_ADDR_W'(output_count_q - SEQ_W'(DELAY_CENTROID))),
+      .read_data   (centroid_read)
+  );
+
+  assign warm_now = warm_q || (history_warm_q[1]
+      && output_count_q >= SEQ_W'(DELAY_CENTROID)
+      && output_count_q < SEQ_W'(2 * DELAY_CENTROID));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      warm_q <= 1'b0;
+    end else if (valid_q[1]) begin
+      warm_q <= warm_now;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[1]) begin
+      centroid_use_q             <= warm_now && cfg_q[1].centroid_enable;
+      centroid_expected_seq_r2_q <= output_count_q - SEQ_W'(DELAY_CENTROID);
+    end
+  end
+
+  logic centroid_check_q;
+  logic [SEQ_W-1:0] centroid_stored_seq_q;
+  logic [SEQ_W-1:0] centroid_expected_seq_q;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[2]) begin
+      if (centroid_use_q) begin
+        centroid_error_q <= -(ERROR_W'(centroid_read.offset) <<< CENTROID_SCALE);
+      end else begin
+        centroid_error_q <= '0;
+      end
+      centroid_check_q        <= centroid_use_q;
+      centroid_stored_seq_q   <= centroid_read.seq;
+      centroid_expected_seq_q <= centroid_expected_seq_r2_q;
+    end
+  end
+
+  // Tone phase of block n - DELAY_TONE and the accumulator it used
+  tone_word_t tone_read;
+  logic [PHASE_ACC_W-1:0] accumulator_read;
+  logic accumulator_write;
+  logic [PHASE_ACC_W-1:0] accumulator_q;
+
+  fd_ram_1r1w #(
+      .WIDTH($bits(tone_word_t)),
+      .DEPTH(TONE_DEPTH)
+  ) u_tone_buffer (
+      .clk         (clk),
+      .write_enable(phase_valid),
+      .write_addr  (phase_seq[TONE_ADDR_W-1:0]),
+      .write_data  ({phase_seq, phase_unwrapped}),
+      .read_enable (valid_q[2]),
+      .read_addr   (TONE_ADDR_W'(seq_q[2] - SEQ_W'(DELAY_TONE))),
+      .read_data   (tone_read)
+  );
+
+  fd_ram_1r1w #(
+      .WIDTH(PHASE_ACC_W),
+      .DEPTH(HISTORY_DEPTH)
+  ) u_accumulator_buffer (
+      .clk         (clk),
+      .write_enable(accumulator_write),
+      .write_addr  (count_q[STAGES-1][HISTORY_ADDR_W-1:0]),
+      .write_data  (accumulator_q),
+      .read_enable (valid_q[2]),
+      .read_addr   (HISTORY_ADDR_W'(count_q[2] - SEQ_W'(DELAY_TONE))),
+      .read_data   (accumulator_read)
+  );
+
+  // Error
+  error_t error_q;
+  logic tone_check_q;
+  logic [SEQ_W-1:0] tone_stored_seq_q;
+  logic [SEQ_W-1:0] tone_expected_seq_q;
+
+  logic signed [PHASE_ACC_W-1:0] tone_difference;
+
+
+  assign tone_difference = tone_read.phase - accumulator_read;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[3]) begin
+      if (tone_warm_q[3]) begin
+        error_q <= ERROR_W'(tone_difference) + centroid_error_q;
+      end else begin
+        error_q <= centroid_error_q;
+      end
+      tone_check_q        <= tone_warm_q[3];
+      tone_stored_seq_q   <= tone_read.seq;
+      tone_expected_seq_q <= seq_q[3] - SEQ_W'(DELAY_TONE);
+    end
+  end
+
+  // Gear-shifted loop gains
+  logic [4:0] kp_shift;
+  logic [4:0] ki_shift;
+  scaled_t scaled_error;
+  scaled_t integral_step;
+  error_t proportional_step;
+  increment_t integral_increment_q;
+  proportional_t proportional_increment_q;
+
+  assign kp_shift = cfg_q[4].track ? cfg_q[4].kp_shift_trk : cfg_q[4].kp_shift_acq;
+  assign ki_shift = cfg_q[4].track ? cfg_q[4].ki_shift_trk : cfg_q[4].ki_shift_acq;
+  assign scaled_error = scaled_t'(error_q) <<< INTEGRATOR_SHIFT;
+  assign integral_step = scaled_error >>> ki_shift;
+  assign proportional_step = error_q >>> kp_shift;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[4]) begin
+      if (integral_step > scaled_t'((1 <<< (INCREMENT_W - 1)) - 1)) begin
+        integral_increment_q <= increment_t'((1 <<< (INCREMENT_W - 1)) - 1);
+      end else if (integral_step < scaled_t'(-(1 <<< (INCREMENT_W - 1)))) begin
+        integral_increment_q <= increment_t'(-(1 <<< (INCREMENT_W - 1)));
+      end else begin
+        integral_increment_q <= increment_t'(integral_step);
+      end
+      if (proportional_step > error_t'((1 <<< (PROPORTIONAL_W - 1)) - 1)) begin
+        proportional_increment_q <= proportional_t'((1 <<< (PROPORTIONAL_W - 1)) - 1);
+      end else if (proportional_step < error_t'(-(1 <<< (PROPORTIONAL_W - 1)))) begin
+        proportional_increment_q <= proportional_t'(-(1 <<< (PROPORTIONAL_W - 1)));
+      end else begin
+        proportional_increment_q <= proportional_t'(proportional_step);
+      end
+    end
+  end
+
+  // Integrator and accumulator, one step per valid block
+  integrator_t integrator_q;
+  increment_t  integrator_sum;
+
+  assign integrator_sum = increment_t'(integrator_q) + integral_increment_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      integrator_q  <= '0;
+      accumulator_q <= '0;
+    end else if (valid_q[5] && cfg_q[5].loop_enable) begin
+      if (integrator_sum > increment_t'((1 <<< (INTEGRATOR_W - 1)) - 1)) begin
+        integrator_q <= integrator_t'((1 <<< (INTEGRATOR_W - 1)) - 1);
+      end else if (integrator_sum < increment_t'(-(1 <<< (INTEGRATOR_W - 1)))) begin
+        integrator_q <= integrator_t'(-(1 <<< (INTEGRATOR_W - 1)));
+      end else begin
+        integrator_q <= integrator_t'(integrator_sum);
+      end
+      accumulator_q <= accumulator_q + PHASE_ACC_W'(integrator_q >>> INTEGRATOR_SHIFT)
+          + PHASE_ACC_W'(proportional_increment_q);
+    end
+  end
+
+  // Interpolator settings and stream position
+  logic [1:0] last_whole_q;
+  logic [1:0] whole_step;
+
+  // The step is -1, 0 or 1, so the low two bits of the whole part are enough
+  assign whole_step = accumulator_q[SYMBOL_FRAC+1:SYMBOL_FRAC] - last_whole_q;
+  assign position_write = valid_q[STAGES-1];
+  assign position_next = position_q + POSITION_W'(SPB) + POSITION_W'($signed(whole_step) * 2);
+  assign accumulator_write = valid_q[STAGES-1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_whole_q <= '0;
+      position_q   <= '0;
+    end else if (valid_q[STAGES-1]) begin
+      last_whole_q <= accumulator_q[SYMBOL_FRAC+1:SYMBOL_FRAC];
+      position_q   <= position_next;
+    end
+  end
+
+  assign out_valid             = valid_q[STAGES-1];
+  assign out_sample            = accumulator_q[SYMBOL_FRAC-1];
+  assign out_mu                = accumulator_q[SYMBOL_FRAC-2-:8];
+  assign out_step              = $signed(whole_step[1:0]);
+  assign clock_offset          = 32'(integrator_q);
+
+  assign tone_check            = valid_q[4] && tone_check_q;
+  assign tone_stored_seq       = tone_stored_seq_q;
+  assign tone_expected_seq     = tone_expected_seq_q;
+  assign centroid_check        = valid_q[3] && centroid_check_q;
+  assign centroid_stored_seq   = centroid_stored_seq_q;
+  assign centroid_expected_seq = centroid_expected_seq_q;
+
+endmodule
