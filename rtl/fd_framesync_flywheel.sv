@@ -1,0 +1,343 @@
+// Frame flywheel and sideband. It takes the hit vectors of one block, finds
+// the lowest hit lane of each pair, counts hits and misses at the expected
+// header to lock and unlock, and forms the frame index, the per-lane epoch
+// and the header report for the block.
+module fd_framesync_flywheel
+  import fd_pkg::*;
+  import fd_framesync_pkg::*;
+(
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         in_valid,
+    input  offset_result_t [  LANES-1:0] in_result,
+    input  flags_t                       in_flags,
+    input  logic           [COUNT_W-1:0] in_lock_hits,
+    input  logic           [COUNT_W-1:0] in_unlock_misses,
+    output frame_tag_t                   frame,
+    output fs_status_t                   status
+);
+
+  localparam int FRAME_BLOCKS_W = INDEX_W - LANE_W;
+  localparam int DISTANCE_W = LANE_W + 1;
+  localparam int ORIENTATIONS = 2;
+  localparam int STRAIGHT = 0;
+  localparam int SWAPPED = 1;
+
+  // Kind of the X reference (A) and the Y reference (B) per orientation
+  localparam int KIND_A[ORIENTATIONS] = '{KIND_X_ON_X, KIND_X_ON_Y};
+  localparam int KIND_B[ORIENTATIONS] = '{KIND_Y_ON_Y, KIND_Y_ON_X};
+
+  typedef logic [INDEX_W-1:0] index_t;
+  typedef logic [LANE_W-1:0] lane_t;
+  typedef logic signed [DISTANCE_W-1:0] distance_t;
+
+  typedef struct packed {
+    logic found;
+    lane_t lane;
+    logic [QUADRANT_W-1:0] quadrant;
+  } header_hit_t;
+
+  typedef struct packed {
+    logic found;
+    distance_t distance;
+    logic [QUADRANT_W-1:0] quadrant_a;
+    logic [QUADRANT_W-1:0] quadrant_b;
+  } pair_t;
+
+  function automatic logic [LANES-1:0] lowest_one_hot(input logic [LANES-1:0] bits);
+    logic [LANES-1:0] below;
+    below = bits;
+    for (int span = 1; span < LANES; span = 2 * span) begin
+      below = below | (below << span);
+    end
+    return bits & ~(below << 1);
+  endfunction
+
+  function automatic lane_t encode(input logic [LANES-1:0] one_hot);
+    lane_t lane;
+    lane = '0;
+    for (int index = 0; index < LANES; index++) begin
+      lane = lane | (one_hot[index] ? lane_t'(index) : '0);
+    end
+    return lane;
+  endfunction
+
+  function automatic distance_t distance(input lane_t lane_a, input lane_t lane_b);
+    return distance_t'(lane_b) - distance_t'(lane_a);
+  endfunction
+
+  logic [KINDS-1:0][LANES-1:0] hit;
+  logic [LANES-1:0] aligned;
+  lane_t expected_lane;
+  header_hit_t [KINDS-1:0] header_hit;
+
+  logic valid_s8;
+  header_hit_t [KINDS-1:0] header_hit_s8;
+  logic aligned_found_s8;
+  lane_t aligned_lane_s8;
+  logic expected_aligned_s8;
+  flags_t flags_s8;
+  logic [COUNT_W-1:0] lock_hits_s8;
+  logic [COUNT_W-1:0] unlock_misses_s8;
+
+  logic lock_q;
+  logic [COUNT_W-1:0] hit_count_q;
+  logic [COUNT_W-1:0] miss_count_q;
+  index_t next_index_q;
+  logic epoch_q;
+  logic newest_q;
+  header_hit_t [ORIENTATIONS-1:0] memory_a_q;
+  header_hit_t [ORIENTATIONS-1:0] memory_b_q;
+
+  logic lock_next;
+  logic [COUNT_W-1:0] hit_count_next;
+  logic [COUNT_W-1:0] miss_count_next;
+  index_t index;
+  logic locked_event;
+  logic unlocked_event;
+  logic realign;
+  logic frame_start;
+  lane_t start_lane;
+  logic newest_next;
+  logic epoch_next;
+  logic [LANES-1:0] lane_epoch;
+  pair_t [ORIENTATIONS-1:0] pair;
+  header_hit_t [ORIENTATIONS-1:0] memory_a_next;
+  header_hit_t [ORIENTATIONS-1:0] memory_b_next;
+
+  // Hit vectors per pair
+  always_comb begin
+    for (int kind = 0; kind < KINDS; kind++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        hit[kind][lane] = in_result[lane].hit[kind];
+      end
+    end
+  end
+
+  assign aligned = hit[KIND_X_ON_X] & hit[KIND_Y_ON_Y];
+
+  // The expected lane only moves on a search, and the block after a search
+  // can never hold the next header, so the lane from the state of one block
+  // earlier is safe to use here.
+  assign expected_lane = lane_t'(-next_index_q);
+
+  // Lowest hit lane and its quadrant per pair
+  always_comb begin
+    for (int kind = 0; kind < KINDS; kind++) begin
+      logic [LANES-1:0] one_hot;
+      one_hot = lowest_one_hot(hit[kind]);
+      header_hit[kind].found = |hit[kind];
+      header_hit[kind].lane = encode(one_hot);
+      header_hit[kind].quadrant = '0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        header_hit[kind].quadrant |= one_hot[lane] ? in_result[lane].quadrant[kind] : '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s8 <= 1'b0;
+    end else begin
+      valid_s8 <= in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      header_hit_s8 <= header_hit;
+      aligned_found_s8 <= |aligned;
+      aligned_lane_s8 <= encode(lowest_one_hot(aligned));
+      expected_aligned_s8 <= aligned[expected_lane];
+      flags_s8 <= in_flags;
+      lock_hits_s8 <= in_lock_hits;
+      unlock_misses_s8 <= in_unlock_misses;
+    end
+  end
+
+  // Flywheel
+  always_comb begin
+    logic [COUNT_W-1:0] lock_hits;
+    logic [COUNT_W-1:0] unlock_misses;
+    index_t expected;
+    logic expected_here;
+    logic expected_hit;
+    logic search;
+
+    lock_hits = (lock_hits_s8 == '0) ? COUNT_W'(1) : lock_hits_s8;
+    unlock_misses = (unlock_misses_s8 == '0) ? COUNT_W'(1) : unlock_misses_s8;
+
+    index = next_index_q + (flags_s8.drop ? index_t'(LANES) : '0);
+    expected = -index;
+    expected_here = expected[INDEX_W-1-:FRAME_BLOCKS_W] == '0;
+    expected_hit = expected_here && expected_aligned_s8;
+
+    lock_next = lock_q;
+    hit_count_next = hit_count_q;
+    miss_count_next = miss_count_q;
+    locked_event = 1'b0;
+    unlocked_event = 1'b0;
+    search = 1'b0;
+    realign = 1'b0;
+
+    if (lock_q) begin
+      if (expected_here) begin
+        if (expected_hit) begin
+          miss_count_next = '0;
+        end else begin
+          miss_count_next = miss_count_q + 1'b1;
+          if (miss_count_next >= unlock_misses) begin
+            lock_next = 1'b0;
+            miss_count_next = '0;
+            unlocked_event = 1'b1;
+          end
+        end
+      end
+    end else begin
+      if (hit_count_q == '0) begin
+        search = 1'b1;
+      end else if (expected_here) begin
+        if (expected_hit) begin
+          hit_count_next = hit_count_q + 1'b1;
+          if (hit_count_next >= lock_hits) begin
+            lock_next = 1'b1;
+            hit_count_next = '0;
+            locked_event = 1'b1;
+          end
+        end else begin
+          hit_count_next = '0;
+          search = 1'b1;
+        end
+      end
+
+      if (search && aligned_found_s8) begin
+        realign = 1'b1;
+        index = -index_t'(aligned_lane_s8);
+        hit_count_next = COUNT_W'(1);
+        if (lock_hits == COUNT_W'(1)) begin
+          lock_next = 1'b1;
+          hit_count_next = '0;
+          locked_event = 1'b1;
+        end
+      end
+    end
+
+    frame_start = realign || expected_here;
+    start_lane  = realign ? aligned_lane_s8 : expected[LANE_W-1:0];
+  end
+
+  // Epoch per lane
+  always_comb begin
+    newest_next = flags_s8.commit ? ~newest_q : newest_q;
+    epoch_next  = epoch_q;
+    lane_epoch  = {LANES{epoch_q}};
+    if (epoch_q != newest_next) begin
+      if (!lock_next) begin
+        lane_epoch = {LANES{newest_next}};
+        epoch_next = newest_next;
+      end else if (frame_start) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          lane_epoch[lane] = (lane_t'(lane) >= start_lane) ? newest_next : epoch_q;
+        end
+        epoch_next = newest_next;
+      end
+    end
+  end
+
+  // Header pairs per orientation
+  always_comb begin
+    for (int orientation = 0; orientation < ORIENTATIONS; orientation++) begin
+      header_hit_t hit_a;
+      header_hit_t hit_b;
+      header_hit_t memory_a;
+      header_hit_t memory_b;
+      hit_a = header_hit_s8[KIND_A[orientation]];
+      hit_b = header_hit_s8[KIND_B[orientation]];
+      memory_a = memory_a_q[orientation];
+      memory_b = memory_b_q[orientation];
+
+      pair[orientation] = '0;
+      if (hit_a.found && hit_b.found) begin
+        pair[orientation].found = 1'b1;
+        pair[orientation].distance = distance(hit_a.lane, hit_b.lane);
+        pair[orientation].quadrant_a = hit_a.quadrant;
+        pair[orientation].quadrant_b = hit_b.quadrant;
+      end else if (hit_a.found && memory_b.found && (memory_b.lane > hit_a.lane)) begin
+        pair[orientation].found = 1'b1;
+        pair[orientation].distance = distance(hit_a.lane, memory_b.lane) - distance_t'(LANES);
+        pair[orientation].quadrant_a = hit_a.quadrant;
+        pair[orientation].quadrant_b = memory_b.quadrant;
+      end else if (hit_b.found && memory_a.found && (memory_a.lane > hit_b.lane)) begin
+        pair[orientation].found = 1'b1;
+        pair[orientation].distance = distance(memory_a.lane, hit_b.lane) + distance_t'(LANES);
+        pair[orientation].quadrant_a = memory_a.quadrant;
+        pair[orientation].quadrant_b = hit_b.quadrant;
+      end
+
+      if (pair[orientation].found) begin
+        memory_a_next[orientation] = '0;
+        memory_b_next[orientation] = '0;
+      end else begin
+        memory_a_next[orientation] = hit_a.found ? hit_a : '0;
+        memory_b_next[orientation] = hit_b.found ? hit_b : '0;
+      end
+    end
+  end
+
+  // State
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_q <= 1'b0;
+      hit_count_q <= '0;
+      miss_count_q <= '0;
+      next_index_q <= '0;
+      epoch_q <= 1'b0;
+      newest_q <= 1'b0;
+      memory_a_q <= '0;
+      memory_b_q <= '0;
+    end else if (valid_s8) begin
+      lock_q <= lock_next;
+      hit_count_q <= hit_count_next;
+      miss_count_q <= miss_count_next;
+      next_index_q <= index + index_t'(LANES);
+      epoch_q <= epoch_next;
+      newest_q <= newest_next;
+      memory_a_q <= memory_a_next;
+      memory_b_q <= memory_b_next;
+    end
+  end
+
+  // Sideband of the block
+  always_ff @(posedge clk) begin
+    if (valid_s8) begin
+      frame.lock <= lock_next;
+      frame.index <= index;
+      frame.epoch <= lane_epoch;
+      frame.cfg_epoch <= ~newest_q;
+    end
+  end
+
+  // Header report, the straight pair first
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      status <= '0;
+    end else if (valid_s8) begin
+      status.lock <= lock_next;
+      status.locked_event <= locked_event;
+      status.unlocked_event <= unlocked_event;
+      status.header_found <= pair[STRAIGHT].found || pair[SWAPPED].found;
+      if (pair[STRAIGHT].found) begin
+        status.swap <= 1'b0;
+        status.lane_distance <= pair[STRAIGHT].distance;
+        status.quadrant_x <= pair[STRAIGHT].quadrant_a;
+        status.quadrant_y <= pair[STRAIGHT].quadrant_b;
+      end else if (pair[SWAPPED].found) begin
+        status.swap <= 1'b1;
+        status.lane_distance <= pair[SWAPPED].distance;
+        status.quadrant_x <= pair[SWAPPED].quadrant_b;
+        status.quadrant_y <= pair[SWAPPED].quadrant_a;
+      end
+    end
+  end
+
+endmodule

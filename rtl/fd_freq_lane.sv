@@ -1,0 +1,116 @@
+// Derotation of one lane of both polarizations by the lane's NCO phase. The
+// phase picks cosine and sine from the shared table, each polarization gets
+// its four products in their own stage, and the sums are rounded and
+// saturated into the output registers.
+module fd_freq_lane
+  import fd_pkg::*;
+(
+    input  logic                clk,
+    input  logic                rst_n,
+    input  logic                in_valid,
+    input  logic  [PHASE_W-1:0] in_phase,
+    input  cplx_t               in_x,
+    input  cplx_t               in_y,
+    output cplx_t               out_x,
+    output cplx_t               out_y
+);
+
+  localparam int PRODUCT_W = DATA_W + TRIG_W;
+  localparam int SUM_W = PRODUCT_W + 1;
+
+  typedef struct packed {
+    logic signed [PRODUCT_W-1:0] re_cos;
+    logic signed [PRODUCT_W-1:0] im_sin;
+    logic signed [PRODUCT_W-1:0] im_cos;
+    logic signed [PRODUCT_W-1:0] re_sin;
+  } products_t;
+
+  function automatic products_t multiply(input cplx_t z, input logic signed [TRIG_W-1:0] cosine,
+                                         input logic signed [TRIG_W-1:0] sine);
+    products_t products;
+    products.re_cos = z.re * cosine;
+    products.im_sin = z.im * sine;
+    products.im_cos = z.im * cosine;
+    products.re_sin = z.re * sine;
+    return products;
+  endfunction
+
+  function automatic comp_t round_saturate(input logic signed [SUM_W-1:0] sum);
+    localparam int ROUNDED_W = SUM_W - TRIG_FRAC;
+    localparam logic signed [ROUNDED_W-1:0] MAX = ROUNDED_W'((1 <<< (DATA_W - 1)) - 1);
+    localparam logic signed [ROUNDED_W-1:0] MIN = -ROUNDED_W'(1 <<< (DATA_W - 1));
+    logic signed [SUM_W:0] biased;
+    logic signed [ROUNDED_W-1:0] rounded;
+    biased  = SUM_W'(sum) + (SUM_W + 1)'(1 <<< (TRIG_FRAC - 1));
+    rounded = ROUNDED_W'(biased >>> TRIG_FRAC);
+    if (rounded > MAX) begin
+      return MAX[DATA_W-1:0];
+    end else if (rounded < MIN) begin
+      return MIN[DATA_W-1:0];
+    end
+    return rounded[DATA_W-1:0];
+  endfunction
+
+  function automatic cplx_t derotate(input products_t products);
+    cplx_t z;
+    z.re = round_saturate(SUM_W'(products.re_cos) + SUM_W'(products.im_sin));
+    z.im = round_saturate(SUM_W'(products.im_cos) - SUM_W'(products.re_sin));
+    return z;
+  endfunction
+
+  logic signed [TRIG_W-1:0] table_cosine;
+  logic signed [TRIG_W-1:0] table_sine;
+
+  logic valid_s7;
+  logic valid_s8;
+  logic signed [TRIG_W-1:0] cosine_s7;
+  logic signed [TRIG_W-1:0] sine_s7;
+  cplx_t x_s7;
+  cplx_t y_s7;
+  products_t x_products_s8;
+  products_t y_products_s8;
+
+  fd_trig u_trig (
+      .phase (in_phase),
+      .cosine(table_cosine),
+      .sine  (table_sine)
+  );
+
+  // Stage valids
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s7 <= 1'b0;
+      valid_s8 <= 1'b0;
+    end else begin
+      valid_s7 <= in_valid;
+      valid_s8 <= valid_s7;
+    end
+  end
+
+  // Table lookup
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      cosine_s7 <= table_cosine;
+      sine_s7 <= table_sine;
+      x_s7 <= in_x;
+      y_s7 <= in_y;
+    end
+  end
+
+  // Products
+  always_ff @(posedge clk) begin
+    if (valid_s7) begin
+      x_products_s8 <= multiply(x_s7, cosine_s7, sine_s7);
+      y_products_s8 <= multiply(y_s7, cosine_s7, sine_s7);
+    end
+  end
+
+  // Sums, rounding and saturation
+  always_ff @(posedge clk) begin
+    if (valid_s8) begin
+      out_x <= derotate(x_products_s8);
+      out_y <= derotate(y_products_s8);
+    end
+  end
+
+endmodule
