@@ -1,0 +1,513 @@
+Interface specification
+=======================
+
+Fulton-DSP is one dual-polarization coherent receiver slice on one clock,
+``clk``. It takes four ADC tributaries at two samples per symbol, one block of
+2·LANES samples per tributary per cycle, and delivers max-log soft bits to an
+external FEC decoder, one word of LANES symbols per polarization per cycle at
+most. Nothing stalls. Software controls it through one APB4 port and one
+level interrupt. This document gives everything that can be seen at those
+ports. The arithmetic behind them is in the datapath specification.
+
+Ports
+-----
+
+All inputs are sampled and all outputs are driven from flops on the rising
+edge of ``clk``. Vector index 0 is the earliest sample or symbol.
+
+=================  =====  ===================  ==============================================
+Port               Dir    Width                Meaning
+=================  =====  ===================  ==============================================
+clk                in     1                    clock, 333.3 MHz in the product
+rst_n              in     1                    asynchronous reset, active low
+adc_valid          in     1                    the four ADC vectors hold a block
+adc_xi             in     2·LANES × 8          X in-phase samples, two's complement
+adc_xq             in     2·LANES × 8          X quadrature samples
+adc_yi             in     2·LANES × 8          Y in-phase samples
+adc_yq             in     2·LANES × 8          Y quadrature samples
+apb_psel           in     1                    APB4 select
+apb_penable        in     1                    APB4 enable
+apb_pwrite         in     1                    APB4 write
+apb_paddr          in     12                   byte address, bits 1:0 ignored
+apb_pwdata         in     32                   write data
+apb_pstrb          in     4                    write byte strobes
+apb_pprot          in     3                    ignored
+apb_pready         out    1                    transfer completes
+apb_prdata         out    32                   read data
+apb_pslverr        out    1                    error response
+fec_valid          out    1                    the FEC word is valid
+fec_llr            out    ``llr_block_t``      LLRs, X then Y, LANES symbols each
+fec_lane_mask      out    LANES                lanes that hold a symbol
+fec_frame_start    out    1                    the word holds the first payload symbol of a frame
+fec_start_lane     out    log2(LANES)          lane of that symbol
+fec_damaged        out    1                    the word belongs to a frame damaged by a drop
+irq                out    1                    level interrupt
+=================  =====  ===================  ==============================================
+
+ADC input
+~~~~~~~~~
+
+A block is accepted on every cycle with ``adc_valid`` high, outside reset.
+Sample ``2k`` and ``2k + 1`` of a block belong to nominal symbol ``k``. The
+ADC gearbox must leave ``adc_valid`` low on at least 150 cycles per million,
+because timing recovery needs idle cycles to insert the surplus samples of a
+transmitter that is up to 100 ppm fast. The testbench drives a 200 ppm idle
+rate by default. If an integration breaks this rule, the repacker drops a
+whole block, sets ``TR_OVERFLOW`` in the interrupt status and marks the
+frame.
+
+FEC output
+~~~~~~~~~~
+
+A word is valid when ``fec_valid`` is high. It holds the payload symbols of
+both polarizations in transmission order, packed to the low lanes, with
+header and pilot symbols removed. Both polarizations have the same layout,
+so lane ``l`` of X and lane ``l`` of Y are the same symbol time. Each symbol
+has six 6-bit LLR fields. Field ``j`` is the LLR of bit ``j`` of the symbol's
+label (see the demapper section for labels), positive means bit 0 is more
+likely, and unused fields (fields 2 to 5 in QPSK, 4 and 5 in 16QAM) are zero.
+
+Every word is full (``fec_lane_mask`` all ones) except on a flush, when the
+frame synchronizer loses lock. The flush word holds the symbols left in the
+packing buffer in its low lanes. A datapath reset (``rst_n`` or the soft
+reset) discards the packing buffer without a flush, because no port may
+present a transfer while the logic behind it is in reset. While the
+frame synchronizer is unlocked no word is produced. The FEC decoder can never
+stall the slice.
+
+``fec_frame_start`` marks the word that holds the first payload symbol of a
+frame (frame index 65, right after the header and the pilot at 64) and
+``fec_start_lane`` gives its lane. ``fec_damaged`` is high on every word
+that holds a symbol of a frame in which the repacker dropped a block.
+
+Symbol accounting: over any span that starts and ends on frame boundaries,
+payload symbols out plus pilots plus header symbols equals symbols in, per
+polarization, with none lost or duplicated.
+
+Interrupt
+~~~~~~~~~
+
+``irq`` is high while any bit of ``IRQ_STATUS`` is set whose bit in
+``IRQ_ENABLE`` is set. It is a flop output.
+
+Frame format
+------------
+
+A frame is 16,384 symbols per polarization, numbered 0 to 16,383. Both
+polarizations share the layout.
+
+* Symbols 0 to 63 are the QPSK header.
+* Symbol ``i`` ≥ 64 is a QPSK pilot when ``(i − 64) mod S = 0``, where S is
+  the pilot spacing (16 to 128). With S = 128 a frame has 128 pilots.
+* Every other symbol is payload in the frame's format.
+
+Header and pilot values come from one PRBS per polarization, x^15 + x^14 + 1,
+restarted at symbol 0 of every frame with that polarization's seed. The
+generator holds a 15-bit state ``s``. Each step forms ``b = s[14] xor
+s[13]``, shifts ``s = {s[13:0], b}`` and outputs ``b``. Symbol ``i`` takes
+output bits ``2i`` and ``2i + 1`` (counting from 0 after the restart), the
+first for the in-phase and the second for the quadrature component. Bit 0
+maps to +``UNIT_QPSK`` and bit 1 to −``UNIT_QPSK``. The generator runs over
+every symbol of the frame, so a pilot at index ``i`` takes the bits of index
+``i`` whatever the pilot spacing.
+
+===========  ========  ==========================================
+Seed         Default   Note
+===========  ========  ==========================================
+SEED_X       0x6EDD    X header and pilots
+SEED_Y       0x521D    Y header and pilots
+===========  ========  ==========================================
+
+With the default seeds the largest sidelobe of either header's
+autocorrelation and of their cross-correlation at any lag is 25.6, against a
+peak of 128 (in units of UNIT_QPSK², for 64 symbols).
+
+Commits
+-------
+
+Configuration registers are shadowed. Software writes the shadows, which take
+no effect, and then writes ``COMMIT.GO``. The commit proceeds in steps:
+
+1. The shadows are copied into the active registers in one cycle and
+   ``STATUS.COMMIT_BUSY`` is set.
+2. The dispersion compensator fills its idle coefficient bank from the new
+   active dispersion. This takes ``FFT_N``/4 + 2 cycles.
+3. The next block that the front end accepts after the bank is ready is the
+   marked block. The marker travels with the data. Each unit from the front
+   end to the frequency offset estimator switches to the new configuration at
+   the marked block (timing recovery moves the marker to its output block
+   holding the marked block's first sample).
+4. The frame synchronizer takes the new frame configuration into the idle
+   copy at the marker and applies it from the first frame start after the
+   marker while locked, or from the marker itself while unlocked. Units after
+   it select the copy per lane, so a format or pilot spacing change lands
+   exactly on the first symbol of a frame.
+5. ``COMMIT_BUSY`` clears when the first block that uses the new copy on
+   lane 0 has passed the demapper's LLR stage. At that point no symbol that
+   uses the old copy is left in the slice, and ``IRQ_STATUS.COMMIT_DONE`` is
+   set.
+
+A ``COMMIT.GO`` written while busy is held pending and starts when busy
+clears. Further writes while one is pending are merged into it. A write to a
+shadow register while busy is accepted and takes effect at the next commit.
+The dispersion compensator's bank swap, one-shot commands and any other
+action taken at the marker therefore always land on a block that the
+reference model can name, whatever the idle pattern.
+
+If the repacker drops the marked block, the marker moves to the next output
+block. A soft reset ends a commit in progress: the active registers keep the
+values it copied, the marker state and busy clear, and the units load both
+copies from the active registers.
+
+Resets
+------
+
+``rst_n`` is asserted asynchronously and released through a two-flop
+synchronizer. It resets every register of the slice to the reset values in
+the register map. While it is low the APB slave completes no transfer
+(``apb_pready`` stays low), ADC blocks are ignored and ``fec_valid`` is low.
+
+The datapath soft reset, ``CONTROL.SOFT_RESET``, holds every datapath unit
+(front end to demapper) in reset while the APB slave, the registers, the
+interrupt state and loss-of-signal detection keep working. While it is held,
+ADC blocks are ignored, ``fec_valid`` is low, every configuration copy loads
+from the active registers, and the feedback buffers, loops, taps, counters
+and the frame synchronizer's lock return to their reset state. Its release
+is synchronized like ``rst_n``, and the first block accepted after it is
+sequence 0. An APB access in the first cycle after either reset ends
+completes normally.
+
+Registers
+---------
+
+The register map, access types, reset values and the outcome of requests
+that meet on one register are given below.
+
+Every register is 32 bits wide at a word-aligned byte address. Bits 1:0 of
+``apb_paddr`` are ignored, so an unaligned address reaches the word that
+contains it. Reserved bits and fields read as 0 and ignore writes.
+
+The access types are:
+
+======  ==================================================================
+Access  Meaning
+======  ==================================================================
+RW      read and write
+RO      read only, a write completes with ``apb_pslverr`` and no effect
+W1C     read, and writing 1 to a bit clears it
+WO      write only, a read returns 0 without an error
+======  ==================================================================
+
+Configuration registers (0x100 to 0x2FF) are shadowed. A read returns the
+shadow, and the units see the active copy, which changes only at a commit
+(see Commits). Registers outside that range are not shadowed and act
+at once.
+
+Register map
+~~~~~~~~~~~~
+
+The reset value of ``LANES`` is the build's LANES (0x80, 0x10 or 0x08). The
+offsets 0x080 to 0x0FF are kept free for the acquisition sequencer and those
+from 0x400 up for the performance monitor.
+
+======  ======================  ======  ===========  ========
+Offset  Name                    Access  Reset        Shadowed
+======  ======================  ======  ===========  ========
+0x000   ID                      RO      0x46440100   no
+0x004   LANES                   RO      LANES        no
+0x008   CONTROL                 RW      0x00000000   no
+0x00C   COMMIT                  WO      0x00000000   no
+0x040   STATUS                  RO      0x00000005   no
+0x044   IRQ_STATUS              W1C     0x00000000   no
+0x048   IRQ_ENABLE              RW      0x00000000   no
+0x04C   LOS_THRESHOLD           RW      0x00000040   no
+0x050   LOS_COUNT               RW      0x00000040   no
+0x100   FE_CONTROL              RW      0x00088807   yes
+0x104   FE_SKEW_INT             RW      0x00000000   yes
+0x108   FE_SKEW_FRAC            RW      0x00000000   yes
+0x10C   FE_POWER_TARGET         RW      0x00040000   yes
+0x140   CDC_BETA                RW      0x00000000   yes
+0x144   CDC_SCAN_BLOCKS         RW      0x00000010   yes
+0x148   CDC_COMMAND             RW      0x00000000   yes
+0x180   TR_CONTROL              RW      0x00000005   yes
+0x184   TR_GAIN                 RW      0x0E060A04   yes
+0x1C0   EQ_CONTROL              RW      0x00000060   yes
+0x1C4   EQ_MU                   RW      0x000D0C0C   yes
+0x1C8   EQ_GUARD                RW      0x00408000   yes
+0x1CC   EQ_COMMAND              RW      0x00000000   yes
+0x200   FOE_FREQ_BASE           RW      0x00000000   yes
+0x204   FOE_CONTROL             RW      0x00000801   yes
+0x208   FOE_SEARCH_COARSE       RW      0x00451EB5   yes
+0x20C   FOE_SEARCH_FINE         RW      0x0006E978   yes
+0x210   FOE_COMMAND             RW      0x00000000   yes
+0x240   FS_LOCK                 RW      0x00400302   yes
+0x244   FRAME_FORMAT            RW      0x00002000   yes
+0x248   FRAME_SEED_X            RW      0x00006EDD   yes
+0x24C   FRAME_SEED_Y            RW      0x0000521D   yes
+0x250   FRAME_CPR               RW      0x00000071   yes
+0x254   FRAME_DEMAP             RW      0x00000044   yes
+0x300   FE_POWER                RO      0x00000000   no
+0x304   CDC_STATUS              RO      0x00000000   no
+0x308   CDC_SCAN_BETA           RO      0x00000000   no
+0x30C   TR_CLOCK_OFFSET         RO      0x00000000   no
+0x310   TR_OVERFLOW_COUNT       RO      0x00000000   no
+0x314   EQ_CENTROID             RO      0x00000000   no
+0x318   EQ_SINGULARITY_COUNT    RO      0x00000000   no
+0x31C   FOE_FREQ                RO      0x00000000   no
+0x320   FS_STATUS               RO      0x00000000   no
+0x324   CPR_SLIP_COUNT          RO      0x00000000   no
+======  ======================  ======  ===========  ========
+
+Every other address below 0x1000 is unmapped.
+
+Identification and control
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+======================  =====  ==================================================
+Register, field         Bits   Meaning
+======================  =====  ==================================================
+ID                      31:16  0x4644, the characters "FD"
+ID                      15:8   release, 0x01
+ID                      7:0    revision, 0x00
+LANES                   15:0   symbols per cycle per polarization of this build
+CONTROL.SOFT_RESET      0      holds the datapath in reset while set
+COMMIT.GO               0      writing 1 requests a commit, writing 0 has no effect
+======================  =====  ==================================================
+
+Interrupts and status
+~~~~~~~~~~~~~~~~~~~~~
+
+``STATUS`` reads 0x00000005 after ``rst_n``, because the automatic commit is
+busy and no signal has been seen yet.
+
+======================  =====  ==================================================
+Register, field         Bits   Meaning
+======================  =====  ==================================================
+STATUS.COMMIT_BUSY      0      a commit is in progress, including the automatic one
+STATUS.COMMIT_PENDING   1      a ``COMMIT.GO`` waits for the current commit
+STATUS.LOS              2      loss of signal, 1 after ``rst_n``
+STATUS.FRAME_LOCK       3      the frame synchronizer is locked
+STATUS.SOFT_RESET       4      copy of ``CONTROL.SOFT_RESET``
+STATUS                  15:8   reserved for the acquisition sequencer state
+LOS_THRESHOLD           15:0   mean square ADC sample below which a block is weak
+LOS_COUNT               15:0   consecutive blocks that set or clear ``LOS``
+======================  =====  ==================================================
+
+``IRQ_STATUS`` and ``IRQ_ENABLE`` share one bit layout. A status bit is set
+by its event and stays set until software writes 1 to it. Bits 10 and 11 are
+reserved for the acquisition sequencer, and bits 31:12 are reserved.
+
+=====  ===============  =============================================================
+Bit    Name             Set by
+=====  ===============  =============================================================
+0      LOS_SET          ``STATUS.LOS`` rising
+1      LOS_CLEAR        ``STATUS.LOS`` falling
+2      FRAME_LOCK       the frame synchronizer locking
+3      FRAME_UNLOCK     the frame synchronizer losing lock
+4      TR_OVERFLOW      the timing recovery repacker dropping a block
+5      EQ_SINGULARITY   the equalizer reloading its Y row after a singularity
+6      COMMIT_DONE      a commit finishing, the automatic one included
+7      CPR_SLIP         a cycle slip corrected on either polarization
+8      CDC_SCAN_DONE    the dispersion scan finishing
+9      FOE_SEARCH_DONE  the frequency search finishing
+10     reserved         acquisition done (later release)
+11     reserved         acquisition timeout (later release)
+=====  ===============  =============================================================
+
+An event that reaches control in cycle t sets its status bit at the end of
+cycle t + 1, and ``irq`` follows the status and enable registers one cycle
+later. The loss-of-signal rule is given in the control section of the
+datapath specification.
+
+Front end
+~~~~~~~~~
+
+Tributary t of the skew registers is XI, XQ, YI and YQ for t = 0, 1, 2 and 3,
+and it maps to index t of ``skew_int`` and ``skew_frac`` in ``fe_cfg_t``.
+
+===========================  =========  ==============================================
+Register, field              Bits       Meaning
+===========================  =========  ==============================================
+FE_CONTROL.DC_ENABLE         0          DC removal loop on
+FE_CONTROL.GAIN_ENABLE       1          gain normalization loop on
+FE_CONTROL.ORTH_ENABLE       2          Gram-Schmidt loop on
+FE_CONTROL.DC_SHIFT          11:8       DC loop gain shift
+FE_CONTROL.GAIN_SHIFT        15:12      gain loop gain shift
+FE_CONTROL.ORTH_SHIFT        19:16      orthogonalization loop gain shift
+FE_SKEW_INT.TRIB\ *t*        8t+2:8t    integer skew of tributary t in samples
+FE_SKEW_FRAC.TRIB\ *t*       8t+5:8t    fractional skew of tributary t, in 1/64 sample
+FE_POWER_TARGET              23:0       gain loop power target
+===========================  =========  ==============================================
+
+Dispersion compensator
+~~~~~~~~~~~~~~~~~~~~~~
+
+===========================  =====  ==============================================
+Register, field              Bits   Meaning
+===========================  =====  ==============================================
+CDC_BETA                     31:0   dispersion coefficient ``beta``, signed
+CDC_SCAN_BLOCKS              15:0   blocks accumulated per scan
+CDC_COMMAND.SCAN_START       0      one-shot, starts a dispersion scan
+===========================  =====  ==============================================
+
+Timing recovery
+~~~~~~~~~~~~~~~
+
+===========================  =====  ==============================================
+Register, field              Bits   Meaning
+===========================  =====  ==============================================
+TR_CONTROL.LOOP_ENABLE       0      timing loop on
+TR_CONTROL.TRACK             1      tracking gains instead of acquisition gains
+TR_CONTROL.CENTROID_ENABLE   2      equalizer centroid added to the loop error
+TR_GAIN.KP_SHIFT_ACQ         4:0    proportional gain shift, acquisition
+TR_GAIN.KI_SHIFT_ACQ         12:8   integral gain shift, acquisition
+TR_GAIN.KP_SHIFT_TRK         20:16  proportional gain shift, tracking
+TR_GAIN.KI_SHIFT_TRK         28:24  integral gain shift, tracking
+===========================  =====  ==============================================
+
+Equalizer
+~~~~~~~~~
+
+The equalizer takes its constellation from ``FRAME_FORMAT.FORMAT``, which
+drives both ``eq_cfg_t.format`` and ``frame_cfg_t.format``.
+
+===========================  =====  ==============================================
+Register, field              Bits   Meaning
+===========================  =====  ==============================================
+EQ_CONTROL.MODE              1:0    0 CMA, 1 RDE, 2 decision-directed LMS
+EQ_CONTROL.FREEZE            4      taps held
+EQ_CONTROL.GUARD_ENABLE      5      singularity guard on
+EQ_CONTROL.CENTER_ENABLE     6      tap centering on
+EQ_MU.MU_SHIFT_CMA           4:0    step size shift, CMA
+EQ_MU.MU_SHIFT_RDE           12:8   step size shift, RDE
+EQ_MU.MU_SHIFT_DD            20:16  step size shift, decision-directed
+EQ_GUARD.THRESHOLD           15:0   cross-correlation threshold of the guard
+EQ_GUARD.BLOCKS              23:16  blocks above the threshold that trigger a reload
+EQ_COMMAND.TAP_INIT          0      one-shot, taps back to centre spikes
+EQ_COMMAND.ROW_EXCHANGE      1      one-shot, swaps the X and Y rows
+EQ_COMMAND.Y_SHIFT           7:4    one-shot, signed Y-row shift in symbols, 0 is none
+===========================  =====  ==============================================
+
+Frequency offset estimator
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Frequency words are in turns per symbol times 2^32. The default steps are
+45 MHz and 4.5 MHz at 42.67 GBd.
+
+===========================  =====  ==============================================
+Register, field              Bits   Meaning
+===========================  =====  ==============================================
+FOE_FREQ_BASE                31:0   base frequency word, signed
+FOE_CONTROL.TRACK_ENABLE     0      pilot tracking loop on
+FOE_CONTROL.KI_SHIFT         12:8   tracking loop gain shift
+FOE_SEARCH_COARSE            23:0   coarse search step
+FOE_SEARCH_FINE              23:0   fine search step
+FOE_COMMAND.SEARCH_START     0      one-shot, starts a frequency search
+===========================  =====  ==============================================
+
+Frame synchronizer and frame configuration
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``FS_LOCK`` maps to ``fs_cfg_t``, and the ``FRAME_*`` registers map to
+``frame_cfg_t``, which the frame synchronizer applies at a frame start.
+
+===========================  =====  ==============================================
+Register, field              Bits   Meaning
+===========================  =====  ==============================================
+FS_LOCK.LOCK_HITS            3:0    consecutive header hits to lock (K), 1 to 15
+FS_LOCK.UNLOCK_MISSES        11:8   consecutive misses to unlock (M), 1 to 15
+FS_LOCK.THRESHOLD            23:16  header detection threshold
+FRAME_FORMAT.FORMAT          1:0    0 QPSK, 1 16QAM, 2 64QAM
+FRAME_FORMAT.SPACING         15:8   pilot spacing S, 16 to 128
+FRAME_FORMAT.BLIND           16     blind carrier recovery, no pilots
+FRAME_SEED_X                 14:0   X polarization PRBS seed
+FRAME_SEED_Y                 14:0   Y polarization PRBS seed
+FRAME_CPR.AVG_M              1:0    pilot reference averaging M, 0 to 2
+FRAME_CPR.WINDOW_N           7:4    phase search window half-width N
+FRAME_CPR.ML_STAGES          9:8    ML stages, 0 to 2
+FRAME_CPR.BPS_16             12     16 test angles instead of 8
+FRAME_CPR.TRIANGULAR         13     triangular window instead of rectangular
+FRAME_DEMAP.NOISE_SHIFT      3:0    noise estimate averaging shift
+FRAME_DEMAP.LLR_SHIFT        7:4    LLR scaling shift
+===========================  =====  ==============================================
+
+A field with a range keeps its value inside it. A write of a value above
+the range stores the largest legal value and one below it stores the
+smallest, so ``FORMAT`` = 3 stores 2, ``SPACING`` = 200 stores 128 and
+``LOCK_HITS`` = 0 stores 1. ``EQ_CONTROL.MODE``, ``AVG_M`` and
+``ML_STAGES`` follow the same rule, and a read returns the stored value.
+
+Status readbacks
+~~~~~~~~~~~~~~~~
+
+The readbacks show each unit's status one cycle after it reaches control.
+A signed value alone in a register is sign-extended to 32 bits. The three
+counters count events modulo 2^16, are cleared only by ``rst_n`` and keep
+counting through a soft reset.
+
+===============================  =====  ==============================================
+Register, field                  Bits   Meaning
+===============================  =====  ==============================================
+FE_POWER                         31:0   power of the last block the front end reported
+CDC_STATUS.BANK_READY            0      the idle coefficient bank is filled
+CDC_SCAN_BETA                    31:0   best dispersion of the last scan, signed
+TR_CLOCK_OFFSET                  31:0   timing loop integrator, signed
+TR_OVERFLOW_COUNT                15:0   repacker overflows
+EQ_CENTROID                      31:0   tap centroid offset, signed
+EQ_SINGULARITY_COUNT             15:0   singularity reloads
+FOE_FREQ                         31:0   frequency word in use, signed
+FS_STATUS.LOCK                   0      frame lock
+FS_STATUS.HEADER_FOUND           1      a header pair was reported since the last reset
+FS_STATUS.SWAP                   2      X header found on the Y output
+FS_STATUS.QUADRANT_X             5:4    quadrant of the X header
+FS_STATUS.QUADRANT_Y             7:6    quadrant of the Y header
+FS_STATUS.LANE_DISTANCE          15:8   lane distance between the headers, signed
+CPR_SLIP_COUNT.X                 15:0   slips corrected on X
+CPR_SLIP_COUNT.Y                 31:16  slips corrected on Y
+===============================  =====  ==============================================
+
+Access timing and errors
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The slave has no wait states. ``apb_pready`` is high in every access phase,
+and a write takes effect at the end of its access phase, so the next
+transfer already sees it. A read returns the register contents at the end
+of the cycle before its access phase completes, which is the setup phase
+except in the case of a wait state after ``rst_n`` (below). ``apb_prdata``
+is 0 outside a read access phase.
+
+A transfer to an unmapped address, or a write to an RO register, completes
+with ``apb_pslverr`` high and has no effect, and an unmapped read returns 0.
+``apb_pprot`` is ignored.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+========================================  ==============================================================
+Case                                      Outcome
+========================================  ==============================================================
+W1C write and event on one bit            the event wins and the bit stays set
+``COMMIT.GO`` while busy                  ``COMMIT_PENDING`` is set and further writes merge into it.
+                                          The pending commit starts in the cycle after
+                                          ``COMMIT_BUSY`` clears and copies the shadows as they are then.
+``COMMIT.GO`` during soft reset           held pending until the automatic commit after the release ends
+Write to a shadow while busy              accepted, and taken by the next commit
+Write to a shadow in the copy cycle       stored in the shadow, not part of that copy
+One-shot fields                           cleared in the shadow in the copy cycle, unless the same cycle
+                                          writes them, and cleared in the active copy when the commit
+                                          finishes
+Partial write (``apb_pstrb``)             only the strobed bytes change, range rules apply to the merged
+                                          field, and W1C and ``GO`` act only in strobed bytes.
+                                          A write with no strobe changes nothing and completes normally.
+Write to an RO register                   ``apb_pslverr``, no effect
+Unmapped address                          ``apb_pslverr``, no effect, a read returns 0
+Read of ``COMMIT``                        returns 0, no error
+Access right after ``rst_n`` ends         completes normally. Its access phase has one wait state if its
+                                          setup phase fell in the last reset cycle.
+Access right after soft reset ends        completes normally with no wait state
+Soft reset during a commit                the active copy keeps the copied values, busy and the marker
+                                          state clear, ``COMMIT_DONE`` is not set and a pending request
+                                          stays pending. The automatic commit runs after the release.
+Soft reset as a commit finishes           soft reset wins and ``COMMIT_DONE`` is not set
+Write to ``LOS_*`` during a run           used from the next block, the run count is kept
+========================================  ==============================================================

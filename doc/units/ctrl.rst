@@ -1,0 +1,156 @@
+Control
+=======
+
+Control holds the APB4 slave, the register file with its shadow and active
+copies, the commit sequencer, loss-of-signal detection and the interrupt
+status. It has no datapath arithmetic. This section gives the cycle timing
+that the testbench and the reference model need. The register map and the
+outcome of requests that meet on one register are in the Registers section of
+the interface specification.
+
+Cycles are counted on ``clk``. A register written at the end of cycle t shows
+its new value in cycle t + 1. Control registers every unit status input once,
+so an input that is high in cycle t is seen by control in cycle t + 1. An APB
+write acts at the end of its access phase.
+
+Configuration outputs
+---------------------
+
+Each ``ctrl_*_cfg`` output is the active copy, straight from its flops.
+``eq_cfg_t.format`` and ``frame_cfg_t.format`` both come from
+``FRAME_FORMAT.FORMAT``. After ``rst_n`` the shadow and active copies hold
+the reset values of the register map.
+
+Commit sequence
+---------------
+
+The sequencer has six states:
+
+========  =====  =============================================================
+State     Busy   Meaning
+========  =====  =============================================================
+START     yes    waiting 8 cycles after a reset before the automatic commit
+IDLE      no     no commit in progress
+PREPARE   yes    the compensator fills its idle bank
+ARMED     yes    the front end marks the next block it accepts
+MARKED    yes    the marker travels to the demapper
+HOLD      no     ``CONTROL.SOFT_RESET`` is set
+========  =====  =============================================================
+
+``STATUS.COMMIT_BUSY`` reads 1 in START, PREPARE, ARMED and MARKED.
+
+A software commit starts in the cycle t in which the sequencer is IDLE and
+either a ``COMMIT.GO`` write completes or ``COMMIT_PENDING`` is set. At the
+end of cycle t:
+
+* every active register loads its shadow (the shadows as they are before
+  any write in cycle t),
+* every one-shot field of the shadows clears, unless an APB write in cycle t
+  sets it again,
+* ``COMMIT_PENDING`` clears,
+* the state becomes PREPARE.
+
+``ctrl_cdc_prepare`` is then high for exactly cycle p = t + 1, together with
+the new active values. In each cycle c ≥ p + 4 of PREPARE, control looks at
+the ``bank_ready`` it registered from cycle c − 1. The first cycle c in
+which that bit is 1 ends PREPARE, and ``ctrl_fe_commit`` is high for exactly
+cycle c + 1 while the state becomes ARMED. The compensator must therefore
+clear ``bank_ready`` no later than cycle p + 2 and keep it clear until its
+idle bank holds the new coefficients. The front end marks the first block
+it accepts after cycle c + 1 and pulses ``fe_ctrl_marked`` in the cycle
+after that block. When control sees that pulse the state becomes MARKED.
+
+When control sees ``dm_ctrl_status.commit_done`` in MARKED (the pulse was in
+cycle d, so control acts in cycle d + 1), at the end of cycle d + 1 the state
+returns to IDLE, busy clears, ``IRQ_STATUS.COMMIT_DONE`` is set and every
+one-shot field of the active copy clears. A pending commit starts in cycle
+d + 2. A ``commit_done`` seen in any other state is ignored.
+
+The commit sequence is a single request at a time on purpose, because only
+one marker can be in flight and every later ``COMMIT.GO`` merges into the
+pending flag.
+
+Automatic commit after a reset
+------------------------------
+
+After ``rst_n`` the state is START with its count at 0, and the count rises
+by one per cycle. In the cycle in which the count is 7, control starts a
+commit as above except that the active registers keep their values and the
+shadows are untouched. Counting the first cycle in which control's
+``rst_n`` is high as cycle 0, ``ctrl_cdc_prepare`` is high in cycle 8.
+
+Setting ``CONTROL.SOFT_RESET`` sends the state to HOLD at the end of the
+access phase, from any state. In HOLD both pulses are low, busy is clear and
+``COMMIT_PENDING`` keeps its value. Clearing the bit in cycle w sends the
+state to START at the end of cycle w, so the automatic commit's
+``ctrl_cdc_prepare`` is high in cycle w + 9. The datapath leaves its reset in
+cycle w + 3, through its two-flop synchronizer. A ``COMMIT.GO`` in START or
+HOLD sets ``COMMIT_PENDING``, and that commit runs after the automatic one.
+
+Loss of signal
+--------------
+
+``LOS`` is 1 after ``rst_n``. Every valid ``fe_ctrl_status`` is one block.
+A block holds 8·LANES ADC samples, so ``LOS_THRESHOLD`` is compared as a
+mean square per sample. A block is weak when
+``power < LOS_THRESHOLD · 8 · LANES`` (unsigned, exact) and strong
+otherwise. The default of 64 is an ADC RMS of 8 LSB, 12 dB below the
+front end's nominal input of 32 LSB.
+
+In addition, 4,096 consecutive cycles in which control sees no valid
+``fe_ctrl_status`` count as one weak block, and the idle count then starts
+again from 0. The idle count also restarts at every valid block, so a
+stopped input or a held soft reset raises ``LOS`` after about
+``LOS_COUNT`` · 4,096 cycles.
+
+A 16-bit run count starts at 0. For each block:
+
+* if the block is weak and ``LOS`` is 1, or strong and ``LOS`` is 0, the run
+  count returns to 0,
+* otherwise, if the run count plus one is at least ``LOS_COUNT``, ``LOS``
+  toggles and the run count returns to 0,
+* otherwise the run count rises by one.
+
+So ``LOS_COUNT`` = 0 acts as 1. A block seen in cycle t updates ``LOS`` at
+the end of cycle t, and a change of ``LOS`` sets ``IRQ_STATUS.LOS_SET`` or
+``IRQ_STATUS.LOS_CLEAR`` at the same edge. Soft reset does not touch this
+state.
+
+Interrupts
+----------
+
+Each status event is a one-cycle pulse. An event at the ``fd_ctrl`` input in
+cycle t is seen in cycle t + 1 and sets its ``IRQ_STATUS`` bit at the end of
+cycle t + 1. A W1C write in the same cycle does not clear a bit that is being
+set. ``irq`` is a flop, high in cycle t + 1 when ``IRQ_STATUS`` and
+``IRQ_ENABLE`` share a set bit in cycle t.
+
+=================  ==================================================
+Bit                Event
+=================  ==================================================
+LOS_SET            ``LOS`` changes from 0 to 1
+LOS_CLEAR          ``LOS`` changes from 1 to 0
+FRAME_LOCK         ``fs_ctrl_status.locked_event``
+FRAME_UNLOCK       ``fs_ctrl_status.unlocked_event``
+TR_OVERFLOW        ``tr_ctrl_status.overflow``
+EQ_SINGULARITY     ``eq_ctrl_status.singularity``
+COMMIT_DONE        a commit ends in MARKED as above
+CPR_SLIP           ``cpr_ctrl_status.slip_x`` or ``slip_y``
+CDC_SCAN_DONE      ``cdc_ctrl_status.scan_done``
+FOE_SEARCH_DONE    ``foe_ctrl_status.search_done``
+=================  ==================================================
+
+The counters ``TR_OVERFLOW_COUNT``, ``EQ_SINGULARITY_COUNT`` and
+``CPR_SLIP_COUNT`` add one for each pulse of their event, at the same edge as
+the status bit.
+
+Resets
+------
+
+``rst_n`` returns every register, the sequencer, the loss-of-signal state and
+the interrupt state to their reset values, and control's outputs are low or
+at their reset values while it is held. The soft reset acts on the commit
+sequencer as described above and clears ``FS_STATUS.HEADER_FOUND``. The
+other registers, the active copy, the interrupt state, the counters and
+loss-of-signal detection keep working, and the readbacks show the units'
+reset status.

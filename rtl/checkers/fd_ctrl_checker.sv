@@ -1,0 +1,177 @@
+// Commit, interrupt and configuration invariants of the control unit. Each
+// property is one expression over the current cycle and a few history flops.
+module fd_ctrl_checker
+  import fd_pkg::*;
+  import fd_ctrl_pkg::*;
+(
+    input logic          clk,
+    input logic          rst_n,
+    input logic          ctrl_soft_reset,
+    input logic          ctrl_cdc_prepare,
+    input logic          ctrl_fe_commit,
+    input logic          cdc_bank_ready_q,
+    input logic          dm_commit_done_q,
+    input commit_state_e commit_state,
+    input logic          commit_regs_busy,
+    input logic          commit_regs_pending,
+    input logic          commit_cfg_copy,
+    input logic          commit_cfg_finish,
+    input logic          regs_commit_soft_reset_next,
+    input irq_vec_t      event_irq_set,
+    input irq_vec_t      irq_regs_status,
+    input irq_vec_t      regs_irq_enable,
+    input logic          irq,
+    input cfg_set_t      cfg_active
+);
+
+  localparam int SINCE_W = 4;
+  localparam int FE_COMMIT_GAP = PREPARE_GUARD_CYCLES + 1;
+
+  // Low during rst_n, so the properties need no reset term of their own
+  logic checking_q;
+  logic prepare_q;
+  logic fe_commit_q;
+  logic prepared_q;
+  logic issued_q;
+  logic in_flight_q;
+  logic bank_ready_seen_q;
+  logic [SINCE_W-1:0] since_prepare_q;
+  logic irq_expected_q;
+  irq_vec_t event_q;
+  cfg_set_t active_past_q;
+  logic copy_q;
+  logic finish_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checking_q <= 1'b0;
+      prepare_q <= 1'b0;
+      fe_commit_q <= 1'b0;
+      prepared_q <= 1'b0;
+      issued_q <= 1'b0;
+      in_flight_q <= 1'b0;
+      bank_ready_seen_q <= 1'b0;
+      since_prepare_q <= '0;
+      irq_expected_q <= 1'b0;
+      event_q <= '0;
+      active_past_q <= CFG_RESET;
+      copy_q <= 1'b0;
+      finish_q <= 1'b0;
+    end else begin
+      checking_q <= 1'b1;
+      prepare_q <= ctrl_cdc_prepare;
+      fe_commit_q <= ctrl_fe_commit;
+      prepared_q <= ~regs_commit_soft_reset_next & ~ctrl_fe_commit
+                    & (prepared_q | ctrl_cdc_prepare);
+      issued_q <= ~ctrl_cdc_prepare & (issued_q | ctrl_fe_commit);
+      in_flight_q <= ~regs_commit_soft_reset_next & ~commit_cfg_finish
+                     & (in_flight_q | ctrl_fe_commit);
+      bank_ready_seen_q <= cdc_bank_ready_q;
+      if (ctrl_cdc_prepare) begin
+        since_prepare_q <= SINCE_W'(1);
+      end else if (since_prepare_q != '1) begin
+        since_prepare_q <= since_prepare_q + 1'b1;
+      end
+      irq_expected_q <= |(irq_regs_status & regs_irq_enable);
+      event_q <= event_irq_set;
+      active_past_q <= cfg_active;
+      copy_q <= commit_cfg_copy;
+      finish_q <= commit_cfg_finish;
+    end
+  end
+
+  // Commit handshake
+  prepare_is_a_pulse :
+  assert property (@(posedge clk) !checking_q || !(ctrl_cdc_prepare && prepare_q));
+
+  fe_commit_is_a_pulse :
+  assert property (@(posedge clk) !checking_q || !(ctrl_fe_commit && fe_commit_q));
+
+  fe_commit_after_prepare :
+  assert property (@(posedge clk) !checking_q || !ctrl_fe_commit || prepared_q);
+
+  fe_commit_after_bank_ready :
+  assert property (@(posedge clk) !checking_q || !ctrl_fe_commit || bank_ready_seen_q);
+
+  fe_commit_after_guard :
+  assert property (@(posedge clk) !checking_q || !ctrl_fe_commit
+                   || since_prepare_q >= SINCE_W'(FE_COMMIT_GAP));
+
+  one_fe_commit_per_commit :
+  assert property (@(posedge clk) !checking_q || !(ctrl_fe_commit && issued_q));
+
+  busy_while_marker_in_flight :
+  assert property (@(posedge clk) !checking_q || !in_flight_q || commit_regs_busy);
+
+  busy_with_prepare :
+  assert property (@(posedge clk) !checking_q || !ctrl_cdc_prepare || commit_regs_busy);
+
+  // The datapath can finish a commit in the cycle that sets the soft reset, and
+  // control sees that pulse one cycle later in HOLD, where it is ignored.
+  commit_done_only_in_flight :
+  assert property (@(posedge clk) !checking_q || !dm_commit_done_q || in_flight_q
+                   || ctrl_soft_reset);
+
+  copy_only_when_idle :
+  assert property (@(posedge clk) !checking_q || !commit_cfg_copy || commit_state == COMMIT_IDLE);
+
+  pending_starts_when_idle :
+  assert property (@(posedge clk) !checking_q || !commit_regs_pending
+                   || commit_state != COMMIT_IDLE || regs_commit_soft_reset_next
+                   || commit_cfg_copy);
+
+  // Soft reset
+  soft_reset_clears_busy :
+  assert property (@(posedge clk) !checking_q || !ctrl_soft_reset || !commit_regs_busy);
+
+  soft_reset_stops_pulses :
+  assert property (@(posedge clk) !checking_q || !ctrl_soft_reset
+                   || (!ctrl_cdc_prepare && !ctrl_fe_commit));
+
+  soft_reset_holds_sequencer :
+  assert property (@(posedge clk) !checking_q || ctrl_soft_reset == (commit_state == COMMIT_HOLD));
+
+  // Interrupts
+  irq_follows_status :
+  assert property (@(posedge clk) !checking_q || irq == irq_expected_q);
+
+  event_sets_status :
+  assert property (@(posedge clk) !checking_q || (irq_regs_status & event_q) == event_q);
+
+  // Active configuration
+  active_changes_at_commit :
+  assert property (@(posedge clk) !checking_q || cfg_active == active_past_q || copy_q || finish_q);
+
+  active_formats_agree :
+  assert property (@(posedge clk) !checking_q || cfg_active.eq.format == cfg_active.frame.format);
+
+  active_in_range :
+  assert property (@(posedge clk) !checking_q
+                   || (cfg_active.frame.spacing >= SPACING_W'(SPACING_MIN)
+                       && cfg_active.frame.spacing <= SPACING_W'(SPACING_MAX)
+                       && cfg_active.frame.format != 2'd3 && cfg_active.eq.mode != 2'd3
+                       && cfg_active.frame.avg_m != 2'd3 && cfg_active.frame.ml_stages != 2'd3
+                       && cfg_active.fs.lock_hits != '0 && cfg_active.fs.unlock_misses != '0));
+
+endmodule
+
+bind fd_ctrl fd_ctrl_checker u_ctrl_checker (
+    .clk                        (clk),
+    .rst_n                      (rst_n),
+    .ctrl_soft_reset            (ctrl_soft_reset),
+    .ctrl_cdc_prepare           (ctrl_cdc_prepare),
+    .ctrl_fe_commit             (ctrl_fe_commit),
+    .cdc_bank_ready_q           (cdc_status_q.bank_ready),
+    .dm_commit_done_q           (dm_commit_done_q),
+    .commit_state               (commit_state),
+    .commit_regs_busy           (commit_regs_busy),
+    .commit_regs_pending        (commit_regs_pending),
+    .commit_cfg_copy            (commit_cfg_copy),
+    .commit_cfg_finish          (commit_cfg_finish),
+    .regs_commit_soft_reset_next(regs_commit_soft_reset_next),
+    .event_irq_set              (event_irq_set),
+    .irq_regs_status            (irq_regs_status),
+    .regs_irq_enable            (regs_irq_enable),
+    .irq                        (irq),
+    .cfg_active                 (cfg_active)
+);

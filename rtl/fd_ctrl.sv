@@ -1,0 +1,312 @@
+// Slice control. An APB4 slave reaches the register file, whose configuration
+// shadows are copied into the active set by the commit sequencer and then follow
+// a marker down the datapath. Unit status is registered once on entry and feeds
+// the readbacks, the interrupt status and loss-of-signal detection. The soft
+// reset bit holds the datapath in reset while all of this keeps running.
+module fd_ctrl
+  import fd_pkg::*;
+  import fd_ctrl_pkg::*;
+(
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               apb_psel,
+    input  logic               apb_penable,
+    input  logic               apb_pwrite,
+    input  logic        [11:0] apb_paddr,
+    input  logic        [31:0] apb_pwdata,
+    input  logic        [ 3:0] apb_pstrb,
+    /* verilator lint_off UNUSED */
+    // Protection attributes carry no meaning for this slave
+    input  logic        [ 2:0] apb_pprot,
+    /* verilator lint_on UNUSED */
+    output logic               apb_pready,
+    output logic        [31:0] apb_prdata,
+    output logic               apb_pslverr,
+    output logic               irq,
+    output logic               ctrl_soft_reset,
+    output fe_cfg_t            ctrl_fe_cfg,
+    output cdc_cfg_t           ctrl_cdc_cfg,
+    output tr_cfg_t            ctrl_tr_cfg,
+    output eq_cfg_t            ctrl_eq_cfg,
+    output foe_cfg_t           ctrl_foe_cfg,
+    output fs_cfg_t            ctrl_fs_cfg,
+    output frame_cfg_t         ctrl_frame_cfg,
+    output logic               ctrl_fe_commit,
+    output logic               ctrl_cdc_prepare,
+    input  fe_status_t         fe_ctrl_status,
+    input  logic               fe_ctrl_marked,
+    input  cdc_status_t        cdc_ctrl_status,
+    input  tr_status_t         tr_ctrl_status,
+    input  eq_status_t         eq_ctrl_status,
+    input  foe_status_t        foe_ctrl_status,
+    input  fs_status_t         fs_ctrl_status,
+    input  cpr_status_t        cpr_ctrl_status,
+    /* verilator lint_off UNUSED */
+    // The frame output flag is for the performance monitor, not for control
+    input  dm_status_t         dm_ctrl_status
+    /* verilator lint_on UNUSED */
+);
+
+  // Unit status on entry
+  fe_status_t fe_status_q;
+  logic fe_marked_q;
+  cdc_status_t cdc_status_q;
+  tr_status_t tr_status_q;
+  eq_status_t eq_status_q;
+  foe_status_t foe_status_q;
+  fs_status_t fs_status_q;
+  cpr_status_t cpr_status_q;
+  logic dm_commit_done_q;
+  logic [POWER_W-1:0] fe_power_q;
+  logic header_found_q;
+
+  // APB and registers
+  logic apb_regs_write;
+  reg_addr_t apb_regs_addr;
+  reg_word_t apb_regs_wdata;
+  reg_strb_t apb_regs_wstrb;
+  reg_word_t regs_apb_read_data;
+  logic regs_apb_read_error;
+  logic regs_apb_write_error;
+  reg_word_t cfg_regs_read_word;
+  logic cfg_regs_read_hit;
+  cfg_set_t cfg_active;
+  logic regs_commit_go;
+  logic regs_commit_soft_reset_next;
+  irq_vec_t regs_irq_enable;
+  irq_vec_t regs_irq_clear;
+  logic [LOS_THRESHOLD_W-1:0] regs_los_threshold;
+  logic [LOS_COUNT_W-1:0] regs_los_count;
+
+  // Commit, loss of signal, interrupts
+  logic commit_cfg_copy;
+  logic commit_cfg_finish;
+  /* verilator lint_off UNUSED */
+  // Only the bound checker reads the sequencer state
+  commit_state_e commit_state;
+  /* verilator lint_on UNUSED */
+  logic commit_regs_busy;
+  logic commit_regs_pending;
+  logic los_regs_los;
+  logic los_irq_set;
+  logic los_irq_clear;
+  irq_vec_t event_irq_set;
+  irq_vec_t irq_regs_status;
+  event_count_t tr_overflow_count_q;
+  event_count_t eq_singularity_count_q;
+  event_count_t slip_count_x_q;
+  event_count_t slip_count_y_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_status_q <= '0;
+      fe_marked_q <= 1'b0;
+      cdc_status_q <= '0;
+      tr_status_q <= '0;
+      eq_status_q <= '0;
+      foe_status_q <= '0;
+      fs_status_q <= '0;
+      cpr_status_q <= '0;
+      dm_commit_done_q <= 1'b0;
+    end else begin
+      fe_status_q <= fe_ctrl_status;
+      fe_marked_q <= fe_ctrl_marked;
+      cdc_status_q <= cdc_ctrl_status;
+      tr_status_q <= tr_ctrl_status;
+      eq_status_q <= eq_ctrl_status;
+      foe_status_q <= foe_ctrl_status;
+      fs_status_q <= fs_ctrl_status;
+      cpr_status_q <= cpr_ctrl_status;
+      dm_commit_done_q <= dm_ctrl_status.commit_done;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_power_q <= '0;
+    end else if (fe_ctrl_status.valid) begin
+      fe_power_q <= fe_ctrl_status.power;
+    end
+  end
+
+  // A pair report is a pulse, so the readback keeps it until the next reset of either kind
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      header_found_q <= 1'b0;
+    end else if (ctrl_soft_reset | fs_status_q.header_found) begin
+      header_found_q <= ~ctrl_soft_reset;
+    end
+  end
+
+  // APB slave
+  fd_ctrl_apb u_apb (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .apb_psel            (apb_psel),
+      .apb_penable         (apb_penable),
+      .apb_pwrite          (apb_pwrite),
+      .apb_paddr           (apb_paddr),
+      .apb_pwdata          (apb_pwdata),
+      .apb_pstrb           (apb_pstrb),
+      .apb_pready          (apb_pready),
+      .apb_prdata          (apb_prdata),
+      .apb_pslverr         (apb_pslverr),
+      .regs_apb_read_data  (regs_apb_read_data),
+      .regs_apb_read_error (regs_apb_read_error),
+      .regs_apb_write_error(regs_apb_write_error),
+      .apb_regs_write      (apb_regs_write),
+      .apb_regs_addr       (apb_regs_addr),
+      .apb_regs_wdata      (apb_regs_wdata),
+      .apb_regs_wstrb      (apb_regs_wstrb)
+  );
+
+  // Configuration shadows and active set
+  fd_ctrl_cfg u_cfg (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .apb_cfg_write     (apb_regs_write),
+      .apb_cfg_addr      (apb_regs_addr),
+      .apb_cfg_wdata     (apb_regs_wdata),
+      .apb_cfg_wstrb     (apb_regs_wstrb),
+      .commit_cfg_copy   (commit_cfg_copy),
+      .commit_cfg_finish (commit_cfg_finish),
+      .cfg_active        (cfg_active),
+      .cfg_regs_read_word(cfg_regs_read_word),
+      .cfg_regs_read_hit (cfg_regs_read_hit)
+  );
+
+  // Other registers and read data
+  fd_ctrl_regs u_regs (
+      .clk                             (clk),
+      .rst_n                           (rst_n),
+      .apb_regs_write                  (apb_regs_write),
+      .apb_regs_addr                   (apb_regs_addr),
+      .apb_regs_wdata                  (apb_regs_wdata),
+      .apb_regs_wstrb                  (apb_regs_wstrb),
+      .regs_apb_read_data              (regs_apb_read_data),
+      .regs_apb_read_error             (regs_apb_read_error),
+      .regs_apb_write_error            (regs_apb_write_error),
+      .cfg_regs_read_word              (cfg_regs_read_word),
+      .cfg_regs_read_hit               (cfg_regs_read_hit),
+      .commit_regs_busy                (commit_regs_busy),
+      .commit_regs_pending             (commit_regs_pending),
+      .los_regs_los                    (los_regs_los),
+      .irq_regs_status                 (irq_regs_status),
+      .status_regs_fe_power            (fe_power_q),
+      .status_regs_cdc                 (cdc_status_q),
+      .status_regs_tr                  (tr_status_q),
+      .status_regs_eq                  (eq_status_q),
+      .status_regs_foe                 (foe_status_q),
+      .status_regs_fs                  (fs_status_q),
+      .status_regs_header_found        (header_found_q),
+      .status_regs_tr_overflow_count   (tr_overflow_count_q),
+      .status_regs_eq_singularity_count(eq_singularity_count_q),
+      .status_regs_slip_count_x        (slip_count_x_q),
+      .status_regs_slip_count_y        (slip_count_y_q),
+      .regs_commit_go                  (regs_commit_go),
+      .regs_commit_soft_reset_next     (regs_commit_soft_reset_next),
+      .regs_ctrl_soft_reset            (ctrl_soft_reset),
+      .regs_irq_enable                 (regs_irq_enable),
+      .regs_irq_clear                  (regs_irq_clear),
+      .regs_los_threshold              (regs_los_threshold),
+      .regs_los_count                  (regs_los_count)
+  );
+
+  // Commit sequencer
+  fd_ctrl_commit u_commit (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .regs_commit_go             (regs_commit_go),
+      .regs_commit_soft_reset_next(regs_commit_soft_reset_next),
+      .cdc_commit_bank_ready      (cdc_status_q.bank_ready),
+      .fe_commit_marked           (fe_marked_q),
+      .dm_commit_done             (dm_commit_done_q),
+      .commit_cfg_copy            (commit_cfg_copy),
+      .commit_cfg_finish          (commit_cfg_finish),
+      .commit_state               (commit_state),
+      .commit_regs_busy           (commit_regs_busy),
+      .commit_regs_pending        (commit_regs_pending),
+      .ctrl_cdc_prepare           (ctrl_cdc_prepare),
+      .ctrl_fe_commit             (ctrl_fe_commit)
+  );
+
+  // Loss of signal
+  fd_ctrl_los u_los (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .fe_los_status     (fe_status_q),
+      .regs_los_threshold(regs_los_threshold),
+      .regs_los_count    (regs_los_count),
+      .los_regs_los      (los_regs_los),
+      .los_irq_set       (los_irq_set),
+      .los_irq_clear     (los_irq_clear)
+  );
+
+  // Interrupt events
+  always_comb begin
+    event_irq_set = '0;
+    event_irq_set[IRQ_LOS_SET] = los_irq_set;
+    event_irq_set[IRQ_LOS_CLEAR] = los_irq_clear;
+    event_irq_set[IRQ_FRAME_LOCK] = fs_status_q.locked_event;
+    event_irq_set[IRQ_FRAME_UNLOCK] = fs_status_q.unlocked_event;
+    event_irq_set[IRQ_TR_OVERFLOW] = tr_status_q.overflow;
+    event_irq_set[IRQ_EQ_SINGULARITY] = eq_status_q.singularity;
+    event_irq_set[IRQ_COMMIT_DONE] = commit_cfg_finish;
+    event_irq_set[IRQ_CPR_SLIP] = cpr_status_q.slip_x | cpr_status_q.slip_y;
+    event_irq_set[IRQ_CDC_SCAN_DONE] = cdc_status_q.scan_done;
+    event_irq_set[IRQ_FOE_SEARCH_DONE] = foe_status_q.search_done;
+  end
+
+  fd_ctrl_irq u_irq (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .event_irq_set  (event_irq_set),
+      .regs_irq_clear (regs_irq_clear),
+      .regs_irq_enable(regs_irq_enable),
+      .irq_regs_status(irq_regs_status),
+      .irq            (irq)
+  );
+
+  // Event counters, wrapping
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tr_overflow_count_q <= '0;
+    end else if (tr_status_q.overflow) begin
+      tr_overflow_count_q <= tr_overflow_count_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eq_singularity_count_q <= '0;
+    end else if (eq_status_q.singularity) begin
+      eq_singularity_count_q <= eq_singularity_count_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slip_count_x_q <= '0;
+    end else if (cpr_status_q.slip_x) begin
+      slip_count_x_q <= slip_count_x_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slip_count_y_q <= '0;
+    end else if (cpr_status_q.slip_y) begin
+      slip_count_y_q <= slip_count_y_q + 1'b1;
+    end
+  end
+
+  // Active configuration
+  assign ctrl_fe_cfg = cfg_active.fe;
+  assign ctrl_cdc_cfg = cfg_active.cdc;
+  assign ctrl_tr_cfg = cfg_active.tr;
+  assign ctrl_eq_cfg = cfg_active.eq;
+  assign ctrl_foe_cfg = cfg_active.foe;
+  assign ctrl_fs_cfg = cfg_active.fs;
+  assign ctrl_frame_cfg = cfg_active.frame;
+
+endmodule

@@ -1,0 +1,77 @@
+// APB4 slave with no wait states. Read data, the ready and the error response
+// are registered in the cycle before the access phase, so every output is a
+// flop. A write acts at the end of its access phase.
+module fd_ctrl_apb
+  import fd_ctrl_pkg::*;
+(
+    input  logic      clk,
+    input  logic      rst_n,
+    input  logic      apb_psel,
+    input  logic      apb_penable,
+    input  logic      apb_pwrite,
+    /* verilator lint_off UNUSED */
+    // Bits 1:0 of the byte address are ignored, so every access is word aligned
+    input  reg_addr_t apb_paddr,
+    /* verilator lint_on UNUSED */
+    input  reg_word_t apb_pwdata,
+    input  reg_strb_t apb_pstrb,
+    output logic      apb_pready,
+    output reg_word_t apb_prdata,
+    output logic      apb_pslverr,
+    input  reg_word_t regs_apb_read_data,
+    input  logic      regs_apb_read_error,
+    input  logic      regs_apb_write_error,
+    output logic      apb_regs_write,
+    output reg_addr_t apb_regs_addr,
+    output reg_word_t apb_regs_wdata,
+    output reg_strb_t apb_regs_wstrb
+);
+
+  logic pready_q;
+  logic access_complete;
+  logic access_next;
+  logic transfer_error;
+  reg_word_t prdata_d;
+  reg_word_t prdata_q;
+  logic pslverr_q;
+
+  // Phases
+  assign access_complete = apb_psel & apb_penable & pready_q;
+
+  // The next cycle completes an access. Normally this is the setup phase, but an
+  // access phase that starts straight out of rst_n gets one wait state here.
+  assign access_next = apb_psel & ~access_complete;
+
+  assign transfer_error = apb_pwrite ? regs_apb_write_error : regs_apb_read_error;
+
+  always_comb begin
+    if (access_next & ~apb_pwrite & ~regs_apb_read_error) begin
+      prdata_d = regs_apb_read_data;
+    end else begin
+      prdata_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pready_q  <= 1'b0;
+      prdata_q  <= '0;
+      pslverr_q <= 1'b0;
+    end else begin
+      pready_q  <= access_next;
+      prdata_q  <= prdata_d;
+      pslverr_q <= access_next & transfer_error;
+    end
+  end
+
+  assign apb_pready = pready_q;
+  assign apb_prdata = prdata_q;
+  assign apb_pslverr = pslverr_q;
+
+  // Register writes
+  assign apb_regs_write = access_complete & apb_pwrite & ~regs_apb_write_error;
+  assign apb_regs_addr = {apb_paddr[ADDR_W-1:2], 2'b00};
+  assign apb_regs_wdata = apb_pwdata;
+  assign apb_regs_wstrb = apb_pstrb;
+
+endmodule
