@@ -49,10 +49,15 @@ ADC input
 
 A block is accepted on every cycle with ``adc_valid`` high, outside reset.
 Sample ``2k`` and ``2k + 1`` of a block belong to nominal symbol ``k``. The
-ADC gearbox must leave ``adc_valid`` low on at least 150 cycles per million,
-because timing recovery needs idle cycles to insert the surplus samples of a
-transmitter that is up to 100 ppm fast. The testbench drives a 200 ppm idle
-rate by default. If an integration breaks this rule, the repacker drops a
+ADC gearbox must leave ``adc_valid`` low at least once in every 6,666
+consecutive cycles (150 ppm, spread evenly as a gearbox running 150 ppm fast
+does), because timing recovery needs idle cycles to insert the surplus
+samples of a transmitter that is up to 100 ppm fast. The rate alone is not
+enough: the repacker absorbs about one block of surplus, which a 100 ppm
+transmitter builds up in 10,000 blocks, so random idles at 200 ppm with
+an occasional gap over 10,000 cycles can still overflow. The testbench
+drives one idle cycle every 5,000 cycles (200 ppm) with a random jitter of
+10% by default. If an integration breaks this rule, the repacker drops a
 whole block, sets ``TR_OVERFLOW`` in the interrupt status and marks the
 frame.
 

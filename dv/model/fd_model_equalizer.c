@@ -1,0 +1,419 @@
+/* Equalizer model */
+#include "fd_model_equalizer.h"
+
+#include <string.h>
+
+static const int64_t rings_16qam[3] = {104882, 524410, 943938};
+static const int64_t thresholds_16qam[2] = {314646, 734174};
+static const int64_t rings_64qam[9] = {25088, 125440, 225792, 326144, 426496,
+                                       627200, 727552, 928256, 1229312};
+static const int64_t thresholds_64qam[8] = {75264, 175616, 275968, 376320,
+                                            526848, 677376, 827904, 1078784};
+
+int32_t fd_eq_dispersion_constant(uint32_t format) {
+  if (format == FD_FMT_16QAM) return 692221;
+  if (format == FD_FMT_64QAM) return 727552;
+  return 524288;
+}
+
+int32_t fd_eq_ring(uint32_t format, int64_t power) {
+  const int64_t *rings;
+  const int64_t *thresholds;
+  int count;
+  int i;
+  if (format == FD_FMT_16QAM) {
+    rings = rings_16qam;
+    thresholds = thresholds_16qam;
+    count = 3;
+  } else if (format == FD_FMT_64QAM) {
+    rings = rings_64qam;
+    thresholds = thresholds_64qam;
+    count = 9;
+  } else {
+    return 524288;
+  }
+  for (i = 0; i < count - 1; i++)
+    if (power <= thresholds[i]) return (int32_t)rings[i];
+  return (int32_t)rings[count - 1];
+}
+
+static void centre_spike(fd_eq_state_t *state) {
+  memset(state->taps, 0, sizeof(state->taps));
+  state->taps[FD_EQ_XX][FD_EQ_CENTRE].re = (int64_t)1 << 22;
+  state->taps[FD_EQ_YY][FD_EQ_CENTRE].re = (int64_t)1 << 22;
+}
+
+void fd_eq_reset(fd_eq_state_t *state, const fd_eq_cfg_t *active_cfg) {
+  uint32_t short_steps = state->short_steps;
+  uint32_t long_steps = state->long_steps;
+  uint32_t errors_ignored = state->errors_ignored;
+  uint32_t guard_triggers = state->guard_triggers;
+  uint32_t reloads = state->reloads;
+  uint32_t commands = state->commands;
+  memset(state, 0, sizeof(*state));
+  state->guard_triggers = guard_triggers;
+  state->reloads = reloads;
+  state->commands = commands;
+  /* The step counters span resets, they only feed the testbench's summary */
+  state->short_steps = short_steps;
+  state->long_steps = long_steps;
+  state->errors_ignored = errors_ignored;
+  state->cfg = *active_cfg;
+  centre_spike(state);
+}
+
+static int64_t coefficient(int64_t accumulator) { return fd_rshift(accumulator, 8); }
+
+/* Centroid of the X row before center_enable, with D = 0 reported through zero_energy */
+static int32_t centroid_raw(const fd_eq_state_t *state, int *zero_energy) {
+  int64_t energy_sum = 0;
+  int64_t moment = 0;
+  int64_t magnitude;
+  int64_t quotient;
+  int j;
+  for (j = 0; j < FD_EQ_TAPS; j++) {
+    int64_t xx_re = coefficient(state->taps[FD_EQ_XX][j].re);
+    int64_t xx_im = coefficient(state->taps[FD_EQ_XX][j].im);
+    int64_t xy_re = coefficient(state->taps[FD_EQ_XY][j].re);
+    int64_t xy_im = coefficient(state->taps[FD_EQ_XY][j].im);
+    int64_t energy = xx_re * xx_re + xx_im * xx_im + xy_re * xy_re + xy_im * xy_im;
+    energy_sum += energy;
+    moment += (j - FD_EQ_CENTRE) * energy;
+  }
+  *zero_energy = energy_sum == 0;
+  if (energy_sum == 0) return 0;
+  magnitude = moment < 0 ? -moment : moment;
+  quotient = (16 * magnitude) / energy_sum;
+  return (int32_t)(moment < 0 ? -quotient : quotient);
+}
+
+int32_t fd_eq_centroid(const fd_eq_state_t *state) {
+  int zero_energy;
+  int32_t value = centroid_raw(state, &zero_energy);
+  return state->cfg.center_enable ? value : 0;
+}
+
+static void apply_step(fd_eq_state_t *state, const fd_eq_gradient_t *gradient, uint32_t shift) {
+  int f;
+  int j;
+  for (f = 0; f < FD_EQ_FILTERS; f++)
+    for (j = 0; j < FD_EQ_TAPS; j++) {
+      state->taps[f][j].re += fd_round(256 * gradient->gradient[f][j].re, (int)shift);
+      state->taps[f][j].im += fd_round(256 * gradient->gradient[f][j].im, (int)shift);
+    }
+}
+
+static void adapt(fd_eq_state_t *state, uint32_t seq) {
+  fd_eq_gradient_t *short_gradient = &state->short_queue[fd_seq_add(seq, -FD_DELAY_EQ_SHORT)];
+  fd_eq_gradient_t *long_gradient = &state->long_queue[fd_seq_add(seq, -fd_delay_eq_long())];
+  int f;
+  int j;
+  if (!state->cfg.freeze) {
+    if (short_gradient->valid) {
+      uint32_t shift = short_gradient->mode == FD_EQ_RDE ? state->cfg.mu_shift_rde
+                                                        : state->cfg.mu_shift_cma;
+      apply_step(state, short_gradient, shift);
+      state->short_steps++;
+    }
+    if (long_gradient->valid) {
+      apply_step(state, long_gradient, state->cfg.mu_shift_dd);
+      state->long_steps++;
+    }
+    for (f = 0; f < FD_EQ_FILTERS; f++)
+      for (j = 0; j < FD_EQ_TAPS; j++) {
+        state->taps[f][j].re = fd_sat(state->taps[f][j].re, FD_EQ_ACC_W);
+        state->taps[f][j].im = fd_sat(state->taps[f][j].im, FD_EQ_ACC_W);
+      }
+  }
+  short_gradient->valid = 0;
+  long_gradient->valid = 0;
+}
+
+/* Steps due on a block that takes commands are lost */
+static void discard_steps(fd_eq_state_t *state, uint32_t seq) {
+  state->short_queue[fd_seq_add(seq, -FD_DELAY_EQ_SHORT)].valid = 0;
+  state->long_queue[fd_seq_add(seq, -fd_delay_eq_long())].valid = 0;
+}
+
+/* Y-row filters move by 2s taps */
+static void y_shift(fd_eq_state_t *state, int32_t shift) {
+  fd_cplx64_t row[2][FD_EQ_TAPS];
+  int f;
+  int j;
+  memcpy(row, state->taps[FD_EQ_YX], sizeof(row));
+  for (f = 0; f < 2; f++)
+    for (j = 0; j < FD_EQ_TAPS; j++) {
+      int source = j - 2 * shift;
+      fd_cplx64_t zero = {0, 0};
+      state->taps[FD_EQ_YX + f][j] = (source >= 0 && source < FD_EQ_TAPS) ? row[f][source] : zero;
+    }
+}
+
+/* Y row reloaded as the conjugate time-reversed orthogonal of the X row about the mirror index */
+static void reload(fd_eq_state_t *state, int mirror) {
+  int j;
+  for (j = 0; j < FD_EQ_TAPS; j++) {
+    int source = mirror - j;
+    if (source >= 0 && source < FD_EQ_TAPS) {
+      state->taps[FD_EQ_YX][j].re = fd_sat(-state->taps[FD_EQ_XY][source].re, FD_EQ_ACC_W);
+      state->taps[FD_EQ_YX][j].im = state->taps[FD_EQ_XY][source].im;
+      state->taps[FD_EQ_YY][j].re = state->taps[FD_EQ_XX][source].re;
+      state->taps[FD_EQ_YY][j].im = fd_sat(-state->taps[FD_EQ_XX][source].im, FD_EQ_ACC_W);
+    } else {
+      state->taps[FD_EQ_YX][j].re = 0;
+      state->taps[FD_EQ_YX][j].im = 0;
+      state->taps[FD_EQ_YY][j].re = 0;
+      state->taps[FD_EQ_YY][j].im = 0;
+    }
+  }
+}
+
+static void row_exchange(fd_eq_state_t *state) {
+  fd_cplx64_t row[2][FD_EQ_TAPS];
+  memcpy(row, state->taps[FD_EQ_XX], sizeof(row));
+  memcpy(state->taps[FD_EQ_XX], state->taps[FD_EQ_YX], sizeof(row));
+  memcpy(state->taps[FD_EQ_YX], row, sizeof(row));
+}
+
+/* Gradient of the four filters from the errors and reduced windows of one block */
+static void gradient_form(const fd_cplx_t *error_x, const fd_cplx_t *error_y,
+                          const fd_eq_delay_entry_t *windows, fd_eq_gradient_t *gradient) {
+  int f;
+  int j;
+  for (f = 0; f < FD_EQ_FILTERS; f++) {
+    const fd_cplx_t *error = f < 2 ? error_x : error_y;
+    const int8_t *r_re = (f & 1) ? windows->ry_re : windows->rx_re;
+    const int8_t *r_im = (f & 1) ? windows->ry_im : windows->rx_im;
+    for (j = 0; j < FD_EQ_TAPS; j++) {
+      int64_t sum_re = 0;
+      int64_t sum_im = 0;
+      int k;
+      for (k = 0; k < fd_lanes; k++) {
+        int64_t e_re = error[k].re;
+        int64_t e_im = error[k].im;
+        int64_t x_re = r_re[2 * k + j];
+        int64_t x_im = r_im[2 * k + j];
+        sum_re += e_re * x_re + e_im * x_im;
+        sum_im += e_im * x_re - e_re * x_im;
+      }
+      gradient->gradient[f][j].re = fd_sat(fd_round(sum_re, fd_lane_w), FD_EQ_GRADIENT_W);
+      gradient->gradient[f][j].im = fd_sat(fd_round(sum_im, fd_lane_w), FD_EQ_GRADIENT_W);
+    }
+  }
+}
+
+static fd_cplx_t blind_error(fd_cplx_t z, uint32_t mode, uint32_t format) {
+  int64_t power = (int64_t)z.re * z.re + (int64_t)z.im * z.im;
+  int64_t radius = mode == FD_EQ_RDE ? fd_eq_ring(format, power) : fd_eq_dispersion_constant(format);
+  int64_t difference = radius - power;
+  fd_cplx_t e;
+  e.re = (int32_t)fd_sat(fd_round(z.re * difference, 19), FD_EQ_ERROR_W);
+  e.im = (int32_t)fd_sat(fd_round(z.im * difference, 19), FD_EQ_ERROR_W);
+  return e;
+}
+
+/* Singularity guard on the reduced outputs, every whole-symbol lag */
+static void guard(fd_eq_state_t *state, const fd_symbol_block_t *out, uint32_t seq) {
+  static fd_cplx_t gx[FD_LANES_MAX + FD_EQ_GUARD_HISTORY];
+  static fd_cplx_t gy[FD_LANES_MAX + FD_EQ_GUARD_HISTORY];
+  int64_t power_x = 0;
+  int64_t power_y = 0;
+  int hit = 0;
+  int lag;
+  int k;
+  int i;
+
+  for (i = 0; i < FD_EQ_GUARD_HISTORY; i++) {
+    gx[i] = state->guard_x[i];
+    gy[i] = state->guard_y[i];
+  }
+  for (k = 0; k < fd_lanes; k++) {
+    gx[FD_EQ_GUARD_HISTORY + k].re = (int32_t)fd_sat(fd_round(out->x[k].re, 4), FD_EQ_REDUCED_W);
+    gx[FD_EQ_GUARD_HISTORY + k].im = (int32_t)fd_sat(fd_round(out->x[k].im, 4), FD_EQ_REDUCED_W);
+    gy[FD_EQ_GUARD_HISTORY + k].re = (int32_t)fd_sat(fd_round(out->y[k].re, 4), FD_EQ_REDUCED_W);
+    gy[FD_EQ_GUARD_HISTORY + k].im = (int32_t)fd_sat(fd_round(out->y[k].im, 4), FD_EQ_REDUCED_W);
+  }
+  for (k = 0; k < fd_lanes; k++) {
+    const fd_cplx_t *x = &gx[k + FD_EQ_GUARD_LAG];
+    const fd_cplx_t *y = &gy[k + FD_EQ_GUARD_LAG];
+    power_x += (int64_t)x->re * x->re + (int64_t)x->im * x->im;
+    power_y += (int64_t)y->re * y->re + (int64_t)y->im * y->im;
+  }
+  for (lag = -FD_EQ_GUARD_LAG; lag <= FD_EQ_GUARD_LAG; lag++) {
+    int64_t c_re = 0;
+    int64_t c_im = 0;
+    unsigned __int128 left;
+    unsigned __int128 right;
+    for (k = 0; k < fd_lanes; k++) {
+      const fd_cplx_t *x = &gx[k + FD_EQ_GUARD_LAG];
+      const fd_cplx_t *y = &gy[k + FD_EQ_GUARD_LAG + lag];
+      c_re += (int64_t)x->re * y->re + (int64_t)x->im * y->im;
+      c_im += (int64_t)x->im * y->re - (int64_t)x->re * y->im;
+    }
+    left = ((unsigned __int128)(uint64_t)(c_re * c_re) + (unsigned __int128)(uint64_t)(c_im * c_im)) << 16;
+    right = (unsigned __int128)state->cfg.guard_threshold * (uint64_t)power_x * (uint64_t)power_y;
+    if (left > right) hit = 1;
+  }
+  for (i = 0; i < FD_EQ_GUARD_HISTORY; i++) {
+    state->guard_x[i] = gx[fd_lanes + i];
+    state->guard_y[i] = gy[fd_lanes + i];
+  }
+
+  /* Consecutive hits trigger a reload DELAY_EQ_SHORT blocks later */
+  state->singularity = 0;
+  if (!state->cfg.guard_enable || !hit) {
+    state->guard_count = 0;
+  } else {
+    uint32_t needed = state->cfg.guard_blocks == 0 ? 1 : state->cfg.guard_blocks;
+    state->guard_count++;
+    if (state->guard_count >= needed) {
+      int zero_energy;
+      int32_t r = centroid_raw(state, &zero_energy);
+      uint32_t target = fd_seq_add(seq, FD_DELAY_EQ_SHORT);
+      state->guard_count = 0;
+      state->singularity = 1;
+      state->guard_triggers++;
+      state->reload_due[target] = 1;
+      state->reload_mirror[target] = zero_energy ? 14 : 14 + (int)fd_rshift(r + 4, 3);
+    }
+  }
+}
+
+void fd_eq_block(fd_eq_state_t *state, const fd_eq_cfg_t *active_cfg, const fd_sample_block_t *in,
+                 const fd_tag_t *in_tag, fd_symbol_block_t *out, fd_tag_t *out_tag,
+                 fd_centroid_fb_t *centroid) {
+  static fd_cplx_t wx[FD_EQ_WINDOW_MAX];
+  static fd_cplx_t wy[FD_EQ_WINDOW_MAX];
+  int64_t c_re[FD_EQ_FILTERS][FD_EQ_TAPS];
+  int64_t c_im[FD_EQ_FILTERS][FD_EQ_TAPS];
+  uint32_t seq = in_tag->seq & (FD_SEQ_MOD - 1);
+  fd_eq_delay_entry_t *entry = &state->delay_line[seq];
+  int window = fd_spb + FD_EQ_HISTORY;
+  int marked_command;
+  int reload_due;
+  int f;
+  int j;
+  int i;
+  int k;
+
+  /* Configuration, then either commands or steps */
+  if (in_tag->commit) state->cfg = *active_cfg;
+  marked_command = in_tag->commit && (state->cfg.tap_init || state->cfg.row_exchange || state->cfg.y_shift != 0);
+  reload_due = state->reload_due[seq];
+  if (marked_command || reload_due) {
+    if (in_tag->commit && state->cfg.tap_init) centre_spike(state);
+    if (in_tag->commit && state->cfg.row_exchange) row_exchange(state);
+    if (in_tag->commit && state->cfg.y_shift != 0) y_shift(state, state->cfg.y_shift);
+    if (reload_due) {
+      reload(state, state->reload_mirror[seq]);
+      state->reloads++;
+    }
+    discard_steps(state, seq);
+    state->commands++;
+  } else {
+    adapt(state, seq);
+  }
+  state->reload_due[seq] = 0;
+
+  for (f = 0; f < FD_EQ_FILTERS; f++)
+    for (j = 0; j < FD_EQ_TAPS; j++) {
+      c_re[f][j] = coefficient(state->taps[f][j].re);
+      c_im[f][j] = coefficient(state->taps[f][j].im);
+    }
+
+  /* Windows */
+  for (i = 0; i < FD_EQ_HISTORY; i++) {
+    wx[i] = state->history_x[i];
+    wy[i] = state->history_y[i];
+  }
+  for (i = 0; i < fd_spb; i++) {
+    wx[FD_EQ_HISTORY + i] = in->x[i];
+    wy[FD_EQ_HISTORY + i] = in->y[i];
+  }
+
+  /* Filter */
+  for (k = 0; k < fd_lanes; k++) {
+    int64_t sx_re = 0;
+    int64_t sx_im = 0;
+    int64_t sy_re = 0;
+    int64_t sy_im = 0;
+    for (j = 0; j < FD_EQ_TAPS; j++) {
+      const fd_cplx_t *x = &wx[2 * k + j];
+      const fd_cplx_t *y = &wy[2 * k + j];
+      sx_re += c_re[FD_EQ_XX][j] * x->re - c_im[FD_EQ_XX][j] * x->im;
+      sx_im += c_re[FD_EQ_XX][j] * x->im + c_im[FD_EQ_XX][j] * x->re;
+      sx_re += c_re[FD_EQ_XY][j] * y->re - c_im[FD_EQ_XY][j] * y->im;
+      sx_im += c_re[FD_EQ_XY][j] * y->im + c_im[FD_EQ_XY][j] * y->re;
+      sy_re += c_re[FD_EQ_YX][j] * x->re - c_im[FD_EQ_YX][j] * x->im;
+      sy_im += c_re[FD_EQ_YX][j] * x->im + c_im[FD_EQ_YX][j] * x->re;
+      sy_re += c_re[FD_EQ_YY][j] * y->re - c_im[FD_EQ_YY][j] * y->im;
+      sy_im += c_re[FD_EQ_YY][j] * y->im + c_im[FD_EQ_YY][j] * y->re;
+    }
+    out->x[k].re = (int32_t)fd_sat(fd_round(sx_re, 14), FD_DATA_W);
+    out->x[k].im = (int32_t)fd_sat(fd_round(sx_im, 14), FD_DATA_W);
+    out->y[k].re = (int32_t)fd_sat(fd_round(sy_re, 14), FD_DATA_W);
+    out->y[k].im = (int32_t)fd_sat(fd_round(sy_im, 14), FD_DATA_W);
+  }
+  *out_tag = *in_tag;
+
+  /* Reduced windows into the delay line */
+  for (i = 0; i < window; i++) {
+    entry->rx_re[i] = (int8_t)fd_sat(fd_round(wx[i].re, 4), FD_EQ_REDUCED_W);
+    entry->rx_im[i] = (int8_t)fd_sat(fd_round(wx[i].im, 4), FD_EQ_REDUCED_W);
+    entry->ry_re[i] = (int8_t)fd_sat(fd_round(wy[i].re, 4), FD_EQ_REDUCED_W);
+    entry->ry_im[i] = (int8_t)fd_sat(fd_round(wy[i].im, 4), FD_EQ_REDUCED_W);
+  }
+  entry->written = 1;
+  entry->dd = state->cfg.mode == FD_EQ_DD;
+
+  /* Short gradient from the block's own errors */
+  if (state->cfg.mode == FD_EQ_CMA || state->cfg.mode == FD_EQ_RDE) {
+    fd_cplx_t error_x[FD_LANES_MAX];
+    fd_cplx_t error_y[FD_LANES_MAX];
+    fd_eq_gradient_t *gradient = &state->short_queue[seq];
+    for (k = 0; k < fd_lanes; k++) {
+      error_x[k] = blind_error(out->x[k], state->cfg.mode, state->cfg.format);
+      error_y[k] = blind_error(out->y[k], state->cfg.mode, state->cfg.format);
+    }
+    gradient_form(error_x, error_y, entry, gradient);
+    gradient->mode = state->cfg.mode;
+    gradient->valid = 1;
+  }
+
+  /* Centroid of the taps used for this block */
+  centroid->valid = 1;
+  centroid->seq = seq;
+  centroid->offset = fd_eq_centroid(state);
+  state->status.centroid = centroid->offset;
+
+  guard(state, out, seq);
+  state->status.singularity = state->singularity;
+
+  for (i = 0; i < FD_EQ_HISTORY; i++) {
+    state->history_x[i] = in->x[fd_spb - FD_EQ_HISTORY + i];
+    state->history_y[i] = in->y[fd_spb - FD_EQ_HISTORY + i];
+  }
+}
+
+void fd_eq_error(fd_eq_state_t *state, const fd_error_fb_t *error) {
+  uint32_t seq = error->seq & (FD_SEQ_MOD - 1);
+  fd_eq_delay_entry_t *entry = &state->delay_line[seq];
+  fd_cplx_t error_x[FD_LANES_MAX];
+  fd_cplx_t error_y[FD_LANES_MAX];
+  fd_eq_gradient_t *gradient = &state->long_queue[seq];
+  int k;
+  if (!error->valid) return;
+  if (!entry->written || !entry->dd) {
+    state->errors_ignored++;
+    return;
+  }
+  for (k = 0; k < fd_lanes; k++) {
+    error_x[k].re = (int32_t)fd_sat(fd_round(error->error.x[k].re, 1), FD_EQ_ERROR_W);
+    error_x[k].im = (int32_t)fd_sat(fd_round(error->error.x[k].im, 1), FD_EQ_ERROR_W);
+    error_y[k].re = (int32_t)fd_sat(fd_round(error->error.y[k].re, 1), FD_EQ_ERROR_W);
+    error_y[k].im = (int32_t)fd_sat(fd_round(error->error.y[k].im, 1), FD_EQ_ERROR_W);
+  }
+  gradient_form(error_x, error_y, entry, gradient);
+  gradient->mode = FD_EQ_DD;
+  gradient->valid = 1;
+}

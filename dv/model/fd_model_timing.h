@@ -1,0 +1,82 @@
+/* Timing recovery model */
+#ifndef FD_MODEL_TIMING_H
+#define FD_MODEL_TIMING_H
+
+#include "fd_model.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define FD_TR_HISTORY 6
+#define FD_TR_CENTROID_LAG 16
+#define FD_TR_STREAM_MAX (3 * FD_SPB_MAX + 8)
+
+typedef struct {
+  fd_sample_block_t block;
+  fd_tag_t tag;
+  int insert; /* emitted on an idle cycle */
+} fd_tr_output_t;
+
+typedef struct {
+  fd_tr_cfg_t cfg;
+
+  /* Tone path, in arrival order */
+  uint32_t last_phase;
+  int64_t unwrapped;
+  int64_t tone_u[FD_SEQ_MOD];
+  int tone_valid[FD_SEQ_MOD];
+
+  /* Centroids by output seq */
+  int32_t centroid[FD_SEQ_MOD];
+  int centroid_valid[FD_SEQ_MOD];
+  int warm;
+
+  /* Loop */
+  uint64_t blocks_in;
+  int64_t accumulator;
+  int64_t integrator;
+  int64_t accumulator_used[FD_SEQ_MOD];
+  int64_t whole_symbols;
+  uint64_t contributed[FD_SEQ_MOD]; /* P by input block */
+  uint64_t drops_at[FD_SEQ_MOD];    /* D by input block */
+  uint64_t samples_contributed;
+
+  /* Interpolator history */
+  fd_cplx_t history_x[FD_TR_HISTORY];
+  fd_cplx_t history_y[FD_TR_HISTORY];
+
+  /* Repacker */
+  fd_cplx_t stream_x[FD_TR_STREAM_MAX];
+  fd_cplx_t stream_y[FD_TR_STREAM_MAX];
+  int held;
+  int marker_pending;
+  int marker_position;
+  int drop_pending;
+  uint32_t seq_out;
+  uint64_t blocks_out;
+  uint64_t drops;
+  uint64_t inserts;
+  uint64_t skips;
+  uint64_t marker_moves;
+  uint64_t symbol_steps_up;
+  uint64_t symbol_steps_down;
+  int overflow;
+  fd_tr_status_t status;
+} fd_tr_state_t;
+
+void fd_tr_reset(fd_tr_state_t *state, const fd_tr_cfg_t *active_cfg);
+void fd_tr_tone(fd_tr_state_t *state, const fd_tone_fb_t *tone);
+void fd_tr_centroid(fd_tr_state_t *state, const fd_centroid_fb_t *centroid);
+/* First idle cycle after a valid block, returns 1 with an insert */
+int fd_tr_idle(fd_tr_state_t *state, fd_tr_output_t *out);
+/* One valid block, returns the number of output blocks (0 or 1) */
+int fd_tr_block(fd_tr_state_t *state, const fd_tr_cfg_t *active_cfg, const fd_sample_block_t *in,
+                const fd_tag_t *in_tag, fd_tr_output_t *out);
+int32_t fd_tr_farrow(int tap, int mu);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,4 @@
+-f rtl/fd_common.f
+-f rtl/fd_carrier.f
+rtl/checkers/fd_carrier_checker.sv
+dv/tb/unit/tb_carrier.sv

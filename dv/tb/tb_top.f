@@ -1,0 +1,2 @@
+-f rtl/fd_slice.f
+dv/tb/top/tb_top.sv

@@ -1,0 +1,442 @@
+// Dispersion compensator unit test against the reference model
+module tb_cdc;
+  import fd_pkg::*;
+  import fd_model_dpi_pkg::*;
+
+  localparam int STAGES = $clog2(FFT_N);
+  localparam int LATENCY_BLOCK = 6 * STAGES - 5;
+  localparam int LATENCY_TONE = 3 * STAGES - 2 + STAGES / 2;
+  localparam int FILL_CYCLES = FFT_N / 4 + 2;
+  localparam longint WATCHDOG_CYCLES = 400000;
+
+  logic clk;
+  logic rst_n;
+  logic fe_cdc_valid;
+  sample_block_t fe_cdc_block;
+  block_tag_t fe_cdc_tag;
+  cdc_cfg_t ctrl_cdc_cfg;
+  logic ctrl_cdc_prepare;
+  logic cdc_tr_valid;
+  sample_block_t cdc_tr_block;
+  block_tag_t cdc_tr_tag;
+  tone_fb_t cdc_tr_tone;
+  cdc_status_t cdc_ctrl_status;
+
+  fd_cdc dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fe_cdc_valid(fe_cdc_valid),
+      .fe_cdc_block(fe_cdc_block),
+      .fe_cdc_tag(fe_cdc_tag),
+      .ctrl_cdc_cfg(ctrl_cdc_cfg),
+      .ctrl_cdc_prepare(ctrl_cdc_prepare),
+      .cdc_tr_valid(cdc_tr_valid),
+      .cdc_tr_block(cdc_tr_block),
+      .cdc_tr_tag(cdc_tr_tag),
+      .cdc_tr_tone(cdc_tr_tone),
+      .cdc_ctrl_status(cdc_ctrl_status)
+  );
+
+  typedef struct {
+    sample_block_t block;
+    block_tag_t tag;
+    tone_fb_t tone;
+    longint cycle;
+  } expected_t;
+
+  expected_t expected_blocks[$];
+  expected_t expected_tones[$];
+  sample_block_t last_sent;
+  longint cycle;
+  int seed;
+  int idle_percent;
+  int seq_next;
+  int blocks_out;
+  int tones_out;
+  int marked_in_flight;
+
+  // Clock and cycle count
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("watchdog: %0d cycles", cycle);
+      $fatal(1);
+    end
+  end
+
+  // Output monitor
+  always @(negedge clk) begin
+    if (rst_n === 1'b1) begin
+      if (cdc_tr_valid === 1'b1) begin
+        expected_t expected;
+        if (expected_blocks.size() == 0) begin
+          check(1'b0, "output block without an input block");
+        end else begin
+          expected = expected_blocks.pop_front();
+          check(cdc_tr_block == expected.block, $sformatf(
+                "block seq %0d bit-exact", expected.tag.seq));
+          if (cdc_tr_block != expected.block) show_difference(expected.block, cdc_tr_block);
+          check(cdc_tr_tag == expected.tag, $sformatf(
+                "tag seq %0d, seen seq %0d commit %0b",
+                expected.tag.seq,
+                cdc_tr_tag.seq,
+                cdc_tr_tag.commit
+                ));
+          check(cycle - expected.cycle == longint'(LATENCY_BLOCK), $sformatf(
+                "block latency %0d, expected %0d", cycle - expected.cycle, LATENCY_BLOCK));
+          if (expected.tag.commit) marked_in_flight--;
+          blocks_out++;
+        end
+      end
+      if (cdc_tr_tone.valid === 1'b1) begin
+        expected_t expected;
+        if (expected_tones.size() == 0) begin
+          check(1'b0, "tone without an input block");
+        end else begin
+          expected = expected_tones.pop_front();
+          check(cdc_tr_tone == expected.tone, $sformatf("tone seq %0d bit-exact", expected.tone.seq
+                ));
+          if (cdc_tr_tone != expected.tone) show_tone(expected.tone, cdc_tr_tone);
+          check(cycle - expected.cycle == longint'(LATENCY_TONE), $sformatf(
+                "tone latency %0d, expected %0d", cycle - expected.cycle, LATENCY_TONE));
+          tones_out++;
+        end
+      end
+      check(cdc_ctrl_status.scan_done === 1'b0 && cdc_ctrl_status.scan_beta === '0,
+            "scan status is zero");
+    end
+  end
+
+  function automatic void show_difference(input sample_block_t expected, input sample_block_t seen);
+    for (int i = 0; i < SPB; i++) begin
+      if (expected.x[i] != seen.x[i] || expected.y[i] != seen.y[i]) begin
+        $display(
+            "  first difference at sample %0d: expected x (%0d, %0d) y (%0d, %0d), seen x (%0d, %0d) y (%0d, %0d)",
+            i, int'(expected.x[i].re), int'(expected.x[i].im), int'(expected.y[i].re),
+            int'(expected.y[i].im), int'(seen.x[i].re), int'(seen.x[i].im), int'(seen.y[i].re),
+            int'(seen.y[i].im));
+        break;
+      end
+    end
+  endfunction
+
+  function automatic void show_tone(input tone_fb_t expected, input tone_fb_t seen);
+    $display("  expected seq %0d xx (%0d, %0d) xy (%0d, %0d) yx (%0d, %0d) yy (%0d, %0d)",
+             expected.seq, expected.xx.re, expected.xx.im, expected.xy.re, expected.xy.im,
+             expected.yx.re, expected.yx.im, expected.yy.re, expected.yy.im);
+    $display("  seen     seq %0d xx (%0d, %0d) xy (%0d, %0d) yx (%0d, %0d) yy (%0d, %0d)",
+             seen.seq, seen.xx.re, seen.xx.im, seen.xy.re, seen.xy.im, seen.yx.re, seen.yx.im,
+             seen.yy.re, seen.yy.im);
+  endfunction
+
+  // Stimulus
+  task automatic idle_cycle();
+    @(negedge clk);
+    fe_cdc_valid = 1'b0;
+    fe_cdc_block = 'x;
+    ctrl_cdc_prepare = 1'b0;
+  endtask
+
+  task automatic random_idle();
+    if (int'($urandom_range(99)) < idle_percent) begin
+      int length;
+      length = ($urandom_range(15) == 0) ? int'($urandom_range(40, 1)) : 1;
+      repeat (length) idle_cycle();
+    end
+  endtask
+
+  task automatic send_block(input sample_block_t block, input bit commit);
+    expected_t expected;
+    bit [31:0] out_tag;
+    @(negedge clk);
+    fe_cdc_valid = 1'b1;
+    fe_cdc_block = block;
+    fe_cdc_tag.seq = SEQ_W'(seq_next);
+    fe_cdc_tag.commit = commit;
+    fe_cdc_tag.drop = 1'($urandom_range(1));
+    ctrl_cdc_prepare = 1'b0;
+    fd_dpi_cdc_block(block, int'(fe_cdc_tag), expected.block, out_tag, expected.tone);
+    expected.tag   = block_tag_t'(out_tag[$bits(block_tag_t)-1:0]);
+    expected.cycle = cycle;
+    expected_blocks.push_back(expected);
+    expected_tones.push_back(expected);
+    if (commit) marked_in_flight++;
+    last_sent = block;
+    seq_next  = (seq_next + 1) % (1 << SEQ_W);
+  endtask
+
+  task automatic apply_reset(input int length);
+    @(negedge clk);
+    rst_n = 1'b0;
+    fe_cdc_valid = 1'b0;
+    ctrl_cdc_prepare = 1'b0;
+    expected_blocks.delete();
+    expected_tones.delete();
+    last_sent = '0;
+    marked_in_flight = 0;
+    repeat (length) @(negedge clk);
+    fd_dpi_cdc_reset();
+    seq_next = 0;
+    rst_n = 1'b1;
+    check(cdc_ctrl_status.bank_ready === 1'b1, "bank_ready after reset");
+  endtask
+
+  // Control's commit: prepare, wait for the bank, mark the next block
+  task automatic prepare(input int beta);
+    int low_cycles;
+    while (marked_in_flight != 0) random_traffic_block(1'b0);
+    @(negedge clk);
+    ctrl_cdc_cfg.beta = beta;
+    ctrl_cdc_prepare = 1'b1;
+    fe_cdc_valid = 1'b0;
+    fd_dpi_cdc_prepare(beta);
+    @(negedge clk);
+    ctrl_cdc_prepare = 1'b0;
+    low_cycles = 0;
+    while (cdc_ctrl_status.bank_ready !== 1'b1 && low_cycles < 4 * FFT_N) begin
+      low_cycles++;
+      random_traffic_block(1'b0);
+    end
+    check(cdc_ctrl_status.bank_ready === 1'b1, "bank_ready returns");
+  endtask
+
+  // Measures the fill time without traffic
+  task automatic prepare_timed(input int beta);
+    int low_cycles;
+    while (marked_in_flight != 0) random_traffic_block(1'b0);
+    @(negedge clk);
+    ctrl_cdc_cfg.beta = beta;
+    ctrl_cdc_prepare = 1'b1;
+    fe_cdc_valid = 1'b0;
+    fd_dpi_cdc_prepare(beta);
+    low_cycles = 0;
+    @(negedge clk);
+    ctrl_cdc_prepare = 1'b0;
+    while (cdc_ctrl_status.bank_ready !== 1'b1 && low_cycles < 4 * FFT_N) begin
+      low_cycles++;
+      @(negedge clk);
+    end
+    check(low_cycles == FILL_CYCLES, $sformatf(
+          "bank_ready low for %0d cycles, expected %0d", low_cycles, FILL_CYCLES));
+  endtask
+
+  function automatic sample_block_t random_block(input int amplitude);
+    sample_block_t block;
+    for (int i = 0; i < SPB; i++) begin
+      block.x[i].re = random_component(amplitude);
+      block.x[i].im = random_component(amplitude);
+      block.y[i].re = random_component(amplitude);
+      block.y[i].im = random_component(amplitude);
+    end
+    return block;
+  endfunction
+
+  task automatic random_traffic_block(input bit commit);
+    int amplitude;
+    int choice;
+    choice = int'($urandom_range(9));
+    case (choice)
+      0: amplitude = 2047;
+      1: amplitude = 64;
+      default: amplitude = 900;
+    endcase
+    random_idle();
+    send_block(random_block(amplitude), commit);
+  endtask
+
+  // With the flat table the output is the input delayed by LANES samples, a few LSB off
+  function automatic int delayed_deviation(input sample_block_t previous,
+                                           input sample_block_t current, input sample_block_t seen);
+    int worst;
+    worst = 0;
+    for (int i = 0; i < SPB; i++) begin
+      cplx_t x_ref;
+      cplx_t y_ref;
+      x_ref = (i < LANES) ? previous.x[SPB-LANES+i] : current.x[i-LANES];
+      y_ref = (i < LANES) ? previous.y[SPB-LANES+i] : current.y[i-LANES];
+      worst = max_int(worst, abs_int(int'(x_ref.re) - int'(seen.x[i].re)));
+      worst = max_int(worst, abs_int(int'(x_ref.im) - int'(seen.x[i].im)));
+      worst = max_int(worst, abs_int(int'(y_ref.re) - int'(seen.y[i].re)));
+      worst = max_int(worst, abs_int(int'(y_ref.im) - int'(seen.y[i].im)));
+    end
+    return worst;
+  endfunction
+
+  function automatic int abs_int(input int value);
+    return value < 0 ? -value : value;
+  endfunction
+
+  function automatic int max_int(input int a, input int b);
+    return a > b ? a : b;
+  endfunction
+
+  // Directed blocks through the flat table, checked against a plain delay as well
+  task automatic directed_flat(input string name, input sample_block_t blocks[$],
+                               input int commit_index = -1);
+    sample_block_t previous;
+    previous = last_sent;
+    foreach (blocks[b]) begin
+      expected_t expected;
+      int deviation;
+      send_block(blocks[b], b == commit_index);
+      expected  = expected_blocks[$];
+      deviation = delayed_deviation(previous, blocks[b], expected.block);
+      check(deviation <= 8, $sformatf(
+            "%s block %0d: model output is the input delayed by LANES (off by %0d)",
+            name,
+            b,
+            deviation
+            ));
+      previous = blocks[b];
+      if ($urandom_range(1) == 1) idle_cycle();
+    end
+  endtask
+
+  task automatic drain();
+    int wait_cycles;
+    wait_cycles = 0;
+    while ((expected_blocks.size() != 0 || expected_tones.size() != 0) && wait_cycles < 4 * LATENCY_BLOCK) begin
+      idle_cycle();
+      wait_cycles++;
+    end
+    check(expected_blocks.size() == 0, $sformatf(
+          "%0d blocks missing at drain", expected_blocks.size()));
+    check(expected_tones.size() == 0, $sformatf("%0d tones missing at drain", expected_tones.size()
+          ));
+  endtask
+
+  initial begin
+    sample_block_t blocks[$];
+    sample_block_t block;
+    int beta_list[$];
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    cycle = 0;
+    seq_next = 0;
+    idle_percent = 25;
+    marked_in_flight = 0;
+    rst_n = 1'b0;
+    fe_cdc_valid = 1'b0;
+    fe_cdc_tag = '0;
+    ctrl_cdc_prepare = 1'b0;
+    ctrl_cdc_cfg = '0;
+    check_layout();
+    apply_reset(4);
+
+    // Impulses on each polarization and component
+    blocks.delete();
+    block = '0;
+    block.x[3].re = 12'sd1000;
+    block.y[SPB-1].im = -12'sd800;
+    blocks.push_back(block);
+    blocks.push_back('0);
+    block = '0;
+    block.x[LANES].im = 12'sd2047;
+    block.y[0].re = -12'sd2048;
+    blocks.push_back(block);
+    blocks.push_back('0);
+    blocks.push_back('0);
+    directed_flat("impulse", blocks);
+
+    // Tones at a few bins
+    for (int tone_index = 0; tone_index < 4; tone_index++) begin
+      int bin;
+      bin = (tone_index == 0) ? 1 : (tone_index == 1) ? 7 : (tone_index == 2) ? FFT_N / 4 + 1 : FFT_N / 2 - 3;
+      blocks.delete();
+      for (int b = 0; b < 4; b++) begin
+        for (int i = 0; i < SPB; i++) begin
+          int phase;
+          int trig;
+          phase = ((b * SPB + i) * bin * 65536 / FFT_N) % 65536;
+          trig = fd_dpi_trig(phase);
+          block.x[i].re = comp_t'((trig >>> 16) / 5);
+          block.x[i].im = comp_t'(int'($signed(trig[15:0])) / 5);
+          block.y[i].re = comp_t'(int'($signed(trig[15:0])) / 4);
+          block.y[i].im = comp_t'(-(trig >>> 16) / 4);
+        end
+        blocks.push_back(block);
+      end
+      directed_flat($sformatf("tone bin %0d", bin), blocks);
+    end
+    drain();
+
+    // Random traffic on the flat table
+    repeat (60) random_traffic_block(1'b0);
+
+    // A swap between two flat banks leaves the delayed stream untouched across the marked block
+    prepare(32'sd0);
+    blocks.delete();
+    repeat (8) blocks.push_back(random_block(900));
+    directed_flat("flat bank swap", blocks, 4);
+
+    // Fill timing without traffic, then a commit
+    prepare_timed(32'sd1200);
+    repeat (3) random_traffic_block(1'b0);
+    random_traffic_block(1'b1);
+    repeat (20) random_traffic_block(1'b0);
+
+    // Dispersion changes with commits during traffic
+    beta_list = '{-32'sd5000, 32'sd70000, -32'sd2000000, 32'sd123456789};
+    foreach (beta_list[i]) begin
+      prepare(beta_list[i]);
+      repeat (int'($urandom_range(3))) random_traffic_block(1'b0);
+      random_traffic_block(1'b1);
+      repeat (int'($urandom_range(30, 5))) random_traffic_block(1'b0);
+    end
+
+    // A second commit without a prepare returns to the previous table
+    while (marked_in_flight != 0) random_traffic_block(1'b0);
+    random_traffic_block(1'b1);
+    repeat (10) random_traffic_block(1'b0);
+
+    // A prepare during a fill restarts it with the new beta
+    while (marked_in_flight != 0) random_traffic_block(1'b0);
+    @(negedge clk);
+    fe_cdc_valid = 1'b0;
+    ctrl_cdc_cfg.beta = 32'sd999;
+    ctrl_cdc_prepare = 1'b1;
+    fd_dpi_cdc_prepare(32'sd999);
+    repeat (3) idle_cycle();
+    @(negedge clk);
+    ctrl_cdc_cfg.beta = -32'sd77777;
+    ctrl_cdc_prepare  = 1'b1;
+    fd_dpi_cdc_prepare(-32'sd77777);
+    idle_cycle();
+    while (cdc_ctrl_status.bank_ready !== 1'b1) random_traffic_block(1'b0);
+    random_traffic_block(1'b1);
+    repeat (20) random_traffic_block(1'b0);
+
+    // Reset in mid-traffic, with blocks and a fill in flight
+    prepare(32'sd4321);
+    random_traffic_block(1'b1);
+    repeat (5) random_traffic_block(1'b0);
+    while (marked_in_flight != 0) random_traffic_block(1'b0);
+    @(negedge clk);
+    fe_cdc_valid = 1'b0;
+    ctrl_cdc_cfg.beta = 32'sd31415;
+    ctrl_cdc_prepare = 1'b1;
+    send_block(random_block(900), 1'b0);
+    send_block(random_block(900), 1'b0);
+    apply_reset(3);
+    repeat (30) random_traffic_block(1'b0);
+    prepare(-32'sd31415);
+    random_traffic_block(1'b1);
+
+    // Long random run with bursty idles
+    idle_percent = 50;
+    repeat (600) random_traffic_block(1'b0);
+    idle_percent = 5;
+    repeat (1000) random_traffic_block(1'b0);
+    drain();
+
+    check(blocks_out > 300, $sformatf("%0d blocks compared", blocks_out));
+    check(tones_out >= blocks_out, $sformatf("%0d tones compared", tones_out));
+    finish_report();
+  end
+endmodule
