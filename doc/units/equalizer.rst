@@ -1,0 +1,302 @@
+Equalizer
+=========
+
+The equalizer is a 2x2 butterfly of four complex FIR filters with 15 taps at
+half-symbol spacing. Each valid block of ``SPB`` samples per polarization
+gives ``LANES`` output symbols per polarization, one per symbol time. The 60
+taps sit in flops and adapt once per valid block from gradients summed over
+the block, with the constant modulus (CMA) or radius directed (RDE) error
+formed inside the unit, or with the decision error that carrier recovery
+returns (DD). The tap-energy centroid of the X row goes back to timing
+recovery on every valid block.
+
+Formats
+-------
+
+A complex quantity has two components of the width below. Filter ``PQ``
+takes input polarization ``Q`` to output polarization ``P``, so the X row is
+the pair XX, XY and the Y row is YX, YY. Taps are numbered ``j = 0 … 14``
+and tap 7 is the centre.
+
+=====================  =========  ============================================
+Quantity               Width      Format
+=====================  =========  ============================================
+Tap accumulator        24 signed  1.0 is 2^22
+Coefficient            16 signed  ``c = rshift(a, 8)``, 1.0 is 2^14
+Reduced sample         8 signed   ``r = sat(round(w, 4), 8)``
+Error                  10 signed  scaled as given per mode below
+Gradient               18 signed  block average of error times sample
+=====================  =========  ============================================
+
+Filter
+------
+
+Let ``u_b[i]``, ``i = 0 … SPB−1``, be the samples of one polarization in the
+valid input block ``b``. The window of the block is the last 13 samples of
+the previous valid block followed by the block itself::
+
+   w[i] = u_(b−1)[SPB − 13 + i]     i = 0 … 12
+   w[i] = u_b[i − 13]               i = 13 … SPB + 12
+
+with ``u_(b−1)`` zero for the first block after reset. We write ``wx`` and
+``wy`` for the windows of the two polarizations. Output lane ``k = 0 …
+LANES−1`` of block ``b`` is::
+
+   sx[k] = Σ_j ( cXX[j] · wx[2k + j] + cXY[j] · wy[2k + j] )
+   sy[k] = Σ_j ( cYX[j] · wx[2k + j] + cYY[j] · wy[2k + j] )
+   zx[k] = sat(round(sx[k], 14), 12)
+   zy[k] = sat(round(sy[k], 14), 12)
+
+with exact complex products and sums, the operators applied to each
+component, and ``c`` the coefficients of the taps of block ``b`` (see
+Adaptation). Note that the taps multiply the window directly, without
+conjugation or time reversal. With a centre spike, tap 7 meets
+``w[2k + 7] = u_b[2k − 6]``, so output lane ``k`` is the first sample of
+input symbol ``k − 3`` and the unit delays the symbol stream by three
+symbols.
+
+The output block ``eq_foe_block`` holds ``zx`` and ``zy``, and ``eq_foe_tag``
+is the input tag unchanged.
+
+Errors
+------
+
+Every error component is 10 bits signed. The mode and format come from the
+configuration of the block whose outputs the error belongs to.
+
+CMA and RDE
+~~~~~~~~~~~
+
+For each output symbol ``z`` (``zx[k]`` or ``zy[k]``)::
+
+   p    = z.re² + z.im²
+   d    = R − p
+   e.re = sat(round(z.re · d, 19), 10)
+   e.im = sat(round(z.im · d, 19), 10)
+
+In CMA mode ``R`` is the dispersion constant of the format, the integer
+nearest E|a|⁴ / E|a|² over the grid of the datapath specification. In RDE
+mode ``R`` is the squared radius of the ring nearest to ``p``, found in the
+squared domain: ``R`` is ring ``i`` for the smallest ``i`` with ``p ≤ T[i]``,
+and the last ring when there is none. ``T[i] = floor((ring[i] + ring[i+1]) /
+2)``, so a tie goes to the inner ring.
+
+=======  =========  ======================================================  ========================================================
+Format   CMA ``R``  Rings (squared radius)                                  Thresholds ``T``
+=======  =========  ======================================================  ========================================================
+QPSK     524288     524288                                                  none
+16QAM    692221     104882, 524410, 943938                                  314646, 734174
+64QAM    727552     25088, 125440, 225792, 326144, 426496, 627200,          75264, 175616, 275968, 376320, 526848, 677376, 827904,
+                    727552, 928256, 1229312                                 1078784
+=======  =========  ======================================================  ========================================================
+
+The reserved format code 3 is treated as QPSK.
+
+Decision directed
+~~~~~~~~~~~~~~~~~
+
+Carrier recovery returns ``cpr_eq_error`` with the ``seq`` of an equalizer
+output block. Its lane ``k`` holds ``e = d − z`` for output symbol ``zx[k]``
+and ``zy[k]`` of that block, where ``d`` is the decision, both rotated into
+the equalizer's frame, as 12-bit components. The unit reduces it to::
+
+   e.re = sat(round(e.re, 1), 10)
+   e.im = sat(round(e.im, 1), 10)
+
+Gradients
+---------
+
+Both windows are reduced sample by sample to ``rx[i] = sat(round(wx[i], 4),
+8)`` and ``ry[i]`` likewise, ``i = 0 … SPB + 12``. With ``ex`` and ``ey`` the
+errors of the block's two outputs, the gradient of filter ``PQ`` at tap ``j``
+is::
+
+   S_PQ[j] = Σ_k e_P[k] · conj(r_Q[2k + j])        k = 0 … LANES−1
+   G_PQ[j] = sat(round(S_PQ[j], LANE_W), 18)
+
+with the complex product written out as::
+
+   (e · conj(r)).re = e.re · r.re + e.im · r.im
+   (e · conj(r)).im = e.im · r.re − e.re · r.im
+
+``LANE_W`` is log2(LANES) (7, 4 and 3 at LANES = 128, 16 and 8), so ``G`` is
+the rounded mean over the block and its scale does not depend on the build
+size. A gradient is the set of 60 complex values ``G_PQ[j]``.
+
+A block in CMA or RDE mode makes a short gradient from its own errors. A
+block in DD mode makes a long gradient when its decision error arrives. A
+block in the reserved mode 3 makes no gradient, and neither does a block in
+DD mode whose error never arrives.
+
+Adaptation
+----------
+
+The taps used for block ``t`` are formed from the taps of the previous valid
+block. A block either takes tap commands or takes gradient steps, never both.
+
+Commands act when ``t`` is the marked block and its loaded copy has
+``tap_init`` or ``row_exchange`` set or a non-zero ``y_shift``, or when a
+Y-row reload is due on ``t`` (see Singularity guard). They are applied in
+this order, and the steps due on ``t`` are then discarded:
+
+1. ``tap_init`` replaces every tap by the centre spike,
+   ``aXX[7] = aYY[7] = 2^22 + 0i`` with every other tap zero.
+2. ``row_exchange`` swaps the X row and the Y row (XX with YX and XY with YY,
+   every tap).
+3. ``y_shift = s`` moves both Y-row filters by ``2s`` taps. Tap ``j`` takes
+   the old tap ``j − 2s``, or zero where ``j − 2s`` falls outside 0 … 14. A
+   positive ``s`` makes the Y output take the symbol that the old Y row gave
+   ``s`` lanes later.
+4. A reload with mirror index ``m`` replaces the Y row from the X row::
+
+      aYX[j] = (−aXY[m − j].re,  aXY[m − j].im)
+      aYY[j] = ( aXX[m − j].re, −aXX[m − j].im)
+
+   where ``m − j`` lies in 0 … 14, and zero elsewhere. The negation saturates,
+   so −(−2^23) gives 2^23 − 1.
+
+Otherwise, unless ``freeze`` is set in the configuration of block ``t``,
+every tap accumulator becomes ``a = sat(a + ΔS + ΔL, 24)`` per component.
+The steps come from the gradients of two earlier blocks, named by ``seq``
+modulo 1024::
+
+   ΔS = round(256 · GS, μS)    GS is the short gradient of block seq(t) − DELAY_EQ_SHORT
+   ΔL = round(256 · GL, μL)    GL is the long gradient of block seq(t) − DELAY_EQ_LONG
+
+per component and per filter and tap. A step whose gradient does not exist
+is zero. ``μS`` is ``mu_shift_cma`` when the short gradient came from a CMA
+block and ``mu_shift_rde`` when it came from an RDE block, and ``μL`` is
+``mu_shift_dd``. The three shifts are taken from the configuration of block
+``t``. So after reset no tap moves before block ``DELAY_EQ_SHORT`` in CMA
+and RDE, or before block ``DELAY_EQ_LONG`` in DD. A gradient due on a frozen
+block or on a block that takes commands is lost.
+
+Only the source block's mode decides which gradient exists. Across a mode
+change both steps can therefore land on one block (for a change from DD to
+CMA, the last DD blocks' long gradients still arrive while the first CMA
+blocks' short gradients come due). Gradients formed before a command still
+land after it, on the filter and tap they were formed for.
+
+With a step shift μ, a mean gradient of unit size (an error of 256 against
+a reduced sample of 32, that is an output error of one nominal RMS against an
+input of one nominal RMS) moves a tap by 2^(−1−μ).
+
+Centroid
+--------
+
+The centroid is taken from the coefficients of the taps used for block
+``t``, over the X row::
+
+   E[j] = cXX[j].re² + cXX[j].im² + cXY[j].re² + cXY[j].im²
+   D    = Σ_j E[j]
+   N    = Σ_j (j − 7) · E[j]
+   r    = sign(N) · floor(16 · |N| / D)
+
+``r`` is the distance of the energy centroid from tap 7 in units of 1/32
+symbol, truncated toward zero, and lies in −112 … 112. A positive ``r``
+means the energy sits on the later taps (higher ``j``). The unit sends ``r``
+on every valid block as ``eq_tr_centroid`` with the ``seq`` of block ``t``,
+or 0 when ``D`` is 0 or ``center_enable`` is clear in the configuration of
+block ``t``. ``eq_ctrl_status.centroid`` holds the last value sent. The unit
+uses no divide operator. The quotient is found bit by bit in a pipeline.
+
+Singularity guard
+-----------------
+
+The guard watches for both outputs carrying the same transmitted
+polarization. Measuring the normalized cross-correlation of the outputs at
+lag 0 alone is not enough. With a 45° rotation and one symbol of DGD the two
+outputs can carry one polarization one symbol apart while the lag-0
+correlation stays low. The guard therefore takes every whole-symbol lag that
+the taps can produce, −7 … 7.
+
+For every valid block the outputs are reduced to ``ox[k] = sat(round(zx[k],
+4), 8)`` and ``oy[k]`` likewise. The guard keeps the last 14 reduced outputs
+of each polarization from earlier blocks (zero after reset) and places them
+in front of the block, so that ``gx[i]`` and ``gy[i]``, ``i = 0 … LANES +
+13``, hold the history followed by the block. For each lag ``ℓ = −7 … 7``::
+
+   C(ℓ) = Σ_k gx[k + 7] · conj(gy[k + 7 + ℓ])      k = 0 … LANES−1
+   PX   = Σ_k |gx[k + 7]|²
+   PY   = Σ_k |gy[k + 7]|²
+
+with exact integer sums, the product written out as for the gradients. The
+block is a hit when ``65536 · |C(ℓ)|² > guard_threshold · PX · PY`` for any
+lag, so ``guard_threshold`` is the squared normalized correlation in units of
+2^−16.
+
+The guard counts consecutive hits. A block whose configuration has
+``guard_enable`` clear, or that is not a hit, sets the count to 0. A hit
+adds one, and when the count reaches ``guard_blocks`` (or 1 when
+``guard_blocks`` is 0) the block triggers and the count returns to 0. A
+trigger on block ``s`` sets ``eq_ctrl_status.singularity`` for one cycle and
+makes a reload due on block ``seq(s) + DELAY_EQ_SHORT``. Its mirror index is
+``m = 14 + floor((r + 4) / 8)`` from the centroid ``r`` of block ``s`` (before
+``center_enable`` is applied), or 14 when ``D`` is 0. That reflects the X row
+about its own centroid, rounded to half a symbol, so that both outputs keep
+the same symbol timing.
+
+The guard should also act when the frame synchronizer finds the same header
+on both outputs. The unit has no input for that event and ``eq_cfg_t`` has no
+command field for a reload, so that case is not covered.
+
+Configuration
+-------------
+
+The unit keeps one copy of ``eq_cfg_t``. It loads the copy from
+``ctrl_eq_cfg`` on the block whose ``commit`` bit is set, before processing
+that block, and on every cycle while ``rst_n`` is low. ``tap_init``,
+``row_exchange`` and ``y_shift`` act only on the marked block that loads
+them. Every other field applies to every block from the marked one on.
+
+Because the RDE rings follow the format in the copy, a format change in
+traffic should be made in DD mode.
+
+Latency and timing
+------------------
+
+Cycle 0 is the cycle with ``tr_eq_valid`` high.
+
+=========================================  ========  ========  ========
+Event                                      128       16        8
+=========================================  ========  ========  ========
+Output block (``eq_foe_valid``)            9         9         9
+Centroid (``eq_tr_centroid.valid``)        17        17        17
+Singularity pulse                          21        19        19
+Short gradient ready for an update         23        21        21
+=========================================  ========  ========  ========
+
+A long gradient is ready for an update ``5 + ceil(LANE_W / 2)`` cycles after
+its error arrives (9 at LANES = 128, 7 at 16 and 8). The error of block
+``s`` must therefore arrive at least that many cycles before block ``s +
+DELAY_EQ_LONG`` enters the unit. ``DELAY_EQ_LONG`` leaves 16 cycles for this
+beyond the loop's path latency. An error that arrives later is discarded, so
+that it cannot land on a wrong block, and the checker flags it. An error may
+arrive in the same cycle as an input block.
+
+The unit holds these memories, each behind ``fd_ram_1r1w``:
+
+=====================  ==============================  ===========================
+Memory                 Depth                           Word
+=====================  ==============================  ===========================
+Input delay line       2^ceil(log2(DELAY_EQ_LONG))     both reduced windows, DD flag
+Window delay           16                              both reduced windows
+Short queue            2^ceil(log2(DELAY_EQ_SHORT))    one gradient (2160 bits)
+Long queue             2^ceil(log2(DELAY_EQ_LONG))     one gradient (2160 bits)
+=====================  ==============================  ===========================
+
+The delay line is written with every input block at address ``seq`` and read
+by ``seq`` when an error arrives. Each queue slot has a flag in flops that is
+set when a gradient is written and cleared when its update block reads it.
+The reload flags and mirror indices sit in flops beside the short queue
+flags.
+
+Resets
+------
+
+``rst_n`` (low during the slice reset and the datapath soft reset) sets the
+taps to the centre spike, clears the window history, the guard history and
+hit count, every queue and reload flag and every valid bit, and sets
+``eq_ctrl_status`` to zero. The configuration copy loads from
+``ctrl_eq_cfg`` on every cycle while it is low. RAM contents are not
+cleared. No RAM word is used before it is written.

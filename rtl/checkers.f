@@ -1,0 +1,10 @@
+rtl/checkers/fd_apb_checker.sv
+rtl/checkers/fd_carrier_checker.sv
+rtl/checkers/fd_cdc_checker.sv
+rtl/checkers/fd_ctrl_checker.sv
+rtl/checkers/fd_demapper_checker.sv
+rtl/checkers/fd_equalizer_checker.sv
+rtl/checkers/fd_framesync_checker.sv
+rtl/checkers/fd_freq_checker.sv
+rtl/checkers/fd_frontend_checker.sv
+rtl/checkers/fd_timing_checker.sv

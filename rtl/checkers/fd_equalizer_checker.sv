@@ -1,0 +1,143 @@
+// Equalizer invariants, bound into fd_equalizer
+module fd_equalizer_checker
+  import fd_pkg::*;
+  import fd_equalizer_pkg::*;
+(
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             tr_eq_valid,
+    input block_tag_t                       tr_eq_tag,
+    input logic                             eq_foe_valid,
+    input symbol_block_t                    eq_foe_block,
+    input block_tag_t                       eq_foe_tag,
+    input centroid_fb_t                     eq_tr_centroid,
+    input error_fb_t                        cpr_eq_error,
+    input logic                             short_write,
+    input logic          [SHORT_ADDR_W-1:0] short_write_addr,
+    input logic          [       SEQ_W-1:0] short_gradient_seq,
+    input logic          [ SHORT_DEPTH-1:0] short_flag_q,
+    input logic                             long_write,
+    input logic          [ LONG_ADDR_W-1:0] long_write_addr,
+    input logic          [  LONG_DEPTH-1:0] long_flag_q,
+    input logic                             long_gradient_valid,
+    input logic                             long_gradient_apply,
+    input logic                             long_late,
+    input logic          [       SEQ_W-1:0] newest_seq,
+    input logic                             error_valid_q_last,
+    input logic          [       SEQ_W-1:0] window_delay_seq
+);
+
+  localparam int OUT_LATENCY = 9;
+  localparam int CENTROID_LATENCY = 17;
+  localparam int ERROR_LATENCY = 6;
+
+  // Cycles since reset, saturating
+  logic [4:0] settled_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settled_q <= '0;
+    end else if (settled_q != '1) begin
+      settled_q <= settled_q + 1'b1;
+    end
+  end
+
+  logic [SEQ_W-1:0] short_target_distance;
+  assign short_target_distance = short_gradient_seq + SEQ_W'(DELAY_EQ_SHORT) - newest_seq;
+
+  // Fixed output latency with the tag unchanged
+  a_output_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      settled_q < 5'(OUT_LATENCY) || eq_foe_valid == $past(
+      tr_eq_valid, OUT_LATENCY
+  ));
+
+  a_output_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !eq_foe_valid || settled_q < 5'(OUT_LATENCY) || eq_foe_tag == $past(
+      tr_eq_tag, OUT_LATENCY
+  ));
+
+  a_output_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !eq_foe_valid || !$isunknown(
+      {eq_foe_block, eq_foe_tag}
+  ));
+
+  // One centroid per block, a fixed time after the output block
+  a_centroid_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      settled_q < 5'(CENTROID_LATENCY)
+      || eq_tr_centroid.valid == $past(
+      eq_foe_valid, CENTROID_LATENCY - OUT_LATENCY
+  ));
+
+  a_centroid_seq :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !eq_tr_centroid.valid || settled_q < 5'(CENTROID_LATENCY)
+      || eq_tr_centroid.seq == $past(
+      eq_foe_tag.seq, CENTROID_LATENCY - OUT_LATENCY
+  ));
+
+  a_centroid_range :
+  assert property (@(posedge clk) disable iff (!rst_n) !eq_tr_centroid.valid || !$isunknown(
+      eq_tr_centroid.offset
+  ) && eq_tr_centroid.offset <= 8'sd112 && eq_tr_centroid.offset >= -8'sd112);
+
+  // The delayed window meets the errors of its own block
+  a_window_delay_seq :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !error_valid_q_last || settled_q < 5'(OUT_LATENCY + ERROR_LATENCY)
+      || window_delay_seq == $past(
+      eq_foe_tag.seq, ERROR_LATENCY
+  ));
+
+  // A short gradient is queued before its update block enters
+  a_short_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !short_write || short_target_distance != '0 && !short_target_distance[SEQ_W-1]);
+
+  // No queued gradient is overwritten before its update block reads it
+  a_short_no_overwrite :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !short_write || !short_flag_q[short_write_addr]);
+
+  a_long_no_overwrite :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !long_write || !long_flag_q[long_write_addr]);
+
+  // Carrier recovery returned an error too late for its update block
+  a_long_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(long_gradient_valid && long_gradient_apply) || !long_late);
+
+  a_error_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !cpr_eq_error.valid || !$isunknown(
+      {cpr_eq_error.seq, cpr_eq_error.error}
+  ));
+
+endmodule
+
+bind fd_equalizer fd_equalizer_checker u_equalizer_checker (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .tr_eq_valid        (tr_eq_valid),
+    .tr_eq_tag          (tr_eq_tag),
+    .eq_foe_valid       (eq_foe_valid),
+    .eq_foe_block       (eq_foe_block),
+    .eq_foe_tag         (eq_foe_tag),
+    .eq_tr_centroid     (eq_tr_centroid),
+    .cpr_eq_error       (cpr_eq_error),
+    .short_write        (short_write),
+    .short_write_addr   (short_write_addr),
+    .short_gradient_seq (short_gradient_tag.seq),
+    .short_flag_q       (short_flag_q),
+    .long_write         (long_write),
+    .long_write_addr    (long_write_addr),
+    .long_flag_q        (long_flag_q),
+    .long_gradient_valid(long_gradient_valid),
+    .long_gradient_apply(long_gradient_tag.apply),
+    .long_late          (long_late),
+    .newest_seq         (newest_seq),
+    .error_valid_q_last (error_valid_q[ERROR_LATENCY-1]),
+    .window_delay_seq   (window_delay_read.tag.seq)
+);

@@ -1,0 +1,82 @@
+// Pipelined signed adder trees over several columns, registered after every
+// second level
+module fd_eq_adder_tree #(
+    parameter  int COLUMNS = 1,
+    parameter  int N       = 30,
+    parameter  int IN_W    = 29,
+    localparam int LEVELS  = $clog2(N),
+    localparam int OUT_W   = IN_W + LEVELS
+) (
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  logic                                    in_valid,
+    input  logic [COLUMNS-1:0][    N-1:0][IN_W-1:0] in_data,
+    output logic                                    out_valid,
+    output logic [COLUMNS-1:0][OUT_W-1:0]           out_sum
+);
+
+  function automatic int node_count(int level);
+    return (N + (1 << level) - 1) >> level;
+  endfunction
+
+  for (genvar level = 0; level <= LEVELS; level++) begin : g_level
+    localparam int W = IN_W + level;
+    localparam int C = node_count(level);
+
+    logic [COLUMNS-1:0][C-1:0][W-1:0] node;
+    logic valid;
+
+    if (level == 0) begin : g_input
+      assign node  = in_data;
+      assign valid = in_valid;
+    end else begin : g_add
+      localparam int PREV_C = node_count(level - 1);
+      logic [COLUMNS-1:0][C-1:0][W-1:0] sum;
+
+      for (genvar column = 0; column < COLUMNS; column++) begin : g_column
+        for (genvar i = 0; i < C; i++) begin : g_node
+          if (2 * i + 1 < PREV_C) begin : g_pair
+            assign sum[column][i] = W'($signed(
+                g_level[level-1].node[column][2*i]
+            )) + W'($signed(
+                g_level[level-1].node[column][2*i+1]
+            ));
+          end else begin : g_single
+            assign sum[column][i] = W'($signed(g_level[level-1].node[column][2*i]));
+          end
+        end
+      end
+
+      if (level % 2 == 0 || level == LEVELS) begin : g_register
+        logic [COLUMNS-1:0][C-1:0][W-1:0] node_q;
+        logic valid_q;
+
+        always_ff @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            valid_q <= 1'b0;
+          end else begin
+            valid_q <= g_level[level-1].valid;
+          end
+        end
+
+        always_ff @(posedge clk) begin
+          if (g_level[level-1].valid) begin
+            node_q <= sum;
+          end
+        end
+
+        assign node  = node_q;
+        assign valid = valid_q;
+      end else begin : g_pass
+        assign node  = sum;
+        assign valid = g_level[level-1].valid;
+      end
+    end
+  end
+
+  assign out_valid = g_level[LEVELS].valid;
+  for (genvar column = 0; column < COLUMNS; column++) begin : g_out
+    assign out_sum[column] = g_level[LEVELS].node[column];
+  end
+
+endmodule

@@ -1,0 +1,213 @@
+// Equalizer tap accumulators. The first stage scales the two queued
+// gradients of a block into steps, and the second either applies the block's
+// tap commands in their fixed order or adds the steps, so the taps used for a
+// block are ready in the cycle after it leaves this module.
+module fd_eq_taps
+  import fd_pkg::*;
+  import fd_equalizer_pkg::*;
+(
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       in_valid,
+    input  logic                       in_tap_init,
+    input  logic                       in_row_exchange,
+    input  logic                       in_freeze,
+    input  logic signed [         3:0] in_y_shift,
+    input  logic                       in_reload,
+    input  logic        [MIRROR_W-1:0] in_mirror,
+    input  logic                       in_short_use,
+    input  logic        [    MU_W-1:0] in_short_mu,
+    input  grad_set_t                  in_short_gradient,
+    input  logic                       in_long_use,
+    input  logic        [    MU_W-1:0] in_long_mu,
+    input  grad_set_t                  in_long_gradient,
+    output coef_set_t                  out_coef
+);
+
+  localparam int STEP_W = GRAD_W + STEP_UP;
+  localparam int SCALED_W = 33;
+  localparam int UPDATE_W = STEP_W + 2;
+  localparam logic signed [UPDATE_W-1:0] ACC_MAX = UPDATE_W'((1 << (ACC_W - 1)) - 1);
+  localparam logic signed [UPDATE_W-1:0] ACC_MIN = -UPDATE_W'(1 << (ACC_W - 1));
+  localparam logic signed [ACC_W-1:0] ACC_ONE = ACC_W'(1 << ACC_FRAC);
+
+  typedef logic signed [STEP_W-1:0] step_t;
+
+  // Centre spikes
+  function automatic acc_set_t spike_taps();
+    acc_set_t taps;
+    taps = '0;
+    taps[FILTER_XX][CENTER_TAP].re = ACC_ONE;
+    taps[FILTER_YY][CENTER_TAP].re = ACC_ONE;
+    return taps;
+  endfunction
+
+  localparam acc_set_t SPIKE = spike_taps();
+
+  typedef step_t [FILTERS-1:0][TAPS-1:0][1:0] step_set_t;
+
+  // Step is round(256 · gradient, mu)
+  function automatic step_t scale_gradient(logic signed [GRAD_W-1:0] gradient, logic [MU_W-1:0] mu);
+    logic signed [SCALED_W-1:0] scaled;
+    logic signed [SCALED_W-1:0] bias;
+    scaled = SCALED_W'(gradient) <<< STEP_UP;
+    bias   = (mu == '0) ? '0 : SCALED_W'(1) << (mu - MU_W'(1));
+    return STEP_W'((scaled + bias) >>> mu);
+  endfunction
+
+  function automatic logic signed [ACC_W-1:0] add_saturate(logic signed [ACC_W-1:0] tap,
+                                                           step_t short_step, step_t long_step);
+    logic signed [UPDATE_W-1:0] sum;
+    sum = UPDATE_W'(tap) + UPDATE_W'(short_step) + UPDATE_W'(long_step);
+    if (sum > ACC_MAX) begin
+      return ACC_W'(ACC_MAX);
+    end else if (sum < ACC_MIN) begin
+      return ACC_W'(ACC_MIN);
+    end
+    return ACC_W'(sum);
+  endfunction
+
+  // Steps
+  step_set_t short_step_s1;
+  step_set_t long_step_s1;
+  logic valid_s1;
+  logic tap_init_s1;
+  logic row_exchange_s1;
+  logic freeze_s1;
+  logic signed [3:0] y_shift_s1;
+  logic reload_s1;
+  logic [MIRROR_W-1:0] mirror_s1;
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      for (int filter = 0; filter < FILTERS; filter++) begin
+        for (int tap = 0; tap < TAPS; tap++) begin
+          short_step_s1[filter][tap][0] <= in_short_use ? scale_gradient(
+              in_short_gradient[filter][tap].re, in_short_mu
+          ) : '0;
+          short_step_s1[filter][tap][1] <= in_short_use ? scale_gradient(
+              in_short_gradient[filter][tap].im, in_short_mu
+          ) : '0;
+          long_step_s1[filter][tap][0] <= in_long_use ? scale_gradient(
+              in_long_gradient[filter][tap].re, in_long_mu
+          ) : '0;
+          long_step_s1[filter][tap][1] <= in_long_use ? scale_gradient(
+              in_long_gradient[filter][tap].im, in_long_mu
+          ) : '0;
+        end
+      end
+      tap_init_s1 <= in_tap_init;
+      row_exchange_s1 <= in_row_exchange;
+      freeze_s1 <= in_freeze;
+      y_shift_s1 <= in_y_shift;
+      reload_s1 <= in_reload;
+      mirror_s1 <= in_mirror;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+    end else begin
+      valid_s1 <= in_valid;
+    end
+  end
+
+  function automatic logic signed [ACC_W-1:0] negate_saturate(logic signed [ACC_W-1:0] value);
+    logic signed [ACC_W-1:0] most_negative;
+    most_negative = {1'b1, {(ACC_W - 1) {1'b0}}};
+    return (value == most_negative) ? ~most_negative : -value;
+  endfunction
+
+  // Commands: initialization, row exchange, Y-row shift, then reload
+  acc_set_t taps_q;
+  acc_set_t initialized;
+  acc_set_t exchanged;
+  acc_set_t shifted;
+  acc_set_t mirrored;
+  acc_set_t reloaded;
+  acc_set_t stepped;
+  logic command;
+
+  assign command = tap_init_s1 || row_exchange_s1 || (y_shift_s1 != '0) || reload_s1;
+
+  always_comb begin
+    initialized = tap_init_s1 ? SPIKE : taps_q;
+    mirrored = '0;
+
+    exchanged = initialized;
+    if (row_exchange_s1) begin
+      exchanged[FILTER_XX] = initialized[FILTER_YX];
+      exchanged[FILTER_XY] = initialized[FILTER_YY];
+      exchanged[FILTER_YX] = initialized[FILTER_XX];
+      exchanged[FILTER_YY] = initialized[FILTER_XY];
+    end
+
+    shifted = exchanged;
+    for (int tap = 0; tap < TAPS; tap++) begin
+      int source;
+      source = tap - 2 * int'(y_shift_s1);
+      if (source >= 0 && source < TAPS) begin
+        shifted[FILTER_YX][tap] = exchanged[FILTER_YX][source];
+        shifted[FILTER_YY][tap] = exchanged[FILTER_YY][source];
+      end else begin
+        shifted[FILTER_YX][tap] = '0;
+        shifted[FILTER_YY][tap] = '0;
+      end
+    end
+
+    for (int tap = 0; tap < TAPS; tap++) begin
+      int source;
+      source = int'(mirror_s1) - tap;
+      if (source >= 0 && source < TAPS) begin
+        mirrored[FILTER_YX][tap].re = negate_saturate(shifted[FILTER_XY][source].re);
+        mirrored[FILTER_YX][tap].im = shifted[FILTER_XY][source].im;
+        mirrored[FILTER_YY][tap].re = shifted[FILTER_XX][source].re;
+        mirrored[FILTER_YY][tap].im = negate_saturate(shifted[FILTER_XX][source].im);
+      end else begin
+        mirrored[FILTER_YX][tap] = '0;
+        mirrored[FILTER_YY][tap] = '0;
+      end
+    end
+
+    reloaded = shifted;
+    if (reload_s1) begin
+      reloaded[FILTER_YX] = mirrored[FILTER_YX];
+      reloaded[FILTER_YY] = mirrored[FILTER_YY];
+    end
+  end
+
+  // Steps, skipped while frozen
+  always_comb begin
+    stepped = taps_q;
+    if (!freeze_s1) begin
+      for (int filter = 0; filter < FILTERS; filter++) begin
+        for (int tap = 0; tap < TAPS; tap++) begin
+          stepped[filter][tap].re = add_saturate(
+              taps_q[filter][tap].re, short_step_s1[filter][tap][0], long_step_s1[filter][tap][0]);
+          stepped[filter][tap].im = add_saturate(
+              taps_q[filter][tap].im, short_step_s1[filter][tap][1], long_step_s1[filter][tap][1]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taps_q <= SPIKE;
+    end else if (valid_s1) begin
+      taps_q <= command ? reloaded : stepped;
+    end
+  end
+
+  // Coefficients are the top bits
+  always_comb begin
+    for (int filter = 0; filter < FILTERS; filter++) begin
+      for (int tap = 0; tap < TAPS; tap++) begin
+        out_coef[filter][tap].re = taps_q[filter][tap].re[ACC_W-1-:COEF_W];
+        out_coef[filter][tap].im = taps_q[filter][tap].im[ACC_W-1-:COEF_W];
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,11 @@
+rtl/fd_equalizer_pkg.sv
+rtl/fd_eq_adder_tree.sv
+rtl/fd_eq_lane.sv
+rtl/fd_eq_error.sv
+rtl/fd_eq_gradient_lane.sv
+rtl/fd_eq_gradient.sv
+rtl/fd_eq_taps.sv
+rtl/fd_eq_centroid.sv
+rtl/fd_eq_guard_lane.sv
+rtl/fd_eq_guard.sv
+rtl/fd_equalizer.sv

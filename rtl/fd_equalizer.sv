@@ -1,0 +1,523 @@
+// Adaptive 2x2 butterfly equalizer with 15 T/2-spaced taps per filter and one
+// output per symbol. The taps adapt once per valid block from queued block
+// gradients: CMA and RDE gradients come from the unit's own outputs and land
+// DELAY_EQ_SHORT blocks later, and DD gradients are formed when carrier
+// recovery returns a block's error and land DELAY_EQ_LONG blocks after it. A
+// singularity guard on the outputs reloads the Y row with the same short delay.
+module fd_equalizer
+  import fd_pkg::*;
+  import fd_equalizer_pkg::*;
+(
+    input  logic          clk,
+    input  logic          rst_n,
+    input  logic          tr_eq_valid,
+    input  sample_block_t tr_eq_block,
+    input  block_tag_t    tr_eq_tag,
+    input  error_fb_t     cpr_eq_error,
+    input  eq_cfg_t       ctrl_eq_cfg,
+    output logic          eq_foe_valid,
+    output symbol_block_t eq_foe_block,
+    output block_tag_t    eq_foe_tag,
+    output centroid_fb_t  eq_tr_centroid,
+    output eq_status_t    eq_ctrl_status
+);
+
+  // Cycles from the taps to the output, and from the output to the errors
+  localparam int LANE_LATENCY = 6;
+  localparam int ERROR_LATENCY = 6;
+  localparam int WINDOW_DELAY = LANE_LATENCY + ERROR_LATENCY;
+
+  localparam int RED_BLOCK_W = $bits(red_block_t);
+  localparam int GRAD_SET_W = $bits(grad_set_t);
+  localparam int GRAD_TAG_W = $bits(grad_tag_t);
+
+  typedef struct packed {
+    block_tag_t tag;
+    eq_mode_e mode;
+    format_e format;
+    logic center_enable;
+    logic guard_enable;
+    logic [15:0] guard_threshold;
+    logic [7:0] guard_blocks;
+  } block_ctl_t;
+
+  typedef struct packed {
+    logic dd;
+    red_block_t samples;
+  } delay_line_word_t;
+
+  typedef struct packed {
+    grad_tag_t  tag;
+    red_block_t samples;
+  } window_delay_word_t;
+
+  function automatic err_t reduce_error(cplx_t error);
+    logic signed [DATA_W:0] rounded_re;
+    logic signed [DATA_W:0] rounded_im;
+    err_t reduced;
+    rounded_re = ((DATA_W + 1)'(error.re) + (DATA_W + 1)'(1 << (DD_SHIFT - 1))) >>> DD_SHIFT;
+    rounded_im = ((DATA_W + 1)'(error.im) + (DATA_W + 1)'(1 << (DD_SHIFT - 1))) >>> DD_SHIFT;
+    reduced.re = (rounded_re > (DATA_W + 1)'((1 << (ERR_W - 1)) - 1)) ?
+        ERR_W'((1 << (ERR_W - 1)) - 1) : (rounded_re < -(DATA_W + 1)'(1 << (ERR_W - 1))) ?
+        ERR_W'(-(1 << (ERR_W - 1))) : ERR_W'(rounded_re);
+    reduced.im = (rounded_im > (DATA_W + 1)'((1 << (ERR_W - 1)) - 1)) ?
+        ERR_W'((1 << (ERR_W - 1)) - 1) : (rounded_im < -(DATA_W + 1)'(1 << (ERR_W - 1))) ?
+        ERR_W'(-(1 << (ERR_W - 1))) : ERR_W'(rounded_im);
+    return reduced;
+  endfunction
+
+  // Configuration copy
+  eq_cfg_t cfg_q;
+  eq_cfg_t block_cfg;
+  logic in_marked;
+
+  assign in_marked = tr_eq_valid && tr_eq_tag.commit;
+  assign block_cfg = in_marked ? ctrl_eq_cfg : cfg_q;
+
+  // The copy follows the active configuration while the unit is held in
+  // reset, so it loads on the synchronous reset level instead of clearing.
+  // The reset is released synchronously, so the level is safe to sample.
+  /* verilator lint_off SYNCASYNCNET */
+  always_ff @(posedge clk) begin
+    if (!rst_n || in_marked) begin
+      cfg_q <= ctrl_eq_cfg;
+    end
+  end
+  /* verilator lint_on SYNCASYNCNET */
+
+  // Gradient queue addresses and flags
+  logic [SHORT_ADDR_W-1:0] short_read_addr;
+  logic [LONG_ADDR_W-1:0] long_read_addr;
+  logic [SHORT_DEPTH-1:0] short_flag_q;
+  logic [SHORT_DEPTH-1:0] short_rde_q;
+  logic [LONG_DEPTH-1:0] long_flag_q;
+  logic [SHORT_DEPTH-1:0] reload_q;
+  logic [SHORT_DEPTH-1:0][MIRROR_W-1:0] mirror_q;
+  logic guard_valid;
+  logic [SHORT_ADDR_W-1:0] guard_slot;
+  logic guard_trigger;
+  centroid_fb_t centroid;
+  logic centroid_valid;
+  logic [MIRROR_W-1:0] centroid_mirror;
+
+  logic short_write;
+  grad_tag_t short_gradient_tag;
+  logic [SHORT_ADDR_W-1:0] short_write_addr;
+  grad_set_t short_write_gradient;
+  logic long_write;
+  logic [LONG_ADDR_W-1:0] long_write_addr;
+  grad_set_t long_write_gradient;
+
+  // Both depths divide the seq range, so the low seq bits address a slot
+  assign short_read_addr = tr_eq_tag.seq[SHORT_ADDR_W-1:0] - SHORT_ADDR_W'(DELAY_EQ_SHORT);
+  assign long_read_addr  = tr_eq_tag.seq[LONG_ADDR_W-1:0] - LONG_ADDR_W'(DELAY_EQ_LONG);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      short_flag_q <= '0;
+      short_rde_q  <= '0;
+      long_flag_q  <= '0;
+      reload_q     <= '0;
+      mirror_q     <= '0;
+    end else begin
+      if (tr_eq_valid) begin
+        short_flag_q[short_read_addr] <= 1'b0;
+        long_flag_q[long_read_addr]   <= 1'b0;
+        reload_q[short_read_addr]     <= 1'b0;
+      end
+      if (guard_valid) begin
+        reload_q[guard_slot] <= guard_trigger;
+      end
+      if (centroid_valid) begin
+        mirror_q[centroid.seq[SHORT_ADDR_W-1:0]] <= centroid_mirror;
+      end
+      if (short_write) begin
+        short_flag_q[short_write_addr] <= short_gradient_tag.apply;
+        short_rde_q[short_write_addr]  <= short_gradient_tag.rde;
+      end
+      if (long_write) begin
+        long_flag_q[long_write_addr] <= 1'b1;
+      end
+    end
+  end
+
+  // Input window and block controls
+  cplx_t [HISTORY-1:0] history_x_q;
+  cplx_t [HISTORY-1:0] history_y_q;
+  window_block_t window_r1;
+  block_ctl_t ctl_r1;
+  logic valid_r1;
+  logic tap_init_r1;
+  logic row_exchange_r1;
+  logic freeze_r1;
+  logic signed [3:0] y_shift_r1;
+  logic reload_r1;
+  logic [MIRROR_W-1:0] mirror_r1;
+  logic [MU_W-1:0] mu_cma_r1;
+  logic [MU_W-1:0] mu_rde_r1;
+  logic [MU_W-1:0] mu_dd_r1;
+  logic short_use_r1;
+  logic short_rde_r1;
+  logic long_use_r1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      history_x_q <= '0;
+      history_y_q <= '0;
+    end else if (tr_eq_valid) begin
+      history_x_q <= tr_eq_block.x[SPB-1-:HISTORY];
+      history_y_q <= tr_eq_block.y[SPB-1-:HISTORY];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tr_eq_valid) begin
+      window_r1.x <= {tr_eq_block.x, history_x_q};
+      window_r1.y <= {tr_eq_block.y, history_y_q};
+      ctl_r1 <= '{
+          tag: tr_eq_tag,
+          mode: block_cfg.mode,
+          format: block_cfg.format,
+          center_enable: block_cfg.center_enable,
+          guard_enable: block_cfg.guard_enable,
+          guard_threshold: block_cfg.guard_threshold,
+          guard_blocks: block_cfg.guard_blocks
+      };
+      tap_init_r1 <= in_marked && block_cfg.tap_init;
+      row_exchange_r1 <= in_marked && block_cfg.row_exchange;
+      freeze_r1 <= block_cfg.freeze;
+      y_shift_r1 <= in_marked ? block_cfg.y_shift : '0;
+      reload_r1 <= reload_q[short_read_addr];
+      mirror_r1 <= mirror_q[short_read_addr];
+      mu_cma_r1 <= block_cfg.mu_shift_cma;
+      mu_rde_r1 <= block_cfg.mu_shift_rde;
+      mu_dd_r1 <= block_cfg.mu_shift_dd;
+      short_use_r1 <= short_flag_q[short_read_addr];
+      short_rde_r1 <= short_rde_q[short_read_addr];
+      long_use_r1 <= long_flag_q[long_read_addr];
+    end
+  end
+
+  // Reduced window
+  window_block_t window_r2;
+  red_block_t red_r2;
+  block_ctl_t ctl_r2;
+  logic valid_r2;
+
+  always_ff @(posedge clk) begin
+    if (valid_r1) begin
+      window_r2 <= window_r1;
+      for (int i = 0; i < WINDOW; i++) begin
+        red_r2.x[i] <= reduce_sample(window_r1.x[i]);
+        red_r2.y[i] <= reduce_sample(window_r1.y[i]);
+      end
+      ctl_r2 <= ctl_r1;
+    end
+  end
+
+  // Filter input
+  window_block_t window_r3;
+  block_ctl_t ctl_r3;
+  logic valid_r3;
+
+  always_ff @(posedge clk) begin
+    if (valid_r2) begin
+      window_r3 <= window_r2;
+      ctl_r3 <= ctl_r2;
+    end
+  end
+
+  // Queued gradients and tap update
+  grad_set_t short_read_gradient;
+  grad_set_t long_read_gradient;
+  coef_set_t coef;
+
+  fd_ram_1r1w #(
+      .WIDTH(GRAD_SET_W),
+      .DEPTH(SHORT_DEPTH)
+  ) u_short_queue (
+      .clk         (clk),
+      .write_enable(short_write),
+      .write_addr  (short_write_addr),
+      .write_data  (short_write_gradient),
+      .read_enable (tr_eq_valid),
+      .read_addr   (short_read_addr),
+      .read_data   (short_read_gradient)
+  );
+
+  fd_ram_1r1w #(
+      .WIDTH(GRAD_SET_W),
+      .DEPTH(LONG_DEPTH)
+  ) u_long_queue (
+      .clk         (clk),
+      .write_enable(long_write),
+      .write_addr  (long_write_addr),
+      .write_data  (long_write_gradient),
+      .read_enable (tr_eq_valid),
+      .read_addr   (long_read_addr),
+      .read_data   (long_read_gradient)
+  );
+
+  fd_eq_taps u_taps (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .in_valid         (valid_r1),
+      .in_tap_init      (tap_init_r1),
+      .in_row_exchange  (row_exchange_r1),
+      .in_freeze        (freeze_r1),
+      .in_y_shift       (y_shift_r1),
+      .in_reload        (reload_r1),
+      .in_mirror        (mirror_r1),
+      .in_short_use     (short_use_r1),
+      .in_short_mu      (short_rde_r1 ? mu_rde_r1 : mu_cma_r1),
+      .in_short_gradient(short_read_gradient),
+      .in_long_use      (long_use_r1),
+      .in_long_mu       (mu_dd_r1),
+      .in_long_gradient (long_read_gradient),
+      .out_coef         (coef)
+  );
+
+  // Filter lanes
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    fd_eq_lane u_lane (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .in_valid(valid_r3),
+        .in_x    (window_r3.x[2*lane+:TAPS]),
+        .in_y    (window_r3.y[2*lane+:TAPS]),
+        .in_coef (coef),
+        .out_x   (eq_foe_block.x[lane]),
+        .out_y   (eq_foe_block.y[lane])
+    );
+  end
+
+  // Output sideband beside the lanes
+  logic [LANE_LATENCY-1:0] out_valid_q;
+  block_ctl_t [LANE_LATENCY-1:0] out_ctl_q;
+
+  always_ff @(posedge clk) begin
+    if (valid_r3) begin
+      out_ctl_q[0] <= ctl_r3;
+    end
+    for (int stage = 1; stage < LANE_LATENCY; stage++) begin
+      if (out_valid_q[stage-1]) begin
+        out_ctl_q[stage] <= out_ctl_q[stage-1];
+      end
+    end
+  end
+
+  assign eq_foe_valid = out_valid_q[LANE_LATENCY-1];
+  assign eq_foe_tag   = out_ctl_q[LANE_LATENCY-1].tag;
+
+  // CMA and RDE errors
+  err_block_t short_error;
+  logic [ERROR_LATENCY-1:0] error_valid_q;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_error
+    fd_eq_error u_error_x (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (eq_foe_valid),
+        .in_symbol(eq_foe_block.x[lane]),
+        .in_mode  (out_ctl_q[LANE_LATENCY-1].mode),
+        .in_format(out_ctl_q[LANE_LATENCY-1].format),
+        .out_error(short_error.x[lane])
+    );
+
+    fd_eq_error u_error_y (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (eq_foe_valid),
+        .in_symbol(eq_foe_block.y[lane]),
+        .in_mode  (out_ctl_q[LANE_LATENCY-1].mode),
+        .in_format(out_ctl_q[LANE_LATENCY-1].format),
+        .out_error(short_error.y[lane])
+    );
+  end
+
+  // Reduced window delayed to meet the errors
+  logic [WINDOW_DELAY_ADDR_W-1:0] cycle_q;
+  window_delay_word_t window_delay_write;
+  window_delay_word_t window_delay_read;
+
+  assign window_delay_write = '{
+          tag: '{
+              seq: ctl_r2.tag.seq,
+              apply: (ctl_r2.mode == EQ_CMA) || (ctl_r2.mode == EQ_RDE),
+              rde: ctl_r2.mode == EQ_RDE
+          },
+          samples: red_r2
+      };
+
+  fd_ram_1r1w #(
+      .WIDTH(GRAD_TAG_W + RED_BLOCK_W),
+      .DEPTH(WINDOW_DELAY_DEPTH)
+  ) u_window_delay (
+      .clk         (clk),
+      .write_enable(valid_r2),
+      .write_addr  (cycle_q),
+      .write_data  (window_delay_write),
+      .read_enable (1'b1),
+      .read_addr   (cycle_q - WINDOW_DELAY_ADDR_W'(WINDOW_DELAY)),
+      .read_data   (window_delay_read)
+  );
+
+  // Short gradient
+  logic short_gradient_valid;
+
+  fd_eq_gradient u_short_gradient (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (error_valid_q[ERROR_LATENCY-1]),
+      .in_tag      (window_delay_read.tag),
+      .in_error    (short_error),
+      .in_samples  (window_delay_read.samples),
+      .out_valid   (short_gradient_valid),
+      .out_tag     (short_gradient_tag),
+      .out_gradient(short_write_gradient)
+  );
+
+  assign short_write      = short_gradient_valid;
+  assign short_write_addr = short_gradient_tag.seq[SHORT_ADDR_W-1:0];
+
+  // Input delay line for DD gradients, addressed by seq
+  delay_line_word_t delay_line_read;
+  logic dd_valid_q;
+  logic [SEQ_W-1:0] dd_seq_q;
+  err_block_t dd_error_q;
+
+  fd_ram_1r1w #(
+      .WIDTH(1 + RED_BLOCK_W),
+      .DEPTH(LONG_DEPTH)
+  ) u_delay_line (
+      .clk         (clk),
+      .write_enable(valid_r2),
+      .write_addr  (ctl_r2.tag.seq[LONG_ADDR_W-1:0]),
+      .write_data  ({ctl_r2.mode == EQ_DD, red_r2}),
+      .read_enable (cpr_eq_error.valid),
+      .read_addr   (cpr_eq_error.seq[LONG_ADDR_W-1:0]),
+      .read_data   (delay_line_read)
+  );
+
+  always_ff @(posedge clk) begin
+    if (cpr_eq_error.valid) begin
+      dd_seq_q <= cpr_eq_error.seq;
+      for (int lane = 0; lane < LANES; lane++) begin
+        dd_error_q.x[lane] <= reduce_error(cpr_eq_error.error.x[lane]);
+        dd_error_q.y[lane] <= reduce_error(cpr_eq_error.error.y[lane]);
+      end
+    end
+  end
+
+  // Long gradient
+  logic long_gradient_valid;
+  // The RDE bit of the tag has no meaning on the DD path
+  /* verilator lint_off UNUSEDSIGNAL */
+  grad_tag_t long_gradient_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  fd_eq_gradient u_long_gradient (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (dd_valid_q),
+      .in_tag      ('{seq: dd_seq_q, apply: delay_line_read.dd, rde: 1'b0}),
+      .in_error    (dd_error_q),
+      .in_samples  (delay_line_read.samples),
+      .out_valid   (long_gradient_valid),
+      .out_tag     (long_gradient_tag),
+      .out_gradient(long_write_gradient)
+  );
+
+  // A gradient whose update block has already entered is dropped, so that it
+  // cannot land on the block one queue depth later.
+  logic [SEQ_W-1:0] last_seq_q;
+  logic seen_block_q;
+  logic [SEQ_W-1:0] newest_seq;
+  logic [SEQ_W-1:0] long_target_distance;
+  logic long_late;
+
+  assign newest_seq = tr_eq_valid ? tr_eq_tag.seq : last_seq_q;
+  assign long_target_distance = long_gradient_tag.seq + SEQ_W'(DELAY_EQ_LONG) - newest_seq;
+  assign long_late = (seen_block_q || tr_eq_valid)
+      && (long_target_distance == '0 || long_target_distance[SEQ_W-1]);
+
+  assign long_write = long_gradient_valid && long_gradient_tag.apply && !long_late;
+  assign long_write_addr = long_gradient_tag.seq[LONG_ADDR_W-1:0];
+
+  // Centroid for timing recovery
+
+  fd_eq_centroid u_centroid (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (valid_r3),
+      .in_seq      (ctl_r3.tag.seq),
+      .in_enable   (ctl_r3.center_enable),
+      .in_coef     (coef),
+      .out_centroid(centroid),
+      .out_mirror  (centroid_mirror)
+  );
+
+  assign eq_tr_centroid = centroid;
+  assign centroid_valid = centroid.valid;
+
+  // Singularity guard
+  fd_eq_guard u_guard (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (eq_foe_valid),
+      .in_slot     (eq_foe_tag.seq[SHORT_ADDR_W-1:0]),
+      .in_enable   (out_ctl_q[LANE_LATENCY-1].guard_enable),
+      .in_threshold(out_ctl_q[LANE_LATENCY-1].guard_threshold),
+      .in_blocks   (out_ctl_q[LANE_LATENCY-1].guard_blocks),
+      .in_block    (eq_foe_block),
+      .out_valid   (guard_valid),
+      .out_slot    (guard_slot),
+      .out_trigger (guard_trigger)
+  );
+
+  // Status
+  logic status_singularity_q;
+  logic signed [7:0] status_centroid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      status_singularity_q <= 1'b0;
+      status_centroid_q <= '0;
+    end else begin
+      status_singularity_q <= guard_valid && guard_trigger;
+      if (centroid.valid) begin
+        status_centroid_q <= centroid.offset;
+      end
+    end
+  end
+
+  assign eq_ctrl_status = '{singularity: status_singularity_q, centroid: status_centroid_q};
+
+  // Valid pipeline and counters
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_r1 <= 1'b0;
+      valid_r2 <= 1'b0;
+      valid_r3 <= 1'b0;
+      out_valid_q <= '0;
+      error_valid_q <= '0;
+      dd_valid_q <= 1'b0;
+      cycle_q <= '0;
+      last_seq_q <= '0;
+      seen_block_q <= 1'b0;
+    end else begin
+      valid_r1 <= tr_eq_valid;
+      valid_r2 <= valid_r1;
+      valid_r3 <= valid_r2;
+      out_valid_q <= {out_valid_q[LANE_LATENCY-2:0], valid_r3};
+      error_valid_q <= {error_valid_q[ERROR_LATENCY-2:0], eq_foe_valid};
+      dd_valid_q <= cpr_eq_error.valid;
+      cycle_q <= cycle_q + 1'b1;
+      if (tr_eq_valid) begin
+        last_seq_q   <= tr_eq_tag.seq;
+        seen_block_q <= 1'b1;
+      end
+    end
+  end
+
+endmodule
