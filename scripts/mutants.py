@@ -1,0 +1,188 @@
+#!/usr/bin/env python3
+"""Deliberate test bugs: draw one-line RTL faults once, then run each on a copy.
+
+draw  appends rows to dv/mutants.tsv (lines picked with shuf, fault from OPERATORS)
+run   applies each row of the enabled units to a copy of the tree and runs its test
+"""
+import argparse
+import concurrent.futures
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+TABLE = "dv/mutants.tsv"
+HEADER = [
+    "# Deliberate test bugs. Each row is a one-line fault applied to a copy of the RTL,",
+    "# never to the product, and run against the test named in its last column.",
+    "# id\tunit\tclass\tfile\tline\told\tnew\ttest",
+]
+UNITS = ["ctrl", "frontend", "cdc", "timing", "equalizer", "freq", "framesync", "carrier", "demapper"]
+SKIP_FILES = ("fd_twiddle_rom.sv", "fd_trig_rom.sv")
+CONTROL_WORDS = re.compile(
+    r"valid|state|count|commit|lock|epoch|busy|pending|armed|drop|flag|mark|seq|index|"
+    r"enable|freeze|mode|hit|miss|overflow|flush|irq|status|\bif\b|case"
+)
+SKIP_LINE = re.compile(
+    r"^\s*(//|/\*|\*|`|localparam|parameter|typedef|input|output|logic|module|import|"
+    r"function|endfunction|task|genvar|for\b|\.|assert|cover|bind)"
+)
+
+# Fixed fault operators, tried in this order; the first that applies is used
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r">>>", ">>"),
+    (r" \+ ", " - "),
+    (r" - ", " + "),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r" >= ", " > "),
+    (r" <= (?=[^;]*\?)", " < "),
+    (r" > ", " >= "),
+    (r" & ", " | "),
+    (r" \| ", " & "),
+    (r"~", ""),
+    (r"!(?!=)", ""),
+    (r"'1\b", "'0"),
+    (r"'0\b", "'1"),
+]
+
+
+def unit_files(unit):
+    with open(f"rtl/fd_{unit}.f", encoding="utf-8") as handle:
+        return [line.strip() for line in handle if line.strip().endswith(".sv")]
+
+
+def fault(text):
+    for pattern, replacement in OPERATORS:
+        if pattern == r" <= (?=[^;]*\?)" and not text.lstrip().startswith("assign"):
+            continue
+        new, count = re.subn(pattern, replacement, text, count=1)
+        if count:
+            return new
+    return None
+
+
+def candidates():
+    rows = {"control": [], "data": []}
+    for unit in UNITS:
+        for path in unit_files(unit):
+            if path.endswith(SKIP_FILES) or "_pkg" in path:
+                continue
+            with open(path, encoding="utf-8") as handle:
+                for number, text in enumerate(handle, start=1):
+                    body = text.rstrip("\n")
+                    if not body.strip() or SKIP_LINE.match(body) or fault(body) is None:
+                        continue
+                    kind = "control" if unit == "ctrl" or CONTROL_WORDS.search(body) else "data"
+                    rows[kind].append(f"{unit}\t{path}\t{number}")
+    return rows
+
+
+def shuf(lines, count, seed):
+    source = f"/tmp/fd_mutant_seed_{seed}"
+    with open(source, "wb") as handle:
+        handle.write((seed * 4096).encode())
+    result = subprocess.run(
+        ["shuf", "-n", str(count), f"--random-source={source}"],
+        input="\n".join(lines) + "\n", capture_output=True, text=True, check=True)
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE, encoding="utf-8") as handle:
+        return [line.rstrip("\n").split("\t") for line in handle if not line.startswith("#")]
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(row[3], row[4]) for row in rows}
+    pool = candidates()
+    new_rows = []
+    for kind in ("control", "data"):
+        fresh = [line for line in pool[kind] if tuple(line.split("\t")[1:]) not in taken]
+        for line in shuf(fresh, args.count // 2, args.seed):
+            unit, path, number = line.split("\t")
+            with open(path, encoding="utf-8") as handle:
+                text = handle.read().splitlines()[int(number) - 1]
+            new_rows.append([unit, kind, path, number, text.strip(), fault(text).strip(), args.tests[unit]])
+    with open(TABLE, "w", encoding="utf-8") as handle:
+        handle.write("\n".join(HEADER) + "\n")
+        for row in rows:
+            handle.write("\t".join(row) + "\n")
+        for index, row in enumerate(new_rows, start=len(rows) + 1):
+            handle.write("\t".join([f"M{index:02d}"] + row) + "\n")
+
+
+def run_one(row, build):
+    ident, unit, _, path, number, old, new, test = row
+    copy = os.path.join(build, ident)
+    shutil.rmtree(copy, ignore_errors=True)
+    os.makedirs(copy)
+    for item in ("rtl", "dv", "scripts"):
+        shutil.copytree(item, os.path.join(copy, item))
+    target = os.path.join(copy, path)
+    with open(target, encoding="utf-8") as handle:
+        lines = handle.read().split("\n")
+    line = lines[int(number) - 1]
+    if line.strip() != old:
+        return ident, unit, path, number, test, "ERROR (line no longer reads as drawn)"
+    lines[int(number) - 1] = line.replace(old, new)
+    with open(target, "w", encoding="utf-8") as handle:
+        handle.write("\n".join(lines))
+    log = os.path.join(copy, "mutant.log")
+    with open(log, "w", encoding="utf-8") as handle:
+        status = subprocess.run(
+            ["bash", "scripts/run_tests.sh", "build", f"^{test}$"], cwd=copy,
+            stdout=handle, stderr=subprocess.STDOUT, check=False).returncode
+    with open(log, encoding="utf-8") as handle:
+        text = handle.read()
+    if "FAIL (build" in text:
+        verdict = "ERROR (does not build)"
+    elif status != 0:
+        verdict = "killed"
+    else:
+        verdict = "SURVIVED"
+    return ident, unit, path, number, test, verdict
+
+
+def run(args):
+    enabled = set(args.units.split())
+    rows = [row for row in read_table() if row[1] in enabled]
+    counts = {"killed": 0, "SURVIVED": 0, "ERROR": 0}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
+        for ident, unit, path, number, test, verdict in pool.map(lambda row: run_one(row, args.build), rows):
+            counts[verdict.split()[0]] += 1
+            print(f"mutant {ident} ({unit}, {path}:{number}) against {test}: {verdict}", flush=True)
+    print(f"mutants: {len(rows)} run for units {' '.join(sorted(enabled))}: "
+          f"{counts['killed']} killed, {counts['SURVIVED']} survived, {counts['ERROR']} errors")
+    return 0 if rows and counts["SURVIVED"] == 0 and counts["ERROR"] == 0 else 1
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--seed", default="fulton")
+    draw_parser.add_argument("--test", action="append", default=[], help="unit=test")
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--units", required=True)
+    run_parser.add_argument("--build", default="build/mutants")
+    run_parser.add_argument("--parallel", type=int, default=int(os.environ.get("PARALLEL", "4")))
+    args = parser.parse_args()
+    if args.command == "draw":
+        args.tests = dict(item.split("=", 1) for item in args.test)
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
