@@ -1,0 +1,73 @@
+# Fulton-DSP build, test and sign-off targets
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+export TMPDIR := /tmp
+
+BUILD ?= build
+JOBS ?= 2
+export JOBS
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+
+RTL_F := rtl/fd_slice.f
+CHECKERS_F := rtl/checkers.f
+UNITS := ctrl frontend cdc timing equalizer freq framesync carrier demapper
+
+# Units whose own tests pass, so their deliberate test bugs run in CI
+MUTANT_UNITS ?= frontend cdc timing equalizer freq framesync carrier demapper
+
+# Bounded proof of the control checkers (outside CI)
+formal:
+	@mkdir -p $(BUILD)/formal
+	cd dv/formal && sby -f -d $(abspath $(BUILD))/formal/ctrl ctrl.sby
+
+.PHONY: formal pnr all lint lint-128 lint-16 lint-8 elab elab-16 elab-8 elab-128 test mutants clean
+
+all: lint test elab
+
+# Verilator -Wall and slang on every shipped build size
+lint: lint-128 lint-16 lint-8
+	@echo "lint: passed at LANES = 128, 16 and 8"
+
+lint-%:
+	$(VERILATOR) --lint-only -Wall +define+FD_LANES=$* -f $(RTL_F) -f $(CHECKERS_F) --top-module fd_slice
+	$(SLANG) -q -DFD_LANES=$* -f $(RTL_F) -f $(CHECKERS_F) --top fd_slice
+	@echo "lint: LANES=$* clean"
+
+# Yosys reads the slice and rejects latches, loops, undriven and multiply
+# driven nets. At LANES = 128 the flattened slice does not fit in memory, so
+# each unit is read on its own there.
+elab: elab-16 elab-8 elab-128
+	@echo "elab: passed at LANES = 16 and 8 (whole slice) and 128 (unit by unit)"
+
+elab-16 elab-8: elab-%:
+	@mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/slice_$*.log -c syn/elab.tcl -- $* $(RTL_F) fd_slice
+	@echo "elab: LANES=$* clean"
+
+elab-128:
+	@mkdir -p $(BUILD)/elab
+	@for unit in $(UNITS); do \
+	  printf -- "-f rtl/fd_common.f\n-f rtl/fd_%s.f\n" $$unit > $(BUILD)/elab/$$unit.f; \
+	  $(YOSYS) -q -l $(BUILD)/elab/$${unit}_128.log -c syn/elab.tcl -- 128 $(BUILD)/elab/$$unit.f fd_$$unit; \
+	  echo "elab: fd_$$unit at LANES=128 clean"; \
+	done
+
+# Unit and top-level tests listed in dv/tests.txt
+test:
+	scripts/run_tests.sh $(BUILD)
+
+# Deliberate test bugs, each on a copy of the tree
+mutants:
+	python3 scripts/mutants.py run --units "$(MUTANT_UNITS)" --build $(BUILD)/mutants
+
+# Layout at LANES = 8, unit by unit (outside CI). Units past 40,000 cells are
+# not in the list yet, see the known issues.
+PNR_UNITS ?= fd_ctrl
+pnr:
+	@for unit in $(PNR_UNITS); do scripts/pnr_unit.sh $$unit $(BUILD)/pnr; done
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,29 @@
+# Bounded proof of the control checkers, depth 40 from reset
+[tasks]
+bmc
+
+[options]
+bmc: mode bmc
+bmc: depth 40
+multiclock off
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -DFD_LANES=8 -DFD_FORMAL fd_pkg.sv fd_ctrl_pkg.sv fd_ctrl_apb.sv fd_ctrl_cfg.sv fd_ctrl_regs.sv fd_ctrl_commit.sv fd_ctrl_los.sv fd_ctrl_irq.sv fd_ctrl.sv fd_apb_checker.sv fd_ctrl_checker.sv fd_ctrl_formal.sv --top fd_ctrl_formal
+prep -top fd_ctrl_formal
+
+[files]
+../../rtl/fd_pkg.sv
+../../rtl/fd_ctrl_pkg.sv
+../../rtl/fd_ctrl_apb.sv
+../../rtl/fd_ctrl_cfg.sv
+../../rtl/fd_ctrl_regs.sv
+../../rtl/fd_ctrl_commit.sv
+../../rtl/fd_ctrl_los.sv
+../../rtl/fd_ctrl_irq.sv
+../../rtl/fd_ctrl.sv
+../../rtl/checkers/fd_apb_checker.sv
+../../rtl/checkers/fd_ctrl_checker.sv
+fd_ctrl_formal.sv

@@ -1,0 +1,285 @@
+/* Control model */
+#include "fd_model_ctrl.h"
+
+#include <string.h>
+
+#define RO FD_ACCESS_RO
+#define RW FD_ACCESS_RW
+
+const fd_reg_info_t fd_reg_table[FD_CTRL_REGS] = {
+    {0x000, "ID", RO, 0x46440100u, 0xFFFFFFFFu, 0, 0},
+    {0x004, "LANES", RO, 0, 0x0000FFFFu, 0, 0},
+    {0x008, "CONTROL", RW, 0, 0x00000001u, 0, 0},
+    {0x00C, "COMMIT", FD_ACCESS_WO, 0, 0x00000001u, 0, 0},
+    {0x040, "STATUS", RO, 0x00000005u, 0x0000001Fu, 0, 0},
+    {0x044, "IRQ_STATUS", FD_ACCESS_W1C, 0, FD_IRQ_MASK, 0, 0},
+    {0x048, "IRQ_ENABLE", RW, 0, FD_IRQ_MASK, 0, 0},
+    {0x04C, "LOS_THRESHOLD", RW, 0x40u, 0x0000FFFFu, 0, 0},
+    {0x050, "LOS_COUNT", RW, 0x40u, 0x0000FFFFu, 0, 0},
+    {0x100, "FE_CONTROL", RW, 0x00088807u, 0x000FFF07u, 1, 0},
+    {0x104, "FE_SKEW_INT", RW, 0, 0x07070707u, 1, 0},
+    {0x108, "FE_SKEW_FRAC", RW, 0, 0x3F3F3F3Fu, 1, 0},
+    {0x10C, "FE_POWER_TARGET", RW, 0x00040000u, 0x00FFFFFFu, 1, 0},
+    {0x140, "CDC_BETA", RW, 0, 0xFFFFFFFFu, 1, 0},
+    {0x144, "CDC_SCAN_BLOCKS", RW, 0x10u, 0x0000FFFFu, 1, 0},
+    {0x148, "CDC_COMMAND", RW, 0, 0x00000001u, 1, 0x00000001u},
+    {0x180, "TR_CONTROL", RW, 0x5u, 0x00000007u, 1, 0},
+    {0x184, "TR_GAIN", RW, 0x0E060A04u, 0x1F1F1F1Fu, 1, 0},
+    {0x1C0, "EQ_CONTROL", RW, 0x60u, 0x00000073u, 1, 0},
+    {0x1C4, "EQ_MU", RW, 0x000D0C0Cu, 0x001F1F1Fu, 1, 0},
+    {0x1C8, "EQ_GUARD", RW, 0x00408000u, 0x00FFFFFFu, 1, 0},
+    {0x1CC, "EQ_COMMAND", RW, 0, 0x000000F3u, 1, 0x000000F3u},
+    {0x200, "FOE_FREQ_BASE", RW, 0, 0xFFFFFFFFu, 1, 0},
+    {0x204, "FOE_CONTROL", RW, 0x801u, 0x00001F01u, 1, 0},
+    {0x208, "FOE_SEARCH_COARSE", RW, 0x00451EB5u, 0x00FFFFFFu, 1, 0},
+    {0x20C, "FOE_SEARCH_FINE", RW, 0x0006E978u, 0x00FFFFFFu, 1, 0},
+    {0x210, "FOE_COMMAND", RW, 0, 0x00000001u, 1, 0x00000001u},
+    {0x240, "FS_LOCK", RW, 0x00400302u, 0x00FF0F0Fu, 1, 0},
+    {0x244, "FRAME_FORMAT", RW, 0x2000u, 0x0001FF03u, 1, 0},
+    {0x248, "FRAME_SEED_X", RW, 0x6EDDu, 0x00007FFFu, 1, 0},
+    {0x24C, "FRAME_SEED_Y", RW, 0x521Du, 0x00007FFFu, 1, 0},
+    {0x250, "FRAME_CPR", RW, 0x71u, 0x000033F3u, 1, 0},
+    {0x254, "FRAME_DEMAP", RW, 0x44u, 0x000000FFu, 1, 0},
+    {0x300, "FE_POWER", RO, 0, 0xFFFFFFFFu, 0, 0},
+    {0x304, "CDC_STATUS", RO, 0, 0x00000001u, 0, 0},
+    {0x308, "CDC_SCAN_BETA", RO, 0, 0xFFFFFFFFu, 0, 0},
+    {0x30C, "TR_CLOCK_OFFSET", RO, 0, 0xFFFFFFFFu, 0, 0},
+    {0x310, "TR_OVERFLOW_COUNT", RO, 0, 0x0000FFFFu, 0, 0},
+    {0x314, "EQ_CENTROID", RO, 0, 0xFFFFFFFFu, 0, 0},
+    {0x318, "EQ_SINGULARITY_COUNT", RO, 0, 0x0000FFFFu, 0, 0},
+    {0x31C, "FOE_FREQ", RO, 0, 0xFFFFFFFFu, 0, 0},
+    {0x320, "FS_STATUS", RO, 0, 0x0000FFF7u, 0, 0},
+    {0x324, "CPR_SLIP_COUNT", RO, 0, 0xFFFFFFFFu, 0, 0},
+};
+
+#undef RO
+#undef RW
+
+int fd_reg_index(uint32_t address) {
+  uint32_t offset = address & 0xFFCu;
+  int i;
+  for (i = 0; i < FD_CTRL_REGS; i++)
+    if (fd_reg_table[i].offset == offset) return i;
+  return -1;
+}
+
+uint32_t fd_reg_reset(int index) {
+  if (fd_reg_table[index].offset == 0x004) return (uint32_t)fd_lanes;
+  return fd_reg_table[index].reset;
+}
+
+void fd_ctrl_reset(fd_ctrl_state_t *state) {
+  int i;
+  memset(state, 0, sizeof(*state));
+  for (i = 0; i < FD_CTRL_REGS; i++) {
+    state->shadow[i] = fd_reg_reset(i);
+    state->active[i] = fd_reg_reset(i);
+  }
+  state->los = 1;
+  state->status = 1;
+}
+
+static uint32_t clamp_field(uint32_t value, int lsb, int width, uint32_t low, uint32_t high) {
+  uint32_t mask = ((1u << width) - 1u) << lsb;
+  uint32_t field = (value & mask) >> lsb;
+  if (field < low) field = low;
+  if (field > high) field = high;
+  return (value & ~mask) | (field << lsb);
+}
+
+/* Range rules of the frame and equalizer fields */
+uint32_t fd_ctrl_clamp(uint32_t offset, uint32_t value) {
+  switch (offset) {
+    case 0x1C0: return clamp_field(value, 0, 2, 0, 2);
+    case 0x240:
+      value = clamp_field(value, 0, 4, 1, 15);
+      return clamp_field(value, 8, 4, 1, 15);
+    case 0x244:
+      value = clamp_field(value, 0, 2, 0, 2);
+      return clamp_field(value, 8, 8, FD_SPACING_MIN, FD_SPACING_MAX);
+    case 0x250:
+      value = clamp_field(value, 0, 2, 0, FD_AVG_M_MAX);
+      return clamp_field(value, 8, 2, 0, FD_ML_STAGES_MAX);
+    default: return value;
+  }
+}
+
+uint32_t fd_ctrl_read(const fd_ctrl_state_t *state, uint32_t address, int *error) {
+  int index = fd_reg_index(address);
+  *error = 0;
+  if (index < 0) {
+    *error = 1;
+    return 0;
+  }
+  switch (fd_reg_table[index].access) {
+    case FD_ACCESS_WO: return 0;
+    case FD_ACCESS_W1C: return state->irq_status;
+    default: break;
+  }
+  if (fd_reg_table[index].offset == 0x040)
+    return (state->status & 0xBu) | (state->los ? 4u : 0u) | ((state->shadow[2] & 1u) << 4);
+  return state->shadow[index];
+}
+
+int fd_ctrl_write(fd_ctrl_state_t *state, uint32_t address, uint32_t data, uint32_t strobe) {
+  int index = fd_reg_index(address);
+  const fd_reg_info_t *info;
+  uint32_t bytes = 0;
+  int b;
+  if (index < 0) return 1;
+  info = &fd_reg_table[index];
+  if (info->access == FD_ACCESS_RO) return 1;
+  for (b = 0; b < 4; b++)
+    if (strobe & (1u << b)) bytes |= 0xFFu << (8 * b);
+  if (info->access == FD_ACCESS_W1C) {
+    state->irq_status &= ~(data & bytes & FD_IRQ_MASK);
+    return 0;
+  }
+  if (info->access == FD_ACCESS_WO) return 0;
+  if (bytes == 0) return 0;
+  state->shadow[index] =
+      fd_ctrl_clamp(info->offset, ((state->shadow[index] & ~bytes) | (data & bytes)) & info->mask);
+  /* Registers outside the shadowed range act at once */
+  if (!info->shadowed) state->active[index] = state->shadow[index];
+  return 0;
+}
+
+void fd_ctrl_commit_copy(fd_ctrl_state_t *state) {
+  int i;
+  for (i = 0; i < FD_CTRL_REGS; i++) {
+    if (!fd_reg_table[i].shadowed) continue;
+    state->active[i] = state->shadow[i];
+    state->shadow[i] &= ~fd_reg_table[i].one_shot;
+  }
+}
+
+void fd_ctrl_commit_done(fd_ctrl_state_t *state) {
+  int i;
+  for (i = 0; i < FD_CTRL_REGS; i++)
+    if (fd_reg_table[i].shadowed) state->active[i] &= ~fd_reg_table[i].one_shot;
+}
+
+static uint32_t active_of(const fd_ctrl_state_t *state, uint32_t offset) {
+  return state->active[fd_reg_index(offset)];
+}
+
+static int los_step(fd_ctrl_state_t *state, int weak) {
+  uint32_t count = active_of(state, 0x050) & 0xFFFFu;
+  if ((weak && state->los) || (!weak && !state->los)) {
+    state->los_run = 0;
+    return 0;
+  }
+  if (state->los_run + 1 >= count) {
+    state->los = !state->los;
+    state->los_run = 0;
+    state->irq_status |= 1u << (state->los ? FD_IRQ_LOS_SET : FD_IRQ_LOS_CLEAR);
+    return state->los ? 1 : -1;
+  }
+  state->los_run = (state->los_run + 1) & 0xFFFFu;
+  return 0;
+}
+
+int fd_ctrl_los_block(fd_ctrl_state_t *state, uint32_t power) {
+  uint64_t threshold = (uint64_t)(active_of(state, 0x04C) & 0xFFFFu) * 8u * (uint64_t)fd_lanes;
+  state->los_idle = 0;
+  return los_step(state, (uint64_t)power < threshold);
+}
+
+int fd_ctrl_los_idle(fd_ctrl_state_t *state) {
+  state->los_idle++;
+  if (state->los_idle < 4096) return 0;
+  state->los_idle = 0;
+  return los_step(state, 1);
+}
+
+/* Active configuration */
+void fd_ctrl_fe_cfg(const fd_ctrl_state_t *state, fd_fe_cfg_t *cfg) {
+  uint32_t control = active_of(state, 0x100);
+  uint32_t skew_int = active_of(state, 0x104);
+  uint32_t skew_frac = active_of(state, 0x108);
+  int t;
+  for (t = 0; t < 4; t++) {
+    cfg->skew_int[t] = (skew_int >> (8 * t)) & 7u;
+    cfg->skew_frac[t] = (skew_frac >> (8 * t)) & 0x3Fu;
+  }
+  cfg->dc_enable = (int)(control & 1u);
+  cfg->gain_enable = (int)((control >> 1) & 1u);
+  cfg->orth_enable = (int)((control >> 2) & 1u);
+  cfg->dc_shift = (control >> 8) & 0xFu;
+  cfg->gain_shift = (control >> 12) & 0xFu;
+  cfg->orth_shift = (control >> 16) & 0xFu;
+  cfg->power_target = active_of(state, 0x10C) & 0xFFFFFFu;
+}
+
+void fd_ctrl_cdc_cfg(const fd_ctrl_state_t *state, fd_cdc_cfg_t *cfg) {
+  cfg->beta = (int32_t)active_of(state, 0x140);
+  cfg->scan_blocks = active_of(state, 0x144) & 0xFFFFu;
+  cfg->scan_start = (int)(active_of(state, 0x148) & 1u);
+}
+
+void fd_ctrl_tr_cfg(const fd_ctrl_state_t *state, fd_tr_cfg_t *cfg) {
+  uint32_t control = active_of(state, 0x180);
+  uint32_t gain = active_of(state, 0x184);
+  cfg->loop_enable = (int)(control & 1u);
+  cfg->track = (int)((control >> 1) & 1u);
+  cfg->centroid_enable = (int)((control >> 2) & 1u);
+  cfg->kp_shift_acq = gain & 0x1Fu;
+  cfg->ki_shift_acq = (gain >> 8) & 0x1Fu;
+  cfg->kp_shift_trk = (gain >> 16) & 0x1Fu;
+  cfg->ki_shift_trk = (gain >> 24) & 0x1Fu;
+}
+
+void fd_ctrl_eq_cfg(const fd_ctrl_state_t *state, fd_eq_cfg_t *cfg) {
+  uint32_t control = active_of(state, 0x1C0);
+  uint32_t mu = active_of(state, 0x1C4);
+  uint32_t guard = active_of(state, 0x1C8);
+  uint32_t command = active_of(state, 0x1CC);
+  cfg->mode = control & 3u;
+  cfg->format = active_of(state, 0x244) & 3u;
+  cfg->freeze = (int)((control >> 4) & 1u);
+  cfg->tap_init = (int)(command & 1u);
+  cfg->row_exchange = (int)((command >> 1) & 1u);
+  cfg->y_shift = (int32_t)fd_wrap((command >> 4) & 0xFu, 4);
+  cfg->mu_shift_cma = mu & 0x1Fu;
+  cfg->mu_shift_rde = (mu >> 8) & 0x1Fu;
+  cfg->mu_shift_dd = (mu >> 16) & 0x1Fu;
+  cfg->guard_enable = (int)((control >> 5) & 1u);
+  cfg->guard_threshold = guard & 0xFFFFu;
+  cfg->guard_blocks = (guard >> 16) & 0xFFu;
+  cfg->center_enable = (int)((control >> 6) & 1u);
+}
+
+void fd_ctrl_foe_cfg(const fd_ctrl_state_t *state, fd_foe_cfg_t *cfg) {
+  uint32_t control = active_of(state, 0x204);
+  cfg->freq_base = (int32_t)active_of(state, 0x200);
+  cfg->track_enable = (int)(control & 1u);
+  cfg->ki_shift = (control >> 8) & 0x1Fu;
+  cfg->search_start = (int)(active_of(state, 0x210) & 1u);
+  cfg->search_coarse = active_of(state, 0x208) & 0xFFFFFFu;
+  cfg->search_fine = active_of(state, 0x20C) & 0xFFFFFFu;
+}
+
+void fd_ctrl_fs_cfg(const fd_ctrl_state_t *state, fd_fs_cfg_t *cfg) {
+  uint32_t lock = active_of(state, 0x240);
+  cfg->lock_hits = lock & 0xFu;
+  cfg->unlock_misses = (lock >> 8) & 0xFu;
+  cfg->threshold = (lock >> 16) & 0xFFu;
+}
+
+void fd_ctrl_frame_cfg(const fd_ctrl_state_t *state, fd_frame_cfg_t *cfg) {
+  uint32_t format = active_of(state, 0x244);
+  uint32_t cpr = active_of(state, 0x250);
+  uint32_t demap = active_of(state, 0x254);
+  cfg->format = format & 3u;
+  cfg->spacing = (format >> 8) & 0xFFu;
+  cfg->blind = (int)((format >> 16) & 1u);
+  cfg->seed_x = active_of(state, 0x248) & 0x7FFFu;
+  cfg->seed_y = active_of(state, 0x24C) & 0x7FFFu;
+  cfg->avg_m = cpr & 3u;
+  cfg->window_n = (cpr >> 4) & 0xFu;
+  cfg->ml_stages = (cpr >> 8) & 3u;
+  cfg->bps_16 = (int)((cpr >> 12) & 1u);
+  cfg->triangular = (int)((cpr >> 13) & 1u);
+  cfg->noise_shift = demap & 0xFu;
+  cfg->llr_shift = (demap >> 4) & 0xFu;
+}

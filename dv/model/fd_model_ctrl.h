@@ -1,0 +1,88 @@
+/* Control model: register file, commit copies, loss of signal and interrupts */
+#ifndef FD_MODEL_CTRL_H
+#define FD_MODEL_CTRL_H
+
+#include <stdint.h>
+
+#include "fd_model.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define FD_CTRL_REGS 43
+
+/* Access types of the register map */
+enum { FD_ACCESS_RW = 0, FD_ACCESS_RO = 1, FD_ACCESS_W1C = 2, FD_ACCESS_WO = 3 };
+
+/* Interrupt status bits */
+enum {
+  FD_IRQ_LOS_SET = 0,
+  FD_IRQ_LOS_CLEAR = 1,
+  FD_IRQ_FRAME_LOCK = 2,
+  FD_IRQ_FRAME_UNLOCK = 3,
+  FD_IRQ_TR_OVERFLOW = 4,
+  FD_IRQ_EQ_SINGULARITY = 5,
+  FD_IRQ_COMMIT_DONE = 6,
+  FD_IRQ_CPR_SLIP = 7,
+  FD_IRQ_CDC_SCAN_DONE = 8,
+  FD_IRQ_FOE_SEARCH_DONE = 9
+};
+#define FD_IRQ_MASK 0x3FFu
+
+typedef struct {
+  uint32_t offset;
+  const char *name;
+  int access;
+  uint32_t reset;
+  uint32_t mask; /* bits that hold state */
+  int shadowed;
+  uint32_t one_shot; /* one-shot bits of a shadowed register */
+} fd_reg_info_t;
+
+typedef struct {
+  uint32_t shadow[FD_CTRL_REGS];
+  uint32_t active[FD_CTRL_REGS];
+  uint32_t irq_status;
+  uint32_t status; /* STATUS bits other than LOS and SOFT_RESET, kept by the testbench */
+  int los;
+  uint32_t los_run;
+  uint32_t los_idle;
+} fd_ctrl_state_t;
+
+/* Register table, index by fd_reg_index */
+extern const fd_reg_info_t fd_reg_table[FD_CTRL_REGS];
+/* Index of the register at a byte address (bits 1:0 ignored), or -1 when unmapped */
+int fd_reg_index(uint32_t address);
+uint32_t fd_reg_reset(int index);
+
+void fd_ctrl_reset(fd_ctrl_state_t *state);
+/* Expected read data of a plain register, *error set for an unmapped address */
+uint32_t fd_ctrl_read(const fd_ctrl_state_t *state, uint32_t address, int *error);
+/* A write with strobes, returns the expected pslverr */
+int fd_ctrl_write(fd_ctrl_state_t *state, uint32_t address, uint32_t data, uint32_t strobe);
+/* Value a shadowed field stores after the range rules, for a merged register value */
+uint32_t fd_ctrl_clamp(uint32_t offset, uint32_t value);
+/* Commit copy cycle: shadows to active, one-shot fields of the shadows clear */
+void fd_ctrl_commit_copy(fd_ctrl_state_t *state);
+/* Commit end: one-shot fields of the active copy clear */
+void fd_ctrl_commit_done(fd_ctrl_state_t *state);
+
+/* Loss of signal, one block power or a run of 4,096 idle cycles; returns the LOS change, 0 none */
+int fd_ctrl_los_block(fd_ctrl_state_t *state, uint32_t power);
+int fd_ctrl_los_idle(fd_ctrl_state_t *state);
+
+/* Active configuration of each unit */
+void fd_ctrl_fe_cfg(const fd_ctrl_state_t *state, fd_fe_cfg_t *cfg);
+void fd_ctrl_cdc_cfg(const fd_ctrl_state_t *state, fd_cdc_cfg_t *cfg);
+void fd_ctrl_tr_cfg(const fd_ctrl_state_t *state, fd_tr_cfg_t *cfg);
+void fd_ctrl_eq_cfg(const fd_ctrl_state_t *state, fd_eq_cfg_t *cfg);
+void fd_ctrl_foe_cfg(const fd_ctrl_state_t *state, fd_foe_cfg_t *cfg);
+void fd_ctrl_fs_cfg(const fd_ctrl_state_t *state, fd_fs_cfg_t *cfg);
+void fd_ctrl_frame_cfg(const fd_ctrl_state_t *state, fd_frame_cfg_t *cfg);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,500 @@
+/* Chained slice model and its DPI-C entry points */
+#include "fd_model_top.h"
+
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "svdpi.h"
+#include "fd_model_cdc.h"
+#include "fd_model_equalizer.h"
+#include "fd_model_frontend.h"
+#include "fd_model_timing.h"
+#include "fd_model_units_b.h"
+
+const char *const fd_top_boundary_name[FD_TOP_BOUNDARIES] = {
+    "fe_cdc", "cdc_tr", "cdc_tr_tone", "tr_eq", "eq_foe", "eq_tr_centroid",
+    "foe_fs", "fs_cpr", "cpr_dm", "cpr_eq_error", "cpr_foe_freq", "fec"};
+
+fd_ctrl_state_t fd_top_ctrl;
+
+/* Unit states */
+static fd_fe_state_t fe_state;
+static fd_cdc_state_t cdc_state;
+static fd_tr_state_t tr_state;
+static fd_eq_state_t eq_state;
+static fd_freq_state_t foe_state;
+static fd_framesync_state_t fs_state;
+static fd_carrier_state_t cpr_state;
+static fd_demapper_state_t dm_state;
+
+/* Compensator output waiting for its cycle at the timing recovery input */
+#define CDC_FIFO 512
+static fd_sample_block_t cdc_block[CDC_FIFO];
+static fd_tag_t cdc_tag[CDC_FIFO];
+static int cdc_head;
+static int cdc_count;
+
+/* Expectations per boundary */
+#define EXPECT_DEPTH 2048
+typedef struct {
+  uint32_t *words;
+  uint32_t *seq;
+  int head;
+  int count;
+  int word_count;
+  uint64_t compared;
+} expect_queue_t;
+
+static expect_queue_t expect[FD_TOP_BOUNDARIES];
+
+static int tag_bits(void) { return FD_SEQ_W + 2; }
+
+int fd_top_width(int boundary) {
+  switch (boundary) {
+    case FD_TOP_FE:
+    case FD_TOP_CDC:
+    case FD_TOP_TR: return tag_bits() + fd_sample_block_bits();
+    case FD_TOP_TONE: return fd_tone_fb_bits();
+    case FD_TOP_EQ: return tag_bits() + fd_symbol_block_bits();
+    case FD_TOP_CENTROID: return fd_centroid_fb_bits();
+    case FD_TOP_FOE: return tag_bits() + fd_nco_tag_bits() + fd_symbol_block_bits();
+    case FD_TOP_FS:
+      return tag_bits() + fd_nco_tag_bits() + fd_frame_tag_bits() + fd_symbol_block_bits();
+    case FD_TOP_CPR: return tag_bits() + fd_frame_tag_bits() + fd_symbol_block_bits();
+    case FD_TOP_ERROR: return fd_error_fb_bits();
+    case FD_TOP_FREQ: return fd_freq_fb_bits();
+    case FD_TOP_FEC: return 1 + fd_lane_w + 1 + fd_lanes + fd_llr_block_bits();
+    default: return 0;
+  }
+}
+
+static void queues_clear(void) {
+  int b;
+  for (b = 0; b < FD_TOP_BOUNDARIES; b++) {
+    int words = (fd_top_width(b) + 31) / 32;
+    if (expect[b].words == NULL || expect[b].word_count != words) {
+      free(expect[b].words);
+      free(expect[b].seq);
+      expect[b].words = (uint32_t *)calloc((size_t)EXPECT_DEPTH * (size_t)words, sizeof(uint32_t));
+      expect[b].seq = (uint32_t *)calloc(EXPECT_DEPTH, sizeof(uint32_t));
+      expect[b].word_count = words;
+    }
+    expect[b].head = 0;
+    expect[b].count = 0;
+  }
+  cdc_head = 0;
+  cdc_count = 0;
+}
+
+/* Slot for a new expectation, zeroed */
+static uint32_t *expect_push(int boundary, uint32_t seq) {
+  expect_queue_t *queue = &expect[boundary];
+  int slot;
+  uint32_t *words;
+  if (queue->count == EXPECT_DEPTH) {
+    fd_model_error("top: expectation queue %s overflows", fd_top_boundary_name[boundary]);
+    queue->head = (queue->head + 1) % EXPECT_DEPTH;
+    queue->count--;
+  }
+  slot = (queue->head + queue->count) % EXPECT_DEPTH;
+  queue->count++;
+  words = queue->words + (size_t)slot * (size_t)queue->word_count;
+  memset(words, 0, sizeof(uint32_t) * (size_t)queue->word_count);
+  queue->seq[slot] = seq;
+  return words;
+}
+
+/* Copy a packed part into a boundary value at lsb */
+static int put_part(uint32_t *words, int lsb, const uint32_t *part, int width) {
+  int bit;
+  for (bit = 0; bit < width; bit += 32) {
+    int chunk = width - bit < 32 ? width - bit : 32;
+    fd_bits_put(words, lsb + bit, chunk, fd_bits_get(part, bit, chunk));
+  }
+  return lsb + width;
+}
+
+static uint32_t scratch[FD_SPB_MAX * 2 * 2];
+
+static int put_tag(uint32_t *words, int lsb, const fd_tag_t *tag) {
+  fd_bits_put(words, lsb, tag_bits(), fd_tag_pack(tag));
+  return lsb + tag_bits();
+}
+
+static int put_sample_block(uint32_t *words, int lsb, const fd_sample_block_t *block) {
+  memset(scratch, 0, sizeof(scratch));
+  fd_sample_block_pack(block, scratch);
+  return put_part(words, lsb, scratch, fd_sample_block_bits());
+}
+
+static int put_symbol_block(uint32_t *words, int lsb, const fd_symbol_block_t *block) {
+  memset(scratch, 0, sizeof(scratch));
+  fd_symbol_block_pack(block, scratch);
+  return put_part(words, lsb, scratch, fd_symbol_block_bits());
+}
+
+static int put_nco(uint32_t *words, int lsb, const fd_nco_tag_t *nco) {
+  memset(scratch, 0, sizeof(scratch));
+  fd_nco_tag_pack(nco, scratch);
+  return put_part(words, lsb, scratch, fd_nco_tag_bits());
+}
+
+static int put_frame(uint32_t *words, int lsb, const fd_frame_tag_t *frame) {
+  memset(scratch, 0, sizeof(scratch));
+  fd_frame_tag_pack(frame, scratch);
+  return put_part(words, lsb, scratch, fd_frame_tag_bits());
+}
+
+/* Control and resets ------------------------------------------------------ */
+
+void fd_top_ctrl_reset(void) { fd_ctrl_reset(&fd_top_ctrl); }
+
+void fd_top_datapath_reset(void) {
+  fd_fe_cfg_t fe_cfg;
+  fd_tr_cfg_t tr_cfg;
+  fd_eq_cfg_t eq_cfg;
+  fd_foe_cfg_t foe_cfg;
+  fd_fs_cfg_t fs_cfg;
+  fd_frame_cfg_t frame_cfg;
+  fd_ctrl_fe_cfg(&fd_top_ctrl, &fe_cfg);
+  fd_ctrl_tr_cfg(&fd_top_ctrl, &tr_cfg);
+  fd_ctrl_eq_cfg(&fd_top_ctrl, &eq_cfg);
+  fd_ctrl_foe_cfg(&fd_top_ctrl, &foe_cfg);
+  fd_ctrl_fs_cfg(&fd_top_ctrl, &fs_cfg);
+  fd_ctrl_frame_cfg(&fd_top_ctrl, &frame_cfg);
+  fd_fe_reset(&fe_state, &fe_cfg);
+  fd_cdc_reset(&cdc_state);
+  fd_tr_reset(&tr_state, &tr_cfg);
+  fd_eq_reset(&eq_state, &eq_cfg);
+  fd_freq_reset(&foe_state, &foe_cfg);
+  fd_framesync_reset(&fs_state, &fs_cfg, &frame_cfg);
+  fd_carrier_reset(&cpr_state, &frame_cfg);
+  fd_demapper_reset(&dm_state, &frame_cfg);
+  queues_clear();
+}
+
+void fd_top_commit_copy(int automatic) {
+  if (!automatic) fd_ctrl_commit_copy(&fd_top_ctrl);
+  /* Optional trace of the active registers each commit copies */
+  if (getenv("FD_TOP_TRACE") != NULL) {
+    int i;
+    printf("top: commit copy%s:", automatic ? " (automatic)" : "");
+    for (i = 0; i < FD_CTRL_REGS; i++)
+      if (fd_reg_table[i].shadowed)
+        printf(" %s=0x%08x", fd_reg_table[i].name, fd_top_ctrl.active[i]);
+    printf("\n");
+  }
+  fd_cdc_prepare(&cdc_state, (int32_t)fd_top_ctrl.active[fd_reg_index(0x140)]);
+}
+
+/* Chain ------------------------------------------------------------------- */
+
+static void demapper_stage(const fd_symbol_block_t *in, const fd_tag_t *tag,
+                           const fd_frame_tag_t *frame, const fd_frame_cfg_t *frame_cfg) {
+  static fd_dm_word_t word;
+  int commit_done = 0;
+  int payload = 0;
+  int pilots = 0;
+  int headers = 0;
+  uint32_t *words;
+  int lsb = 0;
+  int lane;
+  memset(&word, 0, sizeof(word));
+  if (!fd_demapper_block(&dm_state, in, tag, frame, frame_cfg, &word, &commit_done, &payload,
+                         &pilots, &headers))
+    return;
+  words = expect_push(FD_TOP_FEC, tag->seq);
+  fd_bits_put(words, lsb, 1, (uint64_t)(word.damaged != 0));
+  lsb += 1;
+  fd_bits_put(words, lsb, fd_lane_w, word.start_lane);
+  lsb += fd_lane_w;
+  fd_bits_put(words, lsb, 1, (uint64_t)(word.frame_start != 0));
+  lsb += 1;
+  for (lane = 0; lane < fd_lanes; lane++) fd_bits_put(words, lsb + lane, 1, word.lane_mask[lane] != 0);
+  lsb += fd_lanes;
+  memset(scratch, 0, sizeof(scratch));
+  fd_dm_word_pack_llr(&word, scratch);
+  put_part(words, lsb, scratch, fd_llr_block_bits());
+}
+
+static void symbol_chain(const fd_symbol_block_t *eq_out, const fd_tag_t *eq_tag) {
+  static fd_symbol_block_t foe_out;
+  static fd_symbol_block_t fs_out;
+  static fd_symbol_block_t cpr_out;
+  static fd_error_fb_t error;
+  fd_nco_tag_t nco;
+  fd_nco_tag_t fs_nco;
+  fd_tag_t fs_tag;
+  fd_tag_t cpr_tag;
+  fd_frame_tag_t fs_frame;
+  fd_frame_tag_t cpr_frame;
+  fd_freq_fb_t freq;
+  fd_foe_cfg_t foe_cfg;
+  fd_fs_cfg_t fs_cfg;
+  fd_frame_cfg_t frame_cfg;
+  uint32_t *words;
+  int lsb;
+
+  fd_ctrl_foe_cfg(&fd_top_ctrl, &foe_cfg);
+  fd_ctrl_fs_cfg(&fd_top_ctrl, &fs_cfg);
+  fd_ctrl_frame_cfg(&fd_top_ctrl, &frame_cfg);
+
+  /* Frequency offset estimator */
+  memset(&nco, 0, sizeof(nco));
+  fd_freq_block(&foe_state, eq_out, eq_tag, &foe_cfg, &foe_out, &nco);
+  words = expect_push(FD_TOP_FOE, eq_tag->seq);
+  lsb = put_tag(words, 0, eq_tag);
+  lsb = put_nco(words, lsb, &nco);
+  put_symbol_block(words, lsb, &foe_out);
+
+  /* Frame synchronizer */
+  memset(&fs_frame, 0, sizeof(fs_frame));
+  if (!fd_framesync_block(&fs_state, &foe_out, eq_tag, &nco, &fs_cfg, &frame_cfg, &fs_out, &fs_tag,
+                          &fs_nco, &fs_frame))
+    return;
+  words = expect_push(FD_TOP_FS, fs_tag.seq);
+  lsb = put_tag(words, 0, &fs_tag);
+  lsb = put_nco(words, lsb, &fs_nco);
+  lsb = put_frame(words, lsb, &fs_frame);
+  put_symbol_block(words, lsb, &fs_out);
+
+  /* Carrier recovery and its feedback */
+  memset(&error, 0, sizeof(error));
+  memset(&freq, 0, sizeof(freq));
+  memset(&cpr_frame, 0, sizeof(cpr_frame));
+  if (!fd_carrier_block(&cpr_state, &fs_out, &fs_tag, &fs_nco, &fs_frame, &frame_cfg, &cpr_out,
+                        &cpr_tag, &cpr_frame, &error, &freq))
+    return;
+  if (error.valid) {
+    words = expect_push(FD_TOP_ERROR, error.seq);
+    memset(scratch, 0, sizeof(scratch));
+    fd_error_fb_pack(&error, scratch);
+    put_part(words, 0, scratch, fd_error_fb_bits());
+    fd_eq_error(&eq_state, &error);
+  }
+  if (freq.valid) {
+    words = expect_push(FD_TOP_FREQ, freq.seq);
+    memset(scratch, 0, sizeof(scratch));
+    fd_freq_fb_pack(&freq, scratch);
+    put_part(words, 0, scratch, fd_freq_fb_bits());
+    fd_freq_feedback(&foe_state, &freq);
+  }
+  words = expect_push(FD_TOP_CPR, cpr_tag.seq);
+  lsb = put_tag(words, 0, &cpr_tag);
+  lsb = put_frame(words, lsb, &cpr_frame);
+  put_symbol_block(words, lsb, &cpr_out);
+
+  /* Demapper */
+  demapper_stage(&cpr_out, &cpr_tag, &cpr_frame, &frame_cfg);
+}
+
+static void timing_output(const fd_tr_output_t *out) {
+  static fd_symbol_block_t eq_out;
+  fd_tag_t eq_tag;
+  fd_centroid_fb_t centroid;
+  fd_eq_cfg_t eq_cfg;
+  uint32_t *words;
+  int lsb;
+
+  words = expect_push(FD_TOP_TR, out->tag.seq);
+  lsb = put_tag(words, 0, &out->tag);
+  put_sample_block(words, lsb, &out->block);
+
+  fd_ctrl_eq_cfg(&fd_top_ctrl, &eq_cfg);
+  memset(&centroid, 0, sizeof(centroid));
+  fd_eq_block(&eq_state, &eq_cfg, &out->block, &out->tag, &eq_out, &eq_tag, &centroid);
+  words = expect_push(FD_TOP_EQ, eq_tag.seq);
+  lsb = put_tag(words, 0, &eq_tag);
+  put_symbol_block(words, lsb, &eq_out);
+  if (centroid.valid) {
+    words = expect_push(FD_TOP_CENTROID, centroid.seq);
+    memset(scratch, 0, sizeof(scratch));
+    fd_centroid_fb_pack(&centroid, scratch);
+    put_part(words, 0, scratch, fd_centroid_fb_bits());
+    fd_tr_centroid(&tr_state, &centroid);
+  }
+  symbol_chain(&eq_out, &eq_tag);
+}
+
+void fd_top_adc_block(const fd_adc_block_t *block, int commit) {
+  static fd_sample_block_t fe_out;
+  static fd_cdc_bins_t bins;
+  fd_tag_t fe_tag;
+  fd_tone_fb_t tone;
+  fd_fe_cfg_t fe_cfg;
+  uint32_t *words;
+  int lsb;
+  int slot;
+
+  fd_ctrl_fe_cfg(&fd_top_ctrl, &fe_cfg);
+  fd_fe_block(&fe_state, &fe_cfg, block, commit, &fe_out, &fe_tag);
+  words = expect_push(FD_TOP_FE, fe_tag.seq);
+  lsb = put_tag(words, 0, &fe_tag);
+  put_sample_block(words, lsb, &fe_out);
+
+  if (cdc_count == CDC_FIFO) {
+    fd_model_error("top: compensator output FIFO overflows");
+    return;
+  }
+  slot = (cdc_head + cdc_count) % CDC_FIFO;
+  memset(&tone, 0, sizeof(tone));
+  fd_cdc_block(&cdc_state, &fe_out, &fe_tag, &cdc_block[slot], &cdc_tag[slot], &tone, &bins);
+  cdc_count++;
+  words = expect_push(FD_TOP_CDC, cdc_tag[slot].seq);
+  lsb = put_tag(words, 0, &cdc_tag[slot]);
+  put_sample_block(words, lsb, &cdc_block[slot]);
+  if (tone.valid) {
+    words = expect_push(FD_TOP_TONE, tone.seq);
+    memset(scratch, 0, sizeof(scratch));
+    fd_tone_fb_pack(&tone, scratch);
+    put_part(words, 0, scratch, fd_tone_fb_bits());
+    fd_tr_tone(&tr_state, &tone);
+  }
+}
+
+void fd_top_timing_cycle(int valid) {
+  static fd_tr_output_t out;
+  fd_tr_cfg_t tr_cfg;
+  if (!valid) {
+    if (fd_tr_idle(&tr_state, &out)) timing_output(&out);
+    return;
+  }
+  if (cdc_count == 0) {
+    fd_model_error("top: timing recovery input valid with no compensator block expected");
+    return;
+  }
+  fd_ctrl_tr_cfg(&fd_top_ctrl, &tr_cfg);
+  if (fd_tr_block(&tr_state, &tr_cfg, &cdc_block[cdc_head], &cdc_tag[cdc_head], &out))
+    timing_output(&out);
+  cdc_head = (cdc_head + 1) % CDC_FIFO;
+  cdc_count--;
+}
+
+/* Comparison ---------------------------------------------------------------- */
+
+int fd_top_pending(int boundary) { return expect[boundary].count; }
+
+uint64_t fd_top_compared(int boundary) { return expect[boundary].compared; }
+
+int fd_top_compare(int boundary, const uint32_t *words) {
+  expect_queue_t *queue = &expect[boundary];
+  const uint32_t *expected;
+  int width = fd_top_width(boundary);
+  int bit;
+  int first = -1;
+  int differ = 0;
+  if (queue->count == 0) {
+    printf("top: %s holds a valid value that the model did not expect\n",
+           fd_top_boundary_name[boundary]);
+    return 2;
+  }
+  expected = queue->words + (size_t)queue->head * (size_t)queue->word_count;
+  for (bit = 0; bit < width; bit++) {
+    if (fd_bits_get(expected, bit, 1) != fd_bits_get(words, bit, 1)) {
+      if (first < 0) first = bit;
+      differ++;
+    }
+  }
+  if (differ) {
+    int tag_lsb = (boundary == FD_TOP_TONE || boundary == FD_TOP_CENTROID ||
+                   boundary == FD_TOP_ERROR || boundary == FD_TOP_FREQ || boundary == FD_TOP_FEC)
+                      ? -1
+                      : 0;
+    printf("top: %s differs from the model on block seq %u (%d bits differ, first at bit %d of %d)",
+           fd_top_boundary_name[boundary], queue->seq[queue->head], differ, first, width);
+    if (tag_lsb == 0)
+      printf(", tag expected 0x%03x seen 0x%03x", (unsigned)fd_bits_get(expected, 0, tag_bits()),
+             (unsigned)fd_bits_get(words, 0, tag_bits()));
+    printf("\n");
+  }
+  queue->head = (queue->head + 1) % EXPECT_DEPTH;
+  queue->count--;
+  queue->compared++;
+  return differ ? 1 : 0;
+}
+
+/* DPI-C entry points ------------------------------------------------------ */
+
+int fd_top_dpi_init(int lanes) {
+  if (fd_set_lanes(lanes) != 0) return -1;
+  fd_top_ctrl_reset();
+  fd_top_datapath_reset();
+  return 0;
+}
+
+int fd_top_dpi_errors(void) { return fd_model_errors; }
+
+int fd_top_dpi_width(int boundary) { return fd_top_width(boundary); }
+
+void fd_top_dpi_ctrl_reset(void) { fd_top_ctrl_reset(); }
+
+/* A datapath reset is always followed by the automatic commit of the active registers */
+void fd_top_dpi_datapath_reset(void) {
+  fd_top_datapath_reset();
+  fd_top_commit_copy(1);
+}
+
+void fd_top_dpi_commit_copy(int automatic) { fd_top_commit_copy(automatic); }
+
+void fd_top_dpi_commit_done(void) { fd_ctrl_commit_done(&fd_top_ctrl); }
+
+int fd_top_dpi_read(int address, int *error) {
+  return (int)fd_ctrl_read(&fd_top_ctrl, (uint32_t)address, error);
+}
+
+int fd_top_dpi_write(int address, int data, int strobe) {
+  return fd_ctrl_write(&fd_top_ctrl, (uint32_t)address, (uint32_t)data, (uint32_t)strobe);
+}
+
+int fd_top_dpi_reg_count(void) { return FD_CTRL_REGS; }
+
+void fd_top_dpi_reg_info(int index, int *offset, int *access, int *reset, int *mask, int *shadowed) {
+  *offset = (int)fd_reg_table[index].offset;
+  *access = fd_reg_table[index].access;
+  *reset = (int)fd_reg_reset(index);
+  *mask = (int)fd_reg_table[index].mask;
+  *shadowed = fd_reg_table[index].shadowed;
+}
+
+int fd_top_dpi_clamp(int offset, int value) {
+  return (int)fd_ctrl_clamp((uint32_t)offset, (uint32_t)value);
+}
+
+void fd_top_dpi_set_status(int status) { fd_top_ctrl.status = (uint32_t)status; }
+
+void fd_top_dpi_irq_set(int bit) { fd_top_ctrl.irq_status |= 1u << bit; }
+
+int fd_top_dpi_irq_status(void) { return (int)fd_top_ctrl.irq_status; }
+
+int fd_top_dpi_los(void) { return fd_top_ctrl.los; }
+
+int fd_top_dpi_los_block(int power) {
+  int change = fd_ctrl_los_block(&fd_top_ctrl, (uint32_t)power);
+  if (getenv("FD_TOP_TRACE") != NULL)
+    printf("top: loss-of-signal block power %u run %u los %d\n", (uint32_t)power,
+           fd_top_ctrl.los_run, fd_top_ctrl.los);
+  return change;
+}
+
+int fd_top_dpi_los_idle(void) { return fd_ctrl_los_idle(&fd_top_ctrl); }
+
+void fd_top_dpi_adc_block(const svBitVecVal *xi, const svBitVecVal *xq, const svBitVecVal *yi,
+                          const svBitVecVal *yq, int commit) {
+  static fd_adc_block_t block;
+  fd_adc_vec_unpack(xi, block.xi);
+  fd_adc_vec_unpack(xq, block.xq);
+  fd_adc_vec_unpack(yi, block.yi);
+  fd_adc_vec_unpack(yq, block.yq);
+  fd_top_adc_block(&block, commit);
+}
+
+void fd_top_dpi_timing_cycle(int valid) { fd_top_timing_cycle(valid); }
+
+int fd_top_dpi_compare(int boundary, const svBitVecVal *value) {
+  return fd_top_compare(boundary, value);
+}
+
+int fd_top_dpi_pending(int boundary) { return fd_top_pending(boundary); }
+
+long long fd_top_dpi_compared(int boundary) { return (long long)fd_top_compared(boundary); }
