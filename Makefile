@@ -31,7 +31,7 @@ all: lint test elab
 lint: lint-128 lint-16 lint-8
 	@echo "lint: passed at LANES = 128, 16 and 8"
 
-lint-%:
+lint-128 lint-16 lint-8: lint-%:
 	$(VERILATOR) --lint-only -Wall +define+FD_LANES=$* -f $(RTL_F) -f $(CHECKERS_F) --top-module fd_slice
 	$(SLANG) -q -DFD_LANES=$* -f $(RTL_F) -f $(CHECKERS_F) --top fd_slice
 	@echo "lint: LANES=$* clean"
