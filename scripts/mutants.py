@@ -122,6 +122,15 @@ def draw(args):
 
 def run_one(row, build):
     ident, unit, _, path, number, old, new, test = row
+    if test.startswith("eqy:"):
+        config = test[len("eqy:"):]
+        work = os.path.abspath(os.path.join(build, ident + "_eqy"))
+        shutil.rmtree(work, ignore_errors=True)
+        status = subprocess.run(
+            ["eqy", "-f", os.path.basename(config), "-d", work], cwd=os.path.dirname(config),
+            stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT, check=False).returncode
+        verdict = "equivalent (eqy proof passes)" if status == 0 else "ERROR (eqy proof fails)"
+        return ident, unit, path, number, test, verdict
     copy = os.path.join(build, ident)
     shutil.rmtree(copy, ignore_errors=True)
     os.makedirs(copy)
@@ -155,13 +164,14 @@ def run_one(row, build):
 def run(args):
     enabled = set(args.units.split())
     rows = [row for row in read_table() if row[1] in enabled]
-    counts = {"killed": 0, "SURVIVED": 0, "ERROR": 0}
+    counts = {"killed": 0, "equivalent": 0, "SURVIVED": 0, "ERROR": 0}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
         for ident, unit, path, number, test, verdict in pool.map(lambda row: run_one(row, args.build), rows):
             counts[verdict.split()[0]] += 1
             print(f"mutant {ident} ({unit}, {path}:{number}) against {test}: {verdict}", flush=True)
     print(f"mutants: {len(rows)} run for units {' '.join(sorted(enabled))}: "
-          f"{counts['killed']} killed, {counts['SURVIVED']} survived, {counts['ERROR']} errors")
+          f"{counts['killed']} killed, {counts['equivalent']} proved equivalent, "
+          f"{counts['SURVIVED']} survived, {counts['ERROR']} errors")
     return 0 if rows and counts["SURVIVED"] == 0 and counts["ERROR"] == 0 else 1
 
 

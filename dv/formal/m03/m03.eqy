@@ -1,0 +1,13 @@
+# Deliberate test bug M03 changes "rounded > GRAD_MAX" to ">=". At equality both
+# branches return GRAD_MAX, so the function is unchanged; this proves it.
+[gold]
+read_slang -DFD_LANES=16 ../../../rtl/fd_pkg.sv ../../../rtl/fd_equalizer_pkg.sv gold.sv --top cone
+prep -top cone
+
+[gate]
+read_slang -DFD_LANES=16 ../../../rtl/fd_pkg.sv ../../../rtl/fd_equalizer_pkg.sv gate.sv --top cone
+prep -top cone
+
+[strategy sat]
+use sat
+depth 1
