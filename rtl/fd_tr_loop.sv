@@ -56,6 +56,7 @@ module fd_tr_loop
   localparam int INTEGRATOR_W = 24;
   localparam int INTEGRATOR_SHIFT = 8;
   localparam int INCREMENT_W = INTEGRATOR_W + 2;
+  localparam int INTEGRATOR_SUM_W = INCREMENT_W + 1;
   localparam int PROPORTIONAL_W = 16;
   localparam int SCALED_W = ERROR_W + INTEGRATOR_SHIFT;
   localparam int SYMBOL_FRAC = 17;
@@ -64,6 +65,7 @@ module fd_tr_loop
   typedef logic signed [SCALED_W-1:0] scaled_t;
   typedef logic signed [INTEGRATOR_W-1:0] integrator_t;
   typedef logic signed [INCREMENT_W-1:0] increment_t;
+  typedef logic signed [INTEGRATOR_SUM_W-1:0] integrator_sum_t;
   typedef logic signed [PROPORTIONAL_W-1:0] proportional_t;
 
   typedef struct packed {
@@ -321,18 +323,20 @@ module fd_tr_loop
 
   // Integrator and accumulator, one step per valid block
   integrator_t integrator_q;
-  increment_t  integrator_sum;
+  integrator_sum_t integrator_sum;
 
-  assign integrator_sum = increment_t'(integrator_q) + integral_increment_q;
+  // The sum is one bit wider than the increment. A saturated increment on a full integrator
+  // reaches 2^25 + 2^23 and would wrap to the opposite rail in the increment width.
+  assign integrator_sum = integrator_sum_t'(integrator_q) + integrator_sum_t'(integral_increment_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       integrator_q  <= '0;
       accumulator_q <= '0;
     end else if (valid_q[5] && cfg_q[5].loop_enable) begin
-      if (integrator_sum > increment_t'((1 <<< (INTEGRATOR_W - 1)) - 1)) begin
+      if (integrator_sum > integrator_sum_t'((1 <<< (INTEGRATOR_W - 1)) - 1)) begin
         integrator_q <= integrator_t'((1 <<< (INTEGRATOR_W - 1)) - 1);
-      end else if (integrator_sum < increment_t'(-(1 <<< (INTEGRATOR_W - 1)))) begin
+      end else if (integrator_sum < integrator_sum_t'(-(1 <<< (INTEGRATOR_W - 1)))) begin
         integrator_q <= integrator_t'(-(1 <<< (INTEGRATOR_W - 1)));
       end else begin
         integrator_q <= integrator_t'(integrator_sum);

@@ -148,13 +148,17 @@ def run_one(row, build):
     log = os.path.join(copy, "mutant.log")
     with open(log, "w", encoding="utf-8") as handle:
         status = subprocess.run(
-            ["bash", "scripts/run_tests.sh", "build", f"^{test}$"], cwd=copy,
+            ["bash", "scripts/run_tests.sh", "build", f"^{test}(_[a-z]+)?$"], cwd=copy,
             stdout=handle, stderr=subprocess.STDOUT, check=False).returncode
     with open(log, encoding="utf-8") as handle:
         text = handle.read()
+    closing = re.findall(r"^(\d+) passed, (\d+) failed$", text, re.MULTILINE)
+    passed, failed = (int(value) for value in closing[-1]) if closing else (0, 0)
     if "FAIL (build" in text:
         verdict = "ERROR (does not build)"
-    elif status != 0:
+    elif passed + failed == 0:
+        verdict = "ERROR (no test ran)"
+    elif failed > 0 and status != 0:
         verdict = "killed"
     else:
         verdict = "SURVIVED"

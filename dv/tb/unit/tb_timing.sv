@@ -17,6 +17,7 @@ module tb_timing;
   localparam int COUNT_STEPS_UP = 4;
   localparam int COUNT_STEPS_DOWN = 5;
   localparam int COUNT_ACCUMULATOR = 6;
+  localparam int COUNT_INTEGRATOR = 7;
   localparam int COUNT_HELD = 8;
   localparam int COUNT_MARKER_PENDING = 10;
   localparam int COUNT_BLOCKS_IN = 14;
@@ -26,6 +27,7 @@ module tb_timing;
   localparam int TONE_DRIFT = 1;
   localparam int TONE_RANDOM = 2;
   localparam int TONE_WEAK = 3;
+  localparam int TONE_DGD = 4;
 
   logic clk;
   logic rst_n;
@@ -88,6 +90,11 @@ module tb_timing;
   real tone_alpha;
   real tone_beta;
   real tone_gamma;
+  real dgd_theta;
+  real dgd_phi;
+  real dgd_symbols;
+  real dgd_trace_worst;
+  real dgd_determinant_least;
   int centroid_pattern;
   int centroid_constant;
   real signal_frequency;
@@ -96,6 +103,8 @@ module tb_timing;
   bit signal_check;
   real signal_delay;
   real signal_worst;
+  int signal_worst_seq;
+  int signal_from;
   int signal_checked;
 
   initial begin
@@ -178,7 +187,7 @@ module tb_timing;
 
   // The settled output carries the input tone delayed by 1 + 2A samples
   function automatic void check_signal(input sample_block_t block, input int seq);
-    if (seq < 200) return;
+    if (seq < signal_from) return;
     for (int i = 0; i < SPB; i++) begin
       real t;
       real expected_re;
@@ -188,7 +197,10 @@ module tb_timing;
       expected_re = signal_amplitude * $cos(2.0 * PI * signal_frequency * t);
       expected_im = signal_amplitude * $sin(2.0 * PI * signal_frequency * t);
       error = (real'(block.x[i].re) - expected_re) ** 2 + (real'(block.x[i].im) - expected_im) ** 2;
-      if (error > signal_worst) signal_worst = error;
+      if (error > signal_worst) begin
+        signal_worst = error;
+        signal_worst_seq = seq;
+      end
     end
     signal_checked++;
   endfunction
@@ -250,6 +262,7 @@ module tb_timing;
     end
     tau = tone_delay + ((tone_pattern == TONE_DRIFT) ? tone_drift * real'(n) : 0.0);
     angle = 2.0 * PI * tau;
+    if (tone_pattern == TONE_DGD) return dgd_tone(seq, angle);
     p_re = $cos(tone_alpha) * $cos(tone_beta);
     p_im = $cos(tone_alpha) * $sin(tone_beta);
     q_re = $sin(tone_alpha) * $cos(tone_gamma);
@@ -259,6 +272,56 @@ module tb_timing;
     tone.xy = scaled(q_re, q_im, angle);
     tone.yx = scaled(-q_re, q_im, angle);
     tone.yy = scaled(p_re, -p_im, angle);
+    return tone;
+  endfunction
+
+  // Tone sums of a channel with DGD under a rotation: J diag(e^{j pi D}, e^{-j pi D}) J^H times the
+  // tone of the sampling phase, with J = [[c, -s e^{-j phi}], [s e^{j phi}, c]]
+  function automatic tone_fb_t dgd_tone(input int seq, input real angle);
+    tone_fb_t tone;
+    real c;
+    real s;
+    real half_re;
+    real half_im;
+    real m_re[2][2];
+    real m_im[2][2];
+    longint trace_re;
+    longint trace_im;
+    longint det_re;
+    longint det_im;
+    real trace_size;
+    real det_size;
+    c = $cos(dgd_theta);
+    s = $sin(dgd_theta);
+    half_re = $cos(PI * dgd_symbols);
+    half_im = $sin(PI * dgd_symbols);
+    // J D J^H = cos(pi D) I + j sin(pi D) [[c^2 - s^2, 2cs e^{-j phi}], [2cs e^{j phi}, s^2 - c^2]]
+    m_re[0][0] = half_re;
+    m_im[0][0] = half_im * (c * c - s * s);
+    m_re[0][1] = half_im * 2.0 * c * s * $sin(dgd_phi);
+    m_im[0][1] = half_im * 2.0 * c * s * $cos(dgd_phi);
+    m_re[1][0] = -half_im * 2.0 * c * s * $sin(dgd_phi);
+    m_im[1][0] = half_im * 2.0 * c * s * $cos(dgd_phi);
+    m_re[1][1] = half_re;
+    m_im[1][1] = half_im * (s * s - c * c);
+    tone.valid = 1'b1;
+    tone.seq = SEQ_W'(seq);
+    tone.xx = scaled(m_re[0][0], m_im[0][0], angle);
+    tone.xy = scaled(m_re[0][1], m_im[0][1], angle);
+    tone.yx = scaled(m_re[1][0], m_im[1][0], angle);
+    tone.yy = scaled(m_re[1][1], m_im[1][1], angle);
+
+    // Sum and determinant of the fields as sent
+    trace_re = longint'(tone.xx.re) + longint'(tone.yy.re);
+    trace_im = longint'(tone.xx.im) + longint'(tone.yy.im);
+    det_re = longint'(tone.xx.re) * longint'(tone.yy.re) - longint'(tone.xx.im) * longint'(tone.yy.im)
+        - longint'(tone.xy.re) * longint'(tone.yx.re) + longint'(tone.xy.im) * longint'(tone.yx.im);
+    det_im = longint'(tone.xx.re) * longint'(tone.yy.im) + longint'(tone.xx.im) * longint'(tone.yy.re)
+        - longint'(tone.xy.re) * longint'(tone.yx.im) - longint'(tone.xy.im) * longint'(tone.yx.re);
+    trace_size = $sqrt(real'(trace_re) ** 2 + real'(trace_im) ** 2) / TONE_AMPLITUDE;
+    det_size = $sqrt(real'(det_re) ** 2 + real'(det_im) ** 2) / (TONE_AMPLITUDE * TONE_AMPLITUDE);
+    if (trace_size > dgd_trace_worst) dgd_trace_worst = trace_size;
+    if (det_size < dgd_determinant_least) dgd_determinant_least = det_size;
     return tone;
   endfunction
 
@@ -599,6 +662,117 @@ module tb_timing;
     end
   endtask
 
+  // Half a symbol of DGD under several rotations: the summed tone vanishes and the determinant
+  // still carries the sampling phase, so the loop settles there modulo half a symbol
+  task automatic phase_dgd(input tr_cfg_t cfg);
+    real theta[4];
+    real phi[4];
+    real tau[4];
+    theta[0] = 0.0;
+    theta[1] = PI / 6.0;
+    theta[2] = PI / 4.0;
+    theta[3] = 2.0 * PI * real'($urandom_range(9999)) / 10000.0;
+    phi[0] = 0.0;
+    phi[1] = 0.0;
+    phi[2] = 0.0;
+    phi[3] = 2.0 * PI * real'($urandom_range(9999)) / 10000.0;
+    tau[0] = 0.15;
+    tau[1] = -0.1;
+    tau[2] = 0.2;
+    // Any phase in -0.2 ... 0.2 symbol, or half a symbol beyond, where the loop settles on the first
+    tau[3] = real'(int'($urandom_range(400)) - 200) / 1000.0 + 0.5 * real'($urandom_range(1));
+    for (int r = 0; r < 4; r++) begin
+      real target;
+      real settle;
+      real distance;
+      longint accumulator;
+      string name;
+      target = tau[r] - 0.5 * $floor(tau[r] / 0.5 + 0.5);
+      name = $sformatf("DGD %0.1f symbol, rotation %0.1f deg, phase %0.3f deg, tone %0.3f symbol",
+                       dgd_symbols, theta[r] * 180.0 / PI, phi[r] * 180.0 / PI, tau[r]);
+      dgd_theta = theta[r];
+      dgd_phi = phi[r];
+      dgd_trace_worst = 0.0;
+      dgd_determinant_least = 1.0e9;
+      ctrl_tr_cfg = cfg;
+      tone_pattern = TONE_DGD;
+      tone_delay = tau[r];
+      centroid_pattern = 0;
+      apply_reset(3);
+      counters_clear();
+      signal_delay = 2.0 * target;
+      signal_worst = 0.0;
+      signal_checked = 0;
+      // A 0.2 symbol step still rings at block 200, so the data are compared from block 400 on
+      signal_from = 400;
+      signal_check = 1'b1;
+      traffic(700, 20000, 3);
+      drain();
+      signal_check = 1'b0;
+      signal_from = 200;
+      accumulator = fd_dpi_tr_count(COUNT_ACCUMULATOR);
+      settle = real'(accumulator) / 131072.0;
+      distance = settle - tau[r] - 0.5 * $floor((settle - tau[r]) / 0.5 + 0.5);
+      $display(
+          "%s: summed tone at most %0.6f, determinant at least %0.6f of full scale, accumulator %0d (%0.5f symbol, expected %0.5f modulo 0.5), worst output error %0.2f LSB at seq %0d over %0d blocks",
+          name, dgd_trace_worst, dgd_determinant_least, accumulator, settle, target,
+          $sqrt(signal_worst), signal_worst_seq, signal_checked);
+      check(dgd_trace_worst < 1.0e-6, $sformatf("%s: summed tone vanishes (%0.6f)", name,
+                                                dgd_trace_worst));
+      check(dgd_determinant_least > 0.999, $sformatf("%s: determinant at full scale (%0.6f)",
+                                                     name, dgd_determinant_least));
+      check(distance > -0.001 && distance < 0.001, $sformatf(
+            "%s: loop settles at %0.5f symbol, the injected phase modulo half a symbol", name,
+            settle));
+      check(signal_checked > 250 && signal_worst < 16.0, $sformatf(
+            "%s: output is the input delayed by %0.3f samples (worst %0.2f LSB)", name,
+            1.0 + signal_delay, $sqrt(signal_worst)));
+      check_status(name);
+    end
+  endtask
+
+  // Strong acquisition gains committed in traffic (integral shift 3, below the stable range). The
+  // loop starts open under a fast drift, so the first error is many symbols, the integrator runs
+  // into its rails with the error still large, and random tones and centroids follow.
+  task automatic phase_gains(input tr_cfg_t cfg);
+    longint integrator;
+    longint integrator_top;
+    longint integrator_bottom;
+    cfg.loop_enable = 1'b0;
+    ctrl_tr_cfg = cfg;
+    tone_pattern = TONE_DRIFT;
+    tone_delay = 0.0;
+    tone_drift = 0.2;
+    centroid_pattern = 2;
+    apply_reset(4);
+    counters_clear();
+    traffic(100, 20000, 6);
+    cfg.loop_enable = 1'b1;
+    cfg.centroid_enable = 1'b1;
+    cfg.kp_shift_acq = 5'd6;
+    cfg.ki_shift_acq = 5'd3;
+    cfg.kp_shift_trk = 5'd23;
+    cfg.ki_shift_trk = 5'd6;
+    commit(cfg);
+    integrator_top = 0;
+    integrator_bottom = 0;
+    for (int chunk = 0; chunk < 30; chunk++) begin
+      if (chunk == 10) tone_pattern = TONE_RANDOM;
+      traffic(20, 200000, 6);
+      integrator = fd_dpi_tr_count(COUNT_INTEGRATOR);
+      if (integrator > integrator_top) integrator_top = integrator;
+      if (integrator < integrator_bottom) integrator_bottom = integrator;
+    end
+    cfg.track = 1'b1;
+    commit(cfg);
+    traffic(200, 200000, 6);
+    drain();
+    $display("strong gains: integrator between %0d and %0d", integrator_bottom, integrator_top);
+    check(integrator_top == longint'((1 << 23) - 1) && integrator_bottom == -longint'(1 << 23),
+          $sformatf("integrator reaches both rails (%0d, %0d)", integrator_bottom, integrator_top));
+    check_status("strong gains");
+  endtask
+
   initial begin
     tr_cfg_t cfg;
     int symbols_per_run;
@@ -619,10 +793,14 @@ module tb_timing;
     signal_frequency = 1.0 / 32.0;
     signal_worst = 0.0;
     signal_checked = 0;
+    signal_from = 200;
     tone_alpha = 0.6;
     tone_beta = 0.4;
     tone_gamma = -1.1;
     tone_drift = 0.0;
+    dgd_symbols = 0.5;
+    dgd_theta = 0.0;
+    dgd_phi = 0.0;
     centroid_pattern = 0;
     centroid_constant = 0;
     check_layout();
@@ -642,6 +820,8 @@ module tb_timing;
     if (only == "all" || only == "zero") phase_zero(cfg);
     if (only == "all" || only == "overflow") phase_overflow(cfg);
     if (only == "all" || only == "ppm") phase_ppm(cfg, symbols_per_run);
+    if (only == "all" || only == "dgd") phase_dgd(cfg);
+    if (only == "all" || only == "gains") phase_gains(cfg);
     finish_report();
   end
 endmodule
