@@ -139,10 +139,12 @@ def run_one(row, build):
     target = os.path.join(copy, path)
     with open(target, encoding="utf-8") as handle:
         lines = handle.read().split("\n")
-    line = lines[int(number) - 1]
-    if line.strip() != old:
-        return ident, unit, path, number, test, "ERROR (line no longer reads as drawn)"
-    lines[int(number) - 1] = line.replace(old, new)
+    # Edits above the drawn line move it, so the nearest line with the drawn text is taken
+    matches = [index for index, text in enumerate(lines) if text.strip() == old]
+    if not matches:
+        return ident, unit, path, number, test, "ERROR (line is gone)"
+    index = min(matches, key=lambda candidate: abs(candidate - (int(number) - 1)))
+    lines[index] = lines[index].replace(old, new)
     with open(target, "w", encoding="utf-8") as handle:
         handle.write("\n".join(lines))
     log = os.path.join(copy, "mutant.log")
