@@ -1,0 +1,177 @@
+Design review
+=============
+
+The plan was reviewed twice before the RTL was written, by reviewers who had
+no part in it and worked concrete cases through it by reading and
+arithmetic. Every fault they could show is listed here with its fix and the
+test or run that covers it. A test named here is in ``dv/tests.txt`` and runs
+in ``make test`` unless the entry says otherwise. Where no test covers a case
+yet, the entry says so and the case is also in the known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 7 30 28
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-1
+     - With ``clk`` at exactly the ADC block rate and a transmitter 100 ppm
+       fast, the repacker has no idle cycle to insert its surplus block and
+       overflows about three times in 2^22 symbols.
+     - High
+     - ``clk`` runs at least 150 ppm above the ADC block rate, the gearbox
+       leaves ``adc_valid`` low on spare cycles, the SDC constrains 2.99 ns,
+       and the centroid feedback is counted on timing recovery output blocks.
+       Testing added that the idles must be spread evenly (one in every
+       6,666 cycles), not only meet the rate.
+     - ``timing_16`` and ``timing_8``: ±100 ppm over 2^20 symbols with evenly
+       spread idles, no overflow and exact sample accounting. The top-level
+       run with the channel at 100 ppm (``top_e2e_overflow``) fails before it
+       gets there, and ``make synth`` is not written (known issues).
+   * - DR-2
+     - A two-block frame synchronizer window cannot hold a 64-symbol header
+       that starts at lane 15 of a 16-lane block, so CI could never lock.
+     - High
+     - The window is ``FS_WINDOW_BLOCKS`` = ceil((LANES + 63)/LANES) blocks.
+     - ``framesync_16`` and ``framesync_8``: lock at header lanes 0, 1,
+       LANES − 1 and random lanes.
+   * - DR-3
+     - At LANES = 8 the block with frame indices 60 to 67 holds two pilot
+       references (the last header group and the pilot at 64).
+     - Medium
+     - At most ``CPR_REFS_MAX`` = ceil(LANES/16) + 1 references per block.
+     - ``carrier_8``: the frame start on every lane with S = 16.
+   * - DR-4
+     - ``make pnr`` cannot route the slice or the equalizer at LANES = 8
+       (about 0.5 million cells for the equalizer).
+     - High
+     - Lay out unit by unit, and the lane-level modules of units past 40,000
+       cells, each with registered boundaries.
+     - Not covered yet. Only the control unit has been through the flow
+       (see the known issues).
+   * - DR-5
+     - One update delay for every equalizer mode makes CMA and RDE about
+       twentyfold slower than their budget allows.
+     - Medium
+     - CMA and RDE use ``DELAY_EQ_SHORT``, decision-directed LMS uses
+       ``DELAY_EQ_LONG``.
+     - ``equalizer_16`` and ``equalizer_8``: the first tap update lands
+       exactly at block 32 in CMA and RDE and at the long delay in DD,
+       bit-exact with the model. Convergence within the acquisition budget is
+       not measured (no sequencer yet).
+   * - DR-6
+     - The frame-lock budget has no room for a polarization swap found late
+       in the header phase.
+     - Medium
+     - The frame-lock step gets K + 1 frames (65,536 symbols), and a commit
+       while unlocked lands at the marker.
+     - Not covered yet. The budget belongs to the acquisition sequencer of the
+       second release. The commit landing while unlocked is covered by
+       ``framesync_16``.
+   * - DR-7
+     - A soft reset leaves the per-lane configuration copies at defaults and
+       the sequencer in tracking, so the slice never re-acquires.
+     - High
+     - While the soft reset is held every copy loads from the active
+       registers, and its release runs an automatic commit of the active
+       registers (restarting the sequencer once it exists).
+     - ``top_resets``: the soft reset and ``rst_n`` in mid-traffic with an
+       APB access in the first cycle after each, and a soft reset during a
+       commit. Re-acquisition after the release is not covered (no sequencer
+       yet).
+   * - DR-8
+     - The singularity reload about the array centre can set the two outputs
+       one symbol apart, so every Y pilot is misplaced.
+     - High
+     - Reflect about the X row's centroid, lock only when both headers fall
+       on one symbol, and shift the Y row by whole symbols on command.
+     - ``equalizer_16``: reload and Y-row shift against the model.
+       ``framesync_16``: no lock with the Y header one or two symbols off.
+       The closed loop through acquisition is not covered yet.
+   * - DR-9
+     - A commit timed from a downstream unit lands on an upstream block that
+       depends on idle cycles.
+     - High
+     - The marker is placed on the next block the front end accepts and
+       travels with the data.
+     - ``top_commit``: marker placement under random idle patterns with
+       every boundary compared with the model. It fails on seed 1 in timing
+       recovery (known issue), and passes on seeds 2 to 5 outside CI.
+       ``top_end_to_end``: every boundary bit-exact under random idles.
+   * - DR-10
+     - The carrier-to-equalizer early-result buffer would need about
+       0.4 Mbit after a long input gap.
+     - Medium
+     - The error is rotated into the equalizer frame in carrier recovery, the
+       gradient is formed on arrival from a delay line read by block number,
+       and only the 60-tap gradients wait.
+     - ``equalizer_16`` and ``equalizer_8``: DD mode with long and bursty
+       idle gaps, bit-exact.
+   * - DR-11
+     - Cascaded ML stages and the slip check need more halo and look-ahead
+       than first planned.
+     - Medium
+     - Halo (1 + stages)·N and look-ahead (M + 2)·S + 3N, sized in ``fd_pkg``
+       for the complete design.
+     - Not covered yet. The delay line is sized for it, but the BPS and ML
+       stages are second-release features.
+   * - DR-12
+     - A repacker overflow sends frames with misplaced pilot masks out as
+       valid.
+     - Medium
+     - A drop flag in the sideband advances the frame index by LANES and the
+       demapper marks the damaged frame.
+     - ``timing_16``: forced overflow, drop flag and marker move.
+       ``framesync_16``: drop flag keeps lock and advances the index.
+       ``demapper_16``: damaged marks. The top-level overflow test ``top_e2e_overflow`` fails before the
+       overflow, because the slice does not lock (known issue).
+   * - SR-1
+     - The summed clock tone X·X* + Y·Y* vanishes at half a symbol of DGD at
+       any rotation, so timing cannot lock and a drifting DGD flips the loop
+       by half a symbol.
+     - High
+     - The compensator delivers the four products XX, XY, YX and YY, and
+       timing recovery uses the phase of the determinant XX·YY − XY·YX,
+       halved and unwrapped.
+     - SR1_TEST
+   * - SR-2
+     - The singularity guard measures the cross-correlation at lag 0 only, so
+       both outputs carrying one polarization a symbol apart are never
+       caught.
+     - High
+     - The guard takes the largest normalized cross-correlation over every
+       whole-symbol lag from −7 to 7. Acting when the frame synchronizer finds
+       one header on both outputs is not built (known issue).
+     - SR2_TEST
+   * - SR-3
+     - A dispersion commit reaches the compensator before its idle bank is
+       filled (128 cycles at LANES = 128, only 16 at LANES = 16, so CI would
+       miss it).
+     - High
+     - Control starts the fill at the commit and places the marker only after
+       the compensator reports the bank ready.
+     - ``cdc_16``: its checker asserts that no marked block arrives during a
+       fill. ``make formal``: the control checker's prepare-before-mark
+       property, depth 40 (outside CI). ``top_commit``: exactly one marker per commit, and the compensator checker in every run.
+   * - SR-4
+     - Commit busy clears when the marker leaves the demapper, so a second
+       commit can overwrite a copy that old-epoch symbols in carrier recovery
+       still use.
+     - High
+     - Busy holds until the first block using the new copy on lane 0 has
+       passed the demapper's LLR stage.
+     - ``demapper_16``: ``commit_done`` timing against the model. ``top_commit``: the marked block has left carrier recovery before
+       busy clears.
+   * - SR-5
+     - A soft reset or a repacker drop destroys the marker and leaves COMMIT
+       busy for ever.
+     - High
+     - A soft reset ends the commit (active keeps the copied values, busy
+       clears), and a dropped marked block passes its marker to the next
+       output block.
+     - ``timing_16``: marker moved past a dropped block. ``top_resets``: a soft reset during a commit clears busy and the next
+       commit completes. A dropped marked block is not provoked at the top
+       level yet.

@@ -1,0 +1,131 @@
+Known issues
+============
+
+This is the one list of open items: features not built yet, targets not
+met or not measured, tests that fail, and weaknesses found by review or by
+reasoning. Each line gives its reason.
+
+Features not built yet
+----------------------
+
+========================================  ===============================================================
+Item                                      Reason
+========================================  ===============================================================
+Blind phase search, ML stages, slips      Second release. Carrier recovery runs the pilot stage only, and
+                                          the slip status bits stay 0. The delay line and every loop
+                                          delay are already sized for them.
+DP-64QAM demapping                        Second release. The LLR fields are laid out for it.
+Frequency search                          Second release. The search fields of the FOE registers are
+                                          ignored and ``search_done`` stays 0.
+Dispersion scan                           Second release. ``scan_done`` and ``scan_beta`` stay 0.
+Acquisition sequencer                     Second release. Acquisition is stepped by software.
+Blind mode, differential decoding         Third release.
+Performance monitor and capture buffer    Third release. The register space from 0x400 is kept free.
+========================================  ===============================================================
+
+Targets not measured
+--------------------
+
+The targets below are the requirements' figures. None has been measured
+yet, because the chain has not run end to end with a channel through
+acquisition, and the floating-point model and theory curves are not written.
+
+========================================  ===============================================================
+Target                                    Reason not measured
+========================================  ===============================================================
+Required SNR within 1.0 dB of AWGN        No end-to-end BER sweep (``make targets`` is not written) and no
+theory and 0.3 dB of a float model        floating-point model.
+Every slip corrected at the next pilot    Slip correction is a second-release feature.
+Lock within 2^20 symbols, no false lock   The acquisition sequencer and frequency search are
+                                          second-release features.
+Blind-mode BER factor within 15% of 1.43  Blind mode is a third-release feature.
+Coverage, formal and mutant CI targets    They join CI once every unit runs at the top level. The
+                                          control checkers have a bounded proof (``make formal``, depth
+                                          40) that runs outside CI.
+``make synth`` at LANES = 128             Not written. No unit has been synthesized and timed at the
+                                          product size.
+``make pnr`` at LANES = 8                 Only the control unit has been taken through the flow. Every
+                                          other unit is past 40,000 cells and needs its lane-level
+                                          modules laid out one by one.
+Elaboration at LANES = 128 in CI          ``make elab-128`` reads each unit on its own and runs outside
+                                          CI, because the equalizer alone takes 882 s and 13.3 GB there
+                                          and the flattened slice does not fit in 24 GB. CI runs the
+                                          Yosys check on the whole slice at LANES = 16 and 8 and lint at
+                                          all three sizes.
+========================================  ===============================================================
+
+Weaknesses found by review
+--------------------------
+
+Each of these was found by reading the RTL or by reasoning, not by a failing
+test. None corrupts data in the tests that run today.
+
+===========================================  ==========================================================
+Weakness                                     Detail
+===========================================  ==========================================================
+Carrier delay line has no spare entry        The depth of the symbol delay line follows a hand copy of
+                                             the reference pipeline latency (18 cycles) with zero slack.
+                                             It relies on ``fd_ram_1r1w`` returning old data on a
+                                             same-address read and write, and one more reference stage
+                                             would overwrite a block. No assertion covers it.
+Fixed-latency alignment without checks       The lock and sideband shifts beside the reference pipeline
+                                             in carrier recovery and the sequence shift in the front end
+                                             loops move every cycle and assume the latency of the
+                                             compaction, CORDIC and sum modules stays fixed.
+Unreset control flops                        ``drop_bits_q`` in the timing loop and ``lock_compact_q``
+                                             in carrier recovery are not reset. Their X values are masked
+                                             by a warm-up flag.
+Pure delays in flops                         Two delays of nine stages (carrier reference sideband,
+                                             demapper noise copy) and the equalizer's nine-stage
+                                             sideband sit in flops, over the eight-stage rule.
+Stages over the clock budget (estimates)     Prefix counts over 128 lanes in compaction, packing and
+                                             phase interpolation (about 3 to 3.5 ns), the frame mask
+                                             ladder, the tap update loop, the flywheel's lane search,
+                                             the 256-entry trig lookup with a 16-bit add in front of it,
+                                             the demapper noise stages, the repacker occupancy loop,
+                                             the feedback reads in FOE and TR, the coefficient
+                                             generator's setup multiply, and three-level add, round and
+                                             saturate stages in the butterfly, carrier rotation and
+                                             Farrow output. No STA has been run, so these are estimates
+                                             from the stage rules.
+Frequency error clips at LANES = 16 and 8    The pilot frequency error is a 24-bit value scaled by
+                                             2^(15 − log2 LANES). With S ≥ LANES it saturates above
+                                             about 10 MHz of residual offset at LANES = 16 and 5 MHz at
+                                             8 (S = 128), so the tracking loop sees a clipped error in
+                                             the CI and layout builds.
+Same-header reload of the Y row              The guard does not act when the frame synchronizer finds
+                                             one header on both outputs, because the equalizer has no
+                                             input for that event. It needs a one-shot ``eq_cfg_t``
+                                             field driven by control.
+Stale gradients after a command              CMA and RDE gradients formed before a command still land
+                                             up to 32 blocks after it, as the equalizer section says.
+Late decision errors are dropped             A decision error that arrives after its update block is
+                                             discarded. The delays make this impossible in the slice,
+                                             and the equalizer checker flags it.
+Phase bias at unequal reference spacing      Around the header and the frame end, averaging over
+                                             unequally spaced references biases the pilot phase under a
+                                             large residual frequency. The carrier tests stay inside
+                                             their bound.
+Frame synchronizer seeds                     The synchronizer keeps one reference set, so new seeds
+                                             apply to the headers in the window blocks just before a
+                                             marker.
+Centroid gain and sign                       Tap centering uses unity gain and settles with half of the
+                                             initial offset left. Its sign has not been checked end to
+                                             end.
+Size at LANES = 128                          About 300 flops per butterfly and 200,000 in the CDC tone
+                                             products, roughly 100,000 flops in the repacker, 2.7
+                                             million cells in the frame synchronizer's correlator and
+                                             377,000 gates per equalizer lane. Two full gradient
+                                             engines in the equalizer could share one.
+Repeated logic                               Prefix compaction is written three times, rotation with
+                                             rounding three times, round and saturate helpers about
+                                             eleven times, the Lagrange table builder twice, the seq
+                                             indexed feedback buffer four times and the configuration
+                                             copy load six times.
+Comment style                                About half the comments are short labels, against the
+                                             house style's three quarters, and five stage-suffix
+                                             schemes are in use.
+Icarus cannot read the RTL                   Constant functions that build the interpolator tap tables
+                                             stop Icarus. Only the gate-level run needs Icarus, and it
+                                             reads the netlist.
+===========================================  ==========================================================

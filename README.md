@@ -1,0 +1,127 @@
+# Fulton-DSP
+
+Fulton-DSP is a dual-polarization coherent receiver DSP slice in
+SystemVerilog. It takes four 8-bit ADC tributaries at two samples per
+symbol, one block of 2·LANES samples per tributary per clock, and delivers
+max-log soft bits for DP-QPSK and DP-16QAM to an external FEC decoder, one
+word of LANES symbols per polarization per clock at most, with no
+back-pressure anywhere. The product runs LANES = 128 at 333.3 MHz
+(42.67 GBd). The same RTL builds at LANES = 16 for simulation and 8 for
+layout. Control is one APB4 port with a level interrupt.
+
+```
+ adc_* (4 x 2L x 8 b, adc_valid)
+   |
+  fd_frontend    deskew, DC removal, gain, Gram-Schmidt
+   |
+  fd_cdc         overlap-save FFT, H(k), IFFT ------- tone sums -----+
+   |                                                                 |
+  fd_timing      Farrow interpolator, repacker <---------------------+
+   |                                           <--- tap centroid ---------+
+  fd_equalizer   2x2 butterfly, 15 T/2 taps    <--- decision error -----------+
+   |                                                                      |   |
+  fd_freq        NCO derotation                <--- pilot freq error ---------+
+   |                                                                      |   |
+  fd_framesync   header correlator, flywheel, lane sideband               |   |
+   |                                                                      |   |
+  fd_carrier     pilot-aided phase, derotation ---------------------------+---+
+   |
+  fd_demapper    LLRs, header and pilot removal, packing ---> fec_* (valid-masked)
+
+  fd_ctrl        APB4 registers, shadow commit, interrupts, loss of signal, soft reset
+```
+
+## Features
+
+This landing holds the first release's chain with every unit at its final
+microarchitecture, one block per clock with no stall:
+
+- Front end: per-tributary deskew of 0 to 4 samples (integer and 1/64
+  fraction, cubic Lagrange), DC removal, gain normalization and Gram-Schmidt
+  orthogonalization as block-rate loops, block power for loss of signal.
+- Dispersion compensator: overlap-save with an unrolled 4·LANES-point FFT
+  and IFFT per polarization per clock, two coefficient banks filled by a
+  quadratic phase recursion, hitless bank swap at a marked block, and the
+  four clock tone sums XX, XY, YX and YY.
+- Timing recovery: clock phase from the determinant of the tone matrix, so
+  it holds at any DGD and rotation, a gear-shifted second-order loop, a cubic
+  Farrow interpolator and a repacker that skips, inserts and, on overflow,
+  drops a whole block with a flag.
+- Equalizer: 2x2 butterfly with 15 T/2 taps, CMA and RDE at a short update
+  delay and decision-directed LMS at a long one through a RAM delay line and
+  gradient queue, freeze, tap init, row exchange, Y-row shift, a singularity
+  guard over lags −7 to 7, and the tap centroid for timing recovery.
+- Frequency offset estimator: 32-bit NCO with LANES phases per clock,
+  derotation, and a pilot-difference tracking integrator.
+- Frame synchronizer: header correlation at every lane offset on both
+  polarizations, K-hit lock and M-miss unlock, swap, lane distance and
+  quadrant reports, and the per-lane frame index and configuration epoch.
+- Carrier recovery, pilot stage: pilot and header references, averaging over
+  2M + 1 references, CORDIC phase, interpolation to every symbol, derotation,
+  and the decision and frequency errors fed back at their fixed delays.
+- Demapper: max-log LLRs for QPSK and 16QAM scaled by a pilot noise
+  estimate, header and pilot removal, compaction and packing into full FEC
+  words with frame-start, flush and damaged-frame marks.
+- Control: APB4 registers with shadow and active copies, commits that land on
+  a named block, interrupts, loss of signal and the datapath soft reset.
+
+The phase search, ML stages, slip correction, 64QAM, frequency search,
+dispersion scan and acquisition sequencer (second release) and blind mode
+and the performance monitor (third release) are not built yet.
+
+## Layout
+
+| Path | Contents |
+|---|---|
+| `rtl/` | the RTL, one module per file, with `.f` file lists (`fd_slice.f` is the whole slice) and bound checkers in `rtl/checkers/` |
+| `sw/fd_regs.h` | C register header |
+| `dv/model/` | C reference model, one block function per unit, called over DPI |
+| `dv/tb/` | unit and top-level testbenches, `dv/tests.txt` lists every test |
+| `dv/mutants.tsv` | deliberate test bugs and the test that must catch each |
+| `doc/` | interface and datapath specifications, design review, known issues |
+| `syn/` | elaboration check, OpenROAD flow configuration and SDC |
+| `scripts/` | the trig table generator, test runner and mutant runner |
+
+## Use
+
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, Verible,
+gcc and Python 3. The test command is:
+
+```
+make test
+```
+
+It builds the C model, builds each testbench with Verilator at the size its
+test names and runs every test in `dv/tests.txt`, ending with a line
+`N passed, N failed`. `make lint` runs Verilator `-Wall` and slang at
+LANES = 128, 16 and 8, `make elab` runs the Yosys elaboration check, and
+`make mutants` runs the deliberate test bugs of the units whose tests pass.
+`.ci/run` installs what it needs and runs these targets.
+
+## Measured results
+
+Figures from this landing, each with the target that measured it. The
+requirements' performance targets (SNR penalty, slips, acquisition time,
+blind mode) have not been measured yet. They are listed in the known issues
+with the reason.
+
+| Check | Target | Result |
+|---|---|---|
+| Verilator `-Wall` and slang, whole slice with checkers | `make lint` | clean at LANES = 128, 16 and 8 |
+| Yosys elaboration (latches, loops, undriven, multiple drivers) | `make elab` | clean for the whole slice at LANES = 16 and 8; at 128 each unit is read on its own outside CI |
+| Unit and top-level tests, bit-exact against the C model | `make test` | TEST_RESULT |
+| Deliberate test bugs of the units whose tests pass | `make mutants` | MUTANT_RESULT |
+| Bounded proof of the control checkers, depth 40 | `make formal` | passes |
+| Layout of `fd_ctrl` at LANES = 8, ASAP7, 2.99 ns, slow and fast corners | `make pnr` | 7,177 cells, every net routed, 0 router DRC violations, setup slack +833 ps, hold slack +3 ps |
+
+The layout figure comes from the flow settings of `make pnr` run by hand on
+the control unit before the target was written; the other units are past
+40,000 cells at LANES = 8 and their RAM wrappers do not map to macros yet,
+so they have not been laid out. `make synth` is not written yet.
+
+The CI run (`.ci/run`) takes about an hour on this machine's eight cores,
+well over the ten minutes aimed at, mostly in Verilator builds of the
+testbenches and the mutant copies.
+
+The open items, missed targets and features not yet built are listed in
+`doc/known_issues.rst`.
