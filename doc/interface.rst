@@ -180,7 +180,10 @@ from the active registers, and the feedback buffers, loops, taps, counters
 and the frame synchronizer's lock return to their reset state. Its release
 is synchronized like ``rst_n``, and the first block accepted after it is
 sequence 0. An APB access in the first cycle after either reset ends
-completes normally.
+completes normally. For ``rst_n`` the end is the release of control's
+synchronized reset, two clock edges after the pin rises, so an access whose
+setup phase starts earlier than that waits with ``apb_pready`` low (up to two
+wait states).
 
 Registers
 ---------
@@ -508,7 +511,7 @@ Write to an RO register                   ``apb_pslverr``, no effect
 Unmapped address                          ``apb_pslverr``, no effect, a read returns 0
 Read of ``COMMIT``                        returns 0, no error
 Access right after ``rst_n`` ends         completes normally. Its access phase has one wait state if its
-                                          setup phase fell in the last reset cycle.
+                                          setup phase fell in the last cycle of the synchronized reset.
 Access right after soft reset ends        completes normally with no wait state
 Soft reset during a commit                the active copy keeps the copied values, busy and the marker
                                           state clear, ``COMMIT_DONE`` is not set and a pending request

@@ -106,6 +106,10 @@
     apb_write(REG_CDC_BETA, beta);
     apb_write(REG_E2E_FOE_FREQ_BASE, 32'(longint'(frequency * 4294967296.0)));
     apb_write(REG_E2E_EQ_CONTROL, 32'h0000_0060);
+    // Larger equalizer steps than the reset value, so the taps form the matched filter within
+    // a few frames. At the reset steps they stay near the centre spike and pass the
+    // out-of-band noise, which costs about 2.5 dB.
+    apb_write(REG_EQ_MU, 32'h0008_0707);
     apb_write(REG_E2E_FRAME_FORMAT, {16'h0, 8'(E2E_SPACING), 6'h0, 2'(format)});
     e2e_commit();
     e2e_wait_lock(12, locked);
