@@ -23,6 +23,63 @@ Blind mode, differential decoding         Third release.
 Performance monitor and capture buffer    Third release. The register space from 0x400 is kept free.
 ========================================  ===============================================================
 
+Tests that fail
+---------------
+
+These tests stay in ``dv/tests.txt`` with the status ``known``. ``make test``
+runs them and reports them, and they do not fail CI.
+
+===========================  ====================================================================
+Test                         Reason
+===========================  ====================================================================
+top_e2e_qpsk                 QPSK through the seeded channel (9 dB, dispersion, frequency offset,
+                             a static rotation, 20 ppm), held to the AWGN theory at 1 dB less
+                             SNR. The slice stays bit-exact with the model but does not hold lock,
+                             for the two reasons below the table. With both corrected in a trial
+                             (not landed), the RTL held lock with clean accounting and gave a bit
+                             error ratio of 6.7e-3 (X) and 6.1e-3 (Y) against a bound of 6.0e-3.
+top_e2e_16qam                The same at 16 dB in 16QAM. In the same trial: 7.1e-3 and 6.9e-3
+                             against 4.5e-3.
+top_e2e_overflow             QPSK at 100 ppm and 12 dB. No lock, so the forced repacker overflow
+                             and the damaged-frame checks (DR-12) do not complete at the top
+                             level. The C model with both corrections gave 4.8e-4 against
+                             1.9e-4.
+timing_16_dgd                The half-symbol DGD tone phase. Every block is bit-exact with the
+                             model and the loop settles to the injected phase within 1e-4 symbol
+                             at every rotation, but the model-free data check sees 4.48 LSB
+                             against its 4 LSB limit at 45° and 0.2 symbol. The limit has not
+                             been justified for a 0.2 symbol step yet.
+timing_8_dgd                 The same phase at LANES = 8. TIMING8_DGD
+equalizer_16_dgd             The lagged singularity (45° rotation and one symbol of DGD) through
+                             CMA with the guard. EQ_DGD
+equalizer_8_dgd              The same at LANES = 8. EQ_DGD
+===========================  ====================================================================
+
+The two reasons, found by running the C model on the test channels:
+
+- The timing loop takes its tone error modulo a whole turn of the unwrapped
+  determinant phase (``e_t = wrap(U − A, 32)`` in the timing section). The
+  determinant fixes the phase only modulo half a symbol, and at LANES = 16
+  and 9 dB about 3% of blocks slip ``U`` by half a symbol, which then pulls
+  the loop, so the equalizer never converges and the frame synchronizer
+  never locks. The LANES = 128 build is much less exposed (smaller phase
+  noise per block). Taking the error modulo half a symbol (``wrap(U − A,
+  16)``) cures it in the model and the RTL, but it changes the loop's
+  behaviour under the fast drift that the timing test uses to force
+  repacker drops, and that test then no longer provokes two marker moves.
+  The correction is therefore not landed until the test stimulus is
+  reworked with it.
+- The reset step sizes in ``EQ_MU`` are too small (weaknesses below). The
+  end-to-end tests write 0x00080707.
+
+With both corrected the remaining excess over the AWGN theory is 0.5 to
+1.5 dB. Pilot-only phase estimation over at most five references is the
+suspected cause and is not yet shown.
+
+``top_end_to_end_channel`` passes, because it checks accounting and
+bit-exactness on a noise-free channel, but its bit error ratio after lock
+was about 4e-2 in the last run and is not held to a bound.
+
 Targets not measured
 --------------------
 
@@ -125,6 +182,14 @@ Repeated logic                               Prefix compaction is written three 
 Comment style                                About half the comments are short labels, against the
                                              house style's three quarters, and five stage-suffix
                                              schemes are in use.
+Reset step sizes of the equalizer            The reset value of ``EQ_MU`` (0x000D0C0C) leaves the taps near
+                                             the centre spike for many frames, with about 40% of tap energy
+                                             out of band, which costs about 2.5 dB (C model at LANES = 16).
+                                             0x00080707 forms the matched filter. The reset value has not
+                                             been changed yet.
+Timing acquisition gains at LANES = 16       With the reset acquisition gains the clock integrator wanders
+                                             by ±50 ppm at LANES = 16 and 9 dB, and lock was lost once in
+                                             a model run that kept them after lock.
 Icarus cannot read the RTL                   Constant functions that build the interpolator tap tables
                                              stop Icarus. Only the gate-level run needs Icarus, and it
                                              reads the netlist.

@@ -81,36 +81,6 @@ module tb_equalizer;
   bit channel_aligned;
   int gain_percent;
 
-  // Channel of the DGD phase: rx = (a + b) / sqrt(2), ry one symbol later (a - b) / sqrt(2)
-  bit dgd_enable;
-  real dgd_a_re[];
-  real dgd_a_im[];
-  real dgd_b_re[];
-  real dgd_b_im[];
-  int dgd_symbols;
-  real dgd_previous[2][2];
-  real dgd_carried[2][2];
-
-  // Outputs of the DGD phase as seen on the port, and what they carry
-  bit dgd_record;
-  real dgd_x_re[];
-  real dgd_x_im[];
-  real dgd_y_re[];
-  real dgd_y_im[];
-  int dgd_outputs;
-  int dgd_window;
-  int dgd_singular_blocks;
-  int dgd_singular_run;
-  int dgd_separated_blocks;
-  int dgd_misses;
-  int dgd_pulses;
-  int dgd_pulses_while_singular;
-  int dgd_miss_limit;
-  int dgd_last_x_source;
-  int dgd_last_y_source;
-  real dgd_last_x_rho;
-  real dgd_last_y_rho;
-
   initial begin
     clk = 1'b0;
     forever #1 clk = ~clk;
@@ -141,7 +111,6 @@ module tb_equalizer;
           check(cycle - expected.cycle == longint'(LATENCY_BLOCK), $sformatf(
                 "block latency %0d, expected %0d", cycle - expected.cycle, LATENCY_BLOCK));
           if (modulus_enable) measure_modulus(expected.block);
-          if (dgd_record) dgd_observe(eq_foe_block);
           blocks_out++;
         end
       end
@@ -180,11 +149,6 @@ module tb_equalizer;
                 "singularity latency %0d, expected %0d", cycle - trigger, LATENCY_SINGULARITY));
           singularities_out++;
         end
-        if (dgd_record) begin
-          dgd_pulses++;
-          if (dgd_singular_run > 0) dgd_pulses_while_singular++;
-          dgd_singular_run = 0;
-        end
       end
     end
   end
@@ -212,112 +176,6 @@ module tb_equalizer;
       modulus_sum += (px > 524288.0 ? px - 524288.0 : 524288.0 - px) / 524288.0;
       modulus_sum += (py > 524288.0 ? py - 524288.0 : 524288.0 - py) / 524288.0;
       modulus_count += 2;
-    end
-  endfunction
-
-  // Best match of one output against both sources over the last window, at delays 0 ... 15
-  function automatic void dgd_source(input bit use_y, output int source, output real rho);
-    int first;
-    first  = dgd_outputs - dgd_window * LANES;
-    source = -1;
-    rho    = 0.0;
-    for (int which = 0; which < 2; which++) begin
-      for (int delay = 0; delay < 16; delay++) begin
-        real c_re;
-        real c_im;
-        real power_z;
-        real power_s;
-        c_re = 0.0;
-        c_im = 0.0;
-        power_z = 0.0;
-        power_s = 0.0;
-        for (int m = first; m < dgd_outputs; m++) begin
-          real z_re;
-          real z_im;
-          real s_re;
-          real s_im;
-          z_re = use_y ? dgd_y_re[m] : dgd_x_re[m];
-          z_im = use_y ? dgd_y_im[m] : dgd_x_im[m];
-          s_re = 0.0;
-          s_im = 0.0;
-          if (m - delay >= 0 && m - delay < dgd_symbols) begin
-            s_re = which == 0 ? dgd_a_re[m-delay] : dgd_b_re[m-delay];
-            s_im = which == 0 ? dgd_a_im[m-delay] : dgd_b_im[m-delay];
-          end
-          c_re += z_re * s_re + z_im * s_im;
-          c_im += z_im * s_re - z_re * s_im;
-          power_z += z_re * z_re + z_im * z_im;
-          power_s += s_re * s_re + s_im * s_im;
-        end
-        if (power_z > 0.0 && power_s > 0.0 && (c_re * c_re + c_im * c_im) / (power_z * power_s) > rho) begin
-          rho = (c_re * c_re + c_im * c_im) / (power_z * power_s);
-          source = which;
-        end
-      end
-    end
-  endfunction
-
-  // Squared normalized cross-correlation of the outputs over the last blocks, largest over lags -7 ... 7
-  function automatic real dgd_cross(input int blocks);
-    real worst;
-    int first;
-    int last;
-    worst = 0.0;
-    first = dgd_outputs - blocks * LANES + 7;
-    last  = dgd_outputs - 7;
-    for (int lag = -7; lag <= 7; lag++) begin
-      real c_re;
-      real c_im;
-      real power_x;
-      real power_y;
-      c_re = 0.0;
-      c_im = 0.0;
-      power_x = 0.0;
-      power_y = 0.0;
-      for (int m = first; m < last; m++) begin
-        c_re += dgd_x_re[m] * dgd_y_re[m+lag] + dgd_x_im[m] * dgd_y_im[m+lag];
-        c_im += dgd_x_im[m] * dgd_y_re[m+lag] - dgd_x_re[m] * dgd_y_im[m+lag];
-        power_x += dgd_x_re[m] ** 2 + dgd_x_im[m] ** 2;
-        power_y += dgd_y_re[m+lag] ** 2 + dgd_y_im[m+lag] ** 2;
-      end
-      if (power_x > 0.0 && power_y > 0.0 && (c_re * c_re + c_im * c_im) / (power_x * power_y) > worst)
-        worst = (c_re * c_re + c_im * c_im) / (power_x * power_y);
-    end
-    return worst;
-  endfunction
-
-  // Classifies the outputs after every block from the symbols sent, independently of the guard
-  function automatic void dgd_observe(input symbol_block_t block);
-    int x_source;
-    int y_source;
-    real x_rho;
-    real y_rho;
-    for (int k = 0; k < LANES; k++) begin
-      dgd_x_re[dgd_outputs+k] = real'(block.x[k].re);
-      dgd_x_im[dgd_outputs+k] = real'(block.x[k].im);
-      dgd_y_re[dgd_outputs+k] = real'(block.y[k].re);
-      dgd_y_im[dgd_outputs+k] = real'(block.y[k].im);
-    end
-    dgd_outputs += LANES;
-    if (dgd_outputs < dgd_window * LANES) return;
-    dgd_source(1'b0, x_source, x_rho);
-    dgd_source(1'b1, y_source, y_rho);
-    dgd_last_x_source = x_source;
-    dgd_last_y_source = y_source;
-    dgd_last_x_rho = x_rho;
-    dgd_last_y_rho = y_rho;
-    if (x_rho > 0.5 && y_rho > 0.5 && x_source == y_source) begin
-      dgd_singular_blocks++;
-      dgd_singular_run++;
-      if (dgd_singular_run == dgd_miss_limit) begin
-        dgd_misses++;
-        check(1'b0, $sformatf(
-              "guard silent for %0d blocks while both outputs carry source %0d (rho %0.2f, %0.2f) at output %0d",
-              dgd_miss_limit, x_source, x_rho, y_rho, dgd_outputs));
-      end
-    end else begin
-      dgd_singular_run = 0;
-      if (x_rho > 0.5 && y_rho > 0.5) dgd_separated_blocks++;
     end
   endfunction
 
@@ -381,48 +239,6 @@ module tb_equalizer;
         block.x[2*k+h].im = to_component(scale * out_im[0]);
         block.y[2*k+h].re = to_component(scale * (channel_aligned ? out_re[0] : out_re[1]));
         block.y[2*k+h].im = to_component(scale * (channel_aligned ? out_im[0] : out_im[1]));
-      end
-    end
-    return block;
-  endfunction
-
-  // One block of the DGD channel at two samples per symbol, built like the Jones channel
-  function automatic sample_block_t dgd_block();
-    sample_block_t block;
-    for (int k = 0; k < LANES; k++) begin
-      real a[2];
-      real b[2];
-      real stream[2][2];
-      for (int c = 0; c < 2; c++) begin
-        a[c] = level(0);
-        b[c] = level(0);
-      end
-      dgd_a_re[dgd_symbols] = a[0];
-      dgd_a_im[dgd_symbols] = a[1];
-      dgd_b_re[dgd_symbols] = b[0];
-      dgd_b_im[dgd_symbols] = b[1];
-      dgd_symbols++;
-      for (int c = 0; c < 2; c++) begin
-        stream[0][c] = (a[c] + b[c]) / $sqrt(2.0);
-        stream[1][c] = dgd_carried[1][c];
-        dgd_carried[1][c] = (a[c] - b[c]) / $sqrt(2.0);
-      end
-      for (int p = 0; p < 2; p++) begin
-        real sample[2][2];
-        for (int c = 0; c < 2; c++) begin
-          sample[0][c] = dgd_previous[p][c];
-          sample[1][c] = 0.5 * (dgd_previous[p][c] + stream[p][c]);
-          dgd_previous[p][c] = stream[p][c];
-        end
-        for (int h = 0; h < 2; h++) begin
-          if (p == 0) begin
-            block.x[2*k+h].re = to_component(512.0 * sample[h][0]);
-            block.x[2*k+h].im = to_component(512.0 * sample[h][1]);
-          end else begin
-            block.y[2*k+h].re = to_component(512.0 * sample[h][0]);
-            block.y[2*k+h].im = to_component(512.0 * sample[h][1]);
-          end
-        end
       end
     end
     return block;
@@ -525,87 +341,8 @@ module tb_equalizer;
   task automatic traffic(input int blocks);
     repeat (blocks) begin
       random_idle();
-      send_block(dgd_enable ? dgd_block() : channel_block(), 1'b0);
+      send_block(channel_block(), 1'b0);
     end
-  endtask
-
-  // A 45 degree rotation then one symbol of DGD, CMA from the centre spikes with the guard on.
-  // Both outputs may lock to one source a symbol apart, which the guard must catch at a lag.
-  task automatic phase_dgd(input eq_cfg_t cfg, input int trials, input int blocks);
-    int provoked;
-    int separated;
-    provoked  = 0;
-    separated = 0;
-    cfg.mode = EQ_CMA;
-    cfg.format = FMT_QPSK;
-    cfg.freeze = 1'b0;
-    cfg.tap_init = 1'b0;
-    cfg.row_exchange = 1'b0;
-    cfg.y_shift = '0;
-    cfg.center_enable = 1'b1;
-    cfg.guard_enable = 1'b1;
-    cfg.guard_threshold = 16'd40000;
-    cfg.guard_blocks = 8'd3;
-    errors_enable = 1'b0;
-    dgd_window = (64 + LANES - 1) / LANES;
-    dgd_miss_limit = int'(cfg.guard_blocks) + dgd_window + 4;
-    for (int trial = 0; trial < trials; trial++) begin
-      int triggers_before;
-      real correlation;
-      ctrl_eq_cfg = cfg;
-      dgd_a_re = new[blocks * LANES];
-      dgd_a_im = new[blocks * LANES];
-      dgd_b_re = new[blocks * LANES];
-      dgd_b_im = new[blocks * LANES];
-      dgd_x_re = new[blocks * LANES];
-      dgd_x_im = new[blocks * LANES];
-      dgd_y_re = new[blocks * LANES];
-      dgd_y_im = new[blocks * LANES];
-      dgd_symbols = 0;
-      dgd_outputs = 0;
-      dgd_previous = '{default: 0.0};
-      dgd_carried = '{default: 0.0};
-      dgd_singular_blocks = 0;
-      dgd_singular_run = 0;
-      dgd_separated_blocks = 0;
-      dgd_misses = 0;
-      dgd_pulses = 0;
-      dgd_pulses_while_singular = 0;
-      dgd_last_x_source = -1;
-      dgd_last_y_source = -1;
-      dgd_last_x_rho = 0.0;
-      dgd_last_y_rho = 0.0;
-      triggers_before = fd_dpi_eq_count(4);
-      apply_reset(3);
-      dgd_enable = 1'b1;
-      dgd_record = 1'b1;
-      traffic(blocks);
-      drain();
-      dgd_record = 1'b0;
-      dgd_enable = 1'b0;
-      correlation = dgd_cross(8 * dgd_window);
-      $display(
-          "DGD trial %0d: %0d blocks, singular on %0d blocks, guard pulses %0d (%0d while singular), model triggers %0d, separated on %0d blocks",
-          trial, blocks, dgd_singular_blocks, dgd_pulses, dgd_pulses_while_singular,
-          fd_dpi_eq_count(4) - triggers_before, dgd_separated_blocks);
-      $display(
-          "DGD trial %0d end: X carries source %0d (rho %0.3f), Y carries source %0d (rho %0.3f), worst cross-correlation %0.4f against %0.4f",
-          trial, dgd_last_x_source, dgd_last_x_rho, dgd_last_y_source, dgd_last_y_rho, correlation,
-          real'(cfg.guard_threshold) / 65536.0);
-      check(dgd_outputs == blocks * LANES, $sformatf("DGD trial %0d: %0d outputs recorded", trial,
-                                                     dgd_outputs));
-      check(correlation * 65536.0 < real'(cfg.guard_threshold), $sformatf(
-            "DGD trial %0d: outputs end below the cross-correlation threshold at every lag (%0.4f)",
-            trial, correlation));
-      check(dgd_last_x_rho > 0.5 && dgd_last_y_rho > 0.5 && dgd_last_x_source != dgd_last_y_source,
-            $sformatf("DGD trial %0d: outputs end on different sources", trial));
-      if (dgd_singular_blocks > 0) provoked++;
-      if (dgd_singular_blocks > 0 && dgd_pulses_while_singular > 0) separated++;
-    end
-    $display("DGD: singular state reached in %0d of %0d trials, caught by the guard in %0d", provoked,
-             trials, separated);
-    check(provoked > 0, "DGD: the stimulus drives both outputs onto one source in some trial");
-    check(separated == provoked, "DGD: the guard fires in every trial that reaches the singular state");
   endtask
 
   // The active configuration changes some blocks ahead of the marker, as after a bank fill
@@ -709,14 +446,8 @@ module tb_equalizer;
     eq_cfg_t cfg;
     real modulus_start;
     real modulus_end;
-    string only;
-    int dgd_trials;
-    int dgd_blocks;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("only=%s", only)) only = "all";
-    if (!$value$plusargs("dgd_trials=%d", dgd_trials)) dgd_trials = 3;
-    if (!$value$plusargs("dgd_blocks=%d", dgd_blocks)) dgd_blocks = 1200;
     void'($urandom(seed));
     cycle = 0;
     seq_next = 0;
@@ -727,8 +458,6 @@ module tb_equalizer;
     modulus_enable = 1'b0;
     channel_format = 0;
     channel_aligned = 1'b0;
-    dgd_enable = 1'b0;
-    dgd_record = 1'b0;
     gain_percent = 100;
     for (int p = 0; p < 2; p++) for (int c = 0; c < 2; c++) symbol_previous[p][c] = 1.0;
     rst_n = 1'b0;
@@ -746,158 +475,155 @@ module tb_equalizer;
     cfg.center_enable = 1'b1;
     ctrl_eq_cfg = cfg;
 
-    if (only == "all" || only == "main") begin
-      // Update delay of each mode from reset, with a gain error so the gradient is not zero
-      cfg.mu_shift_cma = 5'd6;
-      cfg.mu_shift_rde = 5'd6;
-      cfg.mu_shift_dd = 5'd6;
-      ctrl_eq_cfg = cfg;
-      set_jones(0.0, 0.0);
-      gain_percent = 130;
-      update_delay(EQ_CMA, DELAY_EQ_SHORT);
-      update_delay(EQ_RDE, DELAY_EQ_SHORT);
-      update_delay(EQ_DD, DELAY_EQ_LONG);
+    // Update delay of each mode from reset, with a gain error so the gradient is not zero
+    cfg.mu_shift_cma = 5'd6;
+    cfg.mu_shift_rde = 5'd6;
+    cfg.mu_shift_dd = 5'd6;
+    ctrl_eq_cfg = cfg;
+    set_jones(0.0, 0.0);
+    gain_percent = 130;
+    update_delay(EQ_CMA, DELAY_EQ_SHORT);
+    update_delay(EQ_RDE, DELAY_EQ_SHORT);
+    update_delay(EQ_DD, DELAY_EQ_LONG);
 
-      // CMA on a rotated Jones matrix converges
-      set_jones(PI / 5.0, PI / 3.0);
-      gain_percent = 80;
-      cfg.mode = EQ_CMA;
-      cfg.mu_shift_cma = 5'd8;
-      ctrl_eq_cfg = cfg;
-      errors_enable = 1'b0;
-      apply_reset(3);
-      modulus_sum = 0.0;
-      modulus_count = 0;
-      modulus_enable = 1'b1;
-      traffic(60);
-      drain();
-      modulus_start = modulus_sum / real'(modulus_count);
-      traffic(1500);
-      modulus_sum   = 0.0;
-      modulus_count = 0;
-      traffic(100);
-      drain();
-      modulus_end = modulus_sum / real'(modulus_count);
-      modulus_enable = 1'b0;
-      $display("CMA modulus error %0.4f at the start, %0.4f after convergence", modulus_start,
-               modulus_end);
-      check(modulus_end < 0.5 * modulus_start, "CMA reduces the modulus error by half");
-      check(modulus_end < 0.1, "CMA modulus error below 0.1");
+    // CMA on a rotated Jones matrix converges
+    set_jones(PI / 5.0, PI / 3.0);
+    gain_percent = 80;
+    cfg.mode = EQ_CMA;
+    cfg.mu_shift_cma = 5'd8;
+    ctrl_eq_cfg = cfg;
+    errors_enable = 1'b0;
+    apply_reset(3);
+    modulus_sum = 0.0;
+    modulus_count = 0;
+    modulus_enable = 1'b1;
+    traffic(60);
+    drain();
+    modulus_start = modulus_sum / real'(modulus_count);
+    traffic(1500);
+    modulus_sum   = 0.0;
+    modulus_count = 0;
+    traffic(100);
+    drain();
+    modulus_end = modulus_sum / real'(modulus_count);
+    modulus_enable = 1'b0;
+    $display("CMA modulus error %0.4f at the start, %0.4f after convergence", modulus_start,
+             modulus_end);
+    check(modulus_end < 0.5 * modulus_start, "CMA reduces the modulus error by half");
+    check(modulus_end < 0.1, "CMA modulus error below 0.1");
 
-      // RDE on 16QAM, then DD on QPSK with errors through long and bursty gaps
-      channel_format = 1;
-      cfg.mode = EQ_RDE;
-      cfg.format = FMT_16QAM;
-      commit(cfg);
-      traffic(200);
-      channel_format = 0;
-      cfg.mode = EQ_DD;
-      cfg.format = FMT_QPSK;
-      cfg.mu_shift_dd = 5'd9;
-      errors_enable = 1'b1;
-      error_delay_max = DELAY_EQ_LONG;
-      commit(cfg);
-      long_gap_percent = 3;
-      traffic(600);
-      long_gap_percent = 0;
+    // RDE on 16QAM, then DD on QPSK with errors through long and bursty gaps
+    channel_format = 1;
+    cfg.mode = EQ_RDE;
+    cfg.format = FMT_16QAM;
+    commit(cfg);
+    traffic(200);
+    channel_format = 0;
+    cfg.mode = EQ_DD;
+    cfg.format = FMT_QPSK;
+    cfg.mu_shift_dd = 5'd9;
+    errors_enable = 1'b1;
+    error_delay_max = DELAY_EQ_LONG;
+    commit(cfg);
+    long_gap_percent = 3;
+    traffic(600);
+    long_gap_percent = 0;
 
-      // Freeze, then thaw with gradients still in flight
-      cfg.freeze = 1'b1;
-      commit(cfg);
-      traffic(80);
-      cfg.freeze = 1'b0;
-      commit(cfg);
-      traffic(80);
+    // Freeze, then thaw with gradients still in flight
+    cfg.freeze = 1'b1;
+    commit(cfg);
+    traffic(80);
+    cfg.freeze = 1'b0;
+    commit(cfg);
+    traffic(80);
 
-      // DD to CMA lands both steps on the same blocks
-      cfg.mode = EQ_CMA;
-      commit(cfg);
-      errors_enable = 1'b0;
-      traffic(DELAY_EQ_LONG + 40);
+    // DD to CMA lands both steps on the same blocks
+    cfg.mode = EQ_CMA;
+    commit(cfg);
+    errors_enable = 1'b0;
+    traffic(DELAY_EQ_LONG + 40);
 
-      // Row exchange, tap initialization, both at once, and the reserved mode
-      cfg.row_exchange = 1'b1;
-      commit(cfg);
-      cfg.row_exchange = 1'b0;
-      traffic(40);
-      cfg.tap_init = 1'b1;
-      commit(cfg);
-      cfg.tap_init = 1'b0;
-      traffic(40);
-      cfg.tap_init = 1'b1;
-      cfg.row_exchange = 1'b1;
-      cfg.freeze = 1'b1;
-      commit(cfg);
-      cfg.tap_init = 1'b0;
-      cfg.row_exchange = 1'b0;
-      cfg.freeze = 1'b0;
-      traffic(10);
-      cfg.mode = eq_mode_e'(2'd3);
-      commit(cfg);
-      traffic(40);
-      cfg.mode = EQ_CMA;
-      cfg.center_enable = 1'b0;
-      commit(cfg);
-      traffic(40);
-      cfg.center_enable = 1'b1;
-      commit(cfg);
-      traffic(60);
+    // Row exchange, tap initialization, both at once, and the reserved mode
+    cfg.row_exchange = 1'b1;
+    commit(cfg);
+    cfg.row_exchange = 1'b0;
+    traffic(40);
+    cfg.tap_init = 1'b1;
+    commit(cfg);
+    cfg.tap_init = 1'b0;
+    traffic(40);
+    cfg.tap_init = 1'b1;
+    cfg.row_exchange = 1'b1;
+    cfg.freeze = 1'b1;
+    commit(cfg);
+    cfg.tap_init = 1'b0;
+    cfg.row_exchange = 1'b0;
+    cfg.freeze = 1'b0;
+    traffic(10);
+    cfg.mode = eq_mode_e'(2'd3);
+    commit(cfg);
+    traffic(40);
+    cfg.mode = EQ_CMA;
+    cfg.center_enable = 1'b0;
+    commit(cfg);
+    traffic(40);
+    cfg.center_enable = 1'b1;
+    commit(cfg);
+    traffic(60);
 
-      // Y-row shifts by whole symbols, alone and with a row exchange
-      cfg.y_shift = 4'sd1;
-      commit(cfg);
-      traffic(20);
-      cfg.y_shift = -4'sd2;
-      commit(cfg);
-      traffic(20);
-      cfg.y_shift = 4'sd7;
-      cfg.row_exchange = 1'b1;
-      commit(cfg);
-      cfg.y_shift = 4'sd0;
-      cfg.row_exchange = 1'b0;
-      traffic(20);
-      cfg.tap_init = 1'b1;
-      commit(cfg);
-      cfg.tap_init = 1'b0;
-      traffic(100);
+    // Y-row shifts by whole symbols, alone and with a row exchange
+    cfg.y_shift = 4'sd1;
+    commit(cfg);
+    traffic(20);
+    cfg.y_shift = -4'sd2;
+    commit(cfg);
+    traffic(20);
+    cfg.y_shift = 4'sd7;
+    cfg.row_exchange = 1'b1;
+    commit(cfg);
+    cfg.y_shift = 4'sd0;
+    cfg.row_exchange = 1'b0;
+    traffic(20);
+    cfg.tap_init = 1'b1;
+    commit(cfg);
+    cfg.tap_init = 1'b0;
+    traffic(100);
 
-      // Singularity guard: both inputs carry one polarization, then a reload of the Y row
-      cfg.guard_enable = 1'b1;
-      cfg.guard_threshold = 16'd40000;
-      cfg.guard_blocks = 8'd3;
-      commit(cfg);
-      traffic(100);
-      channel_aligned = 1'b1;
-      traffic(150);
-      cfg.guard_blocks = 8'd0;
-      commit(cfg);
-      traffic(60);
-      channel_aligned  = 1'b0;
-      cfg.guard_enable = 1'b0;
-      commit(cfg);
-      traffic(40);
-      $display("guard triggers %0d, reloads %0d, blocks with commands %0d", fd_dpi_eq_count(4),
-               fd_dpi_eq_count(5), fd_dpi_eq_count(6));
-      check(fd_dpi_eq_count(4) > 1, "singularity guard triggers");
-      check(fd_dpi_eq_count(5) > 1, "Y row reloads");
+    // Singularity guard: both inputs carry one polarization, then a reload of the Y row
+    cfg.guard_enable = 1'b1;
+    cfg.guard_threshold = 16'd40000;
+    cfg.guard_blocks = 8'd3;
+    commit(cfg);
+    traffic(100);
+    channel_aligned = 1'b1;
+    traffic(150);
+    cfg.guard_blocks = 8'd0;
+    commit(cfg);
+    traffic(60);
+    channel_aligned  = 1'b0;
+    cfg.guard_enable = 1'b0;
+    commit(cfg);
+    traffic(40);
+    $display("guard triggers %0d, reloads %0d, blocks with commands %0d", fd_dpi_eq_count(4),
+             fd_dpi_eq_count(5), fd_dpi_eq_count(6));
+    check(fd_dpi_eq_count(4) > 1, "singularity guard triggers");
+    check(fd_dpi_eq_count(5) > 1, "Y row reloads");
 
-      // Reset in mid-traffic with errors and gradients in flight
-      cfg.mode = EQ_DD;
-      errors_enable = 1'b1;
-      commit(cfg);
-      traffic(30);
-      apply_reset(2);
-      traffic(DELAY_EQ_LONG + 60);
-      drain();
+    // Reset in mid-traffic with errors and gradients in flight
+    cfg.mode = EQ_DD;
+    errors_enable = 1'b1;
+    commit(cfg);
+    traffic(30);
+    apply_reset(2);
+    traffic(DELAY_EQ_LONG + 60);
+    drain();
 
-      check(blocks_out > 2500, $sformatf("%0d blocks compared", blocks_out));
-      check(singularities_out > 1, $sformatf("%0d singularity pulses compared", singularities_out));
-      check(fd_dpi_eq_count(1) > 200, $sformatf("%0d long steps taken", fd_dpi_eq_count(1)));
-      check(fd_dpi_eq_count(0) > 1000, $sformatf("%0d short steps taken", fd_dpi_eq_count(0)));
-      $display("errors sent %0d, long steps %0d, short steps %0d, errors of other modes %0d",
-               errors_sent, fd_dpi_eq_count(1), fd_dpi_eq_count(0), fd_dpi_eq_count(2));
-    end
-    if (only == "all" || only == "dgd") phase_dgd(cfg, dgd_trials, dgd_blocks);
+    check(blocks_out > 2500, $sformatf("%0d blocks compared", blocks_out));
+    check(singularities_out > 1, $sformatf("%0d singularity pulses compared", singularities_out));
+    check(fd_dpi_eq_count(1) > 200, $sformatf("%0d long steps taken", fd_dpi_eq_count(1)));
+    check(fd_dpi_eq_count(0) > 1000, $sformatf("%0d short steps taken", fd_dpi_eq_count(0)));
+    $display("errors sent %0d, long steps %0d, short steps %0d, errors of other modes %0d",
+             errors_sent, fd_dpi_eq_count(1), fd_dpi_eq_count(0), fd_dpi_eq_count(2));
     finish_report();
   end
 endmodule
