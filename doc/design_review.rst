@@ -136,7 +136,10 @@ yet, the entry says so and the case is also in the known issues.
      - The compensator delivers the four products XX, XY, YX and YY, and
        timing recovery uses the phase of the determinant XX·YY − XY·YX,
        halved and unwrapped.
-     - SR1_TEST
+     - ``timing_16_dgd`` and ``timing_8_dgd``: tone sums of half a symbol of
+       DGD at rotations 0°, 30°, 45° and a random one, where XX + YY is
+       near zero. Bit-exact with the model, and the loop settles to the
+       injected phase modulo half a symbol within 1e-3 symbol.
    * - SR-2
      - The singularity guard measures the cross-correlation at lag 0 only, so
        both outputs carrying one polarization a symbol apart are never
@@ -145,7 +148,10 @@ yet, the entry says so and the case is also in the known issues.
      - The guard takes the largest normalized cross-correlation over every
        whole-symbol lag from −7 to 7. Acting when the frame synchronizer finds
        one header on both outputs is not built (known issue).
-     - SR2_TEST
+     - Not covered by a directed test yet. The lag search is in the
+       equalizer and compared bit for bit with the model in
+       ``equalizer_16``, but no test provokes a lagged singularity (known
+       issue).
    * - SR-3
      - A dispersion commit reaches the compensator before its idle bank is
        filled (128 cycles at LANES = 128, only 16 at LANES = 16, so CI would

@@ -44,16 +44,15 @@ top_e2e_overflow             QPSK at 100 ppm and 12 dB. No lock, so the forced r
                              and the damaged-frame checks (DR-12) do not complete at the top
                              level. The C model with both corrections gave 4.8e-4 against
                              1.9e-4.
-timing_16_dgd                The half-symbol DGD tone phase. Every block is bit-exact with the
-                             model and the loop settles to the injected phase within 1e-4 symbol
-                             at every rotation, but the model-free data check sees 4.48 LSB
-                             against its 4 LSB limit at 45° and 0.2 symbol. The limit has not
-                             been justified for a 0.2 symbol step yet.
-timing_8_dgd                 The same phase at LANES = 8. TIMING8_DGD
-equalizer_16_dgd             The lagged singularity (45° rotation and one symbol of DGD) through
-                             CMA with the guard. EQ_DGD
-equalizer_8_dgd              The same at LANES = 8. EQ_DGD
 ===========================  ====================================================================
+
+A directed test of the lagged singularity (45° rotation and one symbol of
+DGD through CMA with the guard, design review case SR-2) was written for the
+equalizer testbench but is not landed: with it the testbench's generated C++
+grew past what a CI build can compile in reasonable time and memory, and it
+never ran. The guard's lag search is therefore covered only by the
+bit-exact comparison of the existing equalizer tests, not by a test that
+provokes the case.
 
 The two reasons, found by running the C model on the test channels:
 

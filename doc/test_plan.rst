@@ -10,6 +10,10 @@ the unit section gives. Each test also makes checks that do not rely on the
 model. The top-level testbench drives the whole slice through its ports.
 ``dv/tests.txt`` lists what ``make test`` runs.
 
+Top-level tests (``tb_top``) cover registers, commits, interrupts, both
+resets in traffic, loss of signal, bit-exact runs of every boundary, and the
+seeded channel end to end.
+
 Unit tests
 ----------
 
@@ -25,7 +29,9 @@ tb_cdc         Impulses and tones through the FFT path, random blocks, the four 
 tb_timing      A tone for a known delay and the phase the loop settles to, the
                centroid path, a zero determinant, a forced overflow with the drop
                flag and the marker move, ±100 ppm over 2^20 symbols with evenly
-               spread idles checking no overflow and exact sample accounting.
+               spread idles checking no overflow and exact sample accounting,
+               half a symbol of DGD at several rotations, and strong loop gains
+               that drive the integrator to both rails.
 tb_equalizer   CMA on a rotated Jones matrix, each mode's update delay, DD mode with
                long and bursty idle gaps, freeze, row exchange, tap init, Y-row
                shift and the singularity guard.
