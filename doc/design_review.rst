@@ -98,8 +98,9 @@ yet, the entry says so and the case is also in the known issues.
      - The marker is placed on the next block the front end accepts and
        travels with the data.
      - ``top_commit``: marker placement under random idle patterns with
-       every boundary compared with the model. It fails on seed 1 in timing
-       recovery (known issue), and passes on seeds 2 to 5 outside CI.
+       every boundary compared with the model. Its seed 1 found an
+       integrator wrap in timing recovery under strong gains, now fixed and
+       also covered by ``timing_16_gains``.
        ``top_end_to_end``: every boundary bit-exact under random idles.
    * - DR-10
      - The carrier-to-equalizer early-result buffer would need about
