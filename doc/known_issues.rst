@@ -79,6 +79,19 @@ suspected cause and is not yet shown.
 bit-exactness on a noise-free channel, but its bit error ratio after lock
 was about 4e-2 in the last run and is not held to a bound.
 
+Deliberate test bugs
+--------------------
+
+The 30 faults of ``dv/mutants.tsv`` were drawn once across the units. CI runs
+the 23 of the eight datapath units. Three of them (M03, M19 and M24) turned
+out equivalent and are proved so with eqy (``dv/formal/m03``, ``m19``,
+``m24``). The control unit's seven rows are not in CI yet: the test drawn
+for them, ``top_registers``, cannot catch a fault in the commit sequencing
+(M04, M12), and each copy needs a build of the top-level testbench of about
+ten minutes, so they wait for a mutant run against the whole top-level
+suite. Before this landing the full set had been run only in part by hand
+(M01, M02, M05 and M07 killed).
+
 Targets not measured
 --------------------
 
