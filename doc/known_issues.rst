@@ -189,8 +189,11 @@ Size at LANES = 128                          About 300 flops per butterfly and 2
 Repeated logic                               Prefix compaction is written three times, rotation with
                                              rounding three times, round and saturate helpers about
                                              eleven times, the Lagrange table builder twice, the seq
-                                             indexed feedback buffer four times and the configuration
-                                             copy load six times.
+                                             indexed feedback buffer four times, the configuration
+                                             copy load six times, and the adder tree twice
+                                             (``fd_eq_adder_tree`` and ``fd_fe_sum`` are the same
+                                             module). The unit testbenches repeat their clock, reset
+                                             and check preambles.
 Comment style                                About half the comments are short labels, against the
                                              house style's three quarters, and five stage-suffix
                                              schemes are in use.
