@@ -83,14 +83,15 @@ Deliberate test bugs
 --------------------
 
 The 30 faults of ``dv/mutants.tsv`` were drawn once across the units. CI runs
-the 23 of the eight datapath units. Three of them (M03, M19 and M24) turned
-out equivalent and are proved so with eqy (``dv/formal/m03``, ``m19``,
-``m24``). The control unit's seven rows are not in CI yet: the test drawn
-for them, ``top_registers``, cannot catch a fault in the commit sequencing
-(M04, M12), and each copy needs a build of the top-level testbench of about
-ten minutes, so they wait for a mutant run against the whole top-level
-suite. Before this landing the full set had been run only in part by hand
-(M01, M02, M05 and M07 killed).
+the 23 of the eight datapath units. Four of them (M03, M16, M19 and M24)
+turned out equivalent and are proved so with eqy on the changed logic
+(``dv/formal/m03``, ``m16``, ``m19`` and ``m24``). The control unit's seven
+rows are not in CI yet: the test drawn for them, ``top_registers``, cannot
+catch a fault in the commit sequencing (M04, M12), and each copy needs a
+build of the top-level testbench of about ten minutes, so they wait for a
+mutant run against the whole top-level suite. Before this landing the rows
+were run by hand up to M16 (M01, M02, M05, M07, M08, M11 and M14 killed);
+the rest first run in CI.
 
 Targets not measured
 --------------------
