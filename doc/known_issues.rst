@@ -89,9 +89,9 @@ turned out equivalent and are proved so with eqy on the changed logic
 rows are not in CI yet: the test drawn for them, ``top_registers``, cannot
 catch a fault in the commit sequencing (M04, M12), and each copy needs a
 build of the top-level testbench of about ten minutes, so they wait for a
-mutant run against the whole top-level suite. Before this landing the rows
-were run by hand up to M16 (M01, M02, M05, M07, M08, M11 and M14 killed);
-the rest first run in CI.
+mutant run against the whole top-level suite. Before this landing all 23 were run
+by hand with ``make mutants``' runner: 19 killed, M03 equivalent by its
+proof, and M16, M19 and M24 survived, which led to their proofs.
 
 Targets not measured
 --------------------
