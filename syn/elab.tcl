@@ -4,7 +4,8 @@ set lanes [lindex $argv 0]
 set file_list [lindex $argv 1]
 set top [expr {[llength $argv] > 2 ? [lindex $argv 2] : "fd_slice"}]
 
-yosys read_slang -DFD_LANES=$lanes -DSYNTHESIS -f $file_list --top $top
+# The RAM wrappers place macros under SYNTHESIS, read here as their models
+yosys read_slang -DFD_LANES=$lanes -DSYNTHESIS -f $file_list -f rtl/fd_macros.f --top $top
 yosys hierarchy -check -top $top
 yosys proc
 yosys opt_clean
