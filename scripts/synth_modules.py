@@ -1,0 +1,308 @@
+#!/usr/bin/env python3
+"""Hierarchical synthesis and timing of the slice, one module per parameter set."""
+
+import argparse
+import gzip
+import hashlib
+import json
+import os
+import re
+import resource
+import shutil
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor, as_completed
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+PLATFORM = Path(os.environ.get("FLOW_HOME", "/opt/orfs/flow")) / "platforms" / "asap7"
+CELL_GROUPS = ["AO", "OA", "SIMPLE", "INVBUF"]
+SEQ_LIB = "asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
+MACROS = ["fakeregfile_128x64", "fakeregfile_64x64", "fakeregfile_32x46",
+          "fakeram7_256x256", "fakeram7_64x256", "fakeram7_128x64", "fakeram7_2048x39"]
+DONT_USE = ["*x1p*_ASAP7*", "*xp*_ASAP7*", "SDF*", "ICG*"]
+GIB = 1 << 30
+
+
+def read_file_list(path):
+    files = []
+    tokens = Path(path).read_text().split()
+    index = 0
+    while index < len(tokens):
+        if tokens[index] == "-f":
+            files += read_file_list(ROOT / tokens[index + 1])
+            index += 2
+        else:
+            files.append(ROOT / tokens[index])
+            index += 1
+    return files
+
+
+def module_headers(files):
+    """Module names and the parameters each one lets a parent override."""
+    headers = {}
+    for path in files:
+        text = re.sub(r"//[^\n]*|/\*.*?\*/", "", path.read_text(), flags=re.S)
+        for match in re.finditer(r"\bmodule\s+(\w+)(.*?)\);", text, flags=re.S):
+            names = re.findall(r"\bparameter\b[^=;]*?\b(\w+)\s*(?:\[[^\]]*\]\s*)*=", match.group(2))
+            headers[match.group(1)] = names
+    return headers
+
+
+def sv_value(value):
+    """RTLIL parameter value as a SystemVerilog literal."""
+    sized = re.fullmatch(r"(\d+)'([01xz]+)", value)
+    if sized:
+        return f"{sized.group(1)}'b{sized.group(2)}"
+    return value
+
+
+def read_children(path, headers):
+    """Child instances of one module as (module, overrides) pairs."""
+    children = []
+    current = None
+    for line in path.read_text().splitlines():
+        line = line.strip()
+        cell = re.match(r"cell \\(fd_\w+) (\S+)", line)
+        if cell:
+            current = [cell.group(1), {}]
+            children.append(current)
+            continue
+        parameter = re.match(r"parameter (?:signed )?\\(\w+) (\S+)", line)
+        if parameter and current is not None:
+            if parameter.group(1) in headers.get(current[0], []):
+                current[1][parameter.group(1)] = sv_value(parameter.group(2))
+        elif line == "end":
+            current = None
+    return [(name, tuple(sorted(overrides.items()))) for name, overrides in children]
+
+
+def node_name(module, overrides):
+    if not overrides:
+        return module
+    digest = hashlib.sha1(repr(overrides).encode()).hexdigest()[:8]
+    return f"{module}__{digest}"
+
+
+class Flow:
+    def __init__(self, args):
+        self.args = args
+        self.build = Path(args.build).resolve()
+        self.lanes = args.lanes
+        self.files = read_file_list(ROOT / "rtl" / "fd_slice.f")
+        self.headers = module_headers(self.files)
+        self.libs = []
+        self.macro_libs = []
+        self.lefs = []
+
+    def prepare(self):
+        lib_dir = self.build / "lib"
+        lib_dir.mkdir(parents=True, exist_ok=True)
+        for group in CELL_GROUPS:
+            source = next((PLATFORM / "lib" / "NLDM").glob(f"asap7sc7p5t_{group}_RVT_SS_nldm_*.lib.gz"))
+            target = lib_dir / f"{group}_SS.lib"
+            if not target.exists():
+                with gzip.open(source, "rb") as packed, open(target, "wb") as plain:
+                    shutil.copyfileobj(packed, plain)
+            self.libs.append(target)
+        self.libs.append(PLATFORM / "lib" / "NLDM" / SEQ_LIB)
+        self.macro_libs = [PLATFORM / "lib" / "NLDM" / f"{macro}.lib" for macro in MACROS]
+        self.lefs = [PLATFORM / "lef" / "asap7_tech_1x_201209.lef",
+                     PLATFORM / "lef" / "asap7sc7p5t_28_R_1x_220121a.lef"]
+        self.lefs += [PLATFORM / "lef" / f"{macro}.lef" for macro in MACROS]
+        for path in self.libs + self.macro_libs + self.lefs:
+            if not path.exists():
+                sys.exit(f"synth: missing {path}")
+        file_list = self.build / "slice.f"
+        file_list.write_text("".join(f"{path}\n" for path in self.files))
+        self.file_list = file_list
+
+    def settings(self, folder, module, overrides):
+        slang_args = [f"-G {name}={value}" for name, value in overrides]
+        slang_args += [f"--blackboxed-module {other}" for other in sorted(self.headers) if other != module]
+        text = (f"set slang_args {{{' '.join(slang_args)}}}\n"
+                f"set cell_libs {{{' '.join(map(str, self.libs))}}}\n"
+                f"set macro_libs {{{' '.join(map(str, self.macro_libs))}}}\n"
+                f"set dont_use {{{' '.join(DONT_USE)}}}\n")
+        (folder / "settings.tcl").write_text(text)
+
+    def run(self, command, log, memory_gb, timeout, env=None):
+        def limit():
+            resource.setrlimit(resource.RLIMIT_AS, (int(memory_gb * GIB), int(memory_gb * GIB)))
+            os.setsid()
+        environment = dict(os.environ, TMPDIR="/tmp", TERM=os.environ.get("TERM") or "xterm")
+        environment.update(env or {})
+        with open(log, "w") as output:
+            process = subprocess.Popen(command, stdout=output, stderr=subprocess.STDOUT,
+                                       cwd=ROOT, env=environment, preexec_fn=limit)
+            try:
+                return process.wait(timeout=timeout)
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, 9)
+                process.wait()
+                return "timeout"
+
+    def yosys(self, folder, module, children_only, memory_gb, timeout):
+        command = [self.args.yosys, "-q", "-l", str(folder / "yosys.log"), "-c",
+                   str(ROOT / "syn" / "synth_module.tcl"), "--", str(self.lanes),
+                   str(self.file_list), module, str(folder), str(folder / "settings.tcl")]
+        if children_only:
+            command.append("children")
+        return self.run(command, folder / "yosys.out", memory_gb, timeout)
+
+    def node(self, name):
+        return json.loads((self.build / "modules" / name / "node.json").read_text())
+
+    def read_module(self, name, module, overrides):
+        folder = self.build / "modules" / name
+        folder.mkdir(parents=True, exist_ok=True)
+        self.settings(folder, module, overrides)
+        (folder / "node.json").write_text(json.dumps({"module": module, "overrides": overrides,
+                                                       "folder": str(folder)}))
+        if not (folder / "children.il").exists():
+            status = self.yosys(folder, module, True, self.args.read_memory, self.args.timeout)
+            if status != 0:
+                (folder / "children.il").unlink(missing_ok=True)
+                sys.exit(f"synth: cannot read {name} ({status}), see {folder}/yosys.log")
+        return read_children(folder / "children.il", self.headers)
+
+    def discover(self, top):
+        """Every distinct module and parameter set under top, with its instance count."""
+        nodes = {node_name(top, ()): None}
+        edges = {}
+        wave = {node_name(top, ()): (top, ())}
+        with ThreadPoolExecutor(max_workers=self.args.jobs) as pool:
+            while wave:
+                futures = {pool.submit(self.read_module, name, *key): name for name, key in wave.items()}
+                wave = {}
+                for future in as_completed(futures):
+                    name = futures[future]
+                    children = future.result()
+                    edges[name] = {}
+                    for child in children:
+                        child_name = node_name(*child)
+                        edges[name][child_name] = edges[name].get(child_name, 0) + 1
+                        if child_name not in nodes and child_name not in wave:
+                            wave[child_name] = child
+                    print(f"synth: read {name}, {len(children)} children", flush=True)
+                for child_name, child in wave.items():
+                    nodes[child_name] = None
+            nodes = {name: self.node(name) for name in edges}
+        order = []
+        seen = set()
+
+        def visit(name):
+            if name in seen:
+                return
+            seen.add(name)
+            for child in edges[name]:
+                visit(child)
+            order.append(name)
+        visit(node_name(top, ()))
+        counts = {name: 0 for name in nodes}
+        counts[node_name(top, ())] = 1
+        for name in reversed(order):
+            for child, number in edges[name].items():
+                counts[child] += counts[name] * number
+        depth = {}
+        for name in order:
+            depth[name] = 1 + max((depth[child] for child in edges[name]), default=0)
+        for name, node in nodes.items():
+            node.update(instances=counts[name], depth=depth[name], children=edges[name])
+        return nodes
+
+    def choose(self, nodes):
+        """Modules with many parameter sets (constant twiddles) are sampled."""
+        families = {}
+        for name, node in nodes.items():
+            families.setdefault(node["module"], []).append(name)
+        for module, names in families.items():
+            names.sort(key=lambda name: (-nodes[name]["instances"], name))
+            if len(names) <= self.args.max_sets:
+                for name in names:
+                    nodes[name]["represents"] = [name]
+                continue
+            step = len(names) / self.args.samples
+            chosen = [names[int(index * step)] for index in range(self.args.samples)]
+            for name in chosen:
+                nodes[name]["represents"] = []
+            for index, name in enumerate(names):
+                nodes[chosen[min(int(index / step), len(chosen) - 1)]]["represents"].append(name)
+        for node in nodes.values():
+            node["synthesized"] = "represents" in node
+            node["weight"] = sum(nodes[name]["instances"] for name in node.get("represents", []))
+
+    def synthesize(self, name, node, memory_gb, timeout):
+        folder = Path(node["folder"])
+        started = time.time()
+        for stale in ["status", "paths.txt", "stat.txt", "timing.rpt"]:
+            (folder / stale).unlink(missing_ok=True)
+        status = self.yosys(folder, node["module"], False, memory_gb, timeout)
+        if status == 0:
+            env = {"DESIGN_NAME": node["module"], "SYNTH_NETLIST": str(folder / "timing.v"),
+                   "SYNTH_LIBS": " ".join(map(str, self.libs + self.macro_libs)),
+                   "SYNTH_LEFS": " ".join(map(str, self.lefs)), "SYNTH_OUT": str(folder)}
+            command = [self.args.openroad, "-no_splash", "-exit", str(ROOT / "syn" / "sta_module.tcl")]
+            status = self.run(command, folder / "sta.log", memory_gb, timeout, env)
+            step = "sta"
+        else:
+            step = "yosys"
+        result = "ok" if status == 0 else f"{step} failed ({status})"
+        if status != 0 and step == "yosys" and "out of memory" in (folder / "yosys.out").read_text(errors="replace").lower():
+            result = "yosys out of memory"
+        (folder / "status").write_text(f"{result}\n{time.time() - started:.0f}\n")
+        return result
+
+    def synthesize_all(self, nodes):
+        todo = [name for name, node in nodes.items() if node["synthesized"]
+                and not (self.args.resume and (Path(node["folder"]) / "status").read_text(errors="replace").startswith("ok")
+                         if (Path(node["folder"]) / "status").exists() else False)]
+        if self.args.only:
+            todo = [name for name in todo if nodes[name]["module"] in self.args.only.split(",")]
+        todo.sort(key=lambda name: (nodes[name]["depth"], name))
+        retry = []
+        with ThreadPoolExecutor(max_workers=self.args.jobs) as pool:
+            futures = {pool.submit(self.synthesize, name, nodes[name], self.args.memory,
+                                   self.args.first_timeout): name for name in todo}
+            for future in as_completed(futures):
+                name = futures[future]
+                result = future.result()
+                print(f"synth: {name} {result}", flush=True)
+                if result != "ok":
+                    retry.append(name)
+        for name in sorted(retry, key=lambda name: (nodes[name]["depth"], name)):
+            result = self.synthesize(name, nodes[name], self.args.big_memory, self.args.timeout)
+            print(f"synth: {name} {result} (alone)", flush=True)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--lanes", type=int, default=128)
+    parser.add_argument("--top", default="fd_slice")
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--memory", type=float, default=3.0, help="GiB per parallel job")
+    parser.add_argument("--big-memory", type=float, default=10.0, help="GiB for a module run alone")
+    parser.add_argument("--read-memory", type=float, default=4.0, help="GiB per module read")
+    parser.add_argument("--timeout", type=int, default=1800, help="seconds per step")
+    parser.add_argument("--max-sets", type=int, default=24, help="parameter sets synthesized in full")
+    parser.add_argument("--samples", type=int, default=8, help="sets synthesized past max-sets")
+    parser.add_argument("--first-timeout", type=int, default=900, help="seconds per step in parallel")
+    parser.add_argument("--only", default="", help="comma-separated modules to synthesize")
+    parser.add_argument("--resume", action="store_true", help="skip modules already timed")
+    parser.add_argument("--yosys", default="yosys")
+    parser.add_argument("--openroad", default="openroad")
+    args = parser.parse_args()
+
+    flow = Flow(args)
+    flow.prepare()
+    plan = flow.build / "plan.json"
+    nodes = flow.discover(args.top)
+    flow.choose(nodes)
+    plan.write_text(json.dumps({"lanes": args.lanes, "top": args.top, "nodes": nodes}, indent=1))
+    flow.synthesize_all(nodes)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,56 @@
+# OpenROAD setup check of one synthesized module at the slow corner.
+# Environment: DESIGN_NAME, SYNTH_NETLIST, SYNTH_LEFS, SYNTH_LIBS, SYNTH_OUT.
+foreach lef $::env(SYNTH_LEFS) {
+  read_lef $lef
+}
+foreach lib $::env(SYNTH_LIBS) {
+  read_liberty $lib
+}
+read_verilog $::env(SYNTH_NETLIST)
+link_design $::env(DESIGN_NAME)
+
+set clk_period 2990
+set out $::env(SYNTH_OUT)
+
+# Same clock and port delays as the layout constraints. A module without a
+# clock port is timed from and to a virtual clock of the same period.
+set clk_port [get_ports -quiet clk]
+if {[llength $clk_port] > 0} {
+  create_clock -name clk -period $clk_period $clk_port
+} else {
+  create_clock -name clk -period $clk_period
+}
+set inputs [all_inputs -no_clocks]
+set outputs [all_outputs]
+set_clock_uncertainty 30 [get_clocks clk]
+if {[llength $inputs] > 0} {
+  set_input_delay -max [expr {$clk_period * 0.2}] -clock clk $inputs
+}
+if {[llength $outputs] > 0} {
+  set_output_delay -max [expr {$clk_period * 0.2}] -clock clk $outputs
+}
+set rst_port [get_ports -quiet rst_n]
+if {[llength $rst_port] > 0} {
+  set_false_path -from $rst_port
+}
+
+# Synthesis leaves enables and selects of thousands of loads unbuffered.
+# Gain-based buffering stands in for the buffer trees of placement, so the
+# paths below are logic depth, not fanout.
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+initialize_floorplan -utilization 30 -site asap7sc7p5t -aspect_ratio 1 -core_space 1
+repair_design -pre_placement -buffer_gain 4
+
+# Worst endpoints, one line each, read by the report script
+set summary [open $out/paths.txt w]
+set paths [find_timing_paths -path_delay max -group_path_count 10 -endpoint_path_count 1 -sort_by_slack]
+foreach path $paths {
+  set start [get_full_name [get_property $path startpoint]]
+  set end [get_full_name [get_property $path endpoint]]
+  puts $summary "path [get_property $path slack] $start $end"
+}
+puts $summary "endpoints [llength $paths]"
+close $summary
+
+report_checks -path_delay max -group_path_count 5 -fields {fanout} -digits 1 > $out/timing.rpt
+report_tns -digits 1 >> $out/timing.rpt
