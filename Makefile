@@ -69,5 +69,15 @@ PNR_UNITS ?= fd_ctrl
 pnr:
 	@for unit in $(PNR_UNITS); do scripts/pnr_unit.sh $$unit $(BUILD)/pnr; done
 
+# Synthesis and timing at LANES = 128 for ASAP7, module by module (outside
+# CI). Fails on a module without a timed result or with negative slack.
+SYNTH_BUILD ?= $(BUILD)/synth
+SYNTH_JOBS ?= 3
+.PHONY: synth
+synth:
+	python3 scripts/synth_modules.py --lanes 128 --build $(SYNTH_BUILD) --jobs $(SYNTH_JOBS)
+	python3 scripts/synth_report.py $(SYNTH_BUILD) --output $(SYNTH_BUILD)/report.md \
+	  --failing $(SYNTH_BUILD)/failing.md
+
 clean:
 	rm -rf $(BUILD)
