@@ -213,21 +213,24 @@ class Flow:
         return nodes
 
     def choose(self, nodes):
-        """Modules with many parameter sets (constant twiddles) are sampled."""
+        """Past max_sets parameter sets (constant twiddles), the sets with the
+        most instances are synthesized and the rest are sampled."""
         families = {}
         for name, node in nodes.items():
             families.setdefault(node["module"], []).append(name)
         for module, names in families.items():
             names.sort(key=lambda name: (-nodes[name]["instances"], name))
-            if len(names) <= self.args.max_sets:
-                for name in names:
-                    nodes[name]["represents"] = [name]
+            exact = names[:self.args.max_sets]
+            rest = names[self.args.max_sets:]
+            for name in exact:
+                nodes[name]["represents"] = [name]
+            if not rest:
                 continue
-            step = len(names) / self.args.samples
-            chosen = [names[int(index * step)] for index in range(self.args.samples)]
+            step = len(rest) / self.args.samples
+            chosen = [rest[int(index * step)] for index in range(self.args.samples)]
             for name in chosen:
                 nodes[name]["represents"] = []
-            for index, name in enumerate(names):
+            for index, name in enumerate(rest):
                 nodes[chosen[min(int(index / step), len(chosen) - 1)]]["represents"].append(name)
         for node in nodes.values():
             node["synthesized"] = "represents" in node
@@ -286,8 +289,8 @@ def main():
     parser.add_argument("--big-memory", type=float, default=10.0, help="GiB for a module run alone")
     parser.add_argument("--read-memory", type=float, default=4.0, help="GiB per module read")
     parser.add_argument("--timeout", type=int, default=1800, help="seconds per step")
-    parser.add_argument("--max-sets", type=int, default=24, help="parameter sets synthesized in full")
-    parser.add_argument("--samples", type=int, default=8, help="sets synthesized past max-sets")
+    parser.add_argument("--max-sets", type=int, default=24, help="parameter sets synthesized exactly")
+    parser.add_argument("--samples", type=int, default=8, help="samples of the remaining sets")
     parser.add_argument("--first-timeout", type=int, default=900, help="seconds per step in parallel")
     parser.add_argument("--only", default="", help="comma-separated modules to synthesize")
     parser.add_argument("--resume", action="store_true", help="skip modules already timed")

@@ -9,7 +9,8 @@ from pathlib import Path
 
 
 def short_pin(name):
-    """Register or port name without the cell type that naming appended."""
+    """Register or port name without the flop pin and suffix."""
+    name = re.sub(r"_reg/\w+$", "", name)
     match = re.match(r"(.*?)_[A-Z0-9]+x\d\w*?_ASAP7_75t_R_", name)
     return match.group(1) if match else name
 

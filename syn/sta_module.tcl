@@ -38,7 +38,8 @@ if {[llength $rst_port] > 0} {
 # Gain-based buffering stands in for the buffer trees of placement, so the
 # paths below are logic depth, not fanout.
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
-initialize_floorplan -utilization 30 -site asap7sc7p5t -aspect_ratio 1 -core_space 1
+# The core only has to hold the tallest macro, since nothing is placed
+initialize_floorplan -utilization 2 -site asap7sc7p5t -aspect_ratio 1 -core_space 1
 repair_design -pre_placement -buffer_gain 4
 
 # Worst endpoints, one line each, read by the report script

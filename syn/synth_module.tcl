@@ -44,10 +44,10 @@ foreach cell $dont_use {
   lappend dont_use_args -dont_use $cell
 }
 yosys dfflegalize -cell {$_DFF_P_} 01 -cell {$_DFF_PN0_} 01 -cell {$_DFF_PN1_} 01 -cell {$_DFFSR_PNN_} 01
+# Flops take the name of the register they hold, for the timing reports
+yosys rename -wire -suffix _reg {t:$_DFF*}
 yosys dfflibmap {*}$lib_args {*}$dont_use_args
 yosys opt_clean
-# Flops take the name of the register they hold, for the timing reports
-yosys autoname t:*DFF*
 # Fanout is capped in ABC, because unbuffered enables and selects of several
 # thousand loads would swamp the pre-layout timing.
 set abc_script "+strash;&get -n;&dch -f;&nf {D};&put;buffer -N 16;upsize {D};dnsize {D};stime -p"
