@@ -4,8 +4,18 @@ SHELL := /bin/bash
 export TMPDIR := /tmp
 
 BUILD ?= build
-JOBS ?= 2
+
+# Compiles, simulations and mutant runs at once: one per core, and no more
+# than fit in the free memory at about 1.5 GB each
+ifndef JOBS
+JOBS := $(shell awk -v cores=$$(nproc) '/^MemAvailable:/ {jobs = int($$2 / 1572864); \
+  print (jobs < 1 ? 1 : (jobs > cores ? cores : jobs))}' /proc/meminfo)
+endif
 export JOBS
+
+# Verilator's C++ objects are cached here, shared with the mutant copies
+CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_DIR
 
 VERILATOR ?= verilator
 SLANG ?= slang
@@ -57,11 +67,11 @@ elab-128:
 
 # Unit and top-level tests listed in dv/tests.txt
 test:
-	scripts/run_tests.sh $(BUILD)
+	+scripts/run_tests.sh $(BUILD)
 
 # Deliberate test bugs, each on a copy of the tree
 mutants:
-	python3 scripts/mutants.py run --units "$(MUTANT_UNITS)" --build $(BUILD)/mutants
+	+python3 scripts/mutants.py run --units "$(MUTANT_UNITS)" --build $(BUILD)/mutants
 
 # Layout at LANES = 8, unit by unit (outside CI). Units past 40,000 cells are
 # not in the list yet, see the known issues.

@@ -5,7 +5,6 @@ draw  appends rows to dv/mutants.tsv (lines picked with shuf, fault from OPERATO
 run   applies each row of the enabled units to a copy of the tree and runs its test
 """
 import argparse
-import concurrent.futures
 import os
 import re
 import shutil
@@ -120,17 +119,14 @@ def draw(args):
             handle.write("\t".join([f"M{index:02d}"] + row) + "\n")
 
 
-def run_one(row, build):
-    ident, unit, _, path, number, old, new, test = row
-    if test.startswith("eqy:"):
-        config = test[len("eqy:"):]
-        work = os.path.abspath(os.path.join(build, ident + "_eqy"))
-        shutil.rmtree(work, ignore_errors=True)
-        status = subprocess.run(
-            ["eqy", "-f", os.path.basename(config), "-d", work], cwd=os.path.dirname(config),
-            stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT, check=False).returncode
-        verdict = "equivalent (eqy proof passes)" if status == 0 else "ERROR (eqy proof fails)"
-        return ident, unit, path, number, test, verdict
+def tests_of(column):
+    names = column.split(",")
+    return "^(" + "|".join(re.escape(name) for name in names) + ")(_[a-z]+)?$"
+
+
+def prepare(row, build):
+    """Copy the tree and apply the fault; return an error verdict or None."""
+    ident, _, _, path, number, old, new, _ = row
     copy = os.path.join(build, ident)
     shutil.rmtree(copy, ignore_errors=True)
     os.makedirs(copy)
@@ -142,43 +138,108 @@ def run_one(row, build):
     # Edits above the drawn line move it, so the nearest line with the drawn text is taken
     matches = [index for index, text in enumerate(lines) if text.strip() == old]
     if not matches:
-        return ident, unit, path, number, test, "ERROR (line is gone)"
+        return "ERROR (line is gone)"
     index = min(matches, key=lambda candidate: abs(candidate - (int(number) - 1)))
     lines[index] = lines[index].replace(old, new)
     with open(target, "w", encoding="utf-8") as handle:
         handle.write("\n".join(lines))
-    log = os.path.join(copy, "mutant.log")
-    with open(log, "w", encoding="utf-8") as handle:
-        status = subprocess.run(
-            ["bash", "scripts/run_tests.sh", "build", f"^{test}(_[a-z]+)?$"], cwd=copy,
-            stdout=handle, stderr=subprocess.STDOUT, check=False).returncode
+    return None
+
+
+def verdict_of(row, build):
+    ident, test = row[0], row[7]
+    if test.startswith("eqy:"):
+        with open(os.path.join(build, ident + "_eqy.status"), encoding="utf-8") as handle:
+            status = int(handle.read().strip() or 1)
+        return "equivalent (eqy proof passes)" if status == 0 else "ERROR (eqy proof fails)"
+    log = os.path.join(build, ident, "mutant.log")
+    if not os.path.exists(log):
+        return "ERROR (no log)"
     with open(log, encoding="utf-8") as handle:
         text = handle.read()
     closing = re.findall(r"^(\d+) passed, (\d+) failed$", text, re.MULTILINE)
     passed, failed = (int(value) for value in closing[-1]) if closing else (0, 0)
     if "FAIL (build" in text:
-        verdict = "ERROR (does not build)"
-    elif passed + failed == 0:
-        verdict = "ERROR (no test ran)"
-    elif failed > 0 and status != 0:
-        verdict = "killed"
-    else:
-        verdict = "SURVIVED"
-    return ident, unit, path, number, test, verdict
+        return "ERROR (does not build)"
+    if passed + failed == 0:
+        return "ERROR (no test ran)"
+    exits = re.findall(r"^runner exit (\d+)$", text, re.MULTILINE)
+    if failed > 0 and exits and int(exits[-1]) != 0:
+        return "killed"
+    return "SURVIVED"
+
+
+def compiled(ident, build):
+    """How many objects the copy compiled rather than took from the cache."""
+    log = os.path.join(build, ident, "ccache.log")
+    if not os.path.exists(log):
+        return ""
+    with open(log, encoding="utf-8") as handle:
+        blocks = handle.read().split("# ")[1:]
+    misses = sum(1 for block in blocks if "\ncache_miss\n" in block + "\n")
+    return f", {misses} of {len(blocks)} objects compiled"
+
+
+def rules(rows, build):
+    """Makefile with one target per fault, run under one job pool."""
+    lines = [".PHONY: all " + " ".join(row[0] for row in rows), "all: " + " ".join(row[0] for row in rows)]
+    for row in rows:
+        ident, test = row[0], row[7]
+        if test.startswith("eqy:"):
+            config = test[len("eqy:"):]
+            work = os.path.abspath(os.path.join(build, ident + "_eqy"))
+            status = os.path.abspath(os.path.join(build, ident + "_eqy.status"))
+            recipe = (f"rm -rf {work}; cd {os.path.dirname(config)} && "
+                      f"{{ eqy -f {os.path.basename(config)} -d {work} >/dev/null 2>&1; echo $$? > {status}; }}")
+        else:
+            copy = os.path.abspath(os.path.join(build, ident))
+            # The test list and runner of the copy are used, with the
+            # object cache of the main build
+            recipe = (f"+cd {copy} && CCACHE_STATSLOG={copy}/ccache.log "
+                      f"bash scripts/run_tests.sh build '{tests_of(test).replace('$', '$$')}' "
+                      f"> mutant.log 2>&1; echo \"runner exit $$?\" >> mutant.log")
+        lines += [f"{ident}:", f"\t@{recipe}"]
+    return "\n".join(lines) + "\n"
 
 
 def run(args):
     enabled = set(args.units.split())
     rows = [row for row in read_table() if row[1] in enabled]
+    os.makedirs(args.build, exist_ok=True)
+    if "CCACHE_DIR" not in os.environ:
+        os.environ["CCACHE_DIR"] = os.path.abspath(os.path.join(args.build, "ccache"))
+    errors = {}
+    for row in rows:
+        if not row[7].startswith("eqy:"):
+            error = prepare(row, args.build)
+            if error:
+                errors[row[0]] = error
+    runnable = [row for row in rows if row[0] not in errors]
+    makefile = os.path.join(args.build, "mutants.mk")
+    with open(makefile, "w", encoding="utf-8") as handle:
+        handle.write(rules(runnable, args.build))
+    command = ["make", "--no-print-directory", "-k", "-f", makefile, "all"]
+    if "jobserver-auth" not in os.environ.get("MAKEFLAGS", ""):
+        command[1:1] = ["-j", str(args.jobs)]
+    subprocess.run(command, check=False)
     counts = {"killed": 0, "equivalent": 0, "SURVIVED": 0, "ERROR": 0}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
-        for ident, unit, path, number, test, verdict in pool.map(lambda row: run_one(row, args.build), rows):
-            counts[verdict.split()[0]] += 1
-            print(f"mutant {ident} ({unit}, {path}:{number}) against {test}: {verdict}", flush=True)
+    for row in rows:
+        ident, unit, _, path, number, _, _, test = row
+        verdict = errors.get(ident) or verdict_of(row, args.build)
+        counts[verdict.split()[0]] += 1
+        print(f"mutant {ident} ({unit}, {path}:{number}) against {test}: {verdict}{compiled(ident, args.build)}",
+              flush=True)
     print(f"mutants: {len(rows)} run for units {' '.join(sorted(enabled))}: "
           f"{counts['killed']} killed, {counts['equivalent']} proved equivalent, "
           f"{counts['SURVIVED']} survived, {counts['ERROR']} errors")
     return 0 if rows and counts["SURVIVED"] == 0 and counts["ERROR"] == 0 else 1
+
+
+def default_jobs():
+    """One job per core, and no more than fit in memory at about 1.5 GB each."""
+    with open("/proc/meminfo", encoding="utf-8") as handle:
+        available = next(int(line.split()[1]) for line in handle if line.startswith("MemAvailable:"))
+    return max(1, min(os.cpu_count() or 1, available // (1536 * 1024)))
 
 
 def main():
@@ -191,7 +252,7 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--units", required=True)
     run_parser.add_argument("--build", default="build/mutants")
-    run_parser.add_argument("--parallel", type=int, default=int(os.environ.get("PARALLEL", "4")))
+    run_parser.add_argument("--jobs", type=int, default=int(os.environ.get("JOBS", "0")) or default_jobs())
     args = parser.parse_args()
     if args.command == "draw":
         args.tests = dict(item.split("=", 1) for item in args.test)

@@ -2,11 +2,114 @@
 # Build and run the tests listed in dv/tests.txt; print one closing line.
 # Usage: run_tests.sh BUILD_DIR [NAME_PATTERN]
 set -uo pipefail
+
+# Compiler front for Verilator's makefile. Verilator splits its C++ into
+# files of about 3 MB but cannot split one function, and the testbench's
+# initial process, with every task inlined, is a single function of tens of
+# MB. gcc takes many minutes to optimize it, so a file that large is compiled
+# at -O0 and without the precompiled header (built at the other level).
+if [[ "${1:-}" == --compile ]]; then
+  shift
+  arguments=()
+  large=0
+  for argument in "$@"; do
+    if [[ "$argument" == *.cpp && -f "$argument" ]] && (($(stat -c %s "$argument") > 8000000)); then
+      large=1
+    fi
+  done
+  for argument in "$@"; do
+    if ((large)); then
+      case $argument in
+        -O*) argument=-O0 ;;
+        *__pch.h.fast) argument=${argument%.fast} ;;
+      esac
+    fi
+    arguments+=("$argument")
+  done
+  if command -v ccache >/dev/null; then
+    exec ccache "${arguments[@]}"
+  fi
+  exec "${arguments[@]}"
+fi
+
+# Steps called back from the generated makefile
+if [[ "${1:-}" == --step ]]; then
+  step=$2
+  item=$3
+  case $step in
+    verilate)
+      tb=${item%_*}
+      lanes=${item##*_}
+      dir="$build/$item"
+      log="$build/logs/build_$item.log"
+      rm -f "$dir/verilated" "$dir/built"
+      # Unit testbenches bind their unit's checkers, the top level binds them all
+      checkers=()
+      if grep -q "checker" "dv/tb/$tb.f"; then
+        checkers=()
+      elif grep -q "fd_slice" "dv/tb/$tb.f"; then
+        checkers=(-f rtl/checkers.f)
+      else
+        mapfile -t checkers < <(ls rtl/checkers/fd_"${tb#tb_}"*_checker.sv 2>/dev/null)
+      fi
+      if verilator --cc --exe --main --timing --assert --x-assign unique --x-initial unique -Wno-fatal \
+        --top-module "$tb" +define+FD_LANES="$lanes" dv/verilator.vlt -f "dv/tb/$tb.f" "${checkers[@]}" \
+        "$build/model/libfd_model.a" -LDFLAGS -lm --output-groups 0 -Mdir "$dir" >"$log" 2>&1; then
+        touch "$dir/verilated"
+      fi
+      ;;
+    compile)
+      dir="$build/$item"
+      if [[ -f "$dir/verilated" ]] &&
+        make -C "$dir" -f "V${item%_*}.mk" OPT_FAST="$opt_fast" >>"$build/logs/build_$item.log" 2>&1; then
+        touch "$dir/built"
+      fi
+      ;;
+    run)
+      read -r name tb lanes _ plusargs < <(awk -v n="$item" '$1 == n' dv/tests.txt)
+      binary="$build/${tb}_$lanes/V$tb"
+      start=$SECONDS
+      rc=125
+      if [[ -f "$build/${tb}_$lanes/built" ]]; then
+        # shellcheck disable=SC2086
+        timeout 900 "$binary" +verilator+rand+reset+2 $plusargs >"$build/logs/$name.log" 2>&1
+        rc=$?
+      fi
+      echo "$rc $((SECONDS - start))" >"$build/results/$name"
+      ;;
+  esac
+  exit 0
+fi
+
 build=$(realpath -m "${1:-build}")
 pattern=${2:-.}
-jobs=${JOBS:-2}
-parallel=${PARALLEL:-4}
-mkdir -p "$build/logs"
+mkdir -p "$build/logs" "$build/results"
+
+# Compiles and simulations at once: one per core, and no more than fit in
+# memory at about 1.5 GB each (Verilator on the top-level testbench).
+if [[ -z "${JOBS:-}" ]]; then
+  available=$(awk '/^MemAvailable:/ {print int($2 / 1572864)}' /proc/meminfo)
+  JOBS=$(nproc)
+  ((available < JOBS)) && JOBS=$available
+  ((JOBS < 1)) && JOBS=1
+fi
+
+# The generated C++ is compiled at -O1 rather than Verilator's -Os, which
+# costs less compile time than the tests gain from it
+opt_fast=${OPT_FAST:--O1}
+
+# Object cache shared with the mutant copies. Paths below the tree are made
+# relative, so a copy elsewhere hits the same entries.
+export OBJCACHE="bash $(realpath "$0") --compile"
+cache=
+if command -v ccache >/dev/null; then
+  cache=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$build/ccache}
+  export CCACHE_BASEDIR=$PWD
+  export CCACHE_NOHASHDIR=true
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+fi
+export build opt_fast
 
 # Reference model library
 model_dir="$build/model"
@@ -16,7 +119,7 @@ objects=()
 for source in dv/model/*.c dv/channel/*.c; do
   [[ -f "$source" ]] || continue
   object="$model_dir/$(basename "$source" .c).o"
-  if ! gcc -std=c11 -O2 -Wall -Wextra -fPIC -I"$vltstd" -Idv/model -Idv/channel -c "$source" -o "$object"; then
+  if ! $cache gcc -std=c11 -O2 -Wall -Wextra -fPIC -I"$vltstd" -Idv/model -Idv/channel -c "$source" -o "$object"; then
     echo "model: $source does not compile"
     echo "0 passed, 1 failed"
     exit 1
@@ -29,47 +132,51 @@ ar rcs "$model_dir/libfd_model.a" "${objects[@]}"
 # Tests selected by name
 mapfile -t tests < <(grep -v '^\s*#' dv/tests.txt | awk -v p="$pattern" 'NF && $1 ~ p')
 
-build_tb() {
-  local tb=$1 lanes=$2 dir="$build/${1}_${2}"
-  # Unit testbenches bind their unit's checkers, the top level binds them all
-  local checkers=()
-  if grep -q "checker" "dv/tb/$tb.f"; then
-    checkers=()
-  elif grep -q "fd_slice" "dv/tb/$tb.f"; then
-    checkers=(-f rtl/checkers.f)
-  else
-    mapfile -t checkers < <(ls rtl/checkers/fd_"${tb#tb_}"*_checker.sv 2>/dev/null)
-  fi
-  if verilator --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal \
-    --top-module "$tb" +define+FD_LANES="$lanes" -f "dv/tb/$tb.f" "${checkers[@]}" \
-    "$model_dir/libfd_model.a" -LDFLAGS -lm -Mdir "$dir" --build-jobs "$jobs" \
-    >"$build/logs/build_${tb}_${lanes}.log" 2>&1; then
-    touch "$dir/built"
-  fi
-}
-export -f build_tb
-export build model_dir jobs
+# Every testbench and size is built once. The top level goes first because it
+# takes longest, and each test starts as soon as its testbench is built.
+mapfile -t builds < <(printf '%s\n' "${tests[@]}" | awk 'NF {print $2 "_" $3}' |
+  awk '!seen[$0]++' | awk '{print ($1 ~ /^tb_top_/ ? 0 : 1), $1}' | sort -s -k1,1n | cut -d' ' -f2)
+rules="$build/tests.mk"
+runner=$(realpath "$0")
+{
+  echo ".PHONY: all"
+  printf 'all:'
+  for line in "${tests[@]}"; do printf ' test-%s' "$(awk '{print $1}' <<<"$line")"; done
+  echo
+  for item in "${builds[@]}"; do
+    printf '.PHONY: verilate-%s compile-%s\n' "$item" "$item"
+    printf 'verilate-%s:\n\t@bash %s --step verilate %s\n' "$item" "$runner" "$item"
+    printf 'compile-%s: verilate-%s\n\t+@bash %s --step compile %s\n' "$item" "$item" "$runner" "$item"
+  done
+  for line in "${tests[@]}"; do
+    read -r name tb lanes _ <<<"$line"
+    printf '.PHONY: test-%s\ntest-%s: compile-%s_%s\n\t@bash %s --step run %s\n' \
+      "$name" "$name" "$tb" "$lanes" "$runner" "$name"
+  done
+} >"$rules"
+for line in "${tests[@]}"; do rm -f "$build/results/$(awk '{print $1}' <<<"$line")"; done
+# Under a parent make, its job pool is shared
+parallel=(-j "$JOBS")
+[[ "${MAKEFLAGS:-}" == *jobserver-auth* ]] && parallel=()
+make --no-print-directory "${parallel[@]}" -f "$rules" all
 
-# Build every testbench and size once, several at a time
-printf '%s\n' "${tests[@]}" | awk '{print $2, $3}' | sort -u |
-  xargs -P "$parallel" -n 2 bash -c 'rm -f "$build/${0}_${1}/built"; build_tb "$0" "$1"'
-
+# Results in the order of the test list
 passed=0
 failed=0
 known=0
 for line in "${tests[@]}"; do
-  read -r name tb lanes status plusargs <<<"$line"
+  read -r name tb lanes status _ <<<"$line"
   key="${tb}_${lanes}"
   log="$build/logs/$name.log"
+  rc=1
   if [[ ! -f "$build/$key/built" ]]; then
     result="FAIL (build, see logs/build_${key}.log)"
-    rc=1
+  elif [[ ! -f "$build/results/$name" ]]; then
+    result="FAIL (no result)"
   else
-    # shellcheck disable=SC2086
-    timeout 900 "$build/$key/V$tb" +verilator+rand+reset+2 $plusargs >"$log" 2>&1
-    rc=$?
+    read -r rc seconds <"$build/results/$name"
     result=$([[ $rc -eq 0 ]] && echo pass || echo "FAIL (rc $rc)")
-    result="$result, $(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -1)"
+    result="$result, $(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -1), $seconds s"
   fi
   if [[ "$status" == known ]]; then
     known=$((known + 1))

@@ -1,0 +1,13 @@
+`verilator_config
+
+// Lane-level modules are kept as their own classes, so a one-line change in
+// one of them recompiles only that class's files. The FFT butterflies are left
+// to inline because every twiddle would make a class of its own.
+no_inline -module "fd_eq_lane"
+no_inline -module "fd_eq_gradient_lane"
+no_inline -module "fd_eq_guard_lane"
+no_inline -module "fd_cdc_bin"
+no_inline -module "fd_cdc_tone_bin"
+no_inline -module "fd_carrier_lane"
+no_inline -module "fd_demapper_lane"
+no_inline -module "fd_freq_lane"
