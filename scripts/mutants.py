@@ -149,9 +149,12 @@ def prepare(row, build):
 def verdict_of(row, build):
     ident, test = row[0], row[7]
     if test.startswith("eqy:"):
-        with open(os.path.join(build, ident + "_eqy.status"), encoding="utf-8") as handle:
-            status = int(handle.read().strip() or 1)
-        return "equivalent (eqy proof passes)" if status == 0 else "ERROR (eqy proof fails)"
+        status_file = os.path.join(build, ident + "_eqy.status")
+        if not os.path.exists(status_file):
+            return "ERROR (eqy did not run)"
+        with open(status_file, encoding="utf-8") as handle:
+            status = handle.read().strip()
+        return "equivalent (eqy proof passes)" if status == "0" else "ERROR (eqy proof fails)"
     log = os.path.join(build, ident, "mutant.log")
     if not os.path.exists(log):
         return "ERROR (no log)"
@@ -239,7 +242,7 @@ def default_jobs():
     """One job per core, and no more than fit in memory at about 1.5 GB each."""
     with open("/proc/meminfo", encoding="utf-8") as handle:
         available = next(int(line.split()[1]) for line in handle if line.startswith("MemAvailable:"))
-    return max(1, min(os.cpu_count() or 1, available // (1536 * 1024)))
+    return max(1, min(len(os.sched_getaffinity(0)), available // (1536 * 1024)))
 
 
 def main():

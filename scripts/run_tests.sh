@@ -94,8 +94,8 @@ if [[ -z "${JOBS:-}" ]]; then
   ((JOBS < 1)) && JOBS=1
 fi
 
-# The generated C++ is compiled at -O1 rather than Verilator's -Os, which
-# costs less compile time than the tests gain from it
+# -O1 rather than Verilator's -Os: about 15% less compile time on the
+# generated C++, and the tests run for seconds
 opt_fast=${OPT_FAST:--O1}
 
 # Object cache shared with the mutant copies. Paths below the tree are made
