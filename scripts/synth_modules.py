@@ -78,6 +78,19 @@ def read_children(path, headers):
     return [(name, tuple(sorted(overrides.items()))) for name, overrides in children]
 
 
+def group_memory(group):
+    """Resident bytes of every process in one process group."""
+    total = 0
+    for stat in Path("/proc").glob("[0-9]*/stat"):
+        try:
+            fields = stat.read_text().rsplit(")", 1)[1].split()
+            if int(fields[2]) == group:
+                total += int(fields[21]) * resource.getpagesize()
+        except (OSError, IndexError, ValueError):
+            continue
+    return total
+
+
 def node_name(module, overrides):
     if not overrides:
         return module
@@ -128,20 +141,27 @@ class Flow:
         (folder / "settings.tcl").write_text(text)
 
     def run(self, command, log, memory_gb, timeout, env=None):
-        def limit():
-            resource.setrlimit(resource.RLIMIT_AS, (int(memory_gb * GIB), int(memory_gb * GIB)))
-            os.setsid()
+        """Run one tool in its own process group, stopped past its memory or time."""
         environment = dict(os.environ, TMPDIR="/tmp", TERM=os.environ.get("TERM") or "xterm")
         environment.update(env or {})
+        started = time.time()
         with open(log, "w") as output:
             process = subprocess.Popen(command, stdout=output, stderr=subprocess.STDOUT,
-                                       cwd=ROOT, env=environment, preexec_fn=limit)
-            try:
-                return process.wait(timeout=timeout)
-            except subprocess.TimeoutExpired:
+                                       cwd=ROOT, env=environment, start_new_session=True)
+            while True:
+                try:
+                    return process.wait(timeout=5)
+                except subprocess.TimeoutExpired:
+                    pass
+                if time.time() - started > timeout:
+                    verdict = "timeout"
+                elif group_memory(process.pid) > memory_gb * GIB:
+                    verdict = f"over {memory_gb:g} GB"
+                else:
+                    continue
                 os.killpg(process.pid, 9)
                 process.wait()
-                return "timeout"
+                return verdict
 
     def yosys(self, folder, module, children_only, memory_gb, timeout):
         command = [self.args.yosys, "-q", "-l", str(folder / "yosys.log"), "-c",
@@ -252,8 +272,6 @@ class Flow:
         else:
             step = "yosys"
         result = "ok" if status == 0 else f"{step} failed ({status})"
-        if status != 0 and step == "yosys" and "out of memory" in (folder / "yosys.out").read_text(errors="replace").lower():
-            result = "yosys out of memory"
         (folder / "status").write_text(f"{result}\n{time.time() - started:.0f}\n")
         return result
 
