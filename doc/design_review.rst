@@ -36,7 +36,7 @@ yet, the entry says so and the case is also in the known issues.
        that starts at lane 15 of a 16-lane block, so CI could never lock.
      - High
      - The window is ``FS_WINDOW_BLOCKS`` = ceil((LANES + 63)/LANES) blocks.
-     - ``framesync_16`` and ``framesync_8``: lock at header lanes 0, 1,
+     - ``top_framesync`` and ``top_framesync_8``: lock at header lanes 0, 1,
        LANES − 1 and random lanes.
    * - DR-3
      - At LANES = 8 the block with frame indices 60 to 67 holds two pilot
@@ -70,7 +70,7 @@ yet, the entry says so and the case is also in the known issues.
        while unlocked lands at the marker.
      - Not covered yet. The budget belongs to the acquisition sequencer of the
        second release. The commit landing while unlocked is covered by
-       ``framesync_16``.
+       ``top_framesync``.
    * - DR-7
      - A soft reset leaves the per-lane configuration copies at defaults and
        the sequencer in tracking, so the slice never re-acquires.
@@ -89,7 +89,7 @@ yet, the entry says so and the case is also in the known issues.
      - Reflect about the X row's centroid, lock only when both headers fall
        on one symbol, and shift the Y row by whole symbols on command.
      - ``equalizer_16``: reload and Y-row shift against the model.
-       ``framesync_16``: no lock with the Y header one or two symbols off.
+       ``top_framesync``: no lock with the Y header one or two symbols off.
        The closed loop through acquisition is not covered yet.
    * - DR-9
      - A commit timed from a downstream unit lands on an upstream block that
@@ -126,8 +126,8 @@ yet, the entry says so and the case is also in the known issues.
      - A drop flag in the sideband advances the frame index by LANES and the
        demapper marks the damaged frame.
      - ``timing_16``: forced overflow, drop flag and marker move.
-       ``framesync_16``: drop flag keeps lock and advances the index.
-       ``demapper_16``: damaged marks. The top-level overflow test ``top_e2e_overflow`` fails before the
+       ``top_framesync``: drop flag keeps lock and advances the index.
+       ``top_demapper``: damaged marks. The top-level overflow test ``top_e2e_overflow`` fails before the
        overflow, because the slice does not lock (known issue).
    * - SR-1
      - The summed clock tone X·X* + Y·Y* vanishes at half a symbol of DGD at
@@ -170,7 +170,7 @@ yet, the entry says so and the case is also in the known issues.
      - High
      - Busy holds until the first block using the new copy on lane 0 has
        passed the demapper's LLR stage.
-     - ``demapper_16``: ``commit_done`` timing against the model. ``top_commit``: the marked block has left carrier recovery before
+     - ``top_demapper``: ``commit_done`` timing against the model. ``top_commit``: the marked block has left carrier recovery before
        busy clears.
    * - SR-5
      - A soft reset or a repacker drop destroys the marker and leaves COMMIT

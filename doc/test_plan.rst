@@ -3,16 +3,90 @@ Test plan
 
 Every unit boundary is checked bit for bit against the C reference model,
 which was written from the specification by engineers who did not read the
-RTL. Each unit test drives its unit alone with random idle cycles, a reset
-in the middle of traffic and random initial state, and compares every valid
-output block, tag and feedback output with the model at the exact latency
-the unit section gives. Each test also makes checks that do not rely on the
-model. The top-level testbench drives the whole slice through its ports.
-``dv/tests.txt`` lists what ``make test`` runs.
+RTL. The four hardest units (the dispersion compensator, timing recovery,
+the equalizer and carrier recovery) also have a testbench of their own,
+which drives the unit alone with random idle cycles, a reset in the middle
+of traffic and random initial state, and compares every valid output block,
+tag and feedback output with the model at the exact latency the unit
+section gives. Every other unit is tested in the top-level testbench. Each
+test also makes checks that do not rely on the model. ``dv/tests.txt`` lists
+what ``make test`` runs.
 
-Top-level tests (``tb_top``) cover registers, commits, interrupts, both
-resets in traffic, loss of signal, bit-exact runs of every boundary, and the
-seeded channel end to end.
+Top-level tests
+---------------
+
+The top-level testbench (``tb_top``) drives the slice through its APB and
+ADC ports and follows the chained model, which compares every unit boundary
+on every valid block. The front end test works entirely through the ports.
+
+Some cases of the frequency estimator, frame synchronizer and demapper
+cannot be produced on demand through the chain. Examples are a header
+starting on a chosen lane, swapped polarizations, a frequency error at the
+end of its range, or a drop on the last block of a frame. Their tests
+therefore drive the unit's own inputs inside the slice (``force`` on the
+instance ports, released at the end) from the block-level model's symbol
+generator, and compare the unit's outputs with the block-level model at the
+unit's latency. Everything downstream of the driven unit runs as in
+traffic, and the demapper's words are also followed to the FEC port. The
+chained-model comparison is off in these three tests, because the units
+upstream of the driven one see no traffic.
+
+=====================  =================================================================
+Test                   What it covers
+=====================  =================================================================
+top_registers          Reset values, access types, range rules, strobes, unmapped and
+                       read-only accesses, back-to-back accesses, a W1C write in the
+                       cycle that the loss-of-signal event sets the same bit.
+top_interrupts         Enable, status and the ``irq`` level, each one cycle apart.
+top_resets             ``rst_n`` and the soft reset in traffic with an APB access in the
+                       first cycle after each, and a soft reset during a commit.
+top_los                Loss of signal set and cleared, compared cycle by cycle with the
+                       rule, and a stopped input.
+top_commit             Marker placement under random idles, pending and merged commits,
+                       busy until ``commit_done``.
+top_readbacks          Every status readback in the first access after ``rst_n`` (setup
+                       phase 0 to 3 cycles after the pin rises) and later without traffic.
+top_end_to_end         Several frames with random idles and a commit in traffic, every
+                       boundary bit-exact.
+top_end_to_end_channel The same through the seeded channel with the FEC checker.
+top_e2e_*              Acquisition stepped by software and tracking through the seeded
+                       channel, held to the AWGN theory (known issues).
+top_frontend           Tones with skew, DC, gain imbalance and I-Q crosstalk through the
+                       ADC ports. The DC, gain and Gram-Schmidt loops converge (residual
+                       mean within ±8, RMS within 490 to 535, I-Q correlation under 0.03,
+                       each tributary deskewed onto the common delay with a match above
+                       0.98), from reset and again after ``rst_n`` in traffic with 40%
+                       idles. Five commits through the FE registers, in traffic and with
+                       the input stopped, the integer skew values 5 to 7 and extreme
+                       fractions, the loops held. Latency 9, the marked block being the
+                       first accepted after the ``ctrl_fe_commit`` cycle, ``fe_ctrl_marked``
+                       one cycle after it, the power report against the sum of squares
+                       of each block, and ``FE_POWER``.
+top_freq               NCO wrap at the +4 GHz and −4 GHz words, the tracking integrator
+                       on driven results (random, both rails, some never sent) at several
+                       gains with commits, the word crossing ±2^31, search fields ignored,
+                       eight resets with results in flight, tracking switched off again.
+                       Each word step is also checked against ``round(e, ki_shift)``.
+top_framesync          Lock at header lanes 0, 1, LANES − 1 and random lanes with K = 1
+                       and 2 and random quadrants, other seeds, drops keeping lock and
+                       advancing the index, loss and regain, noise never locking, swapped
+                       polarizations, the Y header a few symbols late, commits and epoch
+                       flips while locked and unlocked. Each locked index is checked
+                       against the transmitted one.
+top_demapper           QPSK and 16QAM LLRs with the hard decision of every field checked
+                       against the transmitted label, symbol accounting for S = 16, 32,
+                       100 and 128, format and spacing commits while locked (64QAM
+                       giving zero fields), drops and damaged marks, flush on unlock,
+                       ``commit_done`` timing, a reset with words held, every word at the
+                       FEC port.
+=====================  =================================================================
+
+The top-level tests run at LANES = 16. ``top_frontend``, ``top_freq``,
+``top_framesync``, ``top_demapper`` and ``top_readbacks`` also run at
+LANES = 8 (names ending in ``_8``), which keeps their cases at the layout
+size and gives the deliberate test bugs a smaller build. The other top-level
+tests do not depend on the lane count beyond the block size and run at 16
+only.
 
 Unit tests
 ----------
@@ -20,9 +94,6 @@ Unit tests
 =============  ======================================================================
 Testbench      What it covers
 =============  ======================================================================
-tb_frontend    Deskew in integer and fractional samples, DC, gain and Gram-Schmidt
-               loops converging on a skewed, offset, unbalanced input (residual mean,
-               RMS within 490 to 535, I-Q correlation under 0.03), commit marking.
 tb_cdc         Impulses and tones through the FFT path, random blocks, the four tone
                sums, a dispersion change with a commit in traffic, the flat table
                giving the input delayed by LANES samples.
@@ -35,17 +106,10 @@ tb_timing      A tone for a known delay and the phase the loop settles to, the
 tb_equalizer   CMA on a rotated Jones matrix, each mode's update delay, DD mode with
                long and bursty idle gaps, freeze, row exchange, tap init, Y-row
                shift and the singularity guard.
-tb_freq        NCO wrap at +4 GHz and −4 GHz words, the tracking integrator on
-               driven errors at ``DELAY_FREQ``.
-tb_framesync   Lock at header lanes 0, 1, LANES − 1 and random lanes, loss and regain,
-               swap, noise never locking, drop flags keeping lock, commits and epoch
-               flips while locked and unlocked.
 tb_carrier     Pilots on lane 0 and lane LANES − 1, S = 16 and 128, a pilot right after
                the header and at the frame end, the phase crossing ±π at the block
                edge, M = 0 and 2, the frame start on every lane at LANES = 8, phase
                error against the injected phase.
-tb_demapper    QPSK and 16QAM LLRs, symbol accounting for S = 16, 32, 100 and 128,
-               flush on unlock, damaged marks, ``commit_done`` timing.
 =============  ======================================================================
 
 Corner cases
@@ -55,7 +119,9 @@ Corner cases
 Corner case                                                    Where
 =============================================================  =========================================
 Unwrapped phase crossing ±π between lane LANES − 1 and lane 0  tb_carrier
-NCO wrap at the edge of the offset range                       tb_freq
+NCO wrap at the edge of the offset range                       top_freq
+Header starting on the last lane of a block                    top_framesync
+Drop of the last block of a frame                              top_demapper
 Repacker insert on the same cycle as a pilot                   Not covered yet (needs the top level)
 Polarization singularity during CMA                            tb_equalizer
 Shadow commit from QPSK to 64QAM during a slip                 Not covered yet (64QAM and slips are

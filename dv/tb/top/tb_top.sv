@@ -1090,6 +1090,9 @@ module tb_top;
   // End-to-end channel tests
   `include "tb_top_e2e.svh"
 
+  // Front end, frequency estimator, frame synchronizer and demapper
+  `include "tb_top_units.svh"
+
   // Main ----------------------------------------------------------------------
 
   initial begin
@@ -1147,6 +1150,7 @@ module tb_top;
       default: begin
         bit known;
         e2e_run(test_name, known);
+        if (!known) units_run(test_name, known);
         check(known, $sformatf("unknown test %s", test_name));
       end
     endcase
