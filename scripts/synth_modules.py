@@ -267,11 +267,16 @@ class Flow:
                    "SYNTH_LIBS": " ".join(map(str, self.libs + self.macro_libs)),
                    "SYNTH_LEFS": " ".join(map(str, self.lefs)), "SYNTH_OUT": str(folder)}
             command = [self.args.openroad, "-no_splash", "-exit", str(ROOT / "syn" / "sta_module.tcl")]
-            status = self.run(command, folder / "sta.log", memory_gb, timeout, env)
+            status = self.run(command, folder / "sta.log", memory_gb, min(timeout, self.args.buffer_timeout),
+                              dict(env, SYNTH_BUFFER="1"))
+            buffered = status == 0
+            if status == "timeout":
+                status = self.run(command, folder / "sta.log", memory_gb, timeout, dict(env, SYNTH_BUFFER="0"))
             step = "sta"
         else:
             step = "yosys"
-        result = "ok" if status == 0 else f"{step} failed ({status})"
+            buffered = False
+        result = ("ok" if buffered else "ok unbuffered") if status == 0 else f"{step} failed ({status})"
         (folder / "status").write_text(f"{result}\n{time.time() - started:.0f}\n")
         return result
 
@@ -290,7 +295,7 @@ class Flow:
                 name = futures[future]
                 result = future.result()
                 print(f"synth: {name} {result}", flush=True)
-                if result != "ok":
+                if not result.startswith("ok"):
                     retry.append(name)
         for name in sorted(retry, key=lambda name: (nodes[name]["depth"], name)):
             result = self.synthesize(name, nodes[name], self.args.big_memory, self.args.timeout)
@@ -309,6 +314,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=1800, help="seconds per step")
     parser.add_argument("--max-sets", type=int, default=24, help="parameter sets synthesized exactly")
     parser.add_argument("--samples", type=int, default=8, help="samples of the remaining sets")
+    parser.add_argument("--buffer-timeout", type=int, default=600, help="seconds for gain buffering")
     parser.add_argument("--first-timeout", type=int, default=900, help="seconds per step in parallel")
     parser.add_argument("--only", default="", help="comma-separated modules to synthesize")
     parser.add_argument("--resume", action="store_true", help="skip modules already timed")

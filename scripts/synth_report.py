@@ -73,7 +73,7 @@ def main():
         instances = node["weight"]
         status_file = folder / "status"
         status = status_file.read_text().split("\n")[0] if status_file.exists() else "not run"
-        if status != "ok":
+        if not status.startswith("ok"):
             problems.append(f"{name}: {status}")
             rows.append([label(node, name), str(instances), "-", "-", status, "-", "-"])
             continue
@@ -94,6 +94,8 @@ def main():
             start = end = "-"
             slack_text = "no paths"
         text = label(node, name) + (f" [{sets} sets]" if sets > 1 else "")
+        if status == "ok unbuffered":
+            text += " (unbuffered)"
         rows.append([text, str(instances), str(cells), f"{area:.1f}", slack_text, start, end])
         violations = [path for path in paths if path[0] < 0]
         if violations:

@@ -1,5 +1,6 @@
 # OpenROAD setup check of one synthesized module at the slow corner.
-# Environment: DESIGN_NAME, SYNTH_NETLIST, SYNTH_LEFS, SYNTH_LIBS, SYNTH_OUT.
+# Environment: DESIGN_NAME, SYNTH_NETLIST, SYNTH_LEFS, SYNTH_LIBS, SYNTH_OUT,
+# SYNTH_BUFFER.
 foreach lef $::env(SYNTH_LEFS) {
   read_lef $lef
 }
@@ -36,11 +37,14 @@ if {[llength $rst_port] > 0} {
 
 # Synthesis leaves enables and selects of thousands of loads unbuffered.
 # Gain-based buffering stands in for the buffer trees of placement, so the
-# paths below are logic depth, not fanout.
-set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
-# The core only has to hold the tallest macro, since nothing is placed
-initialize_floorplan -utilization 2 -site asap7sc7p5t -aspect_ratio 1 -core_space 1
-repair_design -pre_placement -buffer_gain 4
+# paths below are logic depth, not fanout. It can take hours on some
+# modules, so the driver may time them without it (SYNTH_BUFFER=0).
+if {![info exists ::env(SYNTH_BUFFER)] || $::env(SYNTH_BUFFER)} {
+  set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+  # The core only has to hold the tallest macro, since nothing is placed
+  initialize_floorplan -utilization 2 -site asap7sc7p5t -aspect_ratio 1 -core_space 1
+  repair_design -pre_placement -buffer_gain 4
+}
 
 # Worst endpoints, one line each, read by the report script
 set summary [open $out/paths.txt w]
