@@ -85,13 +85,23 @@ Deliberate test bugs
 The 30 faults of ``dv/mutants.tsv`` were drawn once across the units. CI runs
 the 23 of the eight datapath units. Four of them (M03, M16, M19 and M24)
 turned out equivalent and are proved so with eqy on the changed logic
-(``dv/formal/m03``, ``m16``, ``m19`` and ``m24``). The control unit's seven
-rows are not in CI yet: the test drawn for them, ``top_registers``, cannot
-catch a fault in the commit sequencing (M04, M12), and each copy needs a
-build of the top-level testbench of about ten minutes, so they wait for a
-mutant run against the whole top-level suite. Before this landing all 23 were run
-by hand with ``make mutants``' runner: 19 killed, M03 equivalent by its
-proof, and M16, M19 and M24 survived, which led to their proofs.
+(``dv/formal/m03``, ``m16``, ``m19`` and ``m24``). Before the front end,
+frequency estimator, frame synchronizer and demapper tests moved to the top
+level, all 23 were run by hand with ``make mutants``' runner: 19 killed, M03
+equivalent by its proof, and M16, M19 and M24 survived, which led to their
+proofs. The eight rows of the moved units now name ``top_frontend_8``,
+``top_framesync_8`` and ``top_demapper_8``, which keep every case and check
+of the unit tests they replace. These eight have not been run against the
+new tests yet.
+
+The control unit's seven rows are not in CI yet. Run by hand on copies at
+LANES = 8, M04 and M12 (commit sequencing) are killed by ``top_commit_8``,
+and ``top_registers_8`` and ``top_readbacks_8`` miss both. The rows of
+M09 and M13 (status flops reset to all ones) name ``top_readbacks_8``, which
+reads every status readback in the first access after ``rst_n``, and M06,
+M10 and M15 name ``top_registers_8``. These five have not been run yet,
+because each copy needs a build of the top-level testbench of ten minutes
+or more.
 
 Targets not measured
 --------------------
@@ -112,8 +122,14 @@ Blind-mode BER factor within 15% of 1.43  Blind mode is a third-release feature.
 Coverage, formal and mutant CI targets    They join CI once every unit runs at the top level. The
                                           control checkers have a bounded proof (``make formal``, depth
                                           40) that runs outside CI.
-``make synth`` at LANES = 128             Not written. No unit has been synthesized and timed at the
-                                          product size.
+``make synth`` at LANES = 128             Written and run, and it fails: some modules have no timed
+                                          result yet (the list is in the README's measured results),
+                                          mostly because Yosys needed more than 3 GB or ABC ran past 15
+                                          minutes while other builds shared the machine. Timing is taken
+                                          before placement with no wire parasitics, so a positive slack
+                                          there does not show that a stage meets 2.99 ns after layout.
+                                          The FFT butterfly figures are partly sampled (Synthesis section
+                                          of the README).
 ``make pnr`` at LANES = 8                 Only the control unit has been taken through the flow. Every
                                           other unit is past 40,000 cells and needs its lane-level
                                           modules laid out one by one.
@@ -151,13 +167,27 @@ Pure delays in flops                         Two delays of nine stages (carrier 
 Stages over the clock budget (estimates)     Prefix counts over 128 lanes in compaction, packing and
                                              phase interpolation (about 3 to 3.5 ns), the frame mask
                                              ladder, the tap update loop, the flywheel's lane search,
-                                             the 256-entry trig lookup with a 16-bit add in front of it,
-                                             the demapper noise stages, the repacker occupancy loop,
-                                             the feedback reads in FOE and TR, the coefficient
+                                             the 256-entry trig lookup with a 16-bit add in front of
+                                             it, the demapper noise stages, the repacker occupancy
+                                             loop, the feedback reads in FOE and TR, the coefficient
                                              generator's setup multiply, and three-level add, round and
                                              saturate stages in the butterfly, carrier rotation and
-                                             Farrow output. No STA has been run, so these are estimates
-                                             from the stage rules.
+                                             Farrow output. ``make synth`` (slow corner, before
+                                             placement, 598 ps port delays) found none of the timed
+                                             ones over budget. Worst setup slack per item: packing +825
+                                             ps (fd_demapper_pack), compaction +1030 ps (fd_compact),
+                                             phase interpolation +1201 ps (fd_carrier_phase), frame
+                                             mask +1044 ps, tap update +1384 ps (fd_eq_taps), flywheel
+                                             +1630 ps, trig lookup +1386 ps (fd_trig) and +1407 ps
+                                             (fd_trig_rom), demapper noise +1134 ps, FOE feedback read
+                                             +1404 ps (fd_freq_feedback), TR feedback read +1585 ps
+                                             (fd_tr_loop), coefficient generator +1562 ps, FFT
+                                             butterflies at least +1541 ps and carrier rotation +1137
+                                             ps (fd_carrier_lane). The repacker (fd_tr_repacker), the
+                                             Farrow output (fd_tr_farrow) and the equalizer butterfly
+                                             (fd_eq_lane) were not timed. Wire delay after placement is
+                                             not included, so the estimates are refuted only at the
+                                             synthesis level.
 Frequency error clips at LANES = 16 and 8    The pilot frequency error is a 24-bit value scaled by
                                              2^(15 − log2 LANES). With S ≥ LANES it saturates above
                                              about 10 MHz of residual offset at LANES = 16 and 5 MHz at
@@ -206,6 +236,12 @@ Reset step sizes of the equalizer            The reset value of ``EQ_MU`` (0x000
 Timing acquisition gains at LANES = 16       With the reset acquisition gains the clock integrator wanders
                                              by ±50 ppm at LANES = 16 and 9 dB, and lock was lost once in
                                              a model run that kept them after lock.
+Unit inputs forced in three top-level tests  ``top_freq``, ``top_framesync`` and ``top_demapper`` drive
+                                             their unit's input ports inside the slice and compare with
+                                             the block model, with the chained model off. The wiring of
+                                             those inputs to the neighbouring units is covered only by
+                                             the tests that run the whole chain (``top_end_to_end``,
+                                             ``top_commit`` and ``top_end_to_end_channel``).
 Icarus cannot read the RTL                   Constant functions that build the interpolator tap tables
                                              stop Icarus. Only the gate-level run needs Icarus, and it
                                              reads the netlist.

@@ -31,55 +31,55 @@ traffic, and the demapper's words are also followed to the FEC port. The
 chained-model comparison is off in these three tests, because the units
 upstream of the driven one see no traffic.
 
-=====================  =================================================================
-Test                   What it covers
-=====================  =================================================================
-top_registers          Reset values, access types, range rules, strobes, unmapped and
-                       read-only accesses, back-to-back accesses, a W1C write in the
-                       cycle that the loss-of-signal event sets the same bit.
-top_interrupts         Enable, status and the ``irq`` level, each one cycle apart.
-top_resets             ``rst_n`` and the soft reset in traffic with an APB access in the
-                       first cycle after each, and a soft reset during a commit.
-top_los                Loss of signal set and cleared, compared cycle by cycle with the
-                       rule, and a stopped input.
-top_commit             Marker placement under random idles, pending and merged commits,
-                       busy until ``commit_done``.
-top_readbacks          Every status readback in the first access after ``rst_n`` (setup
-                       phase 0 to 3 cycles after the pin rises) and later without traffic.
-top_end_to_end         Several frames with random idles and a commit in traffic, every
-                       boundary bit-exact.
-top_end_to_end_channel The same through the seeded channel with the FEC checker.
-top_e2e_*              Acquisition stepped by software and tracking through the seeded
-                       channel, held to the AWGN theory (known issues).
-top_frontend           Tones with skew, DC, gain imbalance and I-Q crosstalk through the
-                       ADC ports. The DC, gain and Gram-Schmidt loops converge (residual
-                       mean within ±8, RMS within 490 to 535, I-Q correlation under 0.03,
-                       each tributary deskewed onto the common delay with a match above
-                       0.98), from reset and again after ``rst_n`` in traffic with 40%
-                       idles. Five commits through the FE registers, in traffic and with
-                       the input stopped, the integer skew values 5 to 7 and extreme
-                       fractions, the loops held. Latency 9, the marked block being the
-                       first accepted after the ``ctrl_fe_commit`` cycle, ``fe_ctrl_marked``
-                       one cycle after it, the power report against the sum of squares
-                       of each block, and ``FE_POWER``.
-top_freq               NCO wrap at the +4 GHz and −4 GHz words, the tracking integrator
-                       on driven results (random, both rails, some never sent) at several
-                       gains with commits, the word crossing ±2^31, search fields ignored,
-                       eight resets with results in flight, tracking switched off again.
-                       Each word step is also checked against ``round(e, ki_shift)``.
-top_framesync          Lock at header lanes 0, 1, LANES − 1 and random lanes with K = 1
-                       and 2 and random quadrants, other seeds, drops keeping lock and
-                       advancing the index, loss and regain, noise never locking, swapped
-                       polarizations, the Y header a few symbols late, commits and epoch
-                       flips while locked and unlocked. Each locked index is checked
-                       against the transmitted one.
-top_demapper           QPSK and 16QAM LLRs with the hard decision of every field checked
-                       against the transmitted label, symbol accounting for S = 16, 32,
-                       100 and 128, format and spacing commits while locked (64QAM
-                       giving zero fields), drops and damaged marks, flush on unlock,
-                       ``commit_done`` timing, a reset with words held, every word at the
-                       FEC port.
-=====================  =================================================================
+========================  =================================================================
+Test                      What it covers
+========================  =================================================================
+top_registers             Reset values, access types, range rules, strobes, unmapped and
+                          read-only accesses, back-to-back accesses, a W1C write in the
+                          cycle that the loss-of-signal event sets the same bit.
+top_interrupts            Enable, status and the ``irq`` level, each one cycle apart.
+top_resets                ``rst_n`` and the soft reset in traffic with an APB access in the
+                          first cycle after each, and a soft reset during a commit.
+top_los                   Loss of signal set and cleared, compared cycle by cycle with the
+                          rule, and a stopped input.
+top_commit                Marker placement under random idles, pending and merged commits,
+                          busy until ``commit_done``.
+top_readbacks             Every status readback in the first access after ``rst_n`` (setup
+                          phase 0 to 3 cycles after the pin rises) and later without traffic.
+top_end_to_end            Several frames with random idles and a commit in traffic, every
+                          boundary bit-exact.
+top_end_to_end_channe     The same through the seeded channel with the FEC checker.
+top_e2e_*                 Acquisition stepped by software and tracking through the seeded
+                          channel, held to the AWGN theory (known issues).
+top_frontend              Tones with skew, DC, gain imbalance and I-Q crosstalk through the
+                          ADC ports. The DC, gain and Gram-Schmidt loops converge (residual
+                          mean within ±8, RMS within 490 to 535, I-Q correlation under 0.03,
+                          each tributary deskewed onto the common delay with a match above
+                          0.98), from reset and again after ``rst_n`` in traffic with 40%
+                          idles. Five commits through the FE registers, in traffic and with
+                          the input stopped, the integer skew values 5 to 7 and extreme
+                          fractions, the loops held. Latency 9, the marked block being the
+                          first accepted after the ``ctrl_fe_commit`` cycle, ``fe_ctrl_marked``
+                          one cycle after it, the power report against the sum of squares
+                          of each block, and ``FE_POWER``.
+top_freq                  NCO wrap at the +4 GHz and −4 GHz words, the tracking integrator
+                          on driven results (random, both rails, some never sent) at several
+                          gains with commits, the word crossing ±2^31, search fields ignored,
+                          eight resets with results in flight, tracking switched off again.
+                          Each word step is also checked against ``round(e, ki_shift)``.
+top_framesync             Lock at header lanes 0, 1, LANES − 1 and random lanes with K = 1
+                          and 2 and random quadrants, other seeds, drops keeping lock and
+                          advancing the index, loss and regain, noise never locking, swapped
+                          polarizations, the Y header a few symbols late, commits and epoch
+                          flips while locked and unlocked. Each locked index is checked
+                          against the transmitted one.
+top_demapper              QPSK and 16QAM LLRs with the hard decision of every field checked
+                          against the transmitted label, symbol accounting for S = 16, 32,
+                          100 and 128, format and spacing commits while locked (64QAM
+                          giving zero fields), drops and damaged marks, flush on unlock,
+                          ``commit_done`` timing, a reset with words held, every word at the
+                          FEC port.
+========================  =================================================================
 
 The top-level tests run at LANES = 16. ``top_frontend``, ``top_freq``,
 ``top_framesync``, ``top_demapper`` and ``top_readbacks`` also run at
