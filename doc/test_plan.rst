@@ -82,11 +82,12 @@ top_demapper              QPSK and 16QAM LLRs with the hard decision of every fi
 ========================  =================================================================
 
 The top-level tests run at LANES = 16. ``top_frontend``, ``top_freq``,
-``top_framesync``, ``top_demapper`` and ``top_readbacks`` also run at
-LANES = 8 (names ending in ``_8``), which keeps their cases at the layout
-size and gives the deliberate test bugs a smaller build. The other top-level
-tests do not depend on the lane count beyond the block size and run at 16
-only.
+``top_framesync``, ``top_demapper``, ``top_readbacks``, ``top_registers``
+and ``top_commit`` also run at LANES = 8 (names ending in ``_8``). That
+keeps the unit cases at the layout size, and the deliberate test bugs of
+these units and of control run against the LANES = 8 tests, whose build is
+smaller. The other top-level tests do not depend on the lane count beyond
+the block size and run at 16 only.
 
 Unit tests
 ----------
