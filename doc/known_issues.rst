@@ -103,6 +103,11 @@ M10 and M15 name ``top_registers_8``. These five have not been run yet,
 because each copy needs a build of the top-level testbench of ten minutes
 or more.
 
+The LANES = 16 runs of ``top_frontend``, ``top_freq``, ``top_framesync``,
+``top_demapper`` and ``top_readbacks`` have not run yet, because their build
+did not finish before this landing. Their LANES = 8 runs pass, and the unit
+tests they replace passed at both sizes.
+
 Targets not measured
 --------------------
 
