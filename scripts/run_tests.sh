@@ -4,10 +4,11 @@
 set -uo pipefail
 
 # Compiler front for Verilator's makefile. Verilator splits its C++ into
-# files of about 3 MB but cannot split one function, and the testbench's
-# initial process, with every task inlined, is a single function of tens of
-# MB. gcc takes many minutes to optimize it, so a file that large is compiled
-# at -O0 and without the precompiled header (built at the other level).
+# files of about 3 MB but cannot split one function, and the top-level
+# testbench's initial process, with every task inlined, has been a single
+# function of tens of MB. gcc takes many minutes to optimize that, so a file
+# over 8 MB is compiled at -O0 and without the precompiled header (which is
+# built at the other level).
 if [[ "${1:-}" == --compile ]]; then
   shift
   arguments=()
