@@ -119,9 +119,12 @@ the control unit before the target was written; the other units are past
 40,000 cells at LANES = 8 and their RAM wrappers do not map to macros yet,
 so they have not been laid out. `make synth` is not written yet.
 
-The CI run (`.ci/run`) takes about an hour on this machine's eight cores,
-well over the ten minutes aimed at, mostly in Verilator builds of the
-testbenches and the mutant copies.
+`.ci/run` builds each testbench once per size under one job pool that the
+Makefile sizes from `nproc` and the free memory, runs the tests in parallel
+as their testbenches are ready, and caches Verilator's objects with ccache
+in the build folder, so a mutant copy compiles only the files its fault
+changes. It has not been timed on a clean clone since these changes. The
+run before them took 2,751 s on this machine's eight cores.
 
 The open items, missed targets and features not yet built are listed in
 `doc/known_issues.rst`.
