@@ -127,14 +127,21 @@ Blind-mode BER factor within 15% of 1.43  Blind mode is a third-release feature.
 Coverage, formal and mutant CI targets    They join CI once every unit runs at the top level. The
                                           control checkers have a bounded proof (``make formal``, depth
                                           40) that runs outside CI.
-``make synth`` at LANES = 128             Written and run, and it fails: some modules have no timed
-                                          result yet (the list is in the README's measured results),
-                                          mostly because Yosys needed more than 3 GB or ABC ran past 15
-                                          minutes while other builds shared the machine. Timing is taken
-                                          before placement with no wire parasitics, so a positive slack
-                                          there does not show that a stage meets 2.99 ns after layout.
-                                          The FFT butterfly figures are partly sampled (Synthesis section
-                                          of the README).
+``make synth`` at LANES = 128             Written and run, and it fails. In the run for this landing 35
+                                          of the 132 module runs had no result: fd_fe_correct and
+                                          fd_fe_deskew (Yosys past 5 GB in techmap, a per-lane submodule
+                                          would fit), fd_tr_farrow and fd_tr_repacker (ABC mapping past
+                                          15 minutes, a lane-level Farrow output module and a per-lane
+                                          repacker slice would fit), fd_eq_gradient (timing past 15
+                                          minutes), and fd_cdc_tone, fd_eq_guard, fd_fe_loops, the 18
+                                          fd_fft_stage and 2 fd_fft sets and the unit tops, which were
+                                          not reached while other builds shared the machine. fd_demapper
+                                          was timed without gain buffering and misses by 21.6 ns on the
+                                          valid flop that enables 6,564 loads. Timing is taken before
+                                          placement with no wire parasitics, so a positive slack there
+                                          does not show that a stage meets 2.99 ns after layout. The FFT
+                                          butterfly figures are partly sampled (Synthesis section of the
+                                          README).
 ``make pnr`` at LANES = 8                 Only the control unit has been taken through the flow. Every
                                           other unit is past 40,000 cells and needs its lane-level
                                           modules laid out one by one.
@@ -187,12 +194,12 @@ Stages over the clock budget (estimates)     Prefix counts over 128 lanes in com
                                              (fd_trig_rom), demapper noise +1134 ps, FOE feedback read
                                              +1404 ps (fd_freq_feedback), TR feedback read +1585 ps
                                              (fd_tr_loop), coefficient generator +1562 ps, FFT
-                                             butterflies at least +1541 ps and carrier rotation +1137
-                                             ps (fd_carrier_lane). The repacker (fd_tr_repacker), the
-                                             Farrow output (fd_tr_farrow) and the equalizer butterfly
-                                             (fd_eq_lane) were not timed. Wire delay after placement is
-                                             not included, so the estimates are refuted only at the
-                                             synthesis level.
+                                             butterflies at least +1541 ps, equalizer butterfly +1157
+                                             ps (fd_eq_lane) and carrier rotation +1137 ps
+                                             (fd_carrier_lane). The repacker (fd_tr_repacker) and the
+                                             Farrow output (fd_tr_farrow) were not timed. Wire delay
+                                             after placement is not included, so the estimates are
+                                             refuted only at the synthesis level.
 Frequency error clips at LANES = 16 and 8    The pilot frequency error is a 24-bit value scaled by
                                              2^(15 − log2 LANES). With S ≥ LANES it saturates above
                                              about 10 MHz of residual offset at LANES = 16 and 5 MHz at

@@ -259,9 +259,15 @@ class Flow:
     def synthesize(self, name, node, memory_gb, timeout):
         folder = Path(node["folder"])
         started = time.time()
-        for stale in ["status", "paths.txt", "stat.txt", "timing.rpt"]:
+        stale_files = ["status", "paths.txt", "timing.rpt"]
+        if not self.args.sta_only:
+            stale_files.append("stat.txt")
+        for stale in stale_files:
             (folder / stale).unlink(missing_ok=True)
-        status = self.yosys(folder, node["module"], False, memory_gb, timeout)
+        if self.args.sta_only and (folder / "timing.v").exists():
+            status = 0
+        else:
+            status = self.yosys(folder, node["module"], False, memory_gb, timeout)
         if status == 0:
             env = {"DESIGN_NAME": node["module"], "SYNTH_NETLIST": str(folder / "timing.v"),
                    "SYNTH_LIBS": " ".join(map(str, self.libs + self.macro_libs)),
@@ -284,9 +290,11 @@ class Flow:
         todo = [name for name, node in nodes.items() if node["synthesized"]
                 and not (self.args.resume and (Path(node["folder"]) / "status").read_text(errors="replace").startswith("ok")
                          if (Path(node["folder"]) / "status").exists() else False)]
-        if self.args.only:
-            todo = [name for name in todo if nodes[name]["module"] in self.args.only.split(",")]
         todo.sort(key=lambda name: (nodes[name]["depth"], name))
+        if self.args.only:
+            only = self.args.only.split(",")
+            todo = [name for name in todo if nodes[name]["module"] in only]
+            todo.sort(key=lambda name: only.index(nodes[name]["module"]))
         retry = []
         with ThreadPoolExecutor(max_workers=self.args.jobs) as pool:
             futures = {pool.submit(self.synthesize, name, nodes[name], self.args.memory,
@@ -316,7 +324,8 @@ def main():
     parser.add_argument("--samples", type=int, default=8, help="samples of the remaining sets")
     parser.add_argument("--buffer-timeout", type=int, default=600, help="seconds for gain buffering")
     parser.add_argument("--first-timeout", type=int, default=900, help="seconds per step in parallel")
-    parser.add_argument("--only", default="", help="comma-separated modules to synthesize")
+    parser.add_argument("--only", default="", help="comma-separated modules to synthesize, in this order")
+    parser.add_argument("--sta-only", action="store_true", help="time the netlists already written")
     parser.add_argument("--resume", action="store_true", help="skip modules already timed")
     parser.add_argument("--yosys", default="yosys")
     parser.add_argument("--openroad", default="openroad")

@@ -98,6 +98,36 @@ LANES = 128, 16 and 8, `make elab` runs the Yosys elaboration check, and
 `make mutants` runs the deliberate test bugs of the units whose tests pass.
 `.ci/run` installs what it needs and runs these targets.
 
+## Synthesis
+
+`make synth` synthesizes the slice at LANES = 128 for ASAP7 and times it at
+2.99 ns at the slow corner. The flattened slice does not fit in memory, so
+every distinct module, once per parameter set, is synthesized on its own
+with Yosys (`read_slang`) and its `fd_` children left as black boxes, then
+mapped to the RVT cells of the SS library. OpenROAD buffers the high-fanout
+nets by gain, because there is no placement yet, and reports setup slack.
+The clock has 30 ps of uncertainty. Every input and output port gets a
+delay of a fifth of the period (598 ps), as in the layout constraints, and
+so does every pin of a black-box child, since unit and lane boundaries are
+registered. `rst_n` is a false path. RAM wrappers over 4,096 bits are built
+from the PDK's register-file and single-port macros, and the macros' liberty
+timing is used.
+
+The report (`build/synth/report.md`) has one row per synthesized module with
+its instances in the slice, cells, area, worst setup slack and the worst
+path's start and end. The totals are instance-weighted: each module's own
+cells and area, children excluded, are multiplied by its number of instances
+in the slice and summed over all modules, so every cell of the slice is
+counted once. The FFT butterflies have 516 parameter sets, one per twiddle
+constant. The 24 sets with the most instances are synthesized, and 8 samples
+of the rest each stand for an equal share of them, so the butterflies' part
+of the total is an estimate. The target fails when a module has no timed
+result or misses the clock. The timing is taken before placement, with no
+wire parasitics or clock skew, so it is optimistic by the wire delay.
+Gain buffering is given ten minutes per module. A module that needs longer
+is timed unbuffered and marked so in the table, and its slack is then
+pessimistic, because every load of a high-fanout net sits on one driver.
+
 ## Measured results
 
 Figures from this landing, each with the target that measured it. The
@@ -112,12 +142,12 @@ with the reason.
 | Unit and top-level tests, bit-exact against the C model | `make test` | 40 tests at LANES = 16 and 8, all passing except the three end-to-end channel tests listed as known issues |
 | Deliberate test bugs of the units whose tests pass | `make mutants` | 23 of the 30 drawn faults run in CI, 4 of them proved equivalent with eqy and the rest run against their unit's test; the control unit's 7 are not in CI yet (known issues) |
 | Bounded proof of the control checkers, depth 40 | `make formal` | passes |
+| Synthesis and setup timing at LANES = 128, ASAP7 slow corner, 2.99 ns, before placement | `make synth` | fails: 97 of 132 module runs timed. Every buffered one has positive slack (worst +641 ps, `fd_tr_tone`); `fd_demapper`, timed unbuffered, misses by 21.6 ns on a valid flop with 6,564 loads. 131 million cells and 17.1 mm² instance-weighted over the timed modules; the rest are listed in the known issues |
 | Layout of `fd_ctrl` at LANES = 8, ASAP7, 2.99 ns, slow and fast corners | `make pnr` | 7,177 cells, every net routed, 0 router DRC violations, setup slack +833 ps, hold slack +3 ps |
 
 The layout figure comes from the flow settings of `make pnr` run by hand on
 the control unit before the target was written; the other units are past
-40,000 cells at LANES = 8 and their RAM wrappers do not map to macros yet,
-so they have not been laid out. `make synth` is not written yet.
+40,000 cells at LANES = 8, so they have not been laid out.
 
 `.ci/run` builds each testbench once per size under one job pool that the
 Makefile sizes from `nproc` and the free memory, runs the tests in parallel
