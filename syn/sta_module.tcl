@@ -35,6 +35,12 @@ if {[llength $rst_port] > 0} {
   set_false_path -from $rst_port
 }
 
+# Clock and reset pins of black-box children, now ports, are not data
+set child_pins [get_ports -quiet {*.clk *.rst_n}]
+if {[llength $child_pins] > 0} {
+  set_false_path -to $child_pins
+}
+
 # Synthesis leaves enables and selects of thousands of loads unbuffered.
 # Gain-based buffering stands in for the buffer trees of placement, so the
 # paths below are logic depth, not fanout. It can take hours on some
