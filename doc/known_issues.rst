@@ -96,12 +96,13 @@ new tests yet.
 
 The control unit's seven rows are not in CI yet. Run by hand on copies at
 LANES = 8, M04 and M12 (commit sequencing) are killed by ``top_commit_8``,
-and ``top_registers_8`` and ``top_readbacks_8`` miss both. The rows of
-M09 and M13 (status flops reset to all ones) name ``top_readbacks_8``, which
-reads every status readback in the first access after ``rst_n``, and M06,
-M10 and M15 name ``top_registers_8``. These five have not been run yet,
-because each copy needs a build of the top-level testbench of ten minutes
-or more.
+and ``top_registers_8`` and ``top_readbacks_8`` miss both. M13 (a status
+flop reset to all ones) is killed by ``top_readbacks_8``, which reads every
+status readback in the first access after ``rst_n``, and also by
+``top_registers_8``. The row of M09, the same fault on another status flop,
+names ``top_readbacks_8``, and M06, M10 and M15 name ``top_registers_8``.
+These four have not been run yet, because each copy needs a build of the
+top-level testbench of ten minutes or more.
 
 The LANES = 16 runs of ``top_frontend``, ``top_freq``, ``top_framesync``,
 ``top_demapper`` and ``top_readbacks`` have not run yet, because their build
