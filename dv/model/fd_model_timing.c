@@ -133,7 +133,7 @@ static void loop_update(fd_tr_state_t *state, uint32_t block_index) {
     uint32_t source = (uint32_t)((n - FD_DELAY_TONE) & (FD_SEQ_MOD - 1));
     if (!state->tone_valid[source]) fd_model_error("timing: tone of seq %u missing at block %llu", source,
                                                    (unsigned long long)n);
-    error_tone = fd_wrap(state->tone_u[source] - state->accumulator_used[source], 32);
+    error_tone = fd_wrap(state->tone_u[source] - state->accumulator_used[source], 16);
   }
 
   /* Centroid by output block count of block n - 16 */
