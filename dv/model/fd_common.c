@@ -362,7 +362,7 @@ void fd_tr_cfg_unpack(const uint32_t *words, fd_tr_cfg_t *cfg) {
   cfg->ki_shift_trk = (uint32_t)read_field(&reader, 5);
 }
 
-int fd_eq_cfg_bits(void) { return 2 + 2 + 1 + 1 + 1 + 4 + 15 + 1 + 16 + 8 + 1; }
+int fd_eq_cfg_bits(void) { return 2 + 2 + 1 + 1 + 1 + 4 + 1 + 15 + 1 + 16 + 8 + 1; }
 
 void fd_eq_cfg_unpack(const uint32_t *words, fd_eq_cfg_t *cfg) {
   field_reader_t reader = {words, fd_eq_cfg_bits()};
@@ -372,6 +372,7 @@ void fd_eq_cfg_unpack(const uint32_t *words, fd_eq_cfg_t *cfg) {
   cfg->tap_init = (int)read_field(&reader, 1);
   cfg->row_exchange = (int)read_field(&reader, 1);
   cfg->y_shift = (int32_t)read_signed_field(&reader, 4);
+  cfg->y_reload = (int)read_field(&reader, 1);
   cfg->mu_shift_cma = (uint32_t)read_field(&reader, 5);
   cfg->mu_shift_rde = (uint32_t)read_field(&reader, 5);
   cfg->mu_shift_dd = (uint32_t)read_field(&reader, 5);

@@ -170,6 +170,7 @@ typedef struct {
   int tap_init;
   int row_exchange;
   int32_t y_shift; /* 4 bits signed */
+  int y_reload;
   uint32_t mu_shift_cma; /* 5 bits each */
   uint32_t mu_shift_rde;
   uint32_t mu_shift_dd;

@@ -11,7 +11,7 @@ const fd_reg_info_t fd_reg_table[FD_CTRL_REGS] = {
     {0x004, "LANES", RO, 0, 0x0000FFFFu, 0, 0},
     {0x008, "CONTROL", RW, 0, 0x00000001u, 0, 0},
     {0x00C, "COMMIT", FD_ACCESS_WO, 0, 0x00000001u, 0, 0},
-    {0x040, "STATUS", RO, 0x00000005u, 0x0000001Fu, 0, 0},
+    {0x040, "STATUS", RO, 0x00000005u, 0x0000003Fu, 0, 0},
     {0x044, "IRQ_STATUS", FD_ACCESS_W1C, 0, FD_IRQ_MASK, 0, 0},
     {0x048, "IRQ_ENABLE", RW, 0, FD_IRQ_MASK, 0, 0},
     {0x04C, "LOS_THRESHOLD", RW, 0x40u, 0x0000FFFFu, 0, 0},
@@ -28,7 +28,7 @@ const fd_reg_info_t fd_reg_table[FD_CTRL_REGS] = {
     {0x1C0, "EQ_CONTROL", RW, 0x60u, 0x00000073u, 1, 0},
     {0x1C4, "EQ_MU", RW, 0x000D0C0Cu, 0x001F1F1Fu, 1, 0},
     {0x1C8, "EQ_GUARD", RW, 0x00408000u, 0x00FFFFFFu, 1, 0},
-    {0x1CC, "EQ_COMMAND", RW, 0, 0x000000F3u, 1, 0x000000F3u},
+    {0x1CC, "EQ_COMMAND", RW, 0, 0x000000F7u, 1, 0x000000F7u},
     {0x200, "FOE_FREQ_BASE", RW, 0, 0xFFFFFFFFu, 1, 0},
     {0x204, "FOE_CONTROL", RW, 0x801u, 0x00001F01u, 1, 0},
     {0x208, "FOE_SEARCH_COARSE", RW, 0x00451EB5u, 0x00FFFFFFu, 1, 0},
@@ -46,7 +46,7 @@ const fd_reg_info_t fd_reg_table[FD_CTRL_REGS] = {
     {0x30C, "TR_CLOCK_OFFSET", RO, 0, 0xFFFFFFFFu, 0, 0},
     {0x310, "TR_OVERFLOW_COUNT", RO, 0, 0x0000FFFFu, 0, 0},
     {0x314, "EQ_CENTROID", RO, 0, 0xFFFFFFFFu, 0, 0},
-    {0x318, "EQ_SINGULARITY_COUNT", RO, 0, 0x0000FFFFu, 0, 0},
+    {0x318, "EQ_SINGULARITY_COUNT", RO, 0, 0xFFFFFFFFu, 0, 0},
     {0x31C, "FOE_FREQ", RO, 0, 0xFFFFFFFFu, 0, 0},
     {0x320, "FS_STATUS", RO, 0, 0x0000FFF7u, 0, 0},
     {0x324, "CPR_SLIP_COUNT", RO, 0, 0xFFFFFFFFu, 0, 0},
@@ -117,7 +117,8 @@ uint32_t fd_ctrl_read(const fd_ctrl_state_t *state, uint32_t address, int *error
     default: break;
   }
   if (fd_reg_table[index].offset == 0x040)
-    return (state->status & 0xBu) | (state->los ? 4u : 0u) | ((state->shadow[2] & 1u) << 4);
+    return (state->status & 0xBu) | (state->los ? 4u : 0u) | ((state->shadow[2] & 1u) << 4) |
+           (state->reload_pending ? 0x20u : 0u);
   return state->shadow[index];
 }
 
@@ -141,7 +142,17 @@ int fd_ctrl_write(fd_ctrl_state_t *state, uint32_t address, uint32_t data, uint3
       fd_ctrl_clamp(info->offset, ((state->shadow[index] & ~bytes) | (data & bytes)) & info->mask);
   /* Registers outside the shadowed range act at once */
   if (!info->shadowed) state->active[index] = state->shadow[index];
+  if (info->offset == 0x008 && (state->shadow[index] & 1u)) state->reload_pending = 0;
   return 0;
+}
+
+/* A commit that starts with the request flag set also serves the same-header reload */
+static void serve_reload(fd_ctrl_state_t *state) {
+  if (!state->reload_pending) return;
+  state->active[fd_reg_index(0x1CC)] |= 0x4u;
+  state->reload_pending = 0;
+  state->header_reloads = (state->header_reloads + 1u) & 0xFFFFu;
+  state->irq_status |= 1u << FD_IRQ_EQ_HEADER;
 }
 
 void fd_ctrl_commit_copy(fd_ctrl_state_t *state) {
@@ -151,6 +162,14 @@ void fd_ctrl_commit_copy(fd_ctrl_state_t *state) {
     state->active[i] = state->shadow[i];
     state->shadow[i] &= ~fd_reg_table[i].one_shot;
   }
+  serve_reload(state);
+}
+
+void fd_ctrl_reload_copy(fd_ctrl_state_t *state) { serve_reload(state); }
+
+void fd_ctrl_same_header(fd_ctrl_state_t *state) {
+  if (state->shadow[fd_reg_index(0x008)] & 1u) return;
+  state->reload_pending = 1;
 }
 
 void fd_ctrl_commit_done(fd_ctrl_state_t *state) {
@@ -240,6 +259,7 @@ void fd_ctrl_eq_cfg(const fd_ctrl_state_t *state, fd_eq_cfg_t *cfg) {
   cfg->tap_init = (int)(command & 1u);
   cfg->row_exchange = (int)((command >> 1) & 1u);
   cfg->y_shift = (int32_t)fd_wrap((command >> 4) & 0xFu, 4);
+  cfg->y_reload = (int)((command >> 2) & 1u);
   cfg->mu_shift_cma = mu & 0x1Fu;
   cfg->mu_shift_rde = (mu >> 8) & 0x1Fu;
   cfg->mu_shift_dd = (mu >> 16) & 0x1Fu;

@@ -26,9 +26,10 @@ enum {
   FD_IRQ_COMMIT_DONE = 6,
   FD_IRQ_CPR_SLIP = 7,
   FD_IRQ_CDC_SCAN_DONE = 8,
-  FD_IRQ_FOE_SEARCH_DONE = 9
+  FD_IRQ_FOE_SEARCH_DONE = 9,
+  FD_IRQ_EQ_HEADER = 12
 };
-#define FD_IRQ_MASK 0x3FFu
+#define FD_IRQ_MASK 0x13FFu
 
 typedef struct {
   uint32_t offset;
@@ -48,6 +49,8 @@ typedef struct {
   int los;
   uint32_t los_run;
   uint32_t los_idle;
+  int reload_pending;      /* same-header request flag */
+  uint32_t header_reloads; /* EQ_SINGULARITY_COUNT.HEADER */
 } fd_ctrl_state_t;
 
 /* Register table, index by fd_reg_index */
@@ -67,6 +70,10 @@ uint32_t fd_ctrl_clamp(uint32_t offset, uint32_t value);
 void fd_ctrl_commit_copy(fd_ctrl_state_t *state);
 /* Commit end: one-shot fields of the active copy clear */
 void fd_ctrl_commit_done(fd_ctrl_state_t *state);
+/* Same-header pulse from the frame synchronizer, held off during a soft reset */
+void fd_ctrl_same_header(fd_ctrl_state_t *state);
+/* Copy cycle of a commit started by the request flag alone: only y_reload is loaded */
+void fd_ctrl_reload_copy(fd_ctrl_state_t *state);
 
 /* Loss of signal, one block power or a run of 4,096 idle cycles; returns the LOS change, 0 none */
 int fd_ctrl_los_block(fd_ctrl_state_t *state, uint32_t power);

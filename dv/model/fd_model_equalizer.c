@@ -315,6 +315,16 @@ void fd_eq_block(fd_eq_state_t *state, const fd_eq_cfg_t *active_cfg, const fd_s
   }
   state->reload_due[seq] = 0;
 
+  /* Same-header reload, as a guard trigger on this block without the pulse */
+  if (in_tag->commit && state->cfg.y_reload) {
+    int zero_energy;
+    int32_t r = centroid_raw(state, &zero_energy);
+    uint32_t target = fd_seq_add(seq, FD_DELAY_EQ_SHORT);
+    state->reload_due[target] = 1;
+    state->reload_mirror[target] = zero_energy ? 14 : 14 + (int)fd_rshift(r + 4, 3);
+    state->header_reloads++;
+  }
+
   for (f = 0; f < FD_EQ_FILTERS; f++)
     for (j = 0; j < FD_EQ_TAPS; j++) {
       c_re[f][j] = coefficient(state->taps[f][j].re);

@@ -60,6 +60,7 @@ typedef struct {
   uint32_t errors_ignored;
   uint32_t guard_triggers;
   uint32_t reloads;
+  uint32_t header_reloads;
   uint32_t commands;
 } fd_eq_state_t;
 
