@@ -498,3 +498,25 @@ int fd_top_dpi_compare(int boundary, const svBitVecVal *value) {
 int fd_top_dpi_pending(int boundary) { return fd_top_pending(boundary); }
 
 long long fd_top_dpi_compared(int boundary) { return (long long)fd_top_compared(boundary); }
+
+/* Standalone runs ------------------------------------------------------------ */
+
+int fd_top_pop(int boundary, uint32_t *words) {
+  expect_queue_t *queue = &expect[boundary];
+  if (queue->count == 0) return 0;
+  if (words != NULL)
+    memcpy(words, queue->words + (size_t)queue->head * (size_t)queue->word_count,
+           sizeof(uint32_t) * (size_t)queue->word_count);
+  queue->head = (queue->head + 1) % EXPECT_DEPTH;
+  queue->count--;
+  return 1;
+}
+
+void fd_top_units(fd_top_units_t *units) {
+  units->tr = &tr_state;
+  units->eq = &eq_state;
+  units->foe = &foe_state;
+  units->fs = &fs_state;
+  units->cpr = &cpr_state;
+  units->dm = &dm_state;
+}

@@ -53,6 +53,21 @@ int fd_top_compare(int boundary, const uint32_t *words);
 int fd_top_pending(int boundary);
 uint64_t fd_top_compared(int boundary);
 
+/* Standalone runs without a simulator: take the oldest expectation of a boundary (words may be
+ * null to discard it), returns 0 when none is held */
+int fd_top_pop(int boundary, uint32_t *words);
+
+/* Unit states for standalone runs, read only */
+typedef struct {
+  const void *tr;
+  const void *eq;
+  const void *foe;
+  const void *fs;
+  const void *cpr;
+  const void *dm;
+} fd_top_units_t;
+void fd_top_units(fd_top_units_t *units);
+
 #ifdef __cplusplus
 }
 #endif
