@@ -30,7 +30,6 @@ module fd_timing
   // Cycles from the input register to the loop's interpolator settings
   localparam int LOOP_LAT = 7;
   localparam int FARROW_LAT = 5;
-  localparam int PHASE_ACC_W = 32;
 
   // Configuration copy, also loaded on every cycle in reset
   tr_cfg_t cfg_q;
@@ -118,15 +117,15 @@ module fd_timing
   // Tone phase
   logic phase_valid;
   logic [SEQ_W-1:0] phase_seq;
-  logic [PHASE_ACC_W-1:0] phase_unwrapped;
+  logic [PHASE_W-1:0] phase;
 
   fd_tr_tone u_tone (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .cdc_tr_tone    (cdc_tr_tone),
-      .phase_valid    (phase_valid),
-      .phase_seq      (phase_seq),
-      .phase_unwrapped(phase_unwrapped)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cdc_tr_tone(cdc_tr_tone),
+      .phase_valid(phase_valid),
+      .phase_seq  (phase_seq),
+      .phase      (phase)
   );
 
   // Loop
@@ -155,7 +154,7 @@ module fd_timing
       .rst_n                (rst_n),
       .phase_valid          (phase_valid),
       .phase_seq            (phase_seq),
-      .phase_unwrapped      (phase_unwrapped),
+      .phase                (phase),
       .in_valid             (valid_q[0]),
       .in_seq               (seq_q),
       .in_cfg               (cfg_q),

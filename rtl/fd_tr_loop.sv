@@ -14,7 +14,7 @@ module fd_tr_loop
     // Tone phases
     input  logic                           phase_valid,
     input  logic         [      SEQ_W-1:0] phase_seq,
-    input  logic         [PHASE_ACC_W-1:0] phase_unwrapped,
+    input  logic         [    PHASE_W-1:0] phase,
     // Block, input register
     input  logic                           in_valid,
     input  logic         [      SEQ_W-1:0] in_seq,
@@ -53,6 +53,7 @@ module fd_tr_loop
   localparam int AGE_W = 5;
   localparam int POSITION_W = SPB_LOG + SEQ_W;
   localparam int ERROR_W = PHASE_ACC_W + 1;
+  localparam int TONE_ERROR_W = PHASE_W;
   localparam int INTEGRATOR_W = 24;
   localparam int INTEGRATOR_SHIFT = 8;
   localparam int INCREMENT_W = INTEGRATOR_W + 2;
@@ -70,7 +71,7 @@ module fd_tr_loop
 
   typedef struct packed {
     logic [SEQ_W-1:0] seq;
-    logic [PHASE_ACC_W-1:0] phase;
+    logic [TONE_ERROR_W-1:0] phase;
   } tone_word_t;
 
   typedef struct packed {
@@ -147,12 +148,17 @@ module fd_tr_loop
       .read_data   (position_read)
   );
 
-  always_ff @(posedge clk) begin
-    if (drop_valid) begin
-      drop_bits_q[drop_index] <= drop_flag;
-    end
-    if (in_valid) begin
-      drop_bit_q <= drop_bits_q[next_count_q[SLOT_W-1:0]-SLOT_W'(HISTORY_DEPTH)];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_bits_q <= '0;
+      drop_bit_q  <= 1'b0;
+    end else begin
+      if (drop_valid) begin
+        drop_bits_q[drop_index] <= drop_flag;
+      end
+      if (in_valid) begin
+        drop_bit_q <= drop_bits_q[next_count_q[SLOT_W-1:0]-SLOT_W'(HISTORY_DEPTH)];
+      end
     end
   end
 
@@ -233,7 +239,7 @@ module fd_tr_loop
 
   // Tone phase of block n - DELAY_TONE and the accumulator it used
   tone_word_t tone_read;
-  logic [PHASE_ACC_W-1:0] accumulator_read;
+  logic [TONE_ERROR_W-1:0] accumulator_read;
   logic accumulator_write;
   logic [PHASE_ACC_W-1:0] accumulator_q;
 
@@ -244,20 +250,20 @@ module fd_tr_loop
       .clk         (clk),
       .write_enable(phase_valid),
       .write_addr  (phase_seq[TONE_ADDR_W-1:0]),
-      .write_data  ({phase_seq, phase_unwrapped}),
+      .write_data  ({phase_seq, phase}),
       .read_enable (valid_q[2]),
       .read_addr   (TONE_ADDR_W'(seq_q[2] - SEQ_W'(DELAY_TONE))),
       .read_data   (tone_read)
   );
 
   fd_ram_1r1w #(
-      .WIDTH(PHASE_ACC_W),
+      .WIDTH(TONE_ERROR_W),
       .DEPTH(HISTORY_DEPTH)
   ) u_accumulator_buffer (
       .clk         (clk),
       .write_enable(accumulator_write),
       .write_addr  (count_q[STAGES-1][HISTORY_ADDR_W-1:0]),
-      .write_data  (accumulator_q),
+      .write_data  (accumulator_q[TONE_ERROR_W-1:0]),
       .read_enable (valid_q[2]),
       .read_addr   (HISTORY_ADDR_W'(count_q[2] - SEQ_W'(DELAY_TONE))),
       .read_data   (accumulator_read)
@@ -269,9 +275,10 @@ module fd_tr_loop
   logic [SEQ_W-1:0] tone_stored_seq_q;
   logic [SEQ_W-1:0] tone_expected_seq_q;
 
-  logic signed [PHASE_ACC_W-1:0] tone_difference;
+  logic signed [TONE_ERROR_W-1:0] tone_difference;
 
-
+  // The determinant fixes the phase only modulo half a symbol, so the error
+  // wraps at half a symbol too and the buffers keep only the low bits of A.
   assign tone_difference = tone_read.phase - accumulator_read;
 
   always_ff @(posedge clk) begin

@@ -1,18 +1,16 @@
 // Sampling phase from the four clock tone sums. The sums share one block
-// exponent, the determinant of the tone matrix goes through the CORDIC, and
-// its angle is unwrapped across blocks. Half the determinant phase is the
-// sampling phase, which is the unwrapped value read with one more fraction bit.
+// exponent and the determinant of the tone matrix goes through the CORDIC.
+// Half the determinant phase is the sampling phase modulo half a symbol, which
+// is the CORDIC angle read with one more fraction bit.
 module fd_tr_tone
   import fd_pkg::*;
-#(
-    localparam int PHASE_ACC_W = 32
-) (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    input  tone_fb_t                   cdc_tr_tone,
-    output logic                       phase_valid,
-    output logic     [      SEQ_W-1:0] phase_seq,
-    output logic     [PHASE_ACC_W-1:0] phase_unwrapped
+(
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  tone_fb_t               cdc_tr_tone,
+    output logic                   phase_valid,
+    output logic     [  SEQ_W-1:0] phase_seq,
+    output logic     [PHASE_W-1:0] phase
 );
 
   localparam int TONE_W = 32;
@@ -167,27 +165,8 @@ module fd_tr_tone
     end
   end
 
-  // Unwrap across blocks
-  logic [PHASE_W-1:0] last_phase_q;
-  logic [PHASE_ACC_W-1:0] unwrapped_q;
-  logic signed [PHASE_W-1:0] phase_step;
-  logic [PHASE_ACC_W-1:0] unwrapped_next;
-
-  assign phase_step = cordic_phase - last_phase_q;
-  assign unwrapped_next = unwrapped_q + PHASE_ACC_W'(phase_step);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      last_phase_q <= '0;
-      unwrapped_q  <= '0;
-    end else if (cordic_valid) begin
-      last_phase_q <= cordic_phase;
-      unwrapped_q  <= unwrapped_next;
-    end
-  end
-
-  assign phase_valid     = cordic_valid;
-  assign phase_seq       = cordic_seq_q[CORDIC_LAT-1];
-  assign phase_unwrapped = unwrapped_next;
+  assign phase_valid = cordic_valid;
+  assign phase_seq   = cordic_seq_q[CORDIC_LAT-1];
+  assign phase       = cordic_phase;
 
 endmodule

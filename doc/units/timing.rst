@@ -25,7 +25,6 @@ Reduced tone           16 signed  each component of the four sums
 Determinant            34 signed  each component, exact
 CORDIC input           24 signed  ``rshift(det, 10)``
 Tone phase ``φ``       16         fraction of a turn of the determinant
-Unwrapped phase ``U``  32 signed  2^−17 symbol, modulo 2^32
 Accumulator ``A``      32 signed  2^−17 symbol, modulo 2^32
 Integrator ``I``       24 signed  2^−25 symbol per block
 Interpolator tap       16 signed  times 2^14
@@ -66,12 +65,13 @@ For each tone ``j``, in the order they arrive:
    exact.
 3. Angle. ``φ_j`` is the ``out_phase`` of ``fd_cordic`` (``IN_W`` = 24) for
    ``in_x = rshift(det.re, 10)`` and ``in_y = rshift(det.im, 10)``.
-4. Unwrap. ``U_j = wrap(U_(j−1) + wrap(φ_j − φ_(j−1), 16), 32)`` with
-   ``U_(−1) = φ_(−1) = 0``.
 
 ``φ`` counts 2^−16 turn of the determinant, which is 2^−17 symbol of
-sampling phase, so ``U`` is already the halved phase in the accumulator's
-units. Each step moves ``U`` by less than a quarter symbol.
+sampling phase, so ``φ`` is already the halved phase in the accumulator's
+units, modulo half a symbol. No unwrap is needed, because the loop compares
+it with the accumulator modulo half a symbol too. (A model that unwraps
+``φ`` into a wider ``U`` gets the same error, because ``U`` equals ``φ``
+modulo 2^16.)
 
 Loop
 ----
@@ -81,10 +81,14 @@ and ``I``, both 0 after reset, and for each valid input block ``n``, in
 order:
 
 1. The copy is loaded if the block is marked.
-2. The tone error is ``e_t = wrap(U_(n−8) − A_(n−8), 32)`` for ``n ≥ 8``
-   (``DELAY_TONE``) and 0 before, where ``U_(n−8)`` is from the tone whose
+2. The tone error is ``e_t = wrap(φ_(n−8) − A_(n−8), 16)`` for ``n ≥ 8``
+   (``DELAY_TONE``) and 0 before, where ``φ_(n−8)`` is from the tone whose
    ``seq`` is 8 less than the block's own ``seq`` (modulo 1024) and
-   ``A_(n−8)`` is the accumulator that block ``n − 8`` used.
+   ``A_(n−8)`` is the accumulator that block ``n − 8`` used. The
+   determinant fixes the phase only modulo half a symbol (2^16 units), so
+   the error is taken modulo half a symbol and lies in −1/4 … 1/4 symbol.
+   A noisy tone that jumps by half a symbol then gives the same error as
+   its neighbours instead of pulling the loop by half a symbol.
 3. The centroid error is ``e_c = −4096 · c_n`` when ``centroid_enable`` is
    set and the centroid input is warm, and 0 otherwise (see Centroid).
 4. ``e = e_t + e_c``, exact.
@@ -208,7 +212,7 @@ Latency and timing
 An output block emitted in the cycle of its last input block leaves 17
 cycles after that block entered. The tone path takes 12 cycles from
 ``cdc_tr_tone.valid`` to the phase buffer (one reduction, one product, one
-sum, ``CORDIC_LAT`` and the unwrap), and block ``n`` reads the buffer 4
+sum, ``CORDIC_LAT`` and the buffer write), and block ``n`` reads the buffer 4
 cycles after it entered. The tone of block ``j`` must therefore arrive at
 least 8 cycles before block ``j + DELAY_TONE``, and at most 60 cycles before
 block ``j`` (the buffer has 64 words). The dispersion compensator sends its
@@ -232,8 +236,8 @@ Resets
 ------
 
 ``rst_n`` clears every valid bit, ``R``, the marker, the pending drop, the
-output count, the loop state (``A``, ``I``, ``U``, the last ``φ``, ``N``,
-``P``, ``D`` and the warm flag) and the input history. The configuration copy
+output count, the loop state (``A``, ``I``, ``N``, ``P``, ``D``, the drop
+flags and the warm flag) and the input history. The configuration copy
 loads from ``ctrl_tr_cfg`` on every cycle while it is low. The tone,
-accumulator, position, drop and centroid buffers are not cleared, because
+accumulator, position and centroid buffers are not cleared, because
 no word is used before it is written.

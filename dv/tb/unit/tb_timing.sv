@@ -87,6 +87,7 @@ module tb_timing;
   int tone_pattern;
   real tone_delay;
   real tone_drift;
+  real tone_ramp;
   real tone_alpha;
   real tone_beta;
   real tone_gamma;
@@ -260,7 +261,12 @@ module tb_timing;
       tone.yy.im = $urandom() >> $urandom_range(31);
       return tone;
     end
-    tau = tone_delay + ((tone_pattern == TONE_DRIFT) ? tone_drift * real'(n) : 0.0);
+    tau = tone_delay;
+    if (tone_pattern == TONE_DRIFT) begin
+      // The drift rate rises linearly over tone_ramp blocks, then holds
+      if (real'(n) < tone_ramp) tau += tone_drift * real'(n) * real'(n) / (2.0 * tone_ramp);
+      else tau += tone_drift * (real'(n) - tone_ramp / 2.0);
+    end
     angle = 2.0 * PI * tau;
     if (tone_pattern == TONE_DGD) return dgd_tone(seq, angle);
     p_re = $cos(tone_alpha) * $cos(tone_beta);
@@ -597,11 +603,15 @@ module tb_timing;
   endtask
 
   // Fast drift and no idle cycles until the repacker holds a block, then one idle cycle inserts it.
-  // After that the repacker overflows, with markers placed where a drop discards them.
+  // After that the repacker overflows, with markers placed where a drop discards them. The drift
+  // of 0.1 symbol per block is far outside the clock offset range and the loop error wraps at half
+  // a symbol, so the loop cannot pull in from rest. The drift therefore ramps up over 1000 blocks,
+  // slowly enough that the loop follows it with about 0.03 symbol of error.
   task automatic phase_overflow(input tr_cfg_t cfg);
     tone_pattern = TONE_DRIFT;
     tone_delay = 0.0;
     tone_drift = 0.1;
+    tone_ramp = 1000.0;
     centroid_pattern = 0;
     ctrl_tr_cfg = cfg;
     apply_reset(2);
@@ -639,6 +649,7 @@ module tb_timing;
     check(longint'(overflow_pulses) == fd_dpi_tr_count(COUNT_DROPS), $sformatf(
           "%0d overflow pulses for %0d drops", overflow_pulses, fd_dpi_tr_count(COUNT_DROPS)));
     check(inserts_out >= 1, $sformatf("%0d inserts compared", inserts_out));
+    tone_ramp = 0.0;
   endtask
 
   // Clock offset of +100 and -100 ppm over the symbol span at a 200 ppm idle rate
@@ -798,6 +809,7 @@ module tb_timing;
     tone_beta = 0.4;
     tone_gamma = -1.1;
     tone_drift = 0.0;
+    tone_ramp = 0.0;
     dgd_symbols = 0.5;
     dgd_theta = 0.0;
     dgd_phi = 0.0;
