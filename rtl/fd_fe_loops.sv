@@ -40,7 +40,9 @@ module fd_fe_loops
     // Buffer write and read tags, for the checker
     output logic                                               write_valid,
     output logic                                               write_offset_valid,
-    output logic          [ SEQ_W-1:0]                         read_stored_seq
+    output logic          [ SEQ_W-1:0]                         read_stored_seq,
+    output logic                                               free_sum_check,
+    output logic          [ SEQ_W-1:0]                         free_sum_seq
 );
 
   localparam int TRIBUTARIES = 4;
@@ -53,7 +55,7 @@ module fd_fe_loops
   localparam int SQUARE_W = 2 * DATA_W;
   localparam int FREE_SUM_W = FREE_W + SPB_LOG;
   localparam int POWER_SUM_W = SQUARE_W + SPB_LOG;
-  localparam int FREE_STAGES = (SPB_LOG + 1) / 2;
+  localparam int FREE_STAGES = fe_sum_latency(SPB);
   // The free sums are ready this many cycles before the power sums
   localparam int ALIGN = 5;
   localparam int SCALED_W = FREE_SUM_W + DC_FRAC + 1;
@@ -212,6 +214,8 @@ module fd_fe_loops
   assign write_valid        = power_sum_valid;
   assign write_offset_valid = align_valid_q[ALIGN-1];
   assign read_stored_seq    = read_data.seq;
+  assign free_sum_check     = free_sum_valid;
+  assign free_sum_seq       = free_seq_q[FREE_STAGES-1];
 
   // Steps from the sums of the earlier block, first register: DC and
   // projection steps and the power error

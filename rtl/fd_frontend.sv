@@ -161,6 +161,8 @@ module fd_frontend
   logic loop_write_valid;
   logic loop_write_offset_valid;
   logic [SEQ_W-1:0] loop_read_stored_seq;
+  logic loop_free_sum_check;
+  logic [SEQ_W-1:0] loop_free_sum_seq;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [TRIBUTARIES-1:0][SPB-1:0][FREE_W-1:0] free_samples;
   sample_vec_t [1:0] correct_samples;
@@ -193,7 +195,9 @@ module fd_frontend
       .rho               (loop_rho),
       .write_valid       (loop_write_valid),
       .write_offset_valid(loop_write_offset_valid),
-      .read_stored_seq   (loop_read_stored_seq)
+      .read_stored_seq   (loop_read_stored_seq),
+      .free_sum_check    (loop_free_sum_check),
+      .free_sum_seq      (loop_free_sum_seq)
   );
 
   // Corrections per polarization

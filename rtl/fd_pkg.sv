@@ -64,6 +64,11 @@ package fd_pkg;
   localparam int LAT_CPR = 48;
   localparam int LAT_DM = 24;
 
+  // Cycles through fd_fe_sum, which registers every second adder level and the last
+  function automatic int fe_sum_latency(int inputs);
+    return ($clog2(inputs) + 1) / 2;
+  endfunction
+
   // Feedback delays in valid blocks of the path they close
   localparam int SEQ_W = 10;
   localparam int DELAY_TONE = 8;

@@ -19,11 +19,15 @@ module fd_frontend_checker
     input logic                      write_offset_valid,
     input logic                      read_check,
     input logic          [SEQ_W-1:0] read_seq,
-    input logic          [SEQ_W-1:0] read_stored_seq
+    input logic          [SEQ_W-1:0] read_stored_seq,
+    input logic          [SEQ_W-1:0] free_seq,
+    input logic                      free_sum_check,
+    input logic          [SEQ_W-1:0] free_sum_seq
 );
 
   localparam int LATENCY = 9;
   localparam int LOOP_DELAY = 16;
+  localparam int FREE_SUM_LATENCY = fe_sum_latency(SPB);
   localparam int AGE_W = 4;
   localparam logic [AGE_W-1:0] AGE_MAX = '1;
 
@@ -100,6 +104,19 @@ module fd_frontend_checker
   a_loop_sums_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) write_valid == write_offset_valid);
 
+  // The seq shift beside the offset sums assumes the adder tree's latency
+  a_free_sum_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (age_q < AGE_W'(FREE_SUM_LATENCY)) || (free_sum_check == $past(
+      free_valid[0], FREE_SUM_LATENCY
+  )));
+
+  a_free_sum_seq :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !free_sum_check || (free_sum_seq == $past(
+      free_seq, FREE_SUM_LATENCY
+  )));
+
   // The loop buffer word read for block m holds the sums of block m - 16
   a_loop_buffer :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -125,5 +142,8 @@ bind fd_frontend fd_frontend_checker u_frontend_checker (
     .write_offset_valid(loop_write_offset_valid),
     .read_check        (valid_q[0] && warm_r1_q),
     .read_seq          (seq_q[0]),
-    .read_stored_seq   (loop_read_stored_seq)
+    .read_stored_seq   (loop_read_stored_seq),
+    .free_seq          (seq_q[4]),
+    .free_sum_check    (loop_free_sum_check),
+    .free_sum_seq      (loop_free_sum_seq)
 );
