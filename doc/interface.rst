@@ -240,7 +240,7 @@ Offset  Name                    Access  Reset        Shadowed
 0x180   TR_CONTROL              RW      0x00000005   yes
 0x184   TR_GAIN                 RW      0x0E060A04   yes
 0x1C0   EQ_CONTROL              RW      0x00000060   yes
-0x1C4   EQ_MU                   RW      0x000D0C0C   yes
+0x1C4   EQ_MU                   RW      0x00080707   yes
 0x1C8   EQ_GUARD                RW      0x00408000   yes
 0x1CC   EQ_COMMAND              RW      0x00000000   yes
 0x200   FOE_FREQ_BASE           RW      0x00000000   yes
@@ -296,6 +296,7 @@ STATUS.COMMIT_PENDING   1      a ``COMMIT.GO`` waits for the current commit
 STATUS.LOS              2      loss of signal, 1 after ``rst_n``
 STATUS.FRAME_LOCK       3      the frame synchronizer is locked
 STATUS.SOFT_RESET       4      copy of ``CONTROL.SOFT_RESET``
+STATUS.RELOAD_PENDING   5      a same-header reload waits for the next commit
 STATUS                  15:8   reserved for the acquisition sequencer state
 LOS_THRESHOLD           15:0   mean square ADC sample below which a block is weak
 LOS_COUNT               15:0   consecutive blocks that set or clear ``LOS``
@@ -303,7 +304,7 @@ LOS_COUNT               15:0   consecutive blocks that set or clear ``LOS``
 
 ``IRQ_STATUS`` and ``IRQ_ENABLE`` share one bit layout. A status bit is set
 by its event and stays set until software writes 1 to it. Bits 10 and 11 are
-reserved for the acquisition sequencer, and bits 31:12 are reserved.
+reserved for the acquisition sequencer, and bits 31:13 are reserved.
 
 =====  ===============  =============================================================
 Bit    Name             Set by
@@ -314,12 +315,13 @@ Bit    Name             Set by
 3      FRAME_UNLOCK     the frame synchronizer losing lock
 4      TR_OVERFLOW      the timing recovery repacker dropping a block
 5      EQ_SINGULARITY   the equalizer reloading its Y row after a singularity
-6      COMMIT_DONE      a commit finishing, the automatic one included
+6      COMMIT_DONE      a commit finishing, the automatic and reload ones included
 7      CPR_SLIP         a cycle slip corrected on either polarization
 8      CDC_SCAN_DONE    the dispersion scan finishing
 9      FOE_SEARCH_DONE  the frequency search finishing
 10     reserved         acquisition done (later release)
 11     reserved         acquisition timeout (later release)
+12     EQ_HEADER        a commit taking a same-header reload of the equalizer's Y row
 =====  ===============  =============================================================
 
 An event that reaches control in cycle t sets its status bit at the end of
@@ -393,6 +395,7 @@ EQ_GUARD.THRESHOLD           15:0   cross-correlation threshold of the guard
 EQ_GUARD.BLOCKS              23:16  blocks above the threshold that trigger a reload
 EQ_COMMAND.TAP_INIT          0      one-shot, taps back to centre spikes
 EQ_COMMAND.ROW_EXCHANGE      1      one-shot, swaps the X and Y rows
+EQ_COMMAND.Y_RELOAD          2      one-shot, reloads the Y row from the X row
 EQ_COMMAND.Y_SHIFT           7:4    one-shot, signed Y-row shift in symbols, 0 is none
 ===========================  =====  ==============================================
 
@@ -449,7 +452,7 @@ Status readbacks
 ~~~~~~~~~~~~~~~~
 
 The readbacks show each unit's status one cycle after it reaches control.
-A signed value alone in a register is sign-extended to 32 bits. The three
+A signed value alone in a register is sign-extended to 32 bits. The
 counters count events modulo 2^16, are cleared only by ``rst_n`` and keep
 counting through a soft reset.
 
@@ -462,7 +465,8 @@ CDC_SCAN_BETA                    31:0   best dispersion of the last scan, signed
 TR_CLOCK_OFFSET                  31:0   timing loop integrator, signed
 TR_OVERFLOW_COUNT                15:0   repacker overflows
 EQ_CENTROID                      31:0   tap centroid offset, signed
-EQ_SINGULARITY_COUNT             15:0   singularity reloads
+EQ_SINGULARITY_COUNT.GUARD       15:0   reloads triggered by the singularity guard
+EQ_SINGULARITY_COUNT.HEADER      31:16  same-header reloads taken by a commit
 FOE_FREQ                         31:0   frequency word in use, signed
 FS_STATUS.LOCK                   0      frame lock
 FS_STATUS.HEADER_FOUND           1      a header pair was reported since the last reset

@@ -54,22 +54,15 @@ never ran. The guard's lag search is therefore covered only by the
 bit-exact comparison of the existing equalizer tests, not by a test that
 provokes the case.
 
-The two reasons, found by running the C model on the test channels:
+The two reasons, found by running the C model on the test channels, are
+now corrected in the specification and the RTL:
 
-- The timing loop takes its tone error modulo a whole turn of the unwrapped
-  determinant phase (``e_t = wrap(U − A, 32)`` in the timing section). The
-  determinant fixes the phase only modulo half a symbol, and at LANES = 16
-  and 9 dB about 3% of blocks slip ``U`` by half a symbol, which then pulls
-  the loop, so the equalizer never converges and the frame synchronizer
-  never locks. The LANES = 128 build is much less exposed (smaller phase
-  noise per block). Taking the error modulo half a symbol (``wrap(U − A,
-  16)``) cures it in the model and the RTL, but it changes the loop's
-  behaviour under the fast drift that the timing test uses to force
-  repacker drops, and that test then no longer provokes two marker moves.
-  The correction is therefore not landed until the test stimulus is
-  reworked with it.
-- The reset step sizes in ``EQ_MU`` are too small (weaknesses below). The
-  end-to-end tests write 0x00080707.
+- The timing loop took its tone error modulo a whole turn of the unwrapped
+  determinant phase. The determinant fixes the phase only modulo half a
+  symbol, and at LANES = 16 and 9 dB about 3% of blocks slipped by half a
+  symbol and pulled the loop. The error is now taken modulo half a symbol.
+- The reset step sizes in ``EQ_MU`` were too small. The reset value is now
+  0x00080707, which forms the matched filter.
 
 With both corrected the remaining excess over the AWGN theory is 0.5 to
 1.5 dB. Pilot-only phase estimation over at most five references is the
@@ -139,15 +132,13 @@ Carrier delay line has no spare entry        The depth of the symbol delay line 
                                              same-address read and write, and one more reference stage
                                              would overwrite a block. No assertion covers it.
 Fixed-latency alignment without checks       The lock and sideband shifts beside the reference pipeline
-                                             in carrier recovery and the sequence shift in the front end
-                                             loops move every cycle and assume the latency of the
-                                             compaction, CORDIC and sum modules stays fixed.
-Unreset control flops                        ``drop_bits_q`` in the timing loop and ``lock_compact_q``
-                                             in carrier recovery are not reset. Their X values are masked
-                                             by a warm-up flag.
+                                             in carrier recovery move every cycle and assume the latency
+                                             of the compaction and CORDIC modules stays fixed.
+Unreset control flops                        ``lock_compact_q`` in carrier recovery is not reset. Its X
+                                             value is masked by a warm-up flag.
 Pure delays in flops                         Two delays of nine stages (carrier reference sideband,
-                                             demapper noise copy) and the equalizer's nine-stage
-                                             sideband sit in flops, over the eight-stage rule.
+                                             demapper noise copy) sit in flops, over the eight-stage
+                                             rule.
 Stages over the clock budget (estimates)     Prefix counts over 128 lanes in compaction, packing and
                                              phase interpolation (about 3 to 3.5 ns), the frame mask
                                              ladder, the tap update loop, the flywheel's lane search,
@@ -163,10 +154,10 @@ Frequency error clips at LANES = 16 and 8    The pilot frequency error is a 24-b
                                              about 10 MHz of residual offset at LANES = 16 and 5 MHz at
                                              8 (S = 128), so the tracking loop sees a clipped error in
                                              the CI and layout builds.
-Same-header reload of the Y row              The guard does not act when the frame synchronizer finds
-                                             one header on both outputs, because the equalizer has no
-                                             input for that event. It needs a one-shot ``eq_cfg_t``
-                                             field driven by control.
+Same-header report                           Control and the equalizer reload the Y row on
+                                             ``fs_status_t.same_header``, but the frame synchronizer
+                                             does not raise it yet (the field stays 0), so the reload
+                                             is reached only through ``EQ_COMMAND.Y_RELOAD``.
 Stale gradients after a command              CMA and RDE gradients formed before a command still land
                                              up to 32 blocks after it, as the equalizer section says.
 Late decision errors are dropped             A decision error that arrives after its update block is
@@ -198,11 +189,11 @@ Repeated logic                               Prefix compaction is written three 
 Comment style                                About half the comments are short labels, against the
                                              house style's three quarters, and five stage-suffix
                                              schemes are in use.
-Reset step sizes of the equalizer            The reset value of ``EQ_MU`` (0x000D0C0C) leaves the taps near
-                                             the centre spike for many frames, with about 40% of tap energy
-                                             out of band, which costs about 2.5 dB (C model at LANES = 16).
-                                             0x00080707 forms the matched filter. The reset value has not
-                                             been changed yet.
+Reset values at LANES = 8                     The reset ``EQ_MU`` (0x00080707) and ``TR_GAIN``
+                                             (0x0E060A04) lock and hold at LANES = 128 and 16 on the
+                                             seeded channels in the C model. At LANES = 8 no step size
+                                             or loop gain tried held lock on QPSK at 9 dB: the clock
+                                             integrator runs to its rail after frame lock.
 Timing acquisition gains at LANES = 16       With the reset acquisition gains the clock integrator wanders
                                              by ±50 ppm at LANES = 16 and 9 dB, and lock was lost once in
                                              a model run that kept them after lock.

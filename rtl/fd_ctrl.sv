@@ -81,6 +81,8 @@ module fd_ctrl
   // Commit, loss of signal, interrupts
   logic commit_cfg_copy;
   logic commit_cfg_finish;
+  logic commit_cfg_reload;
+  logic commit_regs_reload_pending;
   /* verilator lint_off UNUSED */
   // Only the bound checker reads the sequencer state
   commit_state_e commit_state;
@@ -94,6 +96,7 @@ module fd_ctrl
   irq_vec_t irq_regs_status;
   event_count_t tr_overflow_count_q;
   event_count_t eq_singularity_count_q;
+  event_count_t eq_header_count_q;
   event_count_t slip_count_x_q;
   event_count_t slip_count_y_q;
 
@@ -170,6 +173,7 @@ module fd_ctrl
       .apb_cfg_wstrb     (apb_regs_wstrb),
       .commit_cfg_copy   (commit_cfg_copy),
       .commit_cfg_finish (commit_cfg_finish),
+      .commit_cfg_reload (commit_cfg_reload),
       .cfg_active        (cfg_active),
       .cfg_regs_read_word(cfg_regs_read_word),
       .cfg_regs_read_hit (cfg_regs_read_hit)
@@ -190,6 +194,7 @@ module fd_ctrl
       .cfg_regs_read_hit               (cfg_regs_read_hit),
       .commit_regs_busy                (commit_regs_busy),
       .commit_regs_pending             (commit_regs_pending),
+      .commit_regs_reload_pending      (commit_regs_reload_pending),
       .los_regs_los                    (los_regs_los),
       .irq_regs_status                 (irq_regs_status),
       .status_regs_fe_power            (fe_power_q),
@@ -201,6 +206,7 @@ module fd_ctrl
       .status_regs_header_found        (header_found_q),
       .status_regs_tr_overflow_count   (tr_overflow_count_q),
       .status_regs_eq_singularity_count(eq_singularity_count_q),
+      .status_regs_eq_header_count     (eq_header_count_q),
       .status_regs_slip_count_x        (slip_count_x_q),
       .status_regs_slip_count_y        (slip_count_y_q),
       .regs_commit_go                  (regs_commit_go),
@@ -221,11 +227,14 @@ module fd_ctrl
       .cdc_commit_bank_ready      (cdc_status_q.bank_ready),
       .fe_commit_marked           (fe_marked_q),
       .dm_commit_done             (dm_commit_done_q),
+      .fs_commit_same_header      (fs_status_q.same_header),
       .commit_cfg_copy            (commit_cfg_copy),
       .commit_cfg_finish          (commit_cfg_finish),
+      .commit_cfg_reload          (commit_cfg_reload),
       .commit_state               (commit_state),
       .commit_regs_busy           (commit_regs_busy),
       .commit_regs_pending        (commit_regs_pending),
+      .commit_regs_reload_pending (commit_regs_reload_pending),
       .ctrl_cdc_prepare           (ctrl_cdc_prepare),
       .ctrl_fe_commit             (ctrl_fe_commit)
   );
@@ -255,6 +264,7 @@ module fd_ctrl
     event_irq_set[IRQ_CPR_SLIP] = cpr_status_q.slip_x | cpr_status_q.slip_y;
     event_irq_set[IRQ_CDC_SCAN_DONE] = cdc_status_q.scan_done;
     event_irq_set[IRQ_FOE_SEARCH_DONE] = foe_status_q.search_done;
+    event_irq_set[IRQ_EQ_HEADER] = commit_cfg_reload;
   end
 
   fd_ctrl_irq u_irq (
@@ -281,6 +291,14 @@ module fd_ctrl
       eq_singularity_count_q <= '0;
     end else if (eq_status_q.singularity) begin
       eq_singularity_count_q <= eq_singularity_count_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eq_header_count_q <= '0;
+    end else if (commit_cfg_reload) begin
+      eq_header_count_q <= eq_header_count_q + 1'b1;
     end
   end
 

@@ -14,6 +14,7 @@ module fd_ctrl_cfg
     input  reg_strb_t apb_cfg_wstrb,
     input  logic      commit_cfg_copy,
     input  logic      commit_cfg_finish,
+    input  logic      commit_cfg_reload,
     output cfg_set_t  cfg_active,
     output reg_word_t cfg_regs_read_word,
     output logic      cfg_regs_read_hit
@@ -100,6 +101,7 @@ module fd_ctrl_cfg
       ADDR_EQ_COMMAND: begin
         word[0]   = cfg.eq.tap_init;
         word[1]   = cfg.eq.row_exchange;
+        word[2]   = cfg.eq.y_reload;
         word[7:4] = cfg.eq.y_shift;
       end
       ADDR_FOE_FREQ_BASE: word = cfg.foe.freq_base;
@@ -220,6 +222,7 @@ module fd_ctrl_cfg
         ADDR_EQ_COMMAND: begin
           shadow_d.eq.tap_init = merged_word[0];
           shadow_d.eq.row_exchange = merged_word[1];
+          shadow_d.eq.y_reload = merged_word[2];
           shadow_d.eq.y_shift = merged_word[7:4];
         end
         ADDR_FOE_FREQ_BASE: shadow_d.foe.freq_base = merged_word;
@@ -274,12 +277,17 @@ module fd_ctrl_cfg
   always_comb begin
     if (commit_cfg_copy) begin
       active_d = shadow_q;
-    end else begin
+    end else if (commit_cfg_finish) begin
       active_d = clear_one_shots(active_q);
+    end else begin
+      active_d = active_q;
+    end
+    if (commit_cfg_reload) begin
+      active_d.eq.y_reload = 1'b1;
     end
   end
 
-  assign active_enable = commit_cfg_copy | commit_cfg_finish;
+  assign active_enable = commit_cfg_copy | commit_cfg_finish | commit_cfg_reload;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

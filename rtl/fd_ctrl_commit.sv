@@ -3,6 +3,9 @@
 // the front end to mark the next block it accepts. It stays busy until the
 // demapper reports that the marker has passed. A later request waits as one
 // pending flag, and after either reset the active set is committed once by itself.
+// A same-header report from the frame synchronizer waits in its own flag and is
+// served by the next commit that starts, which sets the equalizer's reload.
+
 module fd_ctrl_commit
   import fd_ctrl_pkg::*;
 (
@@ -13,11 +16,14 @@ module fd_ctrl_commit
     input  logic          cdc_commit_bank_ready,
     input  logic          fe_commit_marked,
     input  logic          dm_commit_done,
+    input  logic          fs_commit_same_header,
     output logic          commit_cfg_copy,
     output logic          commit_cfg_finish,
+    output logic          commit_cfg_reload,
     output commit_state_e commit_state,
     output logic          commit_regs_busy,
     output logic          commit_regs_pending,
+    output logic          commit_regs_reload_pending,
     output logic          ctrl_cdc_prepare,
     output logic          ctrl_fe_commit
 );
@@ -28,6 +34,8 @@ module fd_ctrl_commit
   logic [SEQUENCE_COUNT_W-1:0] count_d;
   logic pending_q;
   logic pending_d;
+  logic reload_q;
+  logic reload_d;
   logic start;
   logic prepare_q;
   logic fe_commit_d;
@@ -63,13 +71,15 @@ module fd_ctrl_commit
           end
         end
 
+        // A commit started by the reload flag alone keeps the active set, like
+        // the automatic one
         COMMIT_IDLE: begin
-          if (regs_commit_go | pending_q) begin
+          if (regs_commit_go | pending_q | reload_q) begin
             state_d = COMMIT_PREPARE;
             count_d = '0;
             pending_d = 1'b0;
             start = 1'b1;
-            commit_cfg_copy = 1'b1;
+            commit_cfg_copy = regs_commit_go | pending_q;
           end
         end
 
@@ -105,17 +115,24 @@ module fd_ctrl_commit
     end
   end
 
+  // Same-header reload request
+  assign commit_cfg_reload = start & reload_q;
+  assign reload_d = ~regs_commit_soft_reset_next
+                    & ((reload_q & ~commit_cfg_reload) | fs_commit_same_header);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= COMMIT_START;
       count_q <= '0;
       pending_q <= 1'b0;
+      reload_q <= 1'b0;
       prepare_q <= 1'b0;
       fe_commit_q <= 1'b0;
     end else begin
       state_q <= state_d;
       count_q <= count_d;
       pending_q <= pending_d;
+      reload_q <= reload_d;
       prepare_q <= start;
       fe_commit_q <= fe_commit_d;
     end
@@ -125,6 +142,7 @@ module fd_ctrl_commit
   assign commit_regs_busy = (state_q == COMMIT_START) | (state_q == COMMIT_PREPARE)
                             | (state_q == COMMIT_ARMED) | (state_q == COMMIT_MARKED);
   assign commit_regs_pending = pending_q;
+  assign commit_regs_reload_pending = reload_q;
   assign ctrl_cdc_prepare = prepare_q;
   assign ctrl_fe_commit = fe_commit_q;
 

@@ -69,6 +69,7 @@ package fd_ctrl_pkg;
   localparam int STATUS_LOS = 2;
   localparam int STATUS_FRAME_LOCK = 3;
   localparam int STATUS_SOFT_RESET = 4;
+  localparam int STATUS_RELOAD_PENDING = 5;
 
   // IRQ_STATUS and IRQ_ENABLE bits, 10 and 11 held for the acquisition sequencer
   localparam int IRQ_LOS_SET = 0;
@@ -81,9 +82,13 @@ package fd_ctrl_pkg;
   localparam int IRQ_CPR_SLIP = 7;
   localparam int IRQ_CDC_SCAN_DONE = 8;
   localparam int IRQ_FOE_SEARCH_DONE = 9;
-  localparam int IRQ_W = 10;
+  localparam int IRQ_EQ_HEADER = 12;
+  localparam int IRQ_W = 13;
 
   typedef logic [IRQ_W-1:0] irq_vec_t;
+
+  // Bits 10 and 11 stay reserved, so their enables read as 0
+  localparam irq_vec_t IRQ_IMPLEMENTED = 13'h13FF;
 
   // Event counters
   localparam int EVENT_COUNT_W = 16;
@@ -160,9 +165,10 @@ package fd_ctrl_pkg;
       tap_init: 1'b0,
       row_exchange: 1'b0,
       y_shift: 4'sd0,
-      mu_shift_cma: 5'd12,
-      mu_shift_rde: 5'd12,
-      mu_shift_dd: 5'd13,
+      y_reload: 1'b0,
+      mu_shift_cma: 5'd7,
+      mu_shift_rde: 5'd7,
+      mu_shift_dd: 5'd8,
       guard_enable: 1'b1,
       guard_threshold: 16'h8000,
       guard_blocks: 8'd64,
@@ -213,6 +219,7 @@ package fd_ctrl_pkg;
     cleared.eq.tap_init = 1'b0;
     cleared.eq.row_exchange = 1'b0;
     cleared.eq.y_shift = 4'sd0;
+    cleared.eq.y_reload = 1'b0;
     cleared.foe.search_start = 1'b0;
     return cleared;
   endfunction

@@ -19,6 +19,7 @@ module fd_ctrl_regs
     input  logic                               cfg_regs_read_hit,
     input  logic                               commit_regs_busy,
     input  logic                               commit_regs_pending,
+    input  logic                               commit_regs_reload_pending,
     input  logic                               los_regs_los,
     input  irq_vec_t                           irq_regs_status,
     input  logic         [        POWER_W-1:0] status_regs_fe_power,
@@ -33,6 +34,7 @@ module fd_ctrl_regs
     input  logic                               status_regs_header_found,
     input  event_count_t                       status_regs_tr_overflow_count,
     input  event_count_t                       status_regs_eq_singularity_count,
+    input  event_count_t                       status_regs_eq_header_count,
     input  event_count_t                       status_regs_slip_count_x,
     input  event_count_t                       status_regs_slip_count_y,
     output logic                               regs_commit_go,
@@ -124,7 +126,8 @@ module fd_ctrl_regs
     if (!rst_n) begin
       irq_enable_q <= '0;
     end else if (irq_enable_write) begin
-      irq_enable_q <= irq_vec_t'(merge_bytes(REG_W'(irq_enable_q), apb_regs_wdata, apb_regs_wstrb));
+      irq_enable_q <= irq_vec_t'(merge_bytes(REG_W'(irq_enable_q), apb_regs_wdata, apb_regs_wstrb))
+          & IRQ_IMPLEMENTED;
     end
   end
 
@@ -159,6 +162,7 @@ module fd_ctrl_regs
     status_word[STATUS_LOS] = los_regs_los;
     status_word[STATUS_FRAME_LOCK] = status_regs_fs.lock;
     status_word[STATUS_SOFT_RESET] = soft_reset_q;
+    status_word[STATUS_RELOAD_PENDING] = commit_regs_reload_pending;
   end
 
   assign lane_distance_word = LANE_DISTANCE_W'($signed(status_regs_fs.lane_distance));
@@ -180,7 +184,10 @@ module fd_ctrl_regs
       ADDR_TR_CLOCK_OFFSET: local_read_word = status_regs_tr.clock_offset;
       ADDR_TR_OVERFLOW_COUNT: local_read_word = REG_W'(status_regs_tr_overflow_count);
       ADDR_EQ_CENTROID: local_read_word = REG_W'($signed(status_regs_eq.centroid));
-      ADDR_EQ_SINGULARITY_COUNT: local_read_word = REG_W'(status_regs_eq_singularity_count);
+      ADDR_EQ_SINGULARITY_COUNT: begin
+        local_read_word[15:0]  = status_regs_eq_singularity_count;
+        local_read_word[31:16] = status_regs_eq_header_count;
+      end
       ADDR_FOE_FREQ: local_read_word = status_regs_foe.freq;
       ADDR_FS_STATUS: begin
         local_read_word[0] = status_regs_fs.lock;

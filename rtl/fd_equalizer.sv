@@ -3,7 +3,8 @@
 // gradients: CMA and RDE gradients come from the unit's own outputs and land
 // DELAY_EQ_SHORT blocks later, and DD gradients are formed when carrier
 // recovery returns a block's error and land DELAY_EQ_LONG blocks after it. A
-// singularity guard on the outputs reloads the Y row with the same short delay.
+// singularity guard on the outputs, or a reload command on a marked block,
+// reloads the Y row with the same short delay.
 module fd_equalizer
   import fd_pkg::*;
   import fd_equalizer_pkg::*;
@@ -26,6 +27,8 @@ module fd_equalizer
   localparam int LANE_LATENCY = 6;
   localparam int ERROR_LATENCY = 6;
   localparam int WINDOW_DELAY = LANE_LATENCY + ERROR_LATENCY;
+  // Cycles from the first register to the output, less the RAM read
+  localparam int SIDEBAND_DELAY = LANE_LATENCY + 1;
 
   localparam int RED_BLOCK_W = $bits(red_block_t);
   localparam int GRAD_SET_W = $bits(grad_set_t);
@@ -35,11 +38,22 @@ module fd_equalizer
     block_tag_t tag;
     eq_mode_e mode;
     format_e format;
-    logic center_enable;
     logic guard_enable;
     logic [15:0] guard_threshold;
     logic [7:0] guard_blocks;
   } block_ctl_t;
+
+  // The fields that the reduction and filter stages still need
+  typedef struct packed {
+    logic [SEQ_W-1:0] seq;
+    eq_mode_e mode;
+    logic center_enable;
+  } stage_ctl_t;
+
+  typedef struct packed {
+    logic [SEQ_W-1:0] seq;
+    logic center_enable;
+  } filter_ctl_t;
 
   typedef struct packed {
     logic dd;
@@ -100,6 +114,7 @@ module fd_equalizer
   logic centroid_valid;
   logic [MIRROR_W-1:0] centroid_mirror;
 
+  logic [SHORT_ADDR_W-1:0] own_slot;
   logic short_write;
   grad_tag_t short_gradient_tag;
   logic [SHORT_ADDR_W-1:0] short_write_addr;
@@ -109,6 +124,7 @@ module fd_equalizer
   grad_set_t long_write_gradient;
 
   // Both depths divide the seq range, so the low seq bits address a slot
+  assign own_slot        = tr_eq_tag.seq[SHORT_ADDR_W-1:0];
   assign short_read_addr = tr_eq_tag.seq[SHORT_ADDR_W-1:0] - SHORT_ADDR_W'(DELAY_EQ_SHORT);
   assign long_read_addr  = tr_eq_tag.seq[LONG_ADDR_W-1:0] - LONG_ADDR_W'(DELAY_EQ_LONG);
 
@@ -120,13 +136,16 @@ module fd_equalizer
       reload_q     <= '0;
       mirror_q     <= '0;
     end else begin
+      // A block's own slot is the one its update read frees, so a reload
+      // command is written over the cleared flag in the same cycle
       if (tr_eq_valid) begin
         short_flag_q[short_read_addr] <= 1'b0;
         long_flag_q[long_read_addr]   <= 1'b0;
         reload_q[short_read_addr]     <= 1'b0;
+        reload_q[own_slot]            <= in_marked && block_cfg.y_reload;
       end
-      if (guard_valid) begin
-        reload_q[guard_slot] <= guard_trigger;
+      if (guard_valid && guard_trigger) begin
+        reload_q[guard_slot] <= 1'b1;
       end
       if (centroid_valid) begin
         mirror_q[centroid.seq[SHORT_ADDR_W-1:0]] <= centroid_mirror;
@@ -147,6 +166,7 @@ module fd_equalizer
   window_block_t window_r1;
   block_ctl_t ctl_r1;
   logic valid_r1;
+  logic center_enable_r1;
   logic tap_init_r1;
   logic row_exchange_r1;
   logic freeze_r1;
@@ -178,11 +198,11 @@ module fd_equalizer
           tag: tr_eq_tag,
           mode: block_cfg.mode,
           format: block_cfg.format,
-          center_enable: block_cfg.center_enable,
           guard_enable: block_cfg.guard_enable,
           guard_threshold: block_cfg.guard_threshold,
           guard_blocks: block_cfg.guard_blocks
       };
+      center_enable_r1 <= block_cfg.center_enable;
       tap_init_r1 <= in_marked && block_cfg.tap_init;
       row_exchange_r1 <= in_marked && block_cfg.row_exchange;
       freeze_r1 <= block_cfg.freeze;
@@ -201,7 +221,7 @@ module fd_equalizer
   // Reduced window
   window_block_t window_r2;
   red_block_t red_r2;
-  block_ctl_t ctl_r2;
+  stage_ctl_t ctl_r2;
   logic valid_r2;
 
   always_ff @(posedge clk) begin
@@ -211,19 +231,19 @@ module fd_equalizer
         red_r2.x[i] <= reduce_sample(window_r1.x[i]);
         red_r2.y[i] <= reduce_sample(window_r1.y[i]);
       end
-      ctl_r2 <= ctl_r1;
+      ctl_r2 <= '{seq: ctl_r1.tag.seq, mode: ctl_r1.mode, center_enable: center_enable_r1};
     end
   end
 
   // Filter input
   window_block_t window_r3;
-  block_ctl_t ctl_r3;
+  filter_ctl_t ctl_r3;
   logic valid_r3;
 
   always_ff @(posedge clk) begin
     if (valid_r2) begin
       window_r3 <= window_r2;
-      ctl_r3 <= ctl_r2;
+      ctl_r3 <= '{seq: ctl_r2.seq, center_enable: ctl_r2.center_enable};
     end
   end
 
@@ -291,23 +311,26 @@ module fd_equalizer
     );
   end
 
-  // Output sideband beside the lanes
+  // Output sideband beside the lanes, a fixed delay in a RAM addressed by cycle
   logic [LANE_LATENCY-1:0] out_valid_q;
-  block_ctl_t [LANE_LATENCY-1:0] out_ctl_q;
+  logic [WINDOW_DELAY_ADDR_W-1:0] cycle_q;
+  block_ctl_t out_ctl;
 
-  always_ff @(posedge clk) begin
-    if (valid_r3) begin
-      out_ctl_q[0] <= ctl_r3;
-    end
-    for (int stage = 1; stage < LANE_LATENCY; stage++) begin
-      if (out_valid_q[stage-1]) begin
-        out_ctl_q[stage] <= out_ctl_q[stage-1];
-      end
-    end
-  end
+  fd_ram_1r1w #(
+      .WIDTH($bits(block_ctl_t)),
+      .DEPTH(WINDOW_DELAY_DEPTH)
+  ) u_sideband_delay (
+      .clk         (clk),
+      .write_enable(valid_r1),
+      .write_addr  (cycle_q),
+      .write_data  (ctl_r1),
+      .read_enable (1'b1),
+      .read_addr   (cycle_q - WINDOW_DELAY_ADDR_W'(SIDEBAND_DELAY)),
+      .read_data   (out_ctl)
+  );
 
   assign eq_foe_valid = out_valid_q[LANE_LATENCY-1];
-  assign eq_foe_tag   = out_ctl_q[LANE_LATENCY-1].tag;
+  assign eq_foe_tag   = out_ctl.tag;
 
   // CMA and RDE errors
   err_block_t short_error;
@@ -319,8 +342,8 @@ module fd_equalizer
         .rst_n    (rst_n),
         .in_valid (eq_foe_valid),
         .in_symbol(eq_foe_block.x[lane]),
-        .in_mode  (out_ctl_q[LANE_LATENCY-1].mode),
-        .in_format(out_ctl_q[LANE_LATENCY-1].format),
+        .in_mode  (out_ctl.mode),
+        .in_format(out_ctl.format),
         .out_error(short_error.x[lane])
     );
 
@@ -329,20 +352,19 @@ module fd_equalizer
         .rst_n    (rst_n),
         .in_valid (eq_foe_valid),
         .in_symbol(eq_foe_block.y[lane]),
-        .in_mode  (out_ctl_q[LANE_LATENCY-1].mode),
-        .in_format(out_ctl_q[LANE_LATENCY-1].format),
+        .in_mode  (out_ctl.mode),
+        .in_format(out_ctl.format),
         .out_error(short_error.y[lane])
     );
   end
 
   // Reduced window delayed to meet the errors
-  logic [WINDOW_DELAY_ADDR_W-1:0] cycle_q;
   window_delay_word_t window_delay_write;
   window_delay_word_t window_delay_read;
 
   assign window_delay_write = '{
           tag: '{
-              seq: ctl_r2.tag.seq,
+              seq: ctl_r2.seq,
               apply: (ctl_r2.mode == EQ_CMA) || (ctl_r2.mode == EQ_RDE),
               rde: ctl_r2.mode == EQ_RDE
           },
@@ -392,7 +414,7 @@ module fd_equalizer
   ) u_delay_line (
       .clk         (clk),
       .write_enable(valid_r2),
-      .write_addr  (ctl_r2.tag.seq[LONG_ADDR_W-1:0]),
+      .write_addr  (ctl_r2.seq[LONG_ADDR_W-1:0]),
       .write_data  ({ctl_r2.mode == EQ_DD, red_r2}),
       .read_enable (cpr_eq_error.valid),
       .read_addr   (cpr_eq_error.seq[LONG_ADDR_W-1:0]),
@@ -450,7 +472,7 @@ module fd_equalizer
       .clk         (clk),
       .rst_n       (rst_n),
       .in_valid    (valid_r3),
-      .in_seq      (ctl_r3.tag.seq),
+      .in_seq      (ctl_r3.seq),
       .in_enable   (ctl_r3.center_enable),
       .in_coef     (coef),
       .out_centroid(centroid),
@@ -466,9 +488,9 @@ module fd_equalizer
       .rst_n       (rst_n),
       .in_valid    (eq_foe_valid),
       .in_slot     (eq_foe_tag.seq[SHORT_ADDR_W-1:0]),
-      .in_enable   (out_ctl_q[LANE_LATENCY-1].guard_enable),
-      .in_threshold(out_ctl_q[LANE_LATENCY-1].guard_threshold),
-      .in_blocks   (out_ctl_q[LANE_LATENCY-1].guard_blocks),
+      .in_enable   (out_ctl.guard_enable),
+      .in_threshold(out_ctl.guard_threshold),
+      .in_blocks   (out_ctl.guard_blocks),
       .in_block    (eq_foe_block),
       .out_valid   (guard_valid),
       .out_slot    (guard_slot),

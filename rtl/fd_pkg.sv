@@ -169,6 +169,7 @@ package fd_pkg;
     logic tap_init;
     logic row_exchange;
     logic signed [3:0] y_shift;
+    logic y_reload;
     logic [4:0] mu_shift_cma;
     logic [4:0] mu_shift_rde;
     logic [4:0] mu_shift_dd;
@@ -237,6 +238,7 @@ package fd_pkg;
   } foe_status_t;
 
   typedef struct packed {
+    logic same_header;
     logic lock;
     logic locked_event;
     logic unlocked_event;

@@ -87,6 +87,42 @@ state to START at the end of cycle w, so the automatic commit's
 cycle w + 3, through its two-flop synchronizer. A ``COMMIT.GO`` in START or
 HOLD sets ``COMMIT_PENDING``, and that commit runs after the automatic one.
 
+Same-header reload
+------------------
+
+When the frame synchronizer finds one reference's header on both outputs,
+both outputs carry the same transmitted polarization and the equalizer's Y
+row has to be rebuilt from the X row. The frame synchronizer reports this
+with a one-cycle ``fs_ctrl_status.same_header``. Control turns it into a
+one-shot reload command that travels with a commit, so the reload lands on a
+block that the reference model can name.
+
+Control keeps one request flag, 0 after ``rst_n`` and shown as
+``STATUS.RELOAD_PENDING``. A ``same_header`` pulse seen in cycle t sets it at
+the end of cycle t. Further pulses while it is set merge into it.
+
+The sequencer treats the flag as one more reason to start a commit. In IDLE
+a commit starts when a ``COMMIT.GO`` write completes, ``COMMIT_PENDING`` is
+set or the request flag is set. Every commit that starts while the flag is
+set (the automatic one included) serves it in its copy cycle t:
+
+* ``eq_cfg_t.y_reload`` of the active copy is set at the end of cycle t, on
+  top of whatever else the commit loads,
+* the request flag clears, unless a new pulse is seen in cycle t, which
+  stays pending for the next commit,
+* ``EQ_SINGULARITY_COUNT.HEADER`` adds one and ``IRQ_STATUS.EQ_HEADER`` is
+  set at the same edge.
+
+A commit started by the flag alone is a reload commit. It runs like the
+automatic commit: the active registers keep their values apart from
+``y_reload``, and the shadows are untouched. Like every commit it ends
+with ``COMMIT_DONE``, and ``y_reload`` clears with the other one-shot
+fields of the active copy. A software write of ``EQ_COMMAND.Y_RELOAD`` takes
+the ordinary commit path and is not counted.
+
+While ``CONTROL.SOFT_RESET`` is set the request flag is held at 0, because
+the datapath it refers to is being reset.
+
 Loss of signal
 --------------
 
@@ -134,6 +170,7 @@ FRAME_LOCK         ``fs_ctrl_status.locked_event``
 FRAME_UNLOCK       ``fs_ctrl_status.unlocked_event``
 TR_OVERFLOW        ``tr_ctrl_status.overflow``
 EQ_SINGULARITY     ``eq_ctrl_status.singularity``
+EQ_HEADER          a commit serving a same-header request, as above
 COMMIT_DONE        a commit ends in MARKED as above
 CPR_SLIP           ``cpr_ctrl_status.slip_x`` or ``slip_y``
 CDC_SCAN_DONE      ``cdc_ctrl_status.scan_done``
@@ -142,7 +179,9 @@ FOE_SEARCH_DONE    ``foe_ctrl_status.search_done``
 
 The counters ``TR_OVERFLOW_COUNT``, ``EQ_SINGULARITY_COUNT`` and
 ``CPR_SLIP_COUNT`` add one for each pulse of their event, at the same edge as
-the status bit.
+the status bit. ``EQ_SINGULARITY_COUNT.GUARD`` counts ``eq_ctrl_status.singularity``
+and ``EQ_SINGULARITY_COUNT.HEADER`` counts the commits that serve a reload
+request.
 
 Resets
 ------

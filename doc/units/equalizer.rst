@@ -7,7 +7,7 @@ gives ``LANES`` output symbols per polarization, one per symbol time. The 60
 taps sit in flops and adapt once per valid block from gradients summed over
 the block, with the constant modulus (CMA) or radius directed (RDE) error
 formed inside the unit, or with the decision error that carrier recovery
-returns (DD). The tap-energy centroid of the X row goes back to timing
+returns (DD). The tap-energy centroid of both rows goes back to timing
 recovery on every valid block.
 
 Formats
@@ -136,7 +136,7 @@ block. A block either takes tap commands or takes gradient steps, never both.
 
 Commands act when ``t`` is the marked block and its loaded copy has
 ``tap_init`` or ``row_exchange`` set or a non-zero ``y_shift``, or when a
-Y-row reload is due on ``t`` (see Singularity guard). They are applied in
+Y-row reload is due on ``t`` (see Singularity guard and Same-header reload). They are applied in
 this order, and the steps due on ``t`` are then discarded:
 
 1. ``tap_init`` replaces every tap by the centre spike,
@@ -185,20 +185,34 @@ Centroid
 --------
 
 The centroid is taken from the coefficients of the taps used for block
-``t``, over the X row::
+``t``. The tap energies of the two rows are::
 
-   E[j] = cXX[j].re² + cXX[j].im² + cXY[j].re² + cXY[j].im²
-   D    = Σ_j E[j]
-   N    = Σ_j (j − 7) · E[j]
-   r    = sign(N) · floor(16 · |N| / D)
+   EX[j] = cXX[j].re² + cXX[j].im² + cXY[j].re² + cXY[j].im²
+   EY[j] = cYX[j].re² + cYX[j].im² + cYY[j].re² + cYY[j].im²
+
+For an energy ``E[j]``, with exact sums::
+
+   D = Σ_j E[j]
+   N = Σ_j (j − 7) · E[j]
+   r = sign(N) · floor(16 · |N| / D)
 
 ``r`` is the distance of the energy centroid from tap 7 in units of 1/32
 symbol, truncated toward zero, and lies in −112 … 112. A positive ``r``
-means the energy sits on the later taps (higher ``j``). The unit sends ``r``
-on every valid block as ``eq_tr_centroid`` with the ``seq`` of block ``t``,
-or 0 when ``D`` is 0 or ``center_enable`` is clear in the configuration of
-block ``t``. ``eq_ctrl_status.centroid`` holds the last value sent. The unit
-uses no divide operator. The quotient is found bit by bit in a pipeline.
+means the energy sits on the later taps (higher ``j``). The unit forms it
+twice per block:
+
+* ``r`` from ``E[j] = EX[j] + EY[j]``, both rows, goes to timing recovery.
+  With DGD the two rows sit on either side of the mean timing, which is what
+  the determinant tone of timing recovery follows, so their joint centroid
+  stays at the centre while one row alone would sit half the DGD off it.
+* ``rX`` from ``E[j] = EX[j]``, the X row alone, gives the mirror index of a
+  Y-row reload (see Singularity guard).
+
+The unit sends ``r`` on every valid block as ``eq_tr_centroid`` with the
+``seq`` of block ``t``, or 0 when ``D`` of both rows is 0 or
+``center_enable`` is clear in the configuration of block ``t``.
+``eq_ctrl_status.centroid`` holds the last value sent. The unit uses no
+divide operator. Each quotient is found bit by bit in a pipeline.
 
 Singularity guard
 -----------------
@@ -231,14 +245,30 @@ adds one, and when the count reaches ``guard_blocks`` (or 1 when
 ``guard_blocks`` is 0) the block triggers and the count returns to 0. A
 trigger on block ``s`` sets ``eq_ctrl_status.singularity`` for one cycle and
 makes a reload due on block ``seq(s) + DELAY_EQ_SHORT``. Its mirror index is
-``m = 14 + floor((r + 4) / 8)`` from the centroid ``r`` of block ``s`` (before
-``center_enable`` is applied), or 14 when ``D`` is 0. That reflects the X row
+``m = 14 + floor((rX + 4) / 8)`` from the X-row centroid ``rX`` of block
+``s`` (before ``center_enable`` is applied), or 14 when ``D`` of the X row
+is 0. That reflects the X row
 about its own centroid, rounded to half a symbol, so that both outputs keep
 the same symbol timing.
 
-The guard should also act when the frame synchronizer finds the same header
-on both outputs. The unit has no input for that event and ``eq_cfg_t`` has no
-command field for a reload, so that case is not covered.
+Same-header reload
+------------------
+
+The guard cannot see every singular case from the outputs alone. When the
+frame synchronizer finds one header on both outputs, control issues a
+commit whose copy has ``y_reload`` set (see the control section), and
+software can set it through ``EQ_COMMAND.Y_RELOAD``. A marked block ``t``
+whose loaded copy has ``y_reload`` set acts exactly like a guard trigger on
+``t``: a reload is due on block ``seq(t) + DELAY_EQ_SHORT`` with the mirror
+index ``m`` from the X-row centroid ``rX`` of block ``t`` itself. The marked block's
+own commands act first, so with ``tap_init`` on the same block ``rX`` is 0
+and ``m`` is 14. No singularity pulse is raised. If the guard also triggers
+on ``t``, the one reload due on ``seq(t) + DELAY_EQ_SHORT`` serves both.
+
+For example, a commit marks block 500 at LANES = 16 with ``y_reload`` set
+while the X row's energy sits half a symbol late (``rX`` = 16, so ``m`` =
+16). Block 532 then takes no gradient steps, and its Y row becomes the
+conjugate, time-reversed orthogonal of the X row mirrored about tap 8.
 
 Configuration
 -------------
@@ -246,8 +276,8 @@ Configuration
 The unit keeps one copy of ``eq_cfg_t``. It loads the copy from
 ``ctrl_eq_cfg`` on the block whose ``commit`` bit is set, before processing
 that block, and on every cycle while ``rst_n`` is low. ``tap_init``,
-``row_exchange`` and ``y_shift`` act only on the marked block that loads
-them. Every other field applies to every block from the marked one on.
+``row_exchange``, ``y_shift`` and ``y_reload`` act only on the marked block
+that loads them. Every other field applies to every block from the marked one on.
 
 Because the RDE rings follow the format in the copy, a format change in
 traffic should be made in DD mode.

@@ -180,7 +180,7 @@ Centroid
 --------
 
 The equalizer returns its centroid offset ``c`` (1/32 symbol, positive when
-the tap energy sits on later taps) tagged with the output ``seq``. The loop
+the tap energy of both rows sits on later taps) tagged with the output ``seq``. The loop
 runs on input blocks, so we map input block ``n`` to an output block number
 from blocks that have certainly passed the repacker::
 

@@ -16,6 +16,8 @@ module fd_ctrl_checker
     input logic          commit_regs_pending,
     input logic          commit_cfg_copy,
     input logic          commit_cfg_finish,
+    input logic          commit_cfg_reload,
+    input logic          commit_regs_reload_pending,
     input logic          regs_commit_soft_reset_next,
     input irq_vec_t      event_irq_set,
     input irq_vec_t      irq_regs_status,
@@ -41,6 +43,7 @@ module fd_ctrl_checker
   cfg_set_t active_past_q;
   logic copy_q;
   logic finish_q;
+  logic reload_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -57,6 +60,7 @@ module fd_ctrl_checker
       active_past_q <= CFG_RESET;
       copy_q <= 1'b0;
       finish_q <= 1'b0;
+      reload_q <= 1'b0;
     end else begin
       checking_q <= 1'b1;
       prepare_q <= ctrl_cdc_prepare;
@@ -77,6 +81,7 @@ module fd_ctrl_checker
       active_past_q <= cfg_active;
       copy_q <= commit_cfg_copy;
       finish_q <= commit_cfg_finish;
+      reload_q <= commit_cfg_reload;
     end
   end
 
@@ -120,6 +125,22 @@ module fd_ctrl_checker
                    || commit_state != COMMIT_IDLE || regs_commit_soft_reset_next
                    || commit_cfg_copy);
 
+  // Same-header reload
+  reload_served_at_commit_start :
+  assert property (@(posedge clk) !checking_q || !commit_cfg_reload
+                   || commit_state == COMMIT_IDLE || commit_state == COMMIT_START);
+
+  reload_request_starts_when_idle :
+  assert property (@(posedge clk) !checking_q || !commit_regs_reload_pending
+                   || commit_state != COMMIT_IDLE || regs_commit_soft_reset_next
+                   || commit_cfg_reload);
+
+  reload_request_clear_in_soft_reset :
+  assert property (@(posedge clk) !checking_q || !ctrl_soft_reset || !commit_regs_reload_pending);
+
+  reload_reaches_active_copy :
+  assert property (@(posedge clk) !checking_q || !reload_q || cfg_active.eq.y_reload);
+
   // Soft reset
   soft_reset_clears_busy :
   assert property (@(posedge clk) !checking_q || !ctrl_soft_reset || !commit_regs_busy);
@@ -140,7 +161,8 @@ module fd_ctrl_checker
 
   // Active configuration
   active_changes_at_commit :
-  assert property (@(posedge clk) !checking_q || cfg_active == active_past_q || copy_q || finish_q);
+  assert property (@(posedge clk) !checking_q || cfg_active == active_past_q || copy_q || finish_q
+                   || reload_q);
 
   active_formats_agree :
   assert property (@(posedge clk) !checking_q || cfg_active.eq.format == cfg_active.frame.format);
@@ -168,6 +190,8 @@ bind fd_ctrl fd_ctrl_checker u_ctrl_checker (
     .commit_regs_pending        (commit_regs_pending),
     .commit_cfg_copy            (commit_cfg_copy),
     .commit_cfg_finish          (commit_cfg_finish),
+    .commit_cfg_reload          (commit_cfg_reload),
+    .commit_regs_reload_pending (commit_regs_reload_pending),
     .regs_commit_soft_reset_next(regs_commit_soft_reset_next),
     .event_irq_set              (event_irq_set),
     .irq_regs_status            (irq_regs_status),

@@ -446,6 +446,7 @@ module tb_equalizer;
     eq_cfg_t cfg;
     real modulus_start;
     real modulus_end;
+    int reloads_before;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -588,6 +589,22 @@ module tb_equalizer;
     commit(cfg);
     cfg.tap_init = 1'b0;
     traffic(100);
+
+    // Reload commands as control issues them for a same-header report, alone and after a
+    // tap init on the same block, each landing DELAY_EQ_SHORT blocks after its marker
+    reloads_before = fd_dpi_eq_count(5);
+    cfg.y_reload = 1'b1;
+    commit(cfg);
+    cfg.y_reload = 1'b0;
+    traffic(DELAY_EQ_SHORT + 20);
+    cfg.tap_init = 1'b1;
+    cfg.y_reload = 1'b1;
+    commit(cfg);
+    cfg.tap_init = 1'b0;
+    cfg.y_reload = 1'b0;
+    traffic(DELAY_EQ_SHORT + 20);
+    check(fd_dpi_eq_count(5) == reloads_before + 2, $sformatf(
+          "two commanded reloads, model counted %0d", fd_dpi_eq_count(5) - reloads_before));
 
     // Singularity guard: both inputs carry one polarization, then a reload of the Y row
     cfg.guard_enable = 1'b1;
