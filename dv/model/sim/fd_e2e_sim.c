@@ -42,6 +42,8 @@ typedef struct {
   uint32_t write_address[16];
   uint32_t write_data[16];
   int cma_only;
+  int correct;
+  int start_symbol;
   int verbose;
 } options_t;
 
@@ -53,6 +55,8 @@ static int monitor;
 static int64_t lock_losses;
 static int last_lock;
 static int64_t drops_seen;
+static int64_t pairs_seen;
+static int64_t corrections;
 static int64_t integrator_min = INT64_MAX;
 static int64_t integrator_max = INT64_MIN;
 
@@ -134,11 +138,15 @@ static void step(void) {
     if (integrator > integrator_max) integrator_max = integrator;
   }
   last_lock = framesync()->lock;
+  if (framesync()->status.header_found) pairs_seen++;
   if (options.verbose && cycles % (FD_FRAME_LEN / fd_lanes / 4) == 0)
-    printf("cycle %lld lock %d clock %.1f ppm accumulator %lld centroid %d drops %llu\n", (long long)cycles,
-           framesync()->lock, (double)timing()->integrator * 1e6 / (33554432.0 * options.lanes),
-           (long long)timing()->accumulator, (int)equalizer()->status.centroid,
-           (unsigned long long)timing()->drops);
+    printf("cycle %lld lock %d hits %u misses %u swap %d lane distance %d clock %.1f ppm accumulator %lld "
+           "centroid %d drops %llu guard %u reloads %u\n",
+           (long long)cycles, framesync()->lock, framesync()->hits, framesync()->misses,
+           framesync()->status.swap, framesync()->status.lane_distance,
+           (double)timing()->integrator * 1e6 / (33554432.0 * options.lanes), (long long)timing()->accumulator,
+           (int)equalizer()->status.centroid, (unsigned long long)timing()->drops, equalizer()->guard_triggers,
+           equalizer()->reloads);
   cycles++;
 }
 
@@ -158,11 +166,30 @@ static void commit(void) {
   run_cycles(8);
 }
 
+/* Software steps of acquisition: a swapped pair takes a row exchange, a skewed one a Y-row shift.
+ * Each correction waits for a pair reported after it. */
 static int wait_lock(int frames) {
   int64_t limit = (int64_t)frames * FD_FRAME_LEN / fd_lanes;
   int64_t i;
+  int64_t pairs_used = 0;
   for (i = 0; i < limit; i += 16) {
     if (framesync()->lock) return 1;
+    if (options.correct && pairs_seen > pairs_used) {
+      const fd_fs_status_t *status = &framesync()->status;
+      uint32_t command = 0;
+      if (status->swap) command = 0x2;
+      else if (status->lane_distance != 0 && status->lane_distance >= -8 && status->lane_distance <= 7)
+        command = ((uint32_t)status->lane_distance & 0xFu) << 4;
+      pairs_used = pairs_seen + 1;
+      if (command != 0) {
+        if (options.verbose)
+          printf("cycle %lld correction EQ_COMMAND 0x%02x (swap %d, lane distance %d)\n", (long long)cycles, command,
+                 status->swap, status->lane_distance);
+        write_register(0x1CC, command);
+        commit();
+        corrections++;
+      }
+    }
     run_cycles(16);
   }
   return framesync()->lock;
@@ -175,8 +202,8 @@ static void usage(void) {
           "  [--phi P] [--dgd D] [--dgd-axis A] [--rolloff R] [--adc-rms R] [--no-noise]\n"
           "  [--eq-mu HEX] [--tr-gain HEX] [--frame-cpr HEX] [--tr-control HEX] [--eq-control HEX]\n"
           "  [--foe-control HEX] [--reg ADDRESS=VALUE]..."
-          "  [--cma-only]"
-          "  [--acquire-frames N] [--verbose]\n");
+          "  [--cma-only] [--correct]"
+          "  [--acquire-frames N] [--start-symbol N] [--verbose]\n");
   exit(2);
 }
 
@@ -201,6 +228,7 @@ static void parse(int argc, char **argv) {
   options.tr_gain = -1;
   options.frame_cpr = -1;
   options.tr_track = 7;
+  options.start_symbol = -1;
   options.eq_final = 0x62;
   options.foe_control = -1;
   for (i = 1; i < argc; i++) {
@@ -208,6 +236,7 @@ static void parse(int argc, char **argv) {
     const char *value = i + 1 < argc ? argv[i + 1] : NULL;
     if (!strcmp(name, "--no-noise")) options.noise = 0;
     else if (!strcmp(name, "--cma-only")) options.cma_only = 1;
+    else if (!strcmp(name, "--correct")) options.correct = 1;
     else if (!strcmp(name, "--verbose")) options.verbose = 1;
     else if (value == NULL) usage();
     else {
@@ -218,6 +247,7 @@ static void parse(int argc, char **argv) {
       else if (!strcmp(name, "--frames")) options.frames = atoi(value);
       else if (!strcmp(name, "--acquire-frames")) options.acquire_frames = atoi(value);
       else if (!strcmp(name, "--seed")) options.seed = atoi(value);
+      else if (!strcmp(name, "--start-symbol")) options.start_symbol = atoi(value);
       else if (!strcmp(name, "--beta")) options.beta = atof(value);
       else if (!strcmp(name, "--freq")) options.frequency = atof(value);
       else if (!strcmp(name, "--ppm")) options.ppm = atof(value);
@@ -259,7 +289,7 @@ int main(int argc, char **argv) {
   fd_channel_set_format(options.format);
   fd_channel_set_spacing(32);
   srand((unsigned)options.seed);
-  fd_channel_set_start_symbol(rand() % FD_FRAME_LEN);
+  fd_channel_set_start_symbol(options.start_symbol >= 0 ? options.start_symbol : rand() % FD_FRAME_LEN);
   if (options.noise) fd_channel_set_snr_db(options.snr_db);
   fd_channel_set_clock_ppm(options.ppm);
   fd_channel_set_cd_beta(options.beta);
@@ -292,8 +322,8 @@ int main(int argc, char **argv) {
   write_register(0x244, (32u << 8) | (uint32_t)options.format);
   commit();
   locked = wait_lock(options.acquire_frames);
-  printf("lock after CMA: %d at cycle %lld (%.2f frames)\n", locked, (long long)cycles,
-         (double)cycles / (double)frame_cycles);
+  printf("lock after CMA: %d at cycle %lld (%.2f frames) corrections %lld\n", locked, (long long)cycles,
+         (double)cycles / (double)frame_cycles, (long long)corrections);
   if (!locked) {
     printf("RESULT nolock\n");
     return 1;

@@ -11,6 +11,7 @@
                                                        input real lo_linewidth);
   import "DPI-C" function void fd_channel_set_jones(input real theta, input real phi,
                                                    input real rotation_rate);
+  import "DPI-C" function void fd_channel_set_dgd(input real dgd_symbols, input real axis_angle);
   import "DPI-C" function void fd_channel_set_clock_ppm(input real ppm);
   import "DPI-C" function void fd_channel_set_idle_ppm(input real ppm);
   import "DPI-C" function real fd_channel_theory_ber(input int format, input real snr_db);
@@ -34,15 +35,28 @@
   localparam logic [11:0] REG_E2E_EQ_CONTROL = 12'h1C0;
   localparam logic [11:0] REG_E2E_FOE_FREQ_BASE = 12'h200;
   localparam logic [11:0] REG_E2E_FRAME_FORMAT = 12'h244;
+  localparam logic [11:0] REG_E2E_EQ_COMMAND = 12'h1CC;
+  localparam logic [11:0] REG_E2E_TR_CLOCK_OFFSET = 12'h30C;
   localparam logic [11:0] REG_E2E_TR_OVERFLOW_COUNT = 12'h310;
+  localparam logic [11:0] REG_E2E_EQ_CENTROID = 12'h314;
+  localparam logic [11:0] REG_E2E_EQ_SINGULARITY_COUNT = 12'h318;
+  localparam logic [11:0] REG_E2E_FS_STATUS = 12'h320;
   localparam int E2E_STATUS_FRAME_LOCK = 3;
+  localparam int E2E_STATUS_RELOAD_PENDING = 5;
+  localparam int E2E_IRQ_FRAME_UNLOCK = 3;
   localparam int E2E_IRQ_TR_OVERFLOW = 4;
+  localparam int E2E_IRQ_EQ_HEADER = 12;
+  localparam int E2E_FS_HEADER_FOUND = 1;
+  localparam int E2E_FS_SWAP = 2;
   localparam int E2E_SPACING = 32;
+  localparam real E2E_PI = 3.14159265358979;
 
   bit e2e_active;
   bit e2e_monitor;
 
-  // Channel drives the ADC ports just after the regular driver, which is kept idle
+  // Channel drives the ADC ports just after the regular driver, which is kept idle. Every
+  // accepted block also goes to the chained model, so the boundaries are compared in these
+  // tests as well (+e2e_no_model turns that off).
   always @(negedge clk) begin
     #1ps;
     if (e2e_active) begin
@@ -51,16 +65,32 @@
       int yi[SPB];
       int yq[SPB];
       int valid;
+      adc_block_t block;
       valid = fd_channel_next_block(xi, xq, yi, yq);
       adc_valid = valid != 0;
       for (int i = 0; i < SPB; i++) begin
-        adc_xi[i] = adc_t'(xi[i]);
-        adc_xq[i] = adc_t'(xq[i]);
-        adc_yi[i] = adc_t'(yi[i]);
-        adc_yq[i] = adc_t'(yq[i]);
+        block.xi[i] = adc_t'(xi[i]);
+        block.xq[i] = adc_t'(xq[i]);
+        block.yi[i] = adc_t'(yi[i]);
+        block.yq[i] = adc_t'(yq[i]);
+      end
+      adc_xi = block.xi;
+      adc_xq = block.xq;
+      adc_yi = block.yi;
+      adc_yq = block.yq;
+      if (valid != 0 && adc_accepting) begin
+        adc_queue.push_back(block);
+        adc_accept_cycle.push_back(cycle);
       end
     end
   end
+
+  // Start of the channel after a reset, with the model fed from the first block
+  task automatic e2e_start();
+    model_on = !$test$plusargs("e2e_no_model");
+    adc_accepting = model_on;
+    e2e_active = 1'b1;
+  endtask
 
   always @(negedge clk) begin
     if (e2e_monitor && rst_n === 1'b1 && fec_valid === 1'b1) begin
@@ -72,10 +102,13 @@
   // Channel with the impairments the acquisition steps undo
   function automatic void e2e_channel(input int format, input real snr_db, input real beta,
                                       input real frequency, input real ppm);
+    int start_symbol;
+    start_symbol = int'($urandom_range(FRAME_LEN - 1));
+    $display("e2e: channel seed %0d, first symbol %0d", seed, start_symbol);
     fd_channel_defaults();
     fd_channel_set_format(format);
     fd_channel_set_spacing(E2E_SPACING);
-    fd_channel_set_start_symbol(int'($urandom_range(FRAME_LEN - 1)));
+    fd_channel_set_start_symbol(start_symbol);
     fd_channel_set_snr_db(snr_db);
     fd_channel_set_clock_ppm(ppm);
     fd_channel_set_cd_beta(beta);
@@ -90,29 +123,69 @@
   endfunction
 
   task automatic e2e_commit();
-    bit reached;
-    wait_status_bit(ST_BUSY, 1'b0, 4000, reached);
-    check(reached, "COMMIT_BUSY clears before a new commit");
-    apb_write(REG_COMMIT, 32'h1);
+    longint go_cycle;
+    commit_when_idle(go_cycle);
   endtask
 
-  task automatic e2e_wait_lock(input int frames, output bit locked);
-    wait_status_bit(E2E_STATUS_FRAME_LOCK, 1'b1, frames * FRAME_LEN / LANES / 12, locked);
+  // Frame lock with the software steps of acquisition. A swapped header pair takes a row
+  // exchange and a skewed one a Y-row shift. The held pair fields stay until a new pair forms,
+  // so each command waits a little over a frame before the fields are read again.
+  task automatic e2e_wait_lock(input int frames, output bit locked, output int corrections);
+    logic [31:0] status;
+    logic [31:0] fs_status;
+    longint limit;
+    longint settle;
+    int distance;
+    limit = cycle + longint'(frames) * FRAME_LEN / LANES;
+    settle = cycle + FRAME_LEN / LANES;
+    corrections = 0;
+    locked = 1'b0;
+    while (cycle < limit) begin
+      apb_read(REG_STATUS, status);
+      locked = status[E2E_STATUS_FRAME_LOCK];
+      if (locked) break;
+      if (cycle >= settle) begin
+        apb_read(REG_E2E_FS_STATUS, fs_status);
+        distance = int'($signed(fs_status[15:8]));
+        if (fs_status[E2E_FS_HEADER_FOUND] && (fs_status[E2E_FS_SWAP] || distance != 0)) begin
+          if (fs_status[E2E_FS_SWAP]) apb_write(REG_E2E_EQ_COMMAND, 32'h2);
+          else if (distance >= -8 && distance <= 7)
+            apb_write(REG_E2E_EQ_COMMAND, {24'h0, 4'(distance), 4'h0});
+          e2e_commit();
+          corrections++;
+          settle = cycle + longint'(FRAME_LEN / LANES) * 5 / 4;
+        end
+      end
+      apb_idle(FRAME_LEN / LANES / 16);
+    end
+    $display("e2e: frame lock %0d at cycle %0d after %0d corrections", locked, cycle, corrections);
+  endtask
+
+  // Readbacks that show where an acquisition went
+  task automatic e2e_show_state(input string when);
+    logic [31:0] clock;
+    logic [31:0] centroid;
+    logic [31:0] fs_status;
+    logic [31:0] status;
+    apb_read(REG_STATUS, status);
+    apb_read(REG_E2E_TR_CLOCK_OFFSET, clock);
+    apb_read(REG_E2E_EQ_CENTROID, centroid);
+    apb_read(REG_E2E_FS_STATUS, fs_status);
+    $display("e2e: %s at cycle %0d: STATUS 0x%02x, clock %.1f ppm, centroid %0d, FS_STATUS 0x%04x",
+             when, cycle, status[7:0], real'($signed(clock)) * 1.0e6 / (33554432.0 * real'(LANES)),
+             $signed(centroid), fs_status[15:0]);
   endtask
 
   // Software-stepped acquisition: dispersion, CMA and the frequency word, then tracking modes
   task automatic e2e_acquire(input int format, input int beta, input real frequency,
                              output bit locked);
+    int corrections;
     apb_write(REG_CDC_BETA, beta);
     apb_write(REG_E2E_FOE_FREQ_BASE, 32'(longint'(frequency * 4294967296.0)));
     apb_write(REG_E2E_EQ_CONTROL, 32'h0000_0060);
-    // Larger equalizer steps than the reset value, so the taps form the matched filter within
-    // a few frames. At the reset steps they stay near the centre spike and pass the
-    // out-of-band noise, which costs about 2.5 dB.
-    apb_write(REG_EQ_MU, 32'h0008_0707);
     apb_write(REG_E2E_FRAME_FORMAT, {16'h0, 8'(E2E_SPACING), 6'h0, 2'(format)});
     e2e_commit();
-    e2e_wait_lock(12, locked);
+    e2e_wait_lock(12, locked, corrections);
     check(locked, $sformatf("frame lock after CMA with format %0d", format));
     if (!locked || $test$plusargs("e2e_cma_only")) return;
     if (format == 1) begin
@@ -124,6 +197,7 @@
     apb_write(REG_E2E_TR_CONTROL, 32'h0000_0007);
     e2e_commit();
     apb_idle(2 * FRAME_LEN / LANES);
+    e2e_show_state("tracking");
   endtask
 
   // Tracking over several frames: accounting and BER within 1 dB of theory
@@ -140,7 +214,7 @@
     frequency = $test$plusargs("e2e_clean") ? 0.0 : 0.002;
     e2e_channel(format, snr_db, real'(beta), frequency, 20.0);
     watchdog_limit = cycle + longint'(frames + 24) * FRAME_LEN / LANES * 2;
-    e2e_active = 1'b1;
+    e2e_start();
     e2e_acquire(format, beta, frequency, locked);
     if (!locked) return;
 
@@ -179,7 +253,7 @@
     frequency = $test$plusargs("e2e_clean") ? 0.0 : 0.002;
     e2e_channel(0, 12.0, real'(beta), frequency, 100.0);
     watchdog_limit = cycle + longint'(48) * FRAME_LEN / LANES * 2;
-    e2e_active = 1'b1;
+    e2e_start();
     apb_write(REG_IRQ_ENABLE, 32'(1 << E2E_IRQ_TR_OVERFLOW));
     e2e_acquire(0, beta, frequency, locked);
     if (!locked) return;
@@ -199,6 +273,7 @@
       overflowed = irq === 1'b1;
     end
     fd_channel_set_idle_ppm(400.0);
+    e2e_show_state("idle rule broken");
     check(overflowed, "irq on TR_OVERFLOW after the idle rule is broken");
     apb_read(REG_IRQ_STATUS, data);
     check(data[E2E_IRQ_TR_OVERFLOW], "IRQ_STATUS.TR_OVERFLOW set");
@@ -224,12 +299,185 @@
     e2e_active = 1'b0;
   endtask
 
+  // Long run at a large clock offset inside the idle-cycle rule: every frame clean, no drop
+  task automatic e2e_long_ppm(input real ppm);
+    int symbols;
+    int frames;
+    longint limit;
+    longint overflows_before;
+    real clock_ppm;
+    bit locked;
+    logic [31:0] data;
+    if (!$value$plusargs("symbols=%d", symbols)) symbols = 1 << 20;
+    frames = (symbols + FRAME_LEN - 1) / FRAME_LEN;
+    e2e_channel(0, 12.0, 4000000.0, 0.002, ppm);
+    fd_channel_set_idle_ppm(200.0);
+    limit = cycle + longint'(frames + 24) * FRAME_LEN / LANES * 2;
+    watchdog_limit = limit + 1000;
+    e2e_start();
+    e2e_acquire(0, 4000000, 0.002, locked);
+    if (!locked) return;
+
+    apb_read(REG_E2E_TR_OVERFLOW_COUNT, data);
+    overflows_before = longint'(data[15:0]);
+    apb_write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+    fd_fec_check_init(LANES);
+    e2e_monitor = 1'b1;
+    while (fd_fec_check_count(FEC_FRAMES_CLEAN) + fd_fec_check_count(FEC_FRAMES_DAMAGED) <
+           longint'(frames) && cycle < limit)
+      apb_idle(FRAME_LEN / LANES);
+    e2e_monitor = 1'b0;
+    fd_fec_check_report();
+    e2e_show_state("end of the run");
+
+    check(fd_fec_check_count(FEC_FRAMES_CLEAN) >= longint'(frames),
+          $sformatf("%0d clean frames of %0d symbols each, %0d needed",
+                    fd_fec_check_count(FEC_FRAMES_CLEAN), FRAME_LEN, frames));
+    check(fd_fec_check_count(FEC_SYNCS) == 1, "FEC checker found the transmitted frames once");
+    check(fd_fec_check_count(FEC_ACCOUNTING_ERRORS) == 0, "symbol accounting");
+    check(fd_fec_check_errors() == 0, "FEC word format");
+    check(fd_fec_check_count(FEC_FLUSHES) == 0, "no flush");
+    check(fd_fec_check_count(FEC_FRAMES_DAMAGED) == 0, "no damaged frame");
+    apb_read(REG_IRQ_STATUS, data);
+    check(!data[E2E_IRQ_TR_OVERFLOW], "no repacker overflow");
+    check(!data[E2E_IRQ_FRAME_UNLOCK], "frame lock never lost");
+    apb_read(REG_E2E_TR_OVERFLOW_COUNT, data);
+    check(longint'(data[15:0]) == overflows_before, $sformatf("TR_OVERFLOW_COUNT %0d", data[15:0]));
+    apb_read(REG_STATUS, data);
+    check(data[E2E_STATUS_FRAME_LOCK], "frame lock held");
+    apb_read(REG_E2E_TR_CLOCK_OFFSET, data);
+    clock_ppm = real'($signed(data)) * 1.0e6 / (33554432.0 * real'(LANES));
+    $display("e2e: clock offset %.1f ppm for %.1f ppm, BER X %.3e Y %.3e", clock_ppm, ppm,
+             fd_fec_check_ber(0), fd_fec_check_ber(1));
+    check(clock_ppm > ppm - 25.0 && clock_ppm < ppm + 25.0,
+          $sformatf("clock offset %.1f ppm follows the channel's %.1f ppm", clock_ppm, ppm));
+    e2e_active = 1'b0;
+  endtask
+
+  // Clean channel with a rotation and DGD, restarted from reset
+  task automatic e2e_restart(input real theta, input real dgd, input int channel_seed);
+    int start_symbol;
+    // The FEC port falls idle once the input stops, so the reset does not meet a valid word
+    e2e_active = 1'b0;
+    apb_idle(400);
+    model_on = 1'b0;
+    reset_slice(4);
+    start_symbol = int'($urandom_range(FRAME_LEN - 1));
+    $display("e2e: channel seed %0d, first symbol %0d, rotation %.2f rad, DGD %.2f symbol",
+             channel_seed, start_symbol, theta, dgd);
+    fd_channel_defaults();
+    fd_channel_set_format(0);
+    fd_channel_set_spacing(E2E_SPACING);
+    fd_channel_set_start_symbol(start_symbol);
+    fd_channel_set_snr_db(12.0);
+    fd_channel_set_jones(theta, 0.3, 0.0);
+    if (dgd != 0.0) fd_channel_set_dgd(dgd, 0.0);
+    fd_channel_set_idle_ppm(400.0);
+    void'(fd_channel_init(LANES, channel_seed));
+    apb_idle(8);
+    e2e_start();
+  endtask
+
+  // Both outputs carry their own polarization: one clean frame each, decided correctly
+  task automatic e2e_outputs_separate(input string what);
+    fd_fec_check_init(LANES);
+    e2e_monitor = 1'b1;
+    apb_idle(5 * FRAME_LEN / LANES / 2);
+    e2e_monitor = 1'b0;
+    check(fd_fec_check_count(FEC_SYNCS) == 1 && fd_fec_check_count(FEC_FRAMES_CLEAN) >= 1,
+          $sformatf("%s: frames found on the FEC port", what));
+    check(fd_fec_check_ber(0) < 1.0e-2 && fd_fec_check_ber(1) < 1.0e-2,
+          $sformatf("%s: both outputs separate, BER X %.2e Y %.2e", what, fd_fec_check_ber(0),
+                    fd_fec_check_ber(1)));
+  endtask
+
+  // Rotation sweep through CMA with the guard on: each angle acquires and locks
+  task automatic e2e_rotation_sweep(input real dgd);
+    int angles;
+    int corrections;
+    bit locked;
+    real theta;
+    if (!$value$plusargs("angles=%d", angles)) angles = 8;
+    watchdog_limit = cycle + longint'(angles) * 16 * FRAME_LEN / LANES * 2;
+    for (int k = 0; k < angles; k++) begin
+      theta = real'(k) * E2E_PI / (2.0 * real'(angles));
+      e2e_restart(theta, dgd, seed + k);
+      apb_write(REG_E2E_FRAME_FORMAT, {16'h0, 8'(E2E_SPACING), 8'h0});
+      e2e_commit();
+      e2e_wait_lock(8, locked, corrections);
+      e2e_show_state("after acquisition");
+      check(locked, $sformatf("rotation %.1f degrees, DGD %.2f symbol: frame lock after %0d corrections",
+                              theta * 180.0 / E2E_PI, dgd, corrections));
+      if (locked) e2e_outputs_separate($sformatf("rotation %.1f degrees", theta * 180.0 / E2E_PI));
+    end
+    e2e_active = 1'b0;
+  endtask
+
+  // Lagged singularity (45 degrees and one symbol of DGD through CMA): the frame synchronizer
+  // finds one header on both outputs and control reloads the Y row with a commit
+  task automatic e2e_reload();
+    int corrections;
+    bit locked;
+    longint header_count;
+    logic [31:0] data;
+    watchdog_limit = cycle + longint'(24) * FRAME_LEN / LANES * 2;
+    e2e_restart(E2E_PI / 4.0, 1.0, seed);
+    apb_write(REG_IRQ_ENABLE, 32'(1 << E2E_IRQ_EQ_HEADER));
+    apb_write(REG_E2E_FRAME_FORMAT, {16'h0, 8'(E2E_SPACING), 8'h0});
+    e2e_commit();
+    apb_idle(4 * FRAME_LEN / LANES);
+    apb_read(REG_E2E_EQ_SINGULARITY_COUNT, data);
+    header_count = longint'(data[31:16]);
+    $display("e2e: guard reloads %0d, same-header reloads %0d", data[15:0], data[31:16]);
+    check(header_count >= 1, "same-header reload taken by a commit");
+    apb_read(REG_IRQ_STATUS, data);
+    check(data[E2E_IRQ_EQ_HEADER], "IRQ_STATUS.EQ_HEADER set");
+
+    e2e_wait_lock(8, locked, corrections);
+    check(locked, $sformatf("frame lock after the reload and %0d corrections", corrections));
+    if (locked) e2e_outputs_separate("after the same-header reload");
+
+    // A software reload is an ordinary commit and is not counted
+    apb_read(REG_E2E_EQ_SINGULARITY_COUNT, data);
+    header_count = longint'(data[31:16]);
+    apb_write(REG_E2E_EQ_COMMAND, 32'h4);
+    e2e_commit();
+    apb_idle(FRAME_LEN / LANES / 4);
+    apb_read(REG_STATUS, data);
+    check(!data[E2E_STATUS_RELOAD_PENDING], "no reload pending after a software reload");
+    apb_read(REG_E2E_EQ_SINGULARITY_COUNT, data);
+    check(longint'(data[31:16]) == header_count, "software reload not counted as a same-header one");
+    e2e_wait_lock(8, locked, corrections);
+    check(locked, $sformatf("frame lock after a software reload and %0d corrections", corrections));
+    if (locked) e2e_outputs_separate("after a software reload");
+    e2e_active = 1'b0;
+  endtask
+
+  // The noise-free channel run of tb_top, held to the theory at the ADC quantization noise.
+  // An 8-bit ADC at 32 LSB RMS per tributary leaves an SNR of 10·log10(12·32²) = 40.9 dB, so
+  // the bound is practically zero errors.
+  task automatic e2e_end_to_end_channel();
+    real bound;
+    test_end_to_end(1'b1);
+    bound = fd_channel_theory_ber(0, 10.0 * $log10(12.0 * 32.0 * 32.0) - 1.0);
+    check(fd_fec_check_ber(0) <= bound && fd_fec_check_ber(1) <= bound,
+          $sformatf("BER X %.3e Y %.3e within bound %.3e", fd_fec_check_ber(0), fd_fec_check_ber(1),
+                    bound));
+  endtask
+
   task automatic e2e_run(input string name, output bit known);
     known = 1'b1;
     case (name)
       "e2e_qpsk": e2e_tracking(0, 9.0);
       "e2e_16qam": e2e_tracking(1, 16.0);
       "e2e_overflow": e2e_overflow();
+      "e2e_ppm_plus": e2e_long_ppm(100.0);
+      "e2e_ppm_minus": e2e_long_ppm(-100.0);
+      "e2e_rotation": e2e_rotation_sweep(0.0);
+      "e2e_rotation_dgd": e2e_rotation_sweep(1.0);
+      "e2e_rotation_dgd_half": e2e_rotation_sweep(0.5);
+      "e2e_reload": e2e_reload();
+      "e2e_end_to_end_channel": e2e_end_to_end_channel();
       default: known = 1'b0;
     endcase
   endtask
