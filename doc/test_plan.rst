@@ -48,6 +48,63 @@ tb_demapper    QPSK and 16QAM LLRs, symbol accounting for S = 16, 32, 100 and 12
                flush on unlock, damaged marks, ``commit_done`` timing.
 =============  ======================================================================
 
+Top-level channel tests
+-----------------------
+
+These tests drive the slice from the seeded channel generator and check
+the FEC port with the channel's checker, which finds the transmitted frames
+in the LLRs and counts every payload symbol. The accounting is exact: the
+checker fails a test on any symbol that is missing, repeated or out of
+place. Acquisition is stepped by software as in this release. The test
+writes the dispersion, the frequency word and the frame format, commits, and
+then polls ``STATUS`` and ``FS_STATUS``. A header pair reported swapped is
+answered with ``EQ_COMMAND.ROW_EXCHANGE`` and one with a lane distance ``d``
+with ``EQ_COMMAND.Y_SHIFT = d``, each with a commit and a frame of settling
+before the pair fields are read again. Step sizes and loop gains are the
+reset values.
+
+==========================  ======================================================================
+Test                        What it covers
+==========================  ======================================================================
+top_end_to_end_channel      A noise-free channel with random idle bursts and a commit in traffic,
+                            every boundary bit-exact with the model, and a bit error ratio held
+                            to the theory at the ADC quantization noise (40.9 dB).
+top_e2e_qpsk                QPSK at 9 dB with dispersion, a frequency offset, laser linewidth, a
+                            static rotation and 20 ppm, tracked over three frames. Lock, exact
+                            accounting and a bit error ratio within the AWGN theory at 1 dB less
+                            SNR on each polarization.
+top_e2e_16qam               The same in 16QAM at 16 dB, through RDE before DD.
+top_e2e_overflow            QPSK at 12 dB and 100 ppm. The idle cycles are then removed, so the
+                            repacker drops a block: the interrupt, the overflow count, one
+                            damaged frame with one block of symbols lost, and clean frames after.
+top_e2e_ppm_plus            QPSK at 12 dB, +100 ppm and 200 ppm of idle cycles, over at least
+top_e2e_ppm_minus           2^20 symbols (64 clean frames) after lock, and the same at −100 ppm.
+                            No overflow, no lock loss (``IRQ_STATUS`` is cleared after lock and
+                            read at the end), exact accounting, and ``TR_CLOCK_OFFSET`` within
+                            25 ppm of the channel's offset.
+top_e2e_rotation            Eight rotations from 0° to 78.75° in steps of 11.25° through CMA with
+top_e2e_rotation_dgd        the guard on, each from reset, at 12 dB. Each acquires and locks
+top_e2e_rotation_dgd_half   within eight frames, and both outputs carry their own polarization
+                            (one clean frame, bit error ratio below 1e-2 on each). The three
+                            tests run with no DGD, one symbol and half a symbol of DGD.
+top_e2e_reload              The lagged singularity of 45° and one symbol of DGD through CMA. The
+                            frame synchronizer should find one header on both outputs and
+                            control should reload the Y row with a commit (``EQ_HEADER``
+                            interrupt and count). The slice then locks with both outputs
+                            separate. A software ``EQ_COMMAND.Y_RELOAD`` after lock is served
+                            by an ordinary commit, is not counted, and the slice locks again.
+==========================  ======================================================================
+
+The same runs can be made on the C model alone, which takes seconds where
+the RTL takes minutes. ``dv/model/sim/fd_e2e_sim.c`` chains the model behind
+the channel with the same acquisition steps and reports lock, the clock
+offset, the checker's counts and the bit error ratios. It is built with the
+model and channel sources (``gcc -O2 -Idv/model -Idv/channel`` with the
+Verilator ``vltstd`` include directory for ``svdpi.h``, and ``-lm``) and
+takes its channel and register settings as options (``--help`` lists them).
+Every figure of the end-to-end rows in the known issues that is not from an
+RTL run comes from it.
+
 Corner cases
 ------------
 
@@ -57,7 +114,8 @@ Corner case                                                    Where
 Unwrapped phase crossing ±π between lane LANES − 1 and lane 0  tb_carrier
 NCO wrap at the edge of the offset range                       tb_freq
 Repacker insert on the same cycle as a pilot                   Not covered yet (needs the top level)
-Polarization singularity during CMA                            tb_equalizer
+Polarization singularity during CMA                            tb_equalizer, top_e2e_rotation,
+                                                               top_e2e_rotation_dgd, top_e2e_reload
 Shadow commit from QPSK to 64QAM during a slip                 Not covered yet (64QAM and slips are
                                                                second-release features)
 =============================================================  =========================================
