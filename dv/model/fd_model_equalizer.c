@@ -64,19 +64,21 @@ void fd_eq_reset(fd_eq_state_t *state, const fd_eq_cfg_t *active_cfg) {
 
 static int64_t coefficient(int64_t accumulator) { return fd_rshift(accumulator, 8); }
 
-/* Centroid of the X row before center_enable, with D = 0 reported through zero_energy */
-static int32_t centroid_raw(const fd_eq_state_t *state, int *zero_energy) {
+/* Energy centroid over the filters of one or both rows, D = 0 reported through zero_energy */
+static int32_t centroid_of(const fd_eq_state_t *state, int first_filter, int filters, int *zero_energy) {
   int64_t energy_sum = 0;
   int64_t moment = 0;
   int64_t magnitude;
   int64_t quotient;
+  int f;
   int j;
   for (j = 0; j < FD_EQ_TAPS; j++) {
-    int64_t xx_re = coefficient(state->taps[FD_EQ_XX][j].re);
-    int64_t xx_im = coefficient(state->taps[FD_EQ_XX][j].im);
-    int64_t xy_re = coefficient(state->taps[FD_EQ_XY][j].re);
-    int64_t xy_im = coefficient(state->taps[FD_EQ_XY][j].im);
-    int64_t energy = xx_re * xx_re + xx_im * xx_im + xy_re * xy_re + xy_im * xy_im;
+    int64_t energy = 0;
+    for (f = first_filter; f < first_filter + filters; f++) {
+      int64_t re = coefficient(state->taps[f][j].re);
+      int64_t im = coefficient(state->taps[f][j].im);
+      energy += re * re + im * im;
+    }
     energy_sum += energy;
     moment += (j - FD_EQ_CENTRE) * energy;
   }
@@ -87,9 +89,15 @@ static int32_t centroid_raw(const fd_eq_state_t *state, int *zero_energy) {
   return (int32_t)(moment < 0 ? -quotient : quotient);
 }
 
+/* X row alone, for the mirror index of a reload */
+static int32_t centroid_raw(const fd_eq_state_t *state, int *zero_energy) {
+  return centroid_of(state, FD_EQ_XX, 2, zero_energy);
+}
+
+/* Both rows, for timing recovery */
 int32_t fd_eq_centroid(const fd_eq_state_t *state) {
   int zero_energy;
-  int32_t value = centroid_raw(state, &zero_energy);
+  int32_t value = centroid_of(state, FD_EQ_XX, FD_EQ_FILTERS, &zero_energy);
   return state->cfg.center_enable ? value : 0;
 }
 
