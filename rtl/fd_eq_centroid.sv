@@ -1,7 +1,9 @@
-// Tap-energy centroid of the X row for timing recovery. The energy of each
-// tap pair and its distance-weighted sum are formed from the coefficients,
-// and the offset 16·N/D is found bit by bit, one quotient bit per stage,
-// because the unit has no divider.
+// Tap-energy centroids for timing recovery and the Y-row reload. The energy of
+// each tap pair of both rows and its distance-weighted sum are formed from the
+// coefficients. The offset 16·N/D of both rows together goes to timing
+// recovery, and that of the X row alone sets the reload's mirror index. Both
+// are found bit by bit, one quotient bit per stage, because the unit has no
+// divider.
 module fd_eq_centroid
   import fd_pkg::*;
   import fd_equalizer_pkg::*;
@@ -22,80 +24,98 @@ module fd_eq_centroid
   localparam int TREE_LEVELS = $clog2(TAPS);
   localparam int TREE_LATENCY = (TREE_LEVELS + 1) / 2;
   localparam int SUM_W = WEIGHT_W + TREE_LEVELS;
+  localparam int JOINT_W = SUM_W + 1;
   localparam int QUOTIENT_W = 7;
   localparam int SCALE_SHIFT = 4;
-  localparam int REMAINDER_W = SUM_W + SCALE_SHIFT;
+  localparam int REMAINDER_W = JOINT_W + SCALE_SHIFT;
   localparam int OFFSET_W = 8;
   localparam int MIRROR_SHIFT = 3;
   localparam int MIRROR_ROUND = 1 << (MIRROR_SHIFT - 1);
+  localparam int ROWS = 2;
+  localparam int COMPONENTS = 4;
+
+  // Quotient sets: both rows for timing recovery, the X row for the mirror index
+  localparam int SET_JOINT = 0;
+  localparam int SET_X = 1;
+  localparam int SETS = 2;
 
   typedef struct packed {
     logic [SEQ_W-1:0] seq;
     logic enable;
   } tag_t;
 
-  // Squares of the X row components
-  logic [TAPS-1:0][3:0][SQUARE_W-1:0] square_s1;
+  // Squares of every component, X row then Y row
+  logic [TAPS-1:0][ROWS-1:0][COMPONENTS-1:0][SQUARE_W-1:0] square_s1;
   logic valid_s1;
   tag_t tag_s1;
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
       for (int tap = 0; tap < TAPS; tap++) begin
-        square_s1[tap][0] <= SQUARE_W'(in_coef[FILTER_XX][tap].re)
-            * SQUARE_W'(in_coef[FILTER_XX][tap].re);
-        square_s1[tap][1] <= SQUARE_W'(in_coef[FILTER_XX][tap].im)
-            * SQUARE_W'(in_coef[FILTER_XX][tap].im);
-        square_s1[tap][2] <= SQUARE_W'(in_coef[FILTER_XY][tap].re)
-            * SQUARE_W'(in_coef[FILTER_XY][tap].re);
-        square_s1[tap][3] <= SQUARE_W'(in_coef[FILTER_XY][tap].im)
-            * SQUARE_W'(in_coef[FILTER_XY][tap].im);
+        for (int row = 0; row < ROWS; row++) begin
+          square_s1[tap][row][0] <= SQUARE_W'(in_coef[2*row][tap].re)
+              * SQUARE_W'(in_coef[2*row][tap].re);
+          square_s1[tap][row][1] <= SQUARE_W'(in_coef[2*row][tap].im)
+              * SQUARE_W'(in_coef[2*row][tap].im);
+          square_s1[tap][row][2] <= SQUARE_W'(in_coef[2*row+1][tap].re)
+              * SQUARE_W'(in_coef[2*row+1][tap].re);
+          square_s1[tap][row][3] <= SQUARE_W'(in_coef[2*row+1][tap].im)
+              * SQUARE_W'(in_coef[2*row+1][tap].im);
+        end
       end
       tag_s1 <= '{seq: in_seq, enable: in_enable};
     end
   end
 
-  // Tap energy
-  logic [TAPS-1:0][ENERGY_W-1:0] energy_s2;
+  // Tap energy per row
+  logic [TAPS-1:0][ROWS-1:0][ENERGY_W-1:0] energy_s2;
   logic valid_s2;
   tag_t tag_s2;
 
   always_ff @(posedge clk) begin
     if (valid_s1) begin
       for (int tap = 0; tap < TAPS; tap++) begin
-        energy_s2[tap] <= ENERGY_W'(square_s1[tap][0]) + ENERGY_W'(square_s1[tap][1])
-            + ENERGY_W'(square_s1[tap][2]) + ENERGY_W'(square_s1[tap][3]);
+        for (int row = 0; row < ROWS; row++) begin
+          energy_s2[tap][row] <= ENERGY_W'(square_s1[tap][row][0])
+              + ENERGY_W'(square_s1[tap][row][1]) + ENERGY_W'(square_s1[tap][row][2])
+              + ENERGY_W'(square_s1[tap][row][3]);
+        end
       end
       tag_s2 <= tag_s1;
     end
   end
 
   // Weight by the distance from the centre tap
-  localparam int COLUMN_ENERGY = 0;
-  localparam int COLUMN_MOMENT = 1;
+  localparam int COLUMN_ENERGY_X = 0;
+  localparam int COLUMN_MOMENT_X = 1;
+  localparam int COLUMN_ENERGY_Y = 2;
+  localparam int COLUMN_MOMENT_Y = 3;
+  localparam int COLUMNS = 4;
 
-  logic [1:0][TAPS-1:0][WEIGHT_W-1:0] weight_s3;
+  logic [COLUMNS-1:0][TAPS-1:0][WEIGHT_W-1:0] weight_s3;
   logic valid_s3;
   tag_t tag_s3;
 
   always_ff @(posedge clk) begin
     if (valid_s2) begin
       for (int tap = 0; tap < TAPS; tap++) begin
-        weight_s3[COLUMN_ENERGY][tap] <= WEIGHT_W'(energy_s2[tap]);
-        weight_s3[COLUMN_MOMENT][tap] <= WEIGHT_W'($signed(
-            {1'b0, energy_s2[tap]}
-        )) * WEIGHT_W'(tap - CENTER_TAP);
+        for (int row = 0; row < ROWS; row++) begin
+          weight_s3[2*row][tap] <= WEIGHT_W'(energy_s2[tap][row]);
+          weight_s3[2*row+1][tap] <= WEIGHT_W'($signed(
+              {1'b0, energy_s2[tap][row]}
+          )) * WEIGHT_W'(tap - CENTER_TAP);
+        end
       end
       tag_s3 <= tag_s2;
     end
   end
 
-  // Sums over the row
-  logic [1:0][SUM_W-1:0] sum;
+  // Sums over the taps
+  logic [COLUMNS-1:0][SUM_W-1:0] sum;
   logic sum_valid;
 
   fd_eq_adder_tree #(
-      .COLUMNS(2),
+      .COLUMNS(COLUMNS),
       .N      (TAPS),
       .IN_W   (WEIGHT_W)
   ) u_tree (
@@ -122,74 +142,96 @@ module fd_eq_centroid
     end
   end
 
-  // Magnitude of the moment, scaled by 16
-  logic [REMAINDER_W-1:0] remainder_q[QUOTIENT_W+1];
-  logic [REMAINDER_W-1:0] divisor_q[QUOTIENT_W+1];
-  logic [QUOTIENT_W-1:0] quotient_q[QUOTIENT_W+1];
-  logic negative_q[QUOTIENT_W+1];
+  // Joint sums, then the magnitude of each moment scaled by 16
+  logic signed [SETS-1:0][JOINT_W-1:0] moment;
+  logic [SETS-1:0][JOINT_W-1:0] energy;
+  logic [SETS-1:0][JOINT_W-1:0] moment_magnitude;
+
+  assign moment[SET_JOINT] = JOINT_W'($signed(sum[COLUMN_MOMENT_X]))
+      + JOINT_W'($signed(sum[COLUMN_MOMENT_Y]));
+  assign moment[SET_X] = JOINT_W'($signed(sum[COLUMN_MOMENT_X]));
+  assign energy[SET_JOINT] = JOINT_W'(sum[COLUMN_ENERGY_X]) + JOINT_W'(sum[COLUMN_ENERGY_Y]);
+  assign energy[SET_X] = JOINT_W'(sum[COLUMN_ENERGY_X]);
+
+  always_comb begin
+    for (int set = 0; set < SETS; set++) begin
+      moment_magnitude[set] = moment[set][JOINT_W-1] ? -moment[set] : moment[set];
+    end
+  end
+
+  logic [REMAINDER_W-1:0] remainder_q[QUOTIENT_W+1][SETS];
+  logic [REMAINDER_W-1:0] divisor_q[QUOTIENT_W+1][SETS];
+  logic [QUOTIENT_W-1:0] quotient_q[QUOTIENT_W+1][SETS];
+  logic negative_q[QUOTIENT_W+1][SETS];
   logic [QUOTIENT_W:0] step_valid_q;
   tag_t step_tag_q[QUOTIENT_W+1];
 
-  logic signed [SUM_W-1:0] moment;
-  logic [SUM_W-1:0] moment_magnitude;
-
-  assign moment = $signed(sum[COLUMN_MOMENT]);
-  assign moment_magnitude = moment[SUM_W-1] ? SUM_W'(-moment) : SUM_W'(moment);
-
   always_ff @(posedge clk) begin
     if (sum_valid) begin
-      remainder_q[0] <= REMAINDER_W'(moment_magnitude) << SCALE_SHIFT;
-      divisor_q[0]   <= REMAINDER_W'(sum[COLUMN_ENERGY]);
-      quotient_q[0]  <= '0;
-      negative_q[0]  <= moment[SUM_W-1];
-      step_tag_q[0]  <= tree_tag_q[TREE_LATENCY-1];
+      for (int set = 0; set < SETS; set++) begin
+        remainder_q[0][set] <= REMAINDER_W'(moment_magnitude[set]) << SCALE_SHIFT;
+        divisor_q[0][set]   <= REMAINDER_W'(energy[set]);
+        quotient_q[0][set]  <= '0;
+        negative_q[0][set]  <= moment[set][JOINT_W-1];
+      end
+      step_tag_q[0] <= tree_tag_q[TREE_LATENCY-1];
     end
   end
 
   // One quotient bit per stage, most significant first
   for (genvar step = 1; step <= QUOTIENT_W; step++) begin : g_step
     localparam int BIT = QUOTIENT_W - step;
-    logic [REMAINDER_W-1:0] trial;
 
-    assign trial = divisor_q[step-1] << BIT;
+    for (genvar set = 0; set < SETS; set++) begin : g_set
+      logic [REMAINDER_W-1:0] trial;
+
+      assign trial = divisor_q[step-1][set] << BIT;
+
+      always_ff @(posedge clk) begin
+        if (step_valid_q[step-1]) begin
+          if (remainder_q[step-1][set] >= trial) begin
+            remainder_q[step][set] <= remainder_q[step-1][set] - trial;
+            quotient_q[step][set]  <= quotient_q[step-1][set] | QUOTIENT_W'(1 << BIT);
+          end else begin
+            remainder_q[step][set] <= remainder_q[step-1][set];
+            quotient_q[step][set]  <= quotient_q[step-1][set];
+          end
+          divisor_q[step][set]  <= divisor_q[step-1][set];
+          negative_q[step][set] <= negative_q[step-1][set];
+        end
+      end
+    end
 
     always_ff @(posedge clk) begin
       if (step_valid_q[step-1]) begin
-        if (remainder_q[step-1] >= trial) begin
-          remainder_q[step] <= remainder_q[step-1] - trial;
-          quotient_q[step]  <= quotient_q[step-1] | QUOTIENT_W'(1 << BIT);
-        end else begin
-          remainder_q[step] <= remainder_q[step-1];
-          quotient_q[step]  <= quotient_q[step-1];
-        end
-        divisor_q[step]  <= divisor_q[step-1];
-        negative_q[step] <= negative_q[step-1];
         step_tag_q[step] <= step_tag_q[step-1];
       end
     end
   end
 
-  // Sign, then the enable and the empty row
-  logic [OFFSET_W-1:0] raw_offset;
+  // Signs, then the enable and the empty rows
+  logic [SETS-1:0][OFFSET_W-1:0] raw_offset;
   logic [OFFSET_W-1:0] offset;
   logic [OFFSET_W-1:0] rounded_offset;
   logic [MIRROR_W-1:0] mirror;
 
   always_comb begin
-    raw_offset = OFFSET_W'(quotient_q[QUOTIENT_W]);
-    if (negative_q[QUOTIENT_W]) begin
-      raw_offset = -raw_offset;
+    for (int set = 0; set < SETS; set++) begin
+      raw_offset[set] = OFFSET_W'(quotient_q[QUOTIENT_W][set]);
+      if (negative_q[QUOTIENT_W][set]) begin
+        raw_offset[set] = -raw_offset[set];
+      end
     end
 
-    offset = raw_offset;
-    if (!step_tag_q[QUOTIENT_W].enable || divisor_q[QUOTIENT_W] == '0) begin
+    offset = raw_offset[SET_JOINT];
+    if (!step_tag_q[QUOTIENT_W].enable || divisor_q[QUOTIENT_W][SET_JOINT] == '0) begin
       offset = '0;
     end
 
-    // Mirror index for a Y-row reload, twice the centroid rounded to a tap
-    rounded_offset = $signed(raw_offset + OFFSET_W'(MIRROR_ROUND)) >>> MIRROR_SHIFT;
+    // Mirror index for a Y-row reload, twice the X-row centroid rounded to a tap
+    rounded_offset = $signed(raw_offset[SET_X] + OFFSET_W'(MIRROR_ROUND)) >>> MIRROR_SHIFT;
     mirror = MIRROR_W'(OFFSET_W'(2 * CENTER_TAP) + rounded_offset);
-    if (divisor_q[QUOTIENT_W] == '0) begin
+    if (divisor_q[QUOTIENT_W][SET_X] == '0) begin
       mirror = MIRROR_W'(2 * CENTER_TAP);
     end
   end
