@@ -124,7 +124,8 @@ int fd_tr_idle(fd_tr_state_t *state, fd_tr_output_t *out) {
 static void loop_update(fd_tr_state_t *state, uint32_t block_index) {
   uint64_t n = state->blocks_in;
   int64_t error_tone = 0;
-  int64_t error_centroid = 0;
+  int32_t centroid = 0;
+  int64_t step;
   int64_t error;
   uint32_t kp;
   uint32_t ki;
@@ -133,7 +134,7 @@ static void loop_update(fd_tr_state_t *state, uint32_t block_index) {
     uint32_t source = (uint32_t)((n - FD_DELAY_TONE) & (FD_SEQ_MOD - 1));
     if (!state->tone_valid[source]) fd_model_error("timing: tone of seq %u missing at block %llu", source,
                                                    (unsigned long long)n);
-    error_tone = fd_wrap(state->tone_u[source] - state->accumulator_used[source], 16);
+    error_tone = fd_wrap(state->tone_u[source] - state->reference_used[source], 16);
   }
 
   /* Centroid by output block count of block n - 16 */
@@ -146,27 +147,30 @@ static void loop_update(fd_tr_state_t *state, uint32_t block_index) {
       uint32_t source = (output_count - FD_DELAY_CENTROID) & (FD_SEQ_MOD - 1);
       if (!state->centroid_valid[source])
         fd_model_error("timing: centroid of seq %u missing at block %llu", source, (unsigned long long)n);
-      error_centroid = -4096 * (int64_t)state->centroid[source];
+      centroid = state->centroid[source];
       if (getenv("FD_MODEL_TRACE"))
         printf("tr model centroid use n %llu o %u seq %u offset %d\n", (unsigned long long)n, output_count,
                source, state->centroid[source]);
     }
   }
 
-  error = error_tone + error_centroid;
+  /* Centering moves A and the reference together, so the tone does not oppose it */
+  step = -8 * (int64_t)centroid;
+  error = error_tone;
   kp = state->cfg.track ? state->cfg.kp_shift_trk : state->cfg.kp_shift_acq;
   ki = state->cfg.track ? state->cfg.ki_shift_trk : state->cfg.ki_shift_acq;
   if (state->cfg.loop_enable) {
     int64_t integrator_previous = state->integrator;
     state->integrator = fd_sat(state->integrator + fd_rshift(error * 256, (int)ki), 24);
     state->accumulator = fd_wrap(state->accumulator + fd_rshift(integrator_previous, 8) +
-                                     fd_sat(fd_rshift(error, (int)kp), 16),
+                                     fd_sat(fd_rshift(error, (int)kp), 16) + step,
                                  32);
+    state->centering = fd_wrap(state->centering + step, 16);
   }
-  state->accumulator_used[block_index] = state->accumulator;
+  state->reference_used[block_index] = fd_wrap(state->accumulator - state->centering, 16);
   if (getenv("FD_MODEL_TRACE"))
-    printf("tr model n %llu e_t %lld e_c %lld I %lld A %lld warm %d\n", (unsigned long long)n,
-           (long long)error_tone, (long long)error_centroid, (long long)state->integrator,
+    printf("tr model n %llu e_t %lld S %lld I %lld A %lld warm %d\n", (unsigned long long)n,
+           (long long)error_tone, (long long)state->centering, (long long)state->integrator,
            (long long)state->accumulator, state->warm);
 }
 

@@ -36,7 +36,8 @@ typedef struct {
   uint64_t blocks_in;
   int64_t accumulator;
   int64_t integrator;
-  int64_t accumulator_used[FD_SEQ_MOD];
+  int64_t centering;                   /* S, 2^-17 symbol */
+  int64_t reference_used[FD_SEQ_MOD]; /* B = wrap(A - S, 16) by input block */
   int64_t whole_symbols;
   uint64_t contributed[FD_SEQ_MOD]; /* P by input block */
   uint64_t drops_at[FD_SEQ_MOD];    /* D by input block */
