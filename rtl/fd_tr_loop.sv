@@ -1,8 +1,10 @@
 // Second-order timing loop, one update per valid input block. Block n
-// compares the tone phase of block n - DELAY_TONE with the accumulator that
-// block used, adds the equalizer's centroid offset, and steps the integrator
-// and accumulator. Small buffers addressed by block number hold the tone
-// phases, the past accumulators, the stream positions and the centroids.
+// compares the tone phase of block n - DELAY_TONE with the reference that
+// block stored and steps the integrator and accumulator. The equalizer's
+// centroid steps the accumulator and a centering offset together, and the
+// reference is their difference, so centering never disturbs the tone loop.
+// Small buffers addressed by block number hold the tone phases, the
+// references, the stream positions and the centroids.
 module fd_tr_loop
   import fd_pkg::*;
 #(
@@ -49,7 +51,8 @@ module fd_tr_loop
   localparam int DROP_DEPTH = 1 << SLOT_W;
   localparam int CENTROID_DEPTH = 128;
   localparam int CENTROID_ADDR_W = $clog2(CENTROID_DEPTH);
-  localparam int CENTROID_SCALE = 12;
+  localparam int CENTRE_GAIN_SHIFT = 3;
+  localparam int CENTRE_STEP_W = 9 + CENTRE_GAIN_SHIFT;
   localparam int AGE_W = 5;
   localparam int POSITION_W = SPB_LOG + SEQ_W;
   localparam int ERROR_W = PHASE_ACC_W + 1;
@@ -186,7 +189,6 @@ module fd_tr_loop
   logic warm_now;
   logic centroid_use_q;
   logic [SEQ_W-1:0] centroid_expected_seq_r2_q;
-  logic signed [ERROR_W-1:0] centroid_error_q;
 
   fd_ram_1r1w #(
       .WIDTH($bits(centroid_word_t)),
@@ -224,23 +226,54 @@ module fd_tr_loop
   logic [SEQ_W-1:0] centroid_stored_seq_q;
   logic [SEQ_W-1:0] centroid_expected_seq_q;
 
+  // Centering step and offset, carried with the block to the accumulator and its reference
+  logic signed [CENTRE_STEP_W-1:0] centre_step;
+  logic [TONE_ERROR_W-1:0] centre_q;
+  logic [TONE_ERROR_W-1:0] centre_next;
+  logic signed [STAGES-2:3][CENTRE_STEP_W-1:0] centre_step_q;
+  logic [STAGES-1:3][TONE_ERROR_W-1:0] centre_stage_q;
+
+  assign centre_step = (centroid_use_q && cfg_q[2].loop_enable)
+      ? -(CENTRE_STEP_W'(centroid_read.offset) <<< CENTRE_GAIN_SHIFT) : '0;
+  assign centre_next = centre_q + TONE_ERROR_W'(centre_step);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      centre_q <= '0;
+    end else if (valid_q[2]) begin
+      centre_q <= centre_next;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
-      if (centroid_use_q) begin
-        centroid_error_q <= -(ERROR_W'(centroid_read.offset) <<< CENTROID_SCALE);
-      end else begin
-        centroid_error_q <= '0;
+      centre_step_q[3]  <= centre_step;
+      centre_stage_q[3] <= centre_next;
+    end
+    for (int stage = 4; stage < STAGES; stage++) begin
+      if (valid_q[stage-1]) begin
+        centre_stage_q[stage] <= centre_stage_q[stage-1];
       end
+    end
+    for (int stage = 4; stage < STAGES - 1; stage++) begin
+      if (valid_q[stage-1]) begin
+        centre_step_q[stage] <= centre_step_q[stage-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[2]) begin
       centroid_check_q        <= centroid_use_q;
       centroid_stored_seq_q   <= centroid_read.seq;
       centroid_expected_seq_q <= centroid_expected_seq_r2_q;
     end
   end
 
-  // Tone phase of block n - DELAY_TONE and the accumulator it used
+  // Tone phase of block n - DELAY_TONE and the reference it stored
   tone_word_t tone_read;
-  logic [TONE_ERROR_W-1:0] accumulator_read;
-  logic accumulator_write;
+  logic [TONE_ERROR_W-1:0] reference_read;
+  logic reference_write;
   logic [PHASE_ACC_W-1:0] accumulator_q;
 
   fd_ram_1r1w #(
@@ -259,14 +292,14 @@ module fd_tr_loop
   fd_ram_1r1w #(
       .WIDTH(TONE_ERROR_W),
       .DEPTH(HISTORY_DEPTH)
-  ) u_accumulator_buffer (
+  ) u_reference_buffer (
       .clk         (clk),
-      .write_enable(accumulator_write),
+      .write_enable(reference_write),
       .write_addr  (count_q[STAGES-1][HISTORY_ADDR_W-1:0]),
-      .write_data  (accumulator_q[TONE_ERROR_W-1:0]),
+      .write_data  (accumulator_q[TONE_ERROR_W-1:0] - centre_stage_q[STAGES-1]),
       .read_enable (valid_q[2]),
       .read_addr   (HISTORY_ADDR_W'(count_q[2] - SEQ_W'(DELAY_TONE))),
-      .read_data   (accumulator_read)
+      .read_data   (reference_read)
   );
 
   // Error
@@ -278,15 +311,15 @@ module fd_tr_loop
   logic signed [TONE_ERROR_W-1:0] tone_difference;
 
   // The determinant fixes the phase only modulo half a symbol, so the error
-  // wraps at half a symbol too and the buffers keep only the low bits of A.
-  assign tone_difference = tone_read.phase - accumulator_read;
+  // wraps at half a symbol too and the buffers keep only the low bits.
+  assign tone_difference = tone_read.phase - reference_read;
 
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
       if (tone_warm_q[3]) begin
-        error_q <= ERROR_W'(tone_difference) + centroid_error_q;
+        error_q <= ERROR_W'(tone_difference);
       end else begin
-        error_q <= centroid_error_q;
+        error_q <= '0;
       end
       tone_check_q        <= tone_warm_q[3];
       tone_stored_seq_q   <= tone_read.seq;
@@ -349,7 +382,7 @@ module fd_tr_loop
         integrator_q <= integrator_t'(integrator_sum);
       end
       accumulator_q <= accumulator_q + PHASE_ACC_W'(integrator_q >>> INTEGRATOR_SHIFT)
-          + PHASE_ACC_W'(proportional_increment_q);
+          + PHASE_ACC_W'(proportional_increment_q) + PHASE_ACC_W'(centre_step_q[STAGES-2]);
     end
   end
 
@@ -361,7 +394,7 @@ module fd_tr_loop
   assign whole_step = accumulator_q[SYMBOL_FRAC+1:SYMBOL_FRAC] - last_whole_q;
   assign position_write = valid_q[STAGES-1];
   assign position_next = position_q + POSITION_W'(SPB) + POSITION_W'($signed(whole_step) * 2);
-  assign accumulator_write = valid_q[STAGES-1];
+  assign reference_write = valid_q[STAGES-1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

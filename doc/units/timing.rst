@@ -76,37 +76,39 @@ modulo 2^16.)
 Loop
 ----
 
-Input blocks are numbered ``n = 0, 1, …`` from reset. The loop keeps ``A``
-and ``I``, both 0 after reset, and for each valid input block ``n``, in
-order:
+Input blocks are numbered ``n = 0, 1, …`` from reset. The loop keeps ``A``,
+``I`` and the centering offset ``S`` (16 bits, 2^−17 symbol), all 0 after
+reset, and for each valid input block ``n``, in order:
 
 1. The copy is loaded if the block is marked.
-2. The tone error is ``e_t = wrap(φ_(n−8) − A_(n−8), 16)`` for ``n ≥ 8``
+2. The tone error is ``e = wrap(φ_(n−8) − B_(n−8), 16)`` for ``n ≥ 8``
    (``DELAY_TONE``) and 0 before, where ``φ_(n−8)`` is from the tone whose
    ``seq`` is 8 less than the block's own ``seq`` (modulo 1024) and
-   ``A_(n−8)`` is the accumulator that block ``n − 8`` used. The
+   ``B_(n−8)`` is the reference that block ``n − 8`` stored (step 6). The
    determinant fixes the phase only modulo half a symbol (2^16 units), so
    the error is taken modulo half a symbol and lies in −1/4 … 1/4 symbol.
    A noisy tone that jumps by half a symbol then gives the same error as
    its neighbours instead of pulling the loop by half a symbol.
-3. The centroid error is ``e_c = −4096 · c_n`` when ``centroid_enable`` is
-   set and the centroid input is warm, and 0 otherwise (see Centroid).
-4. ``e = e_t + e_c``, exact.
-5. The shifts are ``kp, ki = kp_shift_trk, ki_shift_trk`` when ``track`` is
+3. The centering step is ``d_n = −8 · c_n``, where ``c_n`` is the centroid
+   offset when ``centroid_enable`` is set and the centroid input is warm,
+   and 0 otherwise (see Centroid).
+4. The shifts are ``kp, ki = kp_shift_trk, ki_shift_trk`` when ``track`` is
    set and ``kp_shift_acq, ki_shift_acq`` otherwise.
-6. When ``loop_enable`` is set::
+5. When ``loop_enable`` is set::
 
       I_n = sat(I_(n−1) + rshift(e · 2^8, ki), 24)
-      A_n = wrap(A_(n−1) + rshift(I_(n−1), 8) + sat(rshift(e, kp), 16), 32)
+      A_n = wrap(A_(n−1) + rshift(I_(n−1), 8) + sat(rshift(e, kp), 16) + d_n, 32)
+      S_n = wrap(S_(n−1) + d_n, 16)
 
-   and otherwise ``I_n = I_(n−1)`` and ``A_n = A_(n−1)``. Note that ``A``
-   takes the integrator of the previous block.
+   and otherwise ``I_n = I_(n−1)``, ``A_n = A_(n−1)`` and ``S_n = S_(n−1)``.
+   Note that ``A`` takes the integrator of the previous block.
+6. The block stores its reference ``B_n = wrap(A_n − S_n, 16)``.
 
 Both terms of the ``A`` step are below a quarter symbol, so ``A`` moves by
 less than half a symbol per block. The integrator covers ±1/4 symbol per
 block, far beyond the ±100 ppm requirement (0.0128 symbol per block at
 LANES = 128). The error compares the tone of block ``n − 8`` with the
-accumulator of the same block, so the loop has a delay of 8 blocks and
+reference of the same block, so the loop has a delay of 8 blocks and
 tracks a clock offset with no steady-state error. A linear model of the loop
 (not the RTL) is stable with that delay for ``kp`` of 3 or more and ``ki``
 of at least ``kp + 4``, and unstable for ``kp`` = 2.
@@ -195,9 +197,21 @@ addressed by ``seq``. When block ``n`` reads, blocks ``n − 15 … n − 1`` ca
 have completed up to about 17 more output blocks, so after an input gap the
 centroid of ``o_n`` itself may already be there, and 64 words would not be
 enough. The centroid input is warm from the first block ``n ≥ 16`` with
-``64 ≤ o_n ≤ 127`` on, and before that ``c_n`` is 0. The sign makes a positive offset lower ``A``, which moves the stream earlier and
-the tap energy back toward the centre. With one unit of ``c`` equal to one
-unit of timing error the loop settles with half of the initial offset left.
+``64 ≤ o_n ≤ 127`` on, and before that ``c_n`` is 0.
+
+The centroid does not enter the loop error. Its step moves ``A`` directly
+and the offset ``S`` by the same amount, and the tone is compared with ``A −
+S``, so the loop sees no disturbance and the tone does not oppose a move of
+any length. The integrator sees only the tone error, so centering leaves
+the clock offset alone. A positive ``c`` lowers ``A``, which moves the
+stream earlier and the tap energy back toward the centre. One unit of ``c``
+(1/32 symbol, 4096 units) moves ``A`` by 8 units per block, so while the
+taps follow, an offset decays by about 1/512 of itself per block. That is
+slow against the 64-block delay of the centroid path and slow enough for
+the taps to follow, so the offset returns to the centre without overshoot
+and stops when ``c`` is 0, within 1/32 symbol. For example, taps three
+symbols late (``c`` = 96) move ``A`` by 768 units (0.006 symbol) per block
+at first and come back within a quarter symbol after roughly 1,300 blocks.
 
 Status
 ------
@@ -236,8 +250,8 @@ Resets
 ------
 
 ``rst_n`` clears every valid bit, ``R``, the marker, the pending drop, the
-output count, the loop state (``A``, ``I``, ``N``, ``P``, ``D``, the drop
-flags and the warm flag) and the input history. The configuration copy
+output count, the loop state (``A``, ``I``, ``S``, ``N``, ``P``, ``D``, the
+drop flags and the warm flag) and the input history. The configuration copy
 loads from ``ctrl_tr_cfg`` on every cycle while it is low. The tone,
-accumulator, position and centroid buffers are not cleared, because
+reference, position and centroid buffers are not cleared, because
 no word is used before it is written.
