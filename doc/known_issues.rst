@@ -8,9 +8,9 @@ reasoning. Each line gives its reason.
 Features not built yet
 ----------------------
 
-========================================  ===============================================================
+===========================================  ============================
 Item                                      Reason
-========================================  ===============================================================
+===========================================  ============================
 Blind phase search, ML stages, slips      Second release. Carrier recovery runs the pilot stage only, and
                                           the slip status bits stay 0. The delay line and every loop
                                           delay are already sized for them.
@@ -21,7 +21,7 @@ Dispersion scan                           Second release. ``scan_done`` and ``sc
 Acquisition sequencer                     Second release. Acquisition is stepped by software.
 Blind mode, differential decoding         Third release.
 Performance monitor and capture buffer    Third release. The register space from 0x400 is kept free.
-========================================  ===============================================================
+===========================================  ============================
 
 Tests that fail
 ---------------
@@ -32,18 +32,40 @@ runs them and reports them, and they do not fail CI.
 ===========================  ====================================================================
 Test                         Reason
 ===========================  ====================================================================
+top_end_to_end_channel       The noise-free channel run now holds its bit error ratio to the
+                             theory at the ADC quantization noise, practically zero errors. The
+                             bound has not been run yet, and the ratio after lock was about 4e-2
+                             in the last run without it.
 top_e2e_qpsk                 QPSK through the seeded channel (9 dB, dispersion, frequency offset,
-                             a static rotation, 20 ppm), held to the AWGN theory at 1 dB less
-                             SNR. The slice stays bit-exact with the model but does not hold lock,
-                             for the two reasons below the table. With both corrected in a trial
-                             (not landed), the RTL held lock with clean accounting and gave a bit
-                             error ratio of 6.7e-3 (X) and 6.1e-3 (Y) against a bound of 6.0e-3.
-top_e2e_16qam                The same at 16 dB in 16QAM. In the same trial: 7.1e-3 and 6.9e-3
-                             against 4.5e-3.
-top_e2e_overflow             QPSK at 100 ppm and 12 dB. No lock, so the forced repacker overflow
-                             and the damaged-frame checks (DR-12) do not complete at the top
-                             level. The C model with both corrections gave 4.8e-4 against
-                             1.9e-4.
+                             linewidth, a static rotation, 20 ppm), held to the AWGN theory at
+                             1 dB less SNR (6.0e-3). The slice locks after two frames and the
+                             accounting is exact, but the bit error ratio is 6.5e-3 (X) and
+                             6.1e-3 (Y). The cause is the pilot phase estimate (below).
+top_e2e_16qam                The same at 16 dB in 16QAM against 4.5e-3: 7.0e-3 and 6.9e-3.
+top_e2e_overflow             QPSK at 12 dB and 100 ppm, then the idle cycles are removed so that
+                             the repacker drops a block (DR-12). The RTL locked after two frames
+                             and then lost the frames (no transmitted frame matched at the FEC
+                             port, one flush), and no overflow followed within 24 frames. The C
+                             model on a channel of the same kind held lock (3.9e-4 against
+                             1.9e-4). Not yet run with the boundaries compared.
+top_e2e_ppm_plus             100 ppm over 2^20 symbols. In the only RTL run the FEC port matched
+                             no transmitted frame after lock, and the run was stopped. The C
+                             model held lock over 64 frames with no drop and exact accounting
+                             (clock +101.9 ppm, bit error ratio 8.9e-4 at 12 dB).
+top_e2e_ppm_minus            The same at −100 ppm. Not run on the RTL yet. The C model held lock
+                             over 64 frames (clock −99.9 ppm, 8.9e-4).
+top_e2e_rotation             Seven of the eight rotations locked and separated on the RTL, 45°
+                             did not lock within eight frames. The C model locks all eight.
+top_e2e_rotation_dgd         Not run on the RTL yet. The C model locks all eight rotations with
+                             one symbol of DGD after one or two software steps.
+top_e2e_rotation_dgd_half    Not run on the RTL yet. With the centroid feedback off, as the test
+                             runs it, the C model locks all eight.
+top_e2e_reload               The frame synchronizer does not raise ``same_header`` yet (see the
+                             weaknesses), so the lagged singularity of 45° and one symbol of DGD
+                             never starts a same-header reload and the test's first check fails.
+                             Not run on the RTL yet. In the C model a software reload on the
+                             locked slice drops the earlier Y-row shift, so lock is lost and
+                             comes back after one more software step.
 ===========================  ====================================================================
 
 A directed test of the lagged singularity (45° rotation and one symbol of
@@ -54,23 +76,49 @@ never ran. The guard's lag search is therefore covered only by the
 bit-exact comparison of the existing equalizer tests, not by a test that
 provokes the case.
 
-The two reasons, found by running the C model on the test channels, are
-now corrected in the specification and the RTL:
+The channel tests keep the centroid feedback of timing recovery off
+(``TR_CONTROL`` 0x1 during acquisition and 0x3 when tracking). With it on
+and the centroid taken over the X row, half a symbol of DGD drove the clock
+integrator to its rail at LANES = 16 and 8 in the C model, and with the
+centroid over both rows a software Y-row shift of one symbol did the same,
+because the centroid error then exceeds the quarter symbol over which the
+tone error is taken. A rework that lets the centroid move the loop's
+reference instead of its error locked every rotation and DGD case and
+LANES = 8 in a model trial. It has since landed in the specification, the
+RTL and the model, and the tests have not been run with the centroid on.
 
-- The timing loop took its tone error modulo a whole turn of the unwrapped
-  determinant phase. The determinant fixes the phase only modulo half a
-  symbol, and at LANES = 16 and 9 dB about 3% of blocks slipped by half a
-  symbol and pulled the loop. The error is now taken modulo half a symbol.
-- The reset step sizes in ``EQ_MU`` were too small. The reset value is now
-  0x00080707, which forms the matched filter.
+The RTL figures in the table come from one build of the top-level
+testbench taken before the last changes to these tests (model comparison in
+the channel tests, the centroid off, the software steps of acquisition), so
+the channel tests have not been run in their committed form.
 
-With both corrected the remaining excess over the AWGN theory is 0.5 to
-1.5 dB. Pilot-only phase estimation over at most five references is the
-suspected cause and is not yet shown.
+The excess over the AWGN theory was measured on the C model at LANES = 16
+by switching each contributor off in turn (QPSK at 9 dB, theory 2.4e-3):
 
-``top_end_to_end_channel`` passes, because it checks accounting and
-bit-exactness on a noise-free channel, but its bit error ratio after lock
-was about 4e-2 in the last run and is not held to a bound.
+==========================================  ==================
+Run                                         Bit error ratio X, Y
+==========================================  ==================
+Seeded channel, reset settings              6.3e-3, 6.8e-3
+AWGN only (no impairment, 0 ppm)            5.4e-3, 5.9e-3
+AWGN only, pilot averaging M = 0            1.2e-2, 1.3e-2
+AWGN only, pilot averaging M = 2            4.3e-3, 4.9e-3
+AWGN only, equalizer frozen after DD        5.7e-3, 6.3e-3
+AWGN only, timing loop frozen after lock    5.0e-3, 5.7e-3
+AWGN only, frequency tracking off           5.4e-3, 6.0e-3
+Seeded channel, M = 2                       5.0e-3, 5.2e-3
+==========================================  ==================
+
+The pilot phase estimate is the main cause. Each polarization averages
+2M + 1 pilots, so at 9 dB and M = 1 (the reset value) the estimate has an
+RMS error of about 0.145 rad, which alone raises the QPSK bit error ratio
+from 2.4e-3 to 5.2e-3. At M = 2 the error is 0.11 rad and QPSK passes its
+bound. For 16QAM at 16 dB M = 2 gives 6.0e-3 and 5.7e-3 against 4.5e-3. There
+the timing loop's tracking jitter (the integrator wanders by about ±10 ppm
+at LANES = 16) adds about 0.15 dB, and laser phase noise over the wider
+pilot window adds the rest. Equalizer tap noise, frequency tracking and ADC
+quantization do not contribute measurably. The reset value of
+``FRAME_CPR.AVG_M`` is 1, and the blind phase search of the second release
+is the intended cure for 16QAM.
 
 Deliberate test bugs
 --------------------
@@ -93,9 +141,9 @@ The targets below are the requirements' figures. None has been measured
 yet, because the chain has not run end to end with a channel through
 acquisition, and the floating-point model and theory curves are not written.
 
-========================================  ===============================================================
+===========================================  ============================
 Target                                    Reason not measured
-========================================  ===============================================================
+===========================================  ============================
 Required SNR within 1.0 dB of AWGN        No end-to-end BER sweep (``make targets`` is not written) and no
 theory and 0.3 dB of a float model        floating-point model.
 Every slip corrected at the next pilot    Slip correction is a second-release feature.
@@ -115,7 +163,7 @@ Elaboration at LANES = 128 in CI          ``make elab-128`` reads each unit on i
                                           and the flattened slice does not fit in 24 GB. CI runs the
                                           Yosys check on the whole slice at LANES = 16 and 8 and lint at
                                           all three sizes.
-========================================  ===============================================================
+===========================================  ============================
 
 Weaknesses found by review
 --------------------------
@@ -123,9 +171,9 @@ Weaknesses found by review
 Each of these was found by reading the RTL or by reasoning, not by a failing
 test. None corrupts data in the tests that run today.
 
-===========================================  ==========================================================
+==============================================  =======================
 Weakness                                     Detail
-===========================================  ==========================================================
+==============================================  =======================
 Carrier delay line has no spare entry        The depth of the symbol delay line follows a hand copy of
                                              the reference pipeline latency (18 cycles) with zero slack.
                                              It relies on ``fd_ram_1r1w`` returning old data on a
@@ -200,4 +248,4 @@ Timing acquisition gains at LANES = 16       With the reset acquisition gains th
 Icarus cannot read the RTL                   Constant functions that build the interpolator tap tables
                                              stop Icarus. Only the gate-level run needs Icarus, and it
                                              reads the netlist.
-===========================================  ==========================================================
+==============================================  =======================
