@@ -28,9 +28,12 @@ yet, the entry says so and the case is also in the known issues.
        Testing added that the idles must be spread evenly (one in every
        6,666 cycles), not only meet the rate.
      - ``timing_16`` and ``timing_8``: ±100 ppm over 2^20 symbols with evenly
-       spread idles, no overflow and exact sample accounting. The top-level
-       run with the channel at 100 ppm (``top_e2e_overflow``) fails before it
-       gets there, and ``make synth`` is not written (known issues).
+       spread idles, no overflow and exact sample accounting.
+       ``top_e2e_ppm_plus`` and ``top_e2e_ppm_minus``: the whole slice on the
+       channel at +100 and −100 ppm with 200 ppm of idle cycles over 64
+       frames after lock, checked for no overflow, no lock loss and exact
+       symbol accounting (known issues: not yet passing on the RTL). ``make synth`` is not written (known
+       issues).
    * - DR-2
      - A two-block frame synchronizer window cannot hold a 64-symbol header
        that starts at lane 15 of a 16-lane block, so CI could never lock.
@@ -90,7 +93,9 @@ yet, the entry says so and the case is also in the known issues.
        on one symbol, and shift the Y row by whole symbols on command.
      - ``equalizer_16``: reload and Y-row shift against the model.
        ``framesync_16``: no lock with the Y header one or two symbols off.
-       The closed loop through acquisition is not covered yet.
+       ``top_e2e_rotation_dgd``: the closed loop through acquisition, where
+       software answers the reported lane distance with a Y-row shift, at
+       eight rotations with one symbol of DGD (known issues: not yet run on the RTL).
    * - DR-9
      - A commit timed from a downstream unit lands on an upstream block that
        depends on idle cycles.
@@ -127,8 +132,8 @@ yet, the entry says so and the case is also in the known issues.
        demapper marks the damaged frame.
      - ``timing_16``: forced overflow, drop flag and marker move.
        ``framesync_16``: drop flag keeps lock and advances the index.
-       ``demapper_16``: damaged marks. The top-level overflow test ``top_e2e_overflow`` fails before the
-       overflow, because the slice does not lock (known issue).
+       ``demapper_16``: damaged marks. ``top_e2e_overflow``: the same at the
+       top level on the channel (known issues: the RTL lost lock before the overflow).
    * - SR-1
      - The summed clock tone X·X* + Y·Y* vanishes at half a symbol of DGD at
        any rotation, so timing cannot lock and a drifting DGD flips the loop
@@ -149,10 +154,13 @@ yet, the entry says so and the case is also in the known issues.
      - The guard takes the largest normalized cross-correlation over every
        whole-symbol lag from −7 to 7. Acting when the frame synchronizer finds
        one header on both outputs is not built (known issue).
-     - Not covered by a directed test yet. The lag search is in the
-       equalizer and compared bit for bit with the model in
-       ``equalizer_16``, but no test provokes a lagged singularity (known
-       issue).
+     - The lag search is compared bit for bit with the model in
+       ``equalizer_16``. ``top_e2e_reload`` drives 45° and one symbol of DGD
+       through CMA at the top level and expects the same-header reload,
+       which fails because the frame synchronizer does not raise
+       ``same_header`` yet (known issue). ``top_e2e_rotation`` and
+       ``top_e2e_rotation_dgd`` sweep eight rotations through CMA with the
+       guard on (known issues: 45° without DGD did not lock on the RTL).
    * - SR-3
      - A dispersion commit reaches the compensator before its idle bank is
        filled (128 cycles at LANES = 128, only 16 at LANES = 16, so CI would

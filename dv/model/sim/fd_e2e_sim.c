@@ -44,6 +44,7 @@ typedef struct {
   int cma_only;
   int correct;
   int start_symbol;
+  int software_reload;
   int verbose;
 } options_t;
 
@@ -202,7 +203,7 @@ static void usage(void) {
           "  [--phi P] [--dgd D] [--dgd-axis A] [--rolloff R] [--adc-rms R] [--no-noise]\n"
           "  [--eq-mu HEX] [--tr-gain HEX] [--frame-cpr HEX] [--tr-control HEX] [--eq-control HEX]\n"
           "  [--foe-control HEX] [--reg ADDRESS=VALUE]..."
-          "  [--cma-only] [--correct]"
+          "  [--cma-only] [--correct] [--software-reload]"
           "  [--acquire-frames N] [--start-symbol N] [--verbose]\n");
   exit(2);
 }
@@ -237,6 +238,7 @@ static void parse(int argc, char **argv) {
     if (!strcmp(name, "--no-noise")) options.noise = 0;
     else if (!strcmp(name, "--cma-only")) options.cma_only = 1;
     else if (!strcmp(name, "--correct")) options.correct = 1;
+    else if (!strcmp(name, "--software-reload")) options.software_reload = 1;
     else if (!strcmp(name, "--verbose")) options.verbose = 1;
     else if (value == NULL) usage();
     else {
@@ -328,6 +330,14 @@ int main(int argc, char **argv) {
     printf("RESULT nolock\n");
     return 1;
   }
+  if (options.software_reload) {
+    write_register(0x1CC, 0x4);
+    commit();
+    run_cycles(4 * frame_cycles);
+    locked = wait_lock(options.acquire_frames);
+    printf("lock after a software reload: %d at cycle %lld, corrections %lld, header reloads %u\n", locked,
+           (long long)cycles, (long long)corrections, equalizer()->header_reloads);
+  }
   if (!options.cma_only) {
     if (options.format == 1) {
       write_register(0x1C0, 0x61);
@@ -366,6 +376,15 @@ int main(int argc, char **argv) {
          (long long)fd_fec_check_count(FD_FEC_FLUSHES), fd_fec_check_errors(), framesync()->lock,
          (long long)lock_losses, (long long)((int64_t)timing()->drops - drops_seen),
          equalizer()->guard_triggers);
+  {
+    fd_top_units_t units;
+    const fd_demapper_state_t *demapper;
+    fd_top_units(&units);
+    demapper = (const fd_demapper_state_t *)units.dm;
+    printf("demapper gain X %u Y %u (copy 0), X %u Y %u (copy 1), zero LLRs %lld\n", demapper->gain[0][0],
+           demapper->gain[0][1], demapper->gain[1][0], demapper->gain[1][1],
+           (long long)fd_fec_check_count(FD_FEC_ZERO_LLRS));
+  }
   printf("clock range %.1f to %.1f ppm\n", (double)integrator_min * 1e6 / (33554432.0 * options.lanes),
          (double)integrator_max * 1e6 / (33554432.0 * options.lanes));
   printf("clock %.1f ppm, BER X %.3e Y %.3e, theory %.3e, bound %.3e, model errors %d\n",
