@@ -382,7 +382,7 @@ module fd_tr_loop
         integrator_q <= integrator_t'(integrator_sum);
       end
       accumulator_q <= accumulator_q + PHASE_ACC_W'(integrator_q >>> INTEGRATOR_SHIFT)
-          + PHASE_ACC_W'(proportional_increment_q) + PHASE_ACC_W'(centre_step_q[STAGES-2]);
+          + PHASE_ACC_W'(proportional_increment_q) + PHASE_ACC_W'($signed(centre_step_q[STAGES-2]));
     end
   end
 
