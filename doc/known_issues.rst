@@ -8,9 +8,9 @@ reasoning. Each line gives its reason.
 Features not built yet
 ----------------------
 
-===========================================  ============================
+========================================  ===============================================================
 Item                                      Reason
-===========================================  ============================
+========================================  ===============================================================
 Blind phase search, ML stages, slips      Second release. Carrier recovery runs the pilot stage only, and
                                           the slip status bits stay 0. The delay line and every loop
                                           delay are already sized for them.
@@ -21,7 +21,7 @@ Dispersion scan                           Second release. ``scan_done`` and ``sc
 Acquisition sequencer                     Second release. Acquisition is stepped by software.
 Blind mode, differential decoding         Third release.
 Performance monitor and capture buffer    Third release. The register space from 0x400 is kept free.
-===========================================  ============================
+========================================  ===============================================================
 
 Tests that fail
 ---------------
@@ -66,15 +66,25 @@ top_e2e_reload               The frame synchronizer does not raise ``same_header
                              Not run on the RTL yet. In the C model a software reload on the
                              locked slice drops the earlier Y-row shift, so lock is lost and
                              comes back after one more software step.
+centering_8, centering_16    Timing recovery and the equalizer in a closed loop with the taps
+                             three symbols late. The centering step moves the accumulator the
+                             specified way (about 0.006 symbol per block at first, 23 symbols in
+                             4,000 blocks in the C model at LANES = 8), but the taps do not
+                             follow the moving stream and the centroid stays near 96, so the
+                             offset never decays. Why CMA does not track the move, and whether
+                             the step must be slower or its sign is wrong for this channel, is
+                             not known yet. Before the fix of the step's sign extension the RTL
+                             also left the model at the first centering step.
 ===========================  ====================================================================
 
-A directed test of the lagged singularity (45° rotation and one symbol of
-DGD through CMA with the guard, design review case SR-2) was written for the
-equalizer testbench but is not landed: with it the testbench's generated C++
-grew past what a CI build can compile in reasonable time and memory, and it
-never ran. The guard's lag search is therefore covered only by the
-bit-exact comparison of the existing equalizer tests, not by a test that
-provokes the case.
+The lagged singularity (45° rotation and one symbol of DGD through CMA
+with the guard, design review case SR-2) has its own testbench,
+``tb_equalizer_lagged``, built only for ``equalizer_16_lagged`` and
+``equalizer_8_lagged``. At LANES = 8 it drove both outputs onto one source
+one symbol apart (lag-0 correlation 0.0004, lag 1 1.0000) and the guard
+separated them, against a copy of the model with the both-rows centroid
+before that model change was committed. The run at LANES = 16 and the run
+against the committed model have not been made yet.
 
 The channel tests keep the centroid feedback of timing recovery off
 (``TR_CONTROL`` 0x1 during acquisition and 0x3 when tracking). With it on
@@ -141,9 +151,9 @@ The targets below are the requirements' figures. None has been measured
 yet, because the chain has not run end to end with a channel through
 acquisition, and the floating-point model and theory curves are not written.
 
-===========================================  ============================
+========================================  ===============================================================
 Target                                    Reason not measured
-===========================================  ============================
+========================================  ===============================================================
 Required SNR within 1.0 dB of AWGN        No end-to-end BER sweep (``make targets`` is not written) and no
 theory and 0.3 dB of a float model        floating-point model.
 Every slip corrected at the next pilot    Slip correction is a second-release feature.
@@ -163,7 +173,7 @@ Elaboration at LANES = 128 in CI          ``make elab-128`` reads each unit on i
                                           and the flattened slice does not fit in 24 GB. CI runs the
                                           Yosys check on the whole slice at LANES = 16 and 8 and lint at
                                           all three sizes.
-===========================================  ============================
+========================================  ===============================================================
 
 Weaknesses found by review
 --------------------------
@@ -171,9 +181,9 @@ Weaknesses found by review
 Each of these was found by reading the RTL or by reasoning, not by a failing
 test. None corrupts data in the tests that run today.
 
-==============================================  =======================
+===========================================  ==========================================================
 Weakness                                     Detail
-==============================================  =======================
+===========================================  ==========================================================
 Carrier delay line has no spare entry        The depth of the symbol delay line follows a hand copy of
                                              the reference pipeline latency (18 cycles) with zero slack.
                                              It relies on ``fd_ram_1r1w`` returning old data on a
@@ -218,9 +228,9 @@ Phase bias at unequal reference spacing      Around the header and the frame end
 Frame synchronizer seeds                     The synchronizer keeps one reference set, so new seeds
                                              apply to the headers in the window blocks just before a
                                              marker.
-Centroid gain and sign                       Tap centering uses unity gain and settles with half of the
-                                             initial offset left. Its sign has not been checked end to
-                                             end.
+Tap centering does not converge              See ``centering_8`` above. The gain and sign are in the
+                                             timing section. The end-to-end tests keep
+                                             ``CENTROID_ENABLE`` off, while its reset value is on.
 Size at LANES = 128                          About 300 flops per butterfly and 200,000 in the CDC tone
                                              products, roughly 100,000 flops in the repacker, 2.7
                                              million cells in the frame synchronizer's correlator and
@@ -237,15 +247,16 @@ Repeated logic                               Prefix compaction is written three 
 Comment style                                About half the comments are short labels, against the
                                              house style's three quarters, and five stage-suffix
                                              schemes are in use.
-Reset values at LANES = 8                     The reset ``EQ_MU`` (0x00080707) and ``TR_GAIN``
+Reset values at LANES = 8                    The reset ``EQ_MU`` (0x00080707) and ``TR_GAIN``
                                              (0x0E060A04) lock and hold at LANES = 128 and 16 on the
-                                             seeded channels in the C model. At LANES = 8 no step size
-                                             or loop gain tried held lock on QPSK at 9 dB: the clock
-                                             integrator runs to its rail after frame lock.
+                                             seeded channels in the C model. At LANES = 8 they held
+                                             lock on QPSK at 9 dB only once the centroid left the
+                                             loop error (a first form of the centering rule), and
+                                             the final rule has not been run there yet.
 Timing acquisition gains at LANES = 16       With the reset acquisition gains the clock integrator wanders
                                              by ±50 ppm at LANES = 16 and 9 dB, and lock was lost once in
                                              a model run that kept them after lock.
 Icarus cannot read the RTL                   Constant functions that build the interpolator tap tables
                                              stop Icarus. Only the gate-level run needs Icarus, and it
                                              reads the netlist.
-==============================================  =======================
+===========================================  ==========================================================
