@@ -32,52 +32,103 @@ runs them and reports them, and they do not fail CI.
 ===========================  ====================================================================
 Test                         Reason
 ===========================  ====================================================================
+top_end_to_end_channel       The noise-free channel run now holds its bit error ratio to the
+                             theory at the ADC quantization noise, practically zero errors. The
+                             bound has not been run yet, and the ratio after lock was about 4e-2
+                             in the last run without it.
 top_e2e_qpsk                 QPSK through the seeded channel (9 dB, dispersion, frequency offset,
-                             a static rotation, 20 ppm), held to the AWGN theory at 1 dB less
-                             SNR. The slice stays bit-exact with the model but does not hold lock,
-                             for the two reasons below the table. With both corrected in a trial
-                             (not landed), the RTL held lock with clean accounting and gave a bit
-                             error ratio of 6.7e-3 (X) and 6.1e-3 (Y) against a bound of 6.0e-3.
-top_e2e_16qam                The same at 16 dB in 16QAM. In the same trial: 7.1e-3 and 6.9e-3
-                             against 4.5e-3.
-top_e2e_overflow             QPSK at 100 ppm and 12 dB. No lock, so the forced repacker overflow
-                             and the damaged-frame checks (DR-12) do not complete at the top
-                             level. The C model with both corrections gave 4.8e-4 against
-                             1.9e-4.
+                             linewidth, a static rotation, 20 ppm), held to the AWGN theory at
+                             1 dB less SNR (6.0e-3). The slice locks after two frames and the
+                             accounting is exact, but the bit error ratio is 6.5e-3 (X) and
+                             6.1e-3 (Y). The cause is the pilot phase estimate (below).
+top_e2e_16qam                The same at 16 dB in 16QAM against 4.5e-3: 7.0e-3 and 6.9e-3.
+top_e2e_overflow             QPSK at 12 dB and 100 ppm, then the idle cycles are removed so that
+                             the repacker drops a block (DR-12). The RTL locked after two frames
+                             and then lost the frames (no transmitted frame matched at the FEC
+                             port, one flush), and no overflow followed within 24 frames. The C
+                             model on a channel of the same kind held lock (3.9e-4 against
+                             1.9e-4). Not yet run with the boundaries compared.
+top_e2e_ppm_plus             100 ppm over 2^20 symbols. In the only RTL run the FEC port matched
+                             no transmitted frame after lock, and the run was stopped. The C
+                             model held lock over 64 frames with no drop and exact accounting
+                             (clock +101.9 ppm, bit error ratio 8.9e-4 at 12 dB).
+top_e2e_ppm_minus            The same at −100 ppm. Not run on the RTL yet. The C model held lock
+                             over 64 frames (clock −99.9 ppm, 8.9e-4).
+top_e2e_rotation             Seven of the eight rotations locked and separated on the RTL, 45°
+                             did not lock within eight frames. The C model locks all eight.
+top_e2e_rotation_dgd         Not run on the RTL yet. The C model locks all eight rotations with
+                             one symbol of DGD after one or two software steps.
+top_e2e_rotation_dgd_half    Not run on the RTL yet. With the centroid feedback off, as the test
+                             runs it, the C model locks all eight.
+top_e2e_reload               The frame synchronizer does not raise ``same_header`` yet (see the
+                             weaknesses), so the lagged singularity of 45° and one symbol of DGD
+                             never starts a same-header reload and the test's first check fails.
+                             Not run on the RTL yet. In the C model a software reload on the
+                             locked slice drops the earlier Y-row shift, so lock is lost and
+                             comes back after one more software step.
+centering_8, centering_16    Timing recovery and the equalizer in a closed loop with the taps
+                             three symbols late. The centering step moves the accumulator the
+                             specified way (about 0.006 symbol per block at first, 23 symbols in
+                             4,000 blocks in the C model at LANES = 8), but the taps do not
+                             follow the moving stream and the centroid stays near 96, so the
+                             offset never decays. Why CMA does not track the move, and whether
+                             the step must be slower or its sign is wrong for this channel, is
+                             not known yet. Before the fix of the step's sign extension the RTL
+                             also left the model at the first centering step.
 ===========================  ====================================================================
 
-A directed test of the lagged singularity (45° rotation and one symbol of
-DGD through CMA with the guard, design review case SR-2) was written for the
-equalizer testbench but is not landed: with it the testbench's generated C++
-grew past what a CI build can compile in reasonable time and memory, and it
-never ran. The guard's lag search is therefore covered only by the
-bit-exact comparison of the existing equalizer tests, not by a test that
-provokes the case.
+The lagged singularity (45° rotation and one symbol of DGD through CMA
+with the guard, design review case SR-2) has its own testbench,
+``tb_equalizer_lagged``, built only for ``equalizer_16_lagged`` and
+``equalizer_8_lagged``. At LANES = 8 it drove both outputs onto one source
+one symbol apart (lag-0 correlation 0.0004, lag 1 1.0000) and the guard
+separated them, against a copy of the model with the both-rows centroid
+before that model change was committed. The run at LANES = 16 and the run
+against the committed model have not been made yet.
 
-The two reasons, found by running the C model on the test channels:
+The channel tests keep the centroid feedback of timing recovery off
+(``TR_CONTROL`` 0x1 during acquisition and 0x3 when tracking). With it on
+and the centroid taken over the X row, half a symbol of DGD drove the clock
+integrator to its rail at LANES = 16 and 8 in the C model, and with the
+centroid over both rows a software Y-row shift of one symbol did the same,
+because the centroid error then exceeds the quarter symbol over which the
+tone error is taken. A rework that lets the centroid move the loop's
+reference instead of its error locked every rotation and DGD case and
+LANES = 8 in a model trial. It has since landed in the specification, the
+RTL and the model, and the tests have not been run with the centroid on.
 
-- The timing loop takes its tone error modulo a whole turn of the unwrapped
-  determinant phase (``e_t = wrap(U − A, 32)`` in the timing section). The
-  determinant fixes the phase only modulo half a symbol, and at LANES = 16
-  and 9 dB about 3% of blocks slip ``U`` by half a symbol, which then pulls
-  the loop, so the equalizer never converges and the frame synchronizer
-  never locks. The LANES = 128 build is much less exposed (smaller phase
-  noise per block). Taking the error modulo half a symbol (``wrap(U − A,
-  16)``) cures it in the model and the RTL, but it changes the loop's
-  behaviour under the fast drift that the timing test uses to force
-  repacker drops, and that test then no longer provokes two marker moves.
-  The correction is therefore not landed until the test stimulus is
-  reworked with it.
-- The reset step sizes in ``EQ_MU`` are too small (weaknesses below). The
-  end-to-end tests write 0x00080707.
+The RTL figures in the table come from one build of the top-level
+testbench taken before the last changes to these tests (model comparison in
+the channel tests, the centroid off, the software steps of acquisition), so
+the channel tests have not been run in their committed form.
 
-With both corrected the remaining excess over the AWGN theory is 0.5 to
-1.5 dB. Pilot-only phase estimation over at most five references is the
-suspected cause and is not yet shown.
+The excess over the AWGN theory was measured on the C model at LANES = 16
+by switching each contributor off in turn (QPSK at 9 dB, theory 2.4e-3):
 
-``top_end_to_end_channel`` passes, because it checks accounting and
-bit-exactness on a noise-free channel, but its bit error ratio after lock
-was about 4e-2 in the last run and is not held to a bound.
+==========================================  ==================
+Run                                         Bit error ratio X, Y
+==========================================  ==================
+Seeded channel, reset settings              6.3e-3, 6.8e-3
+AWGN only (no impairment, 0 ppm)            5.4e-3, 5.9e-3
+AWGN only, pilot averaging M = 0            1.2e-2, 1.3e-2
+AWGN only, pilot averaging M = 2            4.3e-3, 4.9e-3
+AWGN only, equalizer frozen after DD        5.7e-3, 6.3e-3
+AWGN only, timing loop frozen after lock    5.0e-3, 5.7e-3
+AWGN only, frequency tracking off           5.4e-3, 6.0e-3
+Seeded channel, M = 2                       5.0e-3, 5.2e-3
+==========================================  ==================
+
+The pilot phase estimate is the main cause. Each polarization averages
+2M + 1 pilots, so at 9 dB and M = 1 (the reset value) the estimate has an
+RMS error of about 0.145 rad, which alone raises the QPSK bit error ratio
+from 2.4e-3 to 5.2e-3. At M = 2 the error is 0.11 rad and QPSK passes its
+bound. For 16QAM at 16 dB M = 2 gives 6.0e-3 and 5.7e-3 against 4.5e-3. There
+the timing loop's tracking jitter (the integrator wanders by about ±10 ppm
+at LANES = 16) adds about 0.15 dB, and laser phase noise over the wider
+pilot window adds the rest. Equalizer tap noise, frequency tracking and ADC
+quantization do not contribute measurably. The reset value of
+``FRAME_CPR.AVG_M`` is 1, and the blind phase search of the second release
+is the intended cure for 16QAM.
 
 Deliberate test bugs
 --------------------
@@ -168,15 +219,13 @@ Carrier delay line has no spare entry        The depth of the symbol delay line 
                                              same-address read and write, and one more reference stage
                                              would overwrite a block. No assertion covers it.
 Fixed-latency alignment without checks       The lock and sideband shifts beside the reference pipeline
-                                             in carrier recovery and the sequence shift in the front end
-                                             loops move every cycle and assume the latency of the
-                                             compaction, CORDIC and sum modules stays fixed.
-Unreset control flops                        ``drop_bits_q`` in the timing loop and ``lock_compact_q``
-                                             in carrier recovery are not reset. Their X values are masked
-                                             by a warm-up flag.
+                                             in carrier recovery move every cycle and assume the latency
+                                             of the compaction and CORDIC modules stays fixed.
+Unreset control flops                        ``lock_compact_q`` in carrier recovery is not reset. Its X
+                                             value is masked by a warm-up flag.
 Pure delays in flops                         Two delays of nine stages (carrier reference sideband,
-                                             demapper noise copy) and the equalizer's nine-stage
-                                             sideband sit in flops, over the eight-stage rule.
+                                             demapper noise copy) sit in flops, over the eight-stage
+                                             rule.
 Stages over the clock budget (estimates)     Prefix counts over 128 lanes in compaction, packing and
                                              phase interpolation (about 3 to 3.5 ns), the frame mask
                                              ladder, the tap update loop, the flywheel's lane search,
@@ -206,10 +255,10 @@ Frequency error clips at LANES = 16 and 8    The pilot frequency error is a 24-b
                                              about 10 MHz of residual offset at LANES = 16 and 5 MHz at
                                              8 (S = 128), so the tracking loop sees a clipped error in
                                              the CI and layout builds.
-Same-header reload of the Y row              The guard does not act when the frame synchronizer finds
-                                             one header on both outputs, because the equalizer has no
-                                             input for that event. It needs a one-shot ``eq_cfg_t``
-                                             field driven by control.
+Same-header report                           Control and the equalizer reload the Y row on
+                                             ``fs_status_t.same_header``, but the frame synchronizer
+                                             does not raise it yet (the field stays 0), so the reload
+                                             is reached only through ``EQ_COMMAND.Y_RELOAD``.
 Stale gradients after a command              CMA and RDE gradients formed before a command still land
                                              up to 32 blocks after it, as the equalizer section says.
 Late decision errors are dropped             A decision error that arrives after its update block is
@@ -222,9 +271,9 @@ Phase bias at unequal reference spacing      Around the header and the frame end
 Frame synchronizer seeds                     The synchronizer keeps one reference set, so new seeds
                                              apply to the headers in the window blocks just before a
                                              marker.
-Centroid gain and sign                       Tap centering uses unity gain and settles with half of the
-                                             initial offset left. Its sign has not been checked end to
-                                             end.
+Tap centering does not converge              See ``centering_8`` above. The gain and sign are in the
+                                             timing section. The end-to-end tests keep
+                                             ``CENTROID_ENABLE`` off, while its reset value is on.
 Size at LANES = 128                          About 300 flops per butterfly and 200,000 in the CDC tone
                                              products, roughly 100,000 flops in the repacker, 2.7
                                              million cells in the frame synchronizer's correlator and
@@ -241,11 +290,12 @@ Repeated logic                               Prefix compaction is written three 
 Comment style                                About half the comments are short labels, against the
                                              house style's three quarters, and five stage-suffix
                                              schemes are in use.
-Reset step sizes of the equalizer            The reset value of ``EQ_MU`` (0x000D0C0C) leaves the taps near
-                                             the centre spike for many frames, with about 40% of tap energy
-                                             out of band, which costs about 2.5 dB (C model at LANES = 16).
-                                             0x00080707 forms the matched filter. The reset value has not
-                                             been changed yet.
+Reset values at LANES = 8                    The reset ``EQ_MU`` (0x00080707) and ``TR_GAIN``
+                                             (0x0E060A04) lock and hold at LANES = 128 and 16 on the
+                                             seeded channels in the C model. At LANES = 8 they held
+                                             lock on QPSK at 9 dB only once the centroid left the
+                                             loop error (a first form of the centering rule), and
+                                             the final rule has not been run there yet.
 Timing acquisition gains at LANES = 16       With the reset acquisition gains the clock integrator wanders
                                              by ±50 ppm at LANES = 16 and 9 dB, and lock was lost once in
                                              a model run that kept them after lock.

@@ -64,6 +64,11 @@ package fd_pkg;
   localparam int LAT_CPR = 48;
   localparam int LAT_DM = 24;
 
+  // Cycles through fd_fe_sum, which registers every second adder level and the last
+  function automatic int fe_sum_latency(int inputs);
+    return ($clog2(inputs) + 1) / 2;
+  endfunction
+
   // Feedback delays in valid blocks of the path they close
   localparam int SEQ_W = 10;
   localparam int DELAY_TONE = 8;
@@ -164,6 +169,7 @@ package fd_pkg;
     logic tap_init;
     logic row_exchange;
     logic signed [3:0] y_shift;
+    logic y_reload;
     logic [4:0] mu_shift_cma;
     logic [4:0] mu_shift_rde;
     logic [4:0] mu_shift_dd;
@@ -232,6 +238,7 @@ package fd_pkg;
   } foe_status_t;
 
   typedef struct packed {
+    logic same_header;
     logic lock;
     logic locked_event;
     logic unlocked_event;
