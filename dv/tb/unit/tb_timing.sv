@@ -767,7 +767,9 @@ module tb_timing;
     commit(cfg);
     integrator_top = 0;
     integrator_bottom = 0;
-    for (int chunk = 0; chunk < 30; chunk++) begin
+    // The centroid no longer enters the loop error, so only the tone errors drive the integrator
+    // to its rails, and the random tones run long enough for both
+    for (int chunk = 0; chunk < 90; chunk++) begin
       if (chunk == 10) tone_pattern = TONE_RANDOM;
       traffic(20, 200000, 6);
       integrator = fd_dpi_tr_count(COUNT_INTEGRATOR);
