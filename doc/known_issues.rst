@@ -14,7 +14,6 @@ Item                                      Reason
 Blind phase search, ML stages, slips      Second release. Carrier recovery runs the pilot stage only, and
                                           the slip status bits stay 0. The delay line and every loop
                                           delay are already sized for them.
-DP-64QAM demapping                        Second release. The LLR fields are laid out for it.
 Frequency search                          Second release. The search fields of the FOE registers are
                                           ignored and ``search_done`` stays 0.
 Dispersion scan                           Second release. ``scan_done`` and ``scan_beta`` stay 0.
@@ -223,9 +222,8 @@ Fixed-latency alignment without checks       The lock and sideband shifts beside
                                              of the compaction and CORDIC modules stays fixed.
 Unreset control flops                        ``lock_compact_q`` in carrier recovery is not reset. Its X
                                              value is masked by a warm-up flag.
-Pure delays in flops                         Two delays of nine stages (carrier reference sideband,
-                                             demapper noise copy) sit in flops, over the eight-stage
-                                             rule.
+Pure delays in flops                         The carrier reference sideband delay of nine stages sits
+                                             in flops, over the eight-stage rule.
 Stages over the clock budget (estimates)     Prefix counts over 128 lanes in compaction, packing and
                                              phase interpolation (about 3 to 3.5 ns), the frame mask
                                              ladder, the tap update loop, the flywheel's lane search,
