@@ -62,7 +62,7 @@ package fd_pkg;
   localparam int LAT_FOE = 12;
   localparam int LAT_FS = 16;
   localparam int LAT_CPR = 48;
-  localparam int LAT_DM = 24;
+  localparam int LAT_DM = 28;
 
   // Cycles through fd_fe_sum, which registers every second adder level and the last
   function automatic int fe_sum_latency(int inputs);
