@@ -73,10 +73,10 @@ top_framesync             Lock at header lanes 0, 1, LANES − 1 and random lane
                           polarizations, the Y header a few symbols late, commits and epoch
                           flips while locked and unlocked. Each locked index is checked
                           against the transmitted one.
-top_demapper              QPSK and 16QAM LLRs with the hard decision of every field checked
-                          against the transmitted label, symbol accounting for S = 16, 32,
-                          100 and 128, format and spacing commits while locked (64QAM
-                          giving zero fields), drops and damaged marks, flush on unlock,
+top_demapper              QPSK, 16QAM and 64QAM LLRs with the hard decision of every field
+                          checked against the transmitted label, symbol accounting for S =
+                          16, 32, 100 and 128 and one whole 64QAM frame, format and spacing
+                          commits while locked, drops and damaged marks, flush on unlock,
                           ``commit_done`` timing, a reset with words held, every word at the
                           FEC port.
 ========================  =================================================================

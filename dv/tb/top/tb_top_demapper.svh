@@ -4,8 +4,8 @@
   localparam int DEMAP_FRAME_CFG_W = $bits(frame_cfg_t);
   localparam int DEMAP_FRAME_TAG_W = $bits(frame_tag_t);
   localparam int DEMAP_LLR_BLOCK_W = $bits(llr_block_t);
-  localparam int DEMAP_LATENCY_WORD = 23;
-  localparam int DEMAP_LATENCY_DONE = 19;
+  localparam int DEMAP_LATENCY_WORD = 28;
+  localparam int DEMAP_LATENCY_DONE = 24;
 
   import "DPI-C" function void fdb_dm_reset(input bit [DEMAP_FRAME_CFG_W-1:0] cfg);
   import "DPI-C" function int fdb_dm_block(
@@ -219,6 +219,34 @@
     end
   endtask
 
+  // Hard decisions of a 64QAM symbol against the label of its transmitted levels.
+  // Every level lies u away from the decision thresholds of all three bits, far
+  // above the test noise, so a wrong or zero field is an error.
+  function automatic void demap_check_64qam(input llr_symbol_t llr, input int re, input int im,
+                                            input int pol);
+    int coordinate[2];
+    coordinate[0] = re;
+    coordinate[1] = im;
+    for (int d = 0; d < 2; d++) begin
+      int magnitude;
+      bit [2:0] label;
+      magnitude = coordinate[d] < 0 ? -coordinate[d] : coordinate[d];
+      label[0]  = coordinate[d] < 0;
+      label[1]  = magnitude > 2 * UNIT_64QAM && magnitude < 6 * UNIT_64QAM;
+      label[2]  = magnitude > 4 * UNIT_64QAM;
+      for (int b = 0; b < 3; b++) begin
+        check((llr[3*d+b] < 0) == label[b] && llr[3*d+b] != 0, $sformatf(
+              "64QAM pol %0d dimension %0d bit %0d: field %0d for coordinate %0d",
+              pol,
+              d,
+              b,
+              llr[3*d+b],
+              coordinate[d]
+              ));
+      end
+    end
+  endfunction
+
   // The hard decision of each used LLR field must give the transmitted label
   function automatic void demap_identity_check(input llr_symbol_t llr, input int re, input int im,
                                                input int format, input int pol);
@@ -226,7 +254,7 @@
     coordinate[0] = re;
     coordinate[1] = im;
     if (format == int'(FMT_64QAM)) begin
-      check(llr == '0, "64QAM symbol with non-zero fields");
+      demap_check_64qam(llr, re, im, pol);
     end else if (format == int'(FMT_16QAM)) begin
       for (int d = 0; d < 2; d++) begin
         bit sign_bit;
@@ -506,6 +534,12 @@
       demap_locked_frame(cfg, $urandom_range(1, 4));
       demap_accounting($sformatf("S = %0d", spacings[i]));
     end
+
+    // One whole 64QAM frame
+    cfg = demap_make_cfg(int'(FMT_64QAM), 48);
+    demap_idle_percent = $urandom_range(0, 50);
+    demap_locked_frame(cfg, $urandom_range(1, 4));
+    demap_accounting("64QAM frame");
 
     // Format and spacing change by a commit while locked, landing on the frame start
     cfg = demap_make_cfg(int'(FMT_16QAM), 48);
