@@ -9,8 +9,8 @@ Header and pilot symbols are then removed, the payload of each block is
 compacted to the low lanes, and the symbols are packed across blocks into
 full words of LANES symbols, at most one word per cycle.
 
-64QAM and differential decoding belong to a later release. A 64QAM lane is
-still counted and packed as payload, and all six of its fields are zero.
+QPSK, 16QAM and 64QAM are supported. Differential decoding belongs to a
+later release.
 
 Formats
 -------
@@ -44,23 +44,35 @@ unlocked block has no payload.
 Labels
 ------
 
-A symbol's label has ``2`` bits in QPSK and ``4`` in 16QAM. The in-phase
+A symbol's label has 2 bits in QPSK, 4 in 16QAM and 6 in 64QAM. The in-phase
 component carries the first half of the label and the quadrature component
-the second half. Within a dimension the first bit is the sign (0 for a
-positive coordinate) and, in 16QAM, the second bit is the amplitude (0 for
-the inner level ``±u``, 1 for the outer level ``±3u``):
+the second half, and the bits of one dimension are numbered from 0 within
+their half. Bit 0 of a dimension is the sign (0 for a positive coordinate).
+The other bits name the magnitude level ``(2k + 1)·u`` of the coordinate, with
+``k`` = 0 for the innermost level: bit ``1 + i`` is bit ``i`` of the Gray code
+``k xor (k >> 1)``. This is the mapping of the channel generator.
 
-======  ==========================  ==================================
+======  ==========================  ==============================================
 Format  Field                       Bit
-======  ==========================  ==================================
+======  ==========================  ==============================================
 QPSK    0, 1                        sign of re, sign of im
-16QAM   0, 1, 2, 3                  sign of re, amplitude of re,
-                                    sign of im, amplitude of im
-======  ==========================  ==================================
+16QAM   0, 1, 2, 3                  sign, magnitude bit 1 of re, then of im
+64QAM   0, 1, 2, 3, 4, 5            sign, magnitude bits 1 and 2 of re, then of im
+======  ==========================  ==============================================
 
-So the 16QAM levels of one dimension, from −3u to +3u, carry the bit pairs
-11, 10, 00 and 01, which is a Gray sequence. Fields that a format does not
-use are zero.
+Fields that a format does not use are zero. Along one dimension the labels of
+neighbouring levels differ in one bit (bits 0, 1 and 2 of a dimension, from the
+most negative level to the most positive):
+
+======  ======================================================================
+Format  Bits of each level
+======  ======================================================================
+16QAM   11, 10, 00, 01
+64QAM   101, 111, 110, 100, 000, 010, 011, 001
+======  ======================================================================
+
+So in 64QAM bit 1 is 1 on the levels ±3u and ±5u, and bit 2 is 1 on ±5u and
+±7u.
 
 Noise estimate
 --------------
@@ -90,8 +102,8 @@ without a divider. With ``Q = max(P, 1)``:
 1. ``x`` is the position of the leading one of ``Q`` (0 … 23);
 2. the mantissa is ``n = floor(Q · 2^(7 − x))`` (128 … 255);
 3. ``RP[n] = floor((131072 + n) / (2n))``, ``65536 / n`` rounded half up;
-4. ``v = 4u · RP[n]``, with ``u = UNIT_16QAM`` when the copy's format is
-   16QAM and ``u = UNIT_QPSK`` otherwise;
+4. ``v = 4u · RP[n]``, with ``u`` the grid unit of the copy's format
+   (``UNIT_QPSK`` = 512, ``UNIT_16QAM`` = 229, ``UNIT_64QAM`` = 112);
 5. ``s = x − 7 − llr_shift``, and ``G = round(v, s)`` when ``s > 0``,
    otherwise ``G = v · 2^(−s)``;
 6. ``G = min(G, 65535)``.
@@ -104,21 +116,48 @@ LLRs
 ----
 
 Each lane uses the gain of its own copy and polarization. For a coordinate
-``y`` (``re`` or ``im`` of the symbol) the unit forms the terms
+``y`` (``re`` or ``im`` of the symbol) with magnitude ``a = |y|`` the unit
+first finds the region ``r``, the number of thresholds that ``a`` exceeds
+(strictly). The thresholds are ``2u`` in 16QAM and ``2u``, ``4u`` and ``6u``
+in 64QAM, and ``r`` is 0 in QPSK. It then forms one term per used bit:
 
-========================  =====================================================
-Bit                       ``t``
-========================  =====================================================
-QPSK sign                 ``y``
-16QAM sign                ``y`` when ``|y| ≤ 2u``, otherwise ``2 · (y − u)``
-                          for ``y > 0`` and ``2 · (y + u)`` for ``y < 0``
-16QAM amplitude           ``2u − |y|``
-========================  =====================================================
+============  ==========  =========================================================
+Bit           Format      ``t``
+============  ==========  =========================================================
+0 (sign)      all         ``sgn(y) · ((r + 1) · a − r · (r + 1) · u)``
+1             16QAM       ``2u − a``
+1             64QAM       ``|a − 4u| − 2u``
+2             64QAM       ``6u − 2a`` for ``r`` = 0, ``4u − a`` for ``r`` = 1 or 2,
+                          ``10u − 2a`` for ``r`` = 3
+============  ==========  =========================================================
 
-and the field is ``sat(round(t · G, 20), 6)``. These are the max-log LLRs
-``(d1² − d0²) / P`` of a Gray-mapped dimension, with ``d0`` and ``d1`` the
-distances to the nearest level whose bit is 0 and 1, at the scale of the
-gain.
+with ``sgn(y)`` = −1 for ``y < 0`` and +1 otherwise. The field is ``sat(round(t
+· G, 20), 6)``, computed exactly on integers. The sign term is ``y`` in QPSK
+and, in 16QAM, ``y`` when ``a ≤ 2u`` and ``2 · (y ∓ u)`` beyond.
+
+The terms are the max-log LLRs ``(d1² − d0²) / P`` of a Gray-mapped
+dimension at the scale of the gain, with ``d0`` and ``d1`` the distances to
+the nearest level whose bit is 0 and 1. ``d1² − d0²`` is ``4u · t``, and it
+is linear in ``a`` between two thresholds. Every term is continuous at the
+thresholds, so a coordinate on a threshold gives the same field in either
+region.
+
+For example, take 64QAM, ``llr_shift`` = 4 and ``P`` = 16384, its value after
+reset. Then ``x`` = 14, ``n`` = 128, ``RP[128]`` = 512, ``v`` = 4 · 112 · 512
+= 229376, ``s`` = 3 and ``G`` = 28672. A coordinate ``y`` = 300 lies between
+``2u`` = 224 and ``4u`` = 448, so ``r`` = 1:
+
+======  ===========================  ============  =====
+Bit     ``t``                        ``t · G``     Field
+======  ===========================  ============  =====
+0       2 · 300 − 2 · 112 = 376      10780672      10
+1       \|300 − 448\| − 224 = −76    −2179072      −2
+2       448 − 300 = 148              4243456       4
+======  ===========================  ============  =====
+
+The hard decisions 0, 1, 0 name the level +3u. A coordinate ``y`` = −700 has
+``r`` = 3 and gives ``t`` = −1456, 28 and −280, so the fields −32 (saturated),
+1 and −8, which name −7u.
 
 Payload packing
 ---------------
@@ -186,16 +225,67 @@ re-arms the unit with its own copy.
 Microarchitecture
 -----------------
 
-The frame masks and PRBS bits take five cycles. The pilot errors, the block
-energy, the mean and the noise update follow in eight stages, and the gains
-in three more. Meanwhile the symbols and their sideband (frame tag, lane
-masks, damaged and start bits, flush, drop and commit marks, copy fields)
-wait in an ``fd_ram_1r1w`` delay line, so that they meet the gains at the LLR
-stage. Compaction and packing take the last four stages. The compaction
-network works on a vector of 2·LANES positions. Payload symbols start in the
-upper half and each moves down by LANES minus the packing offset plus the
-number of non-payload lanes before it, so a single pass both compacts the block
-and places it behind the symbols already in the buffer.
+Stages are counted from the input registers, which are stage 1. Every stage
+follows the stage rules of the datapath section at LANES = 128, and the
+stage count is the same at every build size.
+
+==============  ==============================================================
+Stages          Work
+==============  ==============================================================
+2 to 6          frame masks and PRBS bits
+7               pilot errors, pilot count levels 0 and 1
+8               squared errors, count levels 2 and 3
+9 to 12         block energy over 2·LANES squares, two adder levels per stage,
+                count levels 4 to 6 and the count reciprocal ``RC[c]`` (stage 11)
+13              mean ``m``, one multiply
+14              ``m`` split at ``noise_shift``
+15              noise power update
+16, 17          leading one and mantissa, first by byte, then within the byte
+18, 19          ``4u · RP[n]`` from a constant table per format, first by
+                ``n[3:0]``, then by ``n[6:4]``, and the exponent ``s``
+20, 21          ``v`` shifted right by ``s − 1``, then the rounding add and the
+                clamp, which give ``G``
+22 to 24        lane stages: the products ``y · G`` and the regions, the terms,
+                the saturation and placing of the fields
+25 to 28        compaction and packing
+==============  ==============================================================
+
+The noise update is a loop of one cycle, because every block with pilots
+updates ``P`` and the next block reads it. We form it as::
+
+   P = P − (P >> k) + (m >> k) − b
+
+where ``b`` is 1 when the low ``k`` bits of ``m`` are below those of ``P``.
+This equals ``P + rshift(m − P, k)`` exactly, and it keeps one selection and
+one carry chain in the loop, with ``m >> k`` and the low bits of ``m`` taken a
+stage earlier.
+
+``s`` is at most 16 (``x`` ≤ 23), so ``round(v, s)`` is formed as ``((v >>
+(s − 1)) + 1) >> 1``, a 16:1 selection and then an add. When ``s ≤ 0`` the
+gain clamps, because ``v`` is at least 4 · 112 · 257.
+
+In stage 22, while the lanes multiply by ``G``, each copy and polarization
+forms the level products ``c·u·G`` for ``c`` = 2, 4, 6, 10 and 12 (only ``c``
+= 2 in 16QAM), one constant multiply each. A lane then forms each term as its
+product ``y · G`` times 1 to 4, plus or minus one level product, plus the
+rounding half ``2^19``, and keeps bits 31:20. The 64QAM bit 1 term folds the
+magnitude of ``y · G ∓ 4u·G`` first, so it takes two adder levels.
+
+The symbols and their sideband (copy per lane, damaged and start bits, payload
+mask, flush, drop and commit marks, copy fields) wait in an ``fd_ram_1r1w``
+delay line from stage 6 to stage 21. A second, narrower delay line holds the
+copy fields and the payload mask from stage 6 to stage 17, where the gains
+need the fields. There the payload ranks start: for each lane the number of
+non-payload lanes before it, a prefix sum in log depth with a register after
+every two adder levels, which is ready at stage 21 and travels with the
+sideband to the packing stages.
+
+The compaction network works on a vector of 2·LANES positions. Payload symbols
+start in the upper half and each moves down by LANES minus the packing offset
+plus its rank, so a single pass both compacts the block and places it behind
+the symbols already in the buffer. The first packing stage adds the offset,
+the next two run four network levels each, and the last merges the block with
+the buffer and sends a word.
 
 Latency
 -------
@@ -203,8 +293,8 @@ Latency
 ==============================================  =======
 Path                                            Cycles
 ==============================================  =======
-``cpr_dm_valid`` to ``dm_fec_valid``            23
-``cpr_dm_valid`` to ``commit_done``             19
+``cpr_dm_valid`` to ``dm_fec_valid``            28
+``cpr_dm_valid`` to ``commit_done``             24
 ==============================================  =======
 
 The first figure is counted from the block that completes the word, or from
