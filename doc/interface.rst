@@ -238,7 +238,7 @@ Offset  Name                    Access  Reset        Shadowed
 0x140   CDC_BETA                RW      0x00000000   yes
 0x144   CDC_SCAN_BLOCKS         RW      0x00000010   yes
 0x148   CDC_COMMAND             RW      0x00000000   yes
-0x180   TR_CONTROL              RW      0x00000005   yes
+0x180   TR_CONTROL              RW      0x00000001   yes
 0x184   TR_GAIN                 RW      0x0E060A04   yes
 0x1C0   EQ_CONTROL              RW      0x00000060   yes
 0x1C4   EQ_MU                   RW      0x00080707   yes
@@ -369,7 +369,7 @@ Register, field              Bits   Meaning
 ===========================  =====  ==============================================
 TR_CONTROL.LOOP_ENABLE       0      timing loop on
 TR_CONTROL.TRACK             1      tracking gains instead of acquisition gains
-TR_CONTROL.CENTROID_ENABLE   2      equalizer centroid added to the loop error
+TR_CONTROL.CENTROID_ENABLE   2      tap centering steps from the equalizer centroid
 TR_GAIN.KP_SHIFT_ACQ         4:0    proportional gain shift, acquisition
 TR_GAIN.KI_SHIFT_ACQ         12:8   integral gain shift, acquisition
 TR_GAIN.KP_SHIFT_TRK         20:16  proportional gain shift, tracking

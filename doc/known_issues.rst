@@ -95,6 +95,9 @@ tone error is taken. A rework that lets the centroid move the loop's
 reference instead of its error locked every rotation and DGD case and
 LANES = 8 in a model trial. It has since landed in the specification, the
 RTL and the model, and the tests have not been run with the centroid on.
+Because centering has not been shown to converge (``centering_8`` and
+``centering_16`` above), ``TR_CONTROL`` resets with ``CENTROID_ENABLE``
+clear, so the slice runs without tap centering unless software sets it.
 
 The RTL figures in the table come from one build of the top-level
 testbench taken before the last changes to these tests (model comparison in

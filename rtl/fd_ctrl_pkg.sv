@@ -151,7 +151,7 @@ package fd_ctrl_pkg;
   localparam tr_cfg_t TR_CFG_RESET = '{
       loop_enable: 1'b1,
       track: 1'b0,
-      centroid_enable: 1'b1,
+      centroid_enable: 1'b0,
       kp_shift_acq: 5'd4,
       ki_shift_acq: 5'd10,
       kp_shift_trk: 5'd6,

@@ -63,7 +63,7 @@
 #define FD_CDC_BETA_RESET              0x00000000u
 #define FD_CDC_SCAN_BLOCKS_RESET       0x00000010u
 #define FD_CDC_COMMAND_RESET           0x00000000u
-#define FD_TR_CONTROL_RESET            0x00000005u
+#define FD_TR_CONTROL_RESET            0x00000001u
 #define FD_TR_GAIN_RESET               0x0E060A04u
 #define FD_EQ_CONTROL_RESET            0x00000060u
 #define FD_EQ_MU_RESET                 0x00080707u

@@ -23,7 +23,7 @@ const fd_reg_info_t fd_reg_table[FD_CTRL_REGS] = {
     {0x140, "CDC_BETA", RW, 0, 0xFFFFFFFFu, 1, 0},
     {0x144, "CDC_SCAN_BLOCKS", RW, 0x10u, 0x0000FFFFu, 1, 0},
     {0x148, "CDC_COMMAND", RW, 0, 0x00000001u, 1, 0x00000001u},
-    {0x180, "TR_CONTROL", RW, 0x5u, 0x00000007u, 1, 0},
+    {0x180, "TR_CONTROL", RW, 0x1u, 0x00000007u, 1, 0},
     {0x184, "TR_GAIN", RW, 0x0E060A04u, 0x1F1F1F1Fu, 1, 0},
     {0x1C0, "EQ_CONTROL", RW, 0x60u, 0x00000073u, 1, 0},
     {0x1C4, "EQ_MU", RW, 0x00080707u, 0x001F1F1Fu, 1, 0},

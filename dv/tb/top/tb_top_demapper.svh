@@ -524,6 +524,9 @@
     force dut.u_demapper.cpr_dm_tag = demap_in_tag;
     force dut.u_demapper.cpr_dm_frame = demap_in_frame;
     force dut.u_demapper.ctrl_dm_frame_cfg = demap_cfg;
+    // The injected commit markers finish commits that control never started,
+    // so control is kept from seeing them. The demapper's own flag is checked above.
+    force dut.u_ctrl.dm_commit_done_q = 1'b0;
     demap_reset(2);
 
     // One whole frame at each spacing, QPSK and 16QAM, accounting over each
@@ -612,6 +615,7 @@
     release dut.u_demapper.cpr_dm_tag;
     release dut.u_demapper.cpr_dm_frame;
     release dut.u_demapper.ctrl_dm_frame_cfg;
+    release dut.u_ctrl.dm_commit_done_q;
     check(demap_port_queue.size() == 0, $sformatf(
           "%0d demapper words never reached the FEC port", demap_port_queue.size()));
     check(demap_flush_words > 3, $sformatf("only %0d flush words", demap_flush_words));
