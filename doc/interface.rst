@@ -400,7 +400,12 @@ Frequency offset estimator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Frequency words are in turns per symbol times 2^32. The default steps are
-45 MHz and 4.5 MHz at 42.67 GBd.
+45 MHz and 4.5 MHz at 42.67 GBd. The search tests 179 coarse trials, which
+reach ±89 coarse steps, and then 11 fine trials within ±5 fine steps of the
+best coarse one, as the frequency offset estimator section of the unit
+specification describes. Its result becomes the base frequency in use,
+which ``FOE_FREQ`` shows, but ``FOE_FREQ_BASE`` keeps the value software
+wrote.
 
 ===========================  =====  ==============================================
 Register, field              Bits   Meaning
@@ -408,9 +413,9 @@ Register, field              Bits   Meaning
 FOE_FREQ_BASE                31:0   base frequency word, signed
 FOE_CONTROL.TRACK_ENABLE     0      pilot tracking loop on
 FOE_CONTROL.KI_SHIFT         12:8   tracking loop gain shift
-FOE_SEARCH_COARSE            23:0   coarse search step
-FOE_SEARCH_FINE              23:0   fine search step
-FOE_COMMAND.SEARCH_START     0      one-shot, starts a frequency search
+FOE_SEARCH_COARSE            23:0   coarse search step, unsigned word
+FOE_SEARCH_FINE              23:0   fine search step, unsigned word
+FOE_COMMAND.SEARCH_START     0      one-shot, starts a frequency search, ignored while one runs
 ===========================  =====  ==============================================
 
 Frame synchronizer and frame configuration

@@ -9,10 +9,14 @@ is a configured base plus a tracking integrator that carrier recovery drives
 with its pilot frequency error. One block is accepted per cycle with a fixed
 latency.
 
-The captured-block minimum-distance frequency search is part of a later
-release and is not built. The search fields of ``foe_cfg_t``
-(``search_start``, ``search_coarse`` and ``search_fine``) are ignored, and
-``foe_ctrl_status.search_done`` reads 0.
+For acquisition the unit also has a minimum-distance frequency search. A
+``search_start`` captures 128 symbols of the X polarization, and a search
+engine beside the datapath scores trial frequencies across the ±4 GHz range
+on that capture, first with the coarse step and then with the fine step
+around the best coarse trial. The winning word becomes the base frequency
+on a block a fixed count after the start. Traffic keeps flowing and keeps
+being derotated while the engine runs, and without a ``search_start`` the
+search changes nothing.
 
 Formats
 -------
@@ -25,12 +29,19 @@ Integrator          32 signed  same unit as the frequency word
 Phase accumulator   32         unsigned fraction of a turn, modulo 2^32
 Lane phase          16         top 16 bits of the lane's accumulator value
 Frequency error     24 signed  ``cpr_foe_freq.error``, frequency word units
+Search steps        24         unsigned, frequency word units
+Trial word          32 signed  exact, never beyond ±94 · (2^24 − 1)
+Captured symbol     12 signed  per component, as received
+Symbol distance     23         unsigned, exact
+Pass sum            30         unsigned, exact sum of 128 distances
 ==================  =========  =================================================
 
-Every sum on the frequency word, the integrator and the phases is taken
-modulo 2^32 (``wrap(x, 32)``). No value saturates, so an offset near the
-edge of the ±4 GHz range and a word that crosses ±2^31 both wrap the phase
-cleanly. For reference, 4 GHz at 42.67 GBd is a word of about 4.03 · 10^8.
+Phases are taken modulo 2^32 and wrap freely. The frequency word and the
+integrator saturate instead (``sat32(x)`` clamps to −2^31 … 2^31 − 1), so a
+base near the edge of the range plus a large tracked correction stays at
+the edge rather than jumping to the opposite sign. For reference, 4 GHz at
+42.67 GBd is a word of about 4.03 · 10^8, and the word saturates at
+±21.3 GHz.
 
 Configuration
 -------------
@@ -48,17 +59,20 @@ The unit keeps two state values, the integrator ``I`` and the phase
 accumulator ``A``. Both are 0 after reset. For each valid input block, in
 order:
 
-1. The copy is loaded if the block is marked.
+1. The copy is loaded if the block is marked. On the landing block of a
+   search, ``freq_base`` of the copy then takes the search result, so the
+   result wins over a commit on the same block.
 2. The applied error ``e`` is found (see Feedback below).
 3. The integrator is updated::
 
-      I = track_enable ? wrap(I + round(e, ki_shift), 32) : 0
+      I = track_enable ? sat32(I + round(e, ki_shift)) : 0
 
    ``round(e, ki_shift)`` is exact on the 24-bit error before the sign
-   extension, and ``round(e, 0) = e``.
+   extension, and ``round(e, 0) = e``. On the landing block of a search
+   ``I = 0`` instead, and that block's error is discarded.
 4. The block's frequency word and start phase are::
 
-      f  = wrap(freq_base + I, 32)
+      f  = sat32(freq_base + I)
       φ0 = A
 
 5. The accumulator advances to the next block::
@@ -108,13 +122,149 @@ arrive no later than its target block, which ``DELAY_FREQ`` guarantees, and
 the checker asserts that no result is older than ``DELAY_FREQ`` blocks when
 it arrives.
 
+Frequency search
+----------------
+
+Start and capture
+~~~~~~~~~~~~~~~~~
+
+A search starts on a marked block whose loaded copy has ``search_start``
+set, unless a search is already running, in which case the start is
+ignored. The marked block is search block 0, and every later valid input
+block counts one up. The capture holds the X symbols of the first 128
+symbol slots from block 0 on, as received on ``eq_foe_block.x`` before
+derotation::
+
+   z[n] = x of lane (n mod LANES) of search block ⌊n / LANES⌋,  n = 0 … 127
+
+This is one block at LANES = 128, 8 blocks at 16 and 16 blocks at 8. The
+search also keeps ``search_coarse`` and ``search_fine`` as loaded on block
+0, so a commit during the search does not change its steps.
+
+A search is running from block 0 up to the block before its landing block.
+A ``search_start`` on the landing block itself starts a new search, whose
+block 0 is that landing block.
+
+Trials
+~~~~~~
+
+With coarse step ``C`` and fine step ``F`` there are 179 coarse trials and
+11 fine trials, 190 in all, tested in this order::
+
+   coarse trial i = 0 … 178:   w = (i − 89) · C
+   fine trial   j = 0 … 10:    w = c* + (j − 5) · F
+
+where ``c*`` is the word of the winning coarse trial. Every trial word is
+exact in 32 bits. The default ``C`` of 45 MHz reaches ±4.005 GHz and the 11
+fine trials cover ±22.5 MHz, one coarse step, around ``c*``.
+
+Because the capture is taken before the NCO, a trial word is a total
+frequency word in the same unit as ``f``, and the winning word can be used
+as the base directly.
+
+Metric of one trial
+~~~~~~~~~~~~~~~~~~~
+
+For trial word ``w`` the ramp phase of symbol ``n`` is the top 16 bits of
+``n · w`` taken modulo 2^32, and four test angles ``b = 0 … 3`` divide the
+quarter turn in steps of 1/16 turn::
+
+   r[n]    = ((n · w) mod 2^32) >> 16
+   q[n, b] = (r[n] + 4096 · b) mod 2^16
+
+Each captured symbol is derotated by ``q[n, b]`` with exactly the rule of
+step 7 above (``fd_trig`` at ``q[n, b]``, rounding by 12 bits and saturation
+to 12 bits) into ``v[n, b]``. The distance to the nearest point of the QPSK
+grid at ±``UNIT_QPSK`` (512) is::
+
+   d[n, b] = (|v.re| − 512)^2 + (|v.im| − 512)^2
+
+with ``|−2048| = 2048``, so each term lies in −512 … 1536 and ``d`` is below
+2^23. The pass sum and the trial metric are::
+
+   S[b] = Σ d[n, b]  over n = 0 … 127
+   M    = min(S[0], S[1], S[2], S[3])
+
+No step rounds or saturates apart from the derotation itself.
+
+Winner and result
+~~~~~~~~~~~~~~~~~
+
+Among the coarse trials the least ``M`` wins, and on equal ``M`` the
+earlier trial in the order above wins. ``c*`` is its word. The fine trials
+are ranked the same way, and the word of the winning fine trial is the
+search result ``R``. Note that fine trial 5 repeats ``c*``, so ``R`` is
+never worse than ``c*`` on the capture.
+
+The result lands on search block ``SEARCH_BLOCKS``::
+
+   SEARCH_BLOCKS = 128 / LANES + 760 · 512 / LANES + 64
+
+which is 3105, 24392 and 48720 at LANES = 128, 16 and 8. On the landing
+block the copy's ``freq_base`` takes ``R`` and the integrator is cleared,
+so that block's word is ``f = R`` (steps 1 and 3 above). From then on the
+tracking loop works around ``R`` as it does around a configured base. A
+later commit loads ``freq_base`` from ``FOE_FREQ_BASE`` again, so software
+should copy ``FOE_FREQ`` into ``FOE_FREQ_BASE`` after the search, before its
+next commit.
+
+Blocks arrive at most one per cycle, so ``SEARCH_BLOCKS`` is at least the
+engine's cycle count below plus the capture, and the result is always ready
+when the landing block arrives, whatever the valid pattern.
+
+Engine
+~~~~~~
+
+The engine has ``P = LANES / 4`` symbol paths (32, 4 and 2). It scores one
+test angle of one trial in a pass of ``128 / P`` beats, and in each beat
+path ``k`` handles symbol ``n = beat · P + k``. Passes run back to back in
+the order of trials and, within a trial, of ``b``, one beat per cycle. The
+capture sits in flops as ``128 / P`` rows of ``P`` symbols and rotates by
+one row per beat, so no path selects among stored symbols.
+
+======  ===========================================================
+Stage   Work
+======  ===========================================================
+e0      trial word, beat and angle from the sequencer
+e1      ramp base ``beat · P · w`` and path offsets ``k · w``
+e2      ramp phases ``r`` plus the test angle
+e3      sine and cosine, capture row
+e4      complex products
+e5      sums, rounding and saturation
+e6      ``|v| − 512`` per component
+e7      squares
+e8      distance
+e9 …    adder tree over the paths, two levels per stage
+then    pass sum, least over angles, trial ranking
+======  ===========================================================
+
+The coarse trials take 716 · 128 / P cycles of issue and the fine trials
+44 · 128 / P, and the fine trials wait for ``c*`` to leave the pipeline.
+The whole search takes fewer than 760 · 512 / LANES + 64 cycles after the
+capture's last block (3040, 24320 and 48640 cycles of issue at LANES = 128,
+16 and 8), which is what ``SEARCH_BLOCKS`` covers.
+
+Example
+~~~~~~~
+
+At the default coarse step ``C`` = 0x451EB5 (4,529,845), coarse trial 0 has
+``w`` = −89 · C = −403,156,205, which is −4.005 GHz at 42.67 GBd. Its ramp
+phases start ``r[0]`` = 0, ``r[1]`` = 59384 and ``r[2]`` = 53232, and
+``r[127]`` = 5169. For ``b`` = 2 symbol 1 is therefore derotated by
+``q`` = (59384 + 8192) mod 2^16 = 2040. A derotated symbol ``v`` = (600, −450)
+gives ``d`` = 88^2 + 62^2 = 11588. If coarse trials 100 and 120 both reach
+the least ``M``, trial 100 wins and ``c*`` = 11 · C = 49,828,295.
+
 Outputs
 -------
 
 ``foe_fs_block`` holds the derotated symbols and ``foe_fs_tag`` is the input
 tag unchanged. ``foe_fs_nco`` carries ``phase = φ0 >> 16`` and
 ``freq = f`` of the block. With each valid output block the status register
-``foe_ctrl_status.freq`` takes that block's ``f``. ``search_done`` is 0.
+``foe_ctrl_status.freq`` takes that block's ``f``. ``search_done`` is high
+for exactly the cycle in which the landing block's output is valid, so it
+rises together with the first ``freq`` equal to ``R``, and it is 0
+otherwise. Control turns it into ``IRQ_STATUS.FOE_SEARCH_DONE``.
 
 Pipeline
 --------
@@ -140,7 +290,9 @@ Reset
 -----
 
 Reset clears every valid, the integrator, the phase accumulator, every
-pending flag of the feedback buffer and the status. The configuration copy
-loads from ``ctrl_foe_cfg`` while reset is held. Data pipeline registers and
-the buffer's stored errors are not reset, because their valids and flags
-are.
+pending flag of the feedback buffer and the status. It also aborts a
+running search, which then produces no result and no ``search_done``, and
+the soft reset does the same because it holds the unit in reset. The configuration copy
+loads from ``ctrl_foe_cfg`` while reset is held. Data pipeline registers, the
+capture and the buffer's stored errors are not reset, because their valids,
+flags and search state are.
