@@ -1,3 +1,5 @@
 rtl/fd_freq_feedback.sv
 rtl/fd_freq_lane.sv
+rtl/fd_freq_search_path.sv
+rtl/fd_freq_search.sv
 rtl/fd_freq.sv

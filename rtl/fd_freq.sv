@@ -2,7 +2,8 @@
 // symbol, so each block gets LANES phases from its start phase and the word,
 // and the lane modules derotate both polarizations with them. The word is
 // the configured base plus an integrator driven by the pilot frequency error
-// that carrier recovery returns DELAY_FREQ blocks later.
+// that carrier recovery returns DELAY_FREQ blocks later, or the result of
+// the frequency search once it lands.
 module fd_freq
   import fd_pkg::*;
 (
@@ -15,10 +16,7 @@ module fd_freq
     input  symbol_block_t eq_foe_block,
     input  block_tag_t    eq_foe_tag,
     input  freq_fb_t      cpr_foe_freq,
-    // The search fields belong to the frequency search of a later release
-    /* verilator lint_off UNUSEDSIGNAL */
     input  foe_cfg_t      ctrl_foe_cfg,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic          foe_fs_valid,
     output symbol_block_t foe_fs_block,
     output block_tag_t    foe_fs_tag,
@@ -38,6 +36,16 @@ module fd_freq
 
   typedef logic [NCO_W-1:0] word_t;
 
+  // Signed sum clamped to the word range
+  function automatic word_t add_saturate(input word_t left, input word_t right);
+    logic signed [NCO_W:0] sum;
+    sum = $signed({left[NCO_W-1], left}) + $signed({right[NCO_W-1], right});
+    if (sum[NCO_W] != sum[NCO_W-1]) begin
+      return sum[NCO_W] ? {1'b1, {(NCO_W - 1) {1'b0}}} : {1'b0, {(NCO_W - 1) {1'b1}}};
+    end
+    return sum[NCO_W-1:0];
+  endfunction
+
   // round(error, shift) on the exact error, sign extended to the word
   function automatic word_t round_error(input logic signed [ERROR_W-1:0] error,
                                         input logic [SHIFT_W-1:0] shift);
@@ -51,6 +59,9 @@ module fd_freq
   settings_t settings_q;
   logic settings_load;
   logic signed [ERROR_W-1:0] buffer_freq_error;
+  logic search_start;
+  logic search_land;
+  logic signed [NCO_W-1:0] search_result;
 
   // Stage registers, suffix is the cycle the value is used in
   logic valid_s1;
@@ -78,6 +89,15 @@ module fd_freq
   block_tag_t tag_s7;
   block_tag_t tag_s8;
 
+  logic land_s1;
+  logic land_s2;
+  logic land_s3;
+  logic land_s4;
+  logic land_s5;
+  logic land_s6;
+  logic land_s7;
+  logic land_s8;
+
   word_t gain_s2;
   logic track_s2;
   word_t base_s2;
@@ -99,13 +119,33 @@ module fd_freq
   // Configuration copy, loaded by the marked block and throughout reset
   assign settings_load = !rst_n || (eq_foe_valid && eq_foe_tag.commit);
 
+  // A search result landing on a marked block replaces its base
   always_ff @(posedge clk) begin
-    if (settings_load) begin
+    if (search_land) begin
+      settings_q.freq_base <= search_result;
+    end else if (settings_load) begin
       settings_q.freq_base <= ctrl_foe_cfg.freq_base;
+    end
+    if (settings_load) begin
       settings_q.track_enable <= ctrl_foe_cfg.track_enable;
       settings_q.ki_shift <= ctrl_foe_cfg.ki_shift;
     end
   end
+
+  // Frequency search
+  assign search_start = eq_foe_valid && eq_foe_tag.commit && ctrl_foe_cfg.search_start;
+
+  fd_freq_search u_search (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .block_valid  (eq_foe_valid),
+      .block_start  (search_start),
+      .block_x      (eq_foe_block.x),
+      .cfg_coarse   (ctrl_foe_cfg.search_coarse),
+      .cfg_fine     (ctrl_foe_cfg.search_fine),
+      .search_land  (search_land),
+      .search_result(search_result)
+  );
 
   // Pilot frequency error of each block
   fd_freq_feedback u_feedback (
@@ -129,6 +169,14 @@ module fd_freq
       valid_s7 <= 1'b0;
       valid_s8 <= 1'b0;
       foe_fs_valid <= 1'b0;
+      land_s1 <= 1'b0;
+      land_s2 <= 1'b0;
+      land_s3 <= 1'b0;
+      land_s4 <= 1'b0;
+      land_s5 <= 1'b0;
+      land_s6 <= 1'b0;
+      land_s7 <= 1'b0;
+      land_s8 <= 1'b0;
     end else begin
       valid_s1 <= eq_foe_valid;
       valid_s2 <= valid_s1;
@@ -139,6 +187,14 @@ module fd_freq
       valid_s7 <= valid_s6;
       valid_s8 <= valid_s7;
       foe_fs_valid <= valid_s8;
+      land_s1 <= search_land;
+      land_s2 <= land_s1;
+      land_s3 <= land_s2;
+      land_s4 <= land_s3;
+      land_s5 <= land_s4;
+      land_s6 <= land_s5;
+      land_s7 <= land_s6;
+      land_s8 <= land_s7;
     end
   end
 
@@ -185,8 +241,8 @@ module fd_freq
     end
   end
 
-  // Integrator and frequency word
-  assign integrator_next = track_s2 ? integrator_q + gain_s2 : '0;
+  // Integrator and frequency word, cleared by a landing search result
+  assign integrator_next = (track_s2 && !land_s2) ? add_saturate(integrator_q, gain_s2) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -198,7 +254,7 @@ module fd_freq
 
   always_ff @(posedge clk) begin
     if (valid_s2) begin
-      freq_s3 <= base_s2 + integrator_next;
+      freq_s3 <= add_saturate(base_s2, integrator_next);
     end
   end
 
@@ -277,8 +333,11 @@ module fd_freq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       foe_ctrl_status <= '0;
-    end else if (valid_s8) begin
-      foe_ctrl_status.freq <= nco_s8.freq;
+    end else begin
+      if (valid_s8) begin
+        foe_ctrl_status.freq <= nco_s8.freq;
+      end
+      foe_ctrl_status.search_done <= valid_s8 && land_s8;
     end
   end
 

@@ -182,6 +182,19 @@ package fd_pkg;
     logic [23:0] search_fine;
   } foe_cfg_t;
 
+  // Frequency search
+  localparam int FOE_CAPTURE_LEN = 128;
+  localparam int FOE_PATHS = LANES / 4;
+  localparam int FOE_ANGLES = 4;
+  localparam int FOE_COARSE_TRIALS = 179;
+  localparam int FOE_FINE_TRIALS = 11;
+  localparam int FOE_PASS_BEATS = FOE_CAPTURE_LEN / FOE_PATHS;
+  localparam int FOE_SEARCH_BLOCKS = FOE_CAPTURE_LEN / LANES
+      + (FOE_COARSE_TRIALS + FOE_FINE_TRIALS) * FOE_ANGLES * FOE_PASS_BEATS + 64;
+  localparam int FOE_DIST_W = 23;
+  localparam int FOE_METRIC_W = 30;
+  localparam int FOE_STEP_W = 24;
+
   typedef struct packed {
     logic [3:0] lock_hits;
     logic [3:0] unlock_misses;

@@ -12,10 +12,18 @@ module fd_freq_checker
     input symbol_block_t             foe_fs_block,
     input block_tag_t                foe_fs_tag,
     input nco_tag_t                  foe_fs_nco,
-    input foe_status_t               foe_ctrl_status
+    input foe_status_t               foe_ctrl_status,
+    input logic                      search_start,
+    input logic                      search_land,
+    input logic                      capture_shift,
+    input logic                      rotate,
+    input logic                      issue_valid,
+    input logic                      result_write
 );
 
   localparam int LATENCY = 9;
+  localparam int CAPTURE_BLOCKS = FOE_CAPTURE_LEN / LANES;
+  localparam int CAPTURE_COUNT_W = $clog2(CAPTURE_BLOCKS + 2);
 
   logic [LATENCY-1:0] valid_delay_q;
   logic seen_q;
@@ -23,6 +31,11 @@ module fd_freq_checker
   logic seen;
   logic [SEQ_W-1:0] last_seq;
   logic [SEQ_W-1:0] result_age;
+  logic started_q;
+  logic running_q;
+  logic [CAPTURE_COUNT_W-1:0] captured_q;
+  logic [1:0] results_q;
+  logic begin_search;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -60,9 +73,70 @@ module fd_freq_checker
   a_status_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(foe_ctrl_status));
 
-  // No frequency search in this release
-  a_no_search :
-  assert property (@(posedge clk) disable iff (!rst_n) !foe_ctrl_status.search_done);
+  // Search done only with the landing block's output
+  a_search_done_on_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !foe_ctrl_status.search_done || (foe_fs_valid && (foe_ctrl_status.freq == foe_fs_nco.freq)));
+
+  // Own view of the search, a start is taken when none runs or one lands
+  assign begin_search = eq_foe_valid && search_start && (!running_q || search_land);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q <= 1'b0;
+      running_q <= 1'b0;
+      captured_q <= '0;
+      results_q <= '0;
+    end else begin
+      if (begin_search) begin
+        started_q <= 1'b1;
+        running_q <= 1'b1;
+        captured_q <= CAPTURE_COUNT_W'(1);
+        results_q <= '0;
+      end else begin
+        if (search_land) begin
+          running_q <= 1'b0;
+        end
+        if (capture_shift && (captured_q != '1)) begin
+          captured_q <= captured_q + 1'b1;
+        end
+        if (result_write && (results_q != '1)) begin
+          results_q <= results_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Capture count, every block of the capture and no more
+  a_capture_start :
+  assert property (@(posedge clk) disable iff (!rst_n) !begin_search || capture_shift);
+
+  a_capture_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !capture_shift || begin_search || (running_q && (captured_q < CAPTURE_COUNT_W'(CAPTURE_BLOCKS))));
+
+  a_capture_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !search_land || (captured_q == CAPTURE_COUNT_W'(CAPTURE_BLOCKS)));
+
+  // The capture holds still while the engine reads it
+  a_capture_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) !(capture_shift && rotate));
+
+  // No result and no trial without a start
+  a_no_land_without_start :
+  assert property (@(posedge clk) disable iff (!rst_n) !search_land || started_q);
+
+  a_no_issue_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !issue_valid || running_q);
+
+  // One result per search, ready when its block lands
+  a_one_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !result_write || (running_q && (results_q == '0)));
+
+  a_result_at_land :
+  assert property (@(posedge clk) disable iff (!rst_n) !search_land || (results_q == 2'd1));
 
 endmodule
 
@@ -77,5 +151,11 @@ bind fd_freq fd_freq_checker u_fd_freq_checker (
     .foe_fs_block   (foe_fs_block),
     .foe_fs_tag     (foe_fs_tag),
     .foe_fs_nco     (foe_fs_nco),
-    .foe_ctrl_status(foe_ctrl_status)
+    .foe_ctrl_status(foe_ctrl_status),
+    .search_start   (search_start),
+    .search_land    (search_land),
+    .capture_shift  (u_search.capture_shift),
+    .rotate         (u_search.valid_e2),
+    .issue_valid    (u_search.issue_valid),
+    .result_write   (u_search.result_load)
 );

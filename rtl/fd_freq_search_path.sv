@@ -1,0 +1,154 @@
+// One symbol path of the frequency search. It derotates a captured symbol by
+// the trial's ramp phase with the same table and rounding as the datapath
+// lanes, and returns the squared distance of the result to the nearest point
+// of the QPSK grid.
+module fd_freq_search_path
+  import fd_pkg::*;
+(
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          in_valid,
+    input  logic        [    PHASE_W-1:0] in_phase,
+    input  cplx_t                         in_symbol,
+    output logic        [FOE_DIST_W-1:0] out_distance
+);
+
+  localparam int PRODUCT_W = DATA_W + TRIG_W;
+  localparam int SUM_W = PRODUCT_W + 1;
+  localparam int ERROR_W = DATA_W + 1;
+  localparam int SQUARE_W = FOE_DIST_W - 1;
+  localparam logic signed [ERROR_W-1:0] GRID = ERROR_W'(UNIT_QPSK);
+
+  typedef struct packed {
+    logic signed [PRODUCT_W-1:0] re_cos;
+    logic signed [PRODUCT_W-1:0] im_sin;
+    logic signed [PRODUCT_W-1:0] im_cos;
+    logic signed [PRODUCT_W-1:0] re_sin;
+  } products_t;
+
+  function automatic comp_t round_saturate(input logic signed [SUM_W-1:0] sum);
+    localparam int ROUNDED_W = SUM_W - TRIG_FRAC;
+    localparam logic signed [ROUNDED_W-1:0] MAX = ROUNDED_W'((1 <<< (DATA_W - 1)) - 1);
+    localparam logic signed [ROUNDED_W-1:0] MIN = -ROUNDED_W'(1 <<< (DATA_W - 1));
+    logic signed [SUM_W:0] biased;
+    logic signed [ROUNDED_W-1:0] rounded;
+    biased  = SUM_W'(sum) + (SUM_W + 1)'(1 <<< (TRIG_FRAC - 1));
+    rounded = ROUNDED_W'(biased >>> TRIG_FRAC);
+    if (rounded > MAX) begin
+      return MAX[DATA_W-1:0];
+    end else if (rounded < MIN) begin
+      return MIN[DATA_W-1:0];
+    end
+    return rounded[DATA_W-1:0];
+  endfunction
+
+  // |component| - UNIT_QPSK, exact in DATA_W + 1 bits
+  function automatic logic signed [ERROR_W-1:0] grid_error(input comp_t component);
+    logic signed [ERROR_W-1:0] magnitude;
+    magnitude = component[DATA_W-1] ? -ERROR_W'(component) : ERROR_W'(component);
+    return magnitude - GRID;
+  endfunction
+
+  function automatic logic [SQUARE_W-1:0] square(input logic signed [ERROR_W-1:0] error);
+    // The error lies within -512 ... 1536, so the top product bits are always 0
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic signed [2*ERROR_W-1:0] product;
+    /* verilator lint_on UNUSEDSIGNAL */
+    product = error * error;
+    return SQUARE_W'(product);
+  endfunction
+
+  logic signed [TRIG_W-1:0] table_cosine;
+  logic signed [TRIG_W-1:0] table_sine;
+
+  logic valid_e3;
+  logic valid_e4;
+  logic valid_e5;
+  logic valid_e6;
+  logic valid_e7;
+  logic signed [TRIG_W-1:0] cosine_e3;
+  logic signed [TRIG_W-1:0] sine_e3;
+  cplx_t symbol_e3;
+  products_t products_e4;
+  cplx_t derotated_e5;
+  logic signed [ERROR_W-1:0] error_re_e6;
+  logic signed [ERROR_W-1:0] error_im_e6;
+  logic [SQUARE_W-1:0] square_re_e7;
+  logic [SQUARE_W-1:0] square_im_e7;
+
+  fd_trig u_trig (
+      .phase (in_phase),
+      .cosine(table_cosine),
+      .sine  (table_sine)
+  );
+
+  // Stage valids
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_e3 <= 1'b0;
+      valid_e4 <= 1'b0;
+      valid_e5 <= 1'b0;
+      valid_e6 <= 1'b0;
+      valid_e7 <= 1'b0;
+    end else begin
+      valid_e3 <= in_valid;
+      valid_e4 <= valid_e3;
+      valid_e5 <= valid_e4;
+      valid_e6 <= valid_e5;
+      valid_e7 <= valid_e6;
+    end
+  end
+
+  // Table lookup
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      cosine_e3 <= table_cosine;
+      sine_e3 <= table_sine;
+      symbol_e3 <= in_symbol;
+    end
+  end
+
+  // Products
+  always_ff @(posedge clk) begin
+    if (valid_e3) begin
+      products_e4.re_cos <= symbol_e3.re * cosine_e3;
+      products_e4.im_sin <= symbol_e3.im * sine_e3;
+      products_e4.im_cos <= symbol_e3.im * cosine_e3;
+      products_e4.re_sin <= symbol_e3.re * sine_e3;
+    end
+  end
+
+  // Sums, rounding and saturation
+  always_ff @(posedge clk) begin
+    if (valid_e4) begin
+      derotated_e5.re <= round_saturate(
+          SUM_W'(products_e4.re_cos) + SUM_W'(products_e4.im_sin)
+      );
+      derotated_e5.im <= round_saturate(
+          SUM_W'(products_e4.im_cos) - SUM_W'(products_e4.re_sin)
+      );
+    end
+  end
+
+  // Distance to the grid per component
+  always_ff @(posedge clk) begin
+    if (valid_e5) begin
+      error_re_e6 <= grid_error(derotated_e5.re);
+      error_im_e6 <= grid_error(derotated_e5.im);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_e6) begin
+      square_re_e7 <= square(error_re_e6);
+      square_im_e7 <= square(error_im_e6);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_e7) begin
+      out_distance <= FOE_DIST_W'(square_re_e7) + FOE_DIST_W'(square_im_e7);
+    end
+  end
+
+endmodule
