@@ -27,25 +27,110 @@ void fd_freq_feedback(fd_freq_state_t *state, const fd_freq_fb_t *feedback) {
   state->fb_error[slot] = (int32_t)fd_wrap(feedback->error, 24);
 }
 
+static int64_t sat32(int64_t x) { return fd_sat(x, 32); }
+
+int fd_freq_search_blocks(void) {
+  return FD_SEARCH_SYMBOLS / fd_lanes + 760 * 512 / fd_lanes + 64;
+}
+
+uint32_t fd_freq_search_metric(const fd_cplx_t *capture, int32_t word) {
+  uint32_t best = 0;
+  for (int b = 0; b < 4; b++) {
+    uint32_t sum = 0;
+    for (int n = 0; n < FD_SEARCH_SYMBOLS; n++) {
+      uint32_t ramp = ((uint32_t)n * (uint32_t)word) >> 16;
+      uint32_t angle = (ramp + 4096u * (uint32_t)b) & 0xFFFFu;
+      int32_t c;
+      int32_t s;
+      int64_t re;
+      int64_t im;
+      fd_trig(angle, &c, &s);
+      re = fd_sat(fd_round((int64_t)capture[n].re * c + (int64_t)capture[n].im * s, 12), 12);
+      im = fd_sat(fd_round((int64_t)capture[n].im * c - (int64_t)capture[n].re * s, 12), 12);
+      re = (re < 0 ? -re : re) - FD_UNIT_QPSK;
+      im = (im < 0 ? -im : im) - FD_UNIT_QPSK;
+      sum += (uint32_t)(re * re + im * im);
+    }
+    if (b == 0 || sum < best) best = sum;
+  }
+  return best;
+}
+
+int32_t fd_freq_search(const fd_cplx_t *capture, uint32_t coarse, uint32_t fine,
+                       int32_t *coarse_word) {
+  int32_t centre = 0;
+  int32_t result = 0;
+  uint32_t best = 0;
+
+  /* coarse trials, the earlier wins a tie */
+  for (int i = 0; i < FD_SEARCH_COARSE_TRIALS; i++) {
+    int32_t word = (int32_t)((int64_t)(i - 89) * (int64_t)coarse);
+    uint32_t metric = fd_freq_search_metric(capture, word);
+    if (i == 0 || metric < best) {
+      best = metric;
+      centre = word;
+    }
+  }
+
+  /* fine trials around the winner */
+  for (int j = 0; j < FD_SEARCH_FINE_TRIALS; j++) {
+    int32_t word = (int32_t)((int64_t)centre + (int64_t)(j - 5) * (int64_t)fine);
+    uint32_t metric = fd_freq_search_metric(capture, word);
+    if (j == 0 || metric < best) {
+      best = metric;
+      result = word;
+    }
+  }
+  if (coarse_word != NULL) *coarse_word = centre;
+  return result;
+}
+
 void fd_freq_block(fd_freq_state_t *state, const fd_symbol_block_t *in, const fd_tag_t *tag,
                    const fd_foe_cfg_t *active, fd_symbol_block_t *out, fd_nco_tag_t *nco) {
   int slot = (int)(tag->seq & (uint32_t)(state->fb_depth - 1));
   int64_t error = 0;
+  int landing = 0;
   uint32_t word;
   uint32_t start;
 
-  /* copy load and applied error */
+  /* copy load, then the search result on its landing block */
   if (tag->commit) state->cfg = *active;
+  if (state->search_running) {
+    state->search_block++;
+    if (state->search_block == fd_freq_search_blocks()) {
+      landing = 1;
+      state->search_running = 0;
+      state->cfg.freq_base = state->search_result;
+      state->search_landings++;
+    }
+  }
+
+  /* search start and capture */
+  if (tag->commit && state->cfg.search_start && !state->search_running) {
+    state->search_running = 1;
+    state->search_block = 0;
+    state->search_coarse = state->cfg.search_coarse & 0xFFFFFFu;
+    state->search_fine = state->cfg.search_fine & 0xFFFFFFu;
+    state->search_starts++;
+  }
+  if (state->search_running && state->search_block * fd_lanes < FD_SEARCH_SYMBOLS) {
+    for (int k = 0; k < fd_lanes; k++) state->search_capture[state->search_block * fd_lanes + k] = in->x[k];
+    if ((state->search_block + 1) * fd_lanes >= FD_SEARCH_SYMBOLS)
+      state->search_result = fd_freq_search(state->search_capture, state->search_coarse,
+                                            state->search_fine, &state->search_coarse_word);
+  }
+
+  /* applied error */
   if (state->fb_pending[slot] && state->fb_seq[slot] == tag->seq) error = state->fb_error[slot];
   state->fb_pending[slot] = 0;
 
   /* integrator, word and phases */
-  if (state->cfg.track_enable)
-    state->integrator =
-        (uint32_t)fd_wrap((int64_t)(int32_t)state->integrator + fd_round(error, (int)state->cfg.ki_shift), 32);
-  else
+  if (landing || !state->cfg.track_enable)
     state->integrator = 0;
-  word = (uint32_t)state->cfg.freq_base + state->integrator;
+  else
+    state->integrator = (uint32_t)sat32((int64_t)(int32_t)state->integrator +
+                                        fd_round(error, (int)state->cfg.ki_shift));
+  word = (uint32_t)sat32((int64_t)state->cfg.freq_base + (int64_t)(int32_t)state->integrator);
   start = state->accumulator;
   state->accumulator = start + (uint32_t)fd_lanes * word;
 
@@ -64,7 +149,7 @@ void fd_freq_block(fd_freq_state_t *state, const fd_symbol_block_t *in, const fd
 
   nco->phase = start >> 16;
   nco->freq = word;
-  state->status.search_done = 0;
+  state->status.search_done = landing;
   state->status.freq = word;
 }
 

@@ -498,3 +498,18 @@ int fd_top_dpi_compare(int boundary, const svBitVecVal *value) {
 int fd_top_dpi_pending(int boundary) { return fd_top_pending(boundary); }
 
 long long fd_top_dpi_compared(int boundary) { return (long long)fd_top_compared(boundary); }
+
+/* Frequency search state of the chained estimator */
+int fd_top_dpi_search_blocks(void) { return fd_freq_search_blocks(); }
+
+int fd_top_dpi_search_starts(void) { return foe_state.search_starts; }
+
+int fd_top_dpi_search_landings(void) { return foe_state.search_landings; }
+
+int fd_top_dpi_search_running(void) { return foe_state.search_running; }
+
+int fd_top_dpi_search_result(void) { return foe_state.search_result; }
+
+int fd_top_dpi_search_coarse_word(void) { return foe_state.search_coarse_word; }
+
+int fd_top_dpi_foe_freq(void) { return (int)foe_state.status.freq; }

@@ -45,6 +45,9 @@ uint64_t fd_foe_status_pack(const fd_foe_status_t *status);
 /* Frequency offset estimator ---------------------------------------------- */
 
 #define FD_FREQ_FB_DEPTH_MAX 256
+#define FD_SEARCH_SYMBOLS 128
+#define FD_SEARCH_COARSE_TRIALS 179
+#define FD_SEARCH_FINE_TRIALS 11
 
 typedef struct {
   fd_foe_cfg_t cfg;
@@ -55,7 +58,25 @@ typedef struct {
   uint32_t fb_seq[FD_FREQ_FB_DEPTH_MAX];
   int32_t fb_error[FD_FREQ_FB_DEPTH_MAX];
   fd_foe_status_t status;
+  /* frequency search */
+  int search_running;
+  int search_block;
+  uint32_t search_coarse;
+  uint32_t search_fine;
+  fd_cplx_t search_capture[FD_SEARCH_SYMBOLS];
+  int32_t search_coarse_word;
+  int32_t search_result;
+  int search_starts;
+  int search_landings;
 } fd_freq_state_t;
+
+/* Blocks from a search start to the block that takes the result */
+int fd_freq_search_blocks(void);
+/* Metric M of one trial word on a capture */
+uint32_t fd_freq_search_metric(const fd_cplx_t *capture, int32_t word);
+/* Winning coarse word and search result of a capture */
+int32_t fd_freq_search(const fd_cplx_t *capture, uint32_t coarse, uint32_t fine,
+                       int32_t *coarse_word);
 
 void fd_freq_reset(fd_freq_state_t *state, const fd_foe_cfg_t *active);
 /* A feedback result, to be given before a block that arrives in the same cycle */
