@@ -27,6 +27,7 @@ module fd_freq_search
   localparam int COUNT_W = $clog2(FOE_SEARCH_BLOCKS + 1);
   localparam int TRIAL_W = $clog2(FOE_COARSE_TRIALS);
   localparam int ANGLE_W = $clog2(FOE_ANGLES);
+  localparam int ANGLE_SHIFT = PHASE_W - 2 - ANGLE_W;
   localparam int TREE_W = FOE_DIST_W + PATH_SHIFT;
   localparam int COARSE_HALF = (FOE_COARSE_TRIALS - 1) / 2;
   localparam int FINE_HALF = (FOE_FINE_TRIALS - 1) / 2;
@@ -273,7 +274,7 @@ module fd_freq_search
     if (valid_e1) begin
       for (int path = 0; path < PATHS; path++) begin
         path_phase_e2[path] <= path_sum[path][NCO_W-1-:PHASE_W]
-            + {angle_e1, {(PHASE_W - ANGLE_W) {1'b0}}};
+            + (PHASE_W'(angle_e1) << ANGLE_SHIFT);
       end
     end
   end
