@@ -41,7 +41,9 @@ integrator saturate instead (``sat32(x)`` clamps to −2^31 … 2^31 − 1), so 
 base near the edge of the range plus a large tracked correction stays at
 the edge rather than jumping to the opposite sign. For reference, 4 GHz at
 42.67 GBd is a word of about 4.03 · 10^8, and the word saturates at
-±21.3 GHz.
+±21.3 GHz. Note that the integrator has its own limit, so while the word is
+held at the edge the integrator can keep winding up, and it must unwind by
+the same amount before the word leaves the edge.
 
 Configuration
 -------------
@@ -240,9 +242,11 @@ then    pass sum, least over angles, trial ranking
 
 The coarse trials take 716 · 128 / P cycles of issue and the fine trials
 44 · 128 / P, and the fine trials wait for ``c*`` to leave the pipeline.
-The whole search takes fewer than 760 · 512 / LANES + 64 cycles after the
-capture's last block (3040, 24320 and 48640 cycles of issue at LANES = 128,
-16 and 8), which is what ``SEARCH_BLOCKS`` covers.
+The result is ready 760 · 512 / LANES + 25 + 2 · (T − 1) cycles after the
+cycle of the capture's last block, where T is the number of register
+stages of the adder tree (3 at LANES = 128, 1 at 16 and 8). That is 3069,
+24345 and 48665 cycles at LANES = 128, 16 and 8, within the
+``SEARCH_BLOCKS − 128 / LANES`` blocks that the landing rule allows.
 
 Example
 ~~~~~~~
