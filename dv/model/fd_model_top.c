@@ -24,6 +24,7 @@ static fd_cdc_state_t cdc_state;
 static fd_tr_state_t tr_state;
 static fd_eq_state_t eq_state;
 static fd_freq_state_t foe_state;
+static int freq_feedback_held;
 static fd_framesync_state_t fs_state;
 static fd_carrier_state_t cpr_state;
 static fd_demapper_state_t dm_state;
@@ -273,7 +274,7 @@ static void symbol_chain(const fd_symbol_block_t *eq_out, const fd_tag_t *eq_tag
     put_part(words, 0, scratch, fd_error_fb_bits());
     fd_eq_error(&eq_state, &error);
   }
-  if (freq.valid) {
+  if (freq.valid && !freq_feedback_held) {
     words = expect_push(FD_TOP_FREQ, freq.seq);
     memset(scratch, 0, sizeof(scratch));
     fd_freq_fb_pack(&freq, scratch);
@@ -513,3 +514,32 @@ int fd_top_dpi_search_result(void) { return foe_state.search_result; }
 int fd_top_dpi_search_coarse_word(void) { return foe_state.search_coarse_word; }
 
 int fd_top_dpi_foe_freq(void) { return (int)foe_state.status.freq; }
+
+/* Feedback the testbench drives in place of carrier recovery's own. The chain runs ahead of
+ * the slice, so results it has made but the slice has not sent yet are withdrawn, both the
+ * expectations and their pending entries in the estimator's buffer. */
+void fd_top_dpi_freq_hold(int on) {
+  expect_queue_t *queue = &expect[FD_TOP_FREQ];
+  freq_feedback_held = on;
+  if (!on) return;
+  for (int i = 0; i < queue->count; i++) {
+    uint32_t target = fd_seq_add(queue->seq[(queue->head + i) % EXPECT_DEPTH], fd_delay_freq());
+    int slot = (int)(target & (uint32_t)(foe_state.fb_depth - 1));
+    if (foe_state.fb_pending[slot] && foe_state.fb_seq[slot] == target) foe_state.fb_pending[slot] = 0;
+  }
+  queue->count = 0;
+}
+
+void fd_top_dpi_freq_inject(int seq, int error) {
+  fd_freq_fb_t freq;
+  uint32_t *words;
+  memset(&freq, 0, sizeof(freq));
+  freq.valid = 1;
+  freq.seq = (uint32_t)seq & (FD_SEQ_MOD - 1);
+  freq.error = (int32_t)fd_wrap(error, 24);
+  words = expect_push(FD_TOP_FREQ, freq.seq);
+  memset(scratch, 0, sizeof(scratch));
+  fd_freq_fb_pack(&freq, scratch);
+  put_part(words, 0, scratch, fd_freq_fb_bits());
+  fd_freq_feedback(&foe_state, &freq);
+}

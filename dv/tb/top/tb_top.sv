@@ -1089,6 +1089,7 @@ module tb_top;
 
   // End-to-end channel tests
   `include "tb_top_e2e.svh"
+  `include "tb_top_search.svh"
 
   // Main ----------------------------------------------------------------------
 
@@ -1147,6 +1148,7 @@ module tb_top;
       default: begin
         bit known;
         e2e_run(test_name, known);
+        if (!known) search_run(test_name, known);
         check(known, $sformatf("unknown test %s", test_name));
       end
     endcase
