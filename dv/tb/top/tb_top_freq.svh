@@ -48,6 +48,7 @@
   int freq_feedback_sent;
   int freq_feedback_nonzero;
   int freq_wraps_seen;
+  int freq_rail_holds;
   int freq_step_checks;
   int freq_idle_percent;
   int freq_drop_feedback_percent;
@@ -74,11 +75,16 @@
     cfg.freq_base = base;
     cfg.track_enable = track;
     cfg.ki_shift = 5'(ki_shift);
-    // Search fields of the second release take random values, the unit must ignore them
+    // Random search settings start searches that never land within this test,
+    // so the capture and engine run beside the tracking loop
     cfg.search_start = 1'($urandom_range(0, 1));
     cfg.search_coarse = 24'($urandom);
     cfg.search_fine = 24'($urandom);
     return cfg;
+  endfunction
+
+  function automatic bit freq_inside_rails(input longint word);
+    return word > -(longint'(1) <<< (NCO_W - 1)) && word < (longint'(1) <<< (NCO_W - 1)) - 1;
   endfunction
 
   // Results for blocks that entered, in block order, some never sent
@@ -183,8 +189,12 @@
         check(cycle == item.due, $sformatf(
               "FOE seq %0d left at cycle %0d, expected %0d", item.tag.seq, cycle, item.due));
         freq_status_expected = item.status;
+        // The word saturates at the ends of its range, so the step is checked
+        // only from a word off the rails and while the sum stays inside them
         if (item.step_known && freq_previous_known &&
-            dut.u_freq.foe_fs_tag.seq == freq_previous_seq + 1'b1) begin
+            dut.u_freq.foe_fs_tag.seq == freq_previous_seq + 1'b1 &&
+            freq_inside_rails(longint'($signed(freq_previous_freq)) + item.step) &&
+            freq_inside_rails(longint'($signed(freq_previous_freq)))) begin
           check(nco.freq == freq_previous_freq + NCO_W'(item.step), $sformatf(
                 "FOE seq %0d word %h, previous %h plus step %0d",
                 dut.u_freq.foe_fs_tag.seq,
@@ -198,6 +208,7 @@
         freq_previous_freq  = nco.freq;
         freq_previous_seq   = dut.u_freq.foe_fs_tag.seq;
         if (nco.phase < freq_last_phase[PHASE_W-1:0]) freq_wraps_seen++;
+        if (!freq_inside_rails(longint'($signed(nco.freq)))) freq_rail_holds++;
         freq_last_phase = NCO_W'(nco.phase);
         freq_blocks_checked++;
       end
@@ -264,7 +275,7 @@
     repeat (FREQ_LATENCY + 4) @(negedge clk);
   endtask
 
-  // NCO wrap at ±4 GHz, tracking on driven results at several gains, the word crossing ±2^31,
+  // NCO wrap at ±4 GHz, tracking on driven results at several gains, the word held at ±2^31,
   // resets with results in flight and tracking switched off again
   task automatic test_freq();
     freq_blocks_checked = 0;
@@ -313,12 +324,14 @@
     freq_idle_percent = 60;
     freq_run_blocks(300, 0);
 
-    // Frequency word crossing ±2^31
+    // Frequency word driven into both ends of its range, where it saturates
+    freq_rail_holds = 0;
     freq_cfg = freq_make_cfg(32'sh7FFF_F000, 1'b1, 1);
     freq_idle_percent = 10;
     freq_run_blocks(200, 5);
     freq_cfg = freq_make_cfg(-32'sh7FFF_F000, 1'b1, 2);
     freq_run_blocks(200, 5);
+    check(freq_rail_holds > 0, "frequency word never reached either end of its range");
 
     // Resets in mid-traffic with results in flight, random gains and idles
     for (int round = 0; round < 16; round++) begin
