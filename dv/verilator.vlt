@@ -1,8 +1,18 @@
 `verilator_config
 
-// Lane-level modules are kept as their own classes, so a one-line change in
-// one of them recompiles only that class's files. The FFT butterflies are left
-// to inline because every twiddle would make a class of its own.
+// Units and lane-level modules are kept as their own classes, so a one-line
+// change in one of them recompiles only that class's files. The FFT
+// butterflies are left to inline because every twiddle would make a class of
+// its own.
+no_inline -module "fd_ctrl"
+no_inline -module "fd_frontend"
+no_inline -module "fd_cdc"
+no_inline -module "fd_timing"
+no_inline -module "fd_equalizer"
+no_inline -module "fd_freq"
+no_inline -module "fd_framesync"
+no_inline -module "fd_carrier"
+no_inline -module "fd_demapper"
 no_inline -module "fd_eq_lane"
 no_inline -module "fd_eq_gradient_lane"
 no_inline -module "fd_eq_guard_lane"

@@ -53,9 +53,14 @@ if [[ "${1:-}" == --step ]]; then
       else
         mapfile -t checkers < <(ls rtl/checkers/fd_"${tb#tb_}"*_checker.sv 2>/dev/null)
       fi
+      # The DFG optimizer numbers its temporaries across modules, so a fault
+      # in one module renames them in the others and the object cache misses
+      # on nearly every file. Without it a mutant copy compiles only the
+      # files of the changed module, for about a quarter more C++ in a cold
+      # build. Grouped files would defeat the cache as well.
       if verilator --cc --exe --main --timing --assert --x-assign unique --x-initial unique -Wno-fatal \
         --top-module "$tb" +define+FD_LANES="$lanes" dv/verilator.vlt -f "dv/tb/$tb.f" "${checkers[@]}" \
-        "$build/model/libfd_model.a" -LDFLAGS -lm --output-groups 0 -Mdir "$dir" >"$log" 2>&1; then
+        "$build/model/libfd_model.a" -LDFLAGS -lm -fno-dfg --output-groups 0 -Mdir "$dir" >"$log" 2>&1; then
         touch "$dir/verilated"
       fi
       ;;
