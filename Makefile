@@ -25,8 +25,8 @@ RTL_F := rtl/fd_slice.f
 CHECKERS_F := rtl/checkers.f
 UNITS := ctrl frontend cdc timing equalizer freq framesync carrier demapper
 
-# Units whose own tests pass, so their deliberate test bugs run in CI
-MUTANT_UNITS ?= frontend cdc timing equalizer freq framesync carrier demapper
+# Units whose tests pass, so their deliberate test bugs run in CI
+MUTANT_UNITS ?= ctrl frontend cdc timing equalizer freq framesync carrier demapper
 
 # Bounded proof of the control checkers (outside CI)
 formal:
