@@ -71,6 +71,7 @@ so lane ``l`` of X and lane ``l`` of Y are the same symbol time. Each symbol
 has six 6-bit LLR fields. Field ``j`` is the LLR of bit ``j`` of the symbol's
 label (see the demapper section for labels), positive means bit 0 is more
 likely, and unused fields (fields 2 to 5 in QPSK, 4 and 5 in 16QAM) are zero.
+64QAM uses all six.
 
 Every word is full (``fec_lane_mask`` all ones) except on a flush, when the
 frame synchronizer loses lock. The flush word holds the symbols left in the

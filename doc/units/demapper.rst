@@ -9,8 +9,8 @@ Header and pilot symbols are then removed, the payload of each block is
 compacted to the low lanes, and the symbols are packed across blocks into
 full words of LANES symbols, at most one word per cycle.
 
-64QAM and differential decoding belong to a later release. A 64QAM lane is
-still counted and packed as payload, and all six of its fields are zero.
+QPSK, 16QAM and 64QAM are supported. Differential decoding belongs to a
+later release.
 
 Formats
 -------
@@ -44,23 +44,35 @@ unlocked block has no payload.
 Labels
 ------
 
-A symbol's label has ``2`` bits in QPSK and ``4`` in 16QAM. The in-phase
+A symbol's label has 2 bits in QPSK, 4 in 16QAM and 6 in 64QAM. The in-phase
 component carries the first half of the label and the quadrature component
-the second half. Within a dimension the first bit is the sign (0 for a
-positive coordinate) and, in 16QAM, the second bit is the amplitude (0 for
-the inner level ``±u``, 1 for the outer level ``±3u``):
+the second half, and the bits of one dimension are numbered from 0 within
+their half. Bit 0 of a dimension is the sign (0 for a positive coordinate).
+The other bits name the magnitude level ``(2k + 1)·u`` of the coordinate, with
+``k`` = 0 for the innermost level: bit ``1 + i`` is bit ``i`` of the Gray code
+``k xor (k >> 1)``. This is the mapping of the channel generator.
 
-======  ==========================  ==================================
+======  ==========================  ==============================================
 Format  Field                       Bit
-======  ==========================  ==================================
+======  ==========================  ==============================================
 QPSK    0, 1                        sign of re, sign of im
-16QAM   0, 1, 2, 3                  sign of re, amplitude of re,
-                                    sign of im, amplitude of im
-======  ==========================  ==================================
+16QAM   0, 1, 2, 3                  sign, magnitude bit 1 of re, then of im
+64QAM   0, 1, 2, 3, 4, 5            sign, magnitude bits 1 and 2 of re, then of im
+======  ==========================  ==============================================
 
-So the 16QAM levels of one dimension, from −3u to +3u, carry the bit pairs
-11, 10, 00 and 01, which is a Gray sequence. Fields that a format does not
-use are zero.
+Fields that a format does not use are zero. Along one dimension the labels of
+neighbouring levels differ in one bit (bits 0, 1 and 2 of a dimension, from the
+most negative level to the most positive):
+
+======  ======================================================================
+Format  Bits of each level
+======  ======================================================================
+16QAM   11, 10, 00, 01
+64QAM   101, 111, 110, 100, 000, 010, 011, 001
+======  ======================================================================
+
+So in 64QAM bit 1 is 1 on the levels ±3u and ±5u, and bit 2 is 1 on ±5u and
+±7u.
 
 Noise estimate
 --------------
@@ -90,8 +102,8 @@ without a divider. With ``Q = max(P, 1)``:
 1. ``x`` is the position of the leading one of ``Q`` (0 … 23);
 2. the mantissa is ``n = floor(Q · 2^(7 − x))`` (128 … 255);
 3. ``RP[n] = floor((131072 + n) / (2n))``, ``65536 / n`` rounded half up;
-4. ``v = 4u · RP[n]``, with ``u = UNIT_16QAM`` when the copy's format is
-   16QAM and ``u = UNIT_QPSK`` otherwise;
+4. ``v = 4u · RP[n]``, with ``u`` the grid unit of the copy's format
+   (``UNIT_QPSK`` = 512, ``UNIT_16QAM`` = 229, ``UNIT_64QAM`` = 112);
 5. ``s = x − 7 − llr_shift``, and ``G = round(v, s)`` when ``s > 0``,
    otherwise ``G = v · 2^(−s)``;
 6. ``G = min(G, 65535)``.
@@ -104,21 +116,48 @@ LLRs
 ----
 
 Each lane uses the gain of its own copy and polarization. For a coordinate
-``y`` (``re`` or ``im`` of the symbol) the unit forms the terms
+``y`` (``re`` or ``im`` of the symbol) with magnitude ``a = |y|`` the unit
+first finds the region ``r``, the number of thresholds that ``a`` exceeds
+(strictly). The thresholds are ``2u`` in 16QAM and ``2u``, ``4u`` and ``6u``
+in 64QAM, and ``r`` is 0 in QPSK. It then forms one term per used bit:
 
-========================  =====================================================
-Bit                       ``t``
-========================  =====================================================
-QPSK sign                 ``y``
-16QAM sign                ``y`` when ``|y| ≤ 2u``, otherwise ``2 · (y − u)``
-                          for ``y > 0`` and ``2 · (y + u)`` for ``y < 0``
-16QAM amplitude           ``2u − |y|``
-========================  =====================================================
+============  ==========  =========================================================
+Bit           Format      ``t``
+============  ==========  =========================================================
+0 (sign)      all         ``sgn(y) · ((r + 1) · a − r · (r + 1) · u)``
+1             16QAM       ``2u − a``
+1             64QAM       ``|a − 4u| − 2u``
+2             64QAM       ``6u − 2a`` for ``r`` = 0, ``4u − a`` for ``r`` = 1 or 2,
+                          ``10u − 2a`` for ``r`` = 3
+============  ==========  =========================================================
 
-and the field is ``sat(round(t · G, 20), 6)``. These are the max-log LLRs
-``(d1² − d0²) / P`` of a Gray-mapped dimension, with ``d0`` and ``d1`` the
-distances to the nearest level whose bit is 0 and 1, at the scale of the
-gain.
+with ``sgn(y)`` = −1 for ``y < 0`` and +1 otherwise. The field is ``sat(round(t
+· G, 20), 6)``, computed exactly on integers. The sign term is ``y`` in QPSK
+and, in 16QAM, ``y`` when ``a ≤ 2u`` and ``2 · (y ∓ u)`` beyond.
+
+The terms are the max-log LLRs ``(d1² − d0²) / P`` of a Gray-mapped
+dimension at the scale of the gain, with ``d0`` and ``d1`` the distances to
+the nearest level whose bit is 0 and 1. ``d1² − d0²`` is ``4u · t``, and it
+is linear in ``a`` between two thresholds. Every term is continuous at the
+thresholds, so a coordinate on a threshold gives the same field in either
+region.
+
+For example, take 64QAM, ``llr_shift`` = 4 and ``P`` = 16384, its value after
+reset. Then ``x`` = 14, ``n`` = 128, ``RP[128]`` = 512, ``v`` = 4 · 112 · 512
+= 229376, ``s`` = 3 and ``G`` = 28672. A coordinate ``y`` = 300 lies between
+``2u`` = 224 and ``4u`` = 448, so ``r`` = 1:
+
+======  ===========================  ============  =====
+Bit     ``t``                        ``t · G``     Field
+======  ===========================  ============  =====
+0       2 · 300 − 2 · 112 = 376      10780672      10
+1       \|300 − 448\| − 224 = −76    −2179072      −2
+2       448 − 300 = 148              4243456       4
+======  ===========================  ============  =====
+
+The hard decisions 0, 1, 0 name the level +3u. A coordinate ``y`` = −700 has
+``r`` = 3 and gives ``t`` = −1456, 28 and −280, so the fields −32 (saturated),
+1 and −8, which name −7u.
 
 Payload packing
 ---------------
