@@ -2,21 +2,27 @@ Carrier phase recovery
 ======================
 
 Carrier recovery removes the laser phase that is left after the frequency
-offset estimator. In this release it is the pilot stage. Every header group
-and every pilot gives a reference, the references are averaged with their
-neighbours and turned into phases by a CORDIC, and each symbol is derotated
-by a phase interpolated linearly between the references on either side of
-it. Each block waits in a delay line until the references after it are
-known, so block ``n`` leaves the unit when block ``n + K`` has been
-processed, with ``K = CPR_LOOKAHEAD_BLOCKS`` (6, 36 and 71 at LANES = 128,
-16 and 8).
+offset estimator. It works in three steps on every locked block. The pilot
+stage turns every header group and every pilot into a reference, averages
+the references with their neighbours, turns them into phases with a CORDIC
+and interpolates a phase for every symbol between the references on either
+side of it. The phase search then tries B = 8 or 16 fixed angles around that
+phase and picks the one whose window of 2N + 1 symbols lies closest to the
+constellation, and zero to two ML stages refine the angle from decisions.
+Finally the offset found this way is unwrapped from reference to reference,
+and a quarter-turn jump against the next reference is a cycle slip, which is
+corrected before the symbols leave.
 
-The look-ahead is sized for the complete unit, (M + 2)·S + 3N symbols with
-the halo of the blind phase search and ML stages, so those stages can be
-added later without changing any delay. The blind phase search, the ML
-stages, slip correction and blind mode are not built. ``blind``,
-``window_n``, ``ml_stages``, ``bps_16`` and ``triangular`` are ignored, and
-``slip_x`` and ``slip_y`` of ``cpr_ctrl_status`` are always 0.
+Each block waits in a delay line until the references after it are known,
+so block ``n`` leaves the unit when block ``n + K`` has been processed, with
+``K = CPR_LOOKAHEAD_BLOCKS`` (6, 36 and 71 at LANES = 128, 16 and 8). The
+look-ahead covers (M + 2)·S + 3N symbols, as the section on the look-ahead
+below explains.
+
+The phase search runs on every locked block in this release. There is no
+pilot-only setting, so ``window_n = 0``, ``ml_stages = 0`` is the smallest
+configuration. Blind mode belongs to the third release and is not built:
+``blind`` is ignored and the unit always uses the pilots.
 
 The unit also returns two results upstream. The decision error of every
 symbol, rotated back into the equalizer's frame, goes to the equalizer
@@ -26,19 +32,30 @@ references goes to the frequency offset estimator (``cpr_foe_freq``).
 Formats
 -------
 
-===================  =========  ===============================================
-Quantity             Width      Format
-===================  =========  ===============================================
-Known product ``q``  14 signed  per component, symbol times known sign pair
-Reference ``r``      18 signed  per component, one pilot or a header group
-Average ``A``        20 signed  per component, sum of 2M + 1 references
-Reference phase      16         CORDIC angle of ``A``, fraction of a turn
-Position             14         frame index of the reference's symbol
-Spacing reciprocal   17         ``RS[g]``, 1.0 is 2^16
-Symbol phase ``φ``   16         fraction of a turn
-Error                12 signed  per component, equalizer frame
-Frequency error      24 signed  frequency word units
-===================  =========  ===============================================
+======================  =========  ===========================================
+Quantity                Width      Format
+======================  =========  ===========================================
+Known product ``q``     14 signed  per component, symbol times known sign pair
+Reference ``r``         18 signed  per component, one pilot or a header group
+Average ``A``           20 signed  per component, sum of 2M + 1 references
+Reference phase         16         CORDIC angle of ``A``, fraction of a turn
+Position                14         frame index of the reference's symbol
+Spacing reciprocal      17         ``RS[g]``, 1.0 is 2^16
+Symbol phase ``φ``      16         fraction of a turn
+Pilot-derotated ``z'``  12 signed  per component, input of the search
+Reduced symbol ``v``    9 signed   per component, ``z' >>> 3``
+Test rotation ``y``     10 signed  per component, ``v`` turned by a test angle
+Clipped error           6          per component, ``min(|e|, 63)``
+Metric ``m``            13         ``a.re² + a.im²`` per symbol and angle
+Metric sum              21         window sum of ``m`` per angle
+ML product ``p``        16 signed  per component, ``z'`` times conjugate level
+ML sum                  24 signed  per component, window sum of ``p``
+Offset ``ψ``            16         fraction of a turn, relative to ``φ``
+Quarter count ``c``     2          quarter turns, modulo 4
+Output phase ``φf``     16         fraction of a turn
+Error                   12 signed  per component, equalizer frame
+Frequency error         24 signed  frequency word units
+======================  =========  ===========================================
 
 Configuration
 -------------
@@ -54,7 +71,15 @@ limits:
 
 * ``S = min(max(spacing, 16), 128)``, the spacing limits of the frame format;
 * ``M = min(avg_m, 2)``;
+* ``N = window_n``, 0 to 15;
+* ``B = 16`` when ``bps_16`` is set, otherwise 8;
+* ``L = min(ml_stages, 2)`` ML stages;
+* the window is triangular when ``triangular`` is set, otherwise
+  rectangular;
 * format code 3 is treated as QPSK.
+
+A window takes N, B, L and its shape from the copy of its centre lane, and
+each symbol inside it contributes with its own format.
 
 Known symbols
 -------------
@@ -117,15 +142,15 @@ in its lock interval:
 
 * ``P`` is the last reference at or before the lane (earlier lanes of the
   block, the lane itself, or an earlier block);
-* ``N`` is the first reference after the lane (later lanes of the block or a
+* ``F`` is the first reference after the lane (later lanes of the block or a
   later block).
 
 When both exist::
 
-   g  = min((pos_N − pos_P) mod 16384, 255)
+   g  = min((pos_F − pos_P) mod 16384, 255)
    d  = min((i − pos_P) mod 16384, g)
    w  = d · RS[g]
-   Δ  = wrap(Φ_N − Φ_P, 16)
+   Δ  = wrap(Φ_F − Φ_P, 16)
    φ  = (Φ_P + round(Δ · w, 16)) mod 65536
 
 with the reciprocal table ``RS[0] = 0`` and
@@ -135,46 +160,187 @@ it is elaborated. Because Δ is the wrapped difference, the phase takes the
 short way between the references, and a crossing of ±π anywhere, including
 between lane LANES−1 and the next block's lane 0, needs no special case.
 
-When only ``P`` exists the phase is ``Φ_P``. When only ``N`` exists it is
-``Φ_N``. When neither exists (a lock interval without references) it is 0.
+When only ``P`` exists the phase is ``Φ_P``. When only ``F`` exists it is
+``Φ_F``. When neither exists (a lock interval without references) it is 0.
 At a reference lane ``d = 0``, so the lane gets exactly that reference's
 phase. The distance ``g`` is clamped only when references go missing
 around a dropped block.
 
 For example at S = 16, with ``Φ_P = 0xFF00`` at index 80 and
-``Φ_N = 0x0100`` at index 96, the symbol at index 84 has ``g = 16``,
+``Φ_F = 0x0100`` at index 96, the symbol at index 84 has ``g = 16``,
 ``d = 4``, ``w = 16384``, ``Δ = 512`` and ``φ = 0xFF80``.
 
-Outputs
--------
 
-For a locked block, each symbol is derotated by its phase with the table
-read at ``φ`` and the sign of ``sin`` reversed::
+Pilot-derotated symbols
+-----------------------
+
+Every lane of a locked block is first derotated by its pilot phase with the
+table read at ``φ`` and the sign of ``sin`` reversed::
 
    z'.re = sat(round(z.re · cos + z.im · sin, 12), 12)
    z'.im = sat(round(z.im · cos − z.re · sin, 12), 12)
 
-``cpr_dm_block`` holds ``z'``. For an unlocked block ``cpr_dm_block`` is the
-input block unchanged, bit for bit. ``cpr_dm_tag`` and ``cpr_dm_frame`` are
-the input tag and frame tag of the block unchanged, in both cases.
+This is the input of the phase search and the ML stages. Everything they
+find is an offset ``ψ`` relative to ``φ``.
+
+The search and the ML stages decide symbols on a grid. A data lane uses the
+grid of its own format. A known lane (header or pilot) uses the QPSK grid,
+and its known value is not used, so both steps treat every lane alike and
+keep the quarter-turn symmetry of the grids.
+
+Windows
+-------
+
+Both steps sum a per-symbol quantity ``x(k)`` over the window of the centre
+symbol ``i``, which is the 2N + 1 symbols ``k = i − N … i + N`` of the
+lane stream of its polarization, in arrival order and lane order, with the
+window's N and shape taken from lane ``i``::
+
+   rectangular:  Σ x(k)
+   triangular:   Σ (N + 1 − |k − i|) · x(k)
+
+The triangular window equals two cascaded rectangles of N + 1 symbols, so
+its weights run 1, 2 … N + 1 … 2, 1 and add up to (N + 1)². Windows cross
+block boundaries freely. A symbol outside the lock interval of ``i`` counts
+as ``x(k) = 0``, and so does a symbol position before the first valid block
+after reset. Unlocked blocks are not searched.
+
+Phase search
+------------
+
+The test angles are fixed. Index ``j = 0 … 15`` stands for the angle
+``θ_j = 1024 · j`` for ``j < 8`` and ``θ_j = 1024 · (j − 16)`` for
+``j ≥ 8``, 16-bit fraction of a turn. B = 16 uses every index, B = 8 uses
+the even indices only, so its angles are 0x0000, 0x0800, 0x1000, 0x1800,
+0xE000, 0xE800, 0xF000 and 0xF800. Together they cover one quarter turn
+evenly from −π/4, which is all the search needs for square grids.
+
+Each test rotation is a multiply by constants. With ``a = |θ_j| / 1024``
+the constants are ``C_j = CT[a]`` and ``S_j = ± CT[8 − a]`` (the sign of
+``θ_j``), where ``CT`` = 256, 255, 251, 245, 237, 226, 213, 198, 181 for
+``a = 0 … 8`` is ``round(256 · cos(a · π/32))``.
+
+For every symbol ``k`` and angle ``j``, in reduced precision::
+
+   v      = z' >>> 3                      (per component, 9 bits)
+   y.re   = (v.re · C_j + v.im · S_j + 128) >>> 8
+   y.im   = (v.im · C_j − v.re · S_j + 128) >>> 8
+   kc     = min(max(floor(y.c / (2u')), −n/2), n/2 − 1)   for c = re, im
+   e.c    = y.c − (2·kc + 1) · u'
+   a.c    = min(|e.c|, 63)
+   m_j(k) = a.re² + a.im²
+
+where ``n`` is the number of levels per dimension of the symbol's grid
+(2, 4, 8) and ``u'`` its reduced unit: 64, 29 and 14 for QPSK, 16QAM and
+64QAM, which is ``UNIT_* / 8`` rounded to the nearest integer. A value on a
+threshold goes to the upper level, as in the decisions below.
+
+The sum of angle ``j`` at symbol ``i`` is the window sum of ``m_j``. Among
+the B indices of lane ``i``, the least sum wins, and on a tie the lowest
+index wins, so an all-zero window picks ``θ_0 = 0``. The search offset is
+``ψ_0(i) = θ_j*`` and its levels ``kc`` at ``j*`` are kept as the decision
+of symbol ``i`` for the first ML stage.
+
+ML stages
+---------
+
+ML stage ``s`` (1 or 2) takes the decision of every symbol ``k`` at the
+previous stage's offset ``ψ_(s−1)(k)`` as odd levels
+``α = 2·kre + 1`` and ``β = 2·kim + 1`` and forms::
+
+   p.re = z'.re · α + z'.im · β
+   p.im = z'.im · α − z'.re · β
+
+which is ``z' · conj(α + jβ)``, 16 bits exact. Its offset is the angle
+output of ``fd_cordic`` with ``IN_W = 24`` for the window sum of ``p``::
+
+   ψ_s(i) = cordic_angle(Σ p.re, Σ p.im)
+
+The window sum is exact in 24 bits. Stage 1 uses the levels kept by the
+search. Stage 2 decides ``y2 = derotate(z', ψ_1(k))`` with the derotation
+formula above (table at ``ψ_1(k)``, round and saturate to 12 bits) on the
+full-scale grid of the decision error section, ``kc = min(max(floor(y2.c /
+(2u)), −n/2), n/2 − 1)``.
+
+Both stages are formed for every symbol. The symbol's offset is
+``ψ(i) = ψ_L(i)`` with L of lane ``i``, so with no ML stage it is the search
+offset. A window of zeros gives angle 0 from the CORDIC.
+
+Unwrapping and slips
+--------------------
+
+The search and the ML stages find the offset only modulo a quarter turn,
+because the grids are symmetric. The offset is therefore split into a
+folded part and a count of quarter turns::
+
+   r(i) = ((ψ(i) + 8192) mod 16384) − 8192        (−π/4 ≤ r < π/4)
+
+The count ``c`` (2 bits, modulo 4) is unwrapped along the lane stream of
+each polarization. It restarts at 0 at every reference lane and at the first
+symbol of a lock interval (the anchors). On every other symbol::
+
+   δ    = r(i) − r(i − 1)
+   c(i) = (c(i − 1) + 1) mod 4    when δ < −8192
+          (c(i − 1) − 1) mod 4    when δ ≥ 8192
+          c(i − 1)                otherwise
+
+which is the usual rule that keeps the offset continuous across symbols,
+blocks and the ±π crossing between lane LANES−1 and the next block's lane 0.
+
+At a reference lane ``Q`` the count is first taken by the rule above as if
+``Q`` were not an anchor, giving ``q = c_run(Q)``. The pilot phase is
+absolute at a reference, so the offset there should need no quarter turn,
+and ``q ≠ 0`` is a slip of ``q`` quarter turns. The crossing point ``x`` is
+the symbol after the last symbol between the anchor before ``Q`` and ``Q``
+(anchor included, ``Q`` excluded) whose count differs from ``q``. The count
+of every symbol from ``x`` to ``Q``, both included, is corrected to 0, and
+the count of ``Q`` then restarts at 0 as an anchor. Symbols after the last
+reference of a lock interval are never corrected.
+
+The output phase is::
+
+   φf(i) = (φ(i) + r(i) + 16384 · c(i)) mod 65536
+
+with ``c`` before correction, and a corrected symbol is turned back by the
+quarter turn instead of being derotated again, so the output of a slipped
+symbol is exact (see Outputs).
+
+Outputs
+-------
+
+For a locked block, each symbol is derotated by its output phase with the
+formula of the pilot-derotated symbols, read at ``φf`` instead of ``φ``,
+which gives ``z''``. A symbol from ``x`` to ``Q`` of a slip of ``q`` quarter
+turns leaves as ``z'' · j^q``, where one quarter turn maps ``(re, im)`` to
+``(sat(−im), re)`` and ``sat(−(−2048)) = 2047``. Every other symbol leaves
+as ``z''``.
+
+``cpr_dm_block`` holds the result. For an unlocked block ``cpr_dm_block``
+is the input block unchanged, bit for bit. ``cpr_dm_tag`` and
+``cpr_dm_frame`` are the input tag and frame tag of the block unchanged, in
+both cases.
 
 Decision error
 ~~~~~~~~~~~~~~
 
-For every lane of a locked block the decision ``D`` is the known symbol on a
-known lane. On any other lane each component ``x`` of ``z'`` is decided on
-the grid of the lane's format, with ``u`` its unit and ``n`` levels per
-dimension (2, 4 or 8)::
+The decision error is taken from ``z''`` before slip correction. A slip
+turns symbol and decision alike, so the error of a square grid is the same
+either way, and the equalizer gets it without waiting for the next
+reference. On a lane that is not known each component ``x`` of ``z''`` is
+decided on the grid of the lane's format, with ``u`` its unit and ``n``
+levels per dimension (2, 4 or 8)::
 
    k = min(max(floor(x / (2u)), −n/2), n/2 − 1)
    D = (2k + 1) · u
 
-so a value on a threshold goes to the upper level. The error is
-``e = D − z'`` (13 bits per component, exact) and is rotated back through
-the carrier and NCO phases of its lane into the equalizer's frame::
+so a value on a threshold goes to the upper level. On a known lane the
+decision is the known symbol turned back by the lane's count,
+``D = UNIT_QPSK · (a + jb) · j^(−c(i))``, with ``c`` before correction. The
+error is ``e = D − z''`` (13 bits per component, exact) and is rotated back
+through the output and NCO phases of its lane into the equalizer's frame::
 
    ν   = (nco.phase + ((l · nco.freq) mod 2^32 >> 16)) mod 65536
-   θ   = (φ + ν) mod 65536
+   θ   = (φf + ν) mod 65536
    E.re = sat(round(e.re · cos − e.im · sin, 12), 12)
    E.im = sat(round(e.re · sin + e.im · cos, 12), 12)
 
@@ -195,34 +361,82 @@ interval whose later reference lies in the block. With ``Δx`` and ``Δy`` the
 wrapped phase differences ``wrap(Φ_later − Φ_earlier, 16)`` of a pair in the
 two polarizations::
 
-   cpr_foe_freq.error = sat((Σ_pairs (Δx + Δy)) · 2^(15 − LANE_W), 24)
+   cpr_foe_freq.error = sat((Σ_pairs (Δx + Δy)) · 2^8, 24)
 
-Over many blocks the phase advance between references adds up to LANES
-symbols per block, so the result is the residual frequency in frequency word
-units, averaged over both polarizations. A locked block without a pair sends
-0. ``cpr_foe_freq`` is valid once for every locked block with the block's
+at every build size. The phase advance between references adds up to
+LANES symbols per block, so over 128 symbols the results add up to the
+residual frequency in frequency word units, averaged over both
+polarizations, and the tracking loop sees the same error per symbol at
+LANES = 128, 16 and 8. One pair can reach S·f per polarization (``f`` the
+residual phase step per symbol in 16-bit units), so the result saturates
+only beyond ``|f| = 2^14 / S``, which is 128 at S = 128 (about ±83 MHz at
+42.67 GBd) at every size. A locked block without a pair sends 0.
+``cpr_foe_freq`` is valid once for every locked block with the block's
 ``seq``, and never for an unlocked one.
 
 Neither feedback output needs to appear in the cycle of its ``cpr_dm``
 block. Each is valid at most once per block, in block order.
 
+Slip status
+~~~~~~~~~~~
+
+``cpr_ctrl_status.slip_x`` is asserted for one cycle, together with
+``cpr_dm_valid``, for every output block that holds a reference of X at
+which a slip was found, and ``slip_y`` likewise for Y. A block with two
+slipped references of one polarization asserts its bit once. Control counts
+the cycles of each bit in ``CPR_SLIP_COUNT`` and raises ``CPR_SLIP``. Both
+bits are 0 for an unlocked block.
+
+Example
+-------
+
+One QPSK lane of X with ``z' = (300, 420)``, N = 0 and B = 8 gives
+``v = (37, 52)``. The eight angles turn it to ``y`` and metrics:
+
+=====  ======  ===========  ================  ======
+j      θ_j     y            e                 m
+=====  ======  ===========  ================  ======
+0      0x0000  (37, 52)     (−27, −12)        873
+2      0x0800  (46, 44)     (−18, −20)        724
+4      0x1000  (54, 34)     (−10, −30)        1000
+6      0x1800  (60, 23)     (−4, −41)         1697
+8      0xE000  (−11, 63)    (53, −1)          2810
+10     0xE800  (2, 64)      (−62, 0)          3844
+12     0xF000  (14, 62)     (−50, −2)         2504
+14     0xF800  (26, 58)     (−38, −6)         1480
+=====  ======  ===========  ================  ======
+
+so ``j* = 2`` and ``ψ_0 = 0x0800`` (the symbol lies 9.5° past the
+diagonal, and the nearest test angle is 11.25°).
+
+For the unwrapping take S = 16 with references at indices 64 and 80 and
+offsets whose folded parts ``r`` are 0 at 64, rise to 8000 at 70, read
+−8100 at 71 and settle back to 200 at 80. At 71 the step is −16100, so
+``c`` goes from 0 to 1 and stays there, and at 80 ``q = 1``. The last
+symbol with a count other than 1 is 70, so ``x = 71``: symbols 71 to 80
+leave as ``z'' · j``, which is the same as derotating them by
+``φ + r`` without the extra quarter turn, and symbols 64 to 70 are
+unchanged. The block that holds index 80 asserts ``slip_x``.
+
 Microarchitecture
 -----------------
 
-The unit has two paths. The reference path takes each input block through
+The unit has three paths. The reference path takes each input block through
 the masks and PRBS, the products, the header group sums, a log-depth
 compaction of the references to ``CPR_REFS_MAX`` slots, the averaging and
 one CORDIC per slot and polarization, and pushes the reference phases into
-a queue in flops. The symbol path reads the delayed block from the delay
+a queue in flops. The front of the symbol path reads a block from the delay
 line, takes the phases around each lane from the head of the queue,
-interpolates, derotates and forms the errors.
+interpolates, derotates and runs the search, the ML stages and the
+unwrapping, and forms the decision errors. The back of the symbol path
+holds the front's results in a second delay line until the reference after
+each symbol has been checked, and applies the slip corrections.
 
-When block ``m`` has pushed its phases, block ``m − K`` is read from the
-delay line. The look-ahead guarantees that every reference a lane of block
-``m − K`` needs has been pushed by then, or that the end of its lock
-interval has been seen. When a lock interval ends, its last two averages
-are completed with zero neighbours and an end marker follows them in the
-queue.
+The search and ML windows are formed from running sums over the lane
+stream. Each of the three window steps shifts the stream by
+``WINDOW_N_MAX`` = 15 lanes, so its halo is a fixed number of lanes carried
+from block to block whatever N is set, and the steps together lag the
+pilot phases by ``HALO_MAX`` = 45 lanes.
 
 ==================  ==========================================================
 Storage             Content
@@ -236,12 +450,50 @@ Lane history        the last 15 products ``q`` per polarization
 Reference history   the last four references of the lock interval
 Phase queue         reference phases of both polarizations, positions, end
                     markers
+Window halos        the last 2 · 15 lanes of each window step's input
+Correction line     ``fd_ram_1r1w``, one word per block: ``z''``, counts and
+                    reference marks of both polarizations
 ==================  ==========================================================
 
 Valid input blocks are numbered from 0 after reset. Input block ``m``
 releases output block ``m − K``, so the first ``K`` input blocks after reset
 release nothing, and the blocks still in the delay line at a reset are
 never output.
+
+Look-ahead
+~~~~~~~~~~
+
+The output of symbol ``i`` waits for the check at the next reference ``Q``,
+which is at most S symbols later away from the header (S + 15 at the end of
+a frame, where the header's references that follow are 16 apart). The
+offset at ``Q`` comes from the second ML stage, whose window reaches
+``Q + N`` and needs the first stage up to ``Q + 2N`` and the search up to
+``Q + 3N``. The pilot phase there needs the reference after it and, for the
+average, M more references beyond that one. Symbol ``i`` therefore needs
+the references up to (M + 2)·S + 3N symbols after it, 557 at S = 128, M =
+2, N = 15, and ``K = ceil(557 / LANES) + 1`` blocks hold that with one
+block to spare for the lane position of ``i`` in its block.
+
+The front of the symbol path reads block ``m − K_f`` and the back releases
+block ``m − K``, ``K_b = K − K_f`` blocks later. The two parts share the
+look-ahead:
+
+* the back needs the front's counts up to the reference after every symbol
+  of its block, plus the 45-lane lag of the window steps, so ``K_b · LANES ≥
+  S + 15 + 45``;
+* the front needs the references up to ``(M + 1)·S`` symbols after every
+  symbol of its block, so ``K_f · LANES ≥ (M + 1)·S``.
+
+At S = 128 and M = 2 this gives ``K_b`` = 2, 12 and 24 blocks and ``K_f`` = 3,
+24 and 48 blocks at LANES = 128, 16 and 8. At LANES = 8 the sum is 72,
+one block more than ``K`` = 71, because the split costs a rounding to whole
+blocks twice. The S + 15 interval occurs only at the end of a frame, where
+the references after it are 16 symbols apart and the front's reach is much
+shorter, so the combined need stays within 71 blocks, but a fixed split
+cannot use that. ``K`` at LANES = 8 is therefore expected to grow by one
+block, which lengthens the loop delays through carrier recovery at that
+size. The checker asserts both conditions from the phase queue and the
+correction line.
 
 Latency
 -------
@@ -257,13 +509,16 @@ Input to ``cpr_foe_freq``       30
 Input to ``cpr_eq_error``       38
 ==============================  =====
 
-The figures are the same at every build size and are within ``LAT_CPR``.
+These are the figures of the pilot stage and stay until the search, ML
+stages and slip correction land in the RTL, with the figures of the complete
+pipeline. Every figure is the same at every build size and within
+``LAT_CPR``.
 
 Reset
 -----
 
 Reset clears every valid, the block count, the delay line pointers, the
-lane history, the reference history, the phase queue and the symbol path
-state. Both configuration copies load from ``ctrl_cpr_frame_cfg`` while
-reset is held. Data registers and the delay line content are not reset,
-because their valids and pointers are.
+lane history, the reference history, the phase queue, the window halos, the
+unwrapping counts and the symbol path state. Both configuration copies load
+from ``ctrl_cpr_frame_cfg`` while reset is held. Data registers and the
+delay line content are not reset, because their valids and pointers are.
