@@ -63,6 +63,16 @@ test:
 mutants:
 	python3 scripts/mutants.py run --units "$(MUTANT_UNITS)" --build $(BUILD)/mutants
 
+# Accuracy and slip targets with the C model at LANES = 128 (outside CI)
+.PHONY: targets
+targets:
+	@mkdir -p $(BUILD)/targets
+	gcc -std=c11 -O2 -Wall -Wextra -I"$$(verilator --getenv VERILATOR_ROOT)/include/vltstd" \
+	  -Idv/model -Idv/channel dv/targets/fd_targets.c dv/model/*.c dv/channel/*.c -lm \
+	  -o $(BUILD)/targets/fd_targets
+	python3 dv/targets/run_targets.py --driver $(BUILD)/targets/fd_targets --work $(BUILD)/targets \
+	  --jobs $(JOBS)
+
 # Layout at LANES = 8, unit by unit (outside CI). Units past 40,000 cells are
 # not in the list yet, see the known issues.
 PNR_UNITS ?= fd_ctrl

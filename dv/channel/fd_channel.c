@@ -164,6 +164,10 @@ struct channel_state {
   double idle_accumulator;
   int clips;
   int *last[4];
+
+  /* symbol-rate stream */
+  cplx symbol_tx[2][1024];
+  double symbol_phase[1024];
 };
 
 static struct channel_state state;
@@ -718,6 +722,65 @@ int fd_channel_next_block(int *xi, int *xq, int *yi, int *yq) {
   }
   state.valid_blocks++;
   return 1;
+}
+
+/* Symbol-rate stream: the payload and frame of the transmitter with the lasers, frequency
+ * offset and noise, as the equalizer output would carry them */
+static int quantize_symbol(double value) {
+  double r = floor(value + 0.5);
+  if (r > 2047.0) {
+    state.clips++;
+    return 2047;
+  }
+  if (r < -2048.0) {
+    state.clips++;
+    return -2048;
+  }
+  return (int)r;
+}
+
+int fd_channel_next_symbols(int *x_re, int *x_im, int *y_re, int *y_im, double scale) {
+  int *out[2][2] = {{x_re, x_im}, {y_re, y_im}};
+  if (!state.lanes) return -1;
+  int index = state.symbol_index;
+  double noise_scale = state.sigma / sqrt(2.0);
+  for (int l = 0; l < state.lanes; l++) {
+    cplx symbol[2];
+    transmit_symbol(symbol);
+    if (config.tx_linewidth > 0.0)
+      state.tx_phase += sqrt(2.0 * PI * config.tx_linewidth) * rng_gauss(&state.phase_rng);
+    if (config.lo_linewidth > 0.0)
+      state.lo_phase += sqrt(2.0 * PI * config.lo_linewidth) * rng_gauss(&state.phase_rng);
+    double phase = state.tx_phase + state.lo_phase + state.carrier_phase;
+    state.carrier_phase = fmod(state.carrier_phase + 2.0 * PI * config.freq_offset, 2.0 * PI);
+    state.symbol_phase[l] = phase / (2.0 * PI);
+    cplx rotation = cexp(I * phase);
+    for (int pol = 0; pol < 2; pol++) {
+      state.symbol_tx[pol][l] = symbol[pol];
+      cplx value = symbol[pol] * rotation;
+      double re = creal(value);
+      double im = cimag(value);
+      if (config.noise_on) {
+        re += noise_scale * rng_gauss(&state.noise_rng);
+        im += noise_scale * rng_gauss(&state.noise_rng);
+      }
+      out[pol][0][l] = quantize_symbol(re * scale);
+      out[pol][1][l] = quantize_symbol(im * scale);
+    }
+  }
+  state.valid_blocks++;
+  return index;
+}
+
+double fd_channel_symbol_tx(int pol, int lane, int imaginary) {
+  if (!state.lanes || pol < 0 || pol > 1 || lane < 0 || lane >= state.lanes) return 0.0;
+  cplx v = state.symbol_tx[pol][lane];
+  return imaginary ? cimag(v) : creal(v);
+}
+
+double fd_channel_symbol_phase(int lane) {
+  if (!state.lanes || lane < 0 || lane >= state.lanes) return 0.0;
+  return state.symbol_phase[lane];
 }
 
 int fd_channel_sample(int tributary, int index) {

@@ -74,6 +74,20 @@ double fd_channel_beta_from_physical(double ps_per_nm, double baud, double wavel
 int fd_channel_next_block(int *xi, int *xq, int *yi, int *yq);
 int fd_channel_sample(int tributary, int index);
 
+/*
+ * Symbol-rate stream, an alternative to fd_channel_next_block() on the same
+ * transmitter. Each call sends LANES symbols per polarization with both lasers
+ * (Wiener variance 2*pi*linewidth per symbol each), the frequency offset and
+ * AWGN at the set SNR, but no pulse shaping, dispersion, Jones matrix or ADC.
+ * Each component is scaled by scale and rounded to 12 bits (-2048 to 2047).
+ * Returns the frame index of lane 0, or -1 before fd_channel_init(). The
+ * transmitted symbols and the injected phase in turns of the last call can be
+ * read per lane.
+ */
+int fd_channel_next_symbols(int *x_re, int *x_im, int *y_re, int *y_im, double scale);
+double fd_channel_symbol_tx(int pol, int lane, int imaginary);
+double fd_channel_symbol_phase(int lane);
+
 /* Counters of the stream */
 int64_t fd_channel_cycles(void);
 int64_t fd_channel_valid_blocks(void);

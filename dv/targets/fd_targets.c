@@ -1,0 +1,282 @@
+/* Carrier recovery and demapper of the C model on the symbol-rate channel, for make targets */
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "fd_channel.h"
+#include "fd_model.h"
+#include "fd_model_units_b.h"
+
+#define PI 3.14159265358979323846
+#define WINDOW 16
+#define QUEUE 128
+
+/* The channel's unit-energy constellations land on the carrier input units at this scale */
+#define INPUT_SCALE (FD_UNIT_QPSK * 1.4142135623730951)
+
+typedef struct {
+  int lanes;
+  int format;
+  int spacing;
+  int avg_m;
+  int window_n;
+  int ml_stages;
+  int bps_16;
+  int triangular;
+  double linewidth;
+  double snr_db;
+  int64_t symbols;
+  int seed;
+  const char *dump;
+} options_t;
+
+/* Transmitted symbols of the blocks still inside carrier recovery */
+typedef struct {
+  double tx[2][FD_LANES_MAX][2];
+  uint32_t index;
+} sent_block_t;
+
+/* Quarter-turn runs of one polarization, from a sliding sum of z times conj(tx) */
+typedef struct {
+  double window[WINDOW][2];
+  int64_t symbol;
+  int64_t run_start;
+  int run_turn;
+  int64_t runs;
+  int64_t longest;
+  int64_t over_pilot;
+  int64_t pilot_in_run;
+} run_state_t;
+
+static options_t options = {128, 2, 32, 1, 10, 2, 1, 0, 2.34e-6, 18.0, 1 << 20, 1, NULL};
+static fd_carrier_state_t carrier;
+static fd_demapper_state_t demapper;
+static sent_block_t sent[QUEUE];
+static run_state_t runs[2];
+static int64_t pilot_history[2][WINDOW];
+
+static void usage(void) {
+  fprintf(stderr,
+          "usage: fd_targets [--lanes L] [--format F] [--spacing S] [--avg-m M] [--window-n N]\n"
+          "  [--ml-stages K] [--bps-16 0|1] [--triangular 0|1] [--linewidth DT] [--snr DB]\n"
+          "  [--symbols COUNT] [--seed SEED] [--dump FILE]\n");
+  exit(2);
+}
+
+static void parse(int argc, char **argv) {
+  for (int i = 1; i < argc; i++) {
+    const char *name = argv[i];
+    const char *value = i + 1 < argc ? argv[i + 1] : NULL;
+    if (!value) usage();
+    i++;
+    if (!strcmp(name, "--lanes")) options.lanes = atoi(value);
+    else if (!strcmp(name, "--format")) options.format = atoi(value);
+    else if (!strcmp(name, "--spacing")) options.spacing = atoi(value);
+    else if (!strcmp(name, "--avg-m")) options.avg_m = atoi(value);
+    else if (!strcmp(name, "--window-n")) options.window_n = atoi(value);
+    else if (!strcmp(name, "--ml-stages")) options.ml_stages = atoi(value);
+    else if (!strcmp(name, "--bps-16")) options.bps_16 = atoi(value);
+    else if (!strcmp(name, "--triangular")) options.triangular = atoi(value);
+    else if (!strcmp(name, "--linewidth")) options.linewidth = atof(value);
+    else if (!strcmp(name, "--snr")) options.snr_db = atof(value);
+    else if (!strcmp(name, "--symbols")) options.symbols = atoll(value);
+    else if (!strcmp(name, "--seed")) options.seed = atoi(value);
+    else if (!strcmp(name, "--dump")) options.dump = value;
+    else usage();
+  }
+}
+
+static int is_pilot(uint32_t index) {
+  return index >= FD_HEADER_LEN && (index - FD_HEADER_LEN) % (uint32_t)options.spacing == 0;
+}
+
+/* The quadrant of the window ending at this symbol belongs to its centre symbol */
+static void run_step(run_state_t *run, int64_t *pilots, double re, double im, int pilot) {
+  double sum_re = 0.0;
+  double sum_im = 0.0;
+  int slot = (int)(run->symbol % WINDOW);
+  int turn;
+  run->window[slot][0] = re;
+  run->window[slot][1] = im;
+  pilots[slot] = pilot;
+  run->symbol++;
+  if (run->symbol < WINDOW) return;
+  for (int k = 0; k < WINDOW; k++) {
+    sum_re += run->window[k][0];
+    sum_im += run->window[k][1];
+  }
+  turn = (int)lround(atan2(sum_im, sum_re) / (PI / 2.0)) & 3;
+  int64_t centre = run->symbol - WINDOW / 2;
+  int centre_pilot = (int)pilots[(centre) % WINDOW];
+  if (turn != 0 && run->run_turn == 0) {
+    run->run_start = centre;
+    run->pilot_in_run = 0;
+  }
+  if (turn != 0 && centre_pilot) run->pilot_in_run++;
+  if (turn == 0 && run->run_turn != 0) {
+    int64_t length = centre - run->run_start;
+    run->runs++;
+    if (length > run->longest) run->longest = length;
+    if (run->pilot_in_run > 0) run->over_pilot++;
+  }
+  run->run_turn = turn;
+}
+
+static void frame_cfg(fd_frame_cfg_t *cfg) {
+  memset(cfg, 0, sizeof(*cfg));
+  cfg->format = (uint32_t)options.format;
+  cfg->spacing = (uint32_t)options.spacing;
+  cfg->seed_x = FD_SEED_X_DEFAULT;
+  cfg->seed_y = FD_SEED_Y_DEFAULT;
+  cfg->avg_m = (uint32_t)options.avg_m;
+  cfg->window_n = (uint32_t)options.window_n;
+  cfg->ml_stages = (uint32_t)options.ml_stages;
+  cfg->bps_16 = options.bps_16;
+  cfg->triangular = options.triangular;
+  cfg->noise_shift = 4;
+  cfg->llr_shift = 4;
+}
+
+int main(int argc, char **argv) {
+  static fd_symbol_block_t in;
+  static fd_symbol_block_t out;
+  static fd_dm_word_t word;
+  static int x_re[FD_LANES_MAX], x_im[FD_LANES_MAX], y_re[FD_LANES_MAX], y_im[FD_LANES_MAX];
+  fd_frame_cfg_t cfg;
+  FILE *dump = NULL;
+  int64_t payload = 0;
+  int64_t bits[2] = {0, 0};
+  int64_t errors[2] = {0, 0};
+  int64_t blocks;
+  int64_t slips = 0;
+  uint32_t seq = 0;
+  int bits_per_symbol;
+  double level_scale;
+
+  parse(argc, argv);
+  if (fd_set_lanes(options.lanes) != 0) return 2;
+  bits_per_symbol = fd_channel_label_bits(options.format);
+  blocks = options.symbols / options.lanes;
+  level_scale = sqrt(options.format == 2 ? 42.0 : options.format == 1 ? 10.0 : 2.0);
+
+  fd_channel_defaults();
+  fd_channel_set_format(options.format);
+  fd_channel_set_spacing(options.spacing);
+  fd_channel_set_linewidth(options.linewidth / 2.0, options.linewidth / 2.0);
+  fd_channel_set_snr_db(options.snr_db);
+  if (fd_channel_init(options.lanes, options.seed) != 0) return 2;
+
+  frame_cfg(&cfg);
+  fd_carrier_reset(&carrier, &cfg);
+  fd_demapper_reset(&demapper, &cfg);
+
+  if (options.dump) {
+    int header[4] = {options.lanes, options.format, options.spacing, 0};
+    dump = fopen(options.dump, "wb");
+    if (!dump) {
+      fprintf(stderr, "fd_targets: cannot write %s\n", options.dump);
+      return 2;
+    }
+    fwrite(header, sizeof(header), 1, dump);
+  }
+
+  for (int64_t b = 0; b < blocks; b++) {
+    fd_tag_t tag = {seq, 0, 0};
+    fd_nco_tag_t nco = {0, 0};
+    fd_frame_tag_t frame;
+    fd_tag_t out_tag;
+    fd_frame_tag_t out_frame;
+    fd_error_fb_t error;
+    fd_freq_fb_t freq;
+    sent_block_t *entry = &sent[seq % QUEUE];
+    int index = fd_channel_next_symbols(x_re, x_im, y_re, y_im, INPUT_SCALE);
+
+    memset(&frame, 0, sizeof(frame));
+    frame.lock = 1;
+    frame.index = (uint32_t)index;
+    entry->index = (uint32_t)index;
+    for (int l = 0; l < options.lanes; l++) {
+      in.x[l].re = x_re[l];
+      in.x[l].im = x_im[l];
+      in.y[l].re = y_re[l];
+      in.y[l].im = y_im[l];
+      for (int p = 0; p < 2; p++) {
+        entry->tx[p][l][0] = fd_channel_symbol_tx(p, l, 0);
+        entry->tx[p][l][1] = fd_channel_symbol_tx(p, l, 1);
+      }
+      if (dump) {
+        int16_t sample[4] = {(int16_t)x_re[l], (int16_t)x_im[l], (int16_t)y_re[l],
+                             (int16_t)y_im[l]};
+        int8_t level[4];
+        uint32_t lane_index = ((uint32_t)index + (uint32_t)l) % FD_FRAME_LEN;
+        double scale = lane_index < FD_HEADER_LEN || is_pilot(lane_index) ? sqrt(2.0) : level_scale;
+        for (int k = 0; k < 4; k++) level[k] = (int8_t)lround(entry->tx[k / 2][l][k % 2] * scale);
+        fwrite(sample, sizeof(sample), 1, dump);
+        fwrite(level, sizeof(level), 1, dump);
+      }
+    }
+    seq = fd_seq_add(seq, 1);
+
+    if (!fd_carrier_block(&carrier, &in, &tag, &nco, &frame, &cfg, &out, &out_tag, &out_frame,
+                          &error, &freq))
+      continue;
+
+    slips += carrier.status.slip_x + carrier.status.slip_y;
+
+    /* quarter-turn runs against the transmitted symbols */
+    entry = &sent[out_tag.seq % QUEUE];
+    for (int l = 0; l < options.lanes; l++) {
+      int pilot = is_pilot((entry->index + (uint32_t)l) % FD_FRAME_LEN);
+      for (int p = 0; p < 2; p++) {
+        const fd_cplx_t *z = p == 0 ? &out.x[l] : &out.y[l];
+        double t_re = entry->tx[p][l][0];
+        double t_im = entry->tx[p][l][1];
+        run_step(&runs[p], pilot_history[p], z->re * t_re + z->im * t_im,
+                 z->im * t_re - z->re * t_im, pilot);
+      }
+    }
+
+    /* hard decisions of the LLR signs against the transmitted labels */
+    {
+      int commit_done;
+      int payload_count;
+      int pilot_count;
+      int header_count;
+      if (!fd_demapper_block(&demapper, &out, &out_tag, &out_frame, &cfg, &word, &commit_done,
+                             &payload_count, &pilot_count, &header_count))
+        continue;
+    }
+    for (int l = 0; l < options.lanes; l++, payload++) {
+      if (!word.lane_mask[l]) break;
+      for (int p = 0; p < 2; p++) {
+        int label;
+        int decision = 0;
+        if (!fd_channel_tx_payload(p, payload, &label, NULL, NULL, NULL)) {
+          fprintf(stderr, "fd_targets: payload symbol %lld is no longer recorded\n",
+                  (long long)payload);
+          return 1;
+        }
+        for (int j = 0; j < bits_per_symbol; j++)
+          if (word.llr[p][l][j] <= 0) decision |= 1 << j;
+        for (int j = 0; j < bits_per_symbol; j++) errors[p] += ((decision ^ label) >> j) & 1;
+        bits[p] += bits_per_symbol;
+      }
+    }
+  }
+  if (dump) fclose(dump);
+
+  {
+    double ber = bits[0] + bits[1] > 0 ? (double)(errors[0] + errors[1]) / (bits[0] + bits[1]) : 1.0;
+    printf("symbols=%lld snr_db=%.3f bits=%lld errors=%lld ber=%.6e ber_x=%.6e ber_y=%.6e",
+           (long long)(blocks * options.lanes), options.snr_db, (long long)(bits[0] + bits[1]),
+           (long long)(errors[0] + errors[1]), ber, bits[0] ? (double)errors[0] / bits[0] : 1.0,
+           bits[1] ? (double)errors[1] / bits[1] : 1.0);
+    printf(" slips=%lld", (long long)slips);
+    printf(" runs=%lld longest_run=%lld runs_over_pilot=%lld model_errors=%d\n",
+           (long long)(runs[0].runs + runs[1].runs),
+           (long long)(runs[0].longest > runs[1].longest ? runs[0].longest : runs[1].longest),
+           (long long)(runs[0].over_pilot + runs[1].over_pilot), fd_model_errors);
+  }
+  return fd_model_errors != 0;
+}

@@ -1,0 +1,140 @@
+#!/usr/bin/env python3
+"""Accuracy and slip targets of the requirements, measured with the C model at LANES = 128"""
+
+import argparse
+import os
+import re
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+
+import numpy as np
+
+import fd_float
+
+TARGET_BER = 2e-2
+THEORY_MARGIN_DB = 1.0
+FLOAT_MARGIN_DB = 0.3
+SYMBOL_RATE = 42.67e9
+LASER_LINEWIDTH = 100e3
+
+# Carrier recovery settings of each measured case (B = 16 throughout)
+CASES = [
+    dict(name="DP-64QAM, two 100 kHz lasers", format=2, linewidth=2 * LASER_LINEWIDTH / SYMBOL_RATE,
+         spacing=32, avg_m=1, window_n=15, ml_stages=2, triangular=0),
+    dict(name="DP-16QAM, linewidth times T 1e-4", format=1, linewidth=1e-4,
+         spacing=32, avg_m=1, window_n=10, ml_stages=1, triangular=0),
+]
+STEPS_DB = np.arange(-0.25, 2.01, 0.25)
+
+
+def run_model(driver, case, snr, symbols, seed, dump=None):
+    command = [driver, "--lanes", "128", "--format", str(case["format"]), "--spacing", str(case["spacing"]),
+               "--avg-m", str(case["avg_m"]), "--window-n", str(case["window_n"]),
+               "--ml-stages", str(case["ml_stages"]), "--bps-16", "1", "--triangular", str(case["triangular"]),
+               "--linewidth", repr(case["linewidth"]), "--snr", "%.3f" % snr, "--symbols", str(symbols),
+               "--seed", str(seed)]
+    if dump:
+        command += ["--dump", dump]
+    result = subprocess.run(command, capture_output=True, text=True)
+    line = result.stdout.strip().splitlines()[-1] if result.stdout.strip() else ""
+    fields = dict(re.findall(r"(\w+)=(\S+)", line))
+    if result.returncode != 0 or "ber" not in fields:
+        raise RuntimeError("fd_targets failed at %.2f dB: %s %s" % (snr, line, result.stderr.strip()))
+    return fields
+
+
+def crossing(snrs, bers):
+    """SNR where log BER crosses the target, by linear interpolation between bracketing points"""
+    logs = np.log10(np.maximum(bers, 1e-9))
+    goal = np.log10(TARGET_BER)
+    for k in range(len(snrs) - 1):
+        if logs[k] >= goal >= logs[k + 1]:
+            return snrs[k] + (goal - logs[k]) * (snrs[k + 1] - snrs[k]) / (logs[k + 1] - logs[k])
+    return None
+
+
+def accuracy(driver, case, symbols, seed, work, jobs):
+    theory = fd_float.required_snr(case["format"], TARGET_BER)
+    snrs = theory + STEPS_DB
+
+    def point(k):
+        dump = os.path.join(work, "%s_%d.bin" % (case["format"], k))
+        fields = run_model(driver, case, snrs[k], symbols, seed + k, dump)
+        ber_float, _, _ = fd_float.measure(dump, case["avg_m"], case["window_n"], 16, case["ml_stages"],
+                                           bool(case["triangular"]))
+        os.remove(dump)
+        return float(fields["ber"]), ber_float
+
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        results = list(pool.map(point, range(len(snrs))))
+    model = crossing(snrs, [r[0] for r in results])
+    floating = crossing(snrs, [r[1] for r in results])
+    return theory, model, floating, list(zip(snrs, results))
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--driver", required=True)
+    parser.add_argument("--work", required=True)
+    parser.add_argument("--symbols", type=int, default=1 << 20)
+    parser.add_argument("--slip-symbols", type=int, default=1 << 22)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--jobs", type=int, default=2)
+    args = parser.parse_args()
+    os.makedirs(args.work, exist_ok=True)
+
+    rows = []
+    failed = 0
+    for case in CASES:
+        try:
+            theory, model, floating, points = accuracy(args.driver, case, args.symbols, args.seed,
+                                                       args.work, args.jobs)
+        except RuntimeError as error:
+            print(error, file=sys.stderr)
+            theory, model, floating, points = fd_float.required_snr(case["format"], TARGET_BER), None, None, []
+        for snr, (ber_model, ber_float) in points:
+            print("  %s at %.2f dB: C model %.3e, float %.3e, theory %.3e" %
+                  (case["name"], snr, ber_model, ber_float, fd_float.theory_ber(case["format"], snr)))
+        ok = model is not None and floating is not None
+        ok = ok and model - theory <= THEORY_MARGIN_DB and abs(model - floating) <= FLOAT_MARGIN_DB
+        failed += not ok
+        settings = "S %d, M %d, N %d, %d ML, %s" % (case["spacing"], case["avg_m"], case["window_n"],
+                                                  case["ml_stages"], "triangular" if case["triangular"] else "rectangular")
+        rows.append((case["name"], settings, "%.2f dB" % theory, "%.2f dB" % model if model is not None else "no crossing",
+                     "%.2f dB" % floating if floating is not None else "no crossing",
+                     "%+.2f / %+.2f dB" % (model - theory, model - floating)
+                     if model is not None and floating is not None else "-", "pass" if ok else "FAIL"))
+
+    # Slips at 1 dB above the 64QAM threshold of the theory
+    case = CASES[0]
+    snr = fd_float.required_snr(case["format"], TARGET_BER) + 1.0
+    try:
+        fields = run_model(args.driver, case, snr, args.slip_symbols, args.seed + 100)
+        ok = int(fields["runs_over_pilot"]) == 0 and int(fields["longest_run"]) <= case["spacing"]
+        detail = "%s slips, %s quarter-turn runs, longest %s symbols, %s past a pilot" % (
+            fields.get("slips", "?"), fields["runs"], fields["longest_run"], fields["runs_over_pilot"])
+    except RuntimeError as error:
+        print(error, file=sys.stderr)
+        ok = False
+        detail = "did not run"
+    failed += not ok
+    rows.append(("Slips, DP-64QAM at %.2f dB, 2^%d symbols" % (snr, int(np.log2(args.slip_symbols))),
+                 "as above", "", "", "", detail, "pass" if ok else "FAIL"))
+
+    header = ("Case", "Settings (B = 16)", "Theory", "C model", "Float model", "C - theory / C - float", "Result")
+    widths = [max(len(str(row[k])) for row in rows + [header]) for k in range(len(header))]
+    lines = ["Required Es/N0 at BER %.0e, LANES = 128, %d symbols per point, seed %d" %
+             (TARGET_BER, args.symbols, args.seed)]
+    for row in [header] + rows:
+        lines.append("  ".join(str(cell).ljust(width) for cell, width in zip(row, widths)))
+    report = "\n".join(lines)
+    print(report)
+    with open(os.path.join(args.work, "report.txt"), "w") as handle:
+        handle.write(report + "\n")
+    print("targets: %d of %d failed" % (failed, len(rows)))
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
