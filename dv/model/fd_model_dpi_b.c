@@ -36,6 +36,8 @@ typedef struct {
   double freq;      /* turns per symbol */
   double linewidth; /* Wiener step RMS in turns */
   double amplitude;
+  int step_index;   /* frame index that gets the phase step, -1 for none */
+  double step_turns;
   int y_delay;
   int y_ring_pos;
   int32_t y_ring[256][2];
@@ -103,6 +105,7 @@ void fdb_gen_init(int lanes, int seed) {
   gen.prbs_x = gen.seed_x;
   gen.prbs_y = gen.seed_y;
   gen.amplitude = 1.0;
+  gen.step_index = -1;
 }
 
 int fdb_gen_random(int range) {
@@ -203,6 +206,19 @@ static void gen_advance_index(void) {
   }
 }
 
+/* A phase step of some turns on the next symbol with this frame index */
+void fdb_gen_step(int index, double turns) {
+  gen.step_index = index & (FD_FRAME_LEN - 1);
+  gen.step_turns = turns;
+}
+
+static void gen_apply_step(void) {
+  if (gen.step_index != (int)gen.index) return;
+  gen.phase += gen.step_turns;
+  gen.phase -= floor(gen.phase);
+  gen.step_index = -1;
+}
+
 /* Next block of LANES symbols per polarization into a symbol_block_t vector.
  * Returns the frame index of lane 0 and keeps the block in history slot. */
 int fdb_gen_block(uint32_t *words, int slot) {
@@ -214,6 +230,7 @@ int fdb_gen_block(uint32_t *words, int slot) {
     int32_t re[2];
     int32_t im[2];
     int known;
+    gen_apply_step();
     gen_symbol(re, im, &known);
     for (int p = 0; p < 2; p++) {
       gen.tx_re[s][p][l] = re[p];
@@ -262,6 +279,7 @@ void fdb_gen_skip(void) {
     int32_t re[2];
     int32_t im[2];
     int known;
+    gen_apply_step();
     gen_symbol(re, im, &known);
     gen.phase += gen.freq + gen.linewidth * gen_gauss();
     gen.phase -= floor(gen.phase);
@@ -398,6 +416,9 @@ int fdb_cpr_block(const uint32_t *block_bits, int tag_bits, const uint32_t *nco_
   fd_freq_fb_pack(&freq, freq_bits);
   return 1;
 }
+
+/* Slip status of the last block that left, packed as cpr_status_t {slip_x, slip_y} */
+int fdb_cpr_status(void) { return (cpr_state.status.slip_x << 1) | cpr_state.status.slip_y; }
 
 /* Demapper */
 void fdb_dm_reset(const uint32_t *cfg_bits) {

@@ -132,6 +132,8 @@ void fd_known_signs(uint32_t seed, uint32_t index, int *a, int *b);
 
 #define FD_CPR_BLOCKS_MAX 80
 #define FD_CPR_REF_RING 4096
+#define FD_CPR_STREAM 4096
+#define FD_CPR_ANGLES 16
 
 typedef struct {
   int interval;
@@ -140,7 +142,44 @@ typedef struct {
   int64_t r[2][2];  /* [pol][re, im] */
   int phase_ready;
   uint32_t phase[2];
+  int64_t lane;     /* lane stream position */
 } fd_cpr_ref_t;
+
+/* One lane of the lane stream, both polarizations, with what the search finds for it */
+typedef struct {
+  fd_cplx_t z[2];
+  uint32_t index;     /* frame index */
+  int interval;       /* -1 for an unlocked block */
+  int first;          /* first lane of its lock interval */
+  int format;
+  int known;
+  int known_value[2][2];
+  int reference;      /* closes a header group or is a pilot */
+  int64_t ref_last;   /* last reference at or before the lane */
+  int window_n;
+  int angles;
+  int stages;
+  int triangular;
+  /* derived on demand, flags cover both polarizations */
+  int have_phase;
+  uint32_t phase[2];
+  fd_cplx_t derotated[2];
+  int have_metric;
+  uint32_t metric[2][FD_CPR_ANGLES];
+  int8_t level[2][FD_CPR_ANGLES][2];
+  int have_search;
+  uint32_t offset0[2];
+  int level0[2][2];
+  int have_ml1;
+  uint32_t offset1[2];
+  int have_ml2;
+  uint32_t offset2[2];
+  int have_count;
+  int count[2];       /* before correction */
+  int carry[2];       /* count handed to the next lane, 0 after an anchor */
+  int slip[2];        /* a slip found at this reference */
+  int turn[2];        /* quarter turns applied at the output */
+} fd_cpr_lane_t;
 
 typedef struct {
   fd_symbol_block_t block;
@@ -148,14 +187,10 @@ typedef struct {
   fd_nco_tag_t nco;
   fd_frame_tag_t frame;
   int interval;
-  int known[FD_LANES_MAX];
-  int format[FD_LANES_MAX];
-  int known_value[2][FD_LANES_MAX][2];
+  int64_t lane_first; /* lane stream position of lane 0 */
   /* references whose lane lies in this block, ids into the ring */
   int64_t ref_first;
   int ref_count;
-  int64_t ref_before;  /* last reference id before this block, -1 when none */
-  int ref_lane[FD_LANES_MAX];
 } fd_cpr_block_t;
 
 typedef struct {
@@ -164,17 +199,20 @@ typedef struct {
   int interval;          /* id of the current lock interval */
   int interval_open;     /* last valid block was locked */
   int64_t q_history[2][15][2];
-  int q_count;
   fd_cpr_ref_t ref[FD_CPR_REF_RING];
   int64_t ref_total;     /* references made since reset */
   int closed_interval;   /* highest interval id known to have ended */
+  fd_cpr_lane_t lane[FD_CPR_STREAM];
+  int64_t lane_total;    /* lanes of valid blocks since reset */
+  int64_t lane_released; /* lanes that have left */
   fd_cpr_block_t queue[FD_CPR_BLOCKS_MAX];
   int queue_head;
   int queue_count;
+  fd_cpr_status_t status; /* of the last block that left */
 } fd_carrier_state_t;
 
 void fd_carrier_reset(fd_carrier_state_t *state, const fd_frame_cfg_t *active);
-/* Returns 1 when block m − K leaves, with its feedback */
+/* Returns 1 when block m − K leaves, with its feedback; its slip status is in state->status */
 int fd_carrier_block(fd_carrier_state_t *state, const fd_symbol_block_t *in, const fd_tag_t *tag,
                      const fd_nco_tag_t *nco, const fd_frame_tag_t *frame,
                      const fd_frame_cfg_t *active, fd_symbol_block_t *out, fd_tag_t *out_tag,
