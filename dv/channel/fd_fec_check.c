@@ -95,7 +95,6 @@ static int symbol_errors(const int *decision, int64_t n, int hypothesis, int *fo
     int64_t frame;
     if (!fd_channel_tx_payload(pol ^ swap, n, &label, &format, &frame, &first)) return -1;
     if (format_out) *format_out = format;
-    if (format == 2) continue;
     int expected = rotate_label(format, label, rotation[pol]);
     int bits = fd_channel_label_bits(format);
     errors += popcount((unsigned)(decision[pol] ^ expected) & ((1u << bits) - 1));
@@ -145,7 +144,7 @@ static int64_t find_frame(const int *llr_ints, int stride, int start_lane, int c
           break;
         }
         errors += e;
-        bits += symbol_format == 2 ? 0 : 2 * fd_channel_label_bits(symbol_format);
+        bits += 2 * fd_channel_label_bits(symbol_format);
       }
       if (!ok || bits == 0) continue;
       double rate = (double)errors / bits;
@@ -217,12 +216,12 @@ static void decide(const int *llr_ints, int format, int lane, int *decision) {
 }
 
 static void check_unused_fields(const int *llr_ints, int format, int lane) {
-  int used = format == 2 ? 0 : fd_channel_label_bits(format);
+  int used = fd_channel_label_bits(format);
   for (int pol = 0; pol < 2; pol++)
     for (int j = used; j < LLR_FIELDS; j++)
       if (llr_ints[(pol * check.lanes + lane) * LLR_FIELDS + j] != 0) {
         check.counts[FD_FEC_FORMAT_ERRORS]++;
-        fail("unused or 64QAM LLR field not zero", lane);
+        fail("unused LLR field not zero", lane);
         return;
       }
 }
@@ -248,7 +247,6 @@ static void check_symbol(const int *llr_ints, int lane) {
   check.frame_symbols++;
   if (check.damaged_frame) return;
   check.counts[FD_FEC_SYMBOLS_CHECKED]++;
-  if (format == 2) return;
 
   int decision[2];
   decide(llr_ints, format, lane, decision);

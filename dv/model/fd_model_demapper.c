@@ -26,7 +26,7 @@ uint32_t fd_dm_gain(uint32_t noise, uint32_t format, uint32_t llr_shift) {
   int64_t gain;
   while (x < 63 && (q >> (x + 1)) != 0) x++;
   n = x >= 7 ? q >> (x - 7) : q << (7 - x);
-  v = 4 * (int64_t)(format == FD_FMT_16QAM ? FD_UNIT_16QAM : FD_UNIT_QPSK) * dm_reciprocal(n);
+  v = 4 * (int64_t)dm_unit(format) * dm_reciprocal(n);
   s = x - 7 - (int)llr_shift;
   gain = s > 0 ? fd_round(v, s) : v * ((int64_t)1 << (-s));
   if (gain > 65535) gain = 65535;
@@ -51,6 +51,19 @@ void fd_dm_llr(const fd_cplx_t *z, uint32_t format, uint32_t gain, int8_t *field
       int64_t sign_term = magnitude <= 2 * u ? y : (y > 0 ? 2 * (y - u) : 2 * (y + u));
       fields[2 * d] = dm_field(sign_term, gain);
       fields[2 * d + 1] = dm_field(2 * u - magnitude, gain);
+    }
+  } else if (format == FD_FMT_64QAM) {
+    int64_t coord[2] = {z->re, z->im};
+    for (int d = 0; d < 2; d++) {
+      int64_t y = coord[d];
+      int64_t a = y < 0 ? -y : y;
+      int64_t r = (a > 2 * u) + (a > 4 * u) + (a > 6 * u);
+      int64_t sign_term = (y < 0 ? -1 : 1) * ((r + 1) * a - r * (r + 1) * u);
+      int64_t middle = (a > 4 * u ? a - 4 * u : 4 * u - a) - 2 * u;
+      int64_t inner = r == 0 ? 6 * u - 2 * a : r == 3 ? 10 * u - 2 * a : 4 * u - a;
+      fields[3 * d] = dm_field(sign_term, gain);
+      fields[3 * d + 1] = dm_field(middle, gain);
+      fields[3 * d + 2] = dm_field(inner, gain);
     }
   }
 }
