@@ -60,6 +60,12 @@ module tb_carrier;
     input int imag
   );
   import "DPI-C" function int fdb_gen_current_index();
+  import "DPI-C" function int fdb_gen_tx_index(input int slot);
+  import "DPI-C" function void fdb_gen_step(
+    input int  index,
+    input real turns
+  );
+  import "DPI-C" function int fdb_cpr_status();
   import "DPI-C" function void fdb_cpr_reset(input bit [FRAME_CFG_W-1:0] cfg);
   import "DPI-C" function int fdb_cpr_block(
     input bit [BLOCK_W-1:0] block,
@@ -78,8 +84,17 @@ module tb_carrier;
     bit [BLOCK_W-1:0] block;
     block_tag_t tag;
     bit [FRAME_TAG_W-1:0] frame;
+    cpr_status_t status;
     longint due;
   } expected_block_t;
+
+  // Search settings that make_cfg writes into every new configuration
+  typedef struct {
+    int window_n;
+    int ml_stages;
+    bit bps_16;
+    bit triangular;
+  } search_t;
 
   typedef struct {
     error_fb_t error;
@@ -160,6 +175,19 @@ module tb_carrier;
   int blocks_checked;
   int errors_checked;
   int freqs_checked;
+  search_t search;
+  string only;
+  int frame_starts;
+  // slips and quarter-turn bursts
+  int slips_expected;
+  int slips_seen;
+  int slip_blocks[$];
+  bit burst_check_on;
+  bit phase_check_on;
+  int burst_low;
+  int burst_high;
+  int burst_inside;
+  int burst_outside;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -177,13 +205,17 @@ module tb_carrier;
 
   function automatic frame_cfg_t make_cfg(input int format, input int spacing, input int avg_m);
     frame_cfg_t cfg;
-    // fields of later releases take random values to show they are ignored
+    // fields the unit does not read take random values to show they are ignored
     cfg = frame_cfg_t'({($bits(frame_cfg_t) / 32 + 1) {$urandom}});
     cfg.format = format_e'(format);
     cfg.spacing = SPACING_W'(spacing);
     cfg.seed_x = SEED_X_DEFAULT;
     cfg.seed_y = SEED_Y_DEFAULT;
     cfg.avg_m = 2'(avg_m);
+    cfg.window_n = 4'(search.window_n);
+    cfg.ml_stages = 2'(search.ml_stages);
+    cfg.bps_16 = search.bps_16;
+    cfg.triangular = search.triangular;
     return cfg;
   endfunction
 
@@ -252,17 +284,24 @@ module tb_carrier;
         expected_block_t item;
         error_fb_t error;
         freq_fb_t freq;
+        frame_tag_t out_frame_tag;
         item.block = out_bits;
         item.tag   = block_tag_t'(out_tag);
         item.frame = out_frame;
+        item.status = cpr_status_t'(fdb_cpr_status());
         item.due   = cycle + longint'(latency_block);
+        if (item.status.slip_x || item.status.slip_y) slip_blocks.push_back(int'(item.tag.seq));
+        slips_seen += int'(item.status.slip_x) + int'(item.status.slip_y);
+        out_frame_tag = frame_tag_t'(out_frame);
+        if (burst_check_on && out_frame_tag.lock)
+          burst_check(item.tag.seq, symbol_block_t'(out_bits));
         block_queue.push_back(item);
         error = error_fb_t'(out_error);
         freq  = freq_fb_t'(out_freq);
         if (error.valid) error_queue.push_back('{error, cycle + longint'(latency_error)});
         if (freq.valid) freq_queue.push_back('{freq, cycle + longint'(latency_freq)});
         // a block is steady when it and the look-ahead after it stayed locked
-        if (locked_at[item.tag.seq] && run_at[item.tag.seq] > steady_needed &&
+        if (phase_check_on && locked_at[item.tag.seq] && run_at[item.tag.seq] > steady_needed &&
             locked_run == run_at[item.tag.seq] + CPR_LOOKAHEAD_BLOCKS) begin
           phase_check(item.tag.seq, symbol_block_t'(out_bits));
           if (freq.valid) begin
@@ -321,6 +360,42 @@ module tb_carrier;
     end
   endfunction
 
+  // Symbols turned by a quarter against the transmitted ones, by frame index
+  function automatic void burst_check(input logic [SEQ_W-1:0] seq, input symbol_block_t block);
+    int index0;
+    index0 = fdb_gen_tx_index(int'(seq));
+    for (int l = 0; l < LANES; l++) begin
+      int index;
+      index = (index0 + l) % FRAME_LEN;
+      for (int p = 0; p < 2; p++) begin
+        real z_re;
+        real z_im;
+        real t_re;
+        real t_im;
+        real angle;
+        if (p == 0) begin
+          z_re = real'(block.x[l].re);
+          z_im = real'(block.x[l].im);
+        end else begin
+          z_re = real'(block.y[l].re);
+          z_im = real'(block.y[l].im);
+        end
+        t_re  = real'(fdb_gen_tx(int'(seq), p, l, 0));
+        t_im  = real'(fdb_gen_tx(int'(seq), p, l, 1));
+        angle = $atan2(z_im * t_re - z_re * t_im, z_re * t_re + z_im * t_im) / TWO_PI;
+        if (angle > 0.125 || angle < -0.125) begin
+          if (index > burst_low && index < burst_high) begin
+            burst_inside++;
+          end else begin
+            burst_outside++;
+            check(0, $sformatf("index %0d of pol %0d turned by %f outside the burst window %0d to %0d",
+                               index, p, angle, burst_low, burst_high));
+          end
+        end
+      end
+    end
+  endfunction
+
   task automatic check_outputs();
     if (cpr_dm_valid) begin
       if (block_queue.size() == 0) begin
@@ -335,6 +410,8 @@ module tb_carrier;
               "frame tag seq %0d differs", item.tag.seq));
         check(cycle == item.due, $sformatf(
               "seq %0d left at cycle %0d, expected %0d", item.tag.seq, cycle, item.due));
+        check(cpr_ctrl_status == item.status, $sformatf(
+              "slip status %b for seq %0d, expected %b", cpr_ctrl_status, item.tag.seq, item.status));
         blocks_checked++;
       end
     end
@@ -373,7 +450,7 @@ module tb_carrier;
         freqs_checked++;
       end
     end
-    if (cpr_ctrl_status != '0) check(0, "slip status set");
+    if (!cpr_dm_valid && cpr_ctrl_status != '0) check(0, "slip status without an output block");
     if (block_queue.size() > 0 && cycle > block_queue[0].due) begin
       check(0, $sformatf("seq %0d never left", block_queue[0].tag.seq));
       void'(block_queue.pop_front());
@@ -488,6 +565,184 @@ module tb_carrier;
     freq_count = 0;
   endfunction
 
+  // Pilot stage sections with the search on: pilots on lane 0 and a half turn at block edges,
+  // a commit, pilots on the last lane, idles, a drop and a reset, every frame start lane
+  task automatic test_base();
+    frame_cfg_t cfg;
+    search = '{window_n: 3, ml_stages: 0, bps_16: 1'b0, triangular: 1'b0};
+    cfg = make_cfg(FORMAT_QPSK, 16, 0);
+    ctrl_cpr_frame_cfg = cfg;
+    fdb_gen_frame(FORMAT_QPSK, 16);
+    fdb_gen_index(FRAME_LEN - 8 * LANES);
+    set_ramp(1.0 / 4096.0, 40, 0.0);
+    set_bound(cfg);
+    apply_reset(2);
+    lock_now = 1'b1;
+    run_blocks(BLOCKS_PER_FRAME + 200);
+    freq_report("S = 16, M = 0");
+
+    search = '{window_n: 15, ml_stages: 2, bps_16: 1'b1, triangular: 1'b1};
+    cfg = make_cfg(FORMAT_16QAM, 128, 2);
+    set_bound(cfg);
+    commit_block(cfg);
+    run_blocks(BLOCKS_PER_FRAME / 2);
+    relock_at(FRAME_LEN - 20 * LANES + 1, cfg);
+    // a slower ramp, so that one pair of pilots 128 symbols apart stays inside 24 bits
+    set_ramp(1.0 / 16384.0, 40, 0.00002);
+    freq_sum   = 0.0;
+    freq_count = 0;
+    run_blocks(BLOCKS_PER_FRAME + 100);
+    freq_report("S = 128, M = 2");
+
+    idle_percent = 60;
+    search = '{window_n: 7, ml_stages: 1, bps_16: 1'b1, triangular: 1'b0};
+    cfg = make_cfg(FORMAT_64QAM, 32, 1);
+    set_bound(cfg);
+    relock_at($urandom_range(0, FRAME_LEN - 1), cfg);
+    run_blocks(300);
+    fdb_gen_skip();
+    drop_next = 1'b1;
+    run_blocks(200);
+    apply_reset($urandom_range(1, 6));
+    idle_percent = 10;
+    run_blocks(BLOCKS_PER_FRAME / 2);
+
+    set_ramp(-1.0 / 8192.0, 7, 0.0001);
+    for (int lane = 0; lane < frame_starts; lane++) begin
+      search = '{window_n: $urandom_range(0, 15), ml_stages: $urandom_range(0, 3),
+                 bps_16: 1'($urandom), triangular: 1'($urandom)};
+      cfg = make_cfg($urandom_range(0, 1), 16, $urandom_range(0, 2));
+      set_bound(cfg);
+      relock_at((FRAME_LEN - lane - 6 * LANES) % FRAME_LEN, cfg);
+      run_blocks(CPR_LOOKAHEAD_BLOCKS + 20);
+    end
+  endtask
+
+  // Every N, B, shape and stage count with spacings, formats and M at random, bit-exact only
+  task automatic test_sweep();
+    frame_cfg_t cfg;
+    phase_check_on = 1'b0;
+    set_ramp(1.0 / 8192.0, 7, 0.0002);
+    for (int round = 0; round < 32; round++) begin
+      idle_percent = $urandom_range(0, 50);
+      search = '{window_n: round % 16, ml_stages: (round / 2) % 4, bps_16: 1'(round / 16),
+                 triangular: 1'(round % 2)};
+      cfg = make_cfg($urandom_range(0, 3), $urandom_range(16, 128), $urandom_range(0, 3));
+      if (round == 5) cfg.spacing = 8'($urandom_range(0, 15));
+      if (round == 9) cfg.spacing = 8'($urandom_range(129, 255));
+      set_bound(cfg);
+      relock_at($urandom_range(0, FRAME_LEN - 1), cfg);
+      run_blocks(CPR_LOOKAHEAD_BLOCKS + 60);
+    end
+  endtask
+
+  // N = 0 and N = 15 with two ML stages, pilots on lane 0 and on the last lane, and the
+  // phase crossing a half turn between the last lane of one block and lane 0 of the next
+  task automatic test_edges();
+    frame_cfg_t cfg;
+    for (int round = 0; round < 4; round++) begin
+      int spacing;
+      int pilot_lane;
+      search = '{window_n: round < 2 ? 0 : 15, ml_stages: 2, bps_16: 1'(round), triangular: 1'(round / 2)};
+      spacing = LANES < 16 ? 16 : LANES;
+      cfg = make_cfg(round % 2 == 0 ? FORMAT_16QAM : FORMAT_64QAM, spacing, round % 3);
+      set_bound(cfg);
+      // pilot indices 64 + k S fall on lane 0 or on lane LANES - 1
+      pilot_lane = round % 2 == 0 ? 0 : LANES - 1;
+      relock_at((FRAME_LEN - 10 * LANES + 64 - pilot_lane) % FRAME_LEN, cfg);
+      set_ramp(round % 2 == 0 ? 1.0 / 4096.0 : -1.0 / 8192.0, 30, 0.0);
+      run_blocks(BLOCKS_PER_FRAME / 2 + 60);
+    end
+  endtask
+
+  // One quarter-turn step between two pilots, M = 0, no noise on the phase. The pilot
+  // phase ramps across the step, the count turns at the middle of the interval and the
+  // slip is found and corrected at the next pilot, so the turned symbols lie between the
+  // step and that pilot.
+  task automatic wait_slip(input int spacing, input int step_index, input real turns);
+    int next_pilot;
+    next_pilot = HEADER_LEN + ((step_index - HEADER_LEN) / spacing + 1) * spacing;
+    fdb_gen_step(step_index, turns);
+    burst_low = next_pilot - spacing;
+    burst_high = next_pilot;
+    burst_check_on = 1'b1;
+    run_blocks(BLOCKS_PER_FRAME + CPR_LOOKAHEAD_BLOCKS + 4);
+    burst_check_on = 1'b0;
+  endtask
+
+  task automatic test_slip();
+    frame_cfg_t cfg;
+    int spacing;
+    phase_check_on = 1'b0;
+    fdb_gen_channel(0, 6.0, 1.0, 0, 0, 0);
+    fdb_gen_phase(0.03, 0.0, 0.0);
+    injected_freq = 0.0;
+    slips_expected = 0;
+    for (int round = 0; round < 4; round++) begin
+      int pilot;
+      spacing = round < 2 ? 32 : 64;
+      search = '{window_n: 4 + 3 * round, ml_stages: round % 3, bps_16: 1'b1, triangular: 1'(round % 2)};
+      cfg = make_cfg(round % 2 == 0 ? FORMAT_16QAM : FORMAT_QPSK, spacing, 0);
+      relock_at($urandom_range(0, FRAME_LEN - 1), cfg);
+      run_blocks(2 * CPR_LOOKAHEAD_BLOCKS);
+      // a step just after a pilot, one turning back, and one near the middle of an interval
+      pilot = HEADER_LEN + spacing * $urandom_range(10, 100);
+      wait_slip(spacing, pilot + 2, 0.25);
+      wait_slip(spacing, pilot + spacing / 2 - 3, -0.25);
+      slips_expected += 4;
+    end
+
+    // A commit from QPSK to 64QAM lands at the frame start inside the interval of a slip,
+    // between the last pilot of one frame and the first header group of the next
+    search = '{window_n: 6, ml_stages: 1, bps_16: 1'b1, triangular: 1'b0};
+    cfg = make_cfg(FORMAT_QPSK, 32, 0);
+    relock_at(4000, cfg);
+    run_blocks(2 * CPR_LOOKAHEAD_BLOCKS);
+    fdb_gen_step(HEADER_LEN + 32 * ((FRAME_LEN - 1 - HEADER_LEN) / 32) + 2, 0.25);
+    while (fdb_gen_current_index() < FRAME_LEN - 3 * LANES) run_blocks(1);
+    commit_block(make_cfg(FORMAT_64QAM, 32, 0));
+    run_blocks(BLOCKS_PER_FRAME / 4 + CPR_LOOKAHEAD_BLOCKS);
+    slips_expected += 2;
+  endtask
+
+  // Design review case DR-11: N = 15, two ML stages, S = 128, M = 2, with the slip check
+  // at a pilot on the last lane of a block and the crossing on a block edge
+  task automatic test_dr11();
+    frame_cfg_t cfg;
+    phase_check_on = 1'b0;
+    fdb_gen_channel(0, 6.0, 1.0, 0, 0, 0);
+    fdb_gen_phase(0.07, 0.0, 0.0);
+    injected_freq = 0.0;
+    search = '{window_n: 15, ml_stages: 2, bps_16: 1'b1, triangular: 1'b0};
+    cfg = make_cfg(FORMAT_16QAM, 128, 2);
+    relock_at((FRAME_LEN - 20 * LANES + 1) % FRAME_LEN, cfg);
+    run_blocks(2 * CPR_LOOKAHEAD_BLOCKS);
+    slips_expected = -1;
+    for (int round = 0; round < 3; round++) begin
+      int slips_before;
+      slips_before = slips_seen;
+      fdb_gen_step(HEADER_LEN + 128 * (3 + 4 * round) + 1, round == 1 ? -0.25 : 0.25);
+      run_blocks(BLOCKS_PER_FRAME + CPR_LOOKAHEAD_BLOCKS + 4);
+      check(slips_seen > slips_before, $sformatf("no slip flag after step %0d", round));
+    end
+  endtask
+
+  // Wiener phase noise and a residual frequency without slips; the phase of every steady
+  // block must stay within the bound against the injected phase
+  task automatic test_wiener();
+    frame_cfg_t cfg;
+    slips_expected = 0;
+    fdb_gen_channel(0, 12.0, 1.0, 0, 0, 0);
+    for (int round = 0; round < 3; round++) begin
+      search = '{window_n: 5 + 5 * round, ml_stages: round, bps_16: 1'(round != 0), triangular: 1'(round == 1)};
+      cfg = make_cfg(round == 2 ? FORMAT_64QAM : FORMAT_16QAM, 32, 1);
+      set_ramp(round == 1 ? -1.0 / 65536.0 : 1.0 / 65536.0, 10, 0.001);
+      set_bound(cfg);
+      relock_at($urandom_range(0, FRAME_LEN - 1), cfg);
+      run_blocks(BLOCKS_PER_FRAME + 100);
+    end
+  endtask
+
   initial begin
     #(2 * WATCHDOG_CYCLES);
     $display("%0d passed, %0d failed", passed, failed + 1);
@@ -495,8 +750,6 @@ module tb_carrier;
   end
 
   initial begin
-    frame_cfg_t cfg;
-    int frame_starts;
     passed = 0;
     failed = 0;
     reported = 0;
@@ -519,88 +772,57 @@ module tb_carrier;
     freqs_checked = 0;
     frame_starts = LANES;
     report_limit = 10;
+    slips_seen = 0;
+    burst_check_on = 1'b0;
+    phase_check_on = 1'b1;
+    burst_inside = 0;
+    burst_outside = 0;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("report=%d", report_limit));
     void'($value$plusargs("latency_block=%d", latency_block));
     void'($value$plusargs("latency_freq=%d", latency_freq));
     void'($value$plusargs("latency_error=%d", latency_error));
     void'($value$plusargs("frame_starts=%d", frame_starts));
+    only = "base";
+    void'($value$plusargs("only=%s", only));
+    slips_expected = -1;
     process::self().srandom(seed);
     if (fdb_init(LANES) != 0) $fatal(1, "model does not take LANES = %0d", LANES);
     fdb_gen_init(LANES, seed);
     fdb_gen_channel(0, 25.0, 1.0, 0, 0, 0);
-
-    // S = 16, M = 0, QPSK, pilots on lane 0, phase crossing a half turn at block edges
-    cfg = make_cfg(FORMAT_QPSK, 16, 0);
-    ctrl_cpr_frame_cfg = cfg;
-    fdb_gen_frame(FORMAT_QPSK, 16);
-    fdb_gen_index(FRAME_LEN - 8 * LANES);
-    set_ramp(1.0 / 4096.0, 40, 0.0);
-    set_bound(cfg);
+    search = '{window_n: 7, ml_stages: 1, bps_16: 1'b1, triangular: 1'b0};
     rst_n = 1'b0;
     fs_cpr_valid = 1'b0;
     next_seq = '0;
+    ctrl_cpr_frame_cfg = make_cfg(FORMAT_QPSK, 16, 0);
     repeat (3) @(negedge clk);
     apply_reset(2);
-    lock_now = 1'b1;
-    run_blocks(BLOCKS_PER_FRAME + 200);
-    freq_report("S = 16, M = 0");
 
-    // S = 128, M = 2, 16QAM by a commit while locked, then pilots on lane LANES-1
-    cfg = make_cfg(FORMAT_16QAM, 128, 2);
-    set_bound(cfg);
-    commit_block(cfg);
-    run_blocks(BLOCKS_PER_FRAME / 2);
-    relock_at(FRAME_LEN - 20 * LANES + 1, cfg);
-    // a slower ramp, so that one pair of pilots 128 symbols apart stays inside 24 bits at LANES = 8
-    set_ramp(1.0 / 16384.0, 40, 0.00002);
-    freq_sum   = 0.0;
-    freq_count = 0;
-    run_blocks(BLOCKS_PER_FRAME + 100);
-    freq_report("S = 128, M = 2");
-
-    // S = 32, M = 1, 64QAM with heavy idles, a drop and a reset in mid-traffic
-    idle_percent = 60;
-    cfg = make_cfg(FORMAT_64QAM, 32, 1);
-    set_bound(cfg);
-    relock_at($urandom_range(0, FRAME_LEN - 1), cfg);
-    run_blocks(300);
-    fdb_gen_skip();
-    drop_next = 1'b1;
-    run_blocks(200);
-    apply_reset($urandom_range(1, 6));
-    idle_percent = 10;
-    run_blocks(BLOCKS_PER_FRAME / 2);
-
-    // The frame start on every lane with S = 16, each from a new lock interval
-    set_ramp(-1.0 / 8192.0, 7, 0.0001);
-    for (int lane = 0; lane < frame_starts; lane++) begin
-      cfg = make_cfg($urandom_range(0, 1), 16, $urandom_range(0, 2));
-      set_bound(cfg);
-      relock_at((FRAME_LEN - lane - 6 * LANES) % FRAME_LEN, cfg);
-      run_blocks(CPR_LOOKAHEAD_BLOCKS + 20);
-    end
-
-    // Pilot spacings with no lane pattern, format code 3 and random M
-    for (int round = 0; round < 12; round++) begin
-      idle_percent = $urandom_range(0, 70);
-      cfg = make_cfg($urandom_range(0, 3), $urandom_range(16, 128), $urandom_range(0, 3));
-      if (round == 2) cfg.spacing = 8'($urandom_range(0, 15));
-      set_bound(cfg);
-      relock_at($urandom_range(0, FRAME_LEN - 1), cfg);
-      run_blocks(2 * CPR_LOOKAHEAD_BLOCKS + 100);
-    end
+    case (only)
+      "base": test_base();
+      "sweep": test_sweep();
+      "edges": test_edges();
+      "slip": test_slip();
+      "dr11": test_dr11();
+      "wiener": test_wiener();
+      default: check(0, $sformatf("unknown test %s", only));
+    endcase
     lock_now = 1'b0;
     run_blocks(CPR_LOOKAHEAD_BLOCKS + 2);
     drain();
 
-    check(phase_checks > 100, $sformatf("only %0d blocks had their phase checked", phase_checks));
+    if (phase_check_on)
+      check(phase_checks > 100, $sformatf("only %0d blocks had their phase checked", phase_checks));
+    check(slips_seen == slips_expected || slips_expected < 0, $sformatf(
+          "%0d slip flags, expected %0d", slips_seen, slips_expected));
     check(fdb_model_errors() == 0, $sformatf("model reported %0d errors", fdb_model_errors()));
     $display(
         "tb_carrier: LANES %0d seed %0d, %0d blocks, %0d decision errors, %0d frequency errors",
         LANES, seed, blocks_checked, errors_checked, freqs_checked);
     $display("tb_carrier: %0d phase checks, worst residual %f turns, bound %f", phase_checks,
              worst_residual, phase_bound);
+    $display("tb_carrier: %0d slip flags, %0d turned symbols inside and %0d outside the burst windows",
+             slips_seen, burst_inside, burst_outside);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_carrier failed");
     $finish;
