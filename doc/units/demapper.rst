@@ -225,16 +225,67 @@ re-arms the unit with its own copy.
 Microarchitecture
 -----------------
 
-The frame masks and PRBS bits take five cycles. The pilot errors, the block
-energy, the mean and the noise update follow in eight stages, and the gains
-in three more. Meanwhile the symbols and their sideband (frame tag, lane
-masks, damaged and start bits, flush, drop and commit marks, copy fields)
-wait in an ``fd_ram_1r1w`` delay line, so that they meet the gains at the LLR
-stage. Compaction and packing take the last four stages. The compaction
-network works on a vector of 2·LANES positions. Payload symbols start in the
-upper half and each moves down by LANES minus the packing offset plus the
-number of non-payload lanes before it, so a single pass both compacts the block
-and places it behind the symbols already in the buffer.
+Stages are counted from the input registers, which are stage 1. Every stage
+follows the stage rules of the datapath section at LANES = 128, and the
+stage count is the same at every build size.
+
+==============  ==============================================================
+Stages          Work
+==============  ==============================================================
+2 to 6          frame masks and PRBS bits
+7               pilot errors, pilot count levels 0 and 1
+8               squared errors, count levels 2 and 3
+9 to 12         block energy over 2·LANES squares, two adder levels per stage,
+                count levels 4 to 6 and the count reciprocal ``RC[c]`` (stage 11)
+13              mean ``m``, one multiply
+14              ``m`` split at ``noise_shift``
+15              noise power update
+16, 17          leading one and mantissa, first by byte, then within the byte
+18, 19          ``4u · RP[n]`` from a constant table per format, first by
+                ``n[3:0]``, then by ``n[6:4]``, and the exponent ``s``
+20, 21          ``v`` shifted right by ``s − 1``, then the rounding add and the
+                clamp, which give ``G``
+22 to 24        lane stages: the products ``y · G`` and the regions, the terms,
+                the saturation and placing of the fields
+25 to 28        compaction and packing
+==============  ==============================================================
+
+The noise update is a loop of one cycle, because every block with pilots
+updates ``P`` and the next block reads it. We form it as::
+
+   P = P − (P >> k) + (m >> k) − b
+
+where ``b`` is 1 when the low ``k`` bits of ``m`` are below those of ``P``.
+This equals ``P + rshift(m − P, k)`` exactly, and it keeps one selection and
+one carry chain in the loop, with ``m >> k`` and the low bits of ``m`` taken a
+stage earlier.
+
+``s`` is at most 16 (``x`` ≤ 23), so ``round(v, s)`` is formed as ``((v >>
+(s − 1)) + 1) >> 1``, a 16:1 selection and then an add. When ``s ≤ 0`` the
+gain clamps, because ``v`` is at least 4 · 112 · 257.
+
+In stage 22, while the lanes multiply by ``G``, each copy and polarization
+forms the level products ``c·u·G`` for ``c`` = 2, 4, 6, 10 and 12 (only ``c``
+= 2 in 16QAM), one constant multiply each. A lane then forms each term as its
+product ``y · G`` times 1 to 4, plus or minus one level product, plus the
+rounding half ``2^19``, and keeps bits 31:20. The 64QAM bit 1 term folds the
+magnitude of ``y · G ∓ 4u·G`` first, so it takes two adder levels.
+
+The symbols and their sideband (copy per lane, damaged and start bits, payload
+mask, flush, drop and commit marks, copy fields) wait in an ``fd_ram_1r1w``
+delay line from stage 6 to stage 21. A second, narrower delay line holds the
+copy fields and the payload mask from stage 6 to stage 17, where the gains
+need the fields. There the payload ranks start: for each lane the number of
+non-payload lanes before it, a prefix sum in log depth with a register after
+every two adder levels, which is ready at stage 21 and travels with the
+sideband to the packing stages.
+
+The compaction network works on a vector of 2·LANES positions. Payload symbols
+start in the upper half and each moves down by LANES minus the packing offset
+plus its rank, so a single pass both compacts the block and places it behind
+the symbols already in the buffer. The first packing stage adds the offset,
+the next two run four network levels each, and the last merges the block with
+the buffer and sends a word.
 
 Latency
 -------
@@ -242,13 +293,12 @@ Latency
 ==============================================  =======
 Path                                            Cycles
 ==============================================  =======
-``cpr_dm_valid`` to ``dm_fec_valid``            23
-``cpr_dm_valid`` to ``commit_done``             19
+``cpr_dm_valid`` to ``dm_fec_valid``            28
+``cpr_dm_valid`` to ``commit_done``             24
 ==============================================  =======
 
 The first figure is counted from the block that completes the word, or from
-the unlocked block that flushes it. Both are the same at every build size and
-within ``LAT_DM``.
+the unlocked block that flushes it. Both are the same at every build size.
 
 Reset
 -----
