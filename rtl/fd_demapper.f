@@ -1,5 +1,7 @@
 rtl/fd_demapper_pkg.sv
 rtl/fd_demapper_noise.sv
+rtl/fd_demapper_gain.sv
+rtl/fd_demapper_rank.sv
 rtl/fd_demapper_lane.sv
 rtl/fd_demapper_pack.sv
 rtl/fd_demapper.sv

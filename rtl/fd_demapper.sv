@@ -33,16 +33,30 @@ module fd_demapper
   localparam int MASK_LAT = 5;
   // Stage numbers counted from the input registers
   localparam int ALIGN_STAGE = 1 + MASK_LAT;
-  localparam int SYMBOL_STAGE = ALIGN_STAGE + 11;
-  localparam int LLR_STAGE = SYMBOL_STAGE + 2;
+  localparam int CONTROL_STAGE = ALIGN_STAGE + NOISE_LAT;
+  localparam int SYMBOL_STAGE = CONTROL_STAGE + GAIN_LAT;
+  localparam int LLR_STAGE = SYMBOL_STAGE + LANE_LAT;
+  localparam int PIPE_STAGES = LLR_STAGE - ALIGN_STAGE;
+  localparam int CONTROL_DEPTH = CONTROL_STAGE - ALIGN_STAGE + 2;
   localparam int LINE_DEPTH = SYMBOL_STAGE - ALIGN_STAGE + 2;
+  localparam int CONTROL_ADDR_W = $clog2(CONTROL_DEPTH);
   localparam int LINE_ADDR_W = $clog2(LINE_DEPTH);
   localparam int PAYLOAD_START = HEADER_LEN + 1;
 
+  typedef logic [CONTROL_ADDR_W-1:0] control_addr_t;
   typedef logic [LINE_ADDR_W-1:0] line_addr_t;
+
+  function automatic control_addr_t control_next(control_addr_t address);
+    return (address == control_addr_t'(CONTROL_DEPTH - 1)) ? '0 : address + control_addr_t'(1);
+  endfunction
 
   function automatic line_addr_t line_next(line_addr_t address);
     return (address == line_addr_t'(LINE_DEPTH - 1)) ? '0 : address + line_addr_t'(1);
+  endfunction
+
+  // Index of a stage in the valid pipeline behind the aligned stage
+  function automatic int pipe_index(int stage);
+    return stage - ALIGN_STAGE - 1;
   endfunction
 
   // Configuration copies
@@ -259,11 +273,21 @@ module fd_demapper
   assign known_pilot = {LANES{aligned.base.frame.lock}} & pilot;
   assign payload = {LANES{aligned.base.frame.lock}} & ~header & ~pilot;
 
-  // Noise power and gains
-  logic gain_x_valid;
-  logic gain_y_valid;
-  logic [COPIES-1:0][COPIES-1:0][GAIN_W-1:0] gain;
-  logic [COPIES-1:0][COPIES-1:0][GAIN_W+9:0] outer_gain;
+  // Valid of each stage behind the aligned one
+  logic [PIPE_STAGES-1:0] pipe_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pipe_valid_q <= '0;
+    end else begin
+      pipe_valid_q <= {pipe_valid_q[PIPE_STAGES-2:0], aligned_valid};
+    end
+  end
+
+  // Noise power
+  logic [1:0] noise_valid;
+  logic [1:0][POSITION_W-1:0] noise_position;
+  logic [1:0][MANTISSA_W-1:0] noise_mantissa;
 
   fd_demapper_noise u_noise_x (
       .clk           (clk),
@@ -274,10 +298,9 @@ module fd_demapper
       .in_bit_re     (bit_x_re),
       .in_bit_im     (bit_x_im),
       .in_noise_shift(aligned.noise_shift),
-      .in_copy       (aligned.copy),
-      .gain_valid    (gain_x_valid),
-      .gain          (gain[0]),
-      .outer_gain    (outer_gain[0])
+      .out_valid     (noise_valid[0]),
+      .out_position  (noise_position[0]),
+      .out_mantissa  (noise_mantissa[0])
   );
 
   fd_demapper_noise u_noise_y (
@@ -289,19 +312,84 @@ module fd_demapper
       .in_bit_re     (bit_y_re),
       .in_bit_im     (bit_y_im),
       .in_noise_shift(aligned.noise_shift),
-      .in_copy       (aligned.copy),
-      .gain_valid    (gain_y_valid),
-      .gain          (gain[1]),
-      .outer_gain    (outer_gain[1])
+      .out_valid     (noise_valid[1]),
+      .out_position  (noise_position[1]),
+      .out_mantissa  (noise_mantissa[1])
   );
 
-  // Delay line of the symbols and their sideband up to the LLR stage
-  line_addr_t write_addr_q;
-  line_addr_t read_addr_q;
-
-  // Sideband from the aligned stage to the LLR stage
+  // Control line: the copy fields and payload mask meet the noise power
   typedef struct packed {
-    frame_tag_t frame;
+    copy_fields_t [COPIES-1:0] copy;
+    logic [LANES-1:0] payload;
+  } control_word_t;
+
+  logic control_valid;
+  control_addr_t control_write_addr_q;
+  control_addr_t control_read_addr_q;
+  control_word_t control_data;
+
+  assign control_valid = pipe_valid_q[pipe_index(CONTROL_STAGE)];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      control_write_addr_q <= '0;
+      control_read_addr_q  <= '0;
+    end else begin
+      if (aligned_valid) begin
+        control_write_addr_q <= control_next(control_write_addr_q);
+      end
+      if (pipe_valid_q[pipe_index(CONTROL_STAGE-1)]) begin
+        control_read_addr_q <= control_next(control_read_addr_q);
+      end
+    end
+  end
+
+  fd_ram_1r1w #(
+      .WIDTH($bits(control_word_t)),
+      .DEPTH(CONTROL_DEPTH)
+  ) u_control_line (
+      .clk         (clk),
+      .write_enable(aligned_valid),
+      .write_addr  (control_write_addr_q),
+      .write_data  (control_word_t'{copy: aligned.copy, payload: payload}),
+      .read_enable (pipe_valid_q[pipe_index(CONTROL_STAGE-1)]),
+      .read_addr   (control_read_addr_q),
+      .read_data   (control_data)
+  );
+
+  // Gains and level products per polarization
+  logic [COPIES-1:0][COPIES-1:0][GAIN_W-1:0] gain;
+  level_set_t [COPIES-1:0][COPIES-1:0] level;
+
+  for (genvar polarization = 0; polarization < 2; polarization++) begin : g_gain
+    fd_demapper_gain u_gain (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .in_valid   (control_valid),
+        .in_position(noise_position[polarization]),
+        .in_mantissa(noise_mantissa[polarization]),
+        .in_copy    (control_data.copy),
+        .gain       (gain[polarization]),
+        .level      (level[polarization])
+    );
+  end
+
+  // Payload ranks
+  logic [LANES-1:0][RANK_W-1:0] rank_skip;
+  logic [RANK_W-1:0] rank_count;
+
+  fd_demapper_rank u_rank (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (control_valid),
+      .in_keep  (control_data.payload),
+      .out_skip (rank_skip),
+      .out_count(rank_count)
+  );
+
+  // Symbol line: the symbols and their sideband up to the LLR stage
+  typedef struct packed {
+    logic [LANES-1:0] epoch;
     logic drop;
     logic flush;
     logic commit_done;
@@ -316,25 +404,29 @@ module fd_demapper
     side_t side;
   } line_word_t;
 
-  localparam int SIDE_STAGES = LLR_STAGE - ALIGN_STAGE;
-  localparam int AT_SYMBOL = SYMBOL_STAGE - ALIGN_STAGE - 1;
+  typedef struct packed {
+    side_t side;
+    logic [LANES-1:0][RANK_W-1:0] skip;
+    logic [RANK_W-1:0] count;
+  } pack_side_t;
 
-  logic [SIDE_STAGES-1:0] side_valid_q;
-  side_t side_q[AT_SYMBOL:SIDE_STAGES-1];
+  localparam int SIDE_STAGES = LLR_STAGE - SYMBOL_STAGE;
+
+  line_addr_t write_addr_q;
+  line_addr_t read_addr_q;
   line_word_t line_write;
   line_word_t line_data;
+  pack_side_t side_q[SIDE_STAGES+1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      side_valid_q <= '0;
       write_addr_q <= '0;
       read_addr_q  <= '0;
     end else begin
-      side_valid_q <= {side_valid_q[SIDE_STAGES-2:0], aligned_valid};
       if (aligned_valid) begin
         write_addr_q <= line_next(write_addr_q);
       end
-      if (side_valid_q[AT_SYMBOL-1]) begin
+      if (pipe_valid_q[pipe_index(SYMBOL_STAGE-1)]) begin
         read_addr_q <= line_next(read_addr_q);
       end
     end
@@ -343,7 +435,7 @@ module fd_demapper
   assign line_write = '{
           block: aligned.base.block,
           side: '{
-              frame: aligned.base.frame,
+              epoch: aligned.base.frame.epoch,
               drop: aligned.base.drop,
               flush: aligned.base.flush,
               commit_done: aligned.base.commit_done,
@@ -362,45 +454,44 @@ module fd_demapper
       .write_enable(aligned_valid),
       .write_addr  (write_addr_q),
       .write_data  (line_write),
-      .read_enable (side_valid_q[AT_SYMBOL-1]),
+      .read_enable (pipe_valid_q[pipe_index(SYMBOL_STAGE-1)]),
       .read_addr   (read_addr_q),
       .read_data   (line_data)
   );
 
-  assign side_q[AT_SYMBOL] = line_data.side;
+  assign side_q[0] = '{side: line_data.side, skip: rank_skip, count: rank_count};
 
   always_ff @(posedge clk) begin
-    for (int stage = AT_SYMBOL + 1; stage < SIDE_STAGES; stage++) begin
-      if (side_valid_q[stage-1]) begin
+    for (int stage = 1; stage <= SIDE_STAGES; stage++) begin
+      if (pipe_valid_q[pipe_index(SYMBOL_STAGE+stage-1)]) begin
         side_q[stage] <= side_q[stage-1];
       end
     end
   end
 
   // LLRs
-
   llr_vec_t llr_x;
   llr_vec_t llr_y;
   logic [COPIES-1:0][1:0] copy_format;
 
   always_comb begin
     for (int copy = 0; copy < COPIES; copy++) begin
-      copy_format[copy] = side_q[AT_SYMBOL].copy[copy].format;
+      copy_format[copy] = side_q[0].side.copy[copy].format;
     end
   end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     fd_demapper_lane u_lane (
-        .clk          (clk),
-        .stage_valid  (side_valid_q[AT_SYMBOL+1:AT_SYMBOL]),
-        .in_symbol_x  (line_data.block.x[lane]),
-        .in_symbol_y  (line_data.block.y[lane]),
-        .in_copy      (side_q[AT_SYMBOL].frame.epoch[lane]),
-        .in_format    (copy_format),
-        .in_gain      (gain),
-        .in_outer_gain(outer_gain),
-        .out_llr_x    (llr_x[lane]),
-        .out_llr_y    (llr_y[lane])
+        .clk        (clk),
+        .stage_valid(pipe_valid_q[pipe_index(LLR_STAGE-1):pipe_index(SYMBOL_STAGE)]),
+        .in_symbol_x(line_data.block.x[lane]),
+        .in_symbol_y(line_data.block.y[lane]),
+        .in_copy    (side_q[0].side.epoch[lane]),
+        .in_format  (copy_format),
+        .in_gain    (gain),
+        .in_level   (level),
+        .out_llr_x  (llr_x[lane]),
+        .out_llr_y  (llr_y[lane])
     );
   end
 
@@ -409,36 +500,38 @@ module fd_demapper
     if (!rst_n) begin
       dm_ctrl_status.commit_done <= 1'b0;
     end else begin
-      dm_ctrl_status.commit_done <= side_valid_q[AT_SYMBOL+1] && side_q[AT_SYMBOL+1].commit_done;
+      dm_ctrl_status.commit_done <= pipe_valid_q[pipe_index(LLR_STAGE-1)] &&
+          side_q[SIDE_STAGES-1].side.commit_done;
     end
   end
 
   // Compaction and packing
   payload_t [LANES-1:0] packed_in;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The frame tag, copies and commit mark were used at earlier stages
-  side_t llr_side;
-  /* verilator lint_on UNUSEDSIGNAL */
+  pack_side_t llr_side;
+  logic llr_valid;
 
-  assign llr_side = side_q[SIDE_STAGES-1];
+  assign llr_side  = side_q[SIDE_STAGES];
+  assign llr_valid = pipe_valid_q[pipe_index(LLR_STAGE)];
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_payload
     assign packed_in[lane] = '{
             x: llr_x[lane],
             y: llr_y[lane],
-            damaged: llr_side.damaged[lane],
-            start: llr_side.start[lane]
+            damaged: llr_side.side.damaged[lane],
+            start: llr_side.side.start[lane]
         };
   end
 
   fd_demapper_pack u_pack (
       .clk            (clk),
       .rst_n          (rst_n),
-      .in_valid       (side_valid_q[SIDE_STAGES-1]),
-      .in_keep        (llr_side.payload),
+      .in_valid       (llr_valid),
+      .in_keep        (llr_side.side.payload),
+      .in_skip        (llr_side.skip),
+      .in_count       (llr_side.count),
       .in_payload     (packed_in),
-      .in_flush       (llr_side.flush),
-      .in_drop        (llr_side.drop),
+      .in_flush       (llr_side.side.flush),
+      .in_drop        (llr_side.side.drop),
       .out_valid      (dm_fec_valid),
       .out_llr        (dm_fec_llr),
       .out_lane_mask  (dm_fec_lane_mask),
@@ -449,9 +542,9 @@ module fd_demapper
   );
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // The parallel mask, PRBS and gain pipelines run in step with the block
+  // The mask, PRBS and noise pipelines run in step with the block, which the checker confirms
   logic unused_valids;
-  assign unused_valids = mask_valid ^ prbs_x_valid ^ prbs_y_valid ^ gain_x_valid ^ gain_y_valid;
+  assign unused_valids = mask_valid ^ prbs_x_valid ^ prbs_y_valid ^ noise_valid[0] ^ noise_valid[1];
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -1,120 +1,203 @@
 // Max-log LLRs of one lane for both polarizations. Each coordinate is
-// multiplied once by the gain of the lane's copy, and the 16QAM sign and
-// amplitude terms are formed from that product and the outer level term.
+// multiplied once by the gain of the lane's copy and its region is found
+// alongside. Every term is then that product times a small factor plus level
+// products c·u·G from the gain stage, and the last stage saturates and places
+// the fields of the format.
 module fd_demapper_lane
   import fd_pkg::*;
   import fd_demapper_pkg::*;
 (
-    input  logic                               clk,
-    input  logic        [1:0]                  stage_valid,
-    input  cplx_t                              in_symbol_x,
-    input  cplx_t                              in_symbol_y,
-    input  logic                               in_copy,
-    input  logic        [1:0][1:0]             in_format,
-    input  logic        [1:0][1:0][GAIN_W-1:0] in_gain,
-    input  logic        [1:0][1:0][GAIN_W+9:0] in_outer_gain,
-    output llr_symbol_t                        out_llr_x,
-    output llr_symbol_t                        out_llr_y
+    input  logic                                        clk,
+    input  logic        [LANE_LAT-1:0]                  stage_valid,
+    input  cplx_t                                       in_symbol_x,
+    input  cplx_t                                       in_symbol_y,
+    input  logic                                        in_copy,
+    input  logic        [         1:0][1:0]             in_format,
+    input  logic        [         1:0][1:0][GAIN_W-1:0] in_gain,
+    input  level_set_t  [         1:0][1:0]             in_level,
+    output llr_symbol_t                                 out_llr_x,
+    output llr_symbol_t                                 out_llr_y
 );
 
   localparam int COMPONENTS = 4;
+  localparam int TERMS = 3;
   localparam int PRODUCT_W = DATA_W + GAIN_W + 1;
-  localparam int TERM_W = PRODUCT_W + 3;
-  localparam int OUTER_LEVEL = 2 * UNIT_16QAM;
+  localparam int TERM_W = 32;
+  localparam int SCALED_W = TERM_W - GAIN_FRAC;
+  localparam int THRESHOLD_16QAM = 2 * UNIT_16QAM;
+  localparam logic signed [TERM_W-1:0] ROUND_HALF = TERM_W'(1 << (GAIN_FRAC - 1));
+
+  typedef logic signed [TERM_W-1:0] term_t;
+  typedef logic signed [SCALED_W-1:0] scaled_t;
 
   typedef struct packed {
     logic signed [PRODUCT_W-1:0] scaled;
-    logic outer;
+    logic [1:0] region;
     logic negative;
   } coordinate_t;
 
-  // Round by the gain fraction and saturate to the LLR width
-  function automatic llr_t llr_value(logic signed [TERM_W-1:0] term);
-    logic signed [TERM_W-1:0] rounded;
-    rounded = (term + TERM_W'(1 << (GAIN_FRAC - 1))) >>> GAIN_FRAC;
-    if (rounded > TERM_W'(2 ** (LLR_W - 1) - 1)) begin
-      return LLR_W'(2 ** (LLR_W - 1) - 1);
-    end else if (rounded < -TERM_W'(2 ** (LLR_W - 1))) begin
-      return LLR_W'(-(2 ** (LLR_W - 1)));
-    end
-    return LLR_W'(rounded);
+  function automatic logic outside(comp_t value, comp_t threshold);
+    return (value > threshold) || (value < -threshold);
+  endfunction
+
+  function automatic llr_t saturate(scaled_t value);
+    if (value > SCALED_W'(2 ** (LLR_W - 1) - 1)) return LLR_W'(2 ** (LLR_W - 1) - 1);
+    if (value < -SCALED_W'(2 ** (LLR_W - 1))) return LLR_W'(-(2 ** (LLR_W - 1)));
+    return LLR_W'(value);
   endfunction
 
   // Stage 1: one product per coordinate, components ordered x.re, x.im, y.re, y.im
-  coordinate_t [COMPONENTS-1:0] coordinate_q;
-  logic [1:0] format_q;
-  logic copy_q;
+  coordinate_t [COMPONENTS-1:0] coordinate_1_q;
+  logic [1:0] format_1_q;
+  logic copy_1_q;
   comp_t [COMPONENTS-1:0] component;
+  logic [1:0] format;
 
   assign component = {in_symbol_y.im, in_symbol_y.re, in_symbol_x.im, in_symbol_x.re};
+  assign format = in_format[in_copy];
 
   always_ff @(posedge clk) begin
     if (stage_valid[0]) begin
       for (int index = 0; index < COMPONENTS; index++) begin
-        coordinate_q[index].scaled <= PRODUCT_W'(component[index]) * $signed(
+        coordinate_1_q[index].scaled <= PRODUCT_W'(component[index]) * $signed(
             {1'b0, in_gain[index/2][in_copy]}
         );
-        coordinate_q[index].outer <= (component[index] > DATA_W'(OUTER_LEVEL))
-            || (component[index] < -DATA_W'(OUTER_LEVEL));
-        coordinate_q[index].negative <= component[index][DATA_W-1];
+        coordinate_1_q[index].negative <= component[index][DATA_W-1];
+        unique case (format)
+          FMT_16QAM: begin
+            coordinate_1_q[index].region <= {
+              1'b0, outside(component[index], DATA_W'(THRESHOLD_16QAM))
+            };
+          end
+          FMT_64QAM: begin
+            if (outside(component[index], DATA_W'(6 * UNIT_64QAM))) begin
+              coordinate_1_q[index].region <= 2'd3;
+            end else if (outside(component[index], DATA_W'(4 * UNIT_64QAM))) begin
+              coordinate_1_q[index].region <= 2'd2;
+            end else if (outside(component[index], DATA_W'(2 * UNIT_64QAM))) begin
+              coordinate_1_q[index].region <= 2'd1;
+            end else begin
+              coordinate_1_q[index].region <= 2'd0;
+            end
+          end
+          default: coordinate_1_q[index].region <= 2'd0;
+        endcase
       end
-      format_q <= in_format[in_copy];
-      copy_q   <= in_copy;
+      format_1_q <= format;
+      copy_1_q   <= in_copy;
     end
   end
 
-  // Stage 2: fields
-  logic [COMPONENTS-1:0][1:0][LLR_W-1:0] field;
+  // Stage 2: terms with the rounding half added, kept above the gain fraction.
+  // Each is at most a three-input sum, or a sum and a folded magnitude (bit 1).
+  scaled_t [COMPONENTS-1:0][TERMS-1:0] term_2_q;
+  logic [1:0] format_2_q;
+  term_t [COMPONENTS-1:0][TERMS-1:0] term;
 
   always_comb begin
     for (int index = 0; index < COMPONENTS; index++) begin
-      logic signed [TERM_W-1:0] product;
-      logic signed [TERM_W-1:0] outer_term;
-      logic signed [TERM_W-1:0] magnitude;
-      logic signed [TERM_W-1:0] sign_term;
-      product = TERM_W'(coordinate_q[index].scaled);
-      outer_term = TERM_W'($signed({1'b0, in_outer_gain[index/2][copy_q]}));
-      magnitude = coordinate_q[index].negative ? -product : product;
-      if (!coordinate_q[index].outer) begin
-        sign_term = product;
-      end else if (coordinate_q[index].negative) begin
-        sign_term = 2 * product + outer_term;
+      level_set_t levels;
+      term_t scaled;
+      term_t sign_product;
+      term_t sign_level;
+      term_t half_level;
+      term_t folded;
+      term_t outer_level;
+      term_t outer_product;
+      logic negative;
+
+      levels   = in_level[index/2][copy_1_q];
+      scaled   = TERM_W'(coordinate_1_q[index].scaled);
+      negative = coordinate_1_q[index].negative;
+
+      // Sign: (r + 1)·P and r·(r + 1)·u·G
+      unique case (coordinate_1_q[index].region)
+        2'd1: begin
+          sign_product = 2 * scaled;
+          sign_level   = TERM_W'(levels[LEVEL_2]);
+        end
+        2'd2: begin
+          sign_product = 3 * scaled;
+          sign_level   = TERM_W'(levels[LEVEL_6]);
+        end
+        2'd3: begin
+          sign_product = 4 * scaled;
+          sign_level   = TERM_W'(levels[LEVEL_12]);
+        end
+        default: begin
+          sign_product = scaled;
+          sign_level   = '0;
+        end
+      endcase
+      term[index][0] = sign_product + (negative ? sign_level : -sign_level) + ROUND_HALF;
+
+      // Magnitude bit 1: sgn(y)·(|y| − h) with h = 2u in 16QAM and 4u in 64QAM
+      half_level = (format_1_q == FMT_64QAM) ? TERM_W'(levels[LEVEL_4]) : TERM_W'(levels[LEVEL_2]);
+      folded = scaled + (negative ? half_level : -half_level);
+      if (format_1_q == FMT_64QAM) begin
+        term[index][1] = (folded[TERM_W-1] ? -folded : folded) - TERM_W'(levels[LEVEL_2])
+            + ROUND_HALF;
       end else begin
-        sign_term = 2 * product - outer_term;
+        term[index][1] = (negative ? folded : -folded) + ROUND_HALF;
       end
-      if (format_q == FMT_16QAM) begin
-        field[index][0] = llr_value(sign_term);
-        field[index][1] = llr_value(outer_term - magnitude);
-      end else begin
-        field[index][0] = llr_value(product);
-        field[index][1] = '0;
-      end
+
+      // Magnitude bit 2 of 64QAM: c·u·G − k·|y|·G by region
+      unique case (coordinate_1_q[index].region)
+        2'd0: begin
+          outer_level   = TERM_W'(levels[LEVEL_6]);
+          outer_product = 2 * scaled;
+        end
+        2'd3: begin
+          outer_level   = TERM_W'(levels[LEVEL_10]);
+          outer_product = 2 * scaled;
+        end
+        default: begin
+          outer_level   = TERM_W'(levels[LEVEL_4]);
+          outer_product = scaled;
+        end
+      endcase
+      term[index][2] = outer_level + (negative ? outer_product : -outer_product) + ROUND_HALF;
     end
   end
 
-  // Field j is label bit j, the in-phase half first
   always_ff @(posedge clk) begin
     if (stage_valid[1]) begin
+      for (int index = 0; index < COMPONENTS; index++) begin
+        for (int field = 0; field < TERMS; field++) begin
+          term_2_q[index][field] <= SCALED_W'(term[index][field] >>> GAIN_FRAC);
+        end
+      end
+      format_2_q <= format_1_q;
+    end
+  end
+
+  // Stage 3: saturation, field j is label bit j with the in-phase half first
+  always_ff @(posedge clk) begin
+    if (stage_valid[2]) begin
       out_llr_x <= '0;
       out_llr_y <= '0;
-      unique case (format_q)
-        FMT_16QAM: begin
-          out_llr_x[0] <= field[0][0];
-          out_llr_x[1] <= field[0][1];
-          out_llr_x[2] <= field[1][0];
-          out_llr_x[3] <= field[1][1];
-          out_llr_y[0] <= field[2][0];
-          out_llr_y[1] <= field[2][1];
-          out_llr_y[2] <= field[3][0];
-          out_llr_y[3] <= field[3][1];
-        end
+      unique case (format_2_q)
         FMT_64QAM: begin
+          for (int field = 0; field < TERMS; field++) begin
+            out_llr_x[field] <= saturate(term_2_q[0][field]);
+            out_llr_x[TERMS+field] <= saturate(term_2_q[1][field]);
+            out_llr_y[field] <= saturate(term_2_q[2][field]);
+            out_llr_y[TERMS+field] <= saturate(term_2_q[3][field]);
+          end
+        end
+        FMT_16QAM: begin
+          for (int field = 0; field < 2; field++) begin
+            out_llr_x[field]   <= saturate(term_2_q[0][field]);
+            out_llr_x[2+field] <= saturate(term_2_q[1][field]);
+            out_llr_y[field]   <= saturate(term_2_q[2][field]);
+            out_llr_y[2+field] <= saturate(term_2_q[3][field]);
+          end
         end
         default: begin
-          out_llr_x[0] <= field[0][0];
-          out_llr_x[1] <= field[1][0];
-          out_llr_y[0] <= field[2][0];
-          out_llr_y[1] <= field[3][0];
+          out_llr_x[0] <= saturate(term_2_q[0][0]);
+          out_llr_x[1] <= saturate(term_2_q[1][0]);
+          out_llr_y[0] <= saturate(term_2_q[2][0]);
+          out_llr_y[1] <= saturate(term_2_q[3][0]);
         end
       endcase
     end

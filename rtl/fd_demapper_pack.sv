@@ -1,32 +1,35 @@
 // Payload compaction and packing. The payload symbols of a block move in one
 // log-depth network from the upper half of a double-width vector down to the
 // packing offset, which compacts them and places them behind the symbols the
-// buffer already holds. The merge stage then sends a full word, or a partial
+// buffer already holds. The ranks come in with the block, so the first stage
+// only adds the offset. The merge stage then sends a full word, or a partial
 // one on a flush, and keeps the rest.
 module fd_demapper_pack
   import fd_pkg::*;
   import fd_demapper_pkg::*;
 (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic                    in_valid,
-    input  logic       [ LANES-1:0] in_keep,
-    input  payload_t   [ LANES-1:0] in_payload,
-    input  logic                    in_flush,
-    input  logic                    in_drop,
-    output logic                    out_valid,
-    output llr_block_t              out_llr,
-    output logic       [ LANES-1:0] out_lane_mask,
-    output logic                    out_frame_start,
-    output logic       [LANE_W-1:0] out_start_lane,
-    output logic                    out_damaged,
-    output logic                    out_frame_pulse
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic                                in_valid,
+    input  logic       [ LANES-1:0]             in_keep,
+    input  logic       [ LANES-1:0][RANK_W-1:0] in_skip,
+    input  logic       [RANK_W-1:0]             in_count,
+    input  payload_t   [ LANES-1:0]             in_payload,
+    input  logic                                in_flush,
+    input  logic                                in_drop,
+    output logic                                out_valid,
+    output llr_block_t                          out_llr,
+    output logic       [ LANES-1:0]             out_lane_mask,
+    output logic                                out_frame_start,
+    output logic       [LANE_W-1:0]             out_start_lane,
+    output logic                                out_damaged,
+    output logic                                out_frame_pulse
 );
 
   localparam int SPAN = 2 * LANES;
   localparam int LEVELS = LANE_W + 1;
   localparam int FIRST_LEVELS = (LEVELS + 1) / 2;
-  localparam int COUNT_W = LANE_W + 1;
+  localparam int COUNT_W = RANK_W;
   localparam int MOVE_W = LANE_W + 1;
 
   typedef struct packed {
@@ -49,32 +52,24 @@ module fd_demapper_pack
     return moved;
   endfunction
 
-  // Stage 1: counts, packing offset and move distances
+  // Stage 1: packing offset and move distances. Lane l starts at LANES + l and
+  // moves down by LANES - offset plus the non-payload lanes before it.
   logic [2:0] valid_q;
   logic [LANE_W-1:0] offset_q;
-  logic [LANES-1:0][COUNT_W-1:0] prefix;
+  logic [MOVE_W-1:0] back_q;
   item_t [SPAN-1:0] items_1;
   item_t [SPAN-1:0] items_1_q;
   logic [LANE_W-1:0] offset_1_q;
   logic [COUNT_W-1:0] count_1_q;
   logic flush_1_q;
   logic drop_1_q;
+  logic [LANE_W-1:0] offset_next;
   /* verilator lint_off UNUSEDSIGNAL */
   // A full word leaves, so the offset wraps modulo LANES
   logic [COUNT_W-1:0] filled;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      prefix[lane] = COUNT_W'(in_keep[lane]);
-    end
-    for (int level = 0; level < LANE_W; level++) begin
-      for (int lane = LANES - 1; lane >= (1 << level); lane--) begin
-        prefix[lane] = prefix[lane] + prefix[lane-(1<<level)];
-      end
-    end
-
-    // Lane l starts at LANES + l and ends at offset + rank
     for (int position = 0; position < LANES; position++) begin
       items_1[position].keep = 1'b0;
       items_1[position].move = '0;
@@ -82,22 +77,24 @@ module fd_demapper_pack
     end
     for (int lane = 0; lane < LANES; lane++) begin
       items_1[LANES+lane].keep = in_keep[lane];
-      items_1[LANES+lane].move = MOVE_W'(LANES) - MOVE_W'(offset_q) + MOVE_W'(lane)
-          - (prefix[lane] - COUNT_W'(in_keep[lane]));
+      items_1[LANES+lane].move = back_q + MOVE_W'(in_skip[lane]);
       items_1[LANES+lane].payload = in_payload[lane];
     end
   end
 
-  assign filled = COUNT_W'(offset_q) + prefix[LANES-1];
+  assign filled = COUNT_W'(offset_q) + in_count;
+  assign offset_next = in_flush ? '0 : filled[LANE_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q  <= '0;
       offset_q <= '0;
+      back_q   <= MOVE_W'(LANES);
     end else begin
       valid_q <= {valid_q[1:0], in_valid};
       if (in_valid) begin
-        offset_q <= in_flush ? '0 : filled[LANE_W-1:0];
+        offset_q <= offset_next;
+        back_q   <= MOVE_W'(LANES) - MOVE_W'(offset_next);
       end
     end
   end
@@ -106,7 +103,7 @@ module fd_demapper_pack
     if (in_valid) begin
       items_1_q  <= items_1;
       offset_1_q <= offset_q;
-      count_1_q  <= prefix[LANES-1];
+      count_1_q  <= in_count;
       flush_1_q  <= in_flush;
       drop_1_q   <= in_drop;
     end

@@ -11,9 +11,29 @@ package fd_demapper_pkg;
   localparam int GAIN_W = 16;
   localparam int GAIN_FRAC = 20;
   localparam int MANTISSA_W = 8;
+  localparam int POSITION_W = $clog2(NOISE_W);
+  localparam int VALUE_W = 21;
+  localparam int LEVEL_W = 27;
   localparam int PILOTS_MAX = (LANES + SPACING_MIN - 1) / SPACING_MIN;
   localparam int PILOT_COUNT_W = $clog2(PILOTS_MAX + 1);
+  localparam int RANK_W = LANE_W + 1;
   localparam logic [NOISE_W-1:0] NOISE_RESET = NOISE_W'(16384);
+
+  // Pipeline depths
+  localparam int NOISE_LAT = 11;
+  localparam int GAIN_LAT = 4;
+  localparam int RANK_LAT = 4;
+  localparam int LANE_LAT = 3;
+
+  // Level products u·G, in units of u: 2, 4, 6, 10 and 12
+  localparam int LEVEL_PRODUCTS = 5;
+  localparam int LEVEL_2 = 0;
+  localparam int LEVEL_4 = 1;
+  localparam int LEVEL_6 = 2;
+  localparam int LEVEL_10 = 3;
+  localparam int LEVEL_12 = 4;
+
+  typedef logic [LEVEL_PRODUCTS-1:0][LEVEL_W-1:0] level_set_t;
 
   // One packed payload symbol
   typedef struct packed {
@@ -33,6 +53,13 @@ package fd_demapper_pkg;
   function automatic logic [RECIP_W-1:0] recip_rounded(int divisor);
     if (divisor == 0) return '0;
     return RECIP_W'((131072 + divisor) / (2 * divisor));
+  endfunction
+
+  // Grid unit of a format, code 3 counts as QPSK
+  function automatic int grid_unit(logic [1:0] format);
+    if (format == FMT_16QAM) return UNIT_16QAM;
+    if (format == FMT_64QAM) return UNIT_64QAM;
+    return UNIT_QPSK;
   endfunction
 
 endpackage

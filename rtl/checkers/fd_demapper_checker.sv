@@ -7,6 +7,8 @@ module fd_demapper_checker
     input logic                           rst_n,
     input logic                           pilot_valid,
     input logic       [PILOT_COUNT_W-1:0] pilot_count,
+    input logic       [              1:0] noise_valid,
+    input logic                           control_valid,
     input logic                           dm_fec_valid,
     input llr_block_t                     dm_fec_llr,
     input logic       [        LANES-1:0] dm_fec_lane_mask,
@@ -46,6 +48,10 @@ module fd_demapper_checker
       !pilot_valid || (pilot_count <= PILOT_COUNT_W'(PILOTS_MAX)));
   /* verilator lint_on CMPCONST */
 
+  // Both noise pipelines deliver in step with the control line
+  a_noise_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) noise_valid == {2{control_valid}});
+
   // Known outputs
   a_word_known :
   assert property (@(posedge clk) disable iff (!rst_n) !dm_fec_valid || !$isunknown(
@@ -63,8 +69,10 @@ endmodule
 bind fd_demapper fd_demapper_checker u_fd_demapper_checker (
     .clk               (clk),
     .rst_n             (rst_n),
-    .pilot_valid       (aligned_valid),
-    .pilot_count       (u_noise_x.count),
+    .pilot_valid       (u_noise_x.valid_q[3]),
+    .pilot_count       (u_noise_x.pilot_count),
+    .noise_valid       (noise_valid),
+    .control_valid     (control_valid),
     .dm_fec_valid      (dm_fec_valid),
     .dm_fec_llr        (dm_fec_llr),
     .dm_fec_lane_mask  (dm_fec_lane_mask),
