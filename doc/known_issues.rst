@@ -14,7 +14,6 @@ Item                                      Reason
 Blind phase search, ML stages, slips      Second release. Carrier recovery runs the pilot stage only, and
                                           the slip status bits stay 0. The delay line and every loop
                                           delay are already sized for them.
-DP-64QAM demapping                        Second release. The LLR fields are laid out for it.
 Frequency search                          Second release. The search fields of the FOE registers are
                                           ignored and ``search_done`` stays 0.
 Dispersion scan                           Second release. ``scan_done`` and ``scan_beta`` stay 0.
@@ -145,19 +144,18 @@ Fixed-latency alignment without checks       The lock and sideband shifts beside
 Unreset control flops                        ``drop_bits_q`` in the timing loop and ``lock_compact_q``
                                              in carrier recovery are not reset. Their X values are masked
                                              by a warm-up flag.
-Pure delays in flops                         Two delays of nine stages (carrier reference sideband,
-                                             demapper noise copy) and the equalizer's nine-stage
-                                             sideband sit in flops, over the eight-stage rule.
-Stages over the clock budget (estimates)     Prefix counts over 128 lanes in compaction, packing and
-                                             phase interpolation (about 3 to 3.5 ns), the frame mask
-                                             ladder, the tap update loop, the flywheel's lane search,
-                                             the 256-entry trig lookup with a 16-bit add in front of it,
-                                             the demapper noise stages, the repacker occupancy loop,
-                                             the feedback reads in FOE and TR, the coefficient
-                                             generator's setup multiply, and three-level add, round and
-                                             saturate stages in the butterfly, carrier rotation and
-                                             Farrow output. No STA has been run, so these are estimates
-                                             from the stage rules.
+Pure delays in flops                         The carrier reference sideband and the equalizer sideband,
+                                             both nine stages, sit in flops, over the eight-stage rule.
+Stages over the clock budget (estimates)     Prefix counts over 128 lanes in the shared compaction
+                                             module and in phase interpolation (about 3 to 3.5 ns), the
+                                             frame mask ladder, the tap update loop, the flywheel's lane
+                                             search, the 256-entry trig lookup with a 16-bit add in front
+                                             of it, the repacker occupancy loop, the feedback reads in
+                                             FOE and TR, the coefficient generator's setup multiply, and
+                                             three-level add, round and saturate stages in the butterfly,
+                                             carrier rotation and Farrow output. No STA has been run, so
+                                             these are estimates from the stage rules. The demapper
+                                             follows the stage rules by the same estimate.
 Frequency error clips at LANES = 16 and 8    The pilot frequency error is a 24-bit value scaled by
                                              2^(15 − log2 LANES). With S ≥ LANES it saturates above
                                              about 10 MHz of residual offset at LANES = 16 and 5 MHz at
