@@ -47,8 +47,12 @@ package fd_pkg;
   localparam int WINDOW_N_MAX = 15;
   localparam int ML_STAGES_MAX = 2;
   localparam int HALO_MAX = (1 + ML_STAGES_MAX) * WINDOW_N_MAX;
-  localparam int CPR_LOOKAHEAD_SYMBOLS = (AVG_M_MAX + 2) * SPACING_MAX + 3 * WINDOW_N_MAX;
-  localparam int CPR_LOOKAHEAD_BLOCKS = (CPR_LOOKAHEAD_SYMBOLS + LANES - 1) / LANES + 1;
+  // The longest reference interval, at the end of a frame, is S + 15
+  localparam int CPR_INTERVAL_MAX = SPACING_MAX + 15;
+  localparam int CPR_FRONT_BLOCKS = ((AVG_M_MAX + 1) * SPACING_MAX + 15 + LANES - 1) / LANES;
+  localparam int CPR_HALO_BLOCKS = (HALO_MAX + LANES - 1) / LANES;
+  localparam int CPR_BACK_BLOCKS = (CPR_INTERVAL_MAX + LANES - 1) / LANES;
+  localparam int CPR_LOOKAHEAD_BLOCKS = CPR_FRONT_BLOCKS + CPR_HALO_BLOCKS + CPR_BACK_BLOCKS;
   localparam int CPR_REFS_MAX = (LANES + 15) / 16 + 1;
 
   // Frame synchronizer window
@@ -61,7 +65,7 @@ package fd_pkg;
   localparam int LAT_EQ = 24;
   localparam int LAT_FOE = 12;
   localparam int LAT_FS = 16;
-  localparam int LAT_CPR = 48;
+  localparam int LAT_CPR = 128;
   localparam int LAT_DM = 24;
 
   // Feedback delays in valid blocks of the path they close

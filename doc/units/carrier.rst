@@ -15,9 +15,8 @@ corrected before the symbols leave.
 
 Each block waits in a delay line until the references after it are known,
 so block ``n`` leaves the unit when block ``n + K`` has been processed, with
-``K = CPR_LOOKAHEAD_BLOCKS`` (6, 36 and 71 at LANES = 128, 16 and 8). The
-look-ahead covers (M + 2)·S + 3N symbols, as the section on the look-ahead
-below explains.
+``K = CPR_LOOKAHEAD_BLOCKS`` (7, 37 and 74 at LANES = 128, 16 and 8), as
+the section on the look-ahead below explains.
 
 The phase search runs on every locked block in this release. There is no
 pilot-only setting, so ``window_n = 0``, ``ml_stages = 0`` is the smallest
@@ -201,9 +200,13 @@ window's N and shape taken from lane ``i``::
 
 The triangular window equals two cascaded rectangles of N + 1 symbols, so
 its weights run 1, 2 … N + 1 … 2, 1 and add up to (N + 1)². Windows cross
-block boundaries freely. A symbol outside the lock interval of ``i`` counts
-as ``x(k) = 0``, and so does a symbol position before the first valid block
-after reset. Unlocked blocks are not searched.
+block boundaries freely. Every lane of an unlocked block counts as
+``x(k) = 0``, and so does a lane position before the first valid block after
+reset, so a window never reaches into the symbols of an unlocked block.
+Unlocked blocks are not searched, but they keep their place in the lane
+stream. At LANES = 8 a single unlocked block is shorter than the largest
+half-width, so a window at the start of a lock interval can reach the last
+symbols of the previous interval, which then count with their own values.
 
 Phase search
 ------------
@@ -216,9 +219,18 @@ the even indices only, so its angles are 0x0000, 0x0800, 0x1000, 0x1800,
 evenly from −π/4, which is all the search needs for square grids.
 
 Each test rotation is a multiply by constants. With ``a = |θ_j| / 1024``
-the constants are ``C_j = CT[a]`` and ``S_j = ± CT[8 − a]`` (the sign of
-``θ_j``), where ``CT`` = 256, 255, 251, 245, 237, 226, 213, 198, 181 for
-``a = 0 … 8`` is ``round(256 · cos(a · π/32))``.
+the constants are ``C_j = CT[a]`` and ``S_j = ST[a]`` with the sign of
+``θ_j``:
+
+=====  ===  ===  ===  ===  ===  ===  ===  ===  ===
+a      0    1    2    3    4    5    6    7    8
+=====  ===  ===  ===  ===  ===  ===  ===  ===  ===
+CT     256  255  251  245  237  226  213  198  181
+ST     0    25   50   74   98   121  142  162  181
+=====  ===  ===  ===  ===  ===  ===  ===  ===  ===
+
+which are ``round(256 · cos(a · π/32))`` and ``round(256 · sin(a ·
+π/32))``.
 
 For every symbol ``k`` and angle ``j``, in reduced precision::
 
@@ -463,43 +475,42 @@ never output.
 Look-ahead
 ~~~~~~~~~~
 
-The output of symbol ``i`` waits for the check at the next reference ``Q``,
-which is at most S symbols later away from the header (S + 15 at the end of
-a frame, where the header's references that follow are 16 apart). The
-offset at ``Q`` comes from the second ML stage, whose window reaches
-``Q + N`` and needs the first stage up to ``Q + 2N`` and the search up to
-``Q + 3N``. The pilot phase there needs the reference after it and, for the
-average, M more references beyond that one. Symbol ``i`` therefore needs
-the references up to (M + 2)·S + 3N symbols after it, 557 at S = 128, M =
-2, N = 15, and ``K = ceil(557 / LANES) + 1`` blocks hold that with one
-block to spare for the lane position of ``i`` in its block.
+The front of the symbol path reads block ``m − K_f`` when block ``m`` has
+pushed its reference phases, and the back releases block ``m − K``. The
+look-ahead is the sum of three parts, each rounded up to whole blocks:
 
-The front of the symbol path reads block ``m − K_f`` and the back releases
-block ``m − K``, ``K_b = K − K_f`` blocks later. The two parts share the
-look-ahead:
+=====================  =============================  ===================
+Part                   Symbols                        Blocks (128, 16, 8)
+=====================  =============================  ===================
+``CPR_FRONT_BLOCKS``   (M + 1)·S + 15                 4, 25, 50
+``CPR_HALO_BLOCKS``    (1 + stages)·N = 45            1, 3, 6
+``CPR_BACK_BLOCKS``    S + 15 (``CPR_INTERVAL_MAX``)  2, 9, 18
+=====================  =============================  ===================
 
-* the back needs the front's counts up to the reference after every symbol
-  of its block, plus the 45-lane lag of the window steps, so ``K_b · LANES ≥
-  S + 15 + 45``;
-* the front needs the references up to ``(M + 1)·S`` symbols after every
-  symbol of its block, so ``K_f · LANES ≥ (M + 1)·S``.
+with the largest S, M, N and stages. The front part covers the pilot phase
+of every symbol of the front's block: the reference after the symbol is at
+most S + 15 symbols away (the last pilot of a frame and the first header
+group of the next), and its average needs M more references. The halo part
+is the lag of the three window steps, after which a front block is
+complete. The back part holds every symbol until the reference after it
+has been checked, which is at most S + 15 symbols later.
 
-At S = 128 and M = 2 this gives ``K_b`` = 2, 12 and 24 blocks and ``K_f`` = 3,
-24 and 48 blocks at LANES = 128, 16 and 8. At LANES = 8 the sum is 72,
-one block more than ``K`` = 71, because the split costs a rounding to whole
-blocks twice. The S + 15 interval occurs only at the end of a frame, where
-the references after it are 16 symbols apart and the front's reach is much
-shorter, so the combined need stays within 71 blocks, but a fixed split
-cannot use that. ``K`` at LANES = 8 is therefore expected to grow by one
-block, which lengthens the loop delays through carrier recovery at that
-size. The checker asserts both conditions from the phase queue and the
-correction line.
+The three parts replace the (M + 2)·S + 3N symbols of the first landing,
+which assumed one read point. The complete pipeline needs two read points
+and more cycles than planned, so ``CPR_LOOKAHEAD_BLOCKS`` grew from 6, 36
+and 71 blocks and ``LAT_CPR`` from 48 to 128 cycles, and every loop delay
+through carrier recovery (``DELAY_CPR_PATH``, ``DELAY_EQ_LONG``,
+``DELAY_FREQ``) grew with them. The checker asserts that a block finds its
+references in the phase queue and its checks in the correction line when
+it is read.
 
 Latency
 -------
 
 Block ``m − K`` appears on ``cpr_dm_valid`` a fixed number of cycles after
-block ``m`` enters, and its two feedback results at their own fixed offsets.
+block ``m`` enters, together with its decision error and slip status. The
+frequency error of a block leaves from the front, ``K − K_f`` blocks
+earlier than its output block.
 
 ==============================  =====
 Path                            Cycles
@@ -509,10 +520,11 @@ Input to ``cpr_foe_freq``       30
 Input to ``cpr_eq_error``       38
 ==============================  =====
 
-These are the figures of the pilot stage and stay until the search, ML
-stages and slip correction land in the RTL, with the figures of the complete
-pipeline. Every figure is the same at every build size and within
-``LAT_CPR``.
+The table holds the figures of the pilot stage alone, which is what the
+RTL builds until the search, ML stages and slip correction are connected.
+The complete pipeline is estimated at about 122 cycles from input to
+output, within ``LAT_CPR`` = 128. Every figure is the same at every build
+size.
 
 Reset
 -----
