@@ -38,7 +38,10 @@ int fd_set_lanes(int lanes) {
 
 /* Constants that follow LANES, as in fd_pkg */
 int fd_cpr_lookahead_blocks(void) {
-  return (FD_CPR_LOOKAHEAD_SYMBOLS + fd_lanes - 1) / fd_lanes + 1;
+  int front = (FD_CPR_FRONT_SYMBOLS + fd_lanes - 1) / fd_lanes;
+  int halo = (FD_HALO_MAX + fd_lanes - 1) / fd_lanes;
+  int back = (FD_CPR_INTERVAL_MAX + fd_lanes - 1) / fd_lanes;
+  return front + halo + back;
 }
 
 int fd_cpr_refs_max(void) { return (fd_lanes + 15) / 16 + 1; }

@@ -54,7 +54,9 @@ int fd_set_lanes(int lanes);
 #define FD_WINDOW_N_MAX 15
 #define FD_ML_STAGES_MAX 2
 #define FD_HALO_MAX ((1 + FD_ML_STAGES_MAX) * FD_WINDOW_N_MAX)
-#define FD_CPR_LOOKAHEAD_SYMBOLS ((FD_AVG_M_MAX + 2) * FD_SPACING_MAX + 3 * FD_WINDOW_N_MAX)
+/* The longest reference interval, at the end of a frame, is S + 15 */
+#define FD_CPR_INTERVAL_MAX (FD_SPACING_MAX + 15)
+#define FD_CPR_FRONT_SYMBOLS ((FD_AVG_M_MAX + 1) * FD_SPACING_MAX + 15)
 
 /* Latency budgets in cycles */
 #define FD_LAT_FE 12
@@ -63,7 +65,7 @@ int fd_set_lanes(int lanes);
 #define FD_LAT_EQ 24
 #define FD_LAT_FOE 12
 #define FD_LAT_FS 16
-#define FD_LAT_CPR 48
+#define FD_LAT_CPR 128
 #define FD_LAT_DM 24
 
 /* Feedback delays in valid blocks */

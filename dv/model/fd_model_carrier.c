@@ -52,17 +52,12 @@ static fd_cpr_lane_t *cpr_lane(fd_carrier_state_t *state, int64_t k) {
   return &state->lane[k & (FD_CPR_STREAM - 1)];
 }
 
-/* Whether lane k belongs to the lock interval of lane i; a lane not received yet must lie
- * beyond the end of an interval that has closed */
-static int cpr_in_interval(fd_carrier_state_t *state, int64_t i, int64_t k) {
-  int interval = cpr_lane(state, i)->interval;
+/* Whether lane k counts in a window: a lane of an unlocked block or before the first block
+ * after reset counts as zero, a lane of another lock interval counts with its values */
+static int cpr_in_window(fd_carrier_state_t *state, int64_t k) {
   if (k < 0) return 0;
-  if (k >= state->lane_total) {
-    if (interval > state->closed_interval)
-      fd_model_error("carrier look-ahead misses lane %lld", (long long)k);
-    return 0;
-  }
-  return cpr_lane(state, k)->interval == interval;
+  if (k >= state->lane_total) fd_model_error("carrier look-ahead misses lane %lld", (long long)k);
+  return cpr_lane(state, k)->interval >= 0;
 }
 
 /* Phase of reference id once its neighbours are known */
@@ -256,7 +251,7 @@ static void cpr_search(fd_carrier_state_t *state, int64_t i) {
   for (int64_t k = i - n; k <= i + n; k++) {
     fd_cpr_lane_t *lane;
     int64_t weight;
-    if (!cpr_in_interval(state, i, k)) continue;
+    if (!cpr_in_window(state, k)) continue;
     cpr_metric(state, k);
     lane = cpr_lane(state, k);
     weight = cpr_weight(centre, k - i);
@@ -306,7 +301,7 @@ static void cpr_ml(fd_carrier_state_t *state, int64_t i, int stage) {
   for (int64_t k = i - n; k <= i + n; k++) {
     fd_cpr_lane_t *lane;
     int64_t weight;
-    if (!cpr_in_interval(state, i, k)) continue;
+    if (!cpr_in_window(state, k)) continue;
     if (stage == 2) cpr_ml(state, k, 1);
     cpr_symbol_phase(state, k);
     lane = cpr_lane(state, k);
