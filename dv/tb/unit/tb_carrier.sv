@@ -188,6 +188,18 @@ module tb_carrier;
   int burst_high;
   int burst_inside;
   int burst_outside;
+  // hard-decision errors and quarter-turn runs of the accuracy measurement
+  bit measure_on;
+  int measure_format;
+  longint measure_bits;
+  longint measure_errors;
+  real run_window[2][16][2];
+  int run_fill[2];
+  int run_length[2];
+  bit run_pilot[2];
+  int run_longest;
+  int runs_over_pilot;
+  int measure_spacing;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -295,6 +307,8 @@ module tb_carrier;
         out_frame_tag = frame_tag_t'(out_frame);
         if (burst_check_on && out_frame_tag.lock)
           burst_check(item.tag.seq, symbol_block_t'(out_bits));
+        if (measure_on && out_frame_tag.lock && run_at[item.tag.seq] > steady_needed)
+          measure_block(item.tag.seq, symbol_block_t'(out_bits));
         block_queue.push_back(item);
         error = error_fb_t'(out_error);
         freq  = freq_fb_t'(out_freq);
@@ -391,6 +405,79 @@ module tb_carrier;
             check(0, $sformatf("index %0d of pol %0d turned by %f outside the burst window %0d to %0d",
                                index, p, angle, burst_low, burst_high));
           end
+        end
+      end
+    end
+  endfunction
+
+  // Bit errors of one coordinate decided on the grid of a format, Gray labels per dimension
+  function automatic int coordinate_errors(input int value, input int sent, input int format);
+    int unit;
+    int levels;
+    int decided;
+    int index_decided;
+    int index_sent;
+    int gray_decided;
+    int gray_sent;
+    unit = format == FORMAT_16QAM ? 229 : format == FORMAT_64QAM ? 112 : 512;
+    levels = format == FORMAT_16QAM ? 4 : format == FORMAT_64QAM ? 8 : 2;
+    decided = int'($floor(real'(value) / real'(2 * unit)));
+    if (decided < -levels / 2) decided = -levels / 2;
+    if (decided > levels / 2 - 1) decided = levels / 2 - 1;
+    index_decided = decided + levels / 2;
+    index_sent = (sent / unit + levels - 1) / 2;
+    gray_decided = index_decided ^ (index_decided >> 1);
+    gray_sent = index_sent ^ (index_sent >> 1);
+    return $countones(gray_decided ^ gray_sent);
+  endfunction
+
+  // Payload bit errors, and runs of symbols turned by a quarter from 16-symbol sliding sums
+  function automatic void measure_block(input logic [SEQ_W-1:0] seq, input symbol_block_t block);
+    int index0;
+    index0 = fdb_gen_tx_index(int'(seq));
+    for (int l = 0; l < LANES; l++) begin
+      int index;
+      bit pilot;
+      index = (index0 + l) % FRAME_LEN;
+      pilot = index >= HEADER_LEN && (index - HEADER_LEN) % measure_spacing == 0;
+      for (int p = 0; p < 2; p++) begin
+        int z_re;
+        int z_im;
+        int t_re;
+        int t_im;
+        real sum_re;
+        real sum_im;
+        real angle;
+        int slot;
+        z_re = p == 0 ? int'(block.x[l].re) : int'(block.y[l].re);
+        z_im = p == 0 ? int'(block.x[l].im) : int'(block.y[l].im);
+        t_re = fdb_gen_tx(int'(seq), p, l, 0);
+        t_im = fdb_gen_tx(int'(seq), p, l, 1);
+        if (index >= HEADER_LEN && !pilot) begin
+          measure_errors += longint'(coordinate_errors(z_re, t_re, measure_format))
+              + longint'(coordinate_errors(z_im, t_im, measure_format));
+          measure_bits += measure_format == FORMAT_64QAM ? 6 : measure_format == FORMAT_16QAM ? 4 : 2;
+        end
+        slot = run_fill[p] % 16;
+        run_window[p][slot][0] = real'(z_re) * real'(t_re) + real'(z_im) * real'(t_im);
+        run_window[p][slot][1] = real'(z_im) * real'(t_re) - real'(z_re) * real'(t_im);
+        run_fill[p]++;
+        if (run_fill[p] < 16) continue;
+        sum_re = 0.0;
+        sum_im = 0.0;
+        for (int k = 0; k < 16; k++) begin
+          sum_re += run_window[p][k][0];
+          sum_im += run_window[p][k][1];
+        end
+        angle = $atan2(sum_im, sum_re) / TWO_PI;
+        if (angle > 0.125 || angle < -0.125) begin
+          run_length[p]++;
+          if (pilot) run_pilot[p] = 1'b1;
+        end else if (run_length[p] > 0) begin
+          if (run_length[p] > run_longest) run_longest = run_length[p];
+          if (run_pilot[p]) runs_over_pilot++;
+          run_length[p] = 0;
+          run_pilot[p] = 1'b0;
         end
       end
     end
@@ -743,6 +830,49 @@ module tb_carrier;
     end
   endtask
 
+  // Short accuracy and slip measurement at 1 dB above the AWGN threshold of BER 2e-2, so a
+  // bit error ratio above 2e-2 means more than 1 dB of penalty. DP-64QAM has two 100 kHz
+  // lasers at 42.67 GBd and DP-16QAM a linewidth-symbol-time product of 1e-4.
+  task automatic measure(input int format, input real snr_db, input real linewidth_product,
+                         input int symbols);
+    frame_cfg_t cfg;
+    real energy;
+    real noise_rms;
+    real ber;
+    energy = format == FORMAT_64QAM ? 2.0 * 21.0 * 112.0 * 112.0 : 2.0 * 5.0 * 229.0 * 229.0;
+    noise_rms = $sqrt(energy / (2.0 * (10.0 ** (snr_db / 10.0))));
+    fdb_gen_channel(0, noise_rms, 1.0, 0, 0, 0);
+    fdb_gen_phase(0.1, 0.0, $sqrt(TWO_PI * linewidth_product) / TWO_PI);
+    injected_freq = 0.0;
+    search = '{window_n: 15, ml_stages: 2, bps_16: 1'b1, triangular: 1'b0};
+    cfg = make_cfg(format, 32, 1);
+    set_bound(cfg);
+    measure_format = format;
+    measure_spacing = 32;
+    measure_bits = 0;
+    measure_errors = 0;
+    relock_at($urandom_range(0, FRAME_LEN - 1), cfg);
+    measure_on = 1'b1;
+    run_blocks(symbols / LANES + steady_needed + CPR_LOOKAHEAD_BLOCKS);
+    measure_on = 1'b0;
+    ber = real'(measure_errors) / real'(measure_bits);
+    $display("tb_carrier: format %0d at %.2f dB, %0d bits, bit error ratio %e (bound 2e-2)", format,
+             snr_db, measure_bits, ber);
+    check(measure_bits > 0 && ber <= 0.02, $sformatf("format %0d: bit error ratio %e above 2e-2", format, ber));
+  endtask
+
+  task automatic test_targets();
+    phase_check_on = 1'b0;
+    idle_percent = 5;
+    run_longest = 0;
+    runs_over_pilot = 0;
+    measure(FORMAT_64QAM, 18.43 + 1.0, 2.0 * 100.0e3 / 42.67e9, 1 << 17);
+    measure(FORMAT_16QAM, 12.71 + 1.0, 1.0e-4, 1 << 17);
+    $display("tb_carrier: longest quarter-turn run %0d symbols, %0d runs over a pilot", run_longest,
+             runs_over_pilot);
+    check(run_longest <= 32 && runs_over_pilot == 0, "a quarter-turn run outlasts one pilot interval");
+  endtask
+
   initial begin
     #(2 * WATCHDOG_CYCLES);
     $display("%0d passed, %0d failed", passed, failed + 1);
@@ -774,6 +904,10 @@ module tb_carrier;
     report_limit = 10;
     slips_seen = 0;
     burst_check_on = 1'b0;
+    measure_on = 1'b0;
+    run_fill = '{0, 0};
+    run_length = '{0, 0};
+    run_pilot = '{1'b0, 1'b0};
     phase_check_on = 1'b1;
     burst_inside = 0;
     burst_outside = 0;
@@ -805,6 +939,7 @@ module tb_carrier;
       "slip": test_slip();
       "dr11": test_dr11();
       "wiener": test_wiener();
+      "targets": test_targets();
       default: check(0, $sformatf("unknown test %s", only));
     endcase
     lock_now = 1'b0;
