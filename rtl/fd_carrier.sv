@@ -28,15 +28,14 @@ module fd_carrier
 );
 
   localparam int COPIES = 2;
-  localparam int MASK_LAT = 5;
-  localparam int REFS_LAT = 18;
   localparam int SYMBOL_READ_STAGE = 8;
   localparam int OUTPUT_STAGE = 10;
   localparam int LAST_STAGE = 13;
   localparam int LANE_FIRST_STAGE = 3;
   localparam int FREQ_STAGE = 5;
-  // Writes happen MASK_LAT after entry and the last read REFS_LAT + SYMBOL_READ_STAGE after that
-  localparam int LINE_DEPTH = CPR_LOOKAHEAD_BLOCKS + REFS_LAT + SYMBOL_READ_STAGE;
+  // A block is written MASK_LAT after entry and its symbols are read REFS_LAT +
+  // SYMBOL_READ_STAGE cycles after block m + K is written, plus one spare entry
+  localparam int LINE_DEPTH = CPR_LOOKAHEAD_BLOCKS + REFS_LAT + SYMBOL_READ_STAGE + 1;
   localparam int LINE_ADDR_W = $clog2(LINE_DEPTH);
   localparam int LOOKAHEAD_W = $clog2(CPR_LOOKAHEAD_BLOCKS + 1);
 

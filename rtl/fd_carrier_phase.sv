@@ -30,7 +30,6 @@ module fd_carrier_phase
   localparam int GROUP_W = PAIR_W + 2;
   localparam int TOTAL_W = PAIR_W + $clog2(SEGMENTS + 1);
   localparam int FREQ_W = 24;
-  localparam int FREQ_SHIFT = 15 - LANE_W;
   localparam int SCALED_W = TOTAL_W + FREQ_SHIFT;
   localparam int TABLE_SIZE = 1 << GAP_W;
 

@@ -1,4 +1,6 @@
 // Carrier recovery types and sizes
+// Some constants serve only one build size or a stage still being built, so unused ones are not flagged.
+/* verilator lint_off UNUSEDPARAM */
 package fd_carrier_pkg;
   import fd_pkg::*;
 
@@ -11,6 +13,47 @@ package fd_carrier_pkg;
   localparam int WEIGHT_W = 17;
   localparam int HISTORY_LANES = 15;
   localparam int REF_HISTORY = 2 * AVG_M_MAX;
+
+  // Latencies of the reference path and the modules it instantiates
+  localparam int MASK_LAT = 5;
+  localparam int COMPACT_LAT = 3;
+  localparam int REFS_LAT = 3 + COMPACT_LAT + 3 + CORDIC_LAT + 1;
+  localparam int SIDE_DEPTH = CORDIC_LAT + 2;
+  localparam int SIDE_ADDR_W = $clog2(SIDE_DEPTH);
+
+  // Frequency error scale, the same at every build size
+  localparam int FREQ_SHIFT = 8;
+
+  // Windows, the prefix stages of the largest build at every size
+  localparam int WINDOW_N_W = 4;
+  localparam int WINDOW_PREFIX_STAGES = ($clog2(128 + 2 * WINDOW_N_MAX) + 1) / 2;
+  localparam int WINDOW_LAT = 2 * WINDOW_PREFIX_STAGES + 3;
+
+  // Phase search
+  localparam int TEST_ANGLES = 16;
+  localparam int REDUCED_W = 9;
+  localparam int TEST_W = 10;
+  localparam int LEVEL_W = 3;
+  localparam int METRIC_W = 13;
+  localparam int METRIC_SUM_W = 21;
+  localparam int SEARCH_LAT = 5;
+  localparam int SELECT_LAT = 2;
+  localparam int TEST_ANGLE_W = $clog2(TEST_ANGLES);
+
+  // Grid units of the search, UNIT_* / 8 rounded
+  localparam int REDUCED_UNIT_QPSK = 64;
+  localparam int REDUCED_UNIT_16QAM = 29;
+  localparam int REDUCED_UNIT_64QAM = 14;
+
+  // ML stages
+  localparam int ML_PRODUCT_W = 16;
+  localparam int ML_SUM_W = 24;
+  localparam int ML_PRODUCT_LAT = 2;
+
+  // Unwrapping, scan stages of the largest build at every size
+  localparam int POSITION_W = 16;
+  localparam int UNWRAP_SCAN_STAGES = ($clog2(128) + 1) / 2;
+  localparam int UNWRAP_LAT = 2 * UNWRAP_SCAN_STAGES + 3;
 
   // Reference slots per block and phase queue size
   localparam int REFS = CPR_REFS_MAX;
@@ -60,6 +103,30 @@ package fd_carrier_pkg;
     logic [RECIP_W-1:0] recip;
   } segment_t;
 
+  typedef logic [METRIC_W-1:0] metric_t;
+  typedef logic [METRIC_SUM_W-1:0] metric_sum_t;
+
+  typedef struct packed {
+    logic signed [TEST_W-1:0] re;
+    logic signed [TEST_W-1:0] im;
+  } test_symbol_t;
+
+  // Level indices k of one symbol, the level is (2k + 1) units
+  typedef struct packed {
+    logic signed [LEVEL_W-1:0] re;
+    logic signed [LEVEL_W-1:0] im;
+  } level_pair_t;
+
+  typedef struct packed {
+    logic signed [ML_PRODUCT_W-1:0] re;
+    logic signed [ML_PRODUCT_W-1:0] im;
+  } ml_product_t;
+
+  typedef struct packed {
+    logic signed [ML_SUM_W-1:0] re;
+    logic signed [ML_SUM_W-1:0] im;
+  } ml_sum_t;
+
   // Known symbol bits of one lane, bit 0 is +UNIT_QPSK
   typedef struct packed {
     logic re;
@@ -91,3 +158,4 @@ package fd_carrier_pkg;
   endfunction
 
 endpackage
+/* verilator lint_on UNUSEDPARAM */

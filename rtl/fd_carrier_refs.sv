@@ -239,7 +239,7 @@ module fd_carrier_refs
   logic [LANE_COUNT_W-1:0] compact_count;
   logic [REFS-1:0] compact_keep;
   logic [REFS-1:0][SLOT_W-1:0] compact_data;
-  logic [2:0] lock_compact_q;
+  logic [COMPACT_LAT-1:0] lock_compact_q;
 
   fd_compact #(
       .ITEMS    (LANES),
@@ -257,8 +257,13 @@ module fd_carrier_refs
       .out_data (compact_data)
   );
 
-  always_ff @(posedge clk) begin
-    lock_compact_q <= {lock_compact_q[1:0], lock_3_q};
+  // The lock moves with the compaction, which advances every cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_compact_q <= '0;
+    end else begin
+      lock_compact_q <= {lock_compact_q[COMPACT_LAT-2:0], valid_3_q && lock_3_q};
+    end
   end
 
   // Stage 7: reference stream, the history holds the last four references
@@ -274,7 +279,7 @@ module fd_carrier_refs
   stream_entry_t [ENTRIES-1:0] entry;
   stream_entry_t [REF_HISTORY-1:0] history_next;
 
-  assign block_lock = lock_compact_q[2];
+  assign block_lock = lock_compact_q[COMPACT_LAT-1];
   assign block_last = !block_lock && lock_previous_q;
 
   always_comb begin
@@ -416,21 +421,57 @@ module fd_carrier_refs
     logic [REFS-1:0][INDEX_W-1:0] position;
   } slot_side_t;
 
-  slot_side_t side_q[CORDIC_LAT+1];
+  typedef logic [SIDE_ADDR_W-1:0] side_addr_t;
 
-  always_ff @(posedge clk) begin
-    if (valid_8_q) begin
-      side_q[0] <= '{
+  function automatic side_addr_t side_next(side_addr_t address);
+    return (address == side_addr_t'(SIDE_DEPTH - 1)) ? '0 : address + side_addr_t'(1);
+  endfunction
+
+  // The sideband waits out the CORDIC in a RAM delay line. It is read one
+  // cycle ahead, so the word is ready in the cycle the phases are.
+  logic [CORDIC_LAT-1:0] side_pending_q;
+  side_addr_t side_write_addr_q;
+  side_addr_t side_read_addr_q;
+  logic side_read;
+  slot_side_t side_write;
+  slot_side_t side_read_data;
+
+  assign side_read  = side_pending_q[CORDIC_LAT-1];
+  assign side_write = '{
           last: last_8_q,
           complete: complete_8_q,
           slot_valid: slot_valid_8_q,
           position: position_8_q
       };
-    end
-    for (int stage = 1; stage <= CORDIC_LAT; stage++) begin
-      side_q[stage] <= side_q[stage-1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      side_pending_q <= '0;
+      side_write_addr_q <= '0;
+      side_read_addr_q <= '0;
+    end else begin
+      side_pending_q <= {side_pending_q[CORDIC_LAT-2:0], valid_8_q};
+      if (valid_8_q) begin
+        side_write_addr_q <= side_next(side_write_addr_q);
+      end
+      if (side_read) begin
+        side_read_addr_q <= side_next(side_read_addr_q);
+      end
     end
   end
+
+  fd_ram_1r1w #(
+      .WIDTH($bits(slot_side_t)),
+      .DEPTH(SIDE_DEPTH)
+  ) u_side_line (
+      .clk         (clk),
+      .write_enable(valid_8_q),
+      .write_addr  (side_write_addr_q),
+      .write_data  (side_write),
+      .read_enable (side_read),
+      .read_addr   (side_read_addr_q),
+      .read_data   (side_read_data)
+  );
 
   // Stages 10 to 17: phases
   /* verilator lint_off UNUSEDSIGNAL */
@@ -483,7 +524,7 @@ module fd_carrier_refs
   phase_entry_t [REFS:0] push_entry;
 
   assign cordic_valid = cordic_valid_x[0];
-  assign side = side_q[CORDIC_LAT];
+  assign side = side_read_data;
 
   // The finished slots are a contiguous run that ends at the complete count
   always_comb begin

@@ -2,7 +2,10 @@
 module fd_carrier_checker
   import fd_pkg::*;
   import fd_carrier_pkg::*;
-(
+#(
+    parameter  int LINE_DEPTH  = 2,
+    localparam int LINE_ADDR_W = $clog2(LINE_DEPTH)
+) (
     input logic                              clk,
     input logic                              rst_n,
     input logic                              push_valid,
@@ -14,6 +17,23 @@ module fd_carrier_checker
     input logic                              head_last,
     input logic                              compact_valid,
     input logic          [         LANE_W:0] compact_count,
+    input logic                              aligned_valid,
+    input logic                              mask_valid,
+    input logic                              prbs_x_valid,
+    input logic                              prbs_y_valid,
+    input logic                              refs_stage_3_valid,
+    input logic                              refs_stage_9_valid,
+    input logic                              cordic_valid,
+    input logic                              line_write,
+    input logic          [  LINE_ADDR_W-1:0] line_write_addr,
+    input logic                              control_read,
+    input logic          [  LINE_ADDR_W-1:0] control_read_addr,
+    input logic                              symbol_read,
+    input logic          [  LINE_ADDR_W-1:0] symbol_read_addr,
+    input logic                              side_write,
+    input logic          [  SIDE_ADDR_W-1:0] side_write_addr,
+    input logic                              side_read,
+    input logic          [  SIDE_ADDR_W-1:0] side_read_addr,
     input logic                              segment_valid,
     input segment_t      [        LANES-1:0] segment,
     input logic                              cpr_dm_valid,
@@ -65,6 +85,83 @@ module fd_carrier_checker
         || ((WIDE_W'(segment[lane].gap) * WIDE_W'(segment[lane].recip)) < WIDE_W'(1 << WEIGHT_W)));
   end
 
+  // Parallel pipelines beside the reference path keep their fixed latencies
+  a_mask_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (mask_valid == aligned_valid) && (prbs_x_valid == aligned_valid)
+      && (prbs_y_valid == aligned_valid));
+
+  logic [COMPACT_LAT-1:0] stage_3_history_q;
+  logic [CORDIC_LAT-1:0] stage_9_history_q;
+  logic [REFS_LAT-1:0] aligned_history_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_3_history_q <= '0;
+      stage_9_history_q <= '0;
+      aligned_history_q <= '0;
+    end else begin
+      stage_3_history_q <= {stage_3_history_q[COMPACT_LAT-2:0], refs_stage_3_valid};
+      stage_9_history_q <= {stage_9_history_q[CORDIC_LAT-2:0], refs_stage_9_valid};
+      aligned_history_q <= {aligned_history_q[REFS_LAT-2:0], aligned_valid};
+    end
+  end
+
+  a_compact_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      compact_valid == stage_3_history_q[COMPACT_LAT-1]);
+
+  a_cordic_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cordic_valid == stage_9_history_q[CORDIC_LAT-1]);
+
+  a_refs_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push_valid == aligned_history_q[REFS_LAT-1]);
+
+  // No delay line entry is overwritten before it is read. The control and
+  // symbol words of a block share an address and the symbol word is read last.
+  logic [LINE_DEPTH-1:0] control_unread_q;
+  logic [LINE_DEPTH-1:0] symbol_unread_q;
+  logic [SIDE_DEPTH-1:0] side_unread_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      control_unread_q <= '0;
+      symbol_unread_q <= '0;
+      side_unread_q <= '0;
+    end else begin
+      if (control_read) control_unread_q[control_read_addr] <= 1'b0;
+      if (symbol_read) symbol_unread_q[symbol_read_addr] <= 1'b0;
+      if (line_write) begin
+        control_unread_q[line_write_addr] <= 1'b1;
+        symbol_unread_q[line_write_addr] <= 1'b1;
+      end
+      if (side_read) side_unread_q[side_read_addr] <= 1'b0;
+      if (side_write) side_unread_q[side_write_addr] <= 1'b1;
+    end
+  end
+
+  a_line_overwrite :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !line_write || (!control_unread_q[line_write_addr] && !symbol_unread_q[line_write_addr])
+      || (control_read && symbol_read && (control_read_addr == line_write_addr)
+          && (symbol_read_addr == line_write_addr)));
+
+  a_line_read_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!control_read || control_unread_q[control_read_addr])
+      && (!symbol_read || symbol_unread_q[symbol_read_addr]));
+
+  a_side_overwrite :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !side_write || !side_unread_q[side_write_addr]
+      || (side_read && (side_read_addr == side_write_addr)));
+
+  a_side_read_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !side_read || side_unread_q[side_read_addr]);
+
   // Known outputs
   a_block_known :
   assert property (@(posedge clk) disable iff (!rst_n) !cpr_dm_valid || !$isunknown(
@@ -87,7 +184,9 @@ module fd_carrier_checker
 
 endmodule
 
-bind fd_carrier fd_carrier_checker u_fd_carrier_checker (
+bind fd_carrier fd_carrier_checker #(
+    .LINE_DEPTH(LINE_DEPTH)
+) u_fd_carrier_checker (
     .clk            (clk),
     .rst_n          (rst_n),
     .push_valid     (refs_valid),
@@ -99,6 +198,23 @@ bind fd_carrier fd_carrier_checker u_fd_carrier_checker (
     .head_last      (queue_head[0].last),
     .compact_valid  (u_refs.compact_valid),
     .compact_count  (u_refs.compact_count),
+    .aligned_valid     (aligned_valid),
+    .mask_valid        (mask_valid),
+    .prbs_x_valid      (prbs_x_valid),
+    .prbs_y_valid      (prbs_y_valid),
+    .refs_stage_3_valid(u_refs.valid_3_q),
+    .refs_stage_9_valid(u_refs.valid_9_q),
+    .cordic_valid      (u_refs.cordic_valid),
+    .line_write        (aligned_valid),
+    .line_write_addr   (write_addr_q),
+    .control_read      (control_read),
+    .control_read_addr (read_addr_q),
+    .symbol_read       (symbol_read),
+    .symbol_read_addr  (symbol_read_addr),
+    .side_write        (u_refs.valid_8_q),
+    .side_write_addr   (u_refs.side_write_addr_q),
+    .side_read         (u_refs.side_read),
+    .side_read_addr    (u_refs.side_read_addr_q),
     .segment_valid  (segment_valid),
     .segment        (segment),
     .cpr_dm_valid   (cpr_dm_valid),
