@@ -4,4 +4,9 @@ rtl/fd_carrier_refs.sv
 rtl/fd_carrier_queue.sv
 rtl/fd_carrier_phase.sv
 rtl/fd_carrier_lane.sv
+rtl/fd_carrier_search_lane.sv
+rtl/fd_carrier_window.sv
+rtl/fd_carrier_select.sv
+rtl/fd_carrier_ml_product.sv
+rtl/fd_carrier_unwrap.sv
 rtl/fd_carrier.sv

@@ -1,0 +1,335 @@
+// Quarter-turn unwrapping of one polarization. The offset of each lane is
+// folded into a quarter turn, and the count of quarter turns follows the
+// steps between neighbouring lanes, restarting at every reference and at the
+// start of a lock interval. Both the count and the crossing point of a slip
+// come from segmented prefix scans over the block, with the state of the
+// previous block carried in at the end.
+module fd_carrier_unwrap
+  import fd_pkg::*;
+  import fd_carrier_pkg::*;
+(
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  in_valid,
+    // First block of a lock interval
+    input  logic                                  in_first,
+    input  logic        [LANES-1:0]               in_reference,
+    input  logic        [LANES-1:0][PHASE_W-1:0]  in_offset,
+    output logic                                  out_valid,
+    output logic        [POSITION_W-1:0]          out_position,
+    // Offset with its quarter turns previous_change correction, 16384 c + r
+    output logic        [LANES-1:0][PHASE_W-1:0]  out_offset,
+    output logic        [LANES-1:0][1:0]          out_count,
+    output logic        [LANES-1:0]               out_slip,
+    output logic        [LANES-1:0][1:0]          out_turns,
+    output logic        [LANES-1:0][POSITION_W-1:0] out_crossing
+);
+
+  localparam int FOLD_W = PHASE_W - 2;
+  localparam int STEP_W = FOLD_W + 1;
+  localparam int LEVELS = LANE_W;
+  localparam int SCAN_STAGES = UNWRAP_SCAN_STAGES;
+  localparam int COUNT_STAGE = 1 + SCAN_STAGES;
+  localparam int LAST_STAGE = UNWRAP_LAT;
+  localparam int VALUES = 3;
+
+  typedef logic signed [FOLD_W-1:0] fold_t;
+
+  typedef struct packed {
+    logic anchor;
+    logic [1:0] sum;
+  } count_item_t;
+
+  typedef struct packed {
+    logic anchor;
+    logic found;
+    logic [LANE_W-1:0] lane;
+  } last_item_t;
+
+  typedef count_item_t [LANES-1:0] count_scan_t;
+  typedef last_item_t [VALUES-1:0][LANES-1:0] last_scan_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [POSITION_W-1:0] position;
+  } last_t;
+
+  function automatic count_item_t count_combine(count_item_t left, count_item_t right);
+    count_combine.anchor = left.anchor || right.anchor;
+    count_combine.sum = right.anchor ? right.sum : left.sum + right.sum;
+  endfunction
+
+  function automatic last_item_t last_combine(last_item_t left, last_item_t right);
+    last_combine.anchor = left.anchor || right.anchor;
+    last_combine.found = right.found || (!right.anchor && left.found);
+    last_combine.lane = right.found ? right.lane : left.lane;
+  endfunction
+
+  // Two scan levels per stage, levels past the build size are plain delays
+  function automatic count_scan_t count_levels(count_scan_t value, int first_level);
+    count_scan_t result;
+    result = value;
+    for (int level = first_level; level < first_level + 2; level++) begin
+      if (level < LEVELS) begin
+        count_scan_t previous;
+        previous = result;
+        for (int lane = (1 << level); lane < LANES; lane++) begin
+          result[lane] = count_combine(previous[lane-(1<<level)], previous[lane]);
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic last_scan_t last_levels(last_scan_t value, int first_level);
+    last_scan_t result;
+    result = value;
+    for (int level = first_level; level < first_level + 2; level++) begin
+      if (level < LEVELS) begin
+        last_scan_t previous;
+        previous = result;
+        for (int item = 0; item < VALUES; item++) begin
+          for (int lane = (1 << level); lane < LANES; lane++) begin
+            result[item][lane] = last_combine(previous[item][lane-(1<<level)],
+                                              previous[item][lane]);
+          end
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  // Valid of each stage
+  logic [LAST_STAGE:1] valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[LAST_STAGE-1:1], in_valid};
+    end
+  end
+
+  assign out_valid = valid_q[LAST_STAGE];
+
+  // Stage 1: folded offsets, steps and anchors
+  fold_t last_fold_q;
+  logic [POSITION_W-1:0] position_q;
+  fold_t [LANES-1:0] fold_1_q;
+  logic [LANES-1:0][1:0] step_1_q;
+  logic [LANES-1:0] anchor_1_q;
+  logic [LANES-1:0] check_1_q;
+  logic [POSITION_W-1:0] position_1_q;
+  fold_t [LANES-1:0] fold;
+  logic [LANES-1:0][1:0] step;
+  logic [LANES-1:0] anchor;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic signed [STEP_W-1:0] delta;
+      fold[lane] = fold_t'(in_offset[lane][FOLD_W-1:0]);
+      delta = STEP_W'(fold[lane]) - STEP_W'((lane == 0) ? last_fold_q : fold[(lane==0)?0 : lane-1]);
+      if (delta < -STEP_W'(1 << (FOLD_W - 1))) begin
+        step[lane] = 2'd1;
+      end else if (delta >= STEP_W'(1 << (FOLD_W - 1))) begin
+        step[lane] = 2'd3;
+      end else begin
+        step[lane] = 2'd0;
+      end
+      anchor[lane] = in_reference[lane] || ((lane == 0) && in_first);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_fold_q <= '0;
+      position_q <= '0;
+    end else if (in_valid) begin
+      last_fold_q <= fold[LANES-1];
+      position_q <= position_q + POSITION_W'(LANES);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      fold_1_q <= fold;
+      step_1_q <= step;
+      anchor_1_q <= anchor;
+      check_1_q <= in_reference & ~LANES'(in_first);
+      position_1_q <= position_q;
+    end
+  end
+
+  // Stages 2 to 1 + SCAN_STAGES: counts since the last anchor
+  typedef struct packed {
+    fold_t [LANES-1:0] fold;
+    logic [LANES-1:0][1:0] step;
+    logic [LANES-1:0] anchor;
+    logic [LANES-1:0] check;
+    logic [POSITION_W-1:0] position;
+  } count_side_t;
+
+  count_scan_t count_scan_q[SCAN_STAGES+1];
+  count_side_t count_side_q[SCAN_STAGES+1];
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      count_scan_q[0][lane] = '{
+          anchor: anchor_1_q[lane],
+          sum: anchor_1_q[lane] ? 2'd0 : step_1_q[lane]
+      };
+    end
+    count_side_q[0] = '{
+        fold: fold_1_q,
+        step: step_1_q,
+        anchor: anchor_1_q,
+        check: check_1_q,
+        position: position_1_q
+    };
+  end
+
+  for (genvar stage = 0; stage < SCAN_STAGES; stage++) begin : g_count
+    always_ff @(posedge clk) begin
+      if (valid_q[stage+1]) begin
+        count_scan_q[stage+1] <= count_levels(count_scan_q[stage], 2 * stage);
+        count_side_q[stage+1] <= count_side_q[stage];
+      end
+    end
+  end
+
+  // Count stage: the carry of the previous block closes the scan
+  logic [1:0] carry_count_q;
+  logic [LANES-1:0][1:0] count;
+  logic [LANES-1:0][1:0] turns;
+  count_side_t side;
+
+  assign side = count_side_q[SCAN_STAGES];
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      count[lane] = count_scan_q[SCAN_STAGES][lane].sum;
+      if (!count_scan_q[SCAN_STAGES][lane].anchor) begin
+        count[lane] = carry_count_q + count_scan_q[SCAN_STAGES][lane].sum;
+      end
+    end
+    // A reference is first counted as if it were no anchor
+    for (int lane = 0; lane < LANES; lane++) begin
+      turns[lane] = ((lane == 0) ? carry_count_q : count[(lane==0)?0 : lane-1]) + side.step[lane];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      carry_count_q <= '0;
+    end else if (valid_q[COUNT_STAGE]) begin
+      carry_count_q <= count[LANES-1];
+    end
+  end
+
+  logic [LANES-1:0][1:0] count_c_q;
+  logic [LANES-1:0][1:0] turns_c_q;
+  count_side_t side_c_q;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[COUNT_STAGE]) begin
+      count_c_q <= count;
+      turns_c_q <= turns;
+      side_c_q  <= side;
+    end
+  end
+
+  // Last lane since the anchor whose count differs from 1, 2 and 3
+  last_scan_t last_scan_q[SCAN_STAGES+1];
+  logic [LANES-1:0][1:0] count_l_q[SCAN_STAGES+1];
+  logic [LANES-1:0][1:0] turns_l_q[SCAN_STAGES+1];
+  count_side_t side_l_q[SCAN_STAGES+1];
+
+  always_comb begin
+    for (int item = 0; item < VALUES; item++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        last_scan_q[0][item][lane] = '{
+            anchor: side_c_q.anchor[lane],
+            found: count_c_q[lane] != 2'(item + 1),
+            lane: LANE_W'(lane)
+        };
+      end
+    end
+    count_l_q[0] = count_c_q;
+    turns_l_q[0] = turns_c_q;
+    side_l_q[0] = side_c_q;
+  end
+
+  for (genvar stage = 0; stage < SCAN_STAGES; stage++) begin : g_last
+    always_ff @(posedge clk) begin
+      if (valid_q[COUNT_STAGE+1+stage]) begin
+        last_scan_q[stage+1] <= last_levels(last_scan_q[stage], 2 * stage);
+        count_l_q[stage+1] <= count_l_q[stage];
+        turns_l_q[stage+1] <= turns_l_q[stage];
+        side_l_q[stage+1] <= side_l_q[stage];
+      end
+    end
+  end
+
+  // Output stage: crossing points, with the previous block's last lanes carried in
+  last_t [VALUES-1:0] carry_last_q;
+  last_t [VALUES-1:0][LANES-1:0] last;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Steps and anchors have done their work in the scans
+  count_side_t side_o;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign side_o = side_l_q[SCAN_STAGES];
+
+  always_comb begin
+    for (int item = 0; item < VALUES; item++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        last_item_t scan;
+        scan = last_scan_q[SCAN_STAGES][item][lane];
+        if (scan.found) begin
+          last[item][lane] = '{valid: 1'b1, position: side_o.position + POSITION_W'(scan.lane)};
+        end else if (scan.anchor) begin
+          last[item][lane] = '0;
+        end else begin
+          last[item][lane] = carry_last_q[item];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      carry_last_q <= '0;
+    end else if (valid_q[LAST_STAGE-1]) begin
+      for (int item = 0; item < VALUES; item++) begin
+        carry_last_q[item] <= last[item][LANES-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[LAST_STAGE-1]) begin
+      out_position <= side_o.position;
+      for (int lane = 0; lane < LANES; lane++) begin
+        logic [1:0] lane_turns;
+        /* verilator lint_off UNUSEDSIGNAL */
+        // The anchor differs from every non-zero count, so a slip always finds its change
+        last_t previous_change;
+        /* verilator lint_on UNUSEDSIGNAL */
+        lane_turns = turns_l_q[SCAN_STAGES][lane];
+        previous_change = '0;
+        for (int item = 0; item < VALUES; item++) begin
+          if (lane_turns == 2'(item + 1)) begin
+            previous_change = (lane == 0) ? carry_last_q[item] : last[item][(lane==0)?0 : lane-1];
+          end
+        end
+        out_offset[lane] <= {count_l_q[SCAN_STAGES][lane], {FOLD_W{1'b0}}}
+            + PHASE_W'(side_o.fold[lane]);
+        out_count[lane] <= count_l_q[SCAN_STAGES][lane];
+        out_turns[lane] <= lane_turns;
+        out_slip[lane] <= side_o.check[lane] && (lane_turns != 2'd0);
+        out_crossing[lane] <= previous_change.position + POSITION_W'(1);
+      end
+    end
+  end
+
+endmodule
