@@ -102,9 +102,16 @@ acquisition, and the floating-point model and theory curves are not written.
 ========================================  ===============================================================
 Target                                    Reason not measured
 ========================================  ===============================================================
-Required SNR within 1.0 dB of AWGN        No end-to-end BER sweep (``make targets`` is not written) and no
-theory and 0.3 dB of a float model        floating-point model.
-Every slip corrected at the next pilot    Slip correction is a second-release feature.
+Required SNR within 1.0 dB of AWGN        Measured only with the C model's carrier recovery and demapper
+theory and 0.3 dB of a float model        at LANES = 128 on the symbol-rate channel (``make targets``),
+                                          where both formats pass. Not measured through the RTL, because
+                                          the slice does not hold lock end to end (tests that fail above)
+                                          and the RTL of the phase search had not landed at this writing.
+Every slip corrected at the next pilot    No slip occurred in the 2^22 symbols of ``make targets`` at 1 dB
+                                          above the 64QAM threshold, so the correction is covered there
+                                          only by the absence of quarter-turn runs. Forced slips are
+                                          covered by ``carrier_*_slip`` without ML stages only (weakness
+                                          below).
 Lock within 2^20 symbols, no false lock   The acquisition sequencer and frequency search are
                                           second-release features.
 Blind-mode BER factor within 15% of 1.43  Blind mode is a third-release feature.
@@ -204,6 +211,17 @@ Reset step sizes of the equalizer            The reset value of ``EQ_MU`` (0x000
 Timing acquisition gains at LANES = 16       With the reset acquisition gains the clock integrator wanders
                                              by ±50 ppm at LANES = 16 and 9 dB, and lock was lost once in
                                              a model run that kept them after lock.
+ML stages hide a quarter-turn fold          Each ML stage decides every window symbol at that symbol's own
+                                             folded offset. A window that straddles the ±π/4 fold mixes
+                                             decisions from two quadrants, so the stage's angle passes
+                                             smoothly through the fold and the quarter count never turns.
+                                             In the C model a quarter-turn phase step between two pilots
+                                             gives a slip flag with no ML stage but none with one or two
+                                             (N = 7 to 15, S = 32 to 128, M = 0 to 2), and the offsets
+                                             within about N symbols of the fold are off by up to π/4. The
+                                             symbols after the window are right, so no turned run outlasts
+                                             the pilot interval, but ``CPR_SLIP_COUNT`` stays 0 and design
+                                             review case DR-11 cannot force a slip with two ML stages.
 Icarus cannot read the RTL                   Constant functions that build the interpolator tap tables
                                              stop Icarus. Only the gate-level run needs Icarus, and it
                                              reads the netlist.

@@ -49,9 +49,14 @@ tb_carrier     Pilots on lane 0 and lane LANES − 1, S = 16 and 128, a pilot ri
                window shapes and 0 to 2 ML stages at random S, M and format;
                ``edges`` runs N = 0 and 15 with two ML stages, pilots on lane 0 and
                on the last lane and the ±π crossing; ``slip`` puts quarter-turn phase
-               steps between two pilots (M = 0, no phase noise) and requires one slip
-               flag per step and polarization and every turned symbol inside that
-               pilot interval; ``dr11`` is design review case DR-11; ``wiener`` runs
+               steps between two pilots (M = 0, no phase noise) and requires every
+               turned symbol inside that pilot interval, and slip flags where no ML
+               stage runs, and ends with a commit from QPSK to 64QAM inside the
+               interval of a slip; ``dr11`` is design review case DR-11 with
+               quarter-turn steps (bit-exact only, see the known issues);
+               ``targets`` measures the bit error ratio of DP-64QAM and DP-16QAM at
+               1 dB above the AWGN threshold against 2e-2 and the quarter-turn runs
+               against one pilot interval; ``wiener`` runs
                Wiener phase noise with a residual frequency and requires no slip and
                the phase of every steady block within the testbench's bound.
 tb_demapper    QPSK and 16QAM LLRs, symbol accounting for S = 16, 32, 100 and 128,
