@@ -66,7 +66,7 @@ package fd_pkg;
   localparam int LAT_FOE = 12;
   localparam int LAT_FS = 16;
   localparam int LAT_CPR = 128;
-  localparam int LAT_DM = 24;
+  localparam int LAT_DM = 28;
 
   // Feedback delays in valid blocks of the path they close
   localparam int SEQ_W = 10;

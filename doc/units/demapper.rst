@@ -298,7 +298,8 @@ Path                                            Cycles
 ==============================================  =======
 
 The first figure is counted from the block that completes the word, or from
-the unlocked block that flushes it. Both are the same at every build size.
+the unlocked block that flushes it. Both are the same at every build size and
+within ``LAT_DM``.
 
 Reset
 -----
