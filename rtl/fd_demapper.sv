@@ -43,6 +43,11 @@ module fd_demapper
   localparam int LINE_ADDR_W = $clog2(LINE_DEPTH);
   localparam int PAYLOAD_START = HEADER_LEN + 1;
 
+  // Elaboration stops if the pipeline outgrows its budget
+  if (LLR_STAGE + PACK_LAT > LAT_DM) begin : g_over_budget
+    $error("demapper pipeline of %0d cycles exceeds LAT_DM", LLR_STAGE + PACK_LAT);
+  end
+
   typedef logic [CONTROL_ADDR_W-1:0] control_addr_t;
   typedef logic [LINE_ADDR_W-1:0] line_addr_t;
 

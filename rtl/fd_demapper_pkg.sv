@@ -24,6 +24,7 @@ package fd_demapper_pkg;
   localparam int GAIN_LAT = 4;
   localparam int RANK_LAT = 4;
   localparam int LANE_LAT = 3;
+  localparam int PACK_LAT = 4;
 
   // Level products u·G, in units of u: 2, 4, 6, 10 and 12
   localparam int LEVEL_PRODUCTS = 5;
