@@ -66,7 +66,7 @@ int fd_set_lanes(int lanes);
 #define FD_LAT_FOE 12
 #define FD_LAT_FS 16
 #define FD_LAT_CPR 128
-#define FD_LAT_DM 24
+#define FD_LAT_DM 28
 
 /* Feedback delays in valid blocks */
 #define FD_SEQ_W 10
