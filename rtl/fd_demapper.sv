@@ -329,11 +329,13 @@ module fd_demapper
   } control_word_t;
 
   logic control_valid;
+  logic control_read;
   control_addr_t control_write_addr_q;
   control_addr_t control_read_addr_q;
   control_word_t control_data;
 
   assign control_valid = pipe_valid_q[pipe_index(CONTROL_STAGE)];
+  assign control_read  = pipe_valid_q[pipe_index(CONTROL_STAGE-1)];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -343,7 +345,7 @@ module fd_demapper
       if (aligned_valid) begin
         control_write_addr_q <= control_next(control_write_addr_q);
       end
-      if (pipe_valid_q[pipe_index(CONTROL_STAGE-1)]) begin
+      if (control_read) begin
         control_read_addr_q <= control_next(control_read_addr_q);
       end
     end
@@ -357,7 +359,7 @@ module fd_demapper
       .write_enable(aligned_valid),
       .write_addr  (control_write_addr_q),
       .write_data  (control_word_t'{copy: aligned.copy, payload: payload}),
-      .read_enable (pipe_valid_q[pipe_index(CONTROL_STAGE-1)]),
+      .read_enable (control_read),
       .read_addr   (control_read_addr_q),
       .read_data   (control_data)
   );
@@ -417,6 +419,7 @@ module fd_demapper
 
   localparam int SIDE_STAGES = LLR_STAGE - SYMBOL_STAGE;
 
+  logic line_read;
   line_addr_t write_addr_q;
   line_addr_t read_addr_q;
   line_word_t line_write;
@@ -431,11 +434,13 @@ module fd_demapper
       if (aligned_valid) begin
         write_addr_q <= line_next(write_addr_q);
       end
-      if (pipe_valid_q[pipe_index(SYMBOL_STAGE-1)]) begin
+      if (line_read) begin
         read_addr_q <= line_next(read_addr_q);
       end
     end
   end
+
+  assign line_read = pipe_valid_q[pipe_index(SYMBOL_STAGE-1)];
 
   assign line_write = '{
           block: aligned.base.block,
@@ -459,7 +464,7 @@ module fd_demapper
       .write_enable(aligned_valid),
       .write_addr  (write_addr_q),
       .write_data  (line_write),
-      .read_enable (pipe_valid_q[pipe_index(SYMBOL_STAGE-1)]),
+      .read_enable (line_read),
       .read_addr   (read_addr_q),
       .read_data   (line_data)
   );

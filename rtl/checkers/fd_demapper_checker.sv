@@ -9,6 +9,11 @@ module fd_demapper_checker
     input logic       [PILOT_COUNT_W-1:0] pilot_count,
     input logic       [              1:0] noise_valid,
     input logic                           control_valid,
+    input logic                           line_write,
+    input logic                           control_read,
+    input logic                           line_read,
+    input logic       [              7:0] control_depth,
+    input logic       [              7:0] line_depth,
     input logic                           dm_fec_valid,
     input llr_block_t                     dm_fec_llr,
     input logic       [        LANES-1:0] dm_fec_lane_mask,
@@ -48,6 +53,27 @@ module fd_demapper_checker
       !pilot_valid || (pilot_count <= PILOT_COUNT_W'(PILOTS_MAX)));
   /* verilator lint_on CMPCONST */
 
+  // Blocks held by each delay line, which must never reach its depth
+  localparam int FILL_W = 8;
+  logic [FILL_W-1:0] control_fill_q;
+  logic [FILL_W-1:0] line_fill_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      control_fill_q <= '0;
+      line_fill_q <= '0;
+    end else begin
+      control_fill_q <= control_fill_q + FILL_W'(line_write) - FILL_W'(control_read);
+      line_fill_q <= line_fill_q + FILL_W'(line_write) - FILL_W'(line_read);
+    end
+  end
+
+  a_control_line_room :
+  assert property (@(posedge clk) disable iff (!rst_n) control_fill_q < control_depth);
+
+  a_symbol_line_room :
+  assert property (@(posedge clk) disable iff (!rst_n) line_fill_q < line_depth);
+
   // Both noise pipelines deliver in step with the control line
   a_noise_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) noise_valid == {2{control_valid}});
@@ -73,6 +99,11 @@ bind fd_demapper fd_demapper_checker u_fd_demapper_checker (
     .pilot_count       (u_noise_x.pilot_count),
     .noise_valid       (noise_valid),
     .control_valid     (control_valid),
+    .line_write        (aligned_valid),
+    .control_read      (control_read),
+    .line_read         (line_read),
+    .control_depth     (8'(CONTROL_DEPTH)),
+    .line_depth        (8'(LINE_DEPTH)),
     .dm_fec_valid      (dm_fec_valid),
     .dm_fec_llr        (dm_fec_llr),
     .dm_fec_lane_mask  (dm_fec_lane_mask),
