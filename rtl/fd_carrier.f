@@ -9,4 +9,10 @@ rtl/fd_carrier_window.sv
 rtl/fd_carrier_select.sv
 rtl/fd_carrier_ml_product.sv
 rtl/fd_carrier_unwrap.sv
+rtl/fd_carrier_shift.sv
+rtl/fd_carrier_delay.sv
+rtl/fd_carrier_ml_decide.sv
+rtl/fd_carrier_front.sv
+rtl/fd_carrier_output_lane.sv
+rtl/fd_carrier_back.sv
 rtl/fd_carrier.sv

@@ -1,8 +1,10 @@
-// Carrier phase recovery, pilot stage. Each valid block goes into a delay
-// line and through the reference path, which pushes the block's reference
-// phases into a queue. When block m has pushed, block m - K comes out of the
-// delay line, takes the phases around each lane from the queue head, and is
-// derotated, decided and returned upstream as decision and frequency errors.
+// Carrier phase recovery. Each valid block goes into a delay line and through
+// the reference path, which pushes the block's reference phases into a queue.
+// When block m has pushed, block m - K_f comes out of the delay line, takes its
+// pilot phases from the queue head and runs through the phase search, the ML
+// stages and the unwrapping. The finished blocks wait in the back for the
+// reference after each symbol to be checked, and block m - K leaves with its
+// slips corrected.
 module fd_carrier
   import fd_pkg::*;
   import fd_carrier_pkg::*;
@@ -29,15 +31,22 @@ module fd_carrier
 
   localparam int COPIES = 2;
   localparam int SYMBOL_READ_STAGE = 8;
-  localparam int OUTPUT_STAGE = 10;
-  localparam int LAST_STAGE = 13;
+  localparam int FRONT_STAGE = 10;
   localparam int LANE_FIRST_STAGE = 3;
   localparam int FREQ_STAGE = 5;
+  localparam int FINAL_STAGE = FRONT_STAGE + FRONT_LAT;
+  localparam int FINISHED_STAGE = FINAL_STAGE + OUTPUT_LAT + 1;
   // A block is written MASK_LAT after entry and its symbols are read REFS_LAT +
-  // SYMBOL_READ_STAGE cycles after block m + K is written, plus one spare entry
-  localparam int LINE_DEPTH = CPR_LOOKAHEAD_BLOCKS + REFS_LAT + SYMBOL_READ_STAGE + 1;
+  // SYMBOL_READ_STAGE cycles after block m + K_f is written, plus one spare entry
+  localparam int LINE_DEPTH = CPR_FRONT_BLOCKS + REFS_LAT + SYMBOL_READ_STAGE + 1;
   localparam int LINE_ADDR_W = $clog2(LINE_DEPTH);
-  localparam int LOOKAHEAD_W = $clog2(CPR_LOOKAHEAD_BLOCKS + 1);
+  // Tags are read when the block is finished, K blocks and the pipeline later
+  localparam int TAG_DEPTH = CPR_LOOKAHEAD_BLOCKS + REFS_LAT + FINISHED_STAGE + 1;
+  localparam int TAG_ADDR_W = $clog2(TAG_DEPTH);
+  localparam int LOOKAHEAD_W = $clog2(CPR_FRONT_BLOCKS + 1);
+  localparam int REALIGN = CPR_HALO_BLOCKS * LANES - HALO_MAX;
+  localparam int HALO_COUNT_W = $clog2(CPR_HALO_BLOCKS + 1);
+  localparam int BACK_COUNT_W = $clog2(CPR_BACK_BLOCKS + 1);
 
   typedef logic [LINE_ADDR_W-1:0] line_addr_t;
 
@@ -87,6 +96,7 @@ module fd_carrier
   logic [COPIES-1:0][PRBS_W-1:0] copy_seed_y;
   logic [LANES-1:0][1:0] lane_format;
   logic [LANES-1:0][1:0] lane_avg_m;
+  lane_shape_t [LANES-1:0] lane_shape;
 
   always_comb begin
     for (int copy = 0; copy < COPIES; copy++) begin
@@ -97,6 +107,13 @@ module fd_carrier
     for (int lane = 0; lane < LANES; lane++) begin
       lane_format[lane] = copy_q[in_frame_q.epoch[lane]].format;
       lane_avg_m[lane]  = copy_q[in_frame_q.epoch[lane]].avg_m;
+      lane_shape[lane] = '{
+          window_n: copy_q[in_frame_q.epoch[lane]].window_n,
+          triangular: copy_q[in_frame_q.epoch[lane]].triangular,
+          bps_16: copy_q[in_frame_q.epoch[lane]].bps_16,
+          stages: (copy_q[in_frame_q.epoch[lane]].ml_stages > 2'(ML_STAGES_MAX)) ?
+              2'(ML_STAGES_MAX) : copy_q[in_frame_q.epoch[lane]].ml_stages
+      };
     end
   end
 
@@ -157,6 +174,7 @@ module fd_carrier
     frame_tag_t frame;
     logic [LANES-1:0][1:0] format;
     logic [LANES-1:0][1:0] avg_m;
+    lane_shape_t [LANES-1:0] shape;
   } aligned_t;
 
   logic [MASK_LAT-1:0] align_valid_q;
@@ -178,7 +196,8 @@ module fd_carrier
           nco: in_nco_q,
           frame: in_frame_q,
           format: lane_format,
-          avg_m: lane_avg_m
+          avg_m: lane_avg_m,
+          shape: lane_shape
       };
     end
     for (int stage = 1; stage < MASK_LAT; stage++) begin
@@ -244,37 +263,44 @@ module fd_carrier
           frame: aligned.frame,
           ref_mask: known_group_end | known_pilot
       };
+  // A lock interval starts at a locked block after an unlocked one or reset
+  logic previous_lock_q;
+
   assign symbol_write = '{
-          tag: aligned.tag,
           frame: aligned.frame,
           block: aligned.block,
           format: aligned.format,
           known: known,
           known_x: known_x,
-          known_y: known_y
+          known_y: known_y,
+          shape: aligned.shape,
+          ref_mask: known_group_end | known_pilot,
+          start: aligned_lock && !previous_lock_q
       };
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_addr_q <= '0;
+      previous_lock_q <= 1'b0;
     end else if (aligned_valid) begin
       write_addr_q <= line_next(write_addr_q);
+      previous_lock_q <= aligned_lock;
     end
   end
 
-  // Block m - K leaves when block m has pushed its phases
+  // Block m - K_f enters the front when block m has pushed its phases
   logic [LOOKAHEAD_W-1:0] pushed_blocks_q;
   logic control_read;
   line_addr_t read_addr_q;
 
-  assign control_read = refs_valid && (pushed_blocks_q == LOOKAHEAD_W'(CPR_LOOKAHEAD_BLOCKS));
+  assign control_read = refs_valid && (pushed_blocks_q == LOOKAHEAD_W'(CPR_FRONT_BLOCKS));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pushed_blocks_q <= '0;
       read_addr_q <= '0;
     end else begin
-      if (refs_valid && (pushed_blocks_q != LOOKAHEAD_W'(CPR_LOOKAHEAD_BLOCKS))) begin
+      if (refs_valid && (pushed_blocks_q != LOOKAHEAD_W'(CPR_FRONT_BLOCKS))) begin
         pushed_blocks_q <= pushed_blocks_q + LOOKAHEAD_W'(1);
       end
       if (control_read) begin
@@ -325,20 +351,27 @@ module fd_carrier
   } early_t;
 
   typedef struct packed {
-    block_tag_t tag;
-    frame_tag_t frame;
+    logic lock;
+    logic start;
+    logic [LANES-1:0][1:0] format;
+    logic [LANES-1:0] known;
+    known_bits_t [LANES-1:0] known_x;
+    known_bits_t [LANES-1:0] known_y;
+    lane_shape_t [LANES-1:0] shape;
+    logic [LANES-1:0] ref_mask;
+    symbol_block_t block;
   } late_t;
 
-  logic [LAST_STAGE:0] side_valid_q;
+  logic [FRONT_STAGE:0] side_valid_q;
   early_t early_q[SYMBOL_READ_STAGE];
-  late_t late_q[LAST_STAGE+1];
+  late_t late_q[SYMBOL_READ_STAGE:FRONT_STAGE];
   line_addr_t read_addr_0_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       side_valid_q <= '0;
     end else begin
-      side_valid_q <= {side_valid_q[LAST_STAGE-1:0], control_read};
+      side_valid_q <= {side_valid_q[FRONT_STAGE-1:0], control_read};
     end
   end
 
@@ -355,7 +388,17 @@ module fd_carrier
         index: control_read_data.frame.index,
         address: read_addr_0_q
     };
-    late_q[SYMBOL_READ_STAGE] = '{tag: symbol_read_data.tag, frame: symbol_read_data.frame};
+    late_q[SYMBOL_READ_STAGE] = '{
+        lock: symbol_read_data.frame.lock,
+        start: symbol_read_data.start,
+        format: symbol_read_data.format,
+        known: symbol_read_data.known,
+        known_x: symbol_read_data.known_x,
+        known_y: symbol_read_data.known_y,
+        shape: symbol_read_data.shape,
+        ref_mask: symbol_read_data.ref_mask,
+        block: symbol_read_data.block
+    };
   end
 
   for (genvar stage = 1; stage < SYMBOL_READ_STAGE; stage++) begin : g_early
@@ -366,7 +409,7 @@ module fd_carrier
     end
   end
 
-  for (genvar stage = SYMBOL_READ_STAGE + 1; stage <= LAST_STAGE; stage++) begin : g_late
+  for (genvar stage = SYMBOL_READ_STAGE + 1; stage <= FRONT_STAGE; stage++) begin : g_late
     always_ff @(posedge clk) begin
       if (side_valid_q[stage-1]) begin
         late_q[stage] <= late_q[stage-1];
@@ -415,14 +458,12 @@ module fd_carrier
       .freq_error (freq_error)
   );
 
-  // Lanes
-  cplx_t [LANES-1:0] corrected_x;
-  cplx_t [LANES-1:0] corrected_y;
-  cplx_t [LANES-1:0] error_x;
-  cplx_t [LANES-1:0] error_y;
-  logic [9:0] lane_stage_valid;
-
-  assign lane_stage_valid = side_valid_q[LAST_STAGE-1:LANE_FIRST_STAGE];
+  // Pilot stage lanes
+  cplx_t [LANES-1:0] derotated_x;
+  cplx_t [LANES-1:0] derotated_y;
+  logic [LANES-1:0][PHASE_W-1:0] phase_x;
+  logic [LANES-1:0][PHASE_W-1:0] phase_y;
+  logic [LANES-1:0][PHASE_W-1:0] lane_nco;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     logic [INDEX_W-1:0] lane_index;
@@ -443,46 +484,327 @@ module fd_carrier
 
     fd_carrier_lane u_lane (
         .clk          (clk),
-        .stage_valid  (lane_stage_valid),
+        .stage_valid  (side_valid_q[FRONT_STAGE-1:LANE_FIRST_STAGE]),
         .in_segment   (segment[lane]),
         .in_lane_index(lane_index),
         .in_nco_phase (early_q[LANE_FIRST_STAGE].nco.phase),
         .in_nco_offset(nco_offset_q),
         .in_symbol_x  (symbol_read_data.block.x[lane]),
         .in_symbol_y  (symbol_read_data.block.y[lane]),
-        .in_format    (symbol_read_data.format[lane]),
-        .in_known     (symbol_read_data.known[lane]),
-        .in_known_x   (symbol_read_data.known_x[lane]),
-        .in_known_y   (symbol_read_data.known_y[lane]),
-        .in_lock      (late_q[OUTPUT_STAGE-1].frame.lock),
-        .out_symbol_x (corrected_x[lane]),
-        .out_symbol_y (corrected_y[lane]),
-        .out_error_x  (error_x[lane]),
-        .out_error_y  (error_y[lane])
+        .out_symbol_x (derotated_x[lane]),
+        .out_symbol_y (derotated_y[lane]),
+        .out_phase_x  (phase_x[lane]),
+        .out_phase_y  (phase_y[lane]),
+        .out_nco      (lane_nco[lane])
     );
   end
 
-  // Outputs
-  assign cpr_dm_valid = side_valid_q[OUTPUT_STAGE];
-  assign cpr_dm_block = '{x: corrected_x, y: corrected_y};
-  assign cpr_dm_tag = late_q[OUTPUT_STAGE].tag;
-  assign cpr_dm_frame = late_q[OUTPUT_STAGE].frame;
+  // Front: search, ML stages and unwrapping
+  lane_info_t [LANES-1:0] front_info;
+  final_lane_t [LANES-1:0] final_lane;
+  late_t front_side;
 
-  assign cpr_eq_error.valid = side_valid_q[LAST_STAGE] && late_q[LAST_STAGE].frame.lock;
-  assign cpr_eq_error.seq = late_q[LAST_STAGE].tag.seq;
-  assign cpr_eq_error.error = '{x: error_x, y: error_y};
+  assign front_side = late_q[FRONT_STAGE];
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_front_lane
+    assign front_info[lane] = '{
+            symbol_x: derotated_x[lane],
+            symbol_y: derotated_y[lane],
+            grid: front_side.known[lane] ? 2'(FMT_QPSK) : front_side.format[lane],
+            lock: front_side.lock,
+            shape: front_side.shape[lane],
+            ref_lane: front_side.ref_mask[lane],
+            start: (lane == 0) && front_side.start
+        };
+    assign final_lane[lane] = '{
+            symbol_x: front_side.block.x[lane],
+            symbol_y: front_side.block.y[lane],
+            phase_x: phase_x[lane],
+            phase_y: phase_y[lane],
+            nco: lane_nco[lane],
+            format: front_side.format[lane],
+            known: front_side.known[lane],
+            known_x: front_side.known_x[lane],
+            known_y: front_side.known_y[lane],
+            lock: front_side.lock
+        };
+  end
+
+  logic front_valid;
+  logic [POSITION_W-1:0] front_position;
+  unwrap_lane_t [LANES-1:0] unwrap_x;
+  unwrap_lane_t [LANES-1:0] unwrap_y;
+
+  fd_carrier_front u_front (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (side_valid_q[FRONT_STAGE]),
+      .in_info     (front_info),
+      .out_valid   (front_valid),
+      .out_position(front_position),
+      .out_lane_x  (unwrap_x),
+      .out_lane_y  (unwrap_y)
+  );
+
+  // Final lanes into the frame of the unwrapped offsets
+  final_lane_t [LANES-1:0] final_shifted;
+  final_lane_t [LANES-1:0] final_aligned;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The final lanes meet the front's output on the front's valid
+  logic final_shift_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  fd_carrier_shift #(
+      .WIDTH($bits(final_lane_t)),
+      .SHIFT(HALO_MAX)
+  ) u_final_shift (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (side_valid_q[FRONT_STAGE]),
+      .in_data  (final_lane),
+      .out_valid(final_shift_valid),
+      .out_data (final_shifted)
+  );
+
+  fd_carrier_delay #(
+      .WIDTH (LANES * $bits(final_lane_t)),
+      .CYCLES(FRONT_LAT - 1)
+  ) u_final_delay (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data (final_shifted),
+      .out_data(final_aligned)
+  );
+
+  // Output lanes, the decision error is taken before slip correction
+  logic [OUTPUT_LAT:1] output_valid_q;
+  logic [OUTPUT_LAT:0] output_valid;
+  logic [POSITION_W-1:0] output_position;
+  back_lane_t [LANES-1:0] output_lane;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      output_valid_q <= '0;
+    end else begin
+      output_valid_q <= {output_valid_q[OUTPUT_LAT-1:1], front_valid};
+    end
+  end
+
+  assign output_valid = {output_valid_q, front_valid};
+
+  slip_lane_t [LANES-1:0] slip_x_lanes;
+  slip_lane_t [LANES-1:0] slip_y_lanes;
+  slip_lane_t [LANES-1:0] slip_x_delayed;
+  slip_lane_t [LANES-1:0] slip_y_delayed;
+
+  fd_carrier_delay #(
+      .WIDTH (POSITION_W + 2 * LANES * $bits(slip_lane_t)),
+      .CYCLES(OUTPUT_LAT)
+  ) u_slip_delay (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data ({front_position, slip_x_lanes, slip_y_lanes}),
+      .out_data({output_position, slip_x_delayed, slip_y_delayed})
+  );
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_output
+    assign slip_x_lanes[lane] = '{
+            slip: unwrap_x[lane].slip,
+            turns: unwrap_x[lane].turns,
+            crossing: unwrap_x[lane].crossing
+        };
+    assign slip_y_lanes[lane] = '{
+            slip: unwrap_y[lane].slip,
+            turns: unwrap_y[lane].turns,
+            crossing: unwrap_y[lane].crossing
+        };
+
+    fd_carrier_output_lane u_output (
+        .clk         (clk),
+        .stage_valid (output_valid[OUTPUT_LAT-1:0]),
+        .in_lock     (final_aligned[lane].lock),
+        .in_symbol_x (final_aligned[lane].symbol_x),
+        .in_symbol_y (final_aligned[lane].symbol_y),
+        .in_phase_x  (final_aligned[lane].phase_x),
+        .in_phase_y  (final_aligned[lane].phase_y),
+        .in_offset_x (unwrap_x[lane].offset),
+        .in_offset_y (unwrap_y[lane].offset),
+        .in_count_x  (unwrap_x[lane].count),
+        .in_count_y  (unwrap_y[lane].count),
+        .in_nco      (final_aligned[lane].nco),
+        .in_format   (final_aligned[lane].format),
+        .in_known    (final_aligned[lane].known),
+        .in_known_x  (final_aligned[lane].known_x),
+        .in_known_y  (final_aligned[lane].known_y),
+        .out_symbol_x(output_lane[lane].symbol_x),
+        .out_symbol_y(output_lane[lane].symbol_y),
+        .out_error_x (output_lane[lane].error_x),
+        .out_error_y (output_lane[lane].error_y)
+    );
+
+    assign output_lane[lane].slip_x = slip_x_delayed[lane];
+    assign output_lane[lane].slip_y = slip_y_delayed[lane];
+  end
+
+  // Finished blocks, realigned to the input blocks
+  logic finished_valid;
+  back_lane_t [LANES-1:0] finished_lane;
+  logic [POSITION_W-1:0] finished_position_q;
+  logic [HALO_COUNT_W-1:0] halo_count_q;
+  logic [BACK_COUNT_W-1:0] back_count_q;
+  logic finished_write;
+  logic back_read;
+
+  fd_carrier_shift #(
+      .WIDTH($bits(back_lane_t)),
+      .SHIFT(REALIGN)
+  ) u_realign (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (output_valid[OUTPUT_LAT]),
+      .in_data  (output_lane),
+      .out_valid(finished_valid),
+      .out_data (finished_lane)
+  );
+
+  always_ff @(posedge clk) begin
+    if (output_valid[OUTPUT_LAT]) begin
+      finished_position_q <= output_position - POSITION_W'(REALIGN);
+    end
+  end
+
+  // The first CPR_HALO_BLOCKS finished blocks lie before the first input block
+  assign finished_write = finished_valid && (halo_count_q == HALO_COUNT_W'(CPR_HALO_BLOCKS));
+  assign back_read = finished_write && (back_count_q == BACK_COUNT_W'(CPR_BACK_BLOCKS));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      halo_count_q <= '0;
+      back_count_q <= '0;
+    end else begin
+      if (finished_valid && (halo_count_q != HALO_COUNT_W'(CPR_HALO_BLOCKS))) begin
+        halo_count_q <= halo_count_q + HALO_COUNT_W'(1);
+      end
+      if (finished_write && (back_count_q != BACK_COUNT_W'(CPR_BACK_BLOCKS))) begin
+        back_count_q <= back_count_q + BACK_COUNT_W'(1);
+      end
+    end
+  end
+
+  // Slip correction
+  logic back_valid;
+  cplx_t [LANES-1:0] back_symbol_x;
+  cplx_t [LANES-1:0] back_symbol_y;
+  cplx_t [LANES-1:0] back_error_x;
+  cplx_t [LANES-1:0] back_error_y;
+  logic back_slip_x;
+  logic back_slip_y;
+
+  fd_carrier_back u_back (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (finished_write),
+      .in_read     (back_read),
+      .in_position (finished_position_q),
+      .in_lane     (finished_lane),
+      .out_valid   (back_valid),
+      .out_symbol_x(back_symbol_x),
+      .out_symbol_y(back_symbol_y),
+      .out_error_x (back_error_x),
+      .out_error_y (back_error_y),
+      .out_slip_x  (back_slip_x),
+      .out_slip_y  (back_slip_y)
+  );
+
+  // Tags of the output block, read with the finished block
+  typedef struct packed {
+    block_tag_t tag;
+    frame_tag_t frame;
+  } tag_word_t;
+
+  typedef logic [TAG_ADDR_W-1:0] tag_addr_t;
+
+  function automatic tag_addr_t tag_next(tag_addr_t address);
+    return (address == tag_addr_t'(TAG_DEPTH - 1)) ? '0 : address + tag_addr_t'(1);
+  endfunction
+
+  tag_addr_t tag_write_addr_q;
+  tag_addr_t tag_read_addr_q;
+  tag_word_t tag_write;
+  tag_word_t tag_read_data;
+
+  assign tag_write = '{tag: aligned.tag, frame: aligned.frame};
+  tag_word_t tag_q[1:BACK_LAT-1];
+  logic [BACK_LAT-1:0] tag_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_write_addr_q <= '0;
+      tag_read_addr_q <= '0;
+      tag_valid_q <= '0;
+    end else begin
+      if (aligned_valid) begin
+        tag_write_addr_q <= tag_next(tag_write_addr_q);
+      end
+      if (back_read) begin
+        tag_read_addr_q <= tag_next(tag_read_addr_q);
+      end
+      tag_valid_q <= {tag_valid_q[BACK_LAT-2:0], back_read};
+    end
+  end
+
+  fd_ram_1r1w #(
+      .WIDTH($bits(tag_word_t)),
+      .DEPTH(TAG_DEPTH)
+  ) u_tag_line (
+      .clk         (clk),
+      .write_enable(aligned_valid),
+      .write_addr  (tag_write_addr_q),
+      .write_data  (tag_write),
+      .read_enable (back_read),
+      .read_addr   (tag_read_addr_q),
+      .read_data   (tag_read_data)
+  );
+
+  always_ff @(posedge clk) begin
+    if (tag_valid_q[0]) begin
+      tag_q[1] <= tag_read_data;
+    end
+    for (int stage = 2; stage < BACK_LAT; stage++) begin
+      if (tag_valid_q[stage-1]) begin
+        tag_q[stage] <= tag_q[stage-1];
+      end
+    end
+  end
+
+  // Outputs
+  tag_word_t out_tag;
+  logic out_lock;
+
+  assign out_tag = tag_q[BACK_LAT-1];
+  assign out_lock = out_tag.frame.lock;
+
+  assign cpr_dm_valid = back_valid;
+  assign cpr_dm_block = '{x: back_symbol_x, y: back_symbol_y};
+  assign cpr_dm_tag = out_tag.tag;
+  assign cpr_dm_frame = out_tag.frame;
+
+  assign cpr_eq_error.valid = back_valid && out_lock;
+  assign cpr_eq_error.seq = out_tag.tag.seq;
+  assign cpr_eq_error.error = '{x: back_error_x, y: back_error_y};
 
   assign cpr_foe_freq.valid = freq_valid;
   assign cpr_foe_freq.seq = early_q[FREQ_STAGE].seq;
   assign cpr_foe_freq.error = freq_error;
 
-  // Slip correction belongs to a later release
-  assign cpr_ctrl_status = '0;
+  assign cpr_ctrl_status.slip_x = back_valid && out_lock && back_slip_x;
+  assign cpr_ctrl_status.slip_y = back_valid && out_lock && back_slip_y;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Valids of the parallel mask, PRBS and segment pipelines match aligned_valid
   logic unused_valids;
-  assign unused_valids = mask_valid ^ prbs_x_valid ^ prbs_y_valid ^ segment_valid;
+  assign unused_valids = mask_valid ^ prbs_x_valid ^ prbs_y_valid ^ segment_valid
+      ^ tag_valid_q[BACK_LAT-1];
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -49,11 +49,23 @@ package fd_carrier_pkg;
   localparam int ML_PRODUCT_W = 16;
   localparam int ML_SUM_W = 24;
   localparam int ML_PRODUCT_LAT = 2;
+  localparam int ML_DECIDE_LAT = 4;
 
   // Unwrapping, scan stages of the largest build at every size
   localparam int POSITION_W = 16;
   localparam int UNWRAP_SCAN_STAGES = ($clog2(128) + 1) / 2;
   localparam int UNWRAP_LAT = 2 * UNWRAP_SCAN_STAGES + 3;
+
+  // Output lanes and slip correction
+  localparam int OUTPUT_LAT = 7;
+  localparam int SLIP_RECORDS = (CPR_BACK_BLOCKS + 1) * CPR_REFS_MAX;
+  localparam int SLIP_AGE_W = $clog2(CPR_BACK_BLOCKS + 2);
+  localparam int BACK_LAT = COMPACT_LAT + 3;
+
+  // Front, from the pilot-derotated block to the unwrapped offsets
+  localparam int FRONT_LAT = SEARCH_LAT + WINDOW_LAT + SELECT_LAT + 1 + ML_PRODUCT_LAT
+      + WINDOW_LAT + CORDIC_LAT + ML_DECIDE_LAT + ML_PRODUCT_LAT + WINDOW_LAT + CORDIC_LAT + 1
+      + UNWRAP_LAT;
 
   // Reference slots per block and phase queue size
   localparam int REFS = CPR_REFS_MAX;
@@ -127,6 +139,51 @@ package fd_carrier_pkg;
     logic signed [ML_SUM_W-1:0] im;
   } ml_sum_t;
 
+  // Window and stage settings of one lane, from the lane's configuration copy
+  typedef struct packed {
+    logic [WINDOW_N_W-1:0] window_n;
+    logic triangular;
+    logic bps_16;
+    logic [1:0] stages;
+  } lane_shape_t;
+
+  // One lane entering the phase search, grid is QPSK on a known lane
+  typedef struct packed {
+    cplx_t symbol_x;
+    cplx_t symbol_y;
+    logic [1:0] grid;
+    logic lock;
+    lane_shape_t shape;
+    logic ref_lane;
+    logic start;
+  } lane_info_t;
+
+  // One lane and polarization after unwrapping, before slip correction
+  typedef struct packed {
+    logic [PHASE_W-1:0] offset;
+    logic [1:0] count;
+    logic slip;
+    logic [1:0] turns;
+    logic [POSITION_W-1:0] crossing;
+  } unwrap_lane_t;
+
+  // Slip found at a reference lane
+  typedef struct packed {
+    logic slip;
+    logic [1:0] turns;
+    logic [POSITION_W-1:0] crossing;
+  } slip_lane_t;
+
+  // One lane of a finished block waiting for slip correction
+  typedef struct packed {
+    cplx_t symbol_x;
+    cplx_t symbol_y;
+    cplx_t error_x;
+    cplx_t error_y;
+    slip_lane_t slip_x;
+    slip_lane_t slip_y;
+  } back_lane_t;
+
   // Known symbol bits of one lane, bit 0 is +UNIT_QPSK
   typedef struct packed {
     logic re;
@@ -142,14 +199,30 @@ package fd_carrier_pkg;
   } control_word_t;
 
   typedef struct packed {
-    block_tag_t tag;
     frame_tag_t frame;
     symbol_block_t block;
     logic [LANES-1:0][1:0] format;
     logic [LANES-1:0] known;
     known_bits_t [LANES-1:0] known_x;
     known_bits_t [LANES-1:0] known_y;
+    lane_shape_t [LANES-1:0] shape;
+    logic [LANES-1:0] ref_mask;
+    logic start;
   } symbol_word_t;
+
+  // Lane of the final derotation, shifted into the frame of the unwrapped offsets
+  typedef struct packed {
+    cplx_t symbol_x;
+    cplx_t symbol_y;
+    logic [PHASE_W-1:0] phase_x;
+    logic [PHASE_W-1:0] phase_y;
+    logic [PHASE_W-1:0] nco;
+    logic [1:0] format;
+    logic known;
+    known_bits_t known_x;
+    known_bits_t known_y;
+    logic lock;
+  } final_lane_t;
 
   // 65536 / g rounded half up, 0 for g = 0
   function automatic logic [RECIP_W-1:0] spacing_recip(int gap);

@@ -11,8 +11,8 @@ module fd_carrier_unwrap
     input  logic                                  clk,
     input  logic                                  rst_n,
     input  logic                                  in_valid,
-    // First block of a lock interval
-    input  logic                                  in_first,
+    // First lane of a lock interval
+    input  logic        [LANES-1:0]               in_start,
     input  logic        [LANES-1:0]               in_reference,
     input  logic        [LANES-1:0][PHASE_W-1:0]  in_offset,
     output logic                                  out_valid,
@@ -136,7 +136,7 @@ module fd_carrier_unwrap
       end else begin
         step[lane] = 2'd0;
       end
-      anchor[lane] = in_reference[lane] || ((lane == 0) && in_first);
+      anchor[lane] = in_reference[lane] || in_start[lane];
     end
   end
 
@@ -155,7 +155,7 @@ module fd_carrier_unwrap
       fold_1_q <= fold;
       step_1_q <= step;
       anchor_1_q <= anchor;
-      check_1_q <= in_reference & ~LANES'(in_first);
+      check_1_q <= in_reference & ~in_start;
       position_1_q <= position_q;
     end
   end

@@ -509,22 +509,20 @@ Latency
 
 Block ``m − K`` appears on ``cpr_dm_valid`` a fixed number of cycles after
 block ``m`` enters, together with its decision error and slip status. The
-frequency error of a block leaves from the front, ``K − K_f`` blocks
-earlier than its output block.
+frequency error leaves from the front, so it belongs to block ``m − K_f``.
 
-==============================  =====
-Path                            Cycles
-==============================  =====
-Input to ``cpr_dm_valid``       35
-Input to ``cpr_foe_freq``       30
-Input to ``cpr_eq_error``       38
-==============================  =====
+==============================  ======  ==============
+Path                            Cycles  Block
+==============================  ======  ==============
+Input to ``cpr_dm_valid``       126     ``m − K``
+Input to ``cpr_eq_error``       126     ``m − K``
+Input to ``cpr_foe_freq``       30      ``m − K_f``
+==============================  ======  ==============
 
-The table holds the figures of the pilot stage alone, which is what the
-RTL builds until the search, ML stages and slip correction are connected.
-The complete pipeline is estimated at about 122 cycles from input to
-output, within ``LAT_CPR`` = 128. Every figure is the same at every build
-size.
+The figures are the same at every build size and are within ``LAT_CPR``.
+The 126 cycles are 24 to the reference phases, 10 to the pilot-derotated
+block, 77 through the search, ML stages and unwrapping, 7 in the output
+lanes, 1 to realign the block, and 7 in the back.
 
 Reset
 -----

@@ -178,9 +178,10 @@ module fd_carrier_checker
       cpr_foe_freq
   ));
 
-  // No slip correction in this release
-  a_no_slip :
-  assert property (@(posedge clk) disable iff (!rst_n) cpr_ctrl_status == '0);
+  // A slip is reported only with a locked output block
+  a_slip_with_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(cpr_ctrl_status.slip_x || cpr_ctrl_status.slip_y) || (cpr_dm_valid && cpr_dm_frame.lock));
 
 endmodule
 

@@ -1,0 +1,607 @@
+// Phase search, ML stages and unwrapping of carrier recovery for both
+// polarizations. The pilot-derotated blocks go through three window steps,
+// the search and the two ML stages, and each step leaves its lanes
+// WINDOW_N_MAX lanes later in the stream, so the lane information is shifted
+// alongside it into the same frame. The unwrapping then works on blocks that
+// lag the input by HALO_MAX lanes. Every stage runs at a fixed latency, and
+// longer side delays sit in RAM delay lines.
+module fd_carrier_front
+  import fd_pkg::*;
+  import fd_carrier_pkg::*;
+(
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic                                      in_valid,
+    input  lane_info_t  [LANES-1:0]                   in_info,
+    output logic                                      out_valid,
+    output logic        [POSITION_W-1:0]              out_position,
+    output unwrap_lane_t [LANES-1:0]                  out_lane_x,
+    output unwrap_lane_t [LANES-1:0]                  out_lane_y
+);
+
+  localparam int HALO = WINDOW_N_MAX;
+  localparam int INFO_W = $bits(lane_info_t);
+  localparam int LEVELS_W = $bits(level_pair_t) * TEST_ANGLES;
+
+  // Times of each step after the input, in cycles
+  localparam int T_METRIC = SEARCH_LAT;
+  localparam int T_SEARCH = T_METRIC + WINDOW_LAT;
+  localparam int T_SELECT = T_SEARCH + SELECT_LAT;
+  localparam int T_ML1_IN = T_SELECT + 1;
+  localparam int T_ML1_PRODUCT = T_ML1_IN + ML_PRODUCT_LAT;
+  localparam int T_ML1_SUM = T_ML1_PRODUCT + WINDOW_LAT;
+  localparam int T_ML1 = T_ML1_SUM + CORDIC_LAT;
+  localparam int T_ML2_LEVEL = T_ML1 + ML_DECIDE_LAT;
+  localparam int T_ML2_PRODUCT = T_ML2_LEVEL + ML_PRODUCT_LAT;
+  localparam int T_ML2_SUM = T_ML2_PRODUCT + WINDOW_LAT;
+  localparam int T_ML2 = T_ML2_SUM + CORDIC_LAT;
+  localparam int T_UNWRAP = T_ML2 + 1;
+  localparam int T_OUT = T_UNWRAP + UNWRAP_LAT;
+
+  typedef logic [TEST_ANGLES-1:0][$bits(level_pair_t)-1:0] levels_t;
+
+  typedef struct packed {
+    logic [PHASE_W-1:0] search_x;
+    logic [PHASE_W-1:0] search_y;
+    logic [PHASE_W-1:0] first_x;
+    logic [PHASE_W-1:0] first_y;
+  } offsets_t;
+
+  // Valid of each time step
+  logic [T_OUT:0] valid;
+  logic [T_OUT:1] valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[T_OUT-1:1], in_valid};
+    end
+  end
+
+  assign valid = {valid_q, in_valid};
+
+  // Test angle j as a 16-bit offset
+  function automatic logic [PHASE_W-1:0] test_angle(logic [TEST_ANGLE_W-1:0] angle);
+    return {angle[TEST_ANGLE_W-1], angle[TEST_ANGLE_W-1], angle, 10'd0};
+  endfunction
+
+  // Lane information in each frame
+  lane_info_t [LANES-1:0] info_1;
+  lane_info_t [LANES-1:0] info_1_19;
+  lane_info_t [LANES-1:0] info_2;
+  lane_info_t [LANES-1:0] info_2_40;
+  lane_info_t [LANES-1:0] info_3;
+  lane_info_t [LANES-1:0] info_3_65;
+  lane_info_t [LANES-1:0] info_0_metric;
+  lane_info_t [LANES-1:0] info_1_product;
+  lane_info_t [LANES-1:0] info_2_product;
+  lane_info_t [LANES-1:0] info_3_unwrap;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The shifters run on the frame valids, which the valid chain already holds
+  logic shift_1_valid;
+  logic shift_2_valid;
+  logic shift_3_valid;
+  logic shift_levels_valid;
+  logic shift_offsets_valid;
+  logic shift_bps_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  fd_carrier_shift #(
+      .WIDTH(INFO_W),
+      .SHIFT(HALO)
+  ) u_shift_1 (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (valid[0]),
+      .in_data  (in_info),
+      .out_valid(shift_1_valid),
+      .out_data (info_1)
+  );
+
+  fd_carrier_delay #(
+      .WIDTH (LANES * INFO_W),
+      .CYCLES(T_ML1_IN - 1)
+  ) u_delay_1 (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data (info_1),
+      .out_data(info_1_19)
+  );
+
+  fd_carrier_shift #(
+      .WIDTH(INFO_W),
+      .SHIFT(HALO)
+  ) u_shift_2 (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (valid[T_ML1_IN]),
+      .in_data  (info_1_19),
+      .out_valid(shift_2_valid),
+      .out_data (info_2)
+  );
+
+  fd_carrier_delay #(
+      .WIDTH (LANES * INFO_W),
+      .CYCLES(T_ML1 - T_ML1_IN - 1)
+  ) u_delay_2 (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data (info_2),
+      .out_data(info_2_40)
+  );
+
+  fd_carrier_shift #(
+      .WIDTH(INFO_W),
+      .SHIFT(HALO)
+  ) u_shift_3 (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (valid[T_ML1]),
+      .in_data  (info_2_40),
+      .out_valid(shift_3_valid),
+      .out_data (info_3)
+  );
+
+  fd_carrier_delay #(
+      .WIDTH (LANES * INFO_W),
+      .CYCLES(T_ML2 - T_ML1 - 1)
+  ) u_delay_3 (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data (info_3),
+      .out_data(info_3_65)
+  );
+
+  // Short alignments in flops
+  fd_carrier_delay #(
+      .WIDTH (LANES * INFO_W),
+      .CYCLES(T_METRIC)
+  ) u_delay_metric (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data (in_info),
+      .out_data(info_0_metric)
+  );
+
+  fd_carrier_delay #(
+      .WIDTH (LANES * INFO_W),
+      .CYCLES(ML_PRODUCT_LAT)
+  ) u_delay_product_1 (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data (info_1_19),
+      .out_data(info_1_product)
+  );
+
+  fd_carrier_delay #(
+      .WIDTH (LANES * INFO_W),
+      .CYCLES(ML_DECIDE_LAT + ML_PRODUCT_LAT)
+  ) u_delay_product_2 (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data (info_2_40),
+      .out_data(info_2_product)
+  );
+
+  fd_carrier_delay #(
+      .WIDTH (LANES * INFO_W),
+      .CYCLES(1)
+  ) u_delay_unwrap (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data (info_3_65),
+      .out_data(info_3_unwrap)
+  );
+
+  // Shapes of the window centres
+  logic [LANES-1:0][WINDOW_N_W-1:0] window_n_0;
+  logic [LANES-1:0] triangular_0;
+  logic [LANES-1:0][WINDOW_N_W-1:0] window_n_1;
+  logic [LANES-1:0] triangular_1;
+  logic [LANES-1:0][WINDOW_N_W-1:0] window_n_2;
+  logic [LANES-1:0] triangular_2;
+  logic [LANES-1:0] bps_16_1;
+  logic [LANES-1:0] bps_16_1_select;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_shape
+    assign window_n_0[lane] = info_0_metric[lane].shape.window_n;
+    assign triangular_0[lane] = info_0_metric[lane].shape.triangular;
+    assign window_n_1[lane] = info_1_product[lane].shape.window_n;
+    assign triangular_1[lane] = info_1_product[lane].shape.triangular;
+    assign window_n_2[lane] = info_2_product[lane].shape.window_n;
+    assign triangular_2[lane] = info_2_product[lane].shape.triangular;
+    assign bps_16_1[lane] = info_1[lane].shape.bps_16;
+  end
+
+  fd_carrier_delay #(
+      .WIDTH (LANES),
+      .CYCLES(T_SEARCH - 1)
+  ) u_delay_bps (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data (bps_16_1),
+      .out_data(bps_16_1_select)
+  );
+
+  // Both polarizations
+  typedef logic [LANES-1:0][TEST_ANGLES-1:0][METRIC_SUM_W-1:0] metric_block_t;
+  typedef logic [LANES-1:0][1:0][ML_SUM_W-1:0] ml_block_t;
+
+  logic [1:0][LANES-1:0][PHASE_W-1:0] search_offset_q;
+  logic [1:0][LANES-1:0][PHASE_W-1:0] first_offset;
+  logic [1:0][LANES-1:0][PHASE_W-1:0] second_offset;
+  logic [1:0][LANES-1:0][PHASE_W-1:0] offset_q;
+  logic [1:0] unwrap_valid;
+  logic [1:0][POSITION_W-1:0] unwrap_position;
+  offsets_t [LANES-1:0] offsets_2;
+  offsets_t [LANES-1:0] offsets_3;
+  offsets_t [LANES-1:0] offsets_3_65;
+
+  for (genvar pol = 0; pol < 2; pol++) begin : g_pol
+    // Phase search metrics
+    metric_t [LANES-1:0][TEST_ANGLES-1:0] metric;
+    level_pair_t [LANES-1:0][TEST_ANGLES-1:0] level;
+    logic [LANES-1:0][TEST_ANGLES-1:0][METRIC_SUM_W-1:0] metric_in;
+    logic [LANES-1:0][TEST_ANGLES-1:0][METRIC_SUM_W-1:0] metric_sum;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Every window and CORDIC runs on the valid chain
+    logic search_window_valid;
+    logic first_window_valid;
+    logic second_window_valid;
+    logic [LANES-1:0] first_cordic_valid;
+    logic [LANES-1:0] second_cordic_valid;
+    logic [LANES-1:0][ML_SUM_W+1:0] first_magnitude;
+    logic [LANES-1:0][ML_SUM_W+1:0] second_magnitude;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_search
+      fd_carrier_search_lane u_search (
+          .clk        (clk),
+          .stage_valid(valid[T_METRIC-1:0]),
+          .in_symbol  ((pol == 0) ? in_info[lane].symbol_x : in_info[lane].symbol_y),
+          .in_format  (in_info[lane].grid),
+          .out_metric (metric[lane]),
+          .out_level  (level[lane])
+      );
+
+      for (genvar angle = 0; angle < TEST_ANGLES; angle++) begin : g_angle
+        assign metric_in[lane][angle] = info_0_metric[lane].lock ?
+            METRIC_SUM_W'(metric[lane][angle]) : '0;
+      end
+    end
+
+    fd_carrier_window #(
+        .VALUES(TEST_ANGLES),
+        .WIDTH (METRIC_SUM_W)
+    ) u_search_window (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .in_valid     (valid[T_METRIC]),
+        .in_value     (metric_in),
+        .in_window_n  (window_n_0),
+        .in_triangular(triangular_0),
+        .out_valid    (search_window_valid),
+        .out_sum      (metric_sum)
+    );
+
+    // Levels of every angle into the frame of the sums
+    levels_t [LANES-1:0] level_flat;
+    levels_t [LANES-1:0] level_1;
+    levels_t [LANES-1:0] level_1_select;
+    logic [LANES-1:0][TEST_ANGLE_W-1:0] angle;
+    level_pair_t [LANES-1:0] best_level_q;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic level_shift_valid;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_level
+      assign level_flat[lane] = level[lane];
+    end
+
+    fd_carrier_shift #(
+        .WIDTH(LEVELS_W),
+        .SHIFT(HALO)
+    ) u_shift_levels (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (valid[T_METRIC]),
+        .in_data  (level_flat),
+        .out_valid(level_shift_valid),
+        .out_data (level_1)
+    );
+
+    fd_carrier_delay #(
+        .WIDTH (LANES * LEVELS_W),
+        .CYCLES(T_SELECT - T_METRIC - 1)
+    ) u_delay_levels (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .in_data (level_1),
+        .out_data(level_1_select)
+    );
+
+    // Least sum and its levels
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_select
+      fd_carrier_select u_select (
+          .clk        (clk),
+          .stage_valid(valid[T_SELECT-1:T_SEARCH]),
+          .in_sum     (metric_sum[lane]),
+          .in_bps_16  (bps_16_1_select[lane]),
+          .out_angle  (angle[lane])
+      );
+
+      always_ff @(posedge clk) begin
+        if (valid[T_SELECT]) begin
+          best_level_q[lane] <= level_pair_t'(level_1_select[lane][angle[lane]]);
+          search_offset_q[pol][lane] <= test_angle(angle[lane]);
+        end
+      end
+    end
+
+    // First ML stage
+    ml_product_t [LANES-1:0] first_product;
+    logic [LANES-1:0][1:0][ML_SUM_W-1:0] first_in;
+    logic [LANES-1:0][1:0][ML_SUM_W-1:0] first_sum;
+
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_first
+      fd_carrier_ml_product u_product (
+          .clk        (clk),
+          .stage_valid(valid[T_ML1_PRODUCT-1:T_ML1_IN]),
+          .in_symbol  ((pol == 0) ? info_1_19[lane].symbol_x : info_1_19[lane].symbol_y),
+          .in_level   (best_level_q[lane]),
+          .out_product(first_product[lane])
+      );
+
+      assign first_in[lane][0] = info_1_product[lane].lock ?
+          ML_SUM_W'(first_product[lane].re) : '0;
+      assign first_in[lane][1] = info_1_product[lane].lock ?
+          ML_SUM_W'(first_product[lane].im) : '0;
+
+      fd_cordic #(
+          .IN_W(ML_SUM_W)
+      ) u_cordic (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .in_valid     (valid[T_ML1_SUM]),
+          .in_x         (first_sum[lane][0]),
+          .in_y         (first_sum[lane][1]),
+          .out_valid    (first_cordic_valid[lane]),
+          .out_phase    (first_offset[pol][lane]),
+          .out_magnitude(first_magnitude[lane])
+      );
+    end
+
+    fd_carrier_window #(
+        .VALUES(2),
+        .WIDTH (ML_SUM_W)
+    ) u_first_window (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .in_valid     (valid[T_ML1_PRODUCT]),
+        .in_value     (first_in),
+        .in_window_n  (window_n_1),
+        .in_triangular(triangular_1),
+        .out_valid    (first_window_valid),
+        .out_sum      (first_sum)
+    );
+
+    // Second ML stage
+    level_pair_t [LANES-1:0] second_level;
+    ml_product_t [LANES-1:0] second_product;
+    logic [LANES-1:0][1:0][ML_SUM_W-1:0] second_in;
+    logic [LANES-1:0][1:0][ML_SUM_W-1:0] second_sum;
+    cplx_t [LANES-1:0] second_symbol;
+    cplx_t [LANES-1:0] second_symbol_in;
+
+    fd_carrier_delay #(
+        .WIDTH (LANES * $bits(cplx_t)),
+        .CYCLES(ML_DECIDE_LAT)
+    ) u_delay_second_symbol (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .in_data (second_symbol_in),
+        .out_data(second_symbol)
+    );
+
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_second
+      assign second_symbol_in[lane] = (pol == 0) ? info_2_40[lane].symbol_x
+                                                 : info_2_40[lane].symbol_y;
+
+      fd_carrier_ml_decide u_decide (
+          .clk        (clk),
+          .stage_valid(valid[T_ML2_LEVEL-1:T_ML1]),
+          .in_symbol  (second_symbol_in[lane]),
+          .in_offset  (first_offset[pol][lane]),
+          .in_grid    (info_2_40[lane].grid),
+          .out_level  (second_level[lane])
+      );
+
+      fd_carrier_ml_product u_product (
+          .clk        (clk),
+          .stage_valid(valid[T_ML2_PRODUCT-1:T_ML2_LEVEL]),
+          .in_symbol  (second_symbol[lane]),
+          .in_level   (second_level[lane]),
+          .out_product(second_product[lane])
+      );
+
+      assign second_in[lane][0] = info_2_product[lane].lock ?
+          ML_SUM_W'(second_product[lane].re) : '0;
+      assign second_in[lane][1] = info_2_product[lane].lock ?
+          ML_SUM_W'(second_product[lane].im) : '0;
+
+      fd_cordic #(
+          .IN_W(ML_SUM_W)
+      ) u_cordic (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .in_valid     (valid[T_ML2_SUM]),
+          .in_x         (second_sum[lane][0]),
+          .in_y         (second_sum[lane][1]),
+          .out_valid    (second_cordic_valid[lane]),
+          .out_phase    (second_offset[pol][lane]),
+          .out_magnitude(second_magnitude[lane])
+      );
+    end
+
+    fd_carrier_window #(
+        .VALUES(2),
+        .WIDTH (ML_SUM_W)
+    ) u_second_window (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .in_valid     (valid[T_ML2_PRODUCT]),
+        .in_value     (second_in),
+        .in_window_n  (window_n_2),
+        .in_triangular(triangular_2),
+        .out_valid    (second_window_valid),
+        .out_sum      (second_sum)
+    );
+  end
+
+  // Search and first-stage offsets into the last frame
+  offsets_t [LANES-1:0] offsets_1;
+  offsets_t [LANES-1:0] offsets_2_40;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_offsets
+    assign offsets_1[lane] = '{
+            search_x: search_offset_q[0][lane],
+            search_y: search_offset_q[1][lane],
+            first_x: '0,
+            first_y: '0
+        };
+  end
+
+  fd_carrier_shift #(
+      .WIDTH($bits(offsets_t)),
+      .SHIFT(HALO)
+  ) u_shift_offsets_2 (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (valid[T_ML1_IN]),
+      .in_data  (offsets_1),
+      .out_valid(shift_offsets_valid),
+      .out_data (offsets_2)
+  );
+
+  fd_carrier_delay #(
+      .WIDTH (LANES * $bits(offsets_t)),
+      .CYCLES(T_ML1 - T_ML1_IN - 1)
+  ) u_delay_offsets_2 (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data (offsets_2),
+      .out_data(offsets_2_40)
+  );
+
+  offsets_t [LANES-1:0] offsets_2_full;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_offsets_full
+    assign offsets_2_full[lane] = '{
+            search_x: offsets_2_40[lane].search_x,
+            search_y: offsets_2_40[lane].search_y,
+            first_x: first_offset[0][lane],
+            first_y: first_offset[1][lane]
+        };
+  end
+
+  fd_carrier_shift #(
+      .WIDTH($bits(offsets_t)),
+      .SHIFT(HALO)
+  ) u_shift_offsets_3 (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (valid[T_ML1]),
+      .in_data  (offsets_2_full),
+      .out_valid(shift_bps_valid),
+      .out_data (offsets_3)
+  );
+
+  fd_carrier_delay #(
+      .WIDTH (LANES * $bits(offsets_t)),
+      .CYCLES(T_ML2 - T_ML1 - 1)
+  ) u_delay_offsets_3 (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data (offsets_3),
+      .out_data(offsets_3_65)
+  );
+
+  // Offset of the lane's last stage
+  always_ff @(posedge clk) begin
+    if (valid[T_ML2]) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        case (info_3_65[lane].shape.stages)
+          2'd0: begin
+            offset_q[0][lane] <= offsets_3_65[lane].search_x;
+            offset_q[1][lane] <= offsets_3_65[lane].search_y;
+          end
+          2'd1: begin
+            offset_q[0][lane] <= offsets_3_65[lane].first_x;
+            offset_q[1][lane] <= offsets_3_65[lane].first_y;
+          end
+          default: begin
+            offset_q[0][lane] <= second_offset[0][lane];
+            offset_q[1][lane] <= second_offset[1][lane];
+          end
+        endcase
+      end
+    end
+  end
+
+  // Unwrapping
+  logic [LANES-1:0] reference_3;
+  logic [LANES-1:0] start_3;
+  unwrap_lane_t [1:0][LANES-1:0] unwrap_lane;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_unwrap_lane
+    assign reference_3[lane] = info_3_unwrap[lane].ref_lane;
+    assign start_3[lane] = info_3_unwrap[lane].start;
+  end
+
+  for (genvar pol = 0; pol < 2; pol++) begin : g_unwrap
+    logic [LANES-1:0][PHASE_W-1:0] offset;
+    logic [LANES-1:0][1:0] count;
+    logic [LANES-1:0] slip;
+    logic [LANES-1:0][1:0] turns;
+    logic [LANES-1:0][POSITION_W-1:0] crossing;
+
+    fd_carrier_unwrap u_unwrap (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .in_valid    (valid[T_UNWRAP]),
+        .in_start    (start_3),
+        .in_reference(reference_3),
+        .in_offset   (offset_q[pol]),
+        .out_valid   (unwrap_valid[pol]),
+        .out_position(unwrap_position[pol]),
+        .out_offset  (offset),
+        .out_count   (count),
+        .out_slip    (slip),
+        .out_turns   (turns),
+        .out_crossing(crossing)
+    );
+
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      assign unwrap_lane[pol][lane] = '{
+              offset: offset[lane],
+              count: count[lane],
+              slip: slip[lane],
+              turns: turns[lane],
+              crossing: crossing[lane]
+          };
+    end
+  end
+
+  assign out_valid = unwrap_valid[0];
+  assign out_position = unwrap_position[0];
+  assign out_lane_x = unwrap_lane[0];
+  assign out_lane_y = unwrap_lane[1];
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The second unwrapper runs in step with the first
+  logic unused_unwrap;
+  assign unused_unwrap = unwrap_valid[1] ^ (^unwrap_position[1]) ^ (^valid[T_OUT]);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

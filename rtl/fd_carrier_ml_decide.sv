@@ -1,0 +1,121 @@
+// Decision of one lane and polarization for the second ML stage. The
+// pilot-derotated symbol is turned back by the first stage's offset and
+// decided on the full-scale grid of the lane, giving the level indices.
+module fd_carrier_ml_decide
+  import fd_pkg::*;
+  import fd_carrier_pkg::*;
+(
+    input  logic                             clk,
+    input  logic        [ML_DECIDE_LAT-1:0]  stage_valid,
+    input  cplx_t                            in_symbol,
+    input  logic        [PHASE_W-1:0]        in_offset,
+    input  logic        [        1:0]        in_grid,
+    output level_pair_t                      out_level
+);
+
+  localparam int ROTATE_W = DATA_W + TRIG_W;
+  localparam int ROUND_W = ROTATE_W + 1;
+
+  typedef struct packed {
+    logic signed [TRIG_W-1:0] cosine;
+    logic signed [TRIG_W-1:0] sine;
+  } trig_t;
+
+  function automatic logic signed [DATA_W-1:0] round_saturate(logic signed [ROUND_W-1:0] value);
+    logic signed [ROUND_W-1:0] rounded;
+    rounded = (value + ROUND_W'(1 << (TRIG_FRAC - 1))) >>> TRIG_FRAC;
+    if (rounded > ROUND_W'(2 ** (DATA_W - 1) - 1)) begin
+      return DATA_W'(2 ** (DATA_W - 1) - 1);
+    end else if (rounded < -ROUND_W'(2 ** (DATA_W - 1))) begin
+      return DATA_W'(-(2 ** (DATA_W - 1)));
+    end
+    return DATA_W'(rounded);
+  endfunction
+
+  // Level index of the grid, a tie goes up
+  function automatic logic signed [LEVEL_W-1:0] level_index(logic signed [DATA_W-1:0] value,
+                                                            logic [1:0] grid);
+    int unit;
+    int half_levels;
+    logic signed [LEVEL_W-1:0] level;
+    case (grid)
+      FMT_16QAM: begin
+        unit = UNIT_16QAM;
+        half_levels = 2;
+      end
+      FMT_64QAM: begin
+        unit = UNIT_64QAM;
+        half_levels = 4;
+      end
+      default: begin
+        unit = UNIT_QPSK;
+        half_levels = 1;
+      end
+    endcase
+    level = LEVEL_W'(-half_levels);
+    for (int step = -3; step <= 3; step++) begin
+      if ((step > -half_levels) && (step < half_levels) && (int'(value) >= step * 2 * unit)) begin
+        level = LEVEL_W'(step);
+      end
+    end
+    return level;
+  endfunction
+
+  // Stage 1: table lookup
+  trig_t trig;
+  trig_t trig_1_q;
+  cplx_t symbol_1_q;
+  logic [1:0] grid_1_q;
+
+  fd_trig u_trig (
+      .phase (in_offset),
+      .cosine(trig.cosine),
+      .sine  (trig.sine)
+  );
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[0]) begin
+      trig_1_q <= trig;
+      symbol_1_q <= in_symbol;
+      grid_1_q <= in_grid;
+    end
+  end
+
+  // Stage 2: products
+  logic signed [ROTATE_W-1:0] re_cos_2_q;
+  logic signed [ROTATE_W-1:0] im_sin_2_q;
+  logic signed [ROTATE_W-1:0] im_cos_2_q;
+  logic signed [ROTATE_W-1:0] re_sin_2_q;
+  logic [1:0] grid_2_q;
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[1]) begin
+      re_cos_2_q <= ROTATE_W'(symbol_1_q.re) * ROTATE_W'(trig_1_q.cosine);
+      im_sin_2_q <= ROTATE_W'(symbol_1_q.im) * ROTATE_W'(trig_1_q.sine);
+      im_cos_2_q <= ROTATE_W'(symbol_1_q.im) * ROTATE_W'(trig_1_q.cosine);
+      re_sin_2_q <= ROTATE_W'(symbol_1_q.re) * ROTATE_W'(trig_1_q.sine);
+      grid_2_q <= grid_1_q;
+    end
+  end
+
+  // Stage 3: turned symbol
+  cplx_t turned_3_q;
+  logic [1:0] grid_3_q;
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[2]) begin
+      turned_3_q.re <= round_saturate(ROUND_W'(re_cos_2_q) + ROUND_W'(im_sin_2_q));
+      turned_3_q.im <= round_saturate(ROUND_W'(im_cos_2_q) - ROUND_W'(re_sin_2_q));
+      grid_3_q <= grid_2_q;
+    end
+  end
+
+  // Stage 4: level indices
+  always_ff @(posedge clk) begin
+    if (stage_valid[3]) begin
+      out_level.re <= level_index(turned_3_q.re, grid_3_q);
+      out_level.im <= level_index(turned_3_q.im, grid_3_q);
+    end
+  end
+
+endmodule

@@ -1,0 +1,332 @@
+// Output lane of carrier recovery. Each polarization is derotated by its
+// pilot phase plus its unwrapped offset, decided, and its decision error is
+// turned back through the same phase and the NCO phase into the equalizer's
+// frame. A known lane is decided against its known symbol turned back by the
+// lane's quarter count, so a slip that is still to be corrected gives the same
+// error as the corrected symbol. An unlocked lane passes unchanged.
+module fd_carrier_output_lane
+  import fd_pkg::*;
+  import fd_carrier_pkg::*;
+(
+    input  logic                      clk,
+    input  logic        [OUTPUT_LAT-1:0] stage_valid,
+    input  logic                      in_lock,
+    input  cplx_t                     in_symbol_x,
+    input  cplx_t                     in_symbol_y,
+    input  logic        [PHASE_W-1:0] in_phase_x,
+    input  logic        [PHASE_W-1:0] in_phase_y,
+    input  logic        [PHASE_W-1:0] in_offset_x,
+    input  logic        [PHASE_W-1:0] in_offset_y,
+    input  logic        [        1:0] in_count_x,
+    input  logic        [        1:0] in_count_y,
+    input  logic        [PHASE_W-1:0] in_nco,
+    input  logic        [        1:0] in_format,
+    input  logic                      in_known,
+    input  known_bits_t               in_known_x,
+    input  known_bits_t               in_known_y,
+    output cplx_t                     out_symbol_x,
+    output cplx_t                     out_symbol_y,
+    output cplx_t                     out_error_x,
+    output cplx_t                     out_error_y
+);
+
+  localparam int ERROR_W = DATA_W + 1;
+  localparam int ERROR_PRODUCT_W = ERROR_W + TRIG_W;
+  localparam int ROUND_W = ERROR_PRODUCT_W + 1;
+
+  typedef struct packed {
+    logic signed [TRIG_W-1:0] cosine;
+    logic signed [TRIG_W-1:0] sine;
+  } trig_t;
+
+  typedef struct packed {
+    logic signed [ERROR_W-1:0] re;
+    logic signed [ERROR_W-1:0] im;
+  } error_t;
+
+  typedef struct packed {
+    logic signed [ERROR_PRODUCT_W-1:0] re_cos;
+    logic signed [ERROR_PRODUCT_W-1:0] im_sin;
+    logic signed [ERROR_PRODUCT_W-1:0] im_cos;
+    logic signed [ERROR_PRODUCT_W-1:0] re_sin;
+  } product_t;
+
+  typedef struct packed {
+    cplx_t symbol;
+    logic [PHASE_W-1:0] phase;
+    logic [PHASE_W-1:0] turn_back;
+    logic [1:0] count;
+    known_bits_t known;
+  } polarization_t;
+
+  function automatic logic signed [DATA_W-1:0] round_saturate(logic signed [ROUND_W-1:0] value);
+    logic signed [ROUND_W-1:0] rounded;
+    rounded = (value + ROUND_W'(1 << (TRIG_FRAC - 1))) >>> TRIG_FRAC;
+    if (rounded > ROUND_W'(2 ** (DATA_W - 1) - 1)) begin
+      return DATA_W'(2 ** (DATA_W - 1) - 1);
+    end else if (rounded < -ROUND_W'(2 ** (DATA_W - 1))) begin
+      return DATA_W'(-(2 ** (DATA_W - 1)));
+    end
+    return DATA_W'(rounded);
+  endfunction
+
+  // Nearest level of the lane's grid, a tie goes up
+  function automatic logic signed [ERROR_W-1:0] decide(logic signed [DATA_W-1:0] value,
+                                                       logic [1:0] format);
+    int unit;
+    int half_levels;
+    int level;
+    case (format)
+      FMT_16QAM: begin
+        unit = UNIT_16QAM;
+        half_levels = 2;
+      end
+      FMT_64QAM: begin
+        unit = UNIT_64QAM;
+        half_levels = 4;
+      end
+      default: begin
+        unit = UNIT_QPSK;
+        half_levels = 1;
+      end
+    endcase
+    level = -half_levels;
+    for (int step = -3; step <= 3; step++) begin
+      if ((step > -half_levels) && (step < half_levels) && (int'(value) >= step * 2 * unit)) begin
+        level = step;
+      end
+    end
+    return ERROR_W'((2 * level + 1) * unit);
+  endfunction
+
+  // Known symbol turned back by the quarter count, j^(-c) (a + jb)
+  function automatic error_t known_decision(known_bits_t bits, logic [1:0] count);
+    logic signed [ERROR_W-1:0] a;
+    logic signed [ERROR_W-1:0] b;
+    a = bits.re ? -ERROR_W'(UNIT_QPSK) : ERROR_W'(UNIT_QPSK);
+    b = bits.im ? -ERROR_W'(UNIT_QPSK) : ERROR_W'(UNIT_QPSK);
+    case (count)
+      2'd1: known_decision = '{re: b, im: -a};
+      2'd2: known_decision = '{re: -a, im: -b};
+      2'd3: known_decision = '{re: -b, im: a};
+      default: known_decision = '{re: a, im: b};
+    endcase
+  endfunction
+
+  function automatic product_t products(error_t value, trig_t trig);
+    products.re_cos = ERROR_PRODUCT_W'(value.re) * ERROR_PRODUCT_W'(trig.cosine);
+    products.im_sin = ERROR_PRODUCT_W'(value.im) * ERROR_PRODUCT_W'(trig.sine);
+    products.im_cos = ERROR_PRODUCT_W'(value.im) * ERROR_PRODUCT_W'(trig.cosine);
+    products.re_sin = ERROR_PRODUCT_W'(value.re) * ERROR_PRODUCT_W'(trig.sine);
+  endfunction
+
+  function automatic error_t widen(cplx_t value);
+    widen.re = ERROR_W'(value.re);
+    widen.im = ERROR_W'(value.im);
+  endfunction
+
+  // Stage 1: output phases and the phases of the way back
+  polarization_t pol_x_1_q;
+  polarization_t pol_y_1_q;
+  logic lock_1_q;
+  logic [1:0] format_1_q;
+  logic known_1_q;
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[0]) begin
+      pol_x_1_q <= '{
+          symbol: in_symbol_x,
+          phase: in_phase_x + in_offset_x,
+          turn_back: in_phase_x + in_offset_x + in_nco,
+          count: in_count_x,
+          known: in_known_x
+      };
+      pol_y_1_q <= '{
+          symbol: in_symbol_y,
+          phase: in_phase_y + in_offset_y,
+          turn_back: in_phase_y + in_offset_y + in_nco,
+          count: in_count_y,
+          known: in_known_y
+      };
+      lock_1_q <= in_lock;
+      format_1_q <= in_format;
+      known_1_q <= in_known;
+    end
+  end
+
+  // Stage 2: table lookups
+  trig_t derotate_x;
+  trig_t derotate_y;
+  trig_t return_x;
+  trig_t return_y;
+  trig_t derotate_x_2_q;
+  trig_t derotate_y_2_q;
+  trig_t return_x_2_q;
+  trig_t return_y_2_q;
+  polarization_t pol_x_2_q;
+  polarization_t pol_y_2_q;
+  logic lock_2_q;
+  logic [1:0] format_2_q;
+  logic known_2_q;
+
+  fd_trig u_trig_derotate_x (
+      .phase (pol_x_1_q.phase),
+      .cosine(derotate_x.cosine),
+      .sine  (derotate_x.sine)
+  );
+
+  fd_trig u_trig_derotate_y (
+      .phase (pol_y_1_q.phase),
+      .cosine(derotate_y.cosine),
+      .sine  (derotate_y.sine)
+  );
+
+  fd_trig u_trig_return_x (
+      .phase (pol_x_1_q.turn_back),
+      .cosine(return_x.cosine),
+      .sine  (return_x.sine)
+  );
+
+  fd_trig u_trig_return_y (
+      .phase (pol_y_1_q.turn_back),
+      .cosine(return_y.cosine),
+      .sine  (return_y.sine)
+  );
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[1]) begin
+      derotate_x_2_q <= derotate_x;
+      derotate_y_2_q <= derotate_y;
+      return_x_2_q <= return_x;
+      return_y_2_q <= return_y;
+      pol_x_2_q <= pol_x_1_q;
+      pol_y_2_q <= pol_y_1_q;
+      lock_2_q <= lock_1_q;
+      format_2_q <= format_1_q;
+      known_2_q <= known_1_q;
+    end
+  end
+
+  // Stage 3: derotation products
+  product_t product_x_3_q;
+  product_t product_y_3_q;
+  trig_t return_x_3_q;
+  trig_t return_y_3_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The phases have served the lookups
+  polarization_t pol_x_3_q;
+  polarization_t pol_y_3_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic lock_3_q;
+  logic [1:0] format_3_q;
+  logic known_3_q;
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[2]) begin
+      product_x_3_q <= products(widen(pol_x_2_q.symbol), derotate_x_2_q);
+      product_y_3_q <= products(widen(pol_y_2_q.symbol), derotate_y_2_q);
+      return_x_3_q <= return_x_2_q;
+      return_y_3_q <= return_y_2_q;
+      pol_x_3_q <= pol_x_2_q;
+      pol_y_3_q <= pol_y_2_q;
+      lock_3_q <= lock_2_q;
+      format_3_q <= format_2_q;
+      known_3_q <= known_2_q;
+    end
+  end
+
+  // Stage 4: derotated symbols, an unlocked lane passes unchanged
+  function automatic cplx_t derotated(product_t product);
+    derotated.re = round_saturate(ROUND_W'(product.re_cos) + ROUND_W'(product.im_sin));
+    derotated.im = round_saturate(ROUND_W'(product.im_cos) - ROUND_W'(product.re_sin));
+  endfunction
+
+  cplx_t symbol_x_4_q;
+  cplx_t symbol_y_4_q;
+  trig_t return_x_4_q;
+  trig_t return_y_4_q;
+  logic [1:0] count_x_4_q;
+  logic [1:0] count_y_4_q;
+  known_bits_t known_x_4_q;
+  known_bits_t known_y_4_q;
+  logic [1:0] format_4_q;
+  logic known_4_q;
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[3]) begin
+      symbol_x_4_q <= lock_3_q ? derotated(product_x_3_q) : pol_x_3_q.symbol;
+      symbol_y_4_q <= lock_3_q ? derotated(product_y_3_q) : pol_y_3_q.symbol;
+      return_x_4_q <= return_x_3_q;
+      return_y_4_q <= return_y_3_q;
+      count_x_4_q <= pol_x_3_q.count;
+      count_y_4_q <= pol_y_3_q.count;
+      known_x_4_q <= pol_x_3_q.known;
+      known_y_4_q <= pol_y_3_q.known;
+      format_4_q <= format_3_q;
+      known_4_q <= known_3_q;
+    end
+  end
+
+  // Stage 5: decisions and errors
+  function automatic error_t decision_error(cplx_t symbol, logic [1:0] format, logic known,
+                                            known_bits_t bits, logic [1:0] count);
+    error_t decision;
+    if (known) begin
+      decision = known_decision(bits, count);
+    end else begin
+      decision.re = decide(symbol.re, format);
+      decision.im = decide(symbol.im, format);
+    end
+    decision_error.re = decision.re - ERROR_W'(symbol.re);
+    decision_error.im = decision.im - ERROR_W'(symbol.im);
+  endfunction
+
+  error_t error_x_5_q;
+  error_t error_y_5_q;
+  trig_t return_x_5_q;
+  trig_t return_y_5_q;
+  cplx_t symbol_x_5_q;
+  cplx_t symbol_y_5_q;
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[4]) begin
+      error_x_5_q <= decision_error(symbol_x_4_q, format_4_q, known_4_q, known_x_4_q, count_x_4_q);
+      error_y_5_q <= decision_error(symbol_y_4_q, format_4_q, known_4_q, known_y_4_q, count_y_4_q);
+      return_x_5_q <= return_x_4_q;
+      return_y_5_q <= return_y_4_q;
+      symbol_x_5_q <= symbol_x_4_q;
+      symbol_y_5_q <= symbol_y_4_q;
+    end
+  end
+
+  // Stage 6: return products
+  product_t error_product_x_6_q;
+  product_t error_product_y_6_q;
+  cplx_t symbol_x_6_q;
+  cplx_t symbol_y_6_q;
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[5]) begin
+      error_product_x_6_q <= products(error_x_5_q, return_x_5_q);
+      error_product_y_6_q <= products(error_y_5_q, return_y_5_q);
+      symbol_x_6_q <= symbol_x_5_q;
+      symbol_y_6_q <= symbol_y_5_q;
+    end
+  end
+
+  // Stage 7: errors in the equalizer's frame
+  function automatic cplx_t returned(product_t product);
+    returned.re = round_saturate(ROUND_W'(product.re_cos) - ROUND_W'(product.im_sin));
+    returned.im = round_saturate(ROUND_W'(product.re_sin) + ROUND_W'(product.im_cos));
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[6]) begin
+      out_error_x  <= returned(error_product_x_6_q);
+      out_error_y  <= returned(error_product_y_6_q);
+      out_symbol_x <= symbol_x_6_q;
+      out_symbol_y <= symbol_y_6_q;
+    end
+  end
+
+endmodule
