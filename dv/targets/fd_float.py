@@ -160,15 +160,15 @@ def unwrap_and_correct(offset, positions):
     return corrected, slips
 
 
-def recover(z, known, index, fmt, spacing, avg_m, half, angles, stages, triangular):
+def recover(z, known_values, index, fmt, spacing, avg_m, half, angles, stages, triangular):
     roles = frame_roles(index, spacing)
-    positions, phases = references(z, known, index, roles, avg_m)
+    positions, phases = references(z, known_values, index, roles, avg_m)
     phase = pilot_phase(len(z), positions, phases)
     derotated = z * np.exp(-1j * phase)
-    known = roles != 0
-    offset = phase_search(derotated, fmt, known, angles, half, triangular)
+    known_lanes = roles != 0
+    offset = phase_search(derotated, fmt, known_lanes, angles, half, triangular)
     for _ in range(stages):
-        offset = ml_stage(derotated, offset, fmt, known, half, triangular)
+        offset = ml_stage(derotated, offset, fmt, known_lanes, half, triangular)
     offset, slips = unwrap_and_correct(offset, positions)
     return z * np.exp(-1j * (phase + offset)), roles, slips
 
