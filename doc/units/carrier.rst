@@ -463,8 +463,15 @@ Reference history   the last four references of the lock interval
 Phase queue         reference phases of both polarizations, positions, end
                     markers
 Window halos        the last 2 · 15 lanes of each window step's input
-Correction line     ``fd_ram_1r1w``, one word per block: ``z''``, counts and
-                    reference marks of both polarizations
+Side delays         ``fd_ram_1r1w`` behind ``fd_carrier_delay``, the lane
+                    information and the final lanes on their way through the
+                    search and ML stages, written every cycle
+Correction line     ``fd_ram_1r1w``, one word per finished block: ``z''``,
+                    errors and slips of both polarizations
+Slip records        reference position, crossing point and quarter turns of
+                    the slips of the last ``CPR_BACK_BLOCKS`` + 1 blocks
+Tag line            ``fd_ram_1r1w``, the tag and frame tag of every block,
+                    read with its finished block
 ==================  ==========================================================
 
 Valid input blocks are numbered from 0 after reset. Input block ``m``
@@ -500,9 +507,11 @@ which assumed one read point. The complete pipeline needs two read points
 and more cycles than planned, so ``CPR_LOOKAHEAD_BLOCKS`` grew from 6, 36
 and 71 blocks and ``LAT_CPR`` from 48 to 128 cycles, and every loop delay
 through carrier recovery (``DELAY_CPR_PATH``, ``DELAY_EQ_LONG``,
-``DELAY_FREQ``) grew with them. The checker asserts that a block finds its
-references in the phase queue and its checks in the correction line when
-it is read.
+``DELAY_FREQ``) grew with them. The checker asserts that a block finds the
+reference after it in the phase queue when the front reads it, and that no
+entry of a delay line is overwritten before it is read. That every symbol's
+next reference has been checked when the back reads its block follows from
+the back part of the look-ahead and is not asserted.
 
 Latency
 -------
@@ -528,7 +537,8 @@ Reset
 -----
 
 Reset clears every valid, the block count, the delay line pointers, the
-lane history, the reference history, the phase queue, the window halos, the
-unwrapping counts and the symbol path state. Both configuration copies load
+lane history, the reference history, the phase queue, the window halos and
+the histories of the lane shifts, the unwrapping counts and carried
+positions, the slip records and the symbol path state. Both configuration copies load
 from ``ctrl_cpr_frame_cfg`` while reset is held. Data registers and the
 delay line content are not reset, because their valids and pointers are.

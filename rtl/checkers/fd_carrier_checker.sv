@@ -4,7 +4,11 @@ module fd_carrier_checker
   import fd_carrier_pkg::*;
 #(
     parameter  int LINE_DEPTH  = 2,
-    localparam int LINE_ADDR_W = $clog2(LINE_DEPTH)
+    parameter  int TAG_DEPTH   = 2,
+    localparam int LINE_ADDR_W = $clog2(LINE_DEPTH),
+    localparam int TAG_ADDR_W  = $clog2(TAG_DEPTH),
+    localparam int BACK_DEPTH  = CPR_BACK_BLOCKS + 2,
+    localparam int BACK_ADDR_W = $clog2(BACK_DEPTH)
 ) (
     input logic                              clk,
     input logic                              rst_n,
@@ -34,6 +38,14 @@ module fd_carrier_checker
     input logic          [  SIDE_ADDR_W-1:0] side_write_addr,
     input logic                              side_read,
     input logic          [  SIDE_ADDR_W-1:0] side_read_addr,
+    input logic                              tag_write,
+    input logic          [   TAG_ADDR_W-1:0] tag_write_addr,
+    input logic                              tag_read,
+    input logic          [   TAG_ADDR_W-1:0] tag_read_addr,
+    input logic                              back_write,
+    input logic          [  BACK_ADDR_W-1:0] back_write_addr,
+    input logic                              back_read,
+    input logic          [  BACK_ADDR_W-1:0] back_read_addr,
     input logic                              segment_valid,
     input segment_t      [        LANES-1:0] segment,
     input logic                              cpr_dm_valid,
@@ -162,6 +174,38 @@ module fd_carrier_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       !side_read || side_unread_q[side_read_addr]);
 
+  // The tag line and the correction line hold every block until it is read
+  logic [TAG_DEPTH-1:0] tag_unread_q;
+  logic [BACK_DEPTH-1:0] back_unread_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_unread_q <= '0;
+      back_unread_q <= '0;
+    end else begin
+      if (tag_read) tag_unread_q[tag_read_addr] <= 1'b0;
+      if (tag_write) tag_unread_q[tag_write_addr] <= 1'b1;
+      if (back_read) back_unread_q[back_read_addr] <= 1'b0;
+      if (back_write) back_unread_q[back_write_addr] <= 1'b1;
+    end
+  end
+
+  a_tag_overwrite :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !tag_write || !tag_unread_q[tag_write_addr]);
+
+  a_tag_read_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !tag_read || tag_unread_q[tag_read_addr]);
+
+  a_back_overwrite :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !back_write || !back_unread_q[back_write_addr]);
+
+  a_back_read_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !back_read || back_unread_q[back_read_addr]);
+
   // Known outputs
   a_block_known :
   assert property (@(posedge clk) disable iff (!rst_n) !cpr_dm_valid || !$isunknown(
@@ -186,7 +230,8 @@ module fd_carrier_checker
 endmodule
 
 bind fd_carrier fd_carrier_checker #(
-    .LINE_DEPTH(LINE_DEPTH)
+    .LINE_DEPTH(LINE_DEPTH),
+    .TAG_DEPTH (TAG_DEPTH)
 ) u_fd_carrier_checker (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -216,6 +261,14 @@ bind fd_carrier fd_carrier_checker #(
     .side_write_addr   (u_refs.side_write_addr_q),
     .side_read         (u_refs.side_read),
     .side_read_addr    (u_refs.side_read_addr_q),
+    .tag_write         (aligned_valid),
+    .tag_write_addr    (tag_write_addr_q),
+    .tag_read          (back_read),
+    .tag_read_addr     (tag_read_addr_q),
+    .back_write        (finished_write),
+    .back_write_addr   (u_back.write_addr_q),
+    .back_read         (back_read),
+    .back_read_addr    (u_back.read_addr_q),
     .segment_valid  (segment_valid),
     .segment        (segment),
     .cpr_dm_valid   (cpr_dm_valid),
