@@ -44,6 +44,8 @@ int fd_cpr_lookahead_blocks(void) {
   return front + halo + back;
 }
 
+int fd_cpr_front_blocks(void) { return (FD_CPR_FRONT_SYMBOLS + fd_lanes - 1) / fd_lanes; }
+
 int fd_cpr_refs_max(void) { return (fd_lanes + 15) / 16 + 1; }
 
 int fd_fs_window_blocks(void) {

@@ -77,6 +77,7 @@ int fd_set_lanes(int lanes);
 
 /* Constants that follow LANES */
 int fd_cpr_lookahead_blocks(void);
+int fd_cpr_front_blocks(void);
 int fd_cpr_refs_max(void);
 int fd_fs_window_blocks(void);
 int fd_delay_cpr_path(void);

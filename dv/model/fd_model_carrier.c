@@ -488,14 +488,9 @@ static fd_cplx_t cpr_quarter(fd_cplx_t z, int turns) {
 
 /* Symbol path of the leaving block */
 static void cpr_leave(fd_carrier_state_t *state, fd_cpr_block_t *entry, fd_symbol_block_t *out,
-                      fd_error_fb_t *error, fd_freq_fb_t *freq) {
-  int64_t pair_sum = 0;
-
+                      fd_error_fb_t *error) {
   error->valid = 0;
-  freq->valid = 0;
   error->seq = entry->tag.seq;
-  freq->seq = entry->tag.seq;
-  freq->error = 0;
   state->status.slip_x = 0;
   state->status.slip_y = 0;
   if (!entry->frame.lock) {
@@ -552,8 +547,15 @@ static void cpr_leave(fd_carrier_state_t *state, fd_cpr_block_t *entry, fd_symbo
   }
   state->lane_released = entry->lane_first + fd_lanes;
   error->valid = 1;
+}
 
-  /* frequency error from the pairs that end in this block */
+/* Frequency error of a block read by the front, from the pairs that end in it */
+static void cpr_frequency(fd_carrier_state_t *state, const fd_cpr_block_t *entry, fd_freq_fb_t *freq) {
+  int64_t pair_sum = 0;
+  freq->valid = 0;
+  freq->seq = entry->tag.seq;
+  freq->error = 0;
+  if (!entry->frame.lock) return;
   for (int r = 0; r < entry->ref_count; r++) {
     int64_t later = entry->ref_first + r;
     int64_t earlier = later - 1;
@@ -592,10 +594,14 @@ int fd_carrier_block(fd_carrier_state_t *state, const fd_symbol_block_t *in, con
   freq->valid = 0;
   state->status.slip_x = 0;
   state->status.slip_y = 0;
+  if (state->queue_count > fd_cpr_front_blocks()) {
+    int front = (state->queue_head + state->queue_count - 1 - fd_cpr_front_blocks()) % FD_CPR_BLOCKS_MAX;
+    cpr_frequency(state, &state->queue[front], freq);
+  }
   if (state->queue_count <= lookahead) return 0;
 
   entry = &state->queue[state->queue_head];
-  cpr_leave(state, entry, out, error, freq);
+  cpr_leave(state, entry, out, error);
   *out_tag = entry->tag;
   *out_frame = entry->frame;
   state->queue_head = (state->queue_head + 1) % FD_CPR_BLOCKS_MAX;

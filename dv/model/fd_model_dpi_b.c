@@ -386,6 +386,7 @@ void fdb_cpr_reset(const uint32_t *cfg_bits) {
   fd_carrier_reset(&cpr_state, &cfg);
 }
 
+/* Returns 1 when a block leaves; freq_bits holds the front's frequency error on every call */
 int fdb_cpr_block(const uint32_t *block_bits, int tag_bits, const uint32_t *nco_bits,
                   const uint32_t *frame_bits, const uint32_t *cfg_bits, uint32_t *out_bits,
                   int *out_tag, uint32_t *out_frame, uint32_t *error_bits, uint32_t *freq_bits) {
@@ -408,12 +409,12 @@ int fdb_cpr_block(const uint32_t *block_bits, int tag_bits, const uint32_t *nco_
   memset(&error, 0, sizeof(error));
   leaves = fd_carrier_block(&cpr_state, &in, &tag, &nco, &frame, &cfg, &out, &tag_out, &frame_out,
                             &error, &freq);
+  fd_freq_fb_pack(&freq, freq_bits);
   if (!leaves) return 0;
   fd_symbol_block_pack(&out, out_bits);
   *out_tag = (int)fd_tag_pack(&tag_out);
   fd_frame_tag_pack(&frame_out, out_frame);
   fd_error_fb_pack(&error, error_bits);
-  fd_freq_fb_pack(&freq, freq_bits);
   return 1;
 }
 

@@ -230,6 +230,7 @@ static void symbol_chain(const fd_symbol_block_t *eq_out, const fd_tag_t *eq_tag
   fd_frame_tag_t fs_frame;
   fd_frame_tag_t cpr_frame;
   fd_freq_fb_t freq;
+  int leaves;
   fd_foe_cfg_t foe_cfg;
   fd_fs_cfg_t fs_cfg;
   fd_frame_cfg_t frame_cfg;
@@ -263,22 +264,22 @@ static void symbol_chain(const fd_symbol_block_t *eq_out, const fd_tag_t *eq_tag
   memset(&error, 0, sizeof(error));
   memset(&freq, 0, sizeof(freq));
   memset(&cpr_frame, 0, sizeof(cpr_frame));
-  if (!fd_carrier_block(&cpr_state, &fs_out, &fs_tag, &fs_nco, &fs_frame, &frame_cfg, &cpr_out,
-                        &cpr_tag, &cpr_frame, &error, &freq))
-    return;
-  if (error.valid) {
-    words = expect_push(FD_TOP_ERROR, error.seq);
-    memset(scratch, 0, sizeof(scratch));
-    fd_error_fb_pack(&error, scratch);
-    put_part(words, 0, scratch, fd_error_fb_bits());
-    fd_eq_error(&eq_state, &error);
-  }
+  leaves = fd_carrier_block(&cpr_state, &fs_out, &fs_tag, &fs_nco, &fs_frame, &frame_cfg, &cpr_out,
+                            &cpr_tag, &cpr_frame, &error, &freq);
   if (freq.valid) {
     words = expect_push(FD_TOP_FREQ, freq.seq);
     memset(scratch, 0, sizeof(scratch));
     fd_freq_fb_pack(&freq, scratch);
     put_part(words, 0, scratch, fd_freq_fb_bits());
     fd_freq_feedback(&foe_state, &freq);
+  }
+  if (!leaves) return;
+  if (error.valid) {
+    words = expect_push(FD_TOP_ERROR, error.seq);
+    memset(scratch, 0, sizeof(scratch));
+    fd_error_fb_pack(&error, scratch);
+    put_part(words, 0, scratch, fd_error_fb_bits());
+    fd_eq_error(&eq_state, &error);
   }
   words = expect_push(FD_TOP_CPR, cpr_tag.seq);
   lsb = put_tag(words, 0, &cpr_tag);

@@ -212,7 +212,9 @@ typedef struct {
 } fd_carrier_state_t;
 
 void fd_carrier_reset(fd_carrier_state_t *state, const fd_frame_cfg_t *active);
-/* Returns 1 when block m − K leaves, with its feedback; its slip status is in state->status */
+/* Returns 1 when block m − K leaves, with its decision error; its slip status is in
+ * state->status. freq holds the frequency error of block m − K_f, K_f = CPR_FRONT_BLOCKS,
+ * valid when that block is locked, whether or not a block leaves. */
 int fd_carrier_block(fd_carrier_state_t *state, const fd_symbol_block_t *in, const fd_tag_t *tag,
                      const fd_nco_tag_t *nco, const fd_frame_tag_t *frame,
                      const fd_frame_cfg_t *active, fd_symbol_block_t *out, fd_tag_t *out_tag,

@@ -12,9 +12,9 @@ module tb_carrier;
   localparam int ERROR_W = $bits(error_fb_t);
   localparam int FREQ_W = $bits(freq_fb_t);
   // Latencies of the unit section, plusargs override them only to study a failure
-  int latency_block = 35;
+  int latency_block = 126;
   int latency_freq = 30;
-  int latency_error = 38;
+  int latency_error = 126;
   localparam int BLOCKS_PER_FRAME = FRAME_LEN / LANES;
   localparam longint WATCHDOG_CYCLES = 64'd12 * BLOCKS_PER_FRAME + 64'd80000;
   localparam real TWO_PI = 6.283185307179586;
@@ -265,6 +265,8 @@ module tb_carrier;
     block_tag_t tag;
     int index0;
     int out_tag;
+    int leaves;
+    freq_fb_t freq;
     if (send_block) begin
       if (commit) begin
         ctrl_cpr_frame_cfg = next_cfg;
@@ -281,21 +283,33 @@ module tb_carrier;
       locked_run = lock_now ? locked_run + 1 : 0;
       locked_at[next_seq] = lock_now;
       run_at[next_seq] = locked_run;
-      if (fdb_cpr_block(
-              block_bits,
-              int'(tag),
-              nco_bits,
-              frame,
-              ctrl_cpr_frame_cfg,
-              out_bits,
-              out_tag,
-              out_frame,
-              out_error,
-              out_freq
-          ) != 0) begin
+      leaves = fdb_cpr_block(
+          block_bits,
+          int'(tag),
+          nco_bits,
+          frame,
+          ctrl_cpr_frame_cfg,
+          out_bits,
+          out_tag,
+          out_frame,
+          out_error,
+          out_freq
+      );
+
+      // the frequency error belongs to the block the front reads
+      freq = freq_fb_t'(out_freq);
+      if (freq.valid) begin
+        freq_queue.push_back('{freq, cycle + longint'(latency_freq)});
+        if (locked_at[freq.seq] && run_at[freq.seq] > steady_needed &&
+            locked_run == run_at[freq.seq] + CPR_FRONT_BLOCKS) begin
+          freq_sum += real'(freq.error);
+          freq_count++;
+        end
+      end
+
+      if (leaves != 0) begin
         expected_block_t item;
         error_fb_t error;
-        freq_fb_t freq;
         frame_tag_t out_frame_tag;
         item.block = out_bits;
         item.tag   = block_tag_t'(out_tag);
@@ -311,18 +325,11 @@ module tb_carrier;
           measure_block(item.tag.seq, symbol_block_t'(out_bits));
         block_queue.push_back(item);
         error = error_fb_t'(out_error);
-        freq  = freq_fb_t'(out_freq);
         if (error.valid) error_queue.push_back('{error, cycle + longint'(latency_error)});
-        if (freq.valid) freq_queue.push_back('{freq, cycle + longint'(latency_freq)});
         // a block is steady when it and the look-ahead after it stayed locked
         if (phase_check_on && locked_at[item.tag.seq] && run_at[item.tag.seq] > steady_needed &&
-            locked_run == run_at[item.tag.seq] + CPR_LOOKAHEAD_BLOCKS) begin
+            locked_run == run_at[item.tag.seq] + CPR_LOOKAHEAD_BLOCKS)
           phase_check(item.tag.seq, symbol_block_t'(out_bits));
-          if (freq.valid) begin
-            freq_sum += real'(freq.error);
-            freq_count++;
-          end
-        end
       end
       fs_cpr_valid <= 1'b1;
       fs_cpr_block <= symbol_block_t'(block_bits);
