@@ -10,8 +10,8 @@ module tb_demapper;
   localparam int FRAME_TAG_W = $bits(frame_tag_t);
   localparam int LLR_BLOCK_W = $bits(llr_block_t);
   // Latencies of the unit section, plusargs override them only to study a failure
-  int latency_word = 23;
-  int latency_done = 19;
+  int latency_word = 28;
+  int latency_done = 24;
   localparam int BLOCKS_PER_FRAME = FRAME_LEN / LANES;
   localparam longint WATCHDOG_CYCLES = 64'd16 * BLOCKS_PER_FRAME + 64'd20000;
 
@@ -318,6 +318,34 @@ module tb_demapper;
     end
   endfunction
 
+  // Hard decisions of a 64QAM symbol against the label of its transmitted levels.
+  // Every level lies u away from the decision thresholds of all three bits, far
+  // above the test noise, so a wrong or zero field is an error.
+  function automatic void check_64qam(input llr_symbol_t llr, input int re, input int im,
+                                      input int pol);
+    int coordinate[2];
+    coordinate[0] = re;
+    coordinate[1] = im;
+    for (int d = 0; d < 2; d++) begin
+      int magnitude;
+      bit [2:0] label;
+      magnitude = coordinate[d] < 0 ? -coordinate[d] : coordinate[d];
+      label[0]  = coordinate[d] < 0;
+      label[1]  = magnitude > 2 * UNIT_64QAM && magnitude < 6 * UNIT_64QAM;
+      label[2]  = magnitude > 4 * UNIT_64QAM;
+      for (int b = 0; b < 3; b++) begin
+        check((llr[3*d+b] < 0) == label[b] && llr[3*d+b] != 0, $sformatf(
+              "64QAM pol %0d dimension %0d bit %0d: field %0d for coordinate %0d",
+              pol,
+              d,
+              b,
+              llr[3*d+b],
+              coordinate[d]
+              ));
+      end
+    end
+  endfunction
+
   // The hard decision of each used LLR field must give the transmitted label
   function automatic void identity_check(input llr_symbol_t llr, input int re, input int im,
                                          input int format, input int pol);
@@ -325,7 +353,7 @@ module tb_demapper;
     coordinate[0] = re;
     coordinate[1] = im;
     if (format == FORMAT_64QAM) begin
-      check(llr == '0, "64QAM symbol with non-zero fields");
+      check_64qam(llr, re, im, pol);
     end else if (format == FORMAT_16QAM) begin
       for (int d = 0; d < 2; d++) begin
         bit sign_bit;
@@ -598,6 +626,12 @@ module tb_demapper;
       locked_frame(cfg, $urandom_range(1, 4));
       accounting($sformatf("S = %0d", spacings[i]));
     end
+
+    // One whole 64QAM frame
+    cfg = make_cfg(FORMAT_64QAM, 48);
+    idle_percent = $urandom_range(0, 50);
+    locked_frame(cfg, $urandom_range(1, 4));
+    accounting("64QAM frame");
 
     // Format and spacing change by a commit while locked, landing on the frame start
     cfg = make_cfg(FORMAT_16QAM, 48);
