@@ -483,7 +483,8 @@ Look-ahead
 ~~~~~~~~~~
 
 The front of the symbol path reads block ``m − K_f`` when block ``m`` has
-pushed its reference phases, and the back releases block ``m − K``. The
+pushed its reference phases, with ``K_f = CPR_FRONT_BLOCKS``, and the back
+releases block ``m − K``. The
 look-ahead is the sum of three parts, each rounded up to whole blocks:
 
 =====================  =============================  ===================
