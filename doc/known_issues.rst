@@ -42,11 +42,12 @@ top_e2e_16qam                The same at 16 dB in 16QAM. In the same trial: 7.1e
 carrier_*                    Every carrier test, including ``carrier_16_targets`` (the short
                              accuracy and slip measurement for CI). The C model implements the
                              phase search, ML stages and slip correction of the carrier
-                             recovery section, and the RTL of those stages had not landed when
-                             the tests were written. Against the pilot-stage RTL every
-                             testbench check that does not compare with the RTL passes (slip
-                             bursts, phase bound, bit error ratio 1.3e-2 for DP-64QAM and
-                             1.4e-2 for DP-16QAM against 2e-2), and the comparisons fail.
+                             recovery section. The tests have not yet been run against the RTL
+                             of those stages, which landed just before this writing. Against
+                             the pilot-stage RTL every testbench check that does not compare
+                             with the RTL passed at LANES = 16 and 8 (slip bursts, phase bound,
+                             bit error ratio 1.3e-2 for DP-64QAM and 1.4e-2 for DP-16QAM
+                             against 2e-2), and the comparisons failed, as they must.
 top_e2e_overflow             QPSK at 100 ppm and 12 dB. No lock, so the forced repacker overflow
                              and the damaged-frame checks (DR-12) do not complete at the top
                              level. The C model with both corrections gave 4.8e-4 against
