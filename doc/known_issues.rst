@@ -39,15 +39,17 @@ top_e2e_qpsk                 QPSK through the seeded channel (9 dB, dispersion, 
                              error ratio of 6.7e-3 (X) and 6.1e-3 (Y) against a bound of 6.0e-3.
 top_e2e_16qam                The same at 16 dB in 16QAM. In the same trial: 7.1e-3 and 6.9e-3
                              against 4.5e-3.
-carrier_*                    Every carrier test, including ``carrier_16_targets`` (the short
-                             accuracy and slip measurement for CI). The C model implements the
-                             phase search, ML stages and slip correction of the carrier
-                             recovery section. The tests have not yet been run against the RTL
-                             of those stages, which landed just before this writing. Against
-                             the pilot-stage RTL every testbench check that does not compare
-                             with the RTL passed at LANES = 16 and 8 (slip bursts, phase bound,
-                             bit error ratio 1.3e-2 for DP-64QAM and 1.4e-2 for DP-16QAM
-                             against 2e-2), and the comparisons failed, as they must.
+carrier_16, carrier_8,       Run once against the phase search RTL just before this landing.
+carrier_*_sweep, _edges,     ``carrier_16_dr11`` and both ``wiener`` tests passed bit-exact. The
+_slip, carrier_16_targets    others failed on a few blocks each (``block seq N differs``, for
+                             example every eighth block at LANES = 16 in ``sweep``, the first
+                             block after reset in ``carrier_16``), ``carrier_16_targets`` stopped
+                             on the carrier checker's tag-line overwrite assertion, and the
+                             frequency means of ``carrier_16`` and ``carrier_8`` were held to the
+                             old scale (corrected in the testbench since, not rerun). The cases
+                             are with the carrier recovery owner. Every testbench check that
+                             does not compare with the RTL passed on the model's output at
+                             LANES = 16 and 8.
 top_e2e_overflow             QPSK at 100 ppm and 12 dB. No lock, so the forced repacker overflow
                              and the damaged-frame checks (DR-12) do not complete at the top
                              level. The C model with both corrections gave 4.8e-4 against

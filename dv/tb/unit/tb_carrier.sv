@@ -640,11 +640,12 @@ module tb_carrier;
     steady_needed = int'((real'(AVG_M_MAX) + 2.0) * spacing) / LANES + 2;
   endfunction
 
-  // The mean frequency error must match the injected ramp in frequency word units
+  // The mean frequency error must match the injected ramp, in frequency word units per 128
+  // symbols, so a block of LANES symbols carries LANES / 128 of it
   function automatic void freq_report(input string where);
     real expected;
     real mean;
-    expected = injected_freq * 4294967296.0;
+    expected = injected_freq * 4294967296.0 * real'(LANES) / 128.0;
     mean = freq_count > 0 ? freq_sum / real'(freq_count) : 0.0;
     check(freq_count > 50 && mean > 0.9 * expected - 2000.0 && mean < 1.1 * expected + 2000.0,
           $sformatf(
