@@ -39,9 +39,9 @@ top_e2e_qpsk                 QPSK through the seeded channel (9 dB, dispersion, 
                              error ratio of 6.7e-3 (X) and 6.1e-3 (Y) against a bound of 6.0e-3.
 top_e2e_16qam                The same at 16 dB in 16QAM. In the same trial: 7.1e-3 and 6.9e-3
                              against 4.5e-3.
-carrier_16, carrier_8,       Run once against the phase search RTL just before this landing.
-carrier_*_sweep, _edges,     ``carrier_16_dr11`` and both ``wiener`` tests passed bit-exact. The
-_slip, carrier_16_targets    others failed on a few blocks each (``block seq N differs``, for
+carrier_*                    Run once against the phase search RTL just before this landing.
+                             ``carrier_16_dr11`` and both ``wiener`` tests passed bit-exact. The
+                             others failed on a few blocks each (``block seq N differs``, for
                              example every eighth block at LANES = 16 in ``sweep``, the first
                              block after reset in ``carrier_16``), ``carrier_16_targets`` stopped
                              on the carrier checker's tag-line overwrite assertion, and the
