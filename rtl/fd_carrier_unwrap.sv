@@ -311,6 +311,7 @@ module fd_carrier_unwrap
       out_position <= side_o.position;
       for (int lane = 0; lane < LANES; lane++) begin
         logic [1:0] lane_turns;
+        logic [1:0] lane_count;
         /* verilator lint_off UNUSEDSIGNAL */
         // The anchor differs from every non-zero count, so a slip always finds its change
         last_t previous_change;
@@ -322,9 +323,10 @@ module fd_carrier_unwrap
             previous_change = (lane == 0) ? carry_last_q[item] : last[item][(lane==0)?0 : lane-1];
           end
         end
-        out_offset[lane] <= {count_l_q[SCAN_STAGES][lane], {FOLD_W{1'b0}}}
-            + PHASE_W'(side_o.fold[lane]);
-        out_count[lane] <= count_l_q[SCAN_STAGES][lane];
+        // A reference keeps its running count here, the restart applies to the next lane only
+        lane_count = side_o.check[lane] ? lane_turns : count_l_q[SCAN_STAGES][lane];
+        out_offset[lane] <= {lane_count, {FOLD_W{1'b0}}} + PHASE_W'(side_o.fold[lane]);
+        out_count[lane] <= lane_count;
         out_turns[lane] <= lane_turns;
         out_slip[lane] <= side_o.check[lane] && (lane_turns != 2'd0);
         out_crossing[lane] <= previous_change.position + POSITION_W'(1);
