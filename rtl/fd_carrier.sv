@@ -40,8 +40,10 @@ module fd_carrier
   // SYMBOL_READ_STAGE cycles after block m + K_f is written, plus one spare entry
   localparam int LINE_DEPTH = CPR_FRONT_BLOCKS + REFS_LAT + SYMBOL_READ_STAGE + 1;
   localparam int LINE_ADDR_W = $clog2(LINE_DEPTH);
-  // Tags are read when the block is finished, K blocks and the pipeline later
-  localparam int TAG_DEPTH = CPR_LOOKAHEAD_BLOCKS + REFS_LAT + FINISHED_STAGE + 1;
+  // Tags are read when the block is finished, K blocks and the pipeline later.
+  // A tag written in the cycle of a read needs an entry of its own, since the
+  // read frees its entry only at the end of that cycle.
+  localparam int TAG_DEPTH = CPR_LOOKAHEAD_BLOCKS + REFS_LAT + FINISHED_STAGE + 2;
   localparam int TAG_ADDR_W = $clog2(TAG_DEPTH);
   localparam int LOOKAHEAD_W = $clog2(CPR_FRONT_BLOCKS + 1);
   localparam int REALIGN = CPR_HALO_BLOCKS * LANES - HALO_MAX;
