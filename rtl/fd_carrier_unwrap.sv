@@ -17,7 +17,7 @@ module fd_carrier_unwrap
     input  logic        [LANES-1:0][PHASE_W-1:0]  in_offset,
     output logic                                  out_valid,
     output logic        [POSITION_W-1:0]          out_position,
-    // Offset with its quarter turns previous_change correction, 16384 c + r
+    // Offset with its quarter turns before correction, 16384 c + r
     output logic        [LANES-1:0][PHASE_W-1:0]  out_offset,
     output logic        [LANES-1:0][1:0]          out_count,
     output logic        [LANES-1:0]               out_slip,
