@@ -39,17 +39,15 @@ top_e2e_qpsk                 QPSK through the seeded channel (9 dB, dispersion, 
                              error ratio of 6.7e-3 (X) and 6.1e-3 (Y) against a bound of 6.0e-3.
 top_e2e_16qam                The same at 16 dB in 16QAM. In the same trial: 7.1e-3 and 6.9e-3
                              against 4.5e-3.
-carrier_*                    Run once against the phase search RTL just before this landing.
-                             ``carrier_16_dr11`` and both ``wiener`` tests passed bit-exact. The
-                             others failed on a few blocks each (``block seq N differs``, for
-                             example every eighth block at LANES = 16 in ``sweep``, the first
-                             block after reset in ``carrier_16``), ``carrier_16_targets`` stopped
-                             on the carrier checker's tag-line overwrite assertion, and the
-                             frequency means of ``carrier_16`` and ``carrier_8`` were held to the
-                             old scale (corrected in the testbench since, not rerun). The cases
-                             are with the carrier recovery owner. Every testbench check that
-                             does not compare with the RTL passed on the model's output at
-                             LANES = 16 and 8.
+carrier_16, carrier_8,       These fail on the first lane of each lock interval, X polarization
+carrier_*_edges,             only. There the C model derotates the symbol by its offset alone,
+carrier_*_slip,              without its pilot phase: its output step adds the pilot phase and
+carrier_8_sweep              the folded offset in one expression, and on a first lane nothing
+                             has computed the phase before that expression reads it (C leaves
+                             the order of the operands open). The RTL follows the specification
+                             (section Unwrapping and slips). With that expression split in a
+                             copy of the model, every carrier test passed bit-exact at LANES = 16
+                             and 8 in a debug build. The fix is with the model's owner.
 top_e2e_overflow             QPSK at 100 ppm and 12 dB. No lock, so the forced repacker overflow
                              and the damaged-frame checks (DR-12) do not complete at the top
                              level. The C model with both corrections gave 4.8e-4 against
