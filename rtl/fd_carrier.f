@@ -4,4 +4,15 @@ rtl/fd_carrier_refs.sv
 rtl/fd_carrier_queue.sv
 rtl/fd_carrier_phase.sv
 rtl/fd_carrier_lane.sv
+rtl/fd_carrier_search_lane.sv
+rtl/fd_carrier_window.sv
+rtl/fd_carrier_select.sv
+rtl/fd_carrier_ml_product.sv
+rtl/fd_carrier_unwrap.sv
+rtl/fd_carrier_shift.sv
+rtl/fd_carrier_delay.sv
+rtl/fd_carrier_ml_decide.sv
+rtl/fd_carrier_front.sv
+rtl/fd_carrier_output_lane.sv
+rtl/fd_carrier_back.sv
 rtl/fd_carrier.sv

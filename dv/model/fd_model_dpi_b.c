@@ -36,6 +36,8 @@ typedef struct {
   double freq;      /* turns per symbol */
   double linewidth; /* Wiener step RMS in turns */
   double amplitude;
+  int step_index;   /* frame index that gets the phase step, -1 for none */
+  double step_turns;
   int y_delay;
   int y_ring_pos;
   int32_t y_ring[256][2];
@@ -103,6 +105,7 @@ void fdb_gen_init(int lanes, int seed) {
   gen.prbs_x = gen.seed_x;
   gen.prbs_y = gen.seed_y;
   gen.amplitude = 1.0;
+  gen.step_index = -1;
 }
 
 int fdb_gen_random(int range) {
@@ -203,6 +206,19 @@ static void gen_advance_index(void) {
   }
 }
 
+/* A phase step of some turns on the next symbol with this frame index */
+void fdb_gen_step(int index, double turns) {
+  gen.step_index = index & (FD_FRAME_LEN - 1);
+  gen.step_turns = turns;
+}
+
+static void gen_apply_step(void) {
+  if (gen.step_index != (int)gen.index) return;
+  gen.phase += gen.step_turns;
+  gen.phase -= floor(gen.phase);
+  gen.step_index = -1;
+}
+
 /* Next block of LANES symbols per polarization into a symbol_block_t vector.
  * Returns the frame index of lane 0 and keeps the block in history slot. */
 int fdb_gen_block(uint32_t *words, int slot) {
@@ -214,6 +230,7 @@ int fdb_gen_block(uint32_t *words, int slot) {
     int32_t re[2];
     int32_t im[2];
     int known;
+    gen_apply_step();
     gen_symbol(re, im, &known);
     for (int p = 0; p < 2; p++) {
       gen.tx_re[s][p][l] = re[p];
@@ -262,6 +279,7 @@ void fdb_gen_skip(void) {
     int32_t re[2];
     int32_t im[2];
     int known;
+    gen_apply_step();
     gen_symbol(re, im, &known);
     gen.phase += gen.freq + gen.linewidth * gen_gauss();
     gen.phase -= floor(gen.phase);
@@ -368,6 +386,7 @@ void fdb_cpr_reset(const uint32_t *cfg_bits) {
   fd_carrier_reset(&cpr_state, &cfg);
 }
 
+/* Returns 1 when a block leaves; freq_bits holds the front's frequency error on every call */
 int fdb_cpr_block(const uint32_t *block_bits, int tag_bits, const uint32_t *nco_bits,
                   const uint32_t *frame_bits, const uint32_t *cfg_bits, uint32_t *out_bits,
                   int *out_tag, uint32_t *out_frame, uint32_t *error_bits, uint32_t *freq_bits) {
@@ -390,14 +409,17 @@ int fdb_cpr_block(const uint32_t *block_bits, int tag_bits, const uint32_t *nco_
   memset(&error, 0, sizeof(error));
   leaves = fd_carrier_block(&cpr_state, &in, &tag, &nco, &frame, &cfg, &out, &tag_out, &frame_out,
                             &error, &freq);
+  fd_freq_fb_pack(&freq, freq_bits);
   if (!leaves) return 0;
   fd_symbol_block_pack(&out, out_bits);
   *out_tag = (int)fd_tag_pack(&tag_out);
   fd_frame_tag_pack(&frame_out, out_frame);
   fd_error_fb_pack(&error, error_bits);
-  fd_freq_fb_pack(&freq, freq_bits);
   return 1;
 }
+
+/* Slip status of the last block that left, packed as cpr_status_t {slip_x, slip_y} */
+int fdb_cpr_status(void) { return (cpr_state.status.slip_x << 1) | cpr_state.status.slip_y; }
 
 /* Demapper */
 void fdb_dm_reset(const uint32_t *cfg_bits) {
