@@ -44,6 +44,12 @@ top_e2e_overflow             QPSK at 100 ppm and 12 dB. No lock, so the forced r
                              and the damaged-frame checks (DR-12) do not complete at the top
                              level. The C model with both corrections gave 4.8e-4 against
                              1.9e-4.
+top_search                   Frequency search through the slice at 30 dB from channel offsets
+                             near 0, ±3.95 GHz and −1.3 GHz. The slice is bit-exact with the
+                             model, and the landing block, the interrupt, the readback and the
+                             word at both edges are right, but the result misses the injected
+                             offset by more than one fine step at every offset (by 1.2 to 2.2
+                             fine steps). The cause is in the specified metric, below the table.
 ===========================  ====================================================================
 
 A directed test of the lagged singularity (45° rotation and one symbol of
@@ -78,6 +84,14 @@ suspected cause and is not yet shown.
 ``top_end_to_end_channel`` passes, because it checks accounting and
 bit-exactness on a noise-free channel, but its bit error ratio after lock
 was about 4e-2 in the last run and is not held to a bound.
+
+The search metric tests only four angles, 1/16 turn apart, so a trial
+whose phase ramp sweeps across the best angle can score better than the
+right frequency held at a constant offset of up to 1/32 turn. The result
+therefore depends on the phase of the capture. On noise-free captures in
+the C model the error reaches about four fine steps (about 18 MHz at the
+default steps) as the capture's phase moves through 1/16 turn. Narrowing
+it needs finer test angles, which is a change to the unit specification.
 
 Deliberate test bugs
 --------------------
