@@ -1,17 +1,0 @@
-# Deliberate test bug M24: a default overwritten on every path that reaches the output
-[gold]
-read_slang gold.sv --top cone
-prep -top cone
-
-[gate]
-read_slang gate.sv --top cone
-prep -top cone
-
-# Internal signals are not cut points, so the proof sees the whole cone
-[match cone]
-gold-nomatch clamped
-gate-nomatch clamped
-
-[strategy sat]
-use sat
-depth 1
