@@ -135,27 +135,33 @@ is the intended cure for 16QAM.
 Deliberate test bugs
 --------------------
 
-The 30 faults of ``dv/mutants.tsv`` were drawn once across the units. CI runs
-the 23 of the eight datapath units. Four of them (M03, M16, M19 and M24)
-turned out equivalent and are proved so with eqy on the changed logic
-(``dv/formal/m03``, ``m16``, ``m19`` and ``m24``). Before the front end,
-frequency estimator, frame synchronizer and demapper tests moved to the top
-level, all 23 were run by hand with ``make mutants``' runner: 19 killed, M03
-equivalent by its proof, and M16, M19 and M24 survived, which led to their
-proofs. The eight rows of the moved units now name ``top_frontend_8``,
-``top_framesync_8`` and ``top_demapper_8``, which keep every case and check
-of the unit tests they replace. These eight have not been run against the
-new tests yet.
+The faults of ``dv/mutants.tsv`` were drawn once across the units, 30 at
+first. Seven of those rows named lines that later RTL changes removed (the
+demapper noise estimator and lane rewrite and the timing loop rework), so
+they left the table together with the proof of M24. A second draw added
+M31 to M38, four in control logic and four in the datapath, which gives 31
+rows.
 
-The control unit's seven rows are not in CI yet. Run by hand on copies at
-LANES = 8, M04 and M12 (commit sequencing) are killed by ``top_commit_8``,
-and ``top_registers_8`` and ``top_readbacks_8`` miss both. M13 (a status
-flop reset to all ones) is killed by ``top_readbacks_8``, which reads every
-status readback in the first access after ``rst_n``, and also by
-``top_registers_8``. The row of M09, the same fault on another status flop,
-names ``top_readbacks_8``, and M06, M10 and M15 name ``top_registers_8``.
-These four have not been run yet, because each copy needs a build of the
-top-level testbench of ten minutes or more.
+Four rows turned out equivalent and are proved so with eqy on the logic
+around their line (``dv/formal/m03``, ``m16``, ``m19`` and ``m33``). M33
+compares the rounded derotator output with ``>=`` instead of ``>``, and at
+equality both branches return the same word. We saw this when it was drawn,
+so its proof replaced a run against ``top_freq_8``.
+
+For this landing all 31 rows were run with ``make mutants``' runner on
+copies at LANES = 8. Outside carrier recovery, all 24 simulated rows are
+killed by their test, including the control rows M06, M09, M10 and M15
+that had not run before, and the four proofs pass. M06 (read data driven
+high outside a read) and M31 (interrupt status held in reset) stop at a
+bound checker assertion before the testbench's own checks see them.
+
+Carrier recovery's three rows were run against ``carrier_8`` as the unit's
+tests stood for this landing. M20 and M35 are killed, and M38 survives. M38
+sets the known product of a lane without a known symbol to all ones instead
+of zero (``fd_carrier_refs``, polarization Y). We expect it to be
+equivalent, because the window sums of such lanes should never be picked
+as a reference, but this is neither proved nor covered by a test yet. The
+unit is left out of ``MUTANT_UNITS`` until M38 is resolved.
 
 The LANES = 16 runs of ``top_frontend``, ``top_freq``, ``top_framesync``,
 ``top_demapper`` and ``top_readbacks`` have not run yet, because their build
@@ -178,7 +184,7 @@ Every slip corrected at the next pilot    Slip correction is a second-release fe
 Lock within 2^20 symbols, no false lock   The acquisition sequencer and frequency search are
                                           second-release features.
 Blind-mode BER factor within 15% of 1.43  Blind mode is a third-release feature.
-Coverage, formal and mutant CI targets    They join CI once every unit runs at the top level. The
+Coverage and formal CI targets            They join CI once every unit runs at the top level. The
                                           control checkers have a bounded proof (``make formal``, depth
                                           40) that runs outside CI.
 ``make synth`` at LANES = 128             Written and run, and it fails. In the run for this landing 35

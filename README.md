@@ -140,7 +140,7 @@ with the reason.
 | Verilator `-Wall` and slang, whole slice with checkers | `make lint` | clean at LANES = 128, 16 and 8 |
 | Yosys elaboration (latches, loops, undriven, multiple drivers) | `make elab` | clean for the whole slice at LANES = 16 and 8; at 128 each unit is read on its own outside CI |
 | Unit and top-level tests, bit-exact against the C model | `make test` | 40 tests at LANES = 16 and 8, all passing except the three end-to-end channel tests listed as known issues |
-| Deliberate test bugs of the units whose tests pass | `make mutants` | 23 of the 30 drawn faults run in CI, 4 of them proved equivalent with eqy and the rest run against their unit's test; the control unit's 7 are not in CI yet (known issues) |
+| Deliberate test bugs of the units whose tests pass | `make mutants` | 28 of the 31 drawn faults run in CI: 24 killed by their test at LANES = 8 and 4 proved equivalent with eqy. Carrier recovery's 3 run by hand: 2 killed, M38 survives, so the unit is not in CI (known issues) |
 | Bounded proof of the control checkers, depth 40 | `make formal` | passes |
 | Synthesis and setup timing at LANES = 128, ASAP7 slow corner, 2.99 ns, before placement | `make synth` | fails: 97 of 132 module runs timed. Every buffered one has positive slack (worst +641 ps, `fd_tr_tone`); `fd_demapper`, timed unbuffered, misses by 21.6 ns on a valid flop with 6,564 loads. 131 million cells and 17.1 mm² instance-weighted over the timed modules; the rest are listed in the known issues |
 | Layout of `fd_ctrl` at LANES = 8, ASAP7, 2.99 ns, slow and fast corners | `make pnr` | 7,177 cells, every net routed, 0 router DRC violations, setup slack +833 ps, hold slack +3 ps |
