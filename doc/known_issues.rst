@@ -74,6 +74,12 @@ centering_8, centering_16    Timing recovery and the equalizer in a closed loop 
                              the step must be slower or its sign is wrong for this channel, is
                              not known yet. Before the fix of the step's sign extension the RTL
                              also left the model at the first centering step.
+top_search                   Frequency search through the slice at 30 dB from channel offsets
+                             near 0, ±3.95 GHz and −1.3 GHz. The slice is bit-exact with the
+                             model, and the landing block, the interrupt, the readback and the
+                             word at both edges are right, but the result misses the injected
+                             offset by more than one fine step at every offset (by 1.2 to 2.2
+                             fine steps). The cause is in the specified metric, below the table.
 ===========================  ====================================================================
 
 The lagged singularity (45° rotation and one symbol of DGD through CMA
@@ -131,6 +137,14 @@ pilot window adds the rest. Equalizer tap noise, frequency tracking and ADC
 quantization do not contribute measurably. The reset value of
 ``FRAME_CPR.AVG_M`` is 1, and the blind phase search of the second release
 is the intended cure for 16QAM.
+
+The search metric tests only four angles, 1/16 turn apart, so a trial
+whose phase ramp sweeps across the best angle can score better than the
+right frequency held at a constant offset of up to 1/32 turn. The result
+therefore depends on the phase of the capture. On noise-free captures in
+the C model the error reaches about four fine steps (about 18 MHz at the
+default steps) as the capture's phase moves through 1/16 turn. Narrowing
+it needs finer test angles, which is a change to the unit specification.
 
 Deliberate test bugs
 --------------------
