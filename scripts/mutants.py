@@ -115,7 +115,9 @@ def draw(args):
         handle.write("\n".join(HEADER) + "\n")
         for row in rows:
             handle.write("\t".join(row) + "\n")
-        for index, row in enumerate(new_rows, start=len(rows) + 1):
+        # Ids of removed rows are never reused
+        first = max((int(row[0][1:]) for row in rows), default=0) + 1
+        for index, row in enumerate(new_rows, start=first):
             handle.write("\t".join([f"M{index:02d}"] + row) + "\n")
 
 
