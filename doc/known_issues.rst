@@ -50,6 +50,12 @@ top_search                   Frequency search through the slice at 30 dB from ch
                              word at both edges are right, but the result misses the injected
                              offset by more than one fine step at every offset (by 1.2 to 2.2
                              fine steps). The cause is in the specified metric, below the table.
+top_search_8                 The same at LANES = 8 (seed 2), again bit-exact. Near 0 and at
+                             −3.95 GHz the result is 1.2 and 1.04 fine steps off. At +3.95 GHz
+                             the coarse winner is the trial at −3.62 GHz, a miss of 760 · 10^6
+                             in the word that the phase of the capture does not explain. The
+                             model picks the same trial, so the capture itself favours it. The
+                             cause is not yet found.
 ===========================  ====================================================================
 
 A directed test of the lagged singularity (45° rotation and one symbol of
