@@ -52,10 +52,12 @@ top_search                   Frequency search through the slice at 30 dB from ch
                              fine steps). The cause is in the specified metric, below the table.
 top_search_8                 The same at LANES = 8 (seed 2), again bit-exact. Near 0 and at
                              −3.95 GHz the result is 1.2 and 1.04 fine steps off. At +3.95 GHz
-                             the coarse winner is the trial at −3.62 GHz, a miss of 760 · 10^6
-                             in the word that the phase of the capture does not explain. The
-                             model picks the same trial, so the capture itself favours it. The
-                             cause is not yet found.
+                             the coarse winner is the trial at −3.62 GHz, a miss that the phase
+                             of the capture does not explain. Runs with seed 3 (not listed)
+                             show the same kind of coarse miss at both sizes: 0.02 turns per
+                             symbol found for an offset near 0 at LANES = 8, and −3.2 GHz for
+                             −3.95 GHz at LANES = 16. The model picks the same trials, so the
+                             captures themselves favour them. The cause is not yet found.
 ===========================  ====================================================================
 
 A directed test of the lagged singularity (45° rotation and one symbol of
