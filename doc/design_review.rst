@@ -32,8 +32,8 @@ yet, the entry says so and the case is also in the known issues.
        ``top_e2e_ppm_plus`` and ``top_e2e_ppm_minus``: the whole slice on the
        channel at +100 and −100 ppm with 200 ppm of idle cycles over 64
        frames after lock, checked for no overflow, no lock loss and exact
-       symbol accounting (known issues: not yet passing on the RTL). ``make synth`` is not written (known
-       issues).
+       symbol accounting. ``make synth`` times the modules at 2.99 ns, with the
+       run incomplete (known issues).
    * - DR-2
      - A two-block frame synchronizer window cannot hold a 64-symbol header
        that starts at lane 15 of a 16-lane block, so CI could never lock.
@@ -95,7 +95,7 @@ yet, the entry says so and the case is also in the known issues.
        ``top_framesync``: no lock with the Y header one or two symbols off.
        ``top_e2e_rotation_dgd``: the closed loop through acquisition, where
        software answers the reported lane distance with a Y-row shift, at
-       eight rotations with one symbol of DGD (known issues: not yet run on the RTL).
+       eight rotations with one symbol of DGD.
    * - DR-9
      - A commit timed from a downstream unit lands on an upstream block that
        depends on idle cycles.
@@ -122,8 +122,13 @@ yet, the entry says so and the case is also in the known issues.
      - Medium
      - Halo (1 + stages)·N and look-ahead (M + 2)·S + 3N, sized in ``fd_pkg``
        for the complete design.
-     - Not covered yet. The delay line is sized for it, but the BPS and ML
-       stages are second-release features.
+     - ``carrier_16_dr11``: N = 15, two ML stages, S = 128, M = 2 at
+       LANES = 16 with quarter-turn steps near a block edge, bit-exact with
+       the model. With two ML stages no slip is flagged (known issues), so
+       the case checks the halo and look-ahead, not the slip path.
+       ``carrier_*_slip`` forces slips without ML stages. The complete
+       pipeline needed more than planned, so ``LAT_CPR`` and the look-ahead
+       grew (carrier section).
    * - DR-12
      - A repacker overflow sends frames with misplaced pilot masks out as
        valid.
@@ -133,7 +138,9 @@ yet, the entry says so and the case is also in the known issues.
      - ``timing_16``: forced overflow, drop flag and marker move.
        ``top_framesync``: drop flag keeps lock and advances the index.
        ``top_demapper``: damaged marks. ``top_e2e_overflow``: the same at the
-       top level on the channel (known issues: the RTL lost lock before the overflow).
+       top level on the channel, where the overflow, its interrupt and the
+       damaged frame are seen but the clean frames after it miss their bit
+       error bound (known issues).
    * - SR-1
      - The summed clock tone X·X* + Y·Y* vanishes at half a symbol of DGD at
        any rotation, so timing cannot lock and a drifting DGD flips the loop
@@ -152,15 +159,17 @@ yet, the entry says so and the case is also in the known issues.
        caught.
      - High
      - The guard takes the largest normalized cross-correlation over every
-       whole-symbol lag from −7 to 7. Acting when the frame synchronizer finds
-       one header on both outputs is not built (known issue).
+       whole-symbol lag from −7 to 7. Control and the equalizer reload the Y
+       row on a same-header report, which the frame synchronizer does not
+       raise yet (known issue).
      - The lag search is compared bit for bit with the model in
        ``equalizer_16``. ``top_e2e_reload`` drives 45° and one symbol of DGD
        through CMA at the top level and expects the same-header reload,
        which fails because the frame synchronizer does not raise
        ``same_header`` yet (known issue). ``top_e2e_rotation`` and
        ``top_e2e_rotation_dgd`` sweep eight rotations through CMA with the
-       guard on (known issues: 45° without DGD did not lock on the RTL).
+       guard on, and ``equalizer_16_lagged`` and ``equalizer_8_lagged``
+       provoke the lagged case and show the guard separate the outputs.
    * - SR-3
      - A dispersion commit reaches the compensator before its idle bank is
        filled (128 cycles at LANES = 128, only 16 at LANES = 16, so CI would

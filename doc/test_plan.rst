@@ -48,7 +48,7 @@ top_readbacks             Every status readback in the first access after ``rst_
                           phase 0 to 3 cycles after the pin rises) and later without traffic.
 top_end_to_end            Several frames with random idles and a commit in traffic, every
                           boundary bit-exact.
-top_end_to_end_channe     The same through the seeded channel with the FEC checker.
+top_end_to_end_channel    The same through the seeded channel with the FEC checker.
 top_e2e_*                 Acquisition stepped by software and tracking through the seeded
                           channel, held to the AWGN theory (known issues).
 top_frontend              Tones with skew, DC, gain imbalance and I-Q crosstalk through the
@@ -194,7 +194,7 @@ Corner case                                                    Where
 Unwrapped phase crossing ±π between lane LANES − 1 and lane 0  tb_carrier (``base``, ``edges``)
 Slip corrected at the next pilot, burst inside one interval    tb_carrier (``slip``)
 Slip near a block edge at N = 15, two ML stages, S = 128       tb_carrier (``dr11``)
-NCO wrap at the edge of the offset range                       top_freq
+NCO wrap at the edge of the offset range                       top_freq, top_search (word held at both edges)
 Header starting on the last lane of a block                    top_framesync
 Drop of the last block of a frame                              top_demapper
 Repacker insert on the same cycle as a pilot                   Not covered yet (needs the top level)

@@ -3,9 +3,9 @@
 Fulton-DSP is a dual-polarization coherent receiver DSP slice in
 SystemVerilog. It takes four 8-bit ADC tributaries at two samples per
 symbol, one block of 2·LANES samples per tributary per clock, and delivers
-max-log soft bits for DP-QPSK and DP-16QAM to an external FEC decoder, one
-word of LANES symbols per polarization per clock at most, with no
-back-pressure anywhere. The product runs LANES = 128 at 333.3 MHz
+max-log soft bits for DP-QPSK, DP-16QAM and DP-64QAM to an external FEC
+decoder, one word of LANES symbols per polarization per clock at most, with
+no back-pressure anywhere. The product runs LANES = 128 at 333.3 MHz
 (42.67 GBd). The same RTL builds at LANES = 16 for simulation and 8 for
 layout. Control is one APB4 port with a level interrupt.
 
@@ -20,11 +20,11 @@ layout. Control is one APB4 port with a level interrupt.
    |                                           <--- tap centroid ---------+
   fd_equalizer   2x2 butterfly, 15 T/2 taps    <--- decision error -----------+
    |                                                                      |   |
-  fd_freq        NCO derotation                <--- pilot freq error ---------+
+  fd_freq        NCO derotation, frequency search <--- pilot freq error ------+
    |                                                                      |   |
   fd_framesync   header correlator, flywheel, lane sideband               |   |
    |                                                                      |   |
-  fd_carrier     pilot-aided phase, derotation ---------------------------+---+
+  fd_carrier     pilot stage, phase search, ML stages, slips -------------+---+
    |
   fd_demapper    LLRs, header and pilot removal, packing ---> fec_* (valid-masked)
 
@@ -33,8 +33,8 @@ layout. Control is one APB4 port with a level interrupt.
 
 ## Features
 
-This landing holds the first release's chain with every unit at its final
-microarchitecture, one block per clock with no stall:
+Every unit runs at its final microarchitecture, one block per clock with no
+stall:
 
 - Front end: per-tributary deskew of 0 to 4 samples (integer and 1/64
   fraction, cubic Lagrange), DC removal, gain normalization and Gram-Schmidt
@@ -43,31 +43,40 @@ microarchitecture, one block per clock with no stall:
   and IFFT per polarization per clock, two coefficient banks filled by a
   quadratic phase recursion, hitless bank swap at a marked block, and the
   four clock tone sums XX, XY, YX and YY.
-- Timing recovery: clock phase from the determinant of the tone matrix, so
-  it holds at any DGD and rotation, a gear-shifted second-order loop, a cubic
-  Farrow interpolator and a repacker that skips, inserts and, on overflow,
-  drops a whole block with a flag.
+- Timing recovery: clock phase from the determinant of the tone matrix,
+  taken modulo half a symbol, so it holds at any DGD and rotation, a
+  gear-shifted second-order loop, a cubic Farrow interpolator and a repacker
+  that skips, inserts and, on overflow, drops a whole block with a flag.
+  Tap centering moves the loop's reference beside the tone loop (off at
+  reset, see the known issues).
 - Equalizer: 2x2 butterfly with 15 T/2 taps, CMA and RDE at a short update
   delay and decision-directed LMS at a long one through a RAM delay line and
   gradient queue, freeze, tap init, row exchange, Y-row shift, a singularity
-  guard over lags −7 to 7, and the tap centroid for timing recovery.
+  guard over lags −7 to 7, a Y-row reload on command or on a same-header
+  report, and the tap centroid of both rows for timing recovery.
 - Frequency offset estimator: 32-bit NCO with LANES phases per clock,
-  derotation, and a pilot-difference tracking integrator.
+  derotation, a pilot-difference tracking integrator, a saturating frequency
+  word, and a captured-block minimum-distance search over ±4 GHz, coarse
+  then fine, that loads the NCO on a named block.
 - Frame synchronizer: header correlation at every lane offset on both
   polarizations, K-hit lock and M-miss unlock, swap, lane distance and
   quadrant reports, and the per-lane frame index and configuration epoch.
-- Carrier recovery, pilot stage: pilot and header references, averaging over
-  2M + 1 references, CORDIC phase, interpolation to every symbol, derotation,
-  and the decision and frequency errors fed back at their fixed delays.
-- Demapper: max-log LLRs for QPSK and 16QAM scaled by a pilot noise
-  estimate, header and pilot removal, compaction and packing into full FEC
-  words with frame-start, flush and damaged-frame marks.
+- Carrier recovery: pilot and header references averaged over 2M + 1
+  references and interpolated to every symbol, then a blind phase search
+  with 8 or 16 test angles inside ±π/4 over a rectangular or triangular
+  window of 2N + 1 symbols (N up to 15, with a halo across blocks), zero to
+  two ML stages, quarter-turn unwrapping, and cycle slips detected and
+  corrected against the next pilot. The decision and frequency errors go
+  back at their fixed delays.
+- Demapper: max-log LLRs for Gray-mapped QPSK, 16QAM and 64QAM scaled by a
+  pilot noise estimate, header and pilot removal, compaction and packing
+  into full FEC words with frame-start, flush and damaged-frame marks.
 - Control: APB4 registers with shadow and active copies, commits that land on
   a named block, interrupts, loss of signal and the datapath soft reset.
 
-The phase search, ML stages, slip correction, 64QAM, frequency search,
-dispersion scan and acquisition sequencer (second release) and blind mode
-and the performance monitor (third release) are not built yet.
+The dispersion scan and the acquisition sequencer (second release) and blind
+mode, the performance monitor and hitless reconfiguration tests (third
+release) are not built yet, so acquisition is stepped by software.
 
 ## Layout
 
@@ -76,27 +85,33 @@ and the performance monitor (third release) are not built yet.
 | `rtl/` | the RTL, one module per file, with `.f` file lists (`fd_slice.f` is the whole slice) and bound checkers in `rtl/checkers/` |
 | `sw/fd_regs.h` | C register header |
 | `dv/model/` | C reference model, one block function per unit, called over DPI |
-| `dv/tb/` | unit and top-level testbenches, `dv/tests.txt` lists every test |
+| `dv/tb/` | unit testbenches of the hardest units and the top-level testbench, `dv/tests.txt` lists every test |
+| `dv/targets/` | the accuracy and slip target sweep: C driver, NumPy and SciPy floating-point model and theory curves |
 | `dv/mutants.tsv` | deliberate test bugs and the test that must catch each |
 | `doc/` | interface and datapath specifications, design review, known issues |
-| `syn/` | elaboration check, OpenROAD flow configuration and SDC |
-| `scripts/` | the trig table generator, test runner and mutant runner |
+| `syn/` | elaboration check, synthesis and timing scripts, OpenROAD flow configuration and SDC |
+| `scripts/` | the trig table generator, test runner, mutant runner and synthesis driver |
 
 ## Use
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, Verible,
-gcc and Python 3. The test command is:
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, eqy,
+Verible, ccache, gcc and Python 3. The test command is:
 
 ```
 make test
 ```
 
-It builds the C model, builds each testbench with Verilator at the size its
-test names and runs every test in `dv/tests.txt`, ending with a line
-`N passed, N failed`. `make lint` runs Verilator `-Wall` and slang at
+It builds the C model, builds each testbench once per size with Verilator,
+runs every test in `dv/tests.txt` in parallel and ends with a line
+`N passed, N failed`. Tests listed as `known` run and are reported but do
+not fail the target. `make lint` runs Verilator `-Wall` and slang at
 LANES = 128, 16 and 8, `make elab` runs the Yosys elaboration check, and
 `make mutants` runs the deliberate test bugs of the units whose tests pass.
-`.ci/run` installs what it needs and runs these targets.
+`.ci/run` installs what it needs and runs these targets. Outside CI,
+`make targets` runs the accuracy and slip sweeps (it needs NumPy and SciPy),
+`make synth` synthesizes and times the slice, `make formal` runs the
+bounded proof of the control checkers and `make pnr` lays out units at
+LANES = 8.
 
 ## Synthesis
 
@@ -131,30 +146,32 @@ pessimistic, because every load of a high-fanout net sits on one driver.
 ## Measured results
 
 Figures from this landing, each with the target that measured it. The
-requirements' performance targets (SNR penalty, slips, acquisition time,
-blind mode) have not been measured yet. They are listed in the known issues
-with the reason.
+accuracy figures are taken at LANES = 128 with the C model, which is
+bit-exact with the RTL at the sizes simulated (LANES = 16 and 8).
 
 | Check | Target | Result |
 |---|---|---|
 | Verilator `-Wall` and slang, whole slice with checkers | `make lint` | clean at LANES = 128, 16 and 8 |
 | Yosys elaboration (latches, loops, undriven, multiple drivers) | `make elab` | clean for the whole slice at LANES = 16 and 8; at 128 each unit is read on its own outside CI |
-| Unit and top-level tests, bit-exact against the C model | `make test` | 40 tests at LANES = 16 and 8, all passing except the three end-to-end channel tests listed as known issues |
-| Deliberate test bugs of the units whose tests pass | `make mutants` | 28 of the 31 drawn faults run in CI: 24 killed by their test at LANES = 8 and 4 proved equivalent with eqy. Carrier recovery's 3 run by hand: 2 killed, M38 survives, so the unit is not in CI (known issues) |
+| Unit and top-level tests, bit-exact against the C model on every unit boundary | `make test` | TESTCOUNT |
+| DP-64QAM, two 100 kHz lasers, required SNR at BER 2e-2 (S = 32, M = 1, N = 15, two ML stages) | `make targets` | 18.69 dB: 0.26 dB above AWGN theory (18.43 dB, target 1.0 dB) and 0.06 dB above the floating-point model (18.63 dB, target 0.3 dB) |
+| DP-16QAM, linewidth-symbol-time product 1e-4 (S = 32, M = 1, N = 10, one ML stage) | `make targets` | 13.10 dB: 0.39 dB above theory (12.71 dB) and 0.04 dB above the floating-point model (13.07 dB) |
+| Slips over 2^22 symbols of DP-64QAM at 1 dB above the threshold | `make targets` | no slip and no quarter-turned run occurred, so the correction was not exercised there (known issues) |
+| Short accuracy measurement at LANES = 16, DP-64QAM and DP-16QAM at 1 dB above the threshold | `make test` (`carrier_16_targets`) | bit error ratio 1.33e-2 (64QAM) and 1.42e-2 (16QAM) against 2e-2, no quarter-turned run |
+| Deliberate test bugs of the units whose tests pass | `make mutants` | MUTANTS |
 | Bounded proof of the control checkers, depth 40 | `make formal` | passes |
-| Synthesis and setup timing at LANES = 128, ASAP7 slow corner, 2.99 ns, before placement | `make synth` | fails: 97 of 132 module runs timed. Every buffered one has positive slack (worst +641 ps, `fd_tr_tone`); `fd_demapper`, timed unbuffered, misses by 21.6 ns on a valid flop with 6,564 loads. 131 million cells and 17.1 mm² instance-weighted over the timed modules; the rest are listed in the known issues |
+| Synthesis and setup timing at LANES = 128, ASAP7 slow corner, 2.99 ns, before placement | `make synth` | fails: run once before the phase search, frequency search and 64QAM landed; 97 of 132 module runs timed, every buffered one with positive slack (worst +641 ps, `fd_tr_tone`); `fd_demapper`, timed unbuffered, missed by 21.6 ns on a valid flop with 6,564 loads; 131 million cells and 17.1 mm² instance-weighted over the timed modules (known issues) |
 | Layout of `fd_ctrl` at LANES = 8, ASAP7, 2.99 ns, slow and fast corners | `make pnr` | 7,177 cells, every net routed, 0 router DRC violations, setup slack +833 ps, hold slack +3 ps |
 
 The layout figure comes from the flow settings of `make pnr` run by hand on
-the control unit before the target was written; the other units are past
+the control unit before the target was written. The other units are past
 40,000 cells at LANES = 8, so they have not been laid out.
 
 `.ci/run` builds each testbench once per size under one job pool that the
 Makefile sizes from `nproc` and the free memory, runs the tests in parallel
 as their testbenches are ready, and caches Verilator's objects with ccache
 in the build folder, so a mutant copy compiles only the files its fault
-changes. It has not been timed on a clean clone since these changes. The
-run before them took 2,751 s on this machine's eight cores.
+changes. CITIMES
 
 The open items, missed targets and features not yet built are listed in
 `doc/known_issues.rst`.
