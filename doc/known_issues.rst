@@ -165,8 +165,11 @@ Elaboration at LANES = 128 in CI          ``make elab-128`` reads each unit on i
                                           and the flattened slice does not fit in 24 GB. CI runs the
                                           Yosys check on the whole slice at LANES = 16 and 8 and lint at
                                           all three sizes.
-``.ci/run`` within 120 minutes on two     CITWO
-cores
+``.ci/run`` within 30 minutes, and        Not met on eight cores: lint, test and elab alone took 1,789 s
+120 minutes on two cores                  on a clean clone of this landing (README). On two cores the
+                                          tree before this landing's channel, carrier and frequency
+                                          search work took 3,953 s. This landing adds about 1,300 s of
+                                          simulation and has not been timed on two cores.
 ========================================  ===============================================================
 
 Weaknesses found by review
@@ -252,8 +255,15 @@ Repeated logic                               Prefix compaction is written three 
                                              indexed feedback buffer four times, the configuration
                                              copy load six times, and the adder tree twice
                                              (``fd_eq_adder_tree`` and ``fd_fe_sum`` are the same
-                                             module). The unit testbenches repeat their clock, reset
-                                             and check preambles.
+                                             module, and ``fd_freq_search`` has a third copy). The
+                                             derotation and decision of a lane are written again in
+                                             ``fd_carrier_lane``, ``fd_carrier_ml_decide`` and
+                                             ``fd_carrier_output_lane``, the macro selection is shared
+                                             by text between the two RAM wrappers, and the macro
+                                             simulation models repeat one pattern. The unit
+                                             testbenches (``tb_equalizer_lagged`` and
+                                             ``tb_centering`` too) repeat their clock, reset and
+                                             check preambles.
 Comment style                                About half the comments are short labels, against the
                                              house style's three quarters, and five stage-suffix
                                              schemes are in use.

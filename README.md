@@ -153,12 +153,12 @@ bit-exact with the RTL at the sizes simulated (LANES = 16 and 8).
 |---|---|---|
 | Verilator `-Wall` and slang, whole slice with checkers | `make lint` | clean at LANES = 128, 16 and 8 |
 | Yosys elaboration (latches, loops, undriven, multiple drivers) | `make elab` | clean for the whole slice at LANES = 16 and 8; at 128 each unit is read on its own outside CI |
-| Unit and top-level tests, bit-exact against the C model on every unit boundary | `make test` | TESTCOUNT |
+| Unit and top-level tests, bit-exact against the C model on every unit boundary | `make test` | 67 tests (42 at LANES = 16, 25 at LANES = 8): 60 pass; 7 listed as known failures (16QAM and overflow channel runs, the same-header reload, tap centering at both sizes, frequency search accuracy at both sizes) |
 | DP-64QAM, two 100 kHz lasers, required SNR at BER 2e-2 (S = 32, M = 1, N = 15, two ML stages) | `make targets` | 18.69 dB: 0.26 dB above AWGN theory (18.43 dB, target 1.0 dB) and 0.06 dB above the floating-point model (18.63 dB, target 0.3 dB) |
 | DP-16QAM, linewidth-symbol-time product 1e-4 (S = 32, M = 1, N = 10, one ML stage) | `make targets` | 13.10 dB: 0.39 dB above theory (12.71 dB) and 0.04 dB above the floating-point model (13.07 dB) |
 | Slips over 2^22 symbols of DP-64QAM at 1 dB above the threshold | `make targets` | no slip and no quarter-turned run occurred, so the correction was not exercised there (known issues) |
 | Short accuracy measurement at LANES = 16, DP-64QAM and DP-16QAM at 1 dB above the threshold | `make test` (`carrier_16_targets`) | bit error ratio 1.33e-2 (64QAM) and 1.42e-2 (16QAM) against 2e-2, no quarter-turned run |
-| Deliberate test bugs of the units whose tests pass | `make mutants` | MUTANTS |
+| Deliberate test bugs of the units whose tests pass | `make mutants` | 28 of the 31 drawn faults run in CI, each on a copy at LANES = 8: 24 killed by their test and 4 proved equivalent with eqy. Carrier recovery's 3, run by hand against `carrier_8`: M20 and M35 killed, M38 survives, so the unit is not in CI (known issues) |
 | Bounded proof of the control checkers, depth 40 | `make formal` | passes |
 | Synthesis and setup timing at LANES = 128, ASAP7 slow corner, 2.99 ns, before placement | `make synth` | fails: run once before the phase search, frequency search and 64QAM landed; 97 of 132 module runs timed, every buffered one with positive slack (worst +641 ps, `fd_tr_tone`); `fd_demapper`, timed unbuffered, missed by 21.6 ns on a valid flop with 6,564 loads; 131 million cells and 17.1 mm² instance-weighted over the timed modules (known issues) |
 | Layout of `fd_ctrl` at LANES = 8, ASAP7, 2.99 ns, slow and fast corners | `make pnr` | 7,177 cells, every net routed, 0 router DRC violations, setup slack +833 ps, hold slack +3 ps |
@@ -171,7 +171,14 @@ the control unit before the target was written. The other units are past
 Makefile sizes from `nproc` and the free memory, runs the tests in parallel
 as their testbenches are ready, and caches Verilator's objects with ccache
 in the build folder, so a mutant copy compiles only the files its fault
-changes. CITIMES
+changes. On a clean clone of this landing, on this machine's eight cores
+while another run held two of them, lint, test and elab took 1,789 s, above
+the ten minutes aimed at (lint at LANES = 128 alone takes about 450 s and
+7 GB). Pinned to two cores (`taskset -c 0,1`), a clean clone of the tree
+just before the channel, carrier and frequency-search work joined took
+3,953 s in all (2,364 s for lint, test and elab). This landing adds about
+1,300 s of simulation, mostly the ±100 ppm, rotation and frequency-search
+runs, and has not been timed on two cores.
 
 The open items, missed targets and features not yet built are listed in
 `doc/known_issues.rst`.
