@@ -109,8 +109,9 @@ that had not run before, and the four proofs pass. M06 (read data driven
 high outside a read) and M31 (interrupt status held in reset) stop at a
 bound checker assertion before the testbench's own checks see them.
 
-Carrier recovery's three rows were run against ``carrier_8`` as the unit's
-tests stood for this landing. M20 and M35 are killed, and M38 survives. M38
+Carrier recovery's three rows were run against ``carrier_8`` before the
+phase search, ML stages and slip correction joined the unit, and have not
+run on this landing's carrier RTL. M20 and M35 are killed, and M38 survives. M38
 sets the known product of a lane without a known symbol to all ones instead
 of zero (``fd_carrier_refs``, polarization Y). We expect it to be
 equivalent, because the window sums of such lanes should never be picked
