@@ -172,9 +172,9 @@ Makefile sizes from `nproc` and the free memory, runs the tests in parallel
 as their testbenches are ready, and caches Verilator's objects with ccache
 in the build folder, so a mutant copy compiles only the files its fault
 changes. On a clean clone of this landing, on this machine's eight cores
-while another run held two of them, lint, test and elab took 1,789 s, above
-the ten minutes aimed at (lint at LANES = 128 alone takes about 450 s and
-7 GB). Pinned to two cores (`taskset -c 0,1`), a clean clone of the tree
+while another run held two of them, the whole run took 3,274 s, of which
+lint, test and elab took 1,789 s, above the thirty and ten minutes aimed at
+(lint at LANES = 128 alone takes about 450 s and 7 GB). Pinned to two cores (`taskset -c 0,1`), a clean clone of the tree
 just before the channel, carrier and frequency-search work joined took
 3,953 s in all (2,364 s for lint, test and elab). This landing adds about
 1,300 s of simulation, mostly the ±100 ppm, rotation and frequency-search
