@@ -166,8 +166,9 @@ Elaboration at LANES = 128 in CI          ``make elab-128`` reads each unit on i
                                           and the flattened slice does not fit in 24 GB. CI runs the
                                           Yosys check on the whole slice at LANES = 16 and 8 and lint at
                                           all three sizes.
-``.ci/run`` within 30 minutes, and        Not met on eight cores: lint, test and elab alone took 1,789 s
-120 minutes on two cores                  on a clean clone of this landing (README). On two cores the
+``.ci/run`` within 30 minutes, and        Not met on eight cores: 3,274 s in all, of which lint, test and
+120 minutes on two cores                  elab took 1,789 s, on a clean clone of this landing (README).
+                                          On two cores the
                                           tree before this landing's channel, carrier and frequency
                                           search work took 3,953 s. This landing adds about 1,300 s of
                                           simulation and has not been timed on two cores.
