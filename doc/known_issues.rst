@@ -171,7 +171,10 @@ Elaboration at LANES = 128 in CI          ``make elab-128`` reads each unit on i
                                           On two cores the
                                           tree before this landing's channel, carrier and frequency
                                           search work took 3,953 s. This landing adds about 1,300 s of
-                                          simulation and has not been timed on two cores.
+                                          simulation and has not been timed on two cores. The first
+                                          mutant copy of each testbench still recompiles nearly every
+                                          object, because its precompiled header misses the object
+                                          cache, and tests start only once most builds are done.
 ========================================  ===============================================================
 
 Weaknesses found by review
