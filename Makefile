@@ -43,10 +43,14 @@ all: lint test elab
 lint: lint-128 lint-16 lint-8
 	@echo "lint: passed at LANES = 128, 16 and 8"
 
-lint-128 lint-16 lint-8: lint-%:
-	$(VERILATOR) --lint-only -Wall +define+FD_LANES=$* -f $(RTL_F) -f $(CHECKERS_F) --top-module fd_slice
-	$(SLANG) -q -DFD_LANES=$* -f $(RTL_F) -f $(CHECKERS_F) --top fd_slice
+lint-128 lint-16 lint-8: lint-%: lint-verilator-% lint-slang-%
 	@echo "lint: LANES=$* clean"
+
+lint-verilator-%:
+	$(VERILATOR) --lint-only -Wall +define+FD_LANES=$* -f $(RTL_F) -f $(CHECKERS_F) --top-module fd_slice
+
+lint-slang-%:
+	$(SLANG) -q -DFD_LANES=$* -f $(RTL_F) -f $(CHECKERS_F) --top fd_slice
 
 # Yosys reads the slice and rejects latches, loops, undriven and multiply
 # driven nets. At LANES = 128 the flattened slice does not fit in memory, so

@@ -199,10 +199,13 @@ def rules(rows, build):
         else:
             copy = os.path.abspath(os.path.join(build, ident))
             # The test list and runner of the copy are used, with the
-            # object cache of the main build
+            # object cache of the main build. The copy's build is removed
+            # once its test has run, because the copies together need more
+            # disk than a CI machine may have free, and only its logs are kept.
             recipe = (f"+cd {copy} && CCACHE_STATSLOG={copy}/ccache.log "
                       f"bash scripts/run_tests.sh build '{tests_of(test).replace('$', '$$')}' "
-                      f"> mutant.log 2>&1; echo \"runner exit $$?\" >> mutant.log")
+                      f"> mutant.log 2>&1; echo \"runner exit $$?\" >> mutant.log; "
+                      f"find build -mindepth 1 -maxdepth 1 ! -name logs -exec rm -rf {{}} +")
         lines += [f"{ident}:", f"\t@{recipe}"]
     return "\n".join(lines) + "\n"
 

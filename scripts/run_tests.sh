@@ -69,6 +69,8 @@ if [[ "${1:-}" == --step ]]; then
       if [[ -f "$dir/verilated" ]] &&
         make -C "$dir" -f "V${item%_*}.mk" OPT_FAST="$opt_fast" >>"$build/logs/build_$item.log" 2>&1; then
         touch "$dir/built"
+        # The object cache keeps the objects, so a rebuild relinks from it
+        find "$dir" -name '*.o' -delete
       fi
       ;;
     run)
