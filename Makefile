@@ -35,7 +35,7 @@ formal:
 	@mkdir -p $(BUILD)/formal
 	cd dv/formal && sby -f -d $(abspath $(BUILD))/formal/ctrl ctrl.sby
 
-.PHONY: formal pnr all lint lint-128 lint-16 lint-8 elab elab-16 elab-8 elab-128 test mutants clean
+.PHONY: formal pnr all lint lint-128 lint-16 lint-8 elab elab-16 elab-8 elab-128 test test-all mutants clean
 
 all: lint test elab
 
@@ -71,8 +71,14 @@ elab-128:
 	  echo "elab: fd_$$unit at LANES=128 clean"; \
 	done
 
-# Unit and top-level tests listed in dv/tests.txt
+# Unit and top-level tests listed in dv/tests.txt. CI leaves out the unit
+# testbenches at LANES = 8, whose builds alone would take about twelve
+# minutes of a two-core run, and test-all runs them as well.
+CI_EXCLUDE := ^(cdc|timing|equalizer|centering|carrier)_8(_|$$)
 test:
+	+EXCLUDE='$(CI_EXCLUDE)' scripts/run_tests.sh $(BUILD)
+
+test-all:
 	+scripts/run_tests.sh $(BUILD)
 
 # Deliberate test bugs, each on a copy of the tree

@@ -138,7 +138,9 @@ rm -f "$model_dir/libfd_model.a"
 ar rcs "$model_dir/libfd_model.a" "${objects[@]}"
 
 # Tests selected by name
-mapfile -t tests < <(grep -v '^\s*#' dv/tests.txt | awk -v p="$pattern" 'NF && $1 ~ p')
+# EXCLUDE, a pattern of names, leaves tests out
+mapfile -t tests < <(grep -v '^\s*#' dv/tests.txt |
+  awk -v p="$pattern" -v x="${EXCLUDE:-}" 'NF && $1 ~ p && (x == "" || $1 !~ x)')
 
 # Every testbench and size is built once. The top level goes first because it
 # takes longest, and each test starts as soon as its testbench is built.
