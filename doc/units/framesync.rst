@@ -204,6 +204,7 @@ pair in one block the straight pair is reported.
 ==================  ================================================================
 Field               Meaning
 ==================  ================================================================
+same_header         one cycle, with an unlocked block where a same-header pair formed
 lock                ``lock`` of the last output block
 locked_event        one cycle, with the first locked block
 unlocked_event      one cycle, with the first unlocked block after lock
@@ -217,6 +218,52 @@ quadrant_y          held, quadrant of the last pair's header on the Y output
 The header on the X output is A for a straight pair and B for a swapped
 pair. Only aligned straight pairs can lock, and the report carries no
 weight in the flywheel.
+
+Same-header report
+------------------
+
+When both outputs carry the same transmitted polarization, one header
+reference correlates on both outputs and the other on neither. The unit
+reports this with ``same_header``, and control answers it with a reload of
+the equalizer's Y row (see the control and equalizer sections).
+
+Two more orientations are paired by the rules of the header report, each
+with its own two memories. Same-X pairs X-on-X (A) with X-on-Y (B), and
+same-Y pairs Y-on-X (A) with Y-on-Y (B). So ``d`` is the position of the
+header on the Y output minus its position on the X output. On top of its
+own condition, each of the three rules needs ``−7 ≤ d ≤ 7``, the largest
+lag that the 15 T/2 taps of the equalizer can put between its outputs. A
+rule whose ``d`` lies outside does not apply, and the next rule is tried.
+As in the header report, both memories of the orientation clear when a pair
+forms, and otherwise each takes the hit of block n for its side or is empty.
+The hits are the ones defined above, at every lane offset and with the same
+``threshold``.
+
+``same_header`` is high for one cycle with the output of block n when a
+same-X or a same-Y pair forms in block n and block n leaves unlocked
+(``lock`` after the flywheel step is 0). Because the memories clear when a
+pair forms, one header seen on both outputs gives exactly one pulse, also
+when its two hits fall into different blocks. While the outputs stay on one
+polarization, every following header gives one more pulse, one frame
+apart. A locked block never raises it, because its X and Y headers were
+found aligned at the expected lane, so a sidelobe hit on a working slice
+cannot start a reload.
+
+For example, at LANES = 16 the X output may carry the X header from lane
+15 of block 200 and the Y output the same header one symbol later, from
+lane 0 of block 201. Block 200 leaves its X-on-X hit in memory A of same-X,
+block 201 pairs it by rule 3 with ``d = 0 + 16 − 15 = 1``, and
+``same_header`` is raised with block 201.
+
+The same-header orientations carry no weight in the flywheel, and they
+change neither ``header_found`` nor the held fields. A straight or swapped
+pair may form in the same block and is reported as usual. The reload builds
+the Y row as the orthogonal of the X row, so the Y output takes the
+polarization that the X output does not carry. With the X header on both
+outputs the slice then runs straight. With the Y header on both it runs
+swapped, and the next header gives a swapped pair, which software corrects
+with a row exchange as for any swap. A row exchange alone cannot cure a
+same-header state, because both rows carry one polarization.
 
 Pipeline
 --------
@@ -243,7 +290,7 @@ Cycle  Work
 5      squares, threshold times energy, quadrant
 6      hit compare
 7      lowest lanes, quadrant select, expected lane select
-8      flywheel, sideband and header report, delay line read
+8      flywheel, sideband, header and same-header reports, delay line read
 9      output registers
 =====  ===================================================================
 
@@ -255,7 +302,7 @@ Reset
 -----
 
 Reset clears every valid, the window count, the flywheel, ``epoch``,
-``newest``, the pair memories and the status. Blocks that were waiting in
+``newest``, the pair memories of all four orientations and the status. Blocks that were waiting in
 the window are lost. The settings and references load from the active
 configuration while reset is held. The window symbols, the delay line and
 the data pipeline registers are not reset, because their valids are.
