@@ -280,6 +280,7 @@ module fd_framesync
       fs_ctrl_status.locked_event   <= 1'b0;
       fs_ctrl_status.unlocked_event <= 1'b0;
       fs_ctrl_status.header_found   <= 1'b0;
+      fs_ctrl_status.same_header    <= 1'b0;
     end
   end
 

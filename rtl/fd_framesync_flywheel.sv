@@ -1,7 +1,7 @@
 // Frame flywheel and sideband. It takes the hit vectors of one block, finds
 // the lowest hit lane of each pair, counts hits and misses at the expected
-// header to lock and unlock, and forms the frame index, the per-lane epoch
-// and the header report for the block.
+// header to lock and unlock, and forms the frame index, the per-lane epoch,
+// the header report and the same-header report for the block.
 module fd_framesync_flywheel
   import fd_pkg::*;
   import fd_framesync_pkg::*;
@@ -19,13 +19,18 @@ module fd_framesync_flywheel
 
   localparam int FRAME_BLOCKS_W = INDEX_W - LANE_W;
   localparam int DISTANCE_W = LANE_W + 1;
-  localparam int ORIENTATIONS = 2;
+  localparam int ORIENTATIONS = 4;
   localparam int STRAIGHT = 0;
   localparam int SWAPPED = 1;
+  localparam int SAME_X = 2;
+  localparam int SAME_Y = 3;
 
-  // Kind of the X reference (A) and the Y reference (B) per orientation
-  localparam int KIND_A[ORIENTATIONS] = '{KIND_X_ON_X, KIND_X_ON_Y};
-  localparam int KIND_B[ORIENTATIONS] = '{KIND_Y_ON_Y, KIND_Y_ON_X};
+  // Kinds paired per orientation. The header report pairs the X reference (A)
+  // with the Y reference (B), the same-header report the X output (A) with the
+  // Y output (B).
+  localparam int KIND_A[ORIENTATIONS] = '{KIND_X_ON_X, KIND_X_ON_Y, KIND_X_ON_X, KIND_Y_ON_X};
+  localparam int KIND_B[ORIENTATIONS] = '{KIND_Y_ON_Y, KIND_Y_ON_X, KIND_X_ON_Y, KIND_Y_ON_Y};
+  localparam bit LAG_LIMITED[ORIENTATIONS] = '{1'b0, 1'b0, 1'b1, 1'b1};
 
   typedef logic [INDEX_W-1:0] index_t;
   typedef logic [LANE_W-1:0] lane_t;
@@ -66,6 +71,10 @@ module fd_framesync_flywheel
     return distance_t'(lane_b) - distance_t'(lane_a);
   endfunction
 
+  function automatic logic within_lag(input distance_t value);
+    return (value >= -distance_t'(SAME_HEADER_LAG)) && (value <= distance_t'(SAME_HEADER_LAG));
+  endfunction
+
   logic [KINDS-1:0][LANES-1:0] hit;
   logic [LANES-1:0] aligned;
   lane_t expected_lane;
@@ -102,6 +111,7 @@ module fd_framesync_flywheel
   logic epoch_next;
   logic [LANES-1:0] lane_epoch;
   pair_t [ORIENTATIONS-1:0] pair;
+  logic same_header;
   header_hit_t [ORIENTATIONS-1:0] memory_a_next;
   header_hit_t [ORIENTATIONS-1:0] memory_b_next;
 
@@ -251,25 +261,42 @@ module fd_framesync_flywheel
       header_hit_t hit_b;
       header_hit_t memory_a;
       header_hit_t memory_b;
+      distance_t distance_both;
+      distance_t distance_memory_b;
+      distance_t distance_memory_a;
+      logic pair_both;
+      logic pair_memory_b;
+      logic pair_memory_a;
       hit_a = header_hit_s8[KIND_A[orientation]];
       hit_b = header_hit_s8[KIND_B[orientation]];
       memory_a = memory_a_q[orientation];
       memory_b = memory_b_q[orientation];
 
+      distance_both = distance(hit_a.lane, hit_b.lane);
+      distance_memory_b = distance(hit_a.lane, memory_b.lane) - distance_t'(LANES);
+      distance_memory_a = distance(memory_a.lane, hit_b.lane) + distance_t'(LANES);
+
+      pair_both = hit_a.found && hit_b.found
+          && (!LAG_LIMITED[orientation] || within_lag(distance_both));
+      pair_memory_b = hit_a.found && memory_b.found && (memory_b.lane > hit_a.lane)
+          && (!LAG_LIMITED[orientation] || within_lag(distance_memory_b));
+      pair_memory_a = hit_b.found && memory_a.found && (memory_a.lane > hit_b.lane)
+          && (!LAG_LIMITED[orientation] || within_lag(distance_memory_a));
+
       pair[orientation] = '0;
-      if (hit_a.found && hit_b.found) begin
+      if (pair_both) begin
         pair[orientation].found = 1'b1;
-        pair[orientation].distance = distance(hit_a.lane, hit_b.lane);
+        pair[orientation].distance = distance_both;
         pair[orientation].quadrant_a = hit_a.quadrant;
         pair[orientation].quadrant_b = hit_b.quadrant;
-      end else if (hit_a.found && memory_b.found && (memory_b.lane > hit_a.lane)) begin
+      end else if (pair_memory_b) begin
         pair[orientation].found = 1'b1;
-        pair[orientation].distance = distance(hit_a.lane, memory_b.lane) - distance_t'(LANES);
+        pair[orientation].distance = distance_memory_b;
         pair[orientation].quadrant_a = hit_a.quadrant;
         pair[orientation].quadrant_b = memory_b.quadrant;
-      end else if (hit_b.found && memory_a.found && (memory_a.lane > hit_b.lane)) begin
+      end else if (pair_memory_a) begin
         pair[orientation].found = 1'b1;
-        pair[orientation].distance = distance(memory_a.lane, hit_b.lane) + distance_t'(LANES);
+        pair[orientation].distance = distance_memory_a;
         pair[orientation].quadrant_a = memory_a.quadrant;
         pair[orientation].quadrant_b = hit_b.quadrant;
       end
@@ -283,6 +310,9 @@ module fd_framesync_flywheel
       end
     end
   end
+
+  // A locked block never asks for a reload
+  assign same_header = (pair[SAME_X].found || pair[SAME_Y].found) && !lock_next;
 
   // State
   always_ff @(posedge clk or negedge rst_n) begin
@@ -322,6 +352,7 @@ module fd_framesync_flywheel
     if (!rst_n) begin
       status <= '0;
     end else if (valid_s8) begin
+      status.same_header <= same_header;
       status.lock <= lock_next;
       status.locked_event <= locked_event;
       status.unlocked_event <= unlocked_event;

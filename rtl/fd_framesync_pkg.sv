@@ -10,6 +10,9 @@ package fd_framesync_pkg;
   localparam int COUNT_W = 4;
   localparam int THRESHOLD_W = 8;
 
+  // Largest lag between the outputs that the equalizer taps can produce
+  localparam int SAME_HEADER_LAG = 7;
+
   typedef struct packed {
     logic signed [REDUCED_W-1:0] re;
     logic signed [REDUCED_W-1:0] im;

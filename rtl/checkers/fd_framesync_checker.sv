@@ -81,7 +81,11 @@ module fd_framesync_checker
   a_events_with_block :
   assert property (@(posedge clk) disable iff (!rst_n)
       fs_cpr_valid || !(fs_ctrl_status.locked_event || fs_ctrl_status.unlocked_event
-      || fs_ctrl_status.header_found));
+      || fs_ctrl_status.header_found || fs_ctrl_status.same_header));
+
+  a_same_header_unlocked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !fs_ctrl_status.same_header || (!fs_ctrl_status.lock && !fs_cpr_frame.lock));
 
   a_locked_event_level :
   assert property (@(posedge clk) disable iff (!rst_n)
