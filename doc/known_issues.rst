@@ -52,9 +52,15 @@ centering_8, centering_16    Timing recovery and the equalizer in a closed loop 
                              specified way (about 0.006 symbol per block at first, 23 symbols in
                              4,000 blocks in the C model at LANES = 8), but the taps do not
                              follow the moving stream and the centroid stays near 96, so the
-                             offset never decays. Why CMA does not track the move, and whether
-                             the step must be slower or its sign is wrong for this channel, is
-                             not known yet.
+                             offset never decays. A slower step or the other sign does not help.
+                             In the C model, with the same signal and the taps centred, a
+                             constant move of 20 units per block in either direction leaves the
+                             tap energy on tap 7 while the stream moves by 0.8 symbol, and then
+                             smears it over taps 5 to 13. CMA does not pull the taps along with
+                             the sampling phase, so centering has to shift the taps of both rows
+                             by whole symbols together with a one-symbol move of the
+                             accumulator on the same block, which is a change to the timing and
+                             equalizer sections.
 top_search                   Frequency search through the slice at 30 dB from channel offsets
                              near 0, ±3.95 GHz and −1.3 GHz. The landing block, the interrupt,
                              the readback and the word at both edges are right, but the result

@@ -204,14 +204,13 @@ and the offset ``S`` by the same amount, and the tone is compared with ``A −
 S``, so the loop sees no disturbance and the tone does not oppose a move of
 any length. The integrator sees only the tone error, so centering leaves
 the clock offset alone. A positive ``c`` lowers ``A``, which moves the
-stream earlier and the tap energy back toward the centre. One unit of ``c``
-(1/32 symbol, 4096 units) moves ``A`` by 8 units per block, so while the
-taps follow, an offset decays by about 1/512 of itself per block. That is
-slow against the 64-block delay of the centroid path and slow enough for
-the taps to follow, so the offset returns to the centre without overshoot
-and stops when ``c`` is 0, within 1/32 symbol. For example, taps three
-symbols late (``c`` = 96) move ``A`` by 768 units (0.006 symbol) per block
-at first and come back within a quarter symbol after roughly 1,300 blocks.
+stream earlier. One unit of ``c`` (1/32 symbol, 4096 units) moves ``A`` by
+8 units per block, so taps three symbols late (``c`` = 96) move ``A`` by
+768 units (0.006 symbol) per block. The intent is that the taps follow the
+stream, so that the offset decays by about 1/512 of itself per block and
+stops when ``c`` is 0. In the C model they do not. Under CMA the tap
+energy stays on its tap while the stream moves, also at about a fortieth of
+this step, so the feedback is off at reset (see the known issues).
 
 Status
 ------
