@@ -53,7 +53,7 @@ centering_8, centering_16    Timing recovery and the equalizer in a closed loop 
                              4,000 blocks in the C model at LANES = 8), but the taps do not
                              follow the moving stream and the centroid stays near 96, so the
                              offset never decays. With a step 8 or 32 times smaller the centroid
-                             falls only after the accumulator has moved by two to nine symbols,
+                             falls only after the accumulator has moved by 1.5 to 9 symbols,
                              and by jumps of the taps, and with the other sign it does not fall.
                              In the C model, with the same signal and the taps centred, a
                              constant move of 20 units per block in either direction leaves the
