@@ -311,8 +311,9 @@ module fd_framesync_flywheel
     end
   end
 
-  // A locked block never asks for a reload
-  assign same_header = (pair[SAME_X].found || pair[SAME_Y].found) && !lock_next;
+  // A block that also pairs both references, or is locked, never asks for a reload
+  assign same_header = (pair[SAME_X].found || pair[SAME_Y].found)
+      && !pair[STRAIGHT].found && !pair[SWAPPED].found && !lock_next;
 
   // State
   always_ff @(posedge clk or negedge rst_n) begin

@@ -239,15 +239,23 @@ forms, and otherwise each takes the hit of block n for its side or is empty.
 The hits are the ones defined above, at every lane offset and with the same
 ``threshold``.
 
-``same_header`` is high for one cycle with the output of block n when a
-same-X or a same-Y pair forms in block n and block n leaves unlocked
-(``lock`` after the flywheel step is 0). Because the memories clear when a
-pair forms, one header seen on both outputs gives exactly one pulse, also
-when its two hits fall into different blocks. While the outputs stay on one
-polarization, every following header gives one more pulse, one frame
-apart. A locked block never raises it, because its X and Y headers were
-found aligned at the expected lane, so a sidelobe hit on a working slice
-cannot start a reload.
+``same_header`` is high for one cycle with the output of block n when all
+of these hold:
+
+* a same-X or a same-Y pair forms in block n,
+* no straight and no swapped pair forms in block n,
+* block n leaves unlocked (``lock`` after the flywheel step is 0).
+
+Because the memories clear when a pair forms, one header seen on both
+outputs gives at most one pulse, also when its two hits fall into different
+blocks. While the outputs stay on one polarization, every following header
+gives one more pulse, one frame apart. A block that also pairs the two
+references shows both polarizations. That is typically a mixture before CMA
+has separated the outputs (at a 45° rotation every output carries both
+headers at half power), and a reload would not cure it. A locked block
+never raises the pulse, because its X and Y headers were found aligned at
+the expected lane, so a sidelobe hit on a working slice cannot start a
+reload.
 
 For example, at LANES = 16 the X output may carry the X header from lane
 15 of block 200 and the Y output the same header one symbol later, from
@@ -256,8 +264,7 @@ block 201 pairs it by rule 3 with ``d = 0 + 16 − 15 = 1``, and
 ``same_header`` is raised with block 201.
 
 The same-header orientations carry no weight in the flywheel, and they
-change neither ``header_found`` nor the held fields. A straight or swapped
-pair may form in the same block and is reported as usual. The reload builds
+change neither ``header_found`` nor the held fields. The reload builds
 the Y row as the orthogonal of the X row, so the Y output takes the
 polarization that the X output does not carry. With the X header on both
 outputs the slice then runs straight. With the Y header on both it runs
