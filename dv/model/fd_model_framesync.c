@@ -5,6 +5,9 @@
 
 enum { PAIR_XX = 0, PAIR_YY = 1, PAIR_XY = 2, PAIR_YX = 3 };
 
+/* Largest lag the equalizer's 15 T/2 taps can put between its outputs */
+#define FD_FS_SAME_LAG 7
+
 static void fs_load(fd_framesync_state_t *state, const fd_fs_cfg_t *fs_cfg,
                     const fd_frame_cfg_t *frame_cfg) {
   state->cfg = *fs_cfg;
@@ -29,6 +32,7 @@ void fd_framesync_reset(fd_framesync_state_t *state, const fd_fs_cfg_t *fs_cfg,
 uint32_t fd_fs_status_pack(const fd_fs_status_t *status) {
   int dist_w = fd_lane_w + 1;
   uint32_t bits = 0;
+  bits = (bits << 1) | (uint32_t)(status->same_header != 0);
   bits = (bits << 1) | (uint32_t)(status->lock != 0);
   bits = (bits << 1) | (uint32_t)(status->locked_event != 0);
   bits = (bits << 1) | (uint32_t)(status->unlocked_event != 0);
@@ -107,6 +111,31 @@ static int fs_report(fd_fs_memory_t memory[2], fd_fs_pair_result_t a, fd_fs_pair
     *quadrant_b = b.quadrant;
     formed = 1;
   }
+  if (formed) {
+    memory[0].valid = 0;
+    memory[1].valid = 0;
+  } else {
+    memory[0].valid = a.hit;
+    memory[0].lane = a.lane;
+    memory[0].quadrant = a.quadrant;
+    memory[1].valid = b.hit;
+    memory[1].lane = b.lane;
+    memory[1].quadrant = b.quadrant;
+  }
+  return formed;
+}
+
+/* One same-header orientation: the rules of the header report, each only for -7 <= d <= 7 */
+static int fs_same(fd_fs_memory_t memory[2], fd_fs_pair_result_t a, fd_fs_pair_result_t b) {
+  int formed = 0;
+  if (a.hit && b.hit && b.lane - a.lane >= -FD_FS_SAME_LAG && b.lane - a.lane <= FD_FS_SAME_LAG)
+    formed = 1;
+  else if (a.hit && memory[1].valid && memory[1].lane > a.lane &&
+           memory[1].lane - fd_lanes - a.lane >= -FD_FS_SAME_LAG)
+    formed = 1;
+  else if (b.hit && memory[0].valid && memory[0].lane > b.lane &&
+           b.lane + fd_lanes - memory[0].lane <= FD_FS_SAME_LAG)
+    formed = 1;
   if (formed) {
     memory[0].valid = 0;
     memory[1].valid = 0;
@@ -245,6 +274,9 @@ int fd_framesync_block(fd_framesync_state_t *state, const fd_symbol_block_t *in,
     uint32_t qb[2] = {0, 0};
     int straight = fs_report(state->memory[0], result[PAIR_XX], result[PAIR_YY], &distance[0], &qa[0], &qb[0]);
     int swapped = fs_report(state->memory[1], result[PAIR_XY], result[PAIR_YX], &distance[1], &qa[1], &qb[1]);
+    int same_x = fs_same(state->same_memory[0], result[PAIR_XX], result[PAIR_XY]);
+    int same_y = fs_same(state->same_memory[1], result[PAIR_YX], result[PAIR_YY]);
+    state->status.same_header = (same_x || same_y) && !straight && !swapped && !state->lock;
     state->status.header_found = straight || swapped;
     if (straight) {
       state->status.swap = 0;

@@ -175,7 +175,11 @@ void fd_top_datapath_reset(void) {
   queues_clear();
 }
 
+/* Commit copies whose marker has not reached the front end yet */
+static int copies_owed;
+
 void fd_top_commit_copy(int automatic) {
+  copies_owed++;
   if (!automatic) fd_ctrl_commit_copy(&fd_top_ctrl);
   /* Optional trace of the active registers each commit copies */
   if (getenv("FD_TOP_TRACE") != NULL) {
@@ -255,6 +259,7 @@ static void symbol_chain(const fd_symbol_block_t *eq_out, const fd_tag_t *eq_tag
   if (!fd_framesync_block(&fs_state, &foe_out, eq_tag, &nco, &fs_cfg, &frame_cfg, &fs_out, &fs_tag,
                           &fs_nco, &fs_frame))
     return;
+  if (fs_state.status.same_header) fd_ctrl_same_header(&fd_top_ctrl);
   words = expect_push(FD_TOP_FS, fs_tag.seq);
   lsb = put_tag(words, 0, &fs_tag);
   lsb = put_nco(words, lsb, &fs_nco);
@@ -328,6 +333,14 @@ void fd_top_adc_block(const fd_adc_block_t *block, int commit) {
   uint32_t *words;
   int lsb;
   int slot;
+
+  /* A marker with no copy of ours belongs to a commit that control started for a pending
+   * same-header reload. Such a commit copies nothing but the reload, so it is served here,
+   * before the marked block loads the units. */
+  if (commit) {
+    if (copies_owed > 0) copies_owed--;
+    else if (fd_top_ctrl.reload_pending) fd_ctrl_reload_copy(&fd_top_ctrl);
+  }
 
   fd_ctrl_fe_cfg(&fd_top_ctrl, &fe_cfg);
   fd_fe_block(&fe_state, &fe_cfg, block, commit, &fe_out, &fe_tag);

@@ -18,6 +18,7 @@ typedef struct {
 } fd_foe_status_t;
 
 typedef struct {
+  int same_header;
   int lock;
   int locked_event;
   int unlocked_event;
@@ -121,6 +122,8 @@ typedef struct {
   int newest;
   /* header report: [orientation][side], orientation 0 straight, side 0 A */
   fd_fs_memory_t memory[2][2];
+  /* same-header report: [orientation][side], orientation 0 same-X, side 0 A */
+  fd_fs_memory_t same_memory[2][2];
   int last_lock;
   fd_fs_status_t status;
 } fd_framesync_state_t;
