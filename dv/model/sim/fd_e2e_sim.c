@@ -46,12 +46,17 @@ typedef struct {
   int start_symbol;
   int software_reload;
   int verbose;
+  int trace;
+  int rde;
+  int overflow;
 } options_t;
 
 static options_t options;
 static int64_t cycles;
 static int commit_due;
 static int64_t commit_done_at = -1;
+static int reload_marker_due;
+static int64_t reload_commits;
 static int monitor;
 static int64_t lock_losses;
 static int last_lock;
@@ -107,6 +112,137 @@ static void check_fec(const uint32_t *words) {
   fd_fec_check_word(1, llr, mask, frame_start, start_lane, damaged);
 }
 
+/* Quarter-frame statistics for --trace. At the known symbols of the carrier output we keep the
+ * correlation with the known value, whose angle and size show a turned or shrunk output, and on
+ * the data symbols the decision SNR. The equalizer output gives the RMS and the ratio
+ * E|z|^4 / (E|z|^2)^2. */
+typedef struct {
+  double known_re;
+  double known_im;
+  double known_power;
+  double decision_error;
+  double decision_power;
+  double equalizer_power;
+  double equalizer_fourth;
+  int64_t equalizer_count;
+} trace_sums_t;
+
+static fd_cplx_t known_symbol[2][FD_FRAME_LEN];
+static int known_ready;
+static trace_sums_t trace_sums[2];
+
+static void known_table(void) {
+  fd_frame_cfg_t cfg;
+  uint32_t seed[2];
+  fd_ctrl_frame_cfg(&fd_top_ctrl, &cfg);
+  seed[0] = cfg.seed_x;
+  seed[1] = cfg.seed_y;
+  for (int pol = 0; pol < 2; pol++) {
+    fd_prbs_t prbs;
+    fd_prbs_init(&prbs, seed[pol]);
+    for (int i = 0; i < FD_FRAME_LEN; i++) {
+      int bit_re = fd_prbs_step(&prbs);
+      int bit_im = fd_prbs_step(&prbs);
+      known_symbol[pol][i].re = bit_re ? -FD_UNIT_QPSK : FD_UNIT_QPSK;
+      known_symbol[pol][i].im = bit_im ? -FD_UNIT_QPSK : FD_UNIT_QPSK;
+    }
+  }
+  known_ready = 1;
+}
+
+static double decide(double x, int unit, int levels) {
+  int k = (int)floor(x / (2.0 * unit));
+  if (k < -levels / 2) k = -levels / 2;
+  if (k > levels / 2 - 1) k = levels / 2 - 1;
+  return (2.0 * k + 1.0) * unit;
+}
+
+/* Field of a packed boundary value into its own words */
+static void extract(const uint32_t *words, int lsb, int width, uint32_t *part) {
+  for (int bit = 0; bit < width; bit += 32) {
+    int chunk = width - bit < 32 ? width - bit : 32;
+    fd_bits_put(part, bit, chunk, fd_bits_get(words, lsb + bit, chunk));
+  }
+}
+
+static void trace_equalizer(const uint32_t *words) {
+  static uint32_t part[FD_LANES_MAX * 2];
+  fd_symbol_block_t block;
+  extract(words, FD_SEQ_W + 2, fd_symbol_block_bits(), part);
+  fd_symbol_block_unpack(part, &block);
+  for (int lane = 0; lane < fd_lanes; lane++) {
+    const fd_cplx_t *z[2] = {&block.x[lane], &block.y[lane]};
+    for (int pol = 0; pol < 2; pol++) {
+      double power = (double)z[pol]->re * z[pol]->re + (double)z[pol]->im * z[pol]->im;
+      trace_sums[pol].equalizer_power += power;
+      trace_sums[pol].equalizer_fourth += power * power;
+      trace_sums[pol].equalizer_count++;
+    }
+  }
+}
+
+static void trace_carrier(const uint32_t *words) {
+  static uint32_t frame_part[64];
+  static uint32_t block_part[FD_LANES_MAX * 2];
+  fd_frame_tag_t frame;
+  fd_symbol_block_t block;
+  fd_frame_cfg_t cfg;
+  int lsb = FD_SEQ_W + 2;
+  int unit;
+  int levels;
+
+  if (!known_ready) known_table();
+  extract(words, lsb, fd_frame_tag_bits(), frame_part);
+  fd_frame_tag_unpack(frame_part, &frame);
+  lsb += fd_frame_tag_bits();
+  extract(words, lsb, fd_symbol_block_bits(), block_part);
+  fd_symbol_block_unpack(block_part, &block);
+  if (!frame.lock) return;
+
+  fd_ctrl_frame_cfg(&fd_top_ctrl, &cfg);
+  unit = cfg.format == 1 ? FD_UNIT_16QAM : cfg.format == 2 ? FD_UNIT_64QAM : FD_UNIT_QPSK;
+  levels = cfg.format == 1 ? 4 : cfg.format == 2 ? 8 : 2;
+  for (int lane = 0; lane < fd_lanes; lane++) {
+    uint32_t index = (frame.index + (uint32_t)lane) % FD_FRAME_LEN;
+    const fd_cplx_t *z[2] = {&block.x[lane], &block.y[lane]};
+    for (int pol = 0; pol < 2; pol++) {
+      trace_sums_t *sums = &trace_sums[pol];
+      if (fd_frame_role(index, cfg.spacing)) {
+        const fd_cplx_t *known = &known_symbol[pol][index];
+        sums->known_re += (double)z[pol]->re * known->re + (double)z[pol]->im * known->im;
+        sums->known_im += (double)z[pol]->im * known->re - (double)z[pol]->re * known->im;
+        sums->known_power += (double)known->re * known->re + (double)known->im * known->im;
+      } else {
+        double re = decide(z[pol]->re, unit, levels);
+        double im = decide(z[pol]->im, unit, levels);
+        sums->decision_error += (z[pol]->re - re) * (z[pol]->re - re) + (z[pol]->im - im) * (z[pol]->im - im);
+        sums->decision_power += re * re + im * im;
+      }
+    }
+  }
+}
+
+static void trace_report(void) {
+  fd_top_units_t units;
+  const fd_demapper_state_t *demapper;
+  fd_top_units(&units);
+  demapper = (const fd_demapper_state_t *)units.dm;
+  printf("trace cycle %lld lock %d quadrants %u/%u", (long long)cycles, framesync()->lock,
+         framesync()->status.quadrant_x, framesync()->status.quadrant_y);
+  for (int pol = 0; pol < 2; pol++) {
+    const trace_sums_t *sums = &trace_sums[pol];
+    double angle = atan2(sums->known_im, sums->known_re) * 180.0 / M_PI;
+    double gain = sums->known_power > 0 ? hypot(sums->known_re, sums->known_im) / sums->known_power : 0.0;
+    double snr = sums->decision_error > 0 ? 10.0 * log10(sums->decision_power / sums->decision_error) : 99.0;
+    double power = sums->equalizer_count ? sums->equalizer_power / (double)sums->equalizer_count : 0.0;
+    double ratio = power > 0 ? sums->equalizer_fourth / (double)sums->equalizer_count / (power * power) : 0.0;
+    printf(" | %c known %6.1f deg x%.2f decision %5.1f dB equalizer rms %5.0f ratio %.2f gain %u", pol ? 'Y' : 'X',
+           angle, gain, snr, sqrt(power), ratio, demapper->gain[0][pol]);
+  }
+  printf("\n");
+  memset(trace_sums, 0, sizeof(trace_sums));
+}
+
 /* One ADC cycle through the chain */
 static void step(void) {
   static int xi[FD_SPB_MAX], xq[FD_SPB_MAX], yi[FD_SPB_MAX], yq[FD_SPB_MAX];
@@ -115,6 +251,15 @@ static void step(void) {
   int valid = fd_channel_next_block(xi, xq, yi, yq);
   int b;
   int i;
+
+  /* Control starts a commit of its own for a pending same-header reload once no commit is busy,
+   * and the model serves the reload when the marker arrives */
+  if (fd_top_ctrl.reload_pending && !commit_due && cycles > commit_done_at) {
+    reload_commits++;
+    commit_done_at = cycles + 400;
+    reload_marker_due = 1;
+  }
+
   if (valid) {
     for (i = 0; i < fd_spb; i++) {
       block.xi[i] = (int8_t)xi[i];
@@ -122,15 +267,20 @@ static void step(void) {
       block.yi[i] = (int8_t)yi[i];
       block.yq[i] = (int8_t)yq[i];
     }
-    fd_top_adc_block(&block, commit_due);
+    fd_top_adc_block(&block, commit_due || reload_marker_due);
     if (commit_due) commit_done_at = cycles + 400;
     commit_due = 0;
+    reload_marker_due = 0;
   }
   fd_top_timing_cycle(valid);
   if (cycles == commit_done_at) fd_ctrl_commit_done(&fd_top_ctrl);
   for (b = 0; b < FD_TOP_BOUNDARIES; b++) {
-    while (fd_top_pop(b, b == FD_TOP_FEC ? words : NULL))
+    int keep = b == FD_TOP_FEC || (options.trace && (b == FD_TOP_CPR || b == FD_TOP_EQ));
+    while (fd_top_pop(b, keep ? words : NULL)) {
       if (b == FD_TOP_FEC && monitor) check_fec(words);
+      if (b == FD_TOP_CPR && options.trace) trace_carrier(words);
+      if (b == FD_TOP_EQ && options.trace) trace_equalizer(words);
+    }
   }
   if (monitor && last_lock && !framesync()->lock) lock_losses++;
   if (monitor) {
@@ -140,6 +290,7 @@ static void step(void) {
   }
   last_lock = framesync()->lock;
   if (framesync()->status.header_found) pairs_seen++;
+  if (options.trace && cycles % (FD_FRAME_LEN / fd_lanes / 4) == 0) trace_report();
   if (options.verbose && cycles % (FD_FRAME_LEN / fd_lanes / 4) == 0)
     printf("cycle %lld lock %d hits %u misses %u swap %d lane distance %d clock %.1f ppm accumulator %lld "
            "centroid %d drops %llu guard %u reloads %u\n",
@@ -203,8 +354,8 @@ static void usage(void) {
           "  [--phi P] [--dgd D] [--dgd-axis A] [--rolloff R] [--adc-rms R] [--no-noise]\n"
           "  [--eq-mu HEX] [--tr-gain HEX] [--frame-cpr HEX] [--tr-control HEX] [--eq-control HEX]\n"
           "  [--foe-control HEX] [--reg ADDRESS=VALUE]..."
-          "  [--cma-only] [--correct] [--software-reload]"
-          "  [--acquire-frames N] [--start-symbol N] [--verbose]\n");
+          "  [--cma-only] [--correct] [--software-reload] [--rde] [--overflow]"
+          "  [--acquire-frames N] [--start-symbol N] [--verbose] [--trace]\n");
   exit(2);
 }
 
@@ -228,7 +379,7 @@ static void parse(int argc, char **argv) {
   options.eq_mu = -1;
   options.tr_gain = -1;
   options.frame_cpr = -1;
-  options.tr_track = 7;
+  options.tr_track = 3;
   options.start_symbol = -1;
   options.eq_final = 0x62;
   options.foe_control = -1;
@@ -240,6 +391,9 @@ static void parse(int argc, char **argv) {
     else if (!strcmp(name, "--correct")) options.correct = 1;
     else if (!strcmp(name, "--software-reload")) options.software_reload = 1;
     else if (!strcmp(name, "--verbose")) options.verbose = 1;
+    else if (!strcmp(name, "--trace")) options.trace = 1;
+    else if (!strcmp(name, "--rde")) options.rde = 1;
+    else if (!strcmp(name, "--overflow")) options.overflow = 1;
     else if (value == NULL) usage();
     else {
       i++;
@@ -338,8 +492,12 @@ int main(int argc, char **argv) {
     printf("lock after a software reload: %d at cycle %lld, corrections %lld, header reloads %u\n", locked,
            (long long)cycles, (long long)corrections, equalizer()->header_reloads);
   }
+  if (reload_commits > 0) {
+    printf("same-header reload commits %lld, header reloads %u\n", (long long)reload_commits,
+           equalizer()->header_reloads);
+  }
   if (!options.cma_only) {
-    if (options.format == 1) {
+    if (options.format == 1 && options.rde) {
       write_register(0x1C0, 0x61);
       commit();
       run_cycles(2 * frame_cycles);
@@ -359,6 +517,17 @@ int main(int argc, char **argv) {
   fd_fec_check_init(options.lanes);
   monitor = 1;
   drops_seen = (int64_t)timing()->drops;
+  if (options.overflow) {
+    /* The test's overflow step: two frames, then no idle cycles until the repacker drops */
+    int64_t limit = cycles + 24 * frame_cycles;
+    run_cycles(2 * frame_cycles);
+    printf("before the drop: clean %lld BER X %.3e Y %.3e\n", (long long)fd_fec_check_count(FD_FEC_FRAMES_CLEAN),
+           fd_fec_check_ber(0), fd_fec_check_ber(1));
+    fd_channel_set_idle_ppm(0.0);
+    while ((int64_t)timing()->drops == drops_seen && cycles < limit) run_cycles(64);
+    fd_channel_set_idle_ppm(options.idle_ppm);
+    printf("drop at cycle %lld\n", (long long)cycles);
+  }
   run_cycles((int64_t)(options.frames + 1) * frame_cycles);
   monitor = 0;
   if (options.verbose) fd_fec_check_report();
