@@ -140,8 +140,11 @@ writes the dispersion, the frequency word and the frame format, commits, and
 then polls ``STATUS`` and ``FS_STATUS``. A header pair reported swapped is
 answered with ``EQ_COMMAND.ROW_EXCHANGE`` and one with a lane distance ``d``
 with ``EQ_COMMAND.Y_SHIFT = d``, each with a commit and a frame of settling
-before the pair fields are read again. Step sizes and loop gains are the
-reset values.
+before the pair fields are read again. After lock the test switches the
+equalizer to DD and the timing loop to its tracking gains. Step sizes and
+loop gains are the reset values, except that the tests which count bit
+errors (``top_e2e_qpsk``, ``top_e2e_16qam`` and ``top_e2e_overflow``) write
+``EQ_MU`` = 0x000A0707 with the switch to DD (known issues).
 
 ==========================  ======================================================================
 Test                        What it covers
@@ -153,7 +156,7 @@ top_e2e_qpsk                QPSK at 9 dB with dispersion, a frequency offset, la
                             static rotation and 20 ppm, tracked over three frames. Lock, exact
                             accounting and a bit error ratio within the AWGN theory at 1 dB less
                             SNR on each polarization.
-top_e2e_16qam               The same in 16QAM at 16 dB, through RDE before DD.
+top_e2e_16qam               The same in 16QAM at 16 dB, from CMA straight to DD.
 top_e2e_overflow            QPSK at 12 dB and 100 ppm. The idle cycles are then removed, so the
                             repacker drops a block: the interrupt, the overflow count, one
                             damaged frame with one block of symbols lost, and clean frames after.
