@@ -246,6 +246,19 @@ Same-header report                           Control and the equalizer reload th
 Tap centering off at reset                   Tap centering has not been shown to converge
                                              (``centering_8``), so ``TR_CONTROL`` resets with
                                              ``CENTROID_ENABLE`` clear.
+RDE after CMA on 16QAM                       CMA at the reset step leaves 16QAM at a decision SNR of
+                                             only 11 to 13 dB at LANES = 16, with or without channel
+                                             noise. RDE started from there puts many middle-ring and
+                                             outer-ring symbols on the ring inside, so the output
+                                             shrinks, more symbols go inside, and it settles with every
+                                             symbol on the inner ring (gain about 0.4, demapper gain
+                                             near 5,000). In the C model at 16 dB on the seeded channel
+                                             this happened at 5 of 9 start symbols, on one output or
+                                             both, and CMA followed by DD converged at all 9. RDE needs
+                                             less CMA misadjustment in front of it (a larger CMA step
+                                             shift before the switch) or a check of the output level.
+                                             ``top_e2e_16qam`` goes from CMA straight to DD, so RDE
+                                             has no passing test through the slice.
 Stale gradients after a command              CMA and RDE gradients formed before a command still land
                                              up to 32 blocks after it, as the equalizer section says.
 Late decision errors are dropped             A decision error that arrives after its update block is
@@ -280,10 +293,30 @@ Repeated logic                               Prefix compaction is written three 
 Comment style                                About half the comments are short labels, against the
                                              house style's three quarters, and five stage-suffix
                                              schemes are in use.
-Reset values at LANES = 8                    The reset ``EQ_MU`` (0x00080707) and ``TR_GAIN``
-                                             (0x0E060A04) lock and hold at LANES = 128 and 16 on the
-                                             seeded channels in the C model. At LANES = 8 the model
-                                             has not been shown to hold lock with them.
+Reset DD step                                With the reset ``EQ_MU`` (0x00080707) the
+                                             decision-directed loop of the equalizer oscillates at
+                                             LANES = 16 and 8 in the C model. Its delay
+                                             ``DELAY_EQ_LONG`` is longer in blocks at the smaller
+                                             sizes. The gain of both outputs swings by a growing
+                                             amount once DD runs (between 0.55 and 1.49 within 16
+                                             frames of QPSK at 12 dB, 20 or 100 ppm, LANES = 16), and
+                                             the bit error ratio grows past 1e-2. This is what made
+                                             ``top_e2e_overflow`` fail after its drop. With a DD step
+                                             shift of 9 or 10 the gain stays between 0.91 and 0.97.
+                                             At LANES = 8 on the ``top_e2e_qpsk`` channel over 8 frames
+                                             the reset gives 8.9e-2 and 0x000A0707 gives 4.3e-3 (bound
+                                             6.0e-3), one run each. The tests that count bit errors
+                                             write 0x000A0707. Making it the reset value is a change to
+                                             the interface specification and to control. The long
+                                             ±100 ppm runs keep the reset value and count no bit
+                                             errors. The reset ``TR_GAIN`` (0x0E060A04) held lock in
+                                             these runs.
+Timing loop at LANES = 128 end to end        One C model run of the ``top_e2e_qpsk`` steps at
+                                             LANES = 128 (12 dB, 20 ppm, seed 1) read −11 ppm from the
+                                             clock integrator. The quality of the CMA output rose and
+                                             fell with a period of about 250 blocks, and frame lock
+                                             was lost three times in 12 frames, with either DD step.
+                                             It has not been investigated or run through the RTL.
 Timing acquisition gains at LANES = 16       With the reset acquisition gains the clock integrator
                                              wanders by ±50 ppm at LANES = 16 and 9 dB, and lock was
                                              lost once in a model run that kept them after lock.
