@@ -311,12 +311,14 @@ Reset DD step                                With the reset ``EQ_MU`` (0x0008070
                                              ±100 ppm runs keep the reset value and count no bit
                                              errors. The reset ``TR_GAIN`` (0x0E060A04) held lock in
                                              these runs.
-Timing loop at LANES = 128 end to end        One C model run of the ``top_e2e_qpsk`` steps at
-                                             LANES = 128 (12 dB, 20 ppm, seed 1) read −11 ppm from the
-                                             clock integrator. The quality of the CMA output rose and
-                                             fell with a period of about 250 blocks, and frame lock
-                                             was lost three times in 12 frames, with either DD step.
-                                             It has not been investigated or run through the RTL.
+Timing loop at LANES = 128 end to end        C model runs of the ``top_e2e_qpsk`` steps at LANES = 128
+                                             (QPSK at 12 dB, seed 1) do not hold lock. The clock
+                                             integrator reads −11, 25 and 32 ppm for channel offsets
+                                             of +20, 0 and −20 ppm, the quality of the CMA output rises
+                                             and falls with a period of about 250 blocks, and frame
+                                             lock is lost two or three times within 6 to 12 frames,
+                                             with either DD step. It has not been investigated or run
+                                             through the RTL.
 Timing acquisition gains at LANES = 16       With the reset acquisition gains the clock integrator
                                              wanders by ±50 ppm at LANES = 16 and 9 dB, and lock was
                                              lost once in a model run that kept them after lock.
