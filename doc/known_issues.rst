@@ -317,8 +317,11 @@ Timing loop at LANES = 128 end to end        C model runs of the ``top_e2e_qpsk`
                                              of +20, 0 and −20 ppm, the quality of the CMA output rises
                                              and falls with a period of about 250 blocks, and frame
                                              lock is lost two or three times within 6 to 12 frames,
-                                             with either DD step. It has not been investigated or run
-                                             through the RTL.
+                                             with either DD step. With the timing loop off
+                                             (``TR_CONTROL`` 0) at 0 ppm the same run holds lock over 6
+                                             clean frames, so the loop itself moves the sampling
+                                             phase away at this size. It has not been investigated
+                                             further or run through the RTL.
 Timing acquisition gains at LANES = 16       With the reset acquisition gains the clock integrator
                                              wanders by ±50 ppm at LANES = 16 and 9 dB, and lock was
                                              lost once in a model run that kept them after lock.
