@@ -181,6 +181,11 @@ With a step shift μ, a mean gradient of unit size (an error of 256 against
 a reduced sample of 32, that is an output error of one nominal RMS against an
 input of one nominal RMS) moves a tap by 2^(−1−μ).
 
+Decision-directed steps land ``DELAY_EQ_LONG`` blocks after their block,
+and that delay bounds the step size. At LANES = 16 (237 blocks) the C model
+shows the output gain swinging with a growing amplitude at ``mu_shift_dd`` =
+8, and it holds steady at 10, so the reset value is 10.
+
 Centroid
 --------
 
