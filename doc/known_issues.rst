@@ -239,10 +239,16 @@ Frequency word stage                         Cycle 2 of ``fd_freq`` chains two 3
 Demapper valid fanout                        The demapper's input valid enables 6,564 flops. It missed
                                              by 21.6 ns when timed without buffering. A buffer tree or
                                              copies of the flop close it.
-Same-header report                           Control and the equalizer reload the Y row on
-                                             ``fs_status_t.same_header``, but the frame synchronizer
-                                             does not raise it yet (the field stays 0), so the reload
-                                             is reached only through ``EQ_COMMAND.Y_RELOAD``.
+Same-header reload not shown to matter       The frame synchronizer raises ``same_header`` on an
+                                             unlocked block that pairs one reference on both outputs
+                                             and pairs no two references. In the C model the lagged
+                                             singularity (45°, one symbol of DGD, 12 dB, seeds 1 to
+                                             12 of the model run at LANES = 16) raised it in one seed
+                                             only, and that run locked on the same block with and
+                                             without the reload, after a row exchange and a Y-row
+                                             shift. At LANES = 8 none of 8 seeds raised it. So no
+                                             channel is known yet where the reload is needed, and
+                                             whether ``top_e2e_reload`` sees one depends on its seed.
 Tap centering off at reset                   Tap centering has not been shown to converge
                                              (``centering_8``), so ``TR_CONTROL`` resets with
                                              ``CENTROID_ENABLE`` clear.
@@ -311,17 +317,27 @@ Reset DD step                                With the reset ``EQ_MU`` (0x0008070
                                              ±100 ppm runs keep the reset value and count no bit
                                              errors. The reset ``TR_GAIN`` (0x0E060A04) held lock in
                                              these runs.
-Timing loop at LANES = 128 end to end        C model runs of the ``top_e2e_qpsk`` steps at LANES = 128
-                                             (QPSK at 12 dB, seed 1) do not hold lock. The clock
-                                             integrator reads −11, 25 and 32 ppm for channel offsets
-                                             of +20, 0 and −20 ppm, the quality of the CMA output rises
-                                             and falls with a period of about 250 blocks, and frame
-                                             lock is lost two or three times within 6 to 12 frames,
-                                             with either DD step. With the timing loop off
-                                             (``TR_CONTROL`` 0) at 0 ppm the same run holds lock over 6
-                                             clean frames, so the loop itself moves the sampling
-                                             phase away at this size. It has not been investigated
-                                             further or run through the RTL.
+End-to-end runs at LANES = 128 and 8         C model runs of the ``top_e2e_qpsk`` steps at LANES = 128
+                                             lose lock with the tests' ``beta`` of 4,000,000. ``beta``
+                                             counts turns per squared bin of the 4·LANES-point FFT,
+                                             so at LANES = 128 that value is 64 times the dispersion
+                                             of LANES = 16, a response of about 488 samples against
+                                             the ``SPB`` + 1 = 257 that the compensator covers, and
+                                             the clock tone is lost (with that dispersion alone the
+                                             integrator reads −17 ppm for +20 ppm). With the same
+                                             physical dispersion (``beta`` 62,500) and the test's
+                                             other impairments at 12 dB and 20 ppm, seeds 1 and 2
+                                             hold lock over 4 frames, the integrator reads 20.2 and
+                                             20.1 ppm, and the bit error ratios are 4.1e-4 and 3.9e-4,
+                                             and 2.5e-4 and 3.4e-4, against the bound of 1.9e-4. At
+                                             LANES = 8 (``beta`` 16,000,000, the same dispersion) the
+                                             loop does not hold. With the reset tracking gains the
+                                             integrator wanders from −17 to 64 ppm and the ratios are
+                                             0.11 and 0.05, with the acquisition gains it runs away
+                                             to 2,700 ppm, and ``TR_GAIN`` 0x12080C05 narrows the
+                                             wander to 13 to 26 ppm without lowering the ratios
+                                             (0.18 and 0.10). Neither size has been run through the
+                                             RTL.
 Timing acquisition gains at LANES = 16       With the reset acquisition gains the clock integrator
                                              wanders by ±50 ppm at LANES = 16 and 9 dB, and lock was
                                              lost once in a model run that kept them after lock.
