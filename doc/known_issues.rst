@@ -247,8 +247,10 @@ Same-header reload not shown to matter       The frame synchronizer raises ``sam
                                              only, and that run locked on the same block with and
                                              without the reload, after a row exchange and a Y-row
                                              shift. At LANES = 8 none of 8 seeds raised it. So no
-                                             channel is known yet where the reload is needed, and
-                                             whether ``top_e2e_reload`` sees one depends on its seed.
+                                             channel is known yet where the reload is needed.
+                                             ``top_e2e_reload`` with seed 1 does not reach the state
+                                             either: the slice locks after one correction with no
+                                             pulse, and only the test's two same-header checks fail.
 Tap centering off at reset                   Tap centering has not been shown to converge
                                              (``centering_8``), so ``TR_CONTROL`` resets with
                                              ``CENTROID_ENABLE`` clear.
