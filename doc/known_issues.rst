@@ -32,21 +32,23 @@ Test                         Reason
 ===========================  ====================================================================
 top_e2e_16qam                16QAM at 16 dB through the seeded channel (dispersion, frequency
                              offset, linewidth, a static rotation, 20 ppm), held to the AWGN
-                             theory at 1 dB less SNR (4.5e-3). With the pilot stage alone the
-                             slice locked and gave 7.0e-3 and 6.9e-3. With the phase search the
-                             FEC checker matches the transmitted frames only once and then finds
-                             no clean frame, so the output stays turned or misaligned after
-                             lock. The cause has not been found. In the C model an X-only
-                             16QAM misconvergence with a demapper gain of 5,210 against 65,535
-                             on Y was also seen after some acquisition histories.
-top_e2e_overflow             QPSK at 12 dB and 100 ppm, then the idle cycles are removed so that
-                             the repacker drops a block (DR-12). The overflow, its interrupt and
-                             the damaged frame are seen, but the clean frames after it give
-                             2.9e-2 against a bound of 1.9e-4 (3.8e-4 with the pilot stage
-                             alone). Not yet explained.
-top_e2e_reload               The frame synchronizer does not raise ``same_header`` yet (see the
-                             weaknesses), so the lagged singularity of 45° and one symbol of DGD
-                             never starts a same-header reload and the test's first checks fail.
+                             theory at 1 dB less SNR (4.5e-3). With RDE between CMA and DD the
+                             outputs collapsed onto the inner ring and the checker found no
+                             clean frame (weaknesses). The test now goes from CMA straight to
+                             DD, and with a DD step shift of 10 (now the reset value) the RTL
+                             run finds the frames once with three clean frames, but gives
+                             8.8e-3 on X and 2.4e-2 on Y. The C model gives 7.4e-3 to 1.06e-2
+                             over 8 start symbols, and 5.4e-3 to 7.5e-3 with ``FRAME_CPR``
+                             0x3FF2. Carrier recovery alone gives 3.1e-3 on the symbol-rate
+                             channel (``make targets`` driver, LANES = 16), and the front-end
+                             loops and frequency tracking do not change the result, so about
+                             1 dB is lost in the equalizer and timing recovery. The cause has
+                             not been found.
+top_e2e_reload               The lagged singularity of 45° and one symbol of DGD with channel
+                             seed 1 never reaches the same-header state, so no reload is taken
+                             and the test's two same-header checks fail. The slice locks after
+                             one correction, and the checks after a software reload pass
+                             (weaknesses, "Same-header reload not shown to matter").
 centering_8, centering_16    Timing recovery and the equalizer in a closed loop with the taps
                              three symbols late. The centering step moves the accumulator the
                              specified way (about 0.006 symbol per block at first, 23 symbols in
@@ -78,8 +80,9 @@ top_search_8                 The same at LANES = 8. Near 0 and at −3.95 GHz th
 
 The channel tests keep the timing loop's tap centering off (``TR_CONTROL``
 0x1 during acquisition and 0x3 when tracking), which is also its reset
-value now. ``top_e2e_qpsk`` (9 dB, 5.4e-3 against 6.0e-3), the ±100 ppm runs
-over 2^20 symbols, the rotation sweeps with and without DGD and the channel
+value now. ``top_e2e_qpsk`` (9 dB, 3.6e-3 and 3.8e-3 against 6.0e-3 with
+the DD step shift of 10), ``top_e2e_overflow``, the ±100 ppm runs over 2^20
+symbols, the rotation sweeps with and without DGD and the channel
 run with a bit error bound pass with the phase search in place. Before it,
 the pilot phase estimate was the main cause of the excess over the AWGN
 theory (2M + 1 pilots at 9 dB leave about 0.145 rad RMS at M = 1), which the
@@ -301,24 +304,6 @@ Repeated logic                               Prefix compaction is written three 
 Comment style                                About half the comments are short labels, against the
                                              house style's three quarters, and five stage-suffix
                                              schemes are in use.
-Reset DD step                                With the reset ``EQ_MU`` (0x00080707) the
-                                             decision-directed loop of the equalizer oscillates at
-                                             LANES = 16 and 8 in the C model. Its delay
-                                             ``DELAY_EQ_LONG`` is longer in blocks at the smaller
-                                             sizes. The gain of both outputs swings by a growing
-                                             amount once DD runs (between 0.55 and 1.49 within 16
-                                             frames of QPSK at 12 dB, 20 or 100 ppm, LANES = 16), and
-                                             the bit error ratio grows past 1e-2. This is what made
-                                             ``top_e2e_overflow`` fail after its drop. With a DD step
-                                             shift of 9 or 10 the gain stays between 0.91 and 0.97.
-                                             At LANES = 8 on the ``top_e2e_qpsk`` channel over 8 frames
-                                             the reset gives 8.9e-2 and 0x000A0707 gives 4.3e-3 (bound
-                                             6.0e-3), one run each. The tests that count bit errors
-                                             write 0x000A0707. Making it the reset value is a change to
-                                             the interface specification and to control. The long
-                                             ±100 ppm runs keep the reset value and count no bit
-                                             errors. The reset ``TR_GAIN`` (0x0E060A04) held lock in
-                                             these runs.
 End-to-end runs at LANES = 128 and 8         C model runs of the ``top_e2e_qpsk`` steps at LANES = 128
                                              lose lock with the tests' ``beta`` of 4,000,000. ``beta``
                                              counts turns per squared bin of the 4·LANES-point FFT,
