@@ -142,9 +142,7 @@ answered with ``EQ_COMMAND.ROW_EXCHANGE`` and one with a lane distance ``d``
 with ``EQ_COMMAND.Y_SHIFT = d``, each with a commit and a frame of settling
 before the pair fields are read again. After lock the test switches the
 equalizer to DD and the timing loop to its tracking gains. Step sizes and
-loop gains are the reset values, except that the tests which count bit
-errors (``top_e2e_qpsk``, ``top_e2e_16qam`` and ``top_e2e_overflow``) write
-``EQ_MU`` = 0x000A0707 with the switch to DD (known issues).
+loop gains are the reset values.
 
 ==========================  ======================================================================
 Test                        What it covers

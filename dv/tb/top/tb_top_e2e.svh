@@ -33,7 +33,6 @@
 
   localparam logic [11:0] REG_E2E_TR_CONTROL = 12'h180;
   localparam logic [11:0] REG_E2E_EQ_CONTROL = 12'h1C0;
-  localparam logic [11:0] REG_E2E_EQ_MU = 12'h1C4;
   localparam logic [11:0] REG_E2E_FOE_FREQ_BASE = 12'h200;
   localparam logic [11:0] REG_E2E_FRAME_FORMAT = 12'h244;
   localparam logic [11:0] REG_E2E_EQ_COMMAND = 12'h1CC;
@@ -57,11 +56,6 @@
   // issues).
   localparam logic [31:0] E2E_TR_ACQUIRE = 32'h0000_0001;
   localparam logic [31:0] E2E_TR_TRACK = 32'h0000_0003;
-
-  // Decision-directed step shift 10 instead of the reset 8. With the reset step the gain of both
-  // outputs swings by a growing amount once DD has run for a few frames (C model, LANES = 16),
-  // so the tests that measure bit errors write this when they switch to DD (known issues).
-  localparam logic [31:0] E2E_EQ_MU_TRACK = 32'h000A_0707;
 
   bit e2e_active;
   bit e2e_monitor;
@@ -192,7 +186,7 @@
   // from CMA straight to DD, because RDE after CMA at 16 dB pulls the outputs onto the inner
   // ring (known issues).
   task automatic e2e_acquire(input int format, input int beta, input real frequency,
-                             input bit slow_dd, output bit locked);
+                             output bit locked);
     int corrections;
     apb_write(REG_CDC_BETA, beta);
     apb_write(REG_E2E_FOE_FREQ_BASE, 32'(longint'(frequency * 4294967296.0)));
@@ -203,7 +197,6 @@
     e2e_wait_lock(12, locked, corrections);
     check(locked, $sformatf("frame lock after CMA with format %0d", format));
     if (!locked || $test$plusargs("e2e_cma_only")) return;
-    if (slow_dd) apb_write(REG_E2E_EQ_MU, E2E_EQ_MU_TRACK);
     apb_write(REG_E2E_EQ_CONTROL, 32'h0000_0062);
     apb_write(REG_E2E_TR_CONTROL, E2E_TR_TRACK);
     e2e_commit();
@@ -226,7 +219,7 @@
     e2e_channel(format, snr_db, real'(beta), frequency, 20.0);
     watchdog_limit = cycle + longint'(frames + 24) * FRAME_LEN / LANES * 2;
     e2e_start();
-    e2e_acquire(format, beta, frequency, 1'b1, locked);
+    e2e_acquire(format, beta, frequency, locked);
     if (!locked) return;
 
     fd_fec_check_init(LANES);
@@ -266,7 +259,7 @@
     watchdog_limit = cycle + longint'(48) * FRAME_LEN / LANES * 2;
     e2e_start();
     apb_write(REG_IRQ_ENABLE, 32'(1 << E2E_IRQ_TR_OVERFLOW));
-    e2e_acquire(0, beta, frequency, 1'b1, locked);
+    e2e_acquire(0, beta, frequency, locked);
     if (!locked) return;
     apb_read(REG_IRQ_STATUS, data);
     check(!data[E2E_IRQ_TR_OVERFLOW], "no overflow while the idle rule holds");
@@ -326,7 +319,7 @@
     limit = cycle + longint'(frames + 24) * FRAME_LEN / LANES * 2;
     watchdog_limit = limit + 1000;
     e2e_start();
-    e2e_acquire(0, 4000000, 0.002, 1'b0, locked);
+    e2e_acquire(0, 4000000, 0.002, locked);
     if (!locked) return;
 
     apb_read(REG_E2E_TR_OVERFLOW_COUNT, data);
