@@ -48,7 +48,10 @@ top_e2e_reload               The lagged singularity of 45° and one symbol of DG
                              seed 1 never reaches the same-header state, so no reload is taken
                              and the test's two same-header checks fail. The slice locks after
                              one correction, and the checks after a software reload pass
-                             (weaknesses, "Same-header reload not shown to matter").
+                             (weaknesses, "Same-header reload not shown to matter"). Runs of the
+                             test with seeds 4 and 7 outside the list did not reach the state
+                             either (no guard or one guard reload, lock after one or two
+                             corrections).
 centering_8, centering_16    Timing recovery and the equalizer in a closed loop with the taps
                              three symbols late. The centering step moves the accumulator the
                              specified way (about 0.006 symbol per block at first, 23 symbols in
