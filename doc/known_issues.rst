@@ -42,8 +42,13 @@ top_e2e_16qam                16QAM at 16 dB through the seeded channel (dispersi
                              0x3FF2. Carrier recovery alone gives 3.1e-3 on the symbol-rate
                              channel (``make targets`` driver, LANES = 16), and the front-end
                              loops and frequency tracking do not change the result, so about
-                             1 dB is lost in the equalizer and timing recovery. The cause has
-                             not been found.
+                             1 dB is lost in the equalizer and timing recovery. In the model
+                             with noise as the only impairment, DD is still converging when the
+                             test measures (6.3e-3 after two frames of DD, 4.8e-3 after eight).
+                             After eight frames each impairment added alone gives 5.3e-3 to
+                             5.5e-3 (dispersion, frequency offset, linewidth) and 6.6e-3 (20
+                             ppm), and all of them together 7.5e-3 to 8.8e-3, so the clock
+                             offset through timing recovery costs the most. Not resolved.
 top_e2e_reload               The lagged singularity of 45° and one symbol of DGD with channel
                              seed 1 never reaches the same-header state, so no reload is taken
                              and the test's two same-header checks fail. The slice locks after
