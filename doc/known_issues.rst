@@ -32,29 +32,47 @@ Test                         Reason
 ===========================  ====================================================================
 top_e2e_16qam                16QAM at 16 dB through the seeded channel (dispersion, frequency
                              offset, linewidth, a static rotation, 20 ppm), held to the AWGN
-                             theory at 1 dB less SNR (4.5e-3). With the pilot stage alone the
-                             slice locked and gave 7.0e-3 and 6.9e-3. With the phase search the
-                             FEC checker matches the transmitted frames only once and then finds
-                             no clean frame, so the output stays turned or misaligned after
-                             lock. The cause has not been found. In the C model an X-only
-                             16QAM misconvergence with a demapper gain of 5,210 against 65,535
-                             on Y was also seen after some acquisition histories.
-top_e2e_overflow             QPSK at 12 dB and 100 ppm, then the idle cycles are removed so that
-                             the repacker drops a block (DR-12). The overflow, its interrupt and
-                             the damaged frame are seen, but the clean frames after it give
-                             2.9e-2 against a bound of 1.9e-4 (3.8e-4 with the pilot stage
-                             alone). Not yet explained.
-top_e2e_reload               The frame synchronizer does not raise ``same_header`` yet (see the
-                             weaknesses), so the lagged singularity of 45° and one symbol of DGD
-                             never starts a same-header reload and the test's first checks fail.
+                             theory at 1 dB less SNR (4.5e-3). With RDE between CMA and DD the
+                             outputs collapsed onto the inner ring and the checker found no
+                             clean frame (weaknesses). The test now goes from CMA straight to
+                             DD, and with a DD step shift of 10 (now the reset value) the RTL
+                             run finds the frames once with three clean frames, but gives
+                             8.8e-3 on X and 2.4e-2 on Y. The C model gives 7.4e-3 to 1.06e-2
+                             over 8 start symbols, and 5.4e-3 to 7.5e-3 with ``FRAME_CPR``
+                             0x3FF2. Carrier recovery alone gives 3.1e-3 on the symbol-rate
+                             channel (``make targets`` driver, LANES = 16), and the front-end
+                             loops and frequency tracking do not change the result, so about
+                             1 dB is lost in the equalizer and timing recovery. In the model
+                             with noise as the only impairment, DD is still converging when the
+                             test measures (6.3e-3 after two frames of DD, 4.8e-3 after eight).
+                             After eight frames each impairment added alone gives 5.3e-3 to
+                             5.5e-3 (dispersion, frequency offset, linewidth) and 6.6e-3 (20
+                             ppm), and all of them together 7.5e-3 to 8.8e-3, so the clock
+                             offset through timing recovery costs the most. Not resolved.
+top_e2e_reload               The lagged singularity of 45° and one symbol of DGD with channel
+                             seed 1 never reaches the same-header state, so no reload is taken
+                             and the test's two same-header checks fail. The slice locks after
+                             one correction, and the checks after a software reload pass
+                             (weaknesses, "Same-header reload not shown to matter"). Runs of the
+                             test with seeds 4 and 7 outside the list did not reach the state
+                             either (no guard or one guard reload, lock after one or two
+                             corrections).
 centering_8, centering_16    Timing recovery and the equalizer in a closed loop with the taps
                              three symbols late. The centering step moves the accumulator the
                              specified way (about 0.006 symbol per block at first, 23 symbols in
                              4,000 blocks in the C model at LANES = 8), but the taps do not
                              follow the moving stream and the centroid stays near 96, so the
-                             offset never decays. Why CMA does not track the move, and whether
-                             the step must be slower or its sign is wrong for this channel, is
-                             not known yet.
+                             offset never decays. With a step 8 or 32 times smaller the centroid
+                             falls only after the accumulator has moved by 1.5 to 9 symbols,
+                             and by jumps of the taps, and with the other sign it does not fall.
+                             In the C model, with the same signal and the taps centred, a
+                             constant move of 20 units per block in either direction leaves the
+                             tap energy on tap 7 while the stream moves by 0.8 symbol, and then
+                             smears it over taps 5 to 13. CMA does not pull the taps along with
+                             the sampling phase, so centering has to shift the taps of both rows
+                             by whole symbols together with a one-symbol move of the
+                             accumulator on the same block, which is a change to the timing and
+                             equalizer sections.
 top_search                   Frequency search through the slice at 30 dB from channel offsets
                              near 0, ±3.95 GHz and −1.3 GHz. The landing block, the interrupt,
                              the readback and the word at both edges are right, but the result
@@ -70,8 +88,9 @@ top_search_8                 The same at LANES = 8. Near 0 and at −3.95 GHz th
 
 The channel tests keep the timing loop's tap centering off (``TR_CONTROL``
 0x1 during acquisition and 0x3 when tracking), which is also its reset
-value now. ``top_e2e_qpsk`` (9 dB, 5.4e-3 against 6.0e-3), the ±100 ppm runs
-over 2^20 symbols, the rotation sweeps with and without DGD and the channel
+value now. ``top_e2e_qpsk`` (9 dB, 3.6e-3 and 3.8e-3 against 6.0e-3 with
+the DD step shift of 10), ``top_e2e_overflow``, the ±100 ppm runs over 2^20
+symbols, the rotation sweeps with and without DGD and the channel
 run with a bit error bound pass with the phase search in place. Before it,
 the pilot phase estimate was the main cause of the excess over the AWGN
 theory (2M + 1 pilots at 9 dB leave about 0.145 rad RMS at M = 1), which the
@@ -231,13 +250,34 @@ Frequency word stage                         Cycle 2 of ``fd_freq`` chains two 3
 Demapper valid fanout                        The demapper's input valid enables 6,564 flops. It missed
                                              by 21.6 ns when timed without buffering. A buffer tree or
                                              copies of the flop close it.
-Same-header report                           Control and the equalizer reload the Y row on
-                                             ``fs_status_t.same_header``, but the frame synchronizer
-                                             does not raise it yet (the field stays 0), so the reload
-                                             is reached only through ``EQ_COMMAND.Y_RELOAD``.
+Same-header reload not shown to matter       The frame synchronizer raises ``same_header`` on an
+                                             unlocked block that pairs one reference on both outputs
+                                             and pairs no two references. In the C model the lagged
+                                             singularity (45°, one symbol of DGD, 12 dB, seeds 1 to
+                                             12 of the model run at LANES = 16) raised it in one seed
+                                             only, and that run locked on the same block with and
+                                             without the reload, after a row exchange and a Y-row
+                                             shift. At LANES = 8 none of 8 seeds raised it. So no
+                                             channel is known yet where the reload is needed.
+                                             ``top_e2e_reload`` with seed 1 does not reach the state
+                                             either: the slice locks after one correction with no
+                                             pulse, and only the test's two same-header checks fail.
 Tap centering off at reset                   Tap centering has not been shown to converge
                                              (``centering_8``), so ``TR_CONTROL`` resets with
                                              ``CENTROID_ENABLE`` clear.
+RDE after CMA on 16QAM                       CMA at the reset step leaves 16QAM at a decision SNR of
+                                             only 11 to 13 dB at LANES = 16, with or without channel
+                                             noise. RDE started from there puts many middle-ring and
+                                             outer-ring symbols on the ring inside, so the output
+                                             shrinks, more symbols go inside, and it settles with every
+                                             symbol on the inner ring (gain about 0.4, demapper gain
+                                             near 5,000). In the C model at 16 dB on the seeded channel
+                                             this happened at 5 of 9 start symbols, on one output or
+                                             both, and CMA followed by DD converged at all 9. RDE needs
+                                             less CMA misadjustment in front of it (a larger CMA step
+                                             shift before the switch) or a check of the output level.
+                                             ``top_e2e_16qam`` goes from CMA straight to DD, so RDE
+                                             has no passing test through the slice.
 Stale gradients after a command              CMA and RDE gradients formed before a command still land
                                              up to 32 blocks after it, as the equalizer section says.
 Late decision errors are dropped             A decision error that arrives after its update block is
@@ -272,10 +312,27 @@ Repeated logic                               Prefix compaction is written three 
 Comment style                                About half the comments are short labels, against the
                                              house style's three quarters, and five stage-suffix
                                              schemes are in use.
-Reset values at LANES = 8                    The reset ``EQ_MU`` (0x00080707) and ``TR_GAIN``
-                                             (0x0E060A04) lock and hold at LANES = 128 and 16 on the
-                                             seeded channels in the C model. At LANES = 8 the model
-                                             has not been shown to hold lock with them.
+End-to-end runs at LANES = 128 and 8         C model runs of the ``top_e2e_qpsk`` steps at LANES = 128
+                                             lose lock with the tests' ``beta`` of 4,000,000. ``beta``
+                                             counts turns per squared bin of the 4·LANES-point FFT,
+                                             so at LANES = 128 that value is 64 times the dispersion
+                                             of LANES = 16, a response of about 488 samples against
+                                             the ``SPB`` + 1 = 257 that the compensator covers, and
+                                             the clock tone is lost (with that dispersion alone the
+                                             integrator reads −17 ppm for +20 ppm). With the same
+                                             physical dispersion (``beta`` 62,500) and the test's
+                                             other impairments at 12 dB and 20 ppm, seeds 1 and 2
+                                             hold lock over 4 frames, the integrator reads 20.2 and
+                                             20.1 ppm, and the bit error ratios are 4.1e-4 and 3.9e-4,
+                                             and 2.5e-4 and 3.4e-4, against the bound of 1.9e-4. At
+                                             LANES = 8 (``beta`` 16,000,000, the same dispersion) the
+                                             loop does not hold. With the reset tracking gains the
+                                             integrator wanders from −17 to 64 ppm and the ratios are
+                                             0.11 and 0.05, with the acquisition gains it runs away
+                                             to 2,700 ppm, and ``TR_GAIN`` 0x12080C05 narrows the
+                                             wander to 13 to 26 ppm without lowering the ratios
+                                             (0.18 and 0.10). Neither size has been run through the
+                                             RTL.
 Timing acquisition gains at LANES = 16       With the reset acquisition gains the clock integrator
                                              wanders by ±50 ppm at LANES = 16 and 9 dB, and lock was
                                              lost once in a model run that kept them after lock.

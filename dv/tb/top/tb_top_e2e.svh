@@ -182,7 +182,9 @@
              $signed(centroid), fs_status[15:0]);
   endtask
 
-  // Software-stepped acquisition: dispersion, CMA and the frequency word, then tracking modes
+  // Software-stepped acquisition: dispersion, CMA and the frequency word, then DD. 16QAM goes
+  // from CMA straight to DD, because RDE after CMA at 16 dB pulls the outputs onto the inner
+  // ring (known issues).
   task automatic e2e_acquire(input int format, input int beta, input real frequency,
                              output bit locked);
     int corrections;
@@ -195,11 +197,6 @@
     e2e_wait_lock(12, locked, corrections);
     check(locked, $sformatf("frame lock after CMA with format %0d", format));
     if (!locked || $test$plusargs("e2e_cma_only")) return;
-    if (format == 1) begin
-      apb_write(REG_E2E_EQ_CONTROL, 32'h0000_0061);
-      e2e_commit();
-      apb_idle(2 * FRAME_LEN / LANES);
-    end
     apb_write(REG_E2E_EQ_CONTROL, 32'h0000_0062);
     apb_write(REG_E2E_TR_CONTROL, E2E_TR_TRACK);
     e2e_commit();
