@@ -168,11 +168,13 @@ Metric of one trial
 ~~~~~~~~~~~~~~~~~~~
 
 For trial word ``w`` the ramp phase of symbol ``n`` is the top 16 bits of
-``n · w`` taken modulo 2^32, and four test angles ``b = 0 … 3`` divide the
-quarter turn in steps of 1/16 turn::
+``n · w`` taken modulo 2^32. The common phase of the capture is then found
+by a search over the quarter turn with ``A`` test angles ``b = 0 … A−1``,
+spaced 2^14 / ``A`` apart. The coarse trials use ``A`` = 4 (1/16 turn) and
+the fine trials ``A`` = 32 (1/128 turn)::
 
    r[n]    = ((n · w) mod 2^32) >> 16
-   q[n, b] = (r[n] + 4096 · b) mod 2^16
+   q[n, b] = (r[n] + (16384 / A) · b) mod 2^16
 
 Each captured symbol is derotated by ``q[n, b]`` with exactly the rule of
 step 7 above (``fd_trig`` at ``q[n, b]``, rounding by 12 bits and saturation
@@ -185,9 +187,18 @@ with ``|−2048| = 2048``, so each term lies in −512 … 1536 and ``d`` is bel
 2^23. The pass sum and the trial metric are::
 
    S[b] = Σ d[n, b]  over n = 0 … 127
-   M    = min(S[0], S[1], S[2], S[3])
+   M    = min(S[0], S[1], … S[A−1])
 
 No step rounds or saturates apart from the derotation itself.
+
+The fine trials need the finer angles because one fine step turns the ramp
+by only 128 · ``F`` / 2^32 over the capture, about 1/74 turn at the default
+``F``. With angles 1/16 turn apart, the right trial held up to 1/32 turn
+away from its best phase scores worse than a neighbour whose ramp passes
+through that phase, so the result can be several fine steps off. At 1/128
+turn the angle error stays below the ramp of one fine step. The coarse
+trials only have to bring the right word within the fine range, and four
+angles are enough for that.
 
 Winner and result
 ~~~~~~~~~~~~~~~~~
@@ -196,13 +207,13 @@ Among the coarse trials the least ``M`` wins, and on equal ``M`` the
 earlier trial in the order above wins. ``c*`` is its word. The fine trials
 are ranked the same way, and the word of the winning fine trial is the
 search result ``R``. Note that fine trial 5 repeats ``c*``, so ``R`` is
-never worse than ``c*`` on the capture.
+never worse than ``c*`` on the capture at the fine angles.
 
 The result lands on search block ``SEARCH_BLOCKS``::
 
-   SEARCH_BLOCKS = 128 / LANES + 760 · 512 / LANES + 64
+   SEARCH_BLOCKS = 128 / LANES + 1068 · 512 / LANES + 64
 
-which is 3105, 24392 and 48720 at LANES = 128, 16 and 8. On the landing
+which is 4337, 34248 and 68432 at LANES = 128, 16 and 8. On the landing
 block the copy's ``freq_base`` takes ``R`` and the integrator is cleared,
 so that block's word is ``f = R`` (steps 1 and 3 above). From then on the
 tracking loop works around ``R`` as it does around a configured base. A
@@ -240,12 +251,13 @@ e9 …    adder tree over the paths, two levels per stage
 then    pass sum, least over angles, trial ranking
 ======  ===========================================================
 
-The coarse trials take 716 · 128 / P cycles of issue and the fine trials
-44 · 128 / P, and the fine trials wait for ``c*`` to leave the pipeline.
-The result is ready 760 · 512 / LANES + 25 + 2 · (T − 1) cycles after the
-cycle of the capture's last block, where T is the number of register
-stages of the adder tree (3 at LANES = 128, 1 at 16 and 8). That is 3069,
-24345 and 48665 cycles at LANES = 128, 16 and 8, within the
+The coarse trials take 179 · 4 = 716 passes and the fine trials 11 · 32 =
+352, so issue takes 1068 · 128 / P cycles, and the fine trials wait for
+``c*`` to leave the pipeline. The result is ready 1068 · 512 / LANES + 25 +
+2 · (T − 1) cycles after the cycle of the capture's last block, where T is
+the number of register stages of the adder tree (3 at LANES = 128, 1 at 16
+and 8). That is 4301, 34201 and 68377 cycles at LANES = 128, 16 and 8,
+within the
 ``SEARCH_BLOCKS − 128 / LANES`` blocks that the landing rule allows.
 
 Example
@@ -257,7 +269,10 @@ phases start ``r[0]`` = 0, ``r[1]`` = 59384 and ``r[2]`` = 53232, and
 ``r[127]`` = 5169. For ``b`` = 2 symbol 1 is therefore derotated by
 ``q`` = (59384 + 8192) mod 2^16 = 2040. A derotated symbol ``v`` = (600, −450)
 gives ``d`` = 88^2 + 62^2 = 11588. If coarse trials 100 and 120 both reach
-the least ``M``, trial 100 wins and ``c*`` = 11 · C = 49,828,295.
+the least ``M``, trial 100 wins and ``c*`` = 11 · C = 49,828,295. A fine
+trial tests its angle ``b`` = 5 at 512 · 5 = 2560 above the ramp, so the
+same symbol 1 of a fine trial with ``r[1]`` = 59384 would be derotated by
+61944.
 
 Outputs
 -------
