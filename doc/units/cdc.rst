@@ -9,6 +9,12 @@ block. Both transforms are fully unrolled, so one block per cycle is accepted
 with a fixed latency. The forward bins also give the four clock tone sums that
 timing recovery uses.
 
+For acquisition the unit also runs a dispersion scan. It accumulates the
+band-edge tone products of a few blocks once, then scores candidate
+dispersions from that one accumulation by applying each candidate's phase
+ramp, coarse then fine, and reports the best one. Control loads it into the
+coefficient banks with a commit.
+
 Interface
 ---------
 
@@ -16,11 +22,11 @@ Interface
 Port                                                Use
 ==================================================  ========================================================
 ``fe_cdc_valid``, ``fe_cdc_block``, ``fe_cdc_tag``  input block, ``SPB`` samples per polarization
-``ctrl_cdc_cfg``                                    only ``beta`` is used, read with the prepare pulse
+``ctrl_cdc_cfg``                                    ``beta`` read with the prepare pulse, the scan fields on a marked block
 ``ctrl_cdc_prepare``                                starts a fill of the idle coefficient bank
 ``cdc_tr_valid``, ``cdc_tr_block``, ``cdc_tr_tag``  filtered block, with the input tag unchanged
 ``cdc_tr_tone``                                     the four clock tone sums of the block
-``cdc_ctrl_status``                                 ``bank_ready``, and ``scan_done`` and ``scan_beta`` at 0
+``cdc_ctrl_status``                                 ``bank_ready``, ``scan_done`` and ``scan_beta``
 ==================================================  ========================================================
 
 Formats
@@ -37,6 +43,13 @@ Twiddle                16 signed  cosine and sine times 2^14
 Coefficient H(k)       13 signed  cosine and sine from ``fd_trig``, times 4095
 Coefficient phase      32         unsigned fraction of a turn, modulo 2^32
 Tone sum               32 signed  each component, integer
+Scan accumulation      48 signed  each component, exact
+Normalized product     16 signed  each component
+Scan candidate         32 signed  ``beta`` units
+Candidate sum ``T``    36 signed  each component, exact
+Reduced sum ``t``      17 signed  each component
+Determinant            36 signed  each component, exact
+Score                  70         unsigned, exact
 =====================  =========  ============================================
 
 Frame
@@ -164,7 +177,8 @@ active as its target. ``bank_ready`` is low from the next cycle for exactly
 ``FFT_N/4 + 2`` cycles (one cycle of set-up, ``FFT_N/4`` generator cycles
 and the write of the last entries), and when it is high again the whole
 target bank holds the new table. A pulse during a fill restarts the fill
-with the new ``beta``. The unit keeps no copy of ``ctrl_cdc_cfg`` otherwise.
+with the new ``beta``. Apart from the scan settings below, the unit keeps no
+copy of ``ctrl_cdc_cfg``.
 
 Bank swap
 ---------
@@ -201,13 +215,198 @@ fits the 32-bit ``tone_t`` fields. ``cdc_tr_tone`` carries the four sums
 with the block's ``seq``, and its ``valid`` is set for one cycle per valid
 input block.
 
+Dispersion scan
+---------------
+
+A residual dispersion turns the band-edge products ``X(k) · conj(X(k + K))``
+by a phase that grows linearly with ``k``, so their sum fades. The scan
+measures the products once and then asks, for each candidate ``β``, how
+strong the tone would be if the coefficient table for that ``β`` were in
+place. For natural bin ``m < K`` the table multiplies the pair by
+``H(m) · conj(H(m + K))``, whose phase is ``β·(2K·m − K²) − 2^30·K``. The
+last term is a whole number of turns and the ``K²`` term is common to all
+bins, so a candidate only adds the ramp ``β · FFT_N · m``. The products are
+taken from the forward bins before the filter, so the accumulation is the
+one a flat table would give, whatever bank is active, and the filter keeps
+running during a scan.
+
+A single polarization's tone, or the sum ``xx + yy``, would fade with the
+polarization rotation and DGD (it vanishes at half a symbol of DGD). As in
+timing recovery we score the determinant of the 2×2 tone matrix instead,
+because rotation and DGD enter it only through a factor of magnitude 1.
+
+Start and accumulation
+~~~~~~~~~~~~~~~~~~~~~~
+
+A scan starts on a valid input block whose tag has ``commit`` set while
+``ctrl_cdc_cfg.scan_start`` is set, unless a scan is already running, in
+which case the start is ignored. That block is scan block 0, and every later
+valid input block counts one up. On block 0 the unit keeps ``scan_blocks``,
+``scan_min``, ``scan_max``, ``scan_coarse`` and ``scan_fine``, so a commit
+during the scan does not change it. The scan accumulates
+``N = max(1, scan_blocks)`` blocks.
+
+The window holds the ``B = LANES/2`` bin pairs centred on the band edge,
+natural bins ``m = M0 + i`` with ``M0 = 3·LANES/4`` and ``i = 0 … B−1``
+(bins 6 to 9 at LANES = 8, 12 to 19 at 16 and 96 to 159 at 128). It covers
+a roll-off of up to 0.25. For each polarization pair ``ab`` (``xx``, ``xy``,
+``yx`` and ``yy``) and each ``i`` the accumulation is::
+
+   A_ab[i] = Σ  A(m) · conj(B(m + K))   over scan blocks n = 0 … N−1
+
+where the product is exactly the per-bin term of the clock tone sum above.
+Every product fits 32 bits and ``N`` is below 2^16, so the sum is exact in
+48 bits.
+
+Normalization
+~~~~~~~~~~~~~
+
+After the last block, the accumulation is brought to 16 bits with one shift
+for all of it, by the reduction rule of timing recovery. With ``u = v`` for
+``v ≥ 0`` and ``u = −v − 1`` for ``v < 0`` over the ``8·B`` components
+``v``, let ``L`` be the bit length of the OR of all ``u`` (0 if it is 0) and
+``sh = max(0, L − 15)``. Each component becomes ``r = rshift(v, sh)``.
+
+Candidates
+~~~~~~~~~~
+
+The range is ``lo = scan_min`` to ``hi = max(scan_min, scan_max)``, with
+coarse step ``C = scan_coarse`` and fine step ``F = scan_fine``. The
+coarse candidates are::
+
+   c_j = lo + j · C,   j = 0 … n−1
+
+where ``n`` is 1 plus the number of ``j = 1 … 63`` with ``lo + j·C ≤ hi``,
+so at most 64 coarse candidates are scored and ``c_0 = lo`` always is. The
+nine fine candidates are::
+
+   f_j = clamp(c* + j · F, lo, hi),   j = −4 … 4
+
+where ``c*`` is the winning coarse candidate and ``clamp`` limits a value to
+``lo … hi``. All sums are exact before the clamp, and every candidate lies
+in the range. A fine step of ``C/8`` makes the fine candidates span one
+coarse step.
+
+Score of a candidate
+~~~~~~~~~~~~~~~~~~~~
+
+For candidate ``β`` and window index ``i`` the ramp phase and its sine and
+cosine are::
+
+   θ[i]         = (β · FFT_N · i) mod 2^32
+   (c[i], s[i]) = fd_trig at θ[i][31:16]
+
+Each normalized product is turned by the ramp and summed over the window,
+exactly::
+
+   T_ab.re = Σ  r_ab[i].re · c[i] − r_ab[i].im · s[i]
+   T_ab.im = Σ  r_ab[i].re · s[i] + r_ab[i].im · c[i]
+
+Every term is below 2^28 in magnitude, so the reduced sum
+``t_ab = rshift(T_ab, 12 + log2(B))`` fits 17 bits. The determinant and the
+score are::
+
+   D = t_xx · t_yy − t_xy · t_yx      (complex products, exact)
+   S = D.re² + D.im²
+
+``S`` is the fourth power of the tone magnitude that the candidate's table
+would give, up to the rounding above.
+
+Winner and result
+~~~~~~~~~~~~~~~~~
+
+Among the coarse candidates the greatest ``S`` wins, and on equal ``S`` the
+earlier candidate in the order above wins. The fine candidates are ranked
+the same way, from ``j = −4`` up, and the winning fine candidate is the
+result ``R``. Fine candidate 0 repeats ``c*`` unless it was clamped, so
+``R`` never scores below ``c*``.
+
+The result is reported on scan block ``N − 1 + SCAN_WAIT`` with
+``SCAN_WAIT = 384`` at every size. In the cycle after that block's input
+valid, ``scan_done`` is high for exactly one cycle and ``scan_beta`` takes
+``R``, which it holds until the next result. The scan is running from
+block 0 up to the block before this one. A start on the reporting block
+itself starts a new scan, whose block 0 is that block. Blocks arrive at
+most one per cycle, and the engine below needs fewer than ``SCAN_WAIT``
+cycles after the last accumulated block enters, so the result is always
+ready when its block arrives, whatever the valid pattern.
+
+Applying the result
+~~~~~~~~~~~~~~~~~~~
+
+The unit does not change its own table. Control sees ``scan_done``, sets
+``IRQ_STATUS.CDC_SCAN_DONE`` and loads ``scan_beta`` into ``CDC_BETA`` with
+a commit of its own, as the control section of this specification
+describes. That commit prepares the idle bank with the new ``beta`` and
+marks a block as usual, and the marked block is the first one filtered with
+the scan's result (Bank swap above). A model therefore sees the result as
+an ordinary prepare and marked block.
+
+Engine
+~~~~~~
+
+The accumulation sits in flops as four rows of ``G = B/4`` bins (16, 2 and
+1 at LANES = 128, 16 and 8). The engine scores one candidate in four beats,
+one row per beat, and the rows rotate by one per beat, so no path selects
+among stored bins. Candidates issue back to back, one beat per cycle, and
+the fine candidates wait for ``c*`` to leave the pipeline.
+
+======  ===============================================================
+Stage   Work
+======  ===============================================================
+e0      candidate and beat from the sequencer, head row
+e1      ``β · i`` per path, coarse part of the normalizing shift
+e2      ramp phases, fine part of the shift
+e3      sine and cosine
+e4      complex products, ``4·G`` per beat
+e5      complex sums
+then    adder tree over the ``G`` paths, two levels per stage
+then    sum of the four beats, reduction to ``t``
+then    determinant products, determinant sums
+then    squares in partial products, their sums, ``S``
+then    ranking
+======  ===============================================================
+
+The 64 coarse and 9 fine candidates at most take 292 cycles of issue, and
+with the normalization, the forward transform in front and two passes
+through the pipeline the engine finishes well inside ``SCAN_WAIT``. The
+checker asserts that it has finished when the reporting block arrives.
+
+Example
+~~~~~~~
+
+At LANES = 16 (``B`` = 8, bins 12 to 19) take the default registers,
+``scan_min`` = −16,777,216, ``scan_max`` = 16,252,928, ``C`` = 524,288 and
+``F`` = 65,536, which give 64 coarse candidates from −16,777,216 to
+16,252,928. Let the accumulation hold a tone with the ramp of a dispersion
+of 6,000,000, ``A_xx[i] = 5·10^6 · e^(−j·2π·6·10^6·64·i / 2^32)`` rounded,
+``A_yy`` the same turned by one radian, and ``A_xy = A_yx = 0``.
+
+The largest ``u`` has 23 bits, so ``sh = 8`` and ``r_xx[0] = (19531, 0)``,
+``r_xx[1] = (16529, −10404)``. Three candidates score:
+
+==========  ================  ================  ======================
+``β``       ``t_xx``          ``t_yy``          ``S``
+==========  ================  ================  ======================
+0           (−2626, −6347)    (3921, −5638)     2,225,082,867,266,225
+5,767,168   (19449, −1428)    (11709, 15594)    144,619,077,576,844,845
+5,963,776   (19525, −173)     (10694, 16336)    145,344,732,657,158,728
+==========  ================  ================  ======================
+
+The coarse winner is ``c*`` = 5,767,168 (``j`` = 43), and the fine
+candidates run from 5,505,024 to 6,029,312. The result is 5,963,776, within
+one fine step of the true value. With half a symbol of DGD the same tone
+sits on the cross terms instead (``A_xx = A_yy = 0``, ``A_xy`` as ``A_xx``
+above and ``A_yx = −A_yy``), so ``xx + yy`` is zero in every bin, but the
+determinant keeps its magnitude and the scan returns 6,029,312, also within
+one fine step.
+
 Sideband, status and latency
 ----------------------------
 
 ``cdc_tr_tag`` is the input tag unchanged (``seq``, ``commit`` and
-``drop``). ``cdc_ctrl_status.scan_done`` and ``scan_beta`` are 0, and
-``scan_blocks`` and ``scan_start`` are ignored, because the dispersion scan
-is not part of this release.
+``drop``). ``cdc_ctrl_status.scan_done`` and ``scan_beta`` follow the scan
+above and are registered.
 
 Latencies count cycles from the input valid to the output valid. A transform
 stage takes 3 cycles (sum and difference, twiddle products, final add),
@@ -229,5 +428,6 @@ Reset
 
 Reset clears every valid, zeroes the previous block, loads the flat table
 into both banks, makes bank 0 active, stops the generator and sets
-``bank_ready``. A fill in progress is lost. Data pipeline registers are not
+``bank_ready``. A fill in progress is lost. It also stops a scan, clears
+``scan_done`` and sets ``scan_beta`` to 0. Data pipeline registers are not
 reset, because their valids are.
