@@ -26,8 +26,9 @@ module fd_freq_search
   localparam int CAPTURE_BLOCKS = FOE_CAPTURE_LEN / LANES;
   localparam int COUNT_W = $clog2(FOE_SEARCH_BLOCKS + 1);
   localparam int TRIAL_W = $clog2(FOE_COARSE_TRIALS);
-  localparam int ANGLE_W = $clog2(FOE_ANGLES);
-  localparam int ANGLE_SHIFT = PHASE_W - 2 - ANGLE_W;
+  localparam int ANGLE_W = $clog2(FOE_FINE_ANGLES);
+  localparam int COARSE_ANGLE_SHIFT = PHASE_W - 2 - $clog2(FOE_COARSE_ANGLES);
+  localparam int FINE_ANGLE_SHIFT = PHASE_W - 2 - ANGLE_W;
   localparam int TREE_W = FOE_DIST_W + PATH_SHIFT;
   localparam int COARSE_HALF = (FOE_COARSE_TRIALS - 1) / 2;
   localparam int FINE_HALF = (FOE_FINE_TRIALS - 1) / 2;
@@ -70,6 +71,8 @@ module fd_freq_search
   word_t word_q;
   logic [BEAT_W-1:0] beat_q;
   logic [ANGLE_W-1:0] angle_q;
+  logic [ANGLE_W-1:0] angle_last_q;
+  logic [PHASE_W-1:0] angle_offset;
   logic [TRIAL_W-1:0] trial_q;
   logic [TRIAL_W-1:0] trial_last_q;
 
@@ -78,7 +81,7 @@ module fd_freq_search
   logic valid_e2;
   word_t ramp_base_e1;
   word_t [PATHS-1:0] path_offset_e1;
-  logic [ANGLE_W-1:0] angle_e1;
+  logic [PHASE_W-1:0] angle_offset_e1;
   word_t [PATHS-1:0] path_sum;
   logic [PATHS-1:0][PHASE_W-1:0] path_phase_e2;
 
@@ -161,7 +164,7 @@ module fd_freq_search
   // Sequencer
   assign issue_valid = (state_q == COARSE) || (state_q == FINE);
   assign issue_last_beat = beat_q == BEAT_W'(BEATS - 1);
-  assign issue_last_angle = angle_q == ANGLE_W'(FOE_ANGLES - 1);
+  assign issue_last_angle = angle_q == angle_last_q;
   assign issue_last_trial = trial_q == trial_last_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -189,6 +192,7 @@ module fd_freq_search
           if (issue_last_beat) begin
             angle_q <= angle_q + 1'b1;
             if (issue_last_angle) begin
+              angle_q <= '0;
               trial_q <= trial_q + 1'b1;
               if (issue_last_trial) begin
                 state_q <= (state_q == COARSE) ? COARSE_WAIT : FINE_WAIT;
@@ -221,14 +225,20 @@ module fd_freq_search
       step_q <= coarse_step_q;
       word_q <= coarse_first_q;
       trial_last_q <= TRIAL_W'(FOE_COARSE_TRIALS - 1);
+      angle_last_q <= ANGLE_W'(FOE_COARSE_ANGLES - 1);
     end else if ((state_q == COARSE_WAIT) && phase_done_q) begin
       step_q <= fine_step_q;
       word_q <= best_word_q - fine_back_q;
       trial_last_q <= TRIAL_W'(FOE_FINE_TRIALS - 1);
+      angle_last_q <= ANGLE_W'(FOE_FINE_ANGLES - 1);
     end else if (issue_valid && issue_last_beat && issue_last_angle) begin
       word_q <= word_q + step_q;
     end
   end
+
+  // Test angle, 1/16 turn apart for coarse trials and 1/128 for fine ones
+  assign angle_offset = (state_q == FINE) ? (PHASE_W'(angle_q) << FINE_ANGLE_SHIFT)
+      : (PHASE_W'(angle_q) << COARSE_ANGLE_SHIFT);
 
   // Ramp base and path offsets
   always_ff @(posedge clk or negedge rst_n) begin
@@ -259,7 +269,7 @@ module fd_freq_search
       for (int path = 0; path < PATHS; path++) begin
         path_offset_e1[path] <= word_q * word_t'(path);
       end
-      angle_e1 <= angle_q;
+      angle_offset_e1 <= angle_offset;
     end
   end
 
@@ -273,8 +283,7 @@ module fd_freq_search
   always_ff @(posedge clk) begin
     if (valid_e1) begin
       for (int path = 0; path < PATHS; path++) begin
-        path_phase_e2[path] <= path_sum[path][NCO_W-1-:PHASE_W]
-            + (PHASE_W'(angle_e1) << ANGLE_SHIFT);
+        path_phase_e2[path] <= path_sum[path][NCO_W-1-:PHASE_W] + angle_offset_e1;
       end
     end
   end
@@ -353,9 +362,9 @@ module fd_freq_search
       end
       pass_done_q <= tree_valid && (sum_beat_q == BEAT_W'(BEATS - 1));
       if (pass_done_q) begin
-        min_angle_q <= min_angle_q + 1'b1;
+        min_angle_q <= (min_angle_q == angle_last_q) ? '0 : min_angle_q + 1'b1;
       end
-      trial_done_q <= pass_done_q && (min_angle_q == ANGLE_W'(FOE_ANGLES - 1));
+      trial_done_q <= pass_done_q && (min_angle_q == angle_last_q);
       phase_done_q <= trial_done_q && (rank_trial_q == trial_last_q);
     end
   end
