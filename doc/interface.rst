@@ -160,6 +160,13 @@ The dispersion compensator's bank swap, one-shot commands and any other
 action taken at the marker therefore always land on a block that the
 reference model can name, whatever the idle pattern.
 
+Control also starts commits of its own. A dispersion scan result is
+written into ``CDC_BETA`` and applied by the next commit, which control
+starts at once when it is idle, and a same-header report is served the same
+way with the equalizer's Y-row reload. Such a commit keeps the other active
+registers and the shadows, and it ends with ``COMMIT_DONE`` like any other.
+The control section of the datapath specification gives the cycles.
+
 If the repacker drops the marked block, the marker moves to the next output
 block. A soft reset ends a commit in progress: the active registers keep the
 values it copied, the marker state and busy clear, and the units load both
@@ -215,7 +222,9 @@ at once.
 Register map
 ~~~~~~~~~~~~
 
-The reset value of ``LANES`` is the build's LANES (0x80, 0x10 or 0x08). The
+The reset value of ``LANES`` is the build's LANES (0x80, 0x10 or 0x08), and
+the scan range registers reset to values that depend on the FFT size, given
+with their fields. The
 offsets 0x080 to 0x0FF are kept free for the acquisition sequencer and those
 from 0x400 up for the performance monitor.
 
@@ -238,6 +247,10 @@ Offset  Name                    Access  Reset        Shadowed
 0x140   CDC_BETA                RW      0x00000000   yes
 0x144   CDC_SCAN_BLOCKS         RW      0x00000010   yes
 0x148   CDC_COMMAND             RW      0x00000000   yes
+0x14C   CDC_SCAN_MIN            RW      by size      yes
+0x150   CDC_SCAN_MAX            RW      by size      yes
+0x154   CDC_SCAN_COARSE         RW      by size      yes
+0x158   CDC_SCAN_FINE           RW      by size      yes
 0x180   TR_CONTROL              RW      0x00000001   yes
 0x184   TR_GAIN                 RW      0x0E060A04   yes
 0x1C0   EQ_CONTROL              RW      0x00000060   yes
@@ -298,6 +311,9 @@ STATUS.LOS              2      loss of signal, 1 after ``rst_n``
 STATUS.FRAME_LOCK       3      the frame synchronizer is locked
 STATUS.SOFT_RESET       4      copy of ``CONTROL.SOFT_RESET``
 STATUS.RELOAD_PENDING   5      a same-header reload waits for the next commit
+STATUS.SEARCH_BUSY      6      a frequency search runs or its result is not yet
+                               in ``FOE_FREQ_BASE``
+STATUS.SCAN_PENDING     7      a dispersion scan result waits for the next commit
 STATUS                  15:8   reserved for the acquisition sequencer state
 LOS_THRESHOLD           15:0   mean square ADC sample below which a block is weak
 LOS_COUNT               15:0   consecutive blocks that set or clear ``LOS``
@@ -359,7 +375,26 @@ Register, field              Bits   Meaning
 CDC_BETA                     31:0   dispersion coefficient ``beta``, signed
 CDC_SCAN_BLOCKS              15:0   blocks accumulated per scan
 CDC_COMMAND.SCAN_START       0      one-shot, starts a dispersion scan
+CDC_SCAN_MIN                 31:0   lowest scan candidate, signed
+CDC_SCAN_MAX                 31:0   highest scan candidate, signed
+CDC_SCAN_COARSE              23:0   coarse scan step, unsigned
+CDC_SCAN_FINE                23:0   fine scan step, unsigned
 ===========================  =====  ==============================================
+
+The scan range registers reset to values that scale with ``FFT_N`` =
+4·LANES, because ``beta`` is given per squared bin of the FFT:
+
+=================  ====================  ==========  ==========  ==========
+Register           Reset                 LANES 128   LANES 16    LANES 8
+=================  ====================  ==========  ==========  ==========
+CDC_SCAN_MIN       −2^30 / FFT_N         0xFFE00000  0xFF000000  0xFE000000
+CDC_SCAN_MAX       31 · 2^25 / FFT_N     0x001F0000  0x00F80000  0x01F00000
+CDC_SCAN_COARSE    2^25 / FFT_N          0x00010000  0x00080000  0x00100000
+CDC_SCAN_FINE      2^22 / FFT_N          0x00002000  0x00010000  0x00020000
+=================  ====================  ==========  ==========  ==========
+
+When a scan finishes, control writes its result into ``CDC_BETA`` and
+applies it with a commit of its own (see Commits).
 
 Timing recovery
 ~~~~~~~~~~~~~~~
@@ -407,9 +442,10 @@ Frequency words are in turns per symbol times 2^32. The default steps are
 45 MHz and 4.5 MHz at 42.67 GBd. The search tests 179 coarse trials, which
 reach ±89 coarse steps, and then 11 fine trials within ±5 fine steps of the
 best coarse one, as the frequency offset estimator section of the unit
-specification describes. Its result becomes the base frequency in use,
-which ``FOE_FREQ`` shows, but ``FOE_FREQ_BASE`` keeps the value software
-wrote.
+specification describes. Its result becomes the base frequency in use on
+the landing block, which ``FOE_FREQ`` shows, and control then writes it into
+``FOE_FREQ_BASE`` as well, so a later commit keeps it. ``STATUS.SEARCH_BUSY``
+clears at the same edge.
 
 ===========================  =====  ==============================================
 Register, field              Bits   Meaning
@@ -528,4 +564,16 @@ Soft reset during a commit                the active copy keeps the copied value
                                           stays pending. The automatic commit runs after the release.
 Soft reset as a commit finishes           soft reset wins and ``COMMIT_DONE`` is not set
 Write to ``LOS_*`` during a run           used from the next block, the run count is kept
+Search result and a write to              the result wins, in the shadow and in the active copy
+``FOE_FREQ_BASE`` or a commit copy in
+the same cycle
+Commit whose marked block enters the      the estimator loads the old base from the active copy and the
+estimator after the search's landing      result is lost from the datapath, although ``FOE_FREQ_BASE``
+block and before the copy (at most the    then holds it. Software avoids this by not committing while
+estimator's latency plus one cycle)       ``STATUS.SEARCH_BUSY`` is set.
+Scan result and a write to ``CDC_BETA``   the scan result wins, in the shadow and in the active copy
+in the copy cycle that serves it
+Second scan result before the first is    the later result replaces the earlier one, and one commit
+applied                                   applies it
+Soft reset with a scan result pending     the request is dropped and no commit applies it
 ========================================  ==============================================================

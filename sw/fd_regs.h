@@ -19,6 +19,10 @@
 #define FD_CDC_BETA_OFFSET             0x140u
 #define FD_CDC_SCAN_BLOCKS_OFFSET      0x144u
 #define FD_CDC_COMMAND_OFFSET          0x148u
+#define FD_CDC_SCAN_MIN_OFFSET         0x14Cu
+#define FD_CDC_SCAN_MAX_OFFSET         0x150u
+#define FD_CDC_SCAN_COARSE_OFFSET      0x154u
+#define FD_CDC_SCAN_FINE_OFFSET        0x158u
 #define FD_TR_CONTROL_OFFSET           0x180u
 #define FD_TR_GAIN_OFFSET              0x184u
 #define FD_EQ_CONTROL_OFFSET           0x1C0u
@@ -63,6 +67,11 @@
 #define FD_CDC_BETA_RESET              0x00000000u
 #define FD_CDC_SCAN_BLOCKS_RESET       0x00000010u
 #define FD_CDC_COMMAND_RESET           0x00000000u
+/* The scan range resets scale with the FFT size, 4 * LANES */
+#define FD_CDC_SCAN_MIN_RESET(lanes)    ((unsigned)(-(0x40000000 / (4 * (lanes)))))
+#define FD_CDC_SCAN_MAX_RESET(lanes)    ((unsigned)(31 * (0x2000000 / (4 * (lanes)))))
+#define FD_CDC_SCAN_COARSE_RESET(lanes) ((unsigned)(0x2000000 / (4 * (lanes))))
+#define FD_CDC_SCAN_FINE_RESET(lanes)   ((unsigned)(0x400000 / (4 * (lanes))))
 #define FD_TR_CONTROL_RESET            0x00000001u
 #define FD_TR_GAIN_RESET               0x0E060A04u
 #define FD_EQ_CONTROL_RESET            0x00000060u
@@ -120,6 +129,10 @@
 #define FD_STATUS_SOFT_RESET_MASK      0x00000010u
 #define FD_STATUS_RELOAD_PENDING_SHIFT 5u
 #define FD_STATUS_RELOAD_PENDING_MASK  0x00000020u
+#define FD_STATUS_SEARCH_BUSY_SHIFT    6u
+#define FD_STATUS_SEARCH_BUSY_MASK     0x00000040u
+#define FD_STATUS_SCAN_PENDING_SHIFT   7u
+#define FD_STATUS_SCAN_PENDING_MASK    0x00000080u
 
 /* IRQ_STATUS and IRQ_ENABLE, bits 10 and 11 reserved */
 #define FD_IRQ_LOS_SET_SHIFT           0u
@@ -178,6 +191,14 @@
 #define FD_CDC_SCAN_BLOCKS_MASK         0x0000FFFFu
 #define FD_CDC_COMMAND_SCAN_START_SHIFT 0u
 #define FD_CDC_COMMAND_SCAN_START_MASK  0x00000001u
+#define FD_CDC_SCAN_MIN_SHIFT           0u
+#define FD_CDC_SCAN_MIN_MASK            0xFFFFFFFFu
+#define FD_CDC_SCAN_MAX_SHIFT           0u
+#define FD_CDC_SCAN_MAX_MASK            0xFFFFFFFFu
+#define FD_CDC_SCAN_COARSE_SHIFT        0u
+#define FD_CDC_SCAN_COARSE_MASK         0x00FFFFFFu
+#define FD_CDC_SCAN_FINE_SHIFT          0u
+#define FD_CDC_SCAN_FINE_MASK           0x00FFFFFFu
 
 #define FD_TR_CONTROL_LOOP_ENABLE_SHIFT     0u
 #define FD_TR_CONTROL_LOOP_ENABLE_MASK      0x00000001u

@@ -123,6 +123,70 @@ the ordinary commit path and is not counted.
 While ``CONTROL.SOFT_RESET`` is set the request flag is held at 0, because
 the datapath it refers to is being reset.
 
+Frequency search result
+-----------------------
+
+The frequency offset estimator loads its own base with the search result on
+the landing block, and control keeps the registers in step with it so that a
+later commit does not reload the old base. When control sees
+``foe_ctrl_status.search_done`` in cycle t, the shadow and the active
+``FOE_FREQ_BASE`` both take ``foe_ctrl_status.freq`` of that cycle, which is
+the result, at the end of cycle t. No commit is started, because the
+estimator already uses the result. The result wins over an APB write to
+``FOE_FREQ_BASE`` in cycle t and over a commit that copies in cycle t, so
+both copies hold the result afterwards.
+
+The estimator also sends its search running flag on a wire of its own,
+``foe_ctrl_search_busy``, high from the cycle after a search's block 0
+enters the estimator up to and including the cycle in which its landing
+block enters. The wire is not part of ``foe_status_t``, because it does not
+follow the output blocks. Control registers it once like every status
+input and keeps a busy flag, shown as ``STATUS.SEARCH_BUSY``::
+
+   busy = !soft_reset && (search_busy_seen || (busy && !search_done_seen))
+
+where ``soft_reset`` is ``CONTROL.SOFT_RESET``. The flag therefore rises
+three cycles after block 0 enters and falls at the edge that copies the
+result into ``FOE_FREQ_BASE``, so software that sees it clear can read the
+result from either register. A search that starts on its predecessor's
+landing block keeps the flag set throughout. A soft reset aborts the search
+without a result, and the flag clears with it.
+
+Dispersion scan result
+----------------------
+
+The compensator does not change its own table after a scan. Control applies
+the result with a commit of its own, so the new coefficients land on a
+marked block like every other change.
+
+Control keeps a scan request flag, 0 after ``rst_n`` and shown as
+``STATUS.SCAN_PENDING``, and a 32-bit request value. A
+``cdc_ctrl_status.scan_done`` seen in cycle t sets the flag and loads the
+request value from ``cdc_ctrl_status.scan_beta`` at the end of cycle t. A
+later result that arrives before the flag is served replaces the value.
+
+The sequencer treats the flag like the reload flag. In IDLE a commit starts
+when a ``COMMIT.GO`` write completes, ``COMMIT_PENDING`` is set, the reload
+flag is set or the scan flag is set. Every commit that starts while the scan
+flag is set (the automatic one included) serves it in its copy cycle t:
+
+* the shadow and the active ``CDC_BETA`` take the request value at the end
+  of cycle t, on top of whatever else the commit loads. The result wins over
+  the copied shadow and over an APB write to ``CDC_BETA`` in cycle t,
+* the flag clears, unless a new ``scan_done`` is seen in cycle t, which
+  stays pending with its own value for the next commit.
+
+A commit started by the scan flag alone, or by the two flags together, runs
+like the automatic commit apart from the fields above: the other active
+registers keep their values and the shadows are untouched. Its prepare pulse
+carries the new ``beta``, the compensator fills its idle bank from it, and
+the marked block is the first one filtered with the scan's result. Like
+every commit it ends with ``COMMIT_DONE``. The scan itself sets
+``IRQ_STATUS.CDC_SCAN_DONE`` as before.
+
+While ``CONTROL.SOFT_RESET`` is set the scan flag is held at 0, as the
+reload flag is, so a result that has not been applied by then is dropped.
+
 Loss of signal
 --------------
 
@@ -189,7 +253,8 @@ Resets
 ``rst_n`` returns every register, the sequencer, the loss-of-signal state and
 the interrupt state to their reset values, and control's outputs are low or
 at their reset values while it is held. The soft reset acts on the commit
-sequencer as described above and clears ``FS_STATUS.HEADER_FOUND``. The
+sequencer, the request flags and the search busy flag as described above
+and clears ``FS_STATUS.HEADER_FOUND``. The
 other registers, the active copy, the interrupt state, the counters and
 loss-of-signal detection keep working, and the readbacks show the units'
 reset status.
