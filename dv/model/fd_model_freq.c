@@ -29,17 +29,24 @@ void fd_freq_feedback(fd_freq_state_t *state, const fd_freq_fb_t *feedback) {
 
 static int64_t sat32(int64_t x) { return fd_sat(x, 32); }
 
+#define SEARCH_COARSE_ANGLES 4
+#define SEARCH_FINE_ANGLES 32
+
 int fd_freq_search_blocks(void) {
-  return FD_SEARCH_SYMBOLS / fd_lanes + 760 * 512 / fd_lanes + 64;
+  int passes = FD_SEARCH_COARSE_TRIALS * SEARCH_COARSE_ANGLES +
+               FD_SEARCH_FINE_TRIALS * SEARCH_FINE_ANGLES;
+  return FD_SEARCH_SYMBOLS / fd_lanes + passes * 512 / fd_lanes + 64;
 }
 
-uint32_t fd_freq_search_metric(const fd_cplx_t *capture, int32_t word) {
+/* Least pass sum over test angles spaced 2^14 / angles apart */
+static uint32_t trial_metric(const fd_cplx_t *capture, int32_t word, int angles) {
+  uint32_t spacing = 16384u / (uint32_t)angles;
   uint32_t best = 0;
-  for (int b = 0; b < 4; b++) {
+  for (int b = 0; b < angles; b++) {
     uint32_t sum = 0;
     for (int n = 0; n < FD_SEARCH_SYMBOLS; n++) {
       uint32_t ramp = ((uint32_t)n * (uint32_t)word) >> 16;
-      uint32_t angle = (ramp + 4096u * (uint32_t)b) & 0xFFFFu;
+      uint32_t angle = (ramp + spacing * (uint32_t)b) & 0xFFFFu;
       int32_t c;
       int32_t s;
       int64_t re;
@@ -54,6 +61,11 @@ uint32_t fd_freq_search_metric(const fd_cplx_t *capture, int32_t word) {
     if (b == 0 || sum < best) best = sum;
   }
   return best;
+}
+
+/* Metric of a coarse trial */
+uint32_t fd_freq_search_metric(const fd_cplx_t *capture, int32_t word) {
+  return trial_metric(capture, word, SEARCH_COARSE_ANGLES);
 }
 
 int32_t fd_freq_search(const fd_cplx_t *capture, uint32_t coarse, uint32_t fine,
@@ -75,7 +87,7 @@ int32_t fd_freq_search(const fd_cplx_t *capture, uint32_t coarse, uint32_t fine,
   /* fine trials around the winner */
   for (int j = 0; j < FD_SEARCH_FINE_TRIALS; j++) {
     int32_t word = (int32_t)((int64_t)centre + (int64_t)(j - 5) * (int64_t)fine);
-    uint32_t metric = fd_freq_search_metric(capture, word);
+    uint32_t metric = trial_metric(capture, word, SEARCH_FINE_ANGLES);
     if (j == 0 || metric < best) {
       best = metric;
       result = word;

@@ -16,7 +16,7 @@
   localparam logic [11:0] REG_SEARCH_FOE_COMMAND = 12'h210;
   localparam logic [11:0] REG_SEARCH_FOE_FREQ = 12'h31C;
   localparam int IRQ_FOE_SEARCH_DONE = 9;
-  localparam int SEARCH_BLOCKS = 128 / LANES + 760 * 512 / LANES + 64;
+  localparam int SEARCH_BLOCKS = 128 / LANES + (179 * 4 + 11 * 32) * 512 / LANES + 64;
   localparam longint SEARCH_FINE_STEP = 64'h6E978;
 
   // Output-side view of a search, from the ports alone
