@@ -39,6 +39,7 @@ module fd_ctrl
     input  tr_status_t         tr_ctrl_status,
     input  eq_status_t         eq_ctrl_status,
     input  foe_status_t        foe_ctrl_status,
+    input  logic               foe_ctrl_search_busy,
     input  fs_status_t         fs_ctrl_status,
     input  cpr_status_t        cpr_ctrl_status,
     /* verilator lint_off UNUSED */
@@ -57,6 +58,7 @@ module fd_ctrl
   fs_status_t fs_status_q;
   cpr_status_t cpr_status_q;
   logic dm_commit_done_q;
+  logic foe_search_busy_q;
   logic [POWER_W-1:0] fe_power_q;
   logic header_found_q;
 
@@ -83,6 +85,10 @@ module fd_ctrl
   logic commit_cfg_finish;
   logic commit_cfg_reload;
   logic commit_regs_reload_pending;
+  logic commit_cfg_scan;
+  logic commit_regs_scan_pending;
+  reg_word_t scan_request_beta_q;
+  logic search_busy_q;
   /* verilator lint_off UNUSED */
   // Only the bound checker reads the sequencer state
   commit_state_e commit_state;
@@ -111,6 +117,7 @@ module fd_ctrl
       fs_status_q <= '0;
       cpr_status_q <= '0;
       dm_commit_done_q <= 1'b0;
+      foe_search_busy_q <= 1'b0;
     end else begin
       fe_status_q <= fe_ctrl_status;
       fe_marked_q <= fe_ctrl_marked;
@@ -121,6 +128,7 @@ module fd_ctrl
       fs_status_q <= fs_ctrl_status;
       cpr_status_q <= cpr_ctrl_status;
       dm_commit_done_q <= dm_ctrl_status.commit_done;
+      foe_search_busy_q <= foe_ctrl_search_busy;
     end
   end
 
@@ -138,6 +146,26 @@ module fd_ctrl
       header_found_q <= 1'b0;
     end else if (ctrl_soft_reset | fs_status_q.header_found) begin
       header_found_q <= ~ctrl_soft_reset;
+    end
+  end
+
+  // Scan result waiting for its commit
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_request_beta_q <= '0;
+    end else if (cdc_status_q.scan_done) begin
+      scan_request_beta_q <= cdc_status_q.scan_beta;
+    end
+  end
+
+  // The busy bit holds until the result has reached FOE_FREQ_BASE, which is
+  // several cycles after the estimator's own running flag falls
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      search_busy_q <= 1'b0;
+    end else begin
+      search_busy_q <= ~ctrl_soft_reset
+                       & (foe_search_busy_q | (search_busy_q & ~foe_status_q.search_done));
     end
   end
 
@@ -174,6 +202,10 @@ module fd_ctrl
       .commit_cfg_copy   (commit_cfg_copy),
       .commit_cfg_finish (commit_cfg_finish),
       .commit_cfg_reload (commit_cfg_reload),
+      .commit_cfg_scan   (commit_cfg_scan),
+      .scan_cfg_beta     (scan_request_beta_q),
+      .search_cfg_load   (foe_status_q.search_done),
+      .search_cfg_freq   (foe_status_q.freq),
       .cfg_active        (cfg_active),
       .cfg_regs_read_word(cfg_regs_read_word),
       .cfg_regs_read_hit (cfg_regs_read_hit)
@@ -195,6 +227,8 @@ module fd_ctrl
       .commit_regs_busy                (commit_regs_busy),
       .commit_regs_pending             (commit_regs_pending),
       .commit_regs_reload_pending      (commit_regs_reload_pending),
+      .commit_regs_scan_pending        (commit_regs_scan_pending),
+      .search_regs_busy                (search_busy_q),
       .los_regs_los                    (los_regs_los),
       .irq_regs_status                 (irq_regs_status),
       .status_regs_fe_power            (fe_power_q),
@@ -228,13 +262,16 @@ module fd_ctrl
       .fe_commit_marked           (fe_marked_q),
       .dm_commit_done             (dm_commit_done_q),
       .fs_commit_same_header      (fs_status_q.same_header),
+      .cdc_commit_scan_done       (cdc_status_q.scan_done),
       .commit_cfg_copy            (commit_cfg_copy),
       .commit_cfg_finish          (commit_cfg_finish),
       .commit_cfg_reload          (commit_cfg_reload),
+      .commit_cfg_scan            (commit_cfg_scan),
       .commit_state               (commit_state),
       .commit_regs_busy           (commit_regs_busy),
       .commit_regs_pending        (commit_regs_pending),
       .commit_regs_reload_pending (commit_regs_reload_pending),
+      .commit_regs_scan_pending   (commit_regs_scan_pending),
       .ctrl_cdc_prepare           (ctrl_cdc_prepare),
       .ctrl_fe_commit             (ctrl_fe_commit)
   );

@@ -15,6 +15,10 @@ module fd_ctrl_cfg
     input  logic      commit_cfg_copy,
     input  logic      commit_cfg_finish,
     input  logic      commit_cfg_reload,
+    input  logic      commit_cfg_scan,
+    input  reg_word_t scan_cfg_beta,
+    input  logic      search_cfg_load,
+    input  reg_word_t search_cfg_freq,
     output cfg_set_t  cfg_active,
     output reg_word_t cfg_regs_read_word,
     output logic      cfg_regs_read_hit
@@ -36,6 +40,7 @@ module fd_ctrl_cfg
     unique case (addr)
       ADDR_FE_CONTROL, ADDR_FE_SKEW_INT, ADDR_FE_SKEW_FRAC, ADDR_FE_POWER_TARGET: return 1'b1;
       ADDR_CDC_BETA, ADDR_CDC_SCAN_BLOCKS, ADDR_CDC_COMMAND: return 1'b1;
+      ADDR_CDC_SCAN_MIN, ADDR_CDC_SCAN_MAX, ADDR_CDC_SCAN_COARSE, ADDR_CDC_SCAN_FINE: return 1'b1;
       ADDR_TR_CONTROL, ADDR_TR_GAIN: return 1'b1;
       ADDR_EQ_CONTROL, ADDR_EQ_MU, ADDR_EQ_GUARD, ADDR_EQ_COMMAND: return 1'b1;
       ADDR_FOE_FREQ_BASE, ADDR_FOE_CONTROL, ADDR_FOE_SEARCH_COARSE: return 1'b1;
@@ -72,6 +77,10 @@ module fd_ctrl_cfg
       ADDR_CDC_BETA: word = cfg.cdc.beta;
       ADDR_CDC_SCAN_BLOCKS: word[15:0] = cfg.cdc.scan_blocks;
       ADDR_CDC_COMMAND: word[0] = cfg.cdc.scan_start;
+      ADDR_CDC_SCAN_MIN: word = cfg.cdc.scan_min;
+      ADDR_CDC_SCAN_MAX: word = cfg.cdc.scan_max;
+      ADDR_CDC_SCAN_COARSE: word[SCAN_STEP_W-1:0] = cfg.cdc.scan_coarse;
+      ADDR_CDC_SCAN_FINE: word[SCAN_STEP_W-1:0] = cfg.cdc.scan_fine;
       ADDR_TR_CONTROL: begin
         word[0] = cfg.tr.loop_enable;
         word[1] = cfg.tr.track;
@@ -193,6 +202,10 @@ module fd_ctrl_cfg
         ADDR_CDC_BETA: shadow_d.cdc.beta = merged_word;
         ADDR_CDC_SCAN_BLOCKS: shadow_d.cdc.scan_blocks = merged_word[15:0];
         ADDR_CDC_COMMAND: shadow_d.cdc.scan_start = merged_word[0];
+        ADDR_CDC_SCAN_MIN: shadow_d.cdc.scan_min = merged_word;
+        ADDR_CDC_SCAN_MAX: shadow_d.cdc.scan_max = merged_word;
+        ADDR_CDC_SCAN_COARSE: shadow_d.cdc.scan_coarse = merged_word[SCAN_STEP_W-1:0];
+        ADDR_CDC_SCAN_FINE: shadow_d.cdc.scan_fine = merged_word[SCAN_STEP_W-1:0];
         ADDR_TR_CONTROL: begin
           shadow_d.tr.loop_enable = merged_word[0];
           shadow_d.tr.track = merged_word[1];
@@ -261,9 +274,17 @@ module fd_ctrl_cfg
         default: ;
       endcase
     end
+
+    // Results from the datapath win over a write in the same cycle
+    if (commit_cfg_scan) begin
+      shadow_d.cdc.beta = scan_cfg_beta;
+    end
+    if (search_cfg_load) begin
+      shadow_d.foe.freq_base = search_cfg_freq;
+    end
   end
 
-  assign shadow_enable = write_hit | commit_cfg_copy;
+  assign shadow_enable = write_hit | commit_cfg_copy | commit_cfg_scan | search_cfg_load;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -285,9 +306,16 @@ module fd_ctrl_cfg
     if (commit_cfg_reload) begin
       active_d.eq.y_reload = 1'b1;
     end
+    if (commit_cfg_scan) begin
+      active_d.cdc.beta = scan_cfg_beta;
+    end
+    if (search_cfg_load) begin
+      active_d.foe.freq_base = search_cfg_freq;
+    end
   end
 
-  assign active_enable = commit_cfg_copy | commit_cfg_finish | commit_cfg_reload;
+  assign active_enable = commit_cfg_copy | commit_cfg_finish | commit_cfg_reload | commit_cfg_scan
+                         | search_cfg_load;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

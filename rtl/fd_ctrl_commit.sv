@@ -3,8 +3,9 @@
 // the front end to mark the next block it accepts. It stays busy until the
 // demapper reports that the marker has passed. A later request waits as one
 // pending flag, and after either reset the active set is committed once by itself.
-// A same-header report from the frame synchronizer waits in its own flag and is
-// served by the next commit that starts, which sets the equalizer's reload.
+// A same-header report from the frame synchronizer and a dispersion scan result
+// each wait in their own flag and are served by the next commit that starts,
+// which sets the equalizer's reload or loads the scanned beta.
 
 module fd_ctrl_commit
   import fd_ctrl_pkg::*;
@@ -17,13 +18,16 @@ module fd_ctrl_commit
     input  logic          fe_commit_marked,
     input  logic          dm_commit_done,
     input  logic          fs_commit_same_header,
+    input  logic          cdc_commit_scan_done,
     output logic          commit_cfg_copy,
     output logic          commit_cfg_finish,
     output logic          commit_cfg_reload,
+    output logic          commit_cfg_scan,
     output commit_state_e commit_state,
     output logic          commit_regs_busy,
     output logic          commit_regs_pending,
     output logic          commit_regs_reload_pending,
+    output logic          commit_regs_scan_pending,
     output logic          ctrl_cdc_prepare,
     output logic          ctrl_fe_commit
 );
@@ -36,6 +40,8 @@ module fd_ctrl_commit
   logic pending_d;
   logic reload_q;
   logic reload_d;
+  logic scan_q;
+  logic scan_d;
   logic start;
   logic prepare_q;
   logic fe_commit_d;
@@ -71,10 +77,10 @@ module fd_ctrl_commit
           end
         end
 
-        // A commit started by the reload flag alone keeps the active set, like
+        // A commit started by the request flags alone keeps the active set, like
         // the automatic one
         COMMIT_IDLE: begin
-          if (regs_commit_go | pending_q | reload_q) begin
+          if (regs_commit_go | pending_q | reload_q | scan_q) begin
             state_d = COMMIT_PREPARE;
             count_d = '0;
             pending_d = 1'b0;
@@ -120,12 +126,18 @@ module fd_ctrl_commit
   assign reload_d = ~regs_commit_soft_reset_next
                     & ((reload_q & ~commit_cfg_reload) | fs_commit_same_header);
 
+  // Dispersion scan result
+  assign commit_cfg_scan = start & scan_q;
+  assign scan_d = ~regs_commit_soft_reset_next
+                  & ((scan_q & ~commit_cfg_scan) | cdc_commit_scan_done);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= COMMIT_START;
       count_q <= '0;
       pending_q <= 1'b0;
       reload_q <= 1'b0;
+      scan_q <= 1'b0;
       prepare_q <= 1'b0;
       fe_commit_q <= 1'b0;
     end else begin
@@ -133,6 +145,7 @@ module fd_ctrl_commit
       count_q <= count_d;
       pending_q <= pending_d;
       reload_q <= reload_d;
+      scan_q <= scan_d;
       prepare_q <= start;
       fe_commit_q <= fe_commit_d;
     end
@@ -143,6 +156,7 @@ module fd_ctrl_commit
                             | (state_q == COMMIT_ARMED) | (state_q == COMMIT_MARKED);
   assign commit_regs_pending = pending_q;
   assign commit_regs_reload_pending = reload_q;
+  assign commit_regs_scan_pending = scan_q;
   assign ctrl_cdc_prepare = prepare_q;
   assign ctrl_fe_commit = fe_commit_q;
 

@@ -31,6 +31,10 @@ package fd_ctrl_pkg;
   localparam reg_addr_t ADDR_CDC_BETA = 12'h140;
   localparam reg_addr_t ADDR_CDC_SCAN_BLOCKS = 12'h144;
   localparam reg_addr_t ADDR_CDC_COMMAND = 12'h148;
+  localparam reg_addr_t ADDR_CDC_SCAN_MIN = 12'h14C;
+  localparam reg_addr_t ADDR_CDC_SCAN_MAX = 12'h150;
+  localparam reg_addr_t ADDR_CDC_SCAN_COARSE = 12'h154;
+  localparam reg_addr_t ADDR_CDC_SCAN_FINE = 12'h158;
   localparam reg_addr_t ADDR_TR_CONTROL = 12'h180;
   localparam reg_addr_t ADDR_TR_GAIN = 12'h184;
   localparam reg_addr_t ADDR_EQ_CONTROL = 12'h1C0;
@@ -70,6 +74,8 @@ package fd_ctrl_pkg;
   localparam int STATUS_FRAME_LOCK = 3;
   localparam int STATUS_SOFT_RESET = 4;
   localparam int STATUS_RELOAD_PENDING = 5;
+  localparam int STATUS_SEARCH_BUSY = 6;
+  localparam int STATUS_SCAN_PENDING = 7;
 
   // IRQ_STATUS and IRQ_ENABLE bits, 10 and 11 held for the acquisition sequencer
   localparam int IRQ_LOS_SET = 0;
@@ -132,6 +138,7 @@ package fd_ctrl_pkg;
   // Field limits
   localparam int LOCK_COUNT_MIN = 1;
   localparam int SEARCH_STEP_W = 24;
+  localparam int SCAN_STEP_W = 24;
 
   // Register reset values
   localparam fe_cfg_t FE_CFG_RESET = '{
@@ -146,7 +153,16 @@ package fd_ctrl_pkg;
       power_target: 24'h04_0000
   };
 
-  localparam cdc_cfg_t CDC_CFG_RESET = '{beta: '0, scan_blocks: 16'd16, scan_start: 1'b0};
+  // The scan range scales with the FFT, because beta is per squared bin
+  localparam cdc_cfg_t CDC_CFG_RESET = '{
+      beta: '0,
+      scan_blocks: 16'd16,
+      scan_start: 1'b0,
+      scan_min: 32'(-((1 << 30) / FFT_N)),
+      scan_max: 32'(31 * ((1 << 25) / FFT_N)),
+      scan_coarse: SCAN_STEP_W'((1 << 25) / FFT_N),
+      scan_fine: SCAN_STEP_W'((1 << 22) / FFT_N)
+  };
 
   localparam tr_cfg_t TR_CFG_RESET = '{
       loop_enable: 1'b1,

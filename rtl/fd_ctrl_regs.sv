@@ -20,6 +20,8 @@ module fd_ctrl_regs
     input  logic                               commit_regs_busy,
     input  logic                               commit_regs_pending,
     input  logic                               commit_regs_reload_pending,
+    input  logic                               commit_regs_scan_pending,
+    input  logic                               search_regs_busy,
     input  logic                               los_regs_los,
     input  irq_vec_t                           irq_regs_status,
     input  logic         [        POWER_W-1:0] status_regs_fe_power,
@@ -163,6 +165,8 @@ module fd_ctrl_regs
     status_word[STATUS_FRAME_LOCK] = status_regs_fs.lock;
     status_word[STATUS_SOFT_RESET] = soft_reset_q;
     status_word[STATUS_RELOAD_PENDING] = commit_regs_reload_pending;
+    status_word[STATUS_SEARCH_BUSY] = search_regs_busy;
+    status_word[STATUS_SCAN_PENDING] = commit_regs_scan_pending;
   end
 
   assign lane_distance_word = LANE_DISTANCE_W'($signed(status_regs_fs.lane_distance));

@@ -18,6 +18,12 @@ module fd_ctrl_checker
     input logic          commit_cfg_finish,
     input logic          commit_cfg_reload,
     input logic          commit_regs_reload_pending,
+    input logic          commit_cfg_scan,
+    input logic          commit_regs_scan_pending,
+    input logic [31:0]   scan_request_beta_q,
+    input logic          search_load,
+    input logic [31:0]   search_freq,
+    input logic          search_busy_q,
     input logic          regs_commit_soft_reset_next,
     input irq_vec_t      event_irq_set,
     input irq_vec_t      irq_regs_status,
@@ -44,6 +50,10 @@ module fd_ctrl_checker
   logic copy_q;
   logic finish_q;
   logic reload_q;
+  logic scan_q;
+  logic [31:0] scan_beta_past_q;
+  logic search_load_q;
+  logic [31:0] search_freq_past_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -61,6 +71,10 @@ module fd_ctrl_checker
       copy_q <= 1'b0;
       finish_q <= 1'b0;
       reload_q <= 1'b0;
+      scan_q <= 1'b0;
+      scan_beta_past_q <= '0;
+      search_load_q <= 1'b0;
+      search_freq_past_q <= '0;
     end else begin
       checking_q <= 1'b1;
       prepare_q <= ctrl_cdc_prepare;
@@ -82,6 +96,10 @@ module fd_ctrl_checker
       copy_q <= commit_cfg_copy;
       finish_q <= commit_cfg_finish;
       reload_q <= commit_cfg_reload;
+      scan_q <= commit_cfg_scan;
+      scan_beta_past_q <= scan_request_beta_q;
+      search_load_q <= search_load;
+      search_freq_past_q <= search_freq;
     end
   end
 
@@ -141,6 +159,31 @@ module fd_ctrl_checker
   reload_reaches_active_copy :
   assert property (@(posedge clk) !checking_q || !reload_q || cfg_active.eq.y_reload);
 
+  // Dispersion scan result
+  scan_served_at_commit_start :
+  assert property (@(posedge clk) !checking_q || !commit_cfg_scan
+                   || commit_state == COMMIT_IDLE || commit_state == COMMIT_START);
+
+  scan_request_starts_when_idle :
+  assert property (@(posedge clk) !checking_q || !commit_regs_scan_pending
+                   || commit_state != COMMIT_IDLE || regs_commit_soft_reset_next
+                   || commit_cfg_scan);
+
+  scan_request_clear_in_soft_reset :
+  assert property (@(posedge clk) !checking_q || !ctrl_soft_reset || !commit_regs_scan_pending);
+
+  scan_reaches_active_copy :
+  assert property (@(posedge clk) !checking_q || !scan_q || cfg_active.cdc.beta == scan_beta_past_q);
+
+  // Frequency search result
+  search_reaches_active_copy :
+  assert property (@(posedge clk) !checking_q || !search_load_q
+                   || cfg_active.foe.freq_base == search_freq_past_q);
+
+  search_busy_clear_after_soft_reset :
+  assert property (@(posedge clk) !checking_q || !ctrl_soft_reset || !search_busy_q
+                   || !$past(ctrl_soft_reset));
+
   // Soft reset
   soft_reset_clears_busy :
   assert property (@(posedge clk) !checking_q || !ctrl_soft_reset || !commit_regs_busy);
@@ -162,7 +205,7 @@ module fd_ctrl_checker
   // Active configuration
   active_changes_at_commit :
   assert property (@(posedge clk) !checking_q || cfg_active == active_past_q || copy_q || finish_q
-                   || reload_q);
+                   || reload_q || scan_q || search_load_q);
 
   active_formats_agree :
   assert property (@(posedge clk) !checking_q || cfg_active.eq.format == cfg_active.frame.format);
@@ -192,6 +235,12 @@ bind fd_ctrl fd_ctrl_checker u_ctrl_checker (
     .commit_cfg_finish          (commit_cfg_finish),
     .commit_cfg_reload          (commit_cfg_reload),
     .commit_regs_reload_pending (commit_regs_reload_pending),
+    .commit_cfg_scan            (commit_cfg_scan),
+    .commit_regs_scan_pending   (commit_regs_scan_pending),
+    .scan_request_beta_q        (scan_request_beta_q),
+    .search_load                (foe_status_q.search_done),
+    .search_freq                (foe_status_q.freq),
+    .search_busy_q              (search_busy_q),
     .regs_commit_soft_reset_next(regs_commit_soft_reset_next),
     .event_irq_set              (event_irq_set),
     .irq_regs_status            (irq_regs_status),
