@@ -154,6 +154,10 @@ package fd_pkg;
     logic signed [31:0] beta;
     logic [15:0] scan_blocks;
     logic scan_start;
+    logic signed [31:0] scan_min;
+    logic signed [31:0] scan_max;
+    logic [23:0] scan_coarse;
+    logic [23:0] scan_fine;
   } cdc_cfg_t;
 
   typedef struct packed {
