@@ -21,7 +21,8 @@ module fd_freq
     output symbol_block_t foe_fs_block,
     output block_tag_t    foe_fs_tag,
     output nco_tag_t      foe_fs_nco,
-    output foe_status_t   foe_ctrl_status
+    output foe_status_t   foe_ctrl_status,
+    output logic          foe_ctrl_search_busy
 );
 
   localparam int ERROR_W = 24;
@@ -144,6 +145,7 @@ module fd_freq
       .cfg_coarse   (ctrl_foe_cfg.search_coarse),
       .cfg_fine     (ctrl_foe_cfg.search_fine),
       .search_land  (search_land),
+      .search_busy  (foe_ctrl_search_busy),
       .search_result(search_result)
   );
 

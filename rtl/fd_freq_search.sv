@@ -15,6 +15,7 @@ module fd_freq_search
     input  logic        [ FOE_STEP_W-1:0] cfg_coarse,
     input  logic        [ FOE_STEP_W-1:0] cfg_fine,
     output logic                          search_land,
+    output logic                          search_busy,
     output logic signed [      NCO_W-1:0] search_result
 );
 
@@ -421,5 +422,6 @@ module fd_freq_search
   end
 
   assign search_result = result_q;
+  assign search_busy = running_q;
 
 endmodule

@@ -73,6 +73,7 @@ module fd_slice
   tr_status_t tr_ctrl_status;
   eq_status_t eq_ctrl_status;
   foe_status_t foe_ctrl_status;
+  logic foe_ctrl_search_busy;
   fs_status_t fs_ctrl_status;
   cpr_status_t cpr_ctrl_status;
   dm_status_t dm_ctrl_status;
@@ -116,38 +117,39 @@ module fd_slice
 
   // Control
   fd_ctrl u_ctrl (
-      .clk             (clk),
-      .rst_n           (ctrl_rst_n),
-      .apb_psel        (apb_psel),
-      .apb_penable     (apb_penable),
-      .apb_pwrite      (apb_pwrite),
-      .apb_paddr       (apb_paddr),
-      .apb_pwdata      (apb_pwdata),
-      .apb_pstrb       (apb_pstrb),
-      .apb_pprot       (apb_pprot),
-      .apb_pready      (apb_pready),
-      .apb_prdata      (apb_prdata),
-      .apb_pslverr     (apb_pslverr),
-      .irq             (irq),
-      .ctrl_soft_reset (ctrl_soft_reset),
-      .ctrl_fe_cfg     (ctrl_fe_cfg),
-      .ctrl_cdc_cfg    (ctrl_cdc_cfg),
-      .ctrl_tr_cfg     (ctrl_tr_cfg),
-      .ctrl_eq_cfg     (ctrl_eq_cfg),
-      .ctrl_foe_cfg    (ctrl_foe_cfg),
-      .ctrl_fs_cfg     (ctrl_fs_cfg),
-      .ctrl_frame_cfg  (ctrl_frame_cfg),
-      .ctrl_fe_commit  (ctrl_fe_commit),
-      .ctrl_cdc_prepare(ctrl_cdc_prepare),
-      .fe_ctrl_status  (fe_ctrl_status),
-      .fe_ctrl_marked  (fe_ctrl_marked),
-      .cdc_ctrl_status (cdc_ctrl_status),
-      .tr_ctrl_status  (tr_ctrl_status),
-      .eq_ctrl_status  (eq_ctrl_status),
-      .foe_ctrl_status (foe_ctrl_status),
-      .fs_ctrl_status  (fs_ctrl_status),
-      .cpr_ctrl_status (cpr_ctrl_status),
-      .dm_ctrl_status  (dm_ctrl_status)
+      .clk                 (clk),
+      .rst_n               (ctrl_rst_n),
+      .apb_psel            (apb_psel),
+      .apb_penable         (apb_penable),
+      .apb_pwrite          (apb_pwrite),
+      .apb_paddr           (apb_paddr),
+      .apb_pwdata          (apb_pwdata),
+      .apb_pstrb           (apb_pstrb),
+      .apb_pprot           (apb_pprot),
+      .apb_pready          (apb_pready),
+      .apb_prdata          (apb_prdata),
+      .apb_pslverr         (apb_pslverr),
+      .irq                 (irq),
+      .ctrl_soft_reset     (ctrl_soft_reset),
+      .ctrl_fe_cfg         (ctrl_fe_cfg),
+      .ctrl_cdc_cfg        (ctrl_cdc_cfg),
+      .ctrl_tr_cfg         (ctrl_tr_cfg),
+      .ctrl_eq_cfg         (ctrl_eq_cfg),
+      .ctrl_foe_cfg        (ctrl_foe_cfg),
+      .ctrl_fs_cfg         (ctrl_fs_cfg),
+      .ctrl_frame_cfg      (ctrl_frame_cfg),
+      .ctrl_fe_commit      (ctrl_fe_commit),
+      .ctrl_cdc_prepare    (ctrl_cdc_prepare),
+      .fe_ctrl_status      (fe_ctrl_status),
+      .fe_ctrl_marked      (fe_ctrl_marked),
+      .cdc_ctrl_status     (cdc_ctrl_status),
+      .tr_ctrl_status      (tr_ctrl_status),
+      .eq_ctrl_status      (eq_ctrl_status),
+      .foe_ctrl_status     (foe_ctrl_status),
+      .foe_ctrl_search_busy(foe_ctrl_search_busy),
+      .fs_ctrl_status      (fs_ctrl_status),
+      .cpr_ctrl_status     (cpr_ctrl_status),
+      .dm_ctrl_status      (dm_ctrl_status)
   );
 
   // Front end
@@ -218,18 +220,19 @@ module fd_slice
 
   // Frequency offset
   fd_freq u_freq (
-      .clk            (clk),
-      .rst_n          (datapath_rst_n),
-      .eq_foe_valid   (eq_foe_valid),
-      .eq_foe_block   (eq_foe_block),
-      .eq_foe_tag     (eq_foe_tag),
-      .cpr_foe_freq   (cpr_foe_freq),
-      .ctrl_foe_cfg   (ctrl_foe_cfg),
-      .foe_fs_valid   (foe_fs_valid),
-      .foe_fs_block   (foe_fs_block),
-      .foe_fs_tag     (foe_fs_tag),
-      .foe_fs_nco     (foe_fs_nco),
-      .foe_ctrl_status(foe_ctrl_status)
+      .clk                 (clk),
+      .rst_n               (datapath_rst_n),
+      .eq_foe_valid        (eq_foe_valid),
+      .eq_foe_block        (eq_foe_block),
+      .eq_foe_tag          (eq_foe_tag),
+      .cpr_foe_freq        (cpr_foe_freq),
+      .ctrl_foe_cfg        (ctrl_foe_cfg),
+      .foe_fs_valid        (foe_fs_valid),
+      .foe_fs_block        (foe_fs_block),
+      .foe_fs_tag          (foe_fs_tag),
+      .foe_fs_nco          (foe_fs_nco),
+      .foe_ctrl_status     (foe_ctrl_status),
+      .foe_ctrl_search_busy(foe_ctrl_search_busy)
   );
 
   // Frame synchronization
