@@ -345,13 +345,17 @@ void fd_fe_cfg_unpack(const uint32_t *words, fd_fe_cfg_t *cfg) {
   cfg->power_target = (uint32_t)read_field(&reader, 24);
 }
 
-int fd_cdc_cfg_bits(void) { return 32 + 16 + 1; }
+int fd_cdc_cfg_bits(void) { return 32 + 16 + 1 + 32 + 32 + 24 + 24; }
 
 void fd_cdc_cfg_unpack(const uint32_t *words, fd_cdc_cfg_t *cfg) {
   field_reader_t reader = {words, fd_cdc_cfg_bits()};
   cfg->beta = (int32_t)read_signed_field(&reader, 32);
   cfg->scan_blocks = (uint32_t)read_field(&reader, 16);
   cfg->scan_start = (int)read_field(&reader, 1);
+  cfg->scan_min = (int32_t)read_signed_field(&reader, 32);
+  cfg->scan_max = (int32_t)read_signed_field(&reader, 32);
+  cfg->scan_coarse = (uint32_t)read_field(&reader, 24);
+  cfg->scan_fine = (uint32_t)read_field(&reader, 24);
 }
 
 int fd_tr_cfg_bits(void) { return 3 + 4 * 5; }

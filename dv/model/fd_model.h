@@ -154,6 +154,10 @@ typedef struct {
   int32_t beta;
   uint32_t scan_blocks; /* 16 bits */
   int scan_start;
+  int32_t scan_min;
+  int32_t scan_max;
+  uint32_t scan_coarse; /* 24 bits */
+  uint32_t scan_fine;   /* 24 bits */
 } fd_cdc_cfg_t;
 
 typedef struct {

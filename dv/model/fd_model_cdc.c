@@ -171,3 +171,185 @@ void fd_cdc_block(fd_cdc_state_t *state, const fd_sample_block_t *in, const fd_t
   memcpy(state->previous_x, in->x, sizeof(fd_cplx_t) * (size_t)fd_spb);
   memcpy(state->previous_y, in->y, sizeof(fd_cplx_t) * (size_t)fd_spb);
 }
+
+/* Dispersion scan ------------------------------------------------------------ */
+
+static int scan_bins(void) { return fd_lanes / 2; }
+
+static int scan_first_bin(void) { return 3 * fd_lanes / 4; }
+
+static fd_cplx64_t pair_product(const fd_cplx64_t *a, const fd_cplx64_t *b) {
+  fd_cplx64_t product;
+  product.re = a->re * b->re + a->im * b->im;
+  product.im = a->im * b->re - a->re * b->im;
+  return product;
+}
+
+static void scan_accumulate(fd_cdc_scan_t *scan, const fd_cdc_bins_t *bins) {
+  const fd_cplx64_t *first[FD_CDC_PAIRS] = {bins->x, bins->x, bins->y, bins->y};
+  const fd_cplx64_t *second[FD_CDC_PAIRS] = {bins->x, bins->y, bins->x, bins->y};
+  int half = fd_fft_n / 2;
+  for (int pair = 0; pair < FD_CDC_PAIRS; pair++) {
+    for (int i = 0; i < scan_bins(); i++) {
+      int m = scan_first_bin() + i;
+      fd_cplx64_t product = pair_product(&first[pair][m], &second[pair][m + half]);
+      if (fd_sat_hit(product.re, 32) || fd_sat_hit(product.im, 32))
+        fd_model_error("CDC scan product leaves 32 bits");
+      scan->accumulation[pair][i].re += product.re;
+      scan->accumulation[pair][i].im += product.im;
+    }
+  }
+}
+
+void fd_cdc_scan_normalize(const fd_cplx64_t accumulation[FD_CDC_PAIRS][FD_CDC_SCAN_BINS_MAX],
+                           fd_cplx64_t normalized[FD_CDC_PAIRS][FD_CDC_SCAN_BINS_MAX]) {
+  uint64_t bits = 0;
+  int length = 0;
+  int shift;
+  for (int pair = 0; pair < FD_CDC_PAIRS; pair++) {
+    for (int i = 0; i < scan_bins(); i++) {
+      int64_t re = accumulation[pair][i].re;
+      int64_t im = accumulation[pair][i].im;
+      if (fd_sat_hit(re, 48) || fd_sat_hit(im, 48)) fd_model_error("CDC scan sum leaves 48 bits");
+      bits |= (uint64_t)(re >= 0 ? re : -re - 1);
+      bits |= (uint64_t)(im >= 0 ? im : -im - 1);
+    }
+  }
+  while (bits != 0) {
+    length++;
+    bits >>= 1;
+  }
+  shift = length > 15 ? length - 15 : 0;
+  for (int pair = 0; pair < FD_CDC_PAIRS; pair++) {
+    for (int i = 0; i < scan_bins(); i++) {
+      normalized[pair][i].re = fd_rshift(accumulation[pair][i].re, shift);
+      normalized[pair][i].im = fd_rshift(accumulation[pair][i].im, shift);
+    }
+  }
+}
+
+void fd_cdc_scan_score(const fd_cplx64_t normalized[FD_CDC_PAIRS][FD_CDC_SCAN_BINS_MAX],
+                       int32_t beta, uint64_t *score_high, uint64_t *score_low,
+                       fd_cplx64_t reduced[FD_CDC_PAIRS]) {
+  fd_cplx64_t t[FD_CDC_PAIRS];
+  int reduce = FD_TRIG_FRAC;
+  int64_t det_re;
+  int64_t det_im;
+  unsigned __int128 score;
+  while ((1 << (reduce - FD_TRIG_FRAC)) < scan_bins()) reduce++;
+
+  for (int pair = 0; pair < FD_CDC_PAIRS; pair++) {
+    int64_t sum_re = 0;
+    int64_t sum_im = 0;
+    for (int i = 0; i < scan_bins(); i++) {
+      uint32_t theta = (uint32_t)beta * (uint32_t)fd_fft_n * (uint32_t)i;
+      int32_t c;
+      int32_t s;
+      fd_trig(theta >> 16, &c, &s);
+      sum_re += normalized[pair][i].re * c - normalized[pair][i].im * s;
+      sum_im += normalized[pair][i].re * s + normalized[pair][i].im * c;
+    }
+    t[pair].re = fd_rshift(sum_re, reduce);
+    t[pair].im = fd_rshift(sum_im, reduce);
+    if (fd_sat_hit(t[pair].re, 17) || fd_sat_hit(t[pair].im, 17))
+      fd_model_error("CDC scan reduced sum leaves 17 bits");
+  }
+
+  /* Determinant of the tone matrix */
+  det_re = (t[FD_CDC_PAIR_XX].re * t[FD_CDC_PAIR_YY].re - t[FD_CDC_PAIR_XX].im * t[FD_CDC_PAIR_YY].im) -
+           (t[FD_CDC_PAIR_XY].re * t[FD_CDC_PAIR_YX].re - t[FD_CDC_PAIR_XY].im * t[FD_CDC_PAIR_YX].im);
+  det_im = (t[FD_CDC_PAIR_XX].re * t[FD_CDC_PAIR_YY].im + t[FD_CDC_PAIR_XX].im * t[FD_CDC_PAIR_YY].re) -
+           (t[FD_CDC_PAIR_XY].re * t[FD_CDC_PAIR_YX].im + t[FD_CDC_PAIR_XY].im * t[FD_CDC_PAIR_YX].re);
+  score = (unsigned __int128)((__int128)det_re * det_re) + (unsigned __int128)((__int128)det_im * det_im);
+  *score_high = (uint64_t)(score >> 64);
+  *score_low = (uint64_t)score;
+  if (reduced != NULL)
+    for (int pair = 0; pair < FD_CDC_PAIRS; pair++) reduced[pair] = t[pair];
+}
+
+static unsigned __int128 candidate_score(
+    const fd_cplx64_t normalized[FD_CDC_PAIRS][FD_CDC_SCAN_BINS_MAX], int32_t beta) {
+  uint64_t high;
+  uint64_t low;
+  fd_cdc_scan_score(normalized, beta, &high, &low, NULL);
+  return ((unsigned __int128)high << 64) | low;
+}
+
+int32_t fd_cdc_scan_search(const fd_cplx64_t normalized[FD_CDC_PAIRS][FD_CDC_SCAN_BINS_MAX],
+                           int32_t low, int32_t high, uint32_t coarse, uint32_t fine,
+                           int32_t *coarse_winner) {
+  int64_t top = high > low ? high : low;
+  int32_t centre = low;
+  int32_t result = low;
+  unsigned __int128 best = 0;
+
+  /* coarse candidates, the earlier wins a tie */
+  for (int j = 0; j < FD_CDC_SCAN_COARSE_MAX; j++) {
+    int64_t beta = (int64_t)low + (int64_t)j * (int64_t)coarse;
+    unsigned __int128 score;
+    if (j > 0 && beta > top) break;
+    score = candidate_score(normalized, (int32_t)beta);
+    if (j == 0 || score > best) {
+      best = score;
+      centre = (int32_t)beta;
+    }
+  }
+
+  /* fine candidates around the winner, clamped to the range */
+  for (int j = -FD_CDC_SCAN_FINE_HALF; j <= FD_CDC_SCAN_FINE_HALF; j++) {
+    int64_t beta = (int64_t)centre + (int64_t)j * (int64_t)fine;
+    unsigned __int128 score;
+    if (beta < low) beta = low;
+    if (beta > top) beta = top;
+    score = candidate_score(normalized, (int32_t)beta);
+    if (j == -FD_CDC_SCAN_FINE_HALF || score > best) {
+      best = score;
+      result = (int32_t)beta;
+    }
+  }
+  if (coarse_winner != NULL) *coarse_winner = centre;
+  return result;
+}
+
+void fd_cdc_scan_block(fd_cdc_state_t *state, const fd_cdc_cfg_t *cfg, const fd_tag_t *tag,
+                       const fd_cdc_bins_t *bins) {
+  fd_cdc_scan_t *scan = &state->scan;
+
+  /* report on block N - 1 + SCAN_WAIT */
+  scan->done = 0;
+  if (scan->running) {
+    scan->block++;
+    if (scan->block == (int)scan->blocks - 1 + FD_CDC_SCAN_WAIT) {
+      scan->running = 0;
+      scan->done = 1;
+      scan->beta = scan->result;
+      scan->reports++;
+    }
+  }
+
+  /* start, with the range kept from block 0 */
+  if (tag->commit && cfg->scan_start && !scan->running) {
+    scan->running = 1;
+    scan->block = 0;
+    scan->blocks = cfg->scan_blocks > 0 ? cfg->scan_blocks : 1;
+    scan->low = cfg->scan_min;
+    scan->high = cfg->scan_max;
+    scan->coarse = cfg->scan_coarse & 0xFFFFFFu;
+    scan->fine = cfg->scan_fine & 0xFFFFFFu;
+    memset(scan->accumulation, 0, sizeof(scan->accumulation));
+    scan->starts++;
+  }
+
+  /* accumulation, then the candidates after the last block */
+  if (scan->running && scan->block < (int)scan->blocks) {
+    scan_accumulate(scan, bins);
+    if (scan->block == (int)scan->blocks - 1) {
+      static fd_cplx64_t normalized[FD_CDC_PAIRS][FD_CDC_SCAN_BINS_MAX];
+      fd_cdc_scan_normalize((const fd_cplx64_t(*)[FD_CDC_SCAN_BINS_MAX])scan->accumulation,
+                            normalized);
+      scan->result = fd_cdc_scan_search((const fd_cplx64_t(*)[FD_CDC_SCAN_BINS_MAX])normalized,
+                                        scan->low, scan->high, scan->coarse, scan->fine,
+                                        &scan->coarse_winner);
+    }
+  }
+}
