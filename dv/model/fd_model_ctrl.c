@@ -11,7 +11,7 @@ const fd_reg_info_t fd_reg_table[FD_CTRL_REGS] = {
     {0x004, "LANES", RO, 0, 0x0000FFFFu, 0, 0},
     {0x008, "CONTROL", RW, 0, 0x00000001u, 0, 0},
     {0x00C, "COMMIT", FD_ACCESS_WO, 0, 0x00000001u, 0, 0},
-    {0x040, "STATUS", RO, 0x00000005u, 0x0000003Fu, 0, 0},
+    {0x040, "STATUS", RO, 0x00000005u, 0x000000FFu, 0, 0},
     {0x044, "IRQ_STATUS", FD_ACCESS_W1C, 0, FD_IRQ_MASK, 0, 0},
     {0x048, "IRQ_ENABLE", RW, 0, FD_IRQ_MASK, 0, 0},
     {0x04C, "LOS_THRESHOLD", RW, 0x40u, 0x0000FFFFu, 0, 0},
@@ -23,6 +23,10 @@ const fd_reg_info_t fd_reg_table[FD_CTRL_REGS] = {
     {0x140, "CDC_BETA", RW, 0, 0xFFFFFFFFu, 1, 0},
     {0x144, "CDC_SCAN_BLOCKS", RW, 0x10u, 0x0000FFFFu, 1, 0},
     {0x148, "CDC_COMMAND", RW, 0, 0x00000001u, 1, 0x00000001u},
+    {0x14C, "CDC_SCAN_MIN", RW, 0, 0xFFFFFFFFu, 1, 0},
+    {0x150, "CDC_SCAN_MAX", RW, 0, 0xFFFFFFFFu, 1, 0},
+    {0x154, "CDC_SCAN_COARSE", RW, 0, 0x00FFFFFFu, 1, 0},
+    {0x158, "CDC_SCAN_FINE", RW, 0, 0x00FFFFFFu, 1, 0},
     {0x180, "TR_CONTROL", RW, 0x1u, 0x00000007u, 1, 0},
     {0x184, "TR_GAIN", RW, 0x0E060A04u, 0x1F1F1F1Fu, 1, 0},
     {0x1C0, "EQ_CONTROL", RW, 0x60u, 0x00000073u, 1, 0},
@@ -64,7 +68,15 @@ int fd_reg_index(uint32_t address) {
 }
 
 uint32_t fd_reg_reset(int index) {
-  if (fd_reg_table[index].offset == 0x004) return (uint32_t)fd_lanes;
+  int32_t fft_n = 4 * fd_lanes;
+  switch (fd_reg_table[index].offset) {
+    case 0x004: return (uint32_t)fd_lanes;
+    case 0x14C: return (uint32_t)(-(INT32_C(1) << 30) / fft_n);
+    case 0x150: return (uint32_t)(31 * ((INT32_C(1) << 25) / fft_n));
+    case 0x154: return (uint32_t)((INT32_C(1) << 25) / fft_n);
+    case 0x158: return (uint32_t)((INT32_C(1) << 22) / fft_n);
+    default: break;
+  }
   return fd_reg_table[index].reset;
 }
 
@@ -118,7 +130,8 @@ uint32_t fd_ctrl_read(const fd_ctrl_state_t *state, uint32_t address, int *error
   }
   if (fd_reg_table[index].offset == 0x040)
     return (state->status & 0xBu) | (state->los ? 4u : 0u) | ((state->shadow[2] & 1u) << 4) |
-           (state->reload_pending ? 0x20u : 0u);
+           (state->reload_pending ? 0x20u : 0u) | (state->search_busy ? 0x40u : 0u) |
+           (state->scan_pending ? 0x80u : 0u);
   return state->shadow[index];
 }
 
@@ -142,7 +155,11 @@ int fd_ctrl_write(fd_ctrl_state_t *state, uint32_t address, uint32_t data, uint3
       fd_ctrl_clamp(info->offset, ((state->shadow[index] & ~bytes) | (data & bytes)) & info->mask);
   /* Registers outside the shadowed range act at once */
   if (!info->shadowed) state->active[index] = state->shadow[index];
-  if (info->offset == 0x008 && (state->shadow[index] & 1u)) state->reload_pending = 0;
+  if (info->offset == 0x008 && (state->shadow[index] & 1u)) {
+    state->reload_pending = 0;
+    state->scan_pending = 0;
+    state->search_busy = 0;
+  }
   return 0;
 }
 
@@ -155,6 +172,15 @@ static void serve_reload(fd_ctrl_state_t *state) {
   state->irq_status |= 1u << FD_IRQ_EQ_HEADER;
 }
 
+/* The scan result wins over the copied shadow in both copies of CDC_BETA */
+static void serve_scan(fd_ctrl_state_t *state) {
+  int index = fd_reg_index(0x140);
+  if (!state->scan_pending) return;
+  state->shadow[index] = state->scan_request;
+  state->active[index] = state->scan_request;
+  state->scan_pending = 0;
+}
+
 void fd_ctrl_commit_copy(fd_ctrl_state_t *state) {
   int i;
   for (i = 0; i < FD_CTRL_REGS; i++) {
@@ -163,9 +189,25 @@ void fd_ctrl_commit_copy(fd_ctrl_state_t *state) {
     state->shadow[i] &= ~fd_reg_table[i].one_shot;
   }
   serve_reload(state);
+  serve_scan(state);
 }
 
 void fd_ctrl_reload_copy(fd_ctrl_state_t *state) { serve_reload(state); }
+
+void fd_ctrl_scan_copy(fd_ctrl_state_t *state) { serve_scan(state); }
+
+void fd_ctrl_scan_done(fd_ctrl_state_t *state, uint32_t beta) {
+  if (state->shadow[fd_reg_index(0x008)] & 1u) return;
+  state->scan_pending = 1;
+  state->scan_request = beta;
+}
+
+void fd_ctrl_search_done(fd_ctrl_state_t *state, uint32_t freq) {
+  int index = fd_reg_index(0x200);
+  state->shadow[index] = freq;
+  state->active[index] = freq;
+  state->search_busy = 0;
+}
 
 void fd_ctrl_same_header(fd_ctrl_state_t *state) {
   if (state->shadow[fd_reg_index(0x008)] & 1u) return;
@@ -234,6 +276,10 @@ void fd_ctrl_cdc_cfg(const fd_ctrl_state_t *state, fd_cdc_cfg_t *cfg) {
   cfg->beta = (int32_t)active_of(state, 0x140);
   cfg->scan_blocks = active_of(state, 0x144) & 0xFFFFu;
   cfg->scan_start = (int)(active_of(state, 0x148) & 1u);
+  cfg->scan_min = (int32_t)active_of(state, 0x14C);
+  cfg->scan_max = (int32_t)active_of(state, 0x150);
+  cfg->scan_coarse = active_of(state, 0x154) & 0xFFFFFFu;
+  cfg->scan_fine = active_of(state, 0x158) & 0xFFFFFFu;
 }
 
 void fd_ctrl_tr_cfg(const fd_ctrl_state_t *state, fd_tr_cfg_t *cfg) {

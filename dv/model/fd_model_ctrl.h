@@ -10,7 +10,7 @@
 extern "C" {
 #endif
 
-#define FD_CTRL_REGS 43
+#define FD_CTRL_REGS 47
 
 /* Access types of the register map */
 enum { FD_ACCESS_RW = 0, FD_ACCESS_RO = 1, FD_ACCESS_W1C = 2, FD_ACCESS_WO = 3 };
@@ -51,6 +51,9 @@ typedef struct {
   uint32_t los_idle;
   int reload_pending;      /* same-header request flag */
   uint32_t header_reloads; /* EQ_SINGULARITY_COUNT.HEADER */
+  int search_busy;         /* STATUS.SEARCH_BUSY */
+  int scan_pending;        /* scan request flag, STATUS.SCAN_PENDING */
+  uint32_t scan_request;   /* scan result waiting for its commit */
 } fd_ctrl_state_t;
 
 /* Register table, index by fd_reg_index */
@@ -74,6 +77,13 @@ void fd_ctrl_commit_done(fd_ctrl_state_t *state);
 void fd_ctrl_same_header(fd_ctrl_state_t *state);
 /* Copy cycle of a commit started by the request flag alone: only y_reload is loaded */
 void fd_ctrl_reload_copy(fd_ctrl_state_t *state);
+
+/* Search result copied into FOE_FREQ_BASE, shadow and active, when search_done is seen */
+void fd_ctrl_search_done(fd_ctrl_state_t *state, uint32_t freq);
+/* Scan result seen: sets the request flag, held off during a soft reset */
+void fd_ctrl_scan_done(fd_ctrl_state_t *state, uint32_t beta);
+/* Copy cycle of a commit started by the scan flag alone: only CDC_BETA is loaded */
+void fd_ctrl_scan_copy(fd_ctrl_state_t *state);
 
 /* Loss of signal, one block power or a run of 4,096 idle cycles; returns the LOS change, 0 none */
 int fd_ctrl_los_block(fd_ctrl_state_t *state, uint32_t power);

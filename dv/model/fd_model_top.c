@@ -175,6 +175,14 @@ void fd_top_datapath_reset(void) {
   queues_clear();
 }
 
+/* Copy cycle of a commit that control starts for a scan result alone */
+void fd_top_scan_copy(void) {
+  fd_ctrl_scan_copy(&fd_top_ctrl);
+  if (getenv("FD_TOP_TRACE") != NULL)
+    printf("top: scan commit copy: CDC_BETA=0x%08x\n", fd_top_ctrl.active[fd_reg_index(0x140)]);
+  fd_cdc_prepare(&cdc_state, (int32_t)fd_top_ctrl.active[fd_reg_index(0x140)]);
+}
+
 void fd_top_commit_copy(int automatic) {
   if (!automatic) fd_ctrl_commit_copy(&fd_top_ctrl);
   /* Optional trace of the active registers each commit copies */
@@ -237,14 +245,19 @@ static void symbol_chain(const fd_symbol_block_t *eq_out, const fd_tag_t *eq_tag
   fd_frame_cfg_t frame_cfg;
   uint32_t *words;
   int lsb;
+  int starts;
 
   fd_ctrl_foe_cfg(&fd_top_ctrl, &foe_cfg);
   fd_ctrl_fs_cfg(&fd_top_ctrl, &fs_cfg);
   fd_ctrl_frame_cfg(&fd_top_ctrl, &frame_cfg);
 
-  /* Frequency offset estimator */
+  /* Frequency offset estimator, and control's copy of a search result */
   memset(&nco, 0, sizeof(nco));
+  starts = foe_state.search_starts;
   fd_freq_block(&foe_state, eq_out, eq_tag, &foe_cfg, &foe_out, &nco);
+  if (foe_state.status.search_done) fd_ctrl_search_done(&fd_top_ctrl, nco.freq);
+  if (foe_state.search_starts != starts && !(fd_top_ctrl.shadow[fd_reg_index(0x008)] & 1u))
+    fd_top_ctrl.search_busy = 1;
   words = expect_push(FD_TOP_FOE, eq_tag->seq);
   lsb = put_tag(words, 0, eq_tag);
   lsb = put_nco(words, lsb, &nco);
@@ -325,6 +338,7 @@ void fd_top_adc_block(const fd_adc_block_t *block, int commit) {
   fd_tag_t fe_tag;
   fd_tone_fb_t tone;
   fd_fe_cfg_t fe_cfg;
+  fd_cdc_cfg_t cdc_cfg;
   uint32_t *words;
   int lsb;
   int slot;
@@ -343,6 +357,9 @@ void fd_top_adc_block(const fd_adc_block_t *block, int commit) {
   memset(&tone, 0, sizeof(tone));
   fd_cdc_block(&cdc_state, &fe_out, &fe_tag, &cdc_block[slot], &cdc_tag[slot], &tone, &bins);
   cdc_count++;
+  fd_ctrl_cdc_cfg(&fd_top_ctrl, &cdc_cfg);
+  fd_cdc_scan_block(&cdc_state, &cdc_cfg, &fe_tag, &bins);
+  if (cdc_state.scan.done) fd_ctrl_scan_done(&fd_top_ctrl, (uint32_t)cdc_state.scan.beta);
   words = expect_push(FD_TOP_CDC, cdc_tag[slot].seq);
   lsb = put_tag(words, 0, &cdc_tag[slot]);
   put_sample_block(words, lsb, &cdc_block[slot]);
@@ -566,3 +583,20 @@ void fd_top_dpi_freq_inject(int seq, int error) {
   put_part(words, 0, scratch, fd_freq_fb_bits());
   fd_freq_feedback(&foe_state, &freq);
 }
+
+/* Dispersion scan state of the chained compensator and control's request */
+int fd_top_dpi_scan_starts(void) { return cdc_state.scan.starts; }
+
+int fd_top_dpi_scan_reports(void) { return cdc_state.scan.reports; }
+
+int fd_top_dpi_scan_running(void) { return cdc_state.scan.running; }
+
+int fd_top_dpi_scan_beta(void) { return cdc_state.scan.beta; }
+
+int fd_top_dpi_scan_coarse_winner(void) { return cdc_state.scan.coarse_winner; }
+
+int fd_top_dpi_scan_pending(void) { return fd_top_ctrl.scan_pending; }
+
+void fd_top_dpi_scan_copy(void) { fd_top_scan_copy(); }
+
+int fd_top_dpi_active(int offset) { return (int)fd_top_ctrl.active[fd_reg_index((uint32_t)offset)]; }
