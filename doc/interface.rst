@@ -223,10 +223,9 @@ Register map
 ~~~~~~~~~~~~
 
 The reset value of ``LANES`` is the build's LANES (0x80, 0x10 or 0x08), and
-the scan range registers reset to values that depend on the FFT size, given
-with their fields. The
-offsets 0x080 to 0x0FF are kept free for the acquisition sequencer and those
-from 0x400 up for the performance monitor.
+the scan range and sequencer limit registers reset to values that depend on
+the build, given with their fields. The offsets from 0x400 up are kept free
+for the performance monitor.
 
 ======  ======================  ======  ===========  ========
 Offset  Name                    Access  Reset        Shadowed
@@ -240,6 +239,17 @@ Offset  Name                    Access  Reset        Shadowed
 0x048   IRQ_ENABLE              RW      0x00000000   no
 0x04C   LOS_THRESHOLD           RW      0x00000040   no
 0x050   LOS_COUNT               RW      0x00000040   no
+0x080   ACQ_CONTROL             RW      0x00000001   no
+0x084   ACQ_STATUS              RO      0x00000000   no
+0x088   ACQ_RESTARTS            RO      0x00000000   no
+0x0A0   ACQ_LIMIT_DETECT        RW      0x00000000   no
+0x0A4   ACQ_LIMIT_SCAN          RW      0x00001000   no
+0x0A8   ACQ_LIMIT_TIMING        RW      by size      no
+0x0AC   ACQ_LIMIT_CMA           RW      by size      no
+0x0B0   ACQ_LIMIT_SEARCH        RW      by size      no
+0x0B4   ACQ_LIMIT_FRAME         RW      by size      no
+0x0B8   ACQ_LIMIT_PILOT         RW      by size      no
+0x0BC   ACQ_LIMIT_RDE           RW      by size      no
 0x100   FE_CONTROL              RW      0x00088807   yes
 0x104   FE_SKEW_INT             RW      0x00000000   yes
 0x108   FE_SKEW_FRAC            RW      0x00000000   yes
@@ -314,14 +324,14 @@ STATUS.RELOAD_PENDING   5      a same-header reload waits for the next commit
 STATUS.SEARCH_BUSY      6      a frequency search runs or its result is not yet
                                in ``FOE_FREQ_BASE``
 STATUS.SCAN_PENDING     7      a dispersion scan result waits for the next commit
-STATUS                  15:8   reserved for the acquisition sequencer state
+STATUS.ACQ_STEP         11:8   step of the acquisition sequencer, as ``ACQ_STATUS.STEP``
 LOS_THRESHOLD           15:0   mean square ADC sample below which a block is weak
 LOS_COUNT               15:0   consecutive blocks that set or clear ``LOS``
 ======================  =====  ==================================================
 
 ``IRQ_STATUS`` and ``IRQ_ENABLE`` share one bit layout. A status bit is set
-by its event and stays set until software writes 1 to it. Bits 10 and 11 are
-reserved for the acquisition sequencer, and bits 31:13 are reserved.
+by its event and stays set until software writes 1 to it. Bits 31:13 are
+reserved.
 
 =====  ===============  =============================================================
 Bit    Name             Set by
@@ -336,8 +346,8 @@ Bit    Name             Set by
 7      CPR_SLIP         a cycle slip corrected on either polarization
 8      CDC_SCAN_DONE    the dispersion scan finishing
 9      FOE_SEARCH_DONE  the frequency search finishing
-10     reserved         acquisition done (later release)
-11     reserved         acquisition timeout (later release)
+10     ACQ_DONE         the acquisition sequencer reaching decision-directed tracking
+11     ACQ_TIMEOUT      an acquisition sequencer step timing out
 12     EQ_HEADER        a commit taking a same-header reload of the equalizer's Y row
 =====  ===============  =============================================================
 
@@ -345,6 +355,46 @@ An event that reaches control in cycle t sets its status bit at the end of
 cycle t + 1, and ``irq`` follows the status and enable registers one cycle
 later. The loss-of-signal rule is given in the control section of the
 datapath specification.
+
+Acquisition sequencer
+~~~~~~~~~~~~~~~~~~~~~
+
+The sequencer's registers act at once. Its steps, the fields it writes and
+its timing are given in the control section of the datapath specification.
+Limits count blocks, as the front end accepts them.
+
+===========================  =====  ==============================================
+Register, field              Bits   Meaning
+===========================  =====  ==============================================
+ACQ_CONTROL.HOLD             0      sequencer held in step OFF, 1 after ``rst_n``
+ACQ_STATUS.STEP              3:0    0 OFF, 1 DETECT, 2 SCAN, 3 TIMING, 4 CMA,
+                                    5 SEARCH, 6 FRAME, 7 PILOT, 8 RDE, 9 DD
+ACQ_STATUS.BLOCKS            31:8   blocks since the step began, saturating
+ACQ_RESTARTS.TIMEOUTS        15:0   restarts after a timeout
+ACQ_RESTARTS.LOS             31:16  restarts after loss of signal
+ACQ_LIMIT_DETECT             23:0   timeout of DETECT, 0 for none
+ACQ_LIMIT_SCAN               23:0   timeout of SCAN, 0 for none
+ACQ_LIMIT_TIMING             23:0   dwell of TIMING
+ACQ_LIMIT_CMA                23:0   dwell of CMA
+ACQ_LIMIT_SEARCH             23:0   timeout of SEARCH, 0 for none
+ACQ_LIMIT_FRAME              23:0   timeout of FRAME, 0 for none
+ACQ_LIMIT_PILOT              23:0   dwell of PILOT
+ACQ_LIMIT_RDE                23:0   dwell of RDE
+===========================  =====  ==============================================
+
+The limits that depend on the build reset to a number of symbols divided by
+LANES, or to twice the frequency search's ``SEARCH_BLOCKS``:
+
+=================  ===================  ==========  ==========  ==========
+Register           Reset                LANES 128   LANES 16    LANES 8
+=================  ===================  ==========  ==========  ==========
+ACQ_LIMIT_TIMING   2^16 / LANES         0x00000200  0x00001000  0x00002000
+ACQ_LIMIT_CMA      2^17 / LANES         0x00000400  0x00002000  0x00004000
+ACQ_LIMIT_SEARCH   2 · SEARCH_BLOCKS    0x000021E2  0x00010B90  0x000216A0
+ACQ_LIMIT_FRAME    8 · 16384 / LANES    0x00000400  0x00002000  0x00004000
+ACQ_LIMIT_PILOT    16384 / LANES        0x00000080  0x00000400  0x00000800
+ACQ_LIMIT_RDE      2^16 / LANES         0x00000200  0x00001000  0x00002000
+=================  ===================  ==========  ==========  ==========
 
 Front end
 ~~~~~~~~~
@@ -576,4 +626,8 @@ in the copy cycle that serves it
 Second scan result before the first is    the later result replaces the earlier one, and one commit
 applied                                   applies it
 Soft reset with a scan result pending     the request is dropped and no commit applies it
+Sequencer shadow write and an APB write   the sequencer's fields win, the other fields of the APB write
+to one register in the same cycle         land
+Sequencer commit while busy               merged into ``COMMIT_PENDING`` like a ``COMMIT.GO``
+``HOLD`` set during a sequencer commit    the commit runs to its end, and the sequencer is OFF at once
 ========================================  ==============================================================

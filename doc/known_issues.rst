@@ -12,7 +12,11 @@ Features not built yet
 Item                                      Reason
 ========================================  ===============================================================
 Dispersion scan                           Second release. ``scan_done`` and ``scan_beta`` stay 0.
-Acquisition sequencer                     Second release. Acquisition is stepped by software.
+Acquisition sequencer                     Second release. Specified in the control section and the
+                                          register map, not built. Its registers (0x080 to 0x0BC) are
+                                          unmapped and its interrupt bits stay 0, so acquisition is
+                                          stepped by software. The default limits have not been tried
+                                          against the lock-time target.
 Blind mode, differential decoding         Third release. ``FRAME_CPR.BLIND`` is ignored.
 Performance monitor and capture buffer    Third release. The register space from 0x400 is kept free.
 Hitless reconfiguration tests             Third release. Commits of format and spacing in traffic are
@@ -220,11 +224,13 @@ Frequency search accuracy                    The search metric tests only four a
                                              phase moves through 1/16 turn. Some captures also pick a
                                              wrong coarse trial (``top_search_8``). Finer test angles
                                              are a change to the unit specification.
-Frequency search result and control          The search result loads the NCO base inside the
-                                             estimator, but control does not copy it into
-                                             ``FOE_FREQ_BASE``, so the next commit reloads the old base
-                                             unless software first copies ``FOE_FREQ`` across. There is
-                                             no search-busy status bit.
+Search and scan results in control           Control copies the search result into ``FOE_FREQ_BASE``,
+                                             shows ``STATUS.SEARCH_BUSY`` and applies a scan result with
+                                             a commit of its own. No test checks the copy, the busy bit
+                                             or the scan commit yet. A commit whose marked block reaches
+                                             the estimator in the few cycles between a landing block and
+                                             the copy loses the result from the datapath (interface
+                                             specification, requests that meet).
 Frequency word stage                         Cycle 2 of ``fd_freq`` chains two 32-bit saturating adds,
                                              slightly more than the two adder levels of the stage rule.
                                              It has not been synthesized.

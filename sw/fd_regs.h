@@ -12,6 +12,17 @@
 #define FD_IRQ_ENABLE_OFFSET           0x048u
 #define FD_LOS_THRESHOLD_OFFSET        0x04Cu
 #define FD_LOS_COUNT_OFFSET            0x050u
+#define FD_ACQ_CONTROL_OFFSET          0x080u
+#define FD_ACQ_STATUS_OFFSET           0x084u
+#define FD_ACQ_RESTARTS_OFFSET         0x088u
+#define FD_ACQ_LIMIT_DETECT_OFFSET     0x0A0u
+#define FD_ACQ_LIMIT_SCAN_OFFSET       0x0A4u
+#define FD_ACQ_LIMIT_TIMING_OFFSET     0x0A8u
+#define FD_ACQ_LIMIT_CMA_OFFSET        0x0ACu
+#define FD_ACQ_LIMIT_SEARCH_OFFSET     0x0B0u
+#define FD_ACQ_LIMIT_FRAME_OFFSET      0x0B4u
+#define FD_ACQ_LIMIT_PILOT_OFFSET      0x0B8u
+#define FD_ACQ_LIMIT_RDE_OFFSET        0x0BCu
 #define FD_FE_CONTROL_OFFSET           0x100u
 #define FD_FE_SKEW_INT_OFFSET          0x104u
 #define FD_FE_SKEW_FRAC_OFFSET         0x108u
@@ -60,6 +71,19 @@
 #define FD_IRQ_ENABLE_RESET            0x00000000u
 #define FD_LOS_THRESHOLD_RESET         0x00000040u
 #define FD_LOS_COUNT_RESET             0x00000040u
+#define FD_ACQ_CONTROL_RESET           0x00000001u
+#define FD_ACQ_STATUS_RESET            0x00000000u
+#define FD_ACQ_RESTARTS_RESET          0x00000000u
+#define FD_ACQ_LIMIT_DETECT_RESET      0x00000000u
+#define FD_ACQ_LIMIT_SCAN_RESET        0x00001000u
+/* Sequencer limits that scale with the build */
+#define FD_SEARCH_BLOCKS(lanes)              (128u / (lanes) + 1068u * 512u / (lanes) + 64u)
+#define FD_ACQ_LIMIT_TIMING_RESET(lanes)     (0x10000u / (lanes))
+#define FD_ACQ_LIMIT_CMA_RESET(lanes)        (0x20000u / (lanes))
+#define FD_ACQ_LIMIT_SEARCH_RESET(lanes)     (2u * FD_SEARCH_BLOCKS(lanes))
+#define FD_ACQ_LIMIT_FRAME_RESET(lanes)      (8u * 16384u / (lanes))
+#define FD_ACQ_LIMIT_PILOT_RESET(lanes)      (16384u / (lanes))
+#define FD_ACQ_LIMIT_RDE_RESET(lanes)        (0x10000u / (lanes))
 #define FD_FE_CONTROL_RESET            0x00088807u
 #define FD_FE_SKEW_INT_RESET           0x00000000u
 #define FD_FE_SKEW_FRAC_RESET          0x00000000u
@@ -117,6 +141,29 @@
 #define FD_COMMIT_GO_SHIFT             0u
 #define FD_COMMIT_GO_MASK              0x00000001u
 
+#define FD_ACQ_CONTROL_HOLD_SHIFT      0u
+#define FD_ACQ_CONTROL_HOLD_MASK       0x00000001u
+#define FD_ACQ_STATUS_STEP_SHIFT       0u
+#define FD_ACQ_STATUS_STEP_MASK        0x0000000Fu
+#define FD_ACQ_STATUS_BLOCKS_SHIFT     8u
+#define FD_ACQ_STATUS_BLOCKS_MASK      0xFFFFFF00u
+#define FD_ACQ_RESTARTS_TIMEOUTS_SHIFT 0u
+#define FD_ACQ_RESTARTS_TIMEOUTS_MASK  0x0000FFFFu
+#define FD_ACQ_RESTARTS_LOS_SHIFT      16u
+#define FD_ACQ_RESTARTS_LOS_MASK       0xFFFF0000u
+#define FD_ACQ_LIMIT_SHIFT             0u
+#define FD_ACQ_LIMIT_MASK              0x00FFFFFFu
+#define FD_ACQ_STEP_OFF                0u
+#define FD_ACQ_STEP_DETECT             1u
+#define FD_ACQ_STEP_SCAN               2u
+#define FD_ACQ_STEP_TIMING             3u
+#define FD_ACQ_STEP_CMA                4u
+#define FD_ACQ_STEP_SEARCH             5u
+#define FD_ACQ_STEP_FRAME              6u
+#define FD_ACQ_STEP_PILOT              7u
+#define FD_ACQ_STEP_RDE                8u
+#define FD_ACQ_STEP_DD                 9u
+
 #define FD_STATUS_COMMIT_BUSY_SHIFT    0u
 #define FD_STATUS_COMMIT_BUSY_MASK     0x00000001u
 #define FD_STATUS_COMMIT_PENDING_SHIFT 1u
@@ -133,8 +180,10 @@
 #define FD_STATUS_SEARCH_BUSY_MASK     0x00000040u
 #define FD_STATUS_SCAN_PENDING_SHIFT   7u
 #define FD_STATUS_SCAN_PENDING_MASK    0x00000080u
+#define FD_STATUS_ACQ_STEP_SHIFT       8u
+#define FD_STATUS_ACQ_STEP_MASK        0x00000F00u
 
-/* IRQ_STATUS and IRQ_ENABLE, bits 10 and 11 reserved */
+/* IRQ_STATUS and IRQ_ENABLE */
 #define FD_IRQ_LOS_SET_SHIFT           0u
 #define FD_IRQ_LOS_SET_MASK            0x00000001u
 #define FD_IRQ_LOS_CLEAR_SHIFT         1u
@@ -155,6 +204,10 @@
 #define FD_IRQ_CDC_SCAN_DONE_MASK      0x00000100u
 #define FD_IRQ_FOE_SEARCH_DONE_SHIFT   9u
 #define FD_IRQ_FOE_SEARCH_DONE_MASK    0x00000200u
+#define FD_IRQ_ACQ_DONE_SHIFT          10u
+#define FD_IRQ_ACQ_DONE_MASK           0x00000400u
+#define FD_IRQ_ACQ_TIMEOUT_SHIFT       11u
+#define FD_IRQ_ACQ_TIMEOUT_MASK        0x00000800u
 #define FD_IRQ_EQ_HEADER_SHIFT         12u
 #define FD_IRQ_EQ_HEADER_MASK          0x00001000u
 #define FD_IRQ_ALL_MASK                0x000013FFu

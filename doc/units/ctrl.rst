@@ -187,6 +187,100 @@ every commit it ends with ``COMMIT_DONE``. The scan itself sets
 While ``CONTROL.SOFT_RESET`` is set the scan flag is held at 0, as the
 reload flag is, so a result that has not been applied by then is dropped.
 
+Acquisition sequencer
+---------------------
+
+The sequencer takes the slice from a cold start to decision-directed
+tracking without software. It walks through the steps below, writes the
+fields each step needs into the shadows and commits them through the
+ordinary commit path, so every change it makes lands on a marked block.
+After ``rst_n`` it is held (``ACQ_CONTROL.HOLD`` = 1), so software steps
+acquisition as before until it clears the bit.
+
+Steps
+~~~~~
+
+Each step has a limit register ``ACQ_LIMIT_<step>`` counted in blocks. In a
+step that waits for an event the limit is a timeout, and 0 means no
+timeout. A dwell step ends once its block count has reached the limit and
+its commit has finished.
+
+=====  ========  ====================================================  ==========================  ========
+Step   Name      Shadow fields written on entry, then a commit         Leaves when                 Limit
+=====  ========  ====================================================  ==========================  ========
+0      OFF       none, the sequencer is held                           ``HOLD`` clears             none
+1      DETECT    none                                                  ``STATUS.LOS`` is 0         timeout
+2      SCAN      ``CDC_COMMAND.SCAN_START`` = 1                        the commit that applies     timeout
+                                                                       the scan result finishes
+3      TIMING    ``TR_CONTROL.LOOP_ENABLE`` = 1, ``TRACK`` = 0,        limit reached               dwell
+                 ``EQ_CONTROL.FREEZE`` = 1, ``EQ_COMMAND.TAP_INIT`` = 1
+4      CMA       ``EQ_CONTROL.MODE`` = CMA, ``FREEZE`` = 0             limit reached               dwell
+5      SEARCH    ``FOE_CONTROL.TRACK_ENABLE`` = 0,                     the search result is        timeout
+                 ``FOE_COMMAND.SEARCH_START`` = 1                      copied into
+                                                                       ``FOE_FREQ_BASE``
+6      FRAME     none, corrections on header reports (below)           ``STATUS.FRAME_LOCK`` is 1  timeout
+7      PILOT     ``FOE_CONTROL.TRACK_ENABLE`` = 1                      limit reached               dwell
+8      RDE       ``EQ_CONTROL.MODE`` = RDE                             limit reached               dwell
+9      DD        ``EQ_CONTROL.MODE`` = DD, ``TR_CONTROL.TRACK`` = 1    never                       none
+=====  ========  ====================================================  ==========================  ========
+
+A step's block count starts at 0 on entry and rises by one for every valid
+``fe_ctrl_status`` that control sees, which is one per block the front end
+accepts. Every other field keeps the value software wrote, so gains, step
+sizes and search steps stay under software control.
+
+In FRAME, a header report (``fs_ctrl_status.header_found``) seen while the
+synchronizer is unlocked and no correction commit of this step is in
+progress starts one correction:
+
+* if ``swap`` is 1, ``EQ_COMMAND.ROW_EXCHANGE`` = 1,
+* otherwise, if ``lane_distance`` ``d`` is not 0 and lies in −7 … 7,
+  ``EQ_COMMAND.Y_SHIFT`` = ``d``,
+* otherwise nothing.
+
+Reports during a correction commit are ignored, because the next header
+after it shows whether the correction worked. Lock needs both headers on
+the same symbol, so a distance beyond ±7 ends in a timeout.
+
+The sequencer enters DD only after RDE's dwell, and it sets
+``IRQ_STATUS.ACQ_DONE`` when DD's commit finishes. It then stays in DD
+until loss of signal, a soft reset or ``HOLD``.
+
+Writes and commits
+~~~~~~~~~~~~~~~~~~
+
+On entry to a step in cycle e, the sequencer writes its fields into the
+shadows at the end of cycle e and sets ``COMMIT_PENDING`` at the same edge,
+as a ``COMMIT.GO`` that waits would. The commit therefore starts in cycle
+e + 1 at the earliest and copies the new fields. An APB write to the same
+register in cycle e lands in every field the sequencer does not write, and
+the sequencer's fields win. Software writes to other registers merge into
+the same commit if they come before its copy cycle.
+
+The sequencer waits for the commit that copies its fields to finish before
+it leaves a step, even when the step's condition is met earlier. Its block
+count runs during the commit, so a commit that waits long can use up a
+timeout.
+
+Restarts
+~~~~~~~~
+
+A timeout sends the sequencer to DETECT, adds one to
+``ACQ_RESTARTS.TIMEOUTS`` and sets ``IRQ_STATUS.ACQ_TIMEOUT`` at the same
+edge. A change of ``LOS`` from 0 to 1 in any step after DETECT sends it to
+DETECT and adds one to ``ACQ_RESTARTS.LOS``. DETECT writes nothing, so the
+next entry into SCAN and TIMING resets the dispersion and the taps. A
+restart does not cancel a commit that is already pending or running.
+
+Setting ``HOLD`` sends the sequencer to OFF at the end of the write, from
+any step, and clearing it sends it to DETECT. While ``CONTROL.SOFT_RESET``
+is set the sequencer is held in DETECT (or OFF when held), and nothing is
+counted, so the release restarts acquisition from signal detect. The two
+restart counters wrap modulo 2^16 and are cleared only by ``rst_n``.
+
+``ACQ_STATUS`` shows the step and its block count, saturating at
+2^24 − 1, and ``STATUS`` shows the step again in bits 11:8.
+
 Loss of signal
 --------------
 
@@ -239,6 +333,8 @@ COMMIT_DONE        a commit ends in MARKED as above
 CPR_SLIP           ``cpr_ctrl_status.slip_x`` or ``slip_y``
 CDC_SCAN_DONE      ``cdc_ctrl_status.scan_done``
 FOE_SEARCH_DONE    ``foe_ctrl_status.search_done``
+ACQ_DONE           the sequencer's DD commit finishing
+ACQ_TIMEOUT        a sequencer timeout
 =================  ==================================================
 
 The counters ``TR_OVERFLOW_COUNT``, ``EQ_SINGULARITY_COUNT`` and
