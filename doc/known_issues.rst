@@ -13,10 +13,12 @@ Item                                      Reason
 ========================================  ===============================================================
 Dispersion scan                           Second release. ``scan_done`` and ``scan_beta`` stay 0.
 Acquisition sequencer                     Second release. Specified in the control section and the
-                                          register map, not built. Its registers (0x080 to 0x0BC) are
-                                          unmapped and its interrupt bits stay 0, so acquisition is
-                                          stepped by software. The default limits have not been tried
-                                          against the lock-time target.
+                                          register map. ``fd_ctrl_acq`` is written and lints on its own
+                                          at all three sizes, but no project test covers it, so it is
+                                          not instantiated. Its registers (0x080 to 0x0BC) are unmapped
+                                          and its interrupt bits stay 0, so acquisition is stepped by
+                                          software. The default limits have not been tried against the
+                                          lock-time target.
 Blind mode, differential decoding         Third release. ``FRAME_CPR.BLIND`` is ignored.
 Performance monitor and capture buffer    Third release. The register space from 0x400 is kept free.
 Hitless reconfiguration tests             Third release. Commits of format and spacing in traffic are

@@ -265,9 +265,10 @@ timeout.
 Restarts
 ~~~~~~~~
 
-A timeout sends the sequencer to DETECT, adds one to
-``ACQ_RESTARTS.TIMEOUTS`` and sets ``IRQ_STATUS.ACQ_TIMEOUT`` at the same
-edge. A change of ``LOS`` from 0 to 1 in any step after DETECT sends it to
+A step times out in the cycle in which its block count equals a non-zero
+timeout and its exit condition does not hold. The timeout sends the
+sequencer to DETECT, adds one to ``ACQ_RESTARTS.TIMEOUTS`` and sets
+``IRQ_STATUS.ACQ_TIMEOUT`` at the same edge. A change of ``LOS`` from 0 to 1 in any step after DETECT sends it to
 DETECT and adds one to ``ACQ_RESTARTS.LOS``. DETECT writes nothing, so the
 next entry into SCAN and TIMING resets the dispersion and the taps. A
 restart does not cancel a commit that is already pending or running.
@@ -277,6 +278,10 @@ any step, and clearing it sends it to DETECT. While ``CONTROL.SOFT_RESET``
 is set the sequencer is held in DETECT (or OFF when held), and nothing is
 counted, so the release restarts acquisition from signal detect. The two
 restart counters wrap modulo 2^16 and are cleared only by ``rst_n``.
+
+When several of these meet in one cycle, ``HOLD`` comes first, then the
+soft reset, then loss of signal, then the step's own exit and last the
+timeout.
 
 ``ACQ_STATUS`` shows the step and its block count, saturating at
 2^24 − 1, and ``STATUS`` shows the step again in bits 11:8.

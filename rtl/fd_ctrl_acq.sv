@@ -1,0 +1,293 @@
+// Acquisition sequencer. It steps from signal detect to decision-directed
+// tracking, writing each step's fields into the shadows and asking for a
+// commit, and it leaves a step on the step's event or after its dwell once
+// that commit has finished. Timeouts and loss of signal send it back to
+// signal detect. It also holds its own registers.
+module fd_ctrl_acq
+  import fd_pkg::*;
+  import fd_ctrl_pkg::*;
+(
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   apb_acq_write,
+    input  reg_addr_t              apb_acq_addr,
+    input  reg_word_t              apb_acq_wdata,
+    input  reg_strb_t              apb_acq_wstrb,
+    output reg_word_t              acq_regs_read_word,
+    output logic                   acq_regs_read_hit,
+    output logic                   acq_regs_read_only,
+    input  logic                   regs_acq_soft_reset,
+    input  logic                   los_acq_los,
+    input  logic                   los_acq_set,
+    input  logic                   fe_acq_block,
+    input  logic                   fs_acq_lock,
+    input  logic                   fs_acq_header,
+    input  logic                   fs_acq_swap,
+    input  logic signed [LANE_W:0] fs_acq_distance,
+    input  logic                   foe_acq_search_done,
+    input  logic                   commit_acq_copy,
+    input  logic                   commit_acq_finish,
+    input  logic                   commit_acq_scan,
+    output logic                   acq_cfg_write,
+    output acq_write_t             acq_cfg_fields,
+    output logic                   acq_commit_request,
+    output acq_step_e              acq_regs_step,
+    output logic                   acq_irq_done,
+    output logic                   acq_irq_timeout
+);
+
+  localparam int LIMIT_INDEX_W = $clog2(ACQ_LIMITS);
+  localparam int COUNT_W = ACQ_LIMIT_W;
+  localparam logic signed [LANE_W:0] SHIFT_MAX = (LANE_W + 1)'(7);
+  localparam logic signed [LANE_W:0] SHIFT_MIN = -(LANE_W + 1)'(7);
+
+  // Registers
+  logic hold_q;
+  acq_limit_t [ACQ_LIMITS-1:0] limit_q;
+  event_count_t timeout_count_q;
+  event_count_t los_count_q;
+  logic limit_hit;
+  logic [LIMIT_INDEX_W-1:0] limit_write_index;
+  reg_word_t write_mask;
+
+  // Sequencer
+  acq_step_e step_q;
+  acq_step_e step_d;
+  logic entry_q;
+  logic [COUNT_W-1:0] count_q;
+  acq_limit_t limit;
+  logic limit_reached;
+  logic timeout_step;
+  logic exit_ready;
+  logic leave;
+  logic timeout;
+  logic los_restart;
+  logic correct;
+  logic correction_write;
+  logic wait_copy_q;
+  logic wait_finish_q;
+  logic commit_idle;
+  logic scan_applied_q;
+  logic search_seen_q;
+  logic step_change;
+
+  // Register decode
+  assign limit_hit = (apb_acq_addr >= ADDR_ACQ_LIMIT_FIRST)
+      && (apb_acq_addr < ADDR_ACQ_LIMIT_FIRST + reg_addr_t'(4 * ACQ_LIMITS));
+  assign limit_write_index = LIMIT_INDEX_W'((apb_acq_addr - ADDR_ACQ_LIMIT_FIRST) >> 2);
+  assign write_mask = strobe_mask(apb_acq_wstrb);
+
+  always_comb begin
+    acq_regs_read_hit  = 1'b1;
+    acq_regs_read_only = 1'b0;
+    acq_regs_read_word = '0;
+    if (limit_hit) begin
+      acq_regs_read_word = REG_W'(limit_q[limit_write_index]);
+    end else begin
+      unique case (apb_acq_addr)
+        ADDR_ACQ_CONTROL: acq_regs_read_word[0] = hold_q;
+        ADDR_ACQ_STATUS: begin
+          acq_regs_read_only = 1'b1;
+          acq_regs_read_word[ACQ_STEP_W-1:0] = step_q;
+          acq_regs_read_word[31:8] = count_q;
+        end
+        ADDR_ACQ_RESTARTS: begin
+          acq_regs_read_only = 1'b1;
+          acq_regs_read_word[15:0] = timeout_count_q;
+          acq_regs_read_word[31:16] = los_count_q;
+        end
+        default: acq_regs_read_hit = 1'b0;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q <= 1'b1;
+    end else if (apb_acq_write && (apb_acq_addr == ADDR_ACQ_CONTROL) && apb_acq_wstrb[0]) begin
+      hold_q <= apb_acq_wdata[0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      limit_q <= ACQ_LIMIT_RESET;
+    end else if (apb_acq_write && limit_hit) begin
+      limit_q[limit_write_index] <= ACQ_LIMIT_W'((REG_W'(limit_q[limit_write_index]) & ~write_mask)
+                                                 | (apb_acq_wdata & write_mask));
+    end
+  end
+
+  // Step limit and exit conditions
+  assign limit = ((step_q == ACQ_OFF) || (step_q == ACQ_DD)) ? '0
+      : limit_q[LIMIT_INDEX_W'(step_q - 1'b1)];
+  assign limit_reached = count_q >= limit;
+  assign timeout_step = (step_q == ACQ_DETECT) || (step_q == ACQ_SCAN)
+      || (step_q == ACQ_SEARCH) || (step_q == ACQ_FRAME);
+  assign commit_idle = !entry_q && !wait_copy_q && !wait_finish_q;
+
+  always_comb begin
+    unique case (step_q)
+      ACQ_DETECT: exit_ready = !los_acq_los;
+      ACQ_SCAN: exit_ready = commit_idle && scan_applied_q && commit_acq_finish;
+      ACQ_SEARCH: exit_ready = commit_idle && search_seen_q;
+      ACQ_FRAME: exit_ready = commit_idle && fs_acq_lock;
+      ACQ_TIMING, ACQ_CMA, ACQ_PILOT, ACQ_RDE: exit_ready = commit_idle && limit_reached;
+      default: exit_ready = 1'b0;
+    endcase
+  end
+
+  assign los_restart = los_acq_set && (step_q != ACQ_OFF) && (step_q != ACQ_DETECT);
+  assign leave = exit_ready;
+  assign timeout = timeout_step && !exit_ready && (limit != '0) && (count_q == limit);
+
+  // Step order, highest priority first
+  always_comb begin
+    step_d = step_q;
+    if (hold_q) begin
+      step_d = ACQ_OFF;
+    end else if (regs_acq_soft_reset || (step_q == ACQ_OFF)) begin
+      step_d = ACQ_DETECT;
+    end else if (los_restart) begin
+      step_d = ACQ_DETECT;
+    end else if (leave) begin
+      step_d = acq_step_e'(step_q + 1'b1);
+    end else if (timeout) begin
+      step_d = ACQ_DETECT;
+    end
+  end
+
+  // A timeout in DETECT stays in DETECT but still starts the count again
+  assign step_change = (step_d != step_q) || acq_irq_timeout;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_q  <= ACQ_OFF;
+      entry_q <= 1'b0;
+      count_q <= '0;
+    end else begin
+      step_q  <= step_d;
+      entry_q <= (step_d != step_q) && !hold_q && !regs_acq_soft_reset;
+      if (step_change || hold_q || regs_acq_soft_reset) begin
+        count_q <= '0;
+      end else if (fe_acq_block && (count_q != '1)) begin
+        count_q <= count_q + 1'b1;
+      end
+    end
+  end
+
+  // Fields of each step, written in its entry cycle
+  assign correct = (step_q == ACQ_FRAME) && commit_idle && !fs_acq_lock && fs_acq_header
+      && !hold_q && !regs_acq_soft_reset && !los_restart && !timeout;
+  assign correction_write = correct && (fs_acq_swap
+      || ((fs_acq_distance != '0) && (fs_acq_distance >= SHIFT_MIN)
+          && (fs_acq_distance <= SHIFT_MAX)));
+
+  always_comb begin
+    acq_cfg_fields = '0;
+    acq_cfg_fields.mode = EQ_CMA;
+    unique case (step_q)
+      ACQ_SCAN: acq_cfg_fields.scan_start = 1'b1;
+      ACQ_TIMING: begin
+        acq_cfg_fields.timing_loop = 1'b1;
+        acq_cfg_fields.freeze_write = 1'b1;
+        acq_cfg_fields.freeze = 1'b1;
+        acq_cfg_fields.tap_init = 1'b1;
+      end
+      ACQ_CMA: begin
+        acq_cfg_fields.mode_write   = 1'b1;
+        acq_cfg_fields.freeze_write = 1'b1;
+      end
+      ACQ_SEARCH: begin
+        acq_cfg_fields.foe_track_write = 1'b1;
+        acq_cfg_fields.search_start = 1'b1;
+      end
+      ACQ_FRAME: begin
+        acq_cfg_fields.row_exchange = fs_acq_swap;
+        acq_cfg_fields.y_shift_write = !fs_acq_swap;
+        acq_cfg_fields.y_shift = 4'(fs_acq_distance);
+      end
+      ACQ_PILOT: begin
+        acq_cfg_fields.foe_track_write = 1'b1;
+        acq_cfg_fields.foe_track = 1'b1;
+      end
+      ACQ_RDE: begin
+        acq_cfg_fields.mode_write = 1'b1;
+        acq_cfg_fields.mode = EQ_RDE;
+      end
+      ACQ_DD: begin
+        acq_cfg_fields.mode_write = 1'b1;
+        acq_cfg_fields.mode = EQ_DD;
+        acq_cfg_fields.timing_loop = 1'b1;
+        acq_cfg_fields.timing_track = 1'b1;
+      end
+      default:  ;
+    endcase
+  end
+
+  // DETECT and FRAME write nothing on entry
+  assign acq_cfg_write = (entry_q && (step_q != ACQ_DETECT) && (step_q != ACQ_FRAME)
+      && (step_q != ACQ_OFF) && !hold_q && !regs_acq_soft_reset && !los_restart)
+      || correction_write;
+  assign acq_commit_request = acq_cfg_write;
+
+  // Own commit, from the request to its finish
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_copy_q   <= 1'b0;
+      wait_finish_q <= 1'b0;
+    end else if (hold_q || regs_acq_soft_reset || step_change) begin
+      wait_copy_q   <= 1'b0;
+      wait_finish_q <= 1'b0;
+    end else if (acq_commit_request) begin
+      wait_copy_q <= 1'b1;
+    end else if (wait_copy_q && commit_acq_copy) begin
+      wait_copy_q   <= 1'b0;
+      wait_finish_q <= 1'b1;
+    end else if (wait_finish_q && commit_acq_finish) begin
+      wait_finish_q <= 1'b0;
+    end
+  end
+
+  // Step events
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_applied_q <= 1'b0;
+      search_seen_q  <= 1'b0;
+    end else if (step_change) begin
+      scan_applied_q <= 1'b0;
+      search_seen_q  <= 1'b0;
+    end else begin
+      if ((step_q == ACQ_SCAN) && commit_acq_scan) begin
+        scan_applied_q <= 1'b1;
+      end
+      if ((step_q == ACQ_SEARCH) && foe_acq_search_done) begin
+        search_seen_q <= 1'b1;
+      end
+    end
+  end
+
+  // DD's own commit is its only one, so its finish is the done event
+  assign acq_irq_done = (step_q == ACQ_DD) && wait_finish_q && commit_acq_finish;
+  assign acq_irq_timeout = timeout && !hold_q && !regs_acq_soft_reset && !los_restart && !leave;
+
+  // Restart counters, wrapping
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timeout_count_q <= '0;
+    end else if (acq_irq_timeout) begin
+      timeout_count_q <= timeout_count_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      los_count_q <= '0;
+    end else if (los_restart && !hold_q && !regs_acq_soft_reset) begin
+      los_count_q <= los_count_q + 1'b1;
+    end
+  end
+
+  assign acq_regs_step = step_q;
+
+endmodule
