@@ -6,6 +6,7 @@
 module fd_ctrl_acq
   import fd_pkg::*;
   import fd_ctrl_pkg::*;
+  import fd_ctrl_acq_pkg::*;
 (
     input  logic                   clk,
     input  logic                   rst_n,
