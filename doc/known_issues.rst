@@ -13,8 +13,9 @@ Item                                      Reason
 ========================================  ===============================================================
 Dispersion scan                           Second release. ``scan_done`` and ``scan_beta`` stay 0.
 Acquisition sequencer                     Second release. Specified in the control section and the
-                                          register map. ``fd_ctrl_acq`` is written and lints on its own
-                                          at all three sizes, but no project test covers it, so it is
+                                          register map. ``fd_ctrl_acq`` is written and lints clean on its
+                                          own at all three sizes, apart from the control package's
+                                          unused parameters, but no project test covers it, so it is
                                           not instantiated. Its registers (0x080 to 0x0BC) are unmapped
                                           and its interrupt bits stay 0, so acquisition is stepped by
                                           software. The default limits have not been tried against the
@@ -217,15 +218,16 @@ Carrier stages not yet timed                 The back end compares reference rec
                                              search has been synthesized. That every symbol's next
                                              reference has been checked when the back end reads its
                                              block is specified but not asserted.
-Frequency search accuracy                    The search metric tests only four angles, 1/16 turn apart,
-                                             so a trial whose phase ramp sweeps across the best angle
-                                             can score better than the right frequency held at a
-                                             constant offset of up to 1/32 turn. On noise-free
-                                             captures in the C model the error reaches about four fine
-                                             steps (about 18 MHz at the default steps) as the capture's
-                                             phase moves through 1/16 turn. Some captures also pick a
-                                             wrong coarse trial (``top_search_8``). Finer test angles
-                                             are a change to the unit specification.
+Frequency search accuracy                    The coarse trials test four angles and the fine trials 32,
+                                             1/128 turn apart. On 1,288 captures of random QPSK across
+                                             ±4 GHz in the C model the result lies within one fine step
+                                             of the offset when noise-free (worst 0.83 fine steps) and
+                                             at 30 dB (worst 0.90), with no wrong coarse trial. The 128
+                                             symbols of the capture limit it at lower SNR: at 20 dB 2%
+                                             of the captures miss by more than one fine step (worst
+                                             1.44) and at 10 dB 26% (worst 3.8). The Cramér-Rao bound
+                                             of a 128-symbol capture at 10 dB is already about 0.8 fine
+                                             steps RMS, so no metric can hold one fine step there.
 Search and scan results in control           Control copies the search result into ``FOE_FREQ_BASE``,
                                              shows ``STATUS.SEARCH_BUSY`` and applies a scan result with
                                              a commit of its own. No test checks the copy, the busy bit

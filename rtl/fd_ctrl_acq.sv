@@ -44,6 +44,7 @@ module fd_ctrl_acq
 
   // Registers
   logic hold_q;
+  logic hold_d;
   acq_limit_t [ACQ_LIMITS-1:0] limit_q;
   event_count_t timeout_count_q;
   event_count_t los_count_q;
@@ -67,6 +68,7 @@ module fd_ctrl_acq
   logic correction_write;
   logic wait_copy_q;
   logic wait_finish_q;
+  logic entry_request;
   logic commit_idle;
   logic scan_applied_q;
   logic search_seen_q;
@@ -102,11 +104,19 @@ module fd_ctrl_acq
     end
   end
 
+  // The step follows a HOLD write at the same edge
+  always_comb begin
+    hold_d = hold_q;
+    if (apb_acq_write && (apb_acq_addr == ADDR_ACQ_CONTROL) && apb_acq_wstrb[0]) begin
+      hold_d = apb_acq_wdata[0];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_q <= 1'b1;
-    end else if (apb_acq_write && (apb_acq_addr == ADDR_ACQ_CONTROL) && apb_acq_wstrb[0]) begin
-      hold_q <= apb_acq_wdata[0];
+    end else begin
+      hold_q <= hold_d;
     end
   end
 
@@ -125,7 +135,9 @@ module fd_ctrl_acq
   assign limit_reached = count_q >= limit;
   assign timeout_step = (step_q == ACQ_DETECT) || (step_q == ACQ_SCAN)
       || (step_q == ACQ_SEARCH) || (step_q == ACQ_FRAME);
-  assign commit_idle = !entry_q && !wait_copy_q && !wait_finish_q;
+  assign entry_request = entry_q && (step_q != ACQ_OFF) && (step_q != ACQ_DETECT)
+      && (step_q != ACQ_FRAME);
+  assign commit_idle = !entry_request && !wait_copy_q && !wait_finish_q;
 
   always_comb begin
     unique case (step_q)
@@ -145,7 +157,7 @@ module fd_ctrl_acq
   // Step order, highest priority first
   always_comb begin
     step_d = step_q;
-    if (hold_q) begin
+    if (hold_d) begin
       step_d = ACQ_OFF;
     end else if (regs_acq_soft_reset || (step_q == ACQ_OFF)) begin
       step_d = ACQ_DETECT;
@@ -168,8 +180,8 @@ module fd_ctrl_acq
       count_q <= '0;
     end else begin
       step_q  <= step_d;
-      entry_q <= (step_d != step_q) && !hold_q && !regs_acq_soft_reset;
-      if (step_change || hold_q || regs_acq_soft_reset) begin
+      entry_q <= (step_d != step_q) && !hold_d && !regs_acq_soft_reset;
+      if (step_change || hold_d || regs_acq_soft_reset) begin
         count_q <= '0;
       end else if (fe_acq_block && (count_q != '1)) begin
         count_q <= count_q + 1'b1;
@@ -179,7 +191,7 @@ module fd_ctrl_acq
 
   // Fields of each step, written in its entry cycle
   assign correct = (step_q == ACQ_FRAME) && commit_idle && !fs_acq_lock && fs_acq_header
-      && !hold_q && !regs_acq_soft_reset && !los_restart && !timeout;
+      && !hold_d && !regs_acq_soft_reset && !los_restart && !timeout;
   assign correction_write = correct && (fs_acq_swap
       || ((fs_acq_distance != '0) && (fs_acq_distance >= SHIFT_MIN)
           && (fs_acq_distance <= SHIFT_MAX)));
@@ -228,7 +240,7 @@ module fd_ctrl_acq
 
   // DETECT and FRAME write nothing on entry
   assign acq_cfg_write = (entry_q && (step_q != ACQ_DETECT) && (step_q != ACQ_FRAME)
-      && (step_q != ACQ_OFF) && !hold_q && !regs_acq_soft_reset && !los_restart)
+      && (step_q != ACQ_OFF) && !hold_d && !regs_acq_soft_reset && !los_restart)
       || correction_write;
   assign acq_commit_request = acq_cfg_write;
 
@@ -237,7 +249,7 @@ module fd_ctrl_acq
     if (!rst_n) begin
       wait_copy_q   <= 1'b0;
       wait_finish_q <= 1'b0;
-    end else if (hold_q || regs_acq_soft_reset || step_change) begin
+    end else if (hold_d || regs_acq_soft_reset || step_change) begin
       wait_copy_q   <= 1'b0;
       wait_finish_q <= 1'b0;
     end else if (acq_commit_request) begin
@@ -270,7 +282,7 @@ module fd_ctrl_acq
 
   // DD's own commit is its only one, so its finish is the done event
   assign acq_irq_done = (step_q == ACQ_DD) && wait_finish_q && commit_acq_finish;
-  assign acq_irq_timeout = timeout && !hold_q && !regs_acq_soft_reset && !los_restart && !leave;
+  assign acq_irq_timeout = timeout && !hold_d && !regs_acq_soft_reset && !los_restart && !leave;
 
   // Restart counters, wrapping
   always_ff @(posedge clk or negedge rst_n) begin
@@ -284,7 +296,7 @@ module fd_ctrl_acq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       los_count_q <= '0;
-    end else if (los_restart && !hold_q && !regs_acq_soft_reset) begin
+    end else if (los_restart && !hold_d && !regs_acq_soft_reset) begin
       los_count_q <= los_count_q + 1'b1;
     end
   end
