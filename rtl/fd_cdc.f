@@ -4,6 +4,10 @@ rtl/fd_fft_stage.sv
 rtl/fd_fft.sv
 rtl/fd_cdc_coeff_gen.sv
 rtl/fd_cdc_bin.sv
+rtl/fd_cdc_scan_pkg.sv
 rtl/fd_cdc_tone_bin.sv
 rtl/fd_cdc_tone.sv
+rtl/fd_cdc_scan_path.sv
+rtl/fd_cdc_scan_score.sv
+rtl/fd_cdc_scan.sv
 rtl/fd_cdc.sv

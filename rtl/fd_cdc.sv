@@ -2,19 +2,18 @@
 // the previous and the current block form an FFT_N-point frame, which goes
 // through the forward FFT, a bin-by-bin multiply with one of two coefficient
 // banks and the inverse FFT, and the second half of the result is the output
-// block. The forward bins also feed the clock tone sums for timing recovery.
+// block. The forward bins also feed the clock tone sums for timing recovery
+// and, at the band edge, the dispersion scan.
 module fd_cdc
   import fd_pkg::*;
+  import fd_cdc_scan_pkg::*;
 (
     input  logic          clk,
     input  logic          rst_n,
     input  logic          fe_cdc_valid,
     input  sample_block_t fe_cdc_block,
     input  block_tag_t    fe_cdc_tag,
-    // The scan fields belong to the dispersion scan of a later release.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  cdc_cfg_t      ctrl_cdc_cfg,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic          ctrl_cdc_prepare,
     output logic          cdc_tr_valid,
     output sample_block_t cdc_tr_block,
@@ -72,6 +71,7 @@ module fd_cdc
 
   typedef struct packed {
     logic select;
+    scan_flags_t scan;
     logic [SEQ_W-1:0] seq;
   } forward_tag_t;
 
@@ -134,6 +134,7 @@ module fd_cdc
   // Tag delay lines
   logic [TAG_ADDR_W-1:0] cycle_q;
   forward_tag_t forward_tag;
+  scan_flags_t scan_flags;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -150,7 +151,7 @@ module fd_cdc
       .clk         (clk),
       .write_enable(fe_cdc_valid),
       .write_addr  (cycle_q),
-      .write_data  ({input_select, fe_cdc_tag.seq}),
+      .write_data  ({input_select, scan_flags, fe_cdc_tag.seq}),
       .read_enable (1'b1),
       .read_addr   (cycle_q - TAG_ADDR_W'(FORWARD_LAT - 1)),
       .read_data   (forward_tag)
@@ -209,17 +210,41 @@ module fd_cdc
   );
 
   // Clock tone
+  logic window_valid;
+  scan_product_set_t [SCAN_BINS-1:0] window_products;
+
   fd_cdc_tone #(
       .FFT_SIZE(FFT_N),
       .VALUE_W (FFT_W)
   ) u_tone (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .in_valid(forward_valid),
-      .in_seq  (forward_tag.seq),
-      .x_bins  (forward_x),
-      .y_bins  (forward_y),
-      .tone    (cdc_tr_tone)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .in_valid       (forward_valid),
+      .in_seq         (forward_tag.seq),
+      .x_bins         (forward_x),
+      .y_bins         (forward_y),
+      .tone           (cdc_tr_tone),
+      .window_valid   (window_valid),
+      .window_products(window_products)
+  );
+
+  // Dispersion scan
+  logic scan_done;
+  logic signed [SCAN_BETA_W-1:0] scan_beta;
+
+  fd_cdc_scan u_scan (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .in_valid       (fe_cdc_valid),
+      .in_commit      (fe_cdc_tag.commit),
+      .ctrl_cdc_cfg   (ctrl_cdc_cfg),
+      .in_flags       (scan_flags),
+      .forward_valid  (forward_valid),
+      .forward_flags  (forward_tag.scan),
+      .window_valid   (window_valid),
+      .window_products(window_products),
+      .scan_done      (scan_done),
+      .scan_beta      (scan_beta)
   );
 
   // Coefficient generator
@@ -341,7 +366,7 @@ module fd_cdc
 
   // Status
   assign cdc_ctrl_status.bank_ready = bank_ready;
-  assign cdc_ctrl_status.scan_done = 1'b0;
-  assign cdc_ctrl_status.scan_beta = '0;
+  assign cdc_ctrl_status.scan_done = scan_done;
+  assign cdc_ctrl_status.scan_beta = scan_beta;
 
 endmodule

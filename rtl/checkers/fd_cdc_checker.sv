@@ -18,7 +18,15 @@ module fd_cdc_checker
     input logic                        inverse_valid_y,
     input logic                        bank_active_q,
     input logic                        write_bank,
-    input logic          [FFT_N/4-1:0] write_row
+    input logic          [FFT_N/4-1:0] write_row,
+    input logic                        scan_report,
+    input logic                        scan_pending,
+    input logic                        scan_accumulate,
+    input logic                        scan_issue,
+    input logic                        scan_result_ready,
+    input logic signed   [       31:0] scan_pass_beta,
+    input logic signed   [       31:0] scan_low,
+    input logic signed   [       31:0] scan_high
 );
 
   localparam int STAGES = $clog2(FFT_N);
@@ -110,9 +118,30 @@ module fd_cdc_checker
       cdc_tr_tone
   ));
 
-  a_scan_idle :
+  // The engine has its result before the reporting block arrives
+  a_scan_result_in_time :
+  assert property (@(posedge clk) disable iff (!checking_q) !(scan_report && scan_pending));
+
+  // Accumulation and scoring share the rows, so they never overlap
+  a_scan_rows_shared :
+  assert property (@(posedge clk) disable iff (!checking_q) !(scan_accumulate && scan_issue));
+
+  a_scan_result_in_range :
   assert property (@(posedge clk) disable iff (!checking_q)
-      !cdc_ctrl_status.scan_done && (cdc_ctrl_status.scan_beta == '0));
+      scan_result_ready |-> (scan_pass_beta >= scan_low) && (scan_pass_beta <= scan_high));
+
+  a_scan_done_pulse :
+  assert property (@(posedge clk) disable iff (!checking_q)
+      cdc_ctrl_status.scan_done |=> !cdc_ctrl_status.scan_done);
+
+  a_scan_beta_held :
+  assert property (@(posedge clk) disable iff (!checking_q)
+      !cdc_ctrl_status.scan_done |-> $stable(cdc_ctrl_status.scan_beta));
+
+  a_scan_known :
+  assert property (@(posedge clk) disable iff (!checking_q)
+      !$isunknown(cdc_ctrl_status.scan_done)
+      && (!cdc_ctrl_status.scan_done || !$isunknown(cdc_ctrl_status.scan_beta)));
 
 endmodule
 
@@ -133,5 +162,13 @@ bind fd_cdc fd_cdc_checker u_cdc_checker (
     .inverse_valid_y (inverse_valid_y),
     .bank_active_q   (bank_active_q),
     .write_bank      (write_bank),
-    .write_row       (write_row)
+    .write_row       (write_row),
+    .scan_report      (u_scan.report_now),
+    .scan_pending     (u_scan.pending_q),
+    .scan_accumulate  (u_scan.accumulate_now),
+    .scan_issue       (u_scan.issue),
+    .scan_result_ready(u_scan.result_ready),
+    .scan_pass_beta   (u_scan.pass_beta),
+    .scan_low         (u_scan.range_q.low),
+    .scan_high        (u_scan.range_q.high)
 );
