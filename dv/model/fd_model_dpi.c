@@ -58,12 +58,22 @@ int fd_dpi_trig(int phase) {
 
 /* Dispersion compensator */
 static fd_cdc_state_t cdc_state;
+static fd_cdc_cfg_t cdc_cfg;
 
 void fd_dpi_cdc_reset(void) { fd_cdc_reset(&cdc_state); }
 
 void fd_dpi_cdc_prepare(int beta) { fd_cdc_prepare(&cdc_state, (int32_t)beta); }
 
 int fd_dpi_cdc_active_bank(void) { return cdc_state.active_bank; }
+
+/* Configuration seen by the following blocks, for the scan */
+void fd_dpi_cdc_cfg(const svBitVecVal *active_cfg) { fd_cdc_cfg_unpack(active_cfg, &cdc_cfg); }
+
+/* Scan status after the last block */
+void fd_dpi_cdc_scan(int *done, int *beta) {
+  *done = cdc_state.scan.done;
+  *beta = (int)cdc_state.scan.beta;
+}
 
 void fd_dpi_cdc_block(const svBitVecVal *in_block, int in_tag, svBitVecVal *out_block,
                       int *out_tag, svBitVecVal *out_tone) {
@@ -74,7 +84,9 @@ void fd_dpi_cdc_block(const svBitVecVal *in_block, int in_tag, svBitVecVal *out_
   fd_tone_fb_t tone;
   fd_sample_block_unpack(in_block, &in);
   fd_tag_unpack((uint32_t)in_tag, &tag);
-  fd_cdc_block(&cdc_state, &in, &tag, &out, &tag_out, &tone, NULL);
+  static fd_cdc_bins_t bins;
+  fd_cdc_block(&cdc_state, &in, &tag, &out, &tag_out, &tone, &bins);
+  fd_cdc_scan_block(&cdc_state, &cdc_cfg, &tag, &bins);
   clear_words(out_block, fd_sample_block_bits());
   fd_sample_block_pack(&out, out_block);
   *out_tag = (int)fd_tag_pack(&tag_out);

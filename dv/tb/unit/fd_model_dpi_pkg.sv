@@ -31,6 +31,11 @@ package fd_model_dpi_pkg;
   import "DPI-C" function void fd_dpi_cdc_reset();
   import "DPI-C" function void fd_dpi_cdc_prepare(input int beta);
   import "DPI-C" function int fd_dpi_cdc_active_bank();
+  import "DPI-C" function void fd_dpi_cdc_cfg(input bit [$bits(cdc_cfg_t)-1:0] active_cfg);
+  import "DPI-C" function void fd_dpi_cdc_scan(
+    output int done,
+    output int beta
+  );
   import "DPI-C" function void fd_dpi_cdc_block(
     input bit [SAMPLE_BLOCK_W-1:0] in_block,
     input int in_tag,

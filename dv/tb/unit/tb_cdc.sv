@@ -8,6 +8,15 @@ module tb_cdc;
   localparam int LATENCY_TONE = 3 * STAGES - 2 + STAGES / 2;
   localparam int FILL_CYCLES = FFT_N / 4 + 2;
   localparam longint WATCHDOG_CYCLES = 400000;
+  localparam int SCAN_WAIT = 384;
+  localparam int SCAN_BINS = LANES / 2;
+  localparam int SCAN_FIRST_BIN = 3 * LANES / 4;
+  localparam int SCAN_LOW = -((1 << 30) / FFT_N);
+  localparam int SCAN_COARSE = (1 << 25) / FFT_N;
+  localparam int SCAN_HIGH = 31 * SCAN_COARSE;
+  localparam int SCAN_FINE = (1 << 22) / FFT_N;
+  // A residual dispersion this small spreads a pulse by one sample
+  localparam int SCAN_CLOSE = int'((64'd1 << 31) / (FFT_N * FFT_N));
 
   logic clk;
   logic rst_n;
@@ -44,8 +53,16 @@ module tb_cdc;
     longint cycle;
   } expected_t;
 
+  typedef struct {
+    int beta;
+    longint cycle;
+  } scan_report_t;
+
   expected_t expected_blocks[$];
   expected_t expected_tones[$];
+  scan_report_t expected_reports[$];
+  int scan_beta_held;
+  int reports_seen;
   sample_block_t last_sent;
   longint cycle;
   int seed;
@@ -54,6 +71,9 @@ module tb_cdc;
   int blocks_out;
   int tones_out;
   int marked_in_flight;
+  int blocks_sent;
+  int stim_block;
+  real tone_phase[SCAN_BINS];
 
   // Clock and cycle count
   initial begin
@@ -107,8 +127,23 @@ module tb_cdc;
           tones_out++;
         end
       end
-      check(cdc_ctrl_status.scan_done === 1'b0 && cdc_ctrl_status.scan_beta === '0,
-            "scan status is zero");
+      if (cdc_ctrl_status.scan_done === 1'b1) begin
+        scan_report_t report;
+        if (expected_reports.size() == 0) begin
+          check(1'b0, "scan_done without a reporting block");
+        end else begin
+          report = expected_reports.pop_front();
+          check(cdc_ctrl_status.scan_beta == report.beta, $sformatf(
+                "scan_beta %0d, expected %0d", cdc_ctrl_status.scan_beta, report.beta));
+          check(cycle - report.cycle == 1, $sformatf(
+                "scan_done %0d cycles after the reporting block, expected 1", cycle - report.cycle));
+          scan_beta_held = report.beta;
+          reports_seen++;
+        end
+      end else begin
+        check(cdc_ctrl_status.scan_done === 1'b0 && cdc_ctrl_status.scan_beta == scan_beta_held,
+              $sformatf("scan_beta held at %0d, seen %0d", scan_beta_held, cdc_ctrl_status.scan_beta));
+      end
     end
   end
 
@@ -153,6 +188,8 @@ module tb_cdc;
   task automatic send_block(input sample_block_t block, input bit commit);
     expected_t expected;
     bit [31:0] out_tag;
+    int scan_done;
+    int scan_beta;
     @(negedge clk);
     fe_cdc_valid = 1'b1;
     fe_cdc_block = block;
@@ -160,7 +197,10 @@ module tb_cdc;
     fe_cdc_tag.commit = commit;
     fe_cdc_tag.drop = 1'($urandom_range(1));
     ctrl_cdc_prepare = 1'b0;
+    fd_dpi_cdc_cfg(ctrl_cdc_cfg);
     fd_dpi_cdc_block(block, int'(fe_cdc_tag), expected.block, out_tag, expected.tone);
+    fd_dpi_cdc_scan(scan_done, scan_beta);
+    if (scan_done != 0) expected_reports.push_back('{beta: scan_beta, cycle: cycle});
     expected.tag   = block_tag_t'(out_tag[$bits(block_tag_t)-1:0]);
     expected.cycle = cycle;
     expected_blocks.push_back(expected);
@@ -168,6 +208,7 @@ module tb_cdc;
     if (commit) marked_in_flight++;
     last_sent = block;
     seq_next  = (seq_next + 1) % (1 << SEQ_W);
+    blocks_sent++;
   endtask
 
   task automatic apply_reset(input int length);
@@ -177,6 +218,8 @@ module tb_cdc;
     ctrl_cdc_prepare = 1'b0;
     expected_blocks.delete();
     expected_tones.delete();
+    expected_reports.delete();
+    scan_beta_held = 0;
     last_sent = '0;
     marked_in_flight = 0;
     repeat (length) @(negedge clk);
@@ -310,15 +353,195 @@ module tb_cdc;
           ));
   endtask
 
+
+  // Scan stimulus. Each window bin m carries a tone pair, at m and at m + FFT_N/2, whose second
+  // tone is turned by the candidate ramp of beta0 at that bin. The pair sits on X for even and on
+  // Y for odd window bins, or, with crossed set, its second tone moves to the other polarization,
+  // which leaves only the xy and yx products, as at half a symbol of DGD after a 45° rotation.
+  function automatic sample_block_t scan_block(input int beta0, input bit crossed, input int noise);
+    sample_block_t block;
+    real amplitude;
+    real two_pi;
+    amplitude = 1600.0 / SCAN_BINS;
+    two_pi = 2.0 * $acos(-1.0);
+    for (int i = 0; i < SPB; i++) begin
+      real sum_re[2];
+      real sum_im[2];
+      longint t;
+      t = longint'(stim_block) * SPB + i;
+      sum_re = '{0.0, 0.0};
+      sum_im = '{0.0, 0.0};
+      for (int w = 0; w < SCAN_BINS; w++) begin
+        longint m;
+        longint ramp_turns;
+        real first;
+        real second;
+        int own;
+        int partner;
+        m = SCAN_FIRST_BIN + w;
+        ramp_turns = (longint'(beta0) * FFT_N * w) & 64'hFFFF_FFFF;
+        own = w % 2;
+        partner = crossed ? 1 - own : own;
+        first = two_pi * real'((m * t) % FFT_N) / FFT_N + tone_phase[w];
+        second = two_pi * real'(((m + FFT_N / 2) * t) % FFT_N) / FFT_N + tone_phase[w]
+            + two_pi * real'(ramp_turns) / 4294967296.0;
+        sum_re[own] += amplitude * $cos(first);
+        sum_im[own] += amplitude * $sin(first);
+        sum_re[partner] += amplitude * $cos(second);
+        sum_im[partner] += amplitude * $sin(second);
+      end
+      block.x[i].re = comp_t'($rtoi($floor(sum_re[0] + 0.5)) + int'(random_component(noise)));
+      block.x[i].im = comp_t'($rtoi($floor(sum_im[0] + 0.5)) + int'(random_component(noise)));
+      block.y[i].re = comp_t'($rtoi($floor(sum_re[1] + 0.5)) + int'(random_component(noise)));
+      block.y[i].im = comp_t'($rtoi($floor(sum_im[1] + 0.5)) + int'(random_component(noise)));
+    end
+    stim_block++;
+    return block;
+  endfunction
+
+  task automatic scan_settings(input int scan_blocks, input int low, input int high, input int coarse,
+                               input int fine);
+    ctrl_cdc_cfg.scan_blocks = 16'(scan_blocks);
+    ctrl_cdc_cfg.scan_min = low;
+    ctrl_cdc_cfg.scan_max = high;
+    ctrl_cdc_cfg.scan_coarse = 24'(coarse);
+    ctrl_cdc_cfg.scan_fine = 24'(fine);
+  endtask
+
+  // Control's commit that carries scan_start, on the next block of the stimulus
+  task automatic start_scan(input int beta0, input bit crossed, input int noise);
+    prepare(ctrl_cdc_cfg.beta);
+    ctrl_cdc_cfg.scan_start = 1'b1;
+    random_idle();
+    send_block(scan_block(beta0, crossed, noise), 1'b1);
+  endtask
+
+  // One scan from its start to its report. A second marked start is sent restart_at blocks after
+  // block 0 when restart_at is positive, and counts as a new scan only on the reporting block.
+  task automatic scan_case(input string name, input int beta0, input bit crossed, input int noise,
+                           input int tolerance, input int restart_at = 0);
+    int first_block;
+    int reports_before;
+    int span;
+    int reports_expected;
+    reports_before = reports_seen;
+    for (int w = 0; w < SCAN_BINS; w++) tone_phase[w] = real'($urandom_range(6283)) / 1000.0;
+    start_scan(beta0, crossed, noise);
+    first_block = blocks_sent - 1;
+    span = ((ctrl_cdc_cfg.scan_blocks == 0) ? 1 : int'(ctrl_cdc_cfg.scan_blocks)) - 1 + SCAN_WAIT;
+    reports_expected = (restart_at == span) ? 2 : 1;
+    if (restart_at == span) span = 2 * span;
+    while (blocks_sent - first_block <= span) begin
+      if (blocks_sent - first_block == 2 || blocks_sent - first_block == restart_at + 2) begin
+        ctrl_cdc_cfg.scan_start = 1'b0;
+      end
+      if (restart_at > 0 && blocks_sent - first_block == restart_at - 30) begin
+        prepare(ctrl_cdc_cfg.beta);
+        while (blocks_sent - first_block < restart_at) begin
+          random_idle();
+          send_block(scan_block(beta0, crossed, noise), 1'b0);
+        end
+        ctrl_cdc_cfg.scan_start = 1'b1;
+        send_block(scan_block(beta0, crossed, noise), 1'b1);
+      end else begin
+        random_idle();
+        send_block(scan_block(beta0, crossed, noise), 1'b0);
+      end
+    end
+    repeat (3) idle_cycle();
+    check(reports_seen - reports_before == reports_expected, $sformatf(
+          "%s: %0d scan reports, expected %0d", name, reports_seen - reports_before, reports_expected));
+    if (tolerance >= 0) begin
+      check(abs_int(scan_beta_held - beta0) <= tolerance, $sformatf(
+            "%s: scan_beta %0d within %0d of %0d", name, scan_beta_held, tolerance, beta0));
+    end
+    $display("%s: scan_beta %0d for beta0 %0d, %0.2f fine steps off", name, scan_beta_held, beta0,
+             real'(abs_int(scan_beta_held - beta0)) / real'(ctrl_cdc_cfg.scan_fine));
+  endtask
+
+  // The dispersion scan, each case bit-exact with the model at every block
+  task automatic scan_tests();
+    int close;
+    idle_percent = 25;
+    ctrl_cdc_cfg.beta = 0;
+    scan_settings(16, SCAN_LOW, SCAN_HIGH, SCAN_COARSE, SCAN_FINE);
+    close = SCAN_CLOSE;
+
+    // Own products, then the result applied through the banks as control would
+    scan_case("own products", SCAN_HIGH / 8 * 3, 1'b0, 20, close);
+    prepare(scan_beta_held);
+    random_traffic_block(1'b1);
+    repeat (20) random_traffic_block(1'b0);
+
+    // Cross products only, where xx + yy vanishes in every bin
+    scan_settings(8, SCAN_LOW, SCAN_HIGH, SCAN_COARSE, SCAN_FINE);
+    scan_case("crossed products", SCAN_LOW / 5 * 3, 1'b1, 20, close);
+
+    // A start while the scan runs is ignored, one on its reporting block starts a new scan
+    scan_settings(4, SCAN_LOW, SCAN_HIGH, SCAN_COARSE, SCAN_FINE);
+    scan_case("start while running", SCAN_HIGH / 3, 1'b0, 20, close, 200);
+    scan_case("start on the reporting block", -SCAN_HIGH / 7, 1'b0, 20, close, 4 - 1 + SCAN_WAIT);
+
+    // Near the top of the range the fine candidates are clamped
+    scan_settings(16, SCAN_LOW, SCAN_HIGH, SCAN_COARSE, SCAN_FINE);
+    scan_case("top of the range", SCAN_HIGH - SCAN_FINE, 1'b0, 20, close);
+
+    // A narrow range with a small step stops at 64 coarse candidates
+    scan_settings(2, SCAN_COARSE, 2 * SCAN_HIGH, SCAN_FINE, SCAN_FINE / 8);
+    scan_case("64 coarse candidates", 40 * SCAN_FINE, 1'b0, 20, -1);
+
+    // scan_blocks 0 acts as 1, and a maximum below the minimum leaves one candidate
+    scan_settings(0, SCAN_COARSE, -SCAN_COARSE, SCAN_COARSE, SCAN_FINE);
+    scan_case("single candidate", 0, 1'b0, 20, -1);
+    check(scan_beta_held == SCAN_COARSE, $sformatf(
+          "single candidate: scan_beta %0d, expected the minimum", scan_beta_held));
+
+    // Noise only
+    scan_settings(16, SCAN_LOW, SCAN_HIGH, SCAN_COARSE, SCAN_FINE);
+    begin
+      int reports_before;
+      reports_before = reports_seen;
+      prepare(ctrl_cdc_cfg.beta);
+      ctrl_cdc_cfg.scan_start = 1'b1;
+      random_traffic_block(1'b1);
+      random_traffic_block(1'b0);
+      ctrl_cdc_cfg.scan_start = 1'b0;
+      repeat (16 + SCAN_WAIT) random_traffic_block(1'b0);
+      repeat (3) idle_cycle();
+      check(reports_seen == reports_before + 1, "noise only: one scan report");
+    end
+
+    // Reset during a scan loses it
+    begin
+      int reports_before;
+      start_scan(SCAN_HIGH / 2, 1'b0, 20);
+      send_block(scan_block(SCAN_HIGH / 2, 1'b0, 20), 1'b0);
+      ctrl_cdc_cfg.scan_start = 1'b0;
+      repeat (100) send_block(scan_block(SCAN_HIGH / 2, 1'b0, 20), 1'b0);
+      apply_reset(3);
+      reports_before = reports_seen;
+      repeat (SCAN_WAIT + 20) random_traffic_block(1'b0);
+      repeat (3) idle_cycle();
+      check(reports_seen == reports_before, "no scan report after a reset");
+      check(cdc_ctrl_status.scan_beta == 0, "scan_beta is 0 after a reset");
+    end
+    drain();
+  endtask
+
   initial begin
     sample_block_t blocks[$];
     sample_block_t block;
     int beta_list[$];
+    bit run_scan;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    run_scan = $test$plusargs("scan");
     void'($urandom(seed));
     cycle = 0;
     seq_next = 0;
+    blocks_sent = 0;
+    stim_block = 0;
+    reports_seen = 0;
     idle_percent = 25;
     marked_in_flight = 0;
     rst_n = 1'b0;
@@ -328,6 +551,12 @@ module tb_cdc;
     ctrl_cdc_cfg = '0;
     check_layout();
     apply_reset(4);
+
+    if (run_scan) begin
+      scan_tests();
+      check(reports_seen >= 8, $sformatf("%0d scan reports compared", reports_seen));
+      finish_report();
+    end
 
     // Impulses on each polarization and component
     blocks.delete();
