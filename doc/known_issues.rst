@@ -11,7 +11,6 @@ Features not built yet
 ========================================  ===============================================================
 Item                                      Reason
 ========================================  ===============================================================
-Dispersion scan                           Second release. ``scan_done`` and ``scan_beta`` stay 0.
 Acquisition sequencer                     Second release. Specified in the control section and the
                                           register map. ``fd_ctrl_acq`` is written and lints clean on its
                                           own at all three sizes, apart from the control package's
@@ -235,6 +234,29 @@ Search and scan results in control           Control copies the search result in
                                              the estimator in the few cycles between a landing block and
                                              the copy loses the result from the datapath (interface
                                              specification, requests that meet).
+Dispersion scan resolution at small sizes    The scan window holds LANES/2 bin pairs, 4 at LANES = 8.
+                                             Neighbouring default fine candidates differ by 1/1024 turn
+                                             per bin, which is also the step of the sine table, so at
+                                             LANES = 8 they score almost alike. In ``cdc_8_scan`` the
+                                             results lie 1.0 to 6.7 fine steps from the dispersion of
+                                             the stimulus, and in ``cdc_16_scan`` within 0.7 fine steps.
+                                             Both stay below one sample of residual pulse spread, the
+                                             bound those tests apply. The accuracy at LANES = 128 has
+                                             not been measured.
+Clock tone taken before the filter           The clock tone sums, and so timing recovery, use the
+                                             forward bins before the filter, so they carry the channel's
+                                             dispersion whatever table is active. Across the band edge
+                                             of roll-off ρ the products turn by β·2K·ρK/2^32 turns, one
+                                             whole turn at β ≈ 1.6·10^5 at LANES = 128 and ρ = 0.2,
+                                             about 8% of the largest dispersion the overlap takes, and
+                                             the tone fades beyond that. Taking the sums from the
+                                             filtered bins would cure it at two more cycles of tone
+                                             latency. The scan needs the unfiltered products and keeps
+                                             them.
+Dispersion scan not synthesized              The scan engine has not been synthesized. Its sine and
+                                             cosine stage holds the whole 256-entry table lookup, as the
+                                             frequency search does, and its 70-bit score sums take a
+                                             stage each.
 Frequency word stage                         Cycle 2 of ``fd_freq`` chains two 32-bit saturating adds,
                                              slightly more than the two adder levels of the stage rule.
                                              It has not been synthesized.
