@@ -232,7 +232,9 @@ module fd_cdc
   logic scan_done;
   logic signed [SCAN_BETA_W-1:0] scan_beta;
 
-  fd_cdc_scan u_scan (
+  fd_cdc_scan #(
+      .INPUT_LAT(FORWARD_LAT + 2)
+  ) u_scan (
       .clk            (clk),
       .rst_n          (rst_n),
       .in_valid       (fe_cdc_valid),

@@ -7,7 +7,9 @@
 module fd_cdc_scan
   import fd_pkg::*;
   import fd_cdc_scan_pkg::*;
-(
+#(
+    parameter int INPUT_LAT = 0
+) (
     input  logic                                       clk,
     input  logic                                       rst_n,
     input  logic                                       in_valid,
@@ -36,6 +38,14 @@ module fd_cdc_scan
   localparam int ORED_W = SCAN_ACC_W;
   localparam logic [COARSE_INDEX_W-1:0] COARSE_LAST = COARSE_INDEX_W'(SCAN_COARSE_MAX - 1);
   localparam logic [FINE_INDEX_W-1:0] FINE_LAST = FINE_INDEX_W'(SCAN_FINE_COUNT - 1);
+  localparam int SCORE_LAT = 7;
+  localparam int RESULT_LAT = INPUT_LAT + 3 + SCAN_BEATS * (SCAN_COARSE_MAX + SCAN_FINE_COUNT)
+      + 2 * (ISSUE_STAGES + SCORE_LAT) + 2;
+
+  // Blocks come at most one per cycle, so the result must be ready within SCAN_WAIT cycles
+  if (RESULT_LAT > SCAN_WAIT) begin : g_wait_check
+    $error("scan engine is slower than SCAN_WAIT");
+  end
 
   typedef enum logic [2:0] {
     ENGINE_IDLE,

@@ -367,10 +367,12 @@ then    squares in partial products, their sums, ``S``
 then    ranking
 ======  ===============================================================
 
-The 64 coarse and 9 fine candidates at most take 292 cycles of issue, and
-with the normalization, the forward transform in front and two passes
-through the pipeline the engine finishes well inside ``SCAN_WAIT``. The
-checker asserts that it has finished when the reporting block arrives.
+The 64 coarse and 9 fine candidates at most take 292 cycles of issue. With
+the forward transform in front, the normalization and two passes through
+the pipeline, the result is ready at most 333, 338 and 349 cycles after the
+last accumulated block enters (LANES = 8, 16 and 128), inside
+``SCAN_WAIT``. The checker asserts that it is ready when the reporting block
+arrives.
 
 Example
 ~~~~~~~
