@@ -62,16 +62,21 @@ centering_8, centering_16    Timing recovery and the equalizer in a closed loop 
                              the step must be slower or its sign is wrong for this channel, is
                              not known yet.
 top_search                   Frequency search through the slice at 30 dB from channel offsets
-                             near 0, ±3.95 GHz and −1.3 GHz. The landing block, the interrupt,
-                             the readback and the word at both edges are right, but the result
-                             misses the injected offset by more than one fine step at every
-                             offset (by 1.2 to 2.2 fine steps). The cause is in the specified
-                             metric (weaknesses).
-top_search_8                 The same at LANES = 8. Near 0 and at −3.95 GHz the result is 1.2
-                             and 1.04 fine steps off. At +3.95 GHz the coarse winner is the
-                             trial at −3.62 GHz, a miss that the phase of the capture does not
-                             explain. The model picks the same trials, so the captures
-                             themselves favour them.
+                             near 0, ±3.95 GHz and −1.3 GHz. With four test angles in the fine
+                             trials every result missed the injected offset by 1.2 to 2.2 fine
+                             steps. It has not been run since the fine trials moved to 32 test
+                             angles.
+top_search_8                 The same at LANES = 8, with 32 fine test angles: every coarse
+                             winner is now the nearest trial, and the results are 0.79, 1.04,
+                             1.04 and 0.23 fine steps off at +0.04, +3.95, −3.95 and −1.3 GHz.
+                             The two edge offsets fail the one-step bound. Every boundary is
+                             bit-exact with the model, and the landing, interrupt, readback and
+                             edge checks pass. On synthetic captures at those offsets the metric
+                             stays within 0.8 fine step, and −3.95 GHz was 1.04 steps off with
+                             four angles as well, so the slice's capture seems to carry an
+                             offset about half a fine step smaller than the injected one. Not
+                             yet explained. The run takes 582 s, against the runner's limit of
+                             900 s.
 ===========================  ====================================================================
 
 The channel tests keep the timing loop's tap centering off (``TR_CONTROL``
@@ -226,7 +231,14 @@ Frequency search accuracy                    The coarse trials test four angles 
                                              of the captures miss by more than one fine step (worst
                                              1.44) and at 10 dB 26% (worst 3.8). The Cramér-Rao bound
                                              of a 128-symbol capture at 10 dB is already about 0.8 fine
-                                             steps RMS, so no metric can hold one fine step there.
+                                             steps RMS, so no metric can hold one fine step there. The
+                                             right trial can still sit up to 1/256 turn from its best
+                                             test angle, which costs about as much metric as the ramp of
+                                             a neighbour one fine step away, so the margin is small and
+                                             noise decides between the two. 64 fine angles would give a
+                                             clear margin for a third more search time. The search takes
+                                             4337 blocks at LANES = 128, about 555,000 of the 2^20
+                                             symbols that acquisition may take.
 Search and scan results in control           Control copies the search result into ``FOE_FREQ_BASE``,
                                              shows ``STATUS.SEARCH_BUSY`` and applies a scan result with
                                              a commit of its own. No test checks the copy, the busy bit
