@@ -10,21 +10,21 @@ module fd_cdc_scan
 #(
     parameter int INPUT_LAT = 0
 ) (
-    input  logic                                       clk,
-    input  logic                                       rst_n,
-    input  logic                                       in_valid,
-    input  logic                                       in_commit,
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic                                in_valid,
+    input  logic                                in_commit,
     // beta belongs to the coefficient generator
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cdc_cfg_t                                   ctrl_cdc_cfg,
+    input  cdc_cfg_t                            ctrl_cdc_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    output scan_flags_t                                in_flags,
-    input  logic                                       forward_valid,
-    input  scan_flags_t                                forward_flags,
-    input  logic                                       window_valid,
-    input  scan_product_set_t [SCAN_BINS-1:0]          window_products,
-    output logic                                       scan_done,
-    output logic signed       [SCAN_BETA_W-1:0]        scan_beta
+    output scan_flags_t                         in_flags,
+    input  logic                                forward_valid,
+    input  scan_flags_t                         forward_flags,
+    input  logic                                window_valid,
+    input  scan_product_set_t [  SCAN_BINS-1:0] window_products,
+    output logic                                scan_done,
+    output logic signed       [SCAN_BETA_W-1:0] scan_beta
 );
 
   localparam int ROWS = SCAN_BEATS;
@@ -315,7 +315,7 @@ module fd_cdc_scan
         end
         ENGINE_FINE_WAIT: begin
           if (pass_done) begin
-            state_q <= ENGINE_IDLE;
+            state_q  <= ENGINE_IDLE;
             result_q <= pass_beta;
           end
         end
@@ -344,7 +344,7 @@ module fd_cdc_scan
       next_coarse_q <= low_wide + SCAN_WIDE_W'({1'b0, range_q.coarse});
     end
     if ((state_q == ENGINE_COARSE) && (beat_q == 2'd3)) begin
-      candidate_q <= SCAN_BETA_W'(next_coarse_q);
+      candidate_q   <= SCAN_BETA_W'(next_coarse_q);
       next_coarse_q <= next_coarse_q + SCAN_WIDE_W'({1'b0, range_q.coarse});
     end
     if ((state_q == ENGINE_COARSE_WAIT) && pass_done) begin
@@ -353,7 +353,7 @@ module fd_cdc_scan
     end
     if ((state_q == ENGINE_FINE_SETUP) || ((state_q == ENGINE_FINE) && (beat_q == 2'd3))) begin
       candidate_q <= fine_clamped;
-      fine_raw_q <= fine_next;
+      fine_raw_q  <= fine_next;
     end
   end
 

@@ -7,13 +7,13 @@ module fd_cdc_scan_path
 #(
     parameter int PATH = 0
 ) (
-    input  logic                                 clk,
-    input  logic           [              4:0]   load,
-    input  scan_acc_set_t                        head,
-    input  logic           [SCAN_SHIFT_W-1:0]    shift,
-    input  logic signed    [ SCAN_BETA_W-1:0]    beta,
-    input  logic           [ SCAN_BETA_W-1:0]    beat_base,
-    output scan_term_set_t                       term
+    input  logic                              clk,
+    input  logic           [             4:0] load,
+    input  scan_acc_set_t                     head,
+    input  logic           [SCAN_SHIFT_W-1:0] shift,
+    input  logic signed    [ SCAN_BETA_W-1:0] beta,
+    input  logic           [ SCAN_BETA_W-1:0] beat_base,
+    output scan_term_set_t                    term
 );
 
   localparam int PRODUCTS = 4;

@@ -6,14 +6,14 @@ module fd_cdc_scan_score
   import fd_pkg::*;
   import fd_cdc_scan_pkg::*;
 (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  logic                                in_valid,
-    input  logic            [              1:0] in_beat,
-    input  scan_candidate_t                     in_candidate,
-    input  scan_sum_set_t                       in_sums,
-    output logic                                pass_done,
-    output logic signed     [SCAN_BETA_W-1:0]   pass_beta
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              in_valid,
+    input  logic            [            1:0] in_beat,
+    input  scan_candidate_t                   in_candidate,
+    input  scan_sum_set_t                     in_sums,
+    output logic                              pass_done,
+    output logic signed     [SCAN_BETA_W-1:0] pass_beta
 );
 
   localparam int STAGES = 6;

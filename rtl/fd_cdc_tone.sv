@@ -11,15 +11,15 @@ module fd_cdc_tone
     parameter int WINDOW_FIRST = SCAN_FIRST_BIN,
     parameter int WINDOW_BINS  = SCAN_BINS
 ) (
-    input  logic                                                 clk,
-    input  logic                                                 rst_n,
-    input  logic                                                 in_valid,
-    input  logic              [   SEQ_W-1:0]                     in_seq,
-    input  logic              [FFT_SIZE-1:0][     2*VALUE_W-1:0] x_bins,
-    input  logic              [FFT_SIZE-1:0][     2*VALUE_W-1:0] y_bins,
-    output tone_fb_t                                             tone,
-    output logic                                                 window_valid,
-    output scan_product_set_t [WINDOW_BINS-1:0]                  window_products
+    input  logic                                               clk,
+    input  logic                                               rst_n,
+    input  logic                                               in_valid,
+    input  logic              [      SEQ_W-1:0]                in_seq,
+    input  logic              [   FFT_SIZE-1:0][2*VALUE_W-1:0] x_bins,
+    input  logic              [   FFT_SIZE-1:0][2*VALUE_W-1:0] y_bins,
+    output tone_fb_t                                           tone,
+    output logic                                               window_valid,
+    output scan_product_set_t [WINDOW_BINS-1:0]                window_products
 );
 
   localparam int PAIRS = FFT_SIZE / 2;

@@ -135,34 +135,37 @@ module fd_cdc_checker
       cdc_ctrl_status.scan_done |=> !cdc_ctrl_status.scan_done);
 
   a_scan_beta_held :
-  assert property (@(posedge clk) disable iff (!checking_q)
-      !cdc_ctrl_status.scan_done |-> $stable(cdc_ctrl_status.scan_beta));
+  assert property (@(posedge clk) disable iff (!checking_q) !cdc_ctrl_status.scan_done |-> $stable(
+      cdc_ctrl_status.scan_beta
+  ));
 
   a_scan_known :
-  assert property (@(posedge clk) disable iff (!checking_q)
-      !$isunknown(cdc_ctrl_status.scan_done)
-      && (!cdc_ctrl_status.scan_done || !$isunknown(cdc_ctrl_status.scan_beta)));
+  assert property (@(posedge clk) disable iff (!checking_q) !$isunknown(
+      cdc_ctrl_status.scan_done
+  ) && (!cdc_ctrl_status.scan_done || !$isunknown(
+      cdc_ctrl_status.scan_beta
+  )));
 
 endmodule
 
 bind fd_cdc fd_cdc_checker u_cdc_checker (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .fe_cdc_valid    (fe_cdc_valid),
-    .fe_cdc_tag      (fe_cdc_tag),
-    .ctrl_cdc_prepare(ctrl_cdc_prepare),
-    .cdc_tr_valid    (cdc_tr_valid),
-    .cdc_tr_block    (cdc_tr_block),
-    .cdc_tr_tag      (cdc_tr_tag),
-    .cdc_tr_tone     (cdc_tr_tone),
-    .cdc_ctrl_status (cdc_ctrl_status),
-    .forward_valid   (forward_valid),
-    .forward_valid_y (forward_valid_y),
-    .inverse_valid   (inverse_valid),
-    .inverse_valid_y (inverse_valid_y),
-    .bank_active_q   (bank_active_q),
-    .write_bank      (write_bank),
-    .write_row       (write_row),
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .fe_cdc_valid     (fe_cdc_valid),
+    .fe_cdc_tag       (fe_cdc_tag),
+    .ctrl_cdc_prepare (ctrl_cdc_prepare),
+    .cdc_tr_valid     (cdc_tr_valid),
+    .cdc_tr_block     (cdc_tr_block),
+    .cdc_tr_tag       (cdc_tr_tag),
+    .cdc_tr_tone      (cdc_tr_tone),
+    .cdc_ctrl_status  (cdc_ctrl_status),
+    .forward_valid    (forward_valid),
+    .forward_valid_y  (forward_valid_y),
+    .inverse_valid    (inverse_valid),
+    .inverse_valid_y  (inverse_valid_y),
+    .bank_active_q    (bank_active_q),
+    .write_bank       (write_bank),
+    .write_row        (write_row),
     .scan_report      (u_scan.report_now),
     .scan_pending     (u_scan.pending_q),
     .scan_accumulate  (u_scan.accumulate_now),

@@ -136,13 +136,15 @@ module tb_cdc;
           check(cdc_ctrl_status.scan_beta == report.beta, $sformatf(
                 "scan_beta %0d, expected %0d", cdc_ctrl_status.scan_beta, report.beta));
           check(cycle - report.cycle == 1, $sformatf(
-                "scan_done %0d cycles after the reporting block, expected 1", cycle - report.cycle));
+                "scan_done %0d cycles after the reporting block, expected 1", cycle - report.cycle
+                ));
           scan_beta_held = report.beta;
           reports_seen++;
         end
       end else begin
         check(cdc_ctrl_status.scan_done === 1'b0 && cdc_ctrl_status.scan_beta == scan_beta_held,
-              $sformatf("scan_beta held at %0d, seen %0d", scan_beta_held, cdc_ctrl_status.scan_beta));
+              $sformatf("scan_beta held at %0d, seen %0d", scan_beta_held, cdc_ctrl_status.scan_beta
+              ));
       end
     end
   end
@@ -399,8 +401,8 @@ module tb_cdc;
     return block;
   endfunction
 
-  task automatic scan_settings(input int scan_blocks, input int low, input int high, input int coarse,
-                               input int fine);
+  task automatic scan_settings(input int scan_blocks, input int low, input int high,
+                               input int coarse, input int fine);
     ctrl_cdc_cfg.scan_blocks = 16'(scan_blocks);
     ctrl_cdc_cfg.scan_min = low;
     ctrl_cdc_cfg.scan_max = high;
@@ -449,8 +451,10 @@ module tb_cdc;
       end
     end
     repeat (3) idle_cycle();
-    check(reports_seen - reports_before == reports_expected, $sformatf(
-          "%s: %0d scan reports, expected %0d", name, reports_seen - reports_before, reports_expected));
+    check(
+        reports_seen - reports_before == reports_expected, $sformatf(
+        "%s: %0d scan reports, expected %0d", name, reports_seen - reports_before, reports_expected
+        ));
     if (tolerance >= 0) begin
       check(abs_int(scan_beta_held - beta0) <= tolerance, $sformatf(
             "%s: scan_beta %0d within %0d of %0d", name, scan_beta_held, tolerance, beta0));
