@@ -331,6 +331,33 @@ most one per cycle, and the engine below needs fewer than ``SCAN_WAIT``
 cycles after the last accumulated block enters, so the result is always
 ready when its block arrives, whatever the valid pattern.
 
+Accuracy
+~~~~~~~~
+
+A residual ``Δβ`` after compensation spreads a pulse over
+``2·|Δβ|·FFT_N² / 2^32`` samples across the full band (the signal itself
+occupies a little over half of it). The scan's accuracy target is four
+samples of that spread::
+
+   |R − β_channel| ≤ 2^33 / FFT_N²
+
+which is 32,768 at LANES = 128, 2,097,152 at 16 and 8,388,608 at 8, or 4,
+32 and 64 default fine steps. Four samples are well inside the 14-sample
+span of the equalizer's 15 half-symbol taps, which leaves room for the
+pulse and the DGD.
+
+The score peaks over a broad main lobe. At roll-off ρ the band-edge
+products cover about ``ρ·K`` bins, and the ramp turns once across them
+when ``|Δβ|`` reaches ``2^33 / (ρ·FFT_N²)``, which is ``1/ρ`` times the
+target (five times at ρ = 0.2). The default coarse step is 0.4 of that
+distance at LANES = 128 and a smaller fraction at 16 and 8, so some
+coarse candidate always lies well inside the main lobe. The fine step
+sets the grid. Its ramp step is 1/1024 turn per bin, the phase step of the
+sine table, so the grid and the table together place a clean tone's result
+within about one fine step of the dispersion. How far noise moves the peak
+inside the main lobe depends on the signal-to-noise ratio and ``N`` and is
+not derived here.
+
 Applying the result
 ~~~~~~~~~~~~~~~~~~~
 
