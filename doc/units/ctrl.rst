@@ -165,9 +165,9 @@ Control keeps a scan request flag, 0 after ``rst_n`` and shown as
 request value from ``cdc_ctrl_status.scan_beta`` at the end of cycle t. A
 later result that arrives before the flag is served replaces the value.
 
-The sequencer treats the flag like the reload flag. In IDLE a commit starts
-when a ``COMMIT.GO`` write completes, ``COMMIT_PENDING`` is set, the reload
-flag is set or the scan flag is set. Every commit that starts while the scan
+The commit sequencer treats the flag like the reload flag. In IDLE a commit
+starts when a ``COMMIT.GO`` write completes, ``COMMIT_PENDING`` is set, the
+reload flag is set or the scan flag is set. Every commit that starts while the scan
 flag is set (the automatic one included) serves it in its copy cycle t:
 
 * the shadow and the active ``CDC_BETA`` take the request value at the end
@@ -181,8 +181,8 @@ like the automatic commit apart from the fields above: the other active
 registers keep their values and the shadows are untouched. Its prepare pulse
 carries the new ``beta``, the compensator fills its idle bank from it, and
 the marked block is the first one filtered with the scan's result. Like
-every commit it ends with ``COMMIT_DONE``. The scan itself sets
-``IRQ_STATUS.CDC_SCAN_DONE`` as before.
+every commit it ends with ``COMMIT_DONE``. The end of the scan itself sets
+``IRQ_STATUS.CDC_SCAN_DONE``.
 
 While ``CONTROL.SOFT_RESET`` is set the scan flag is held at 0, as the
 reload flag is, so a result that has not been applied by then is dropped.
@@ -268,10 +268,12 @@ Restarts
 A step times out in the cycle in which its block count equals a non-zero
 timeout and its exit condition does not hold. The timeout sends the
 sequencer to DETECT, adds one to ``ACQ_RESTARTS.TIMEOUTS`` and sets
-``IRQ_STATUS.ACQ_TIMEOUT`` at the same edge. A change of ``LOS`` from 0 to 1 in any step after DETECT sends it to
-DETECT and adds one to ``ACQ_RESTARTS.LOS``. DETECT writes nothing, so the
-next entry into SCAN and TIMING resets the dispersion and the taps. A
-restart does not cancel a commit that is already pending or running.
+``IRQ_STATUS.ACQ_TIMEOUT`` at the same edge. A change of ``LOS`` from 0 to 1
+in any step after DETECT sends it to DETECT and adds one to
+``ACQ_RESTARTS.LOS``. DETECT writes nothing, and the next pass through SCAN
+and TIMING scans the dispersion again and puts the taps back to centre
+spikes. A restart does not cancel a commit that is already pending or
+running.
 
 Setting ``HOLD`` sends the sequencer to OFF at the end of the write, from
 any step, and clearing it sends it to DETECT. While ``CONTROL.SOFT_RESET``
