@@ -251,10 +251,10 @@ Dispersion scan resolution at small sizes    The scan window holds LANES/2 bin p
                                              per bin, which is also the step of the sine table, so at
                                              LANES = 8 they score almost alike. In ``cdc_8_scan`` the
                                              results lie 1.0 to 6.7 fine steps from the dispersion of
-                                             the stimulus, and in ``cdc_16_scan`` within 0.7 fine steps.
-                                             Both stay below one sample of residual pulse spread, the
-                                             bound those tests apply. The accuracy at LANES = 128 has
-                                             not been measured.
+                                             the stimulus, and in ``cdc_16_scan`` within 0.7 fine steps,
+                                             well inside the specified target of 64 and 32 fine steps.
+                                             How far noise moves the result is not derived, and the
+                                             accuracy at LANES = 128 has not been measured.
 Clock tone taken before the filter           The clock tone sums, and so timing recovery, use the
                                              forward bins before the filter, so they carry the channel's
                                              dispersion whatever table is active. Across the band edge

@@ -99,13 +99,14 @@ tb_cdc         Impulses and tones through the FFT path, random blocks, the four 
                sums, a dispersion change with a commit in traffic, the flat table
                giving the input delayed by LANES samples. With ``scan`` it runs
                dispersion scans on tone pairs turned by a known dispersion, once on
-               the own products and once on the cross products alone, a start while
-               a scan runs and one on the reporting block, a result clamped at the
-               top of the range, the limit of 64 coarse candidates, a single
-               candidate, noise alone and a reset during a scan. Every report is
+               the own products and once on the cross products alone, a start with
+               another range while a scan runs and one on the reporting block, a
+               result clamped at the top of the range, the limit of 64 coarse
+               candidates, a single candidate, noise alone and a reset during a
+               scan. Every report is
                compared with the model in value and cycle. Where the range holds
                the stimulus' dispersion at the default steps, the result must also
-               lie within one sample of residual pulse spread of it.
+               meet the scan's accuracy target.
 tb_timing      A tone for a known delay and the phase the loop settles to, the
                centroid path, a zero determinant, a forced overflow with the drop
                flag and the marker move, ±100 ppm over 2^20 symbols with evenly

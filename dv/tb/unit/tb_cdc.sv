@@ -15,8 +15,8 @@ module tb_cdc;
   localparam int SCAN_COARSE = (1 << 25) / FFT_N;
   localparam int SCAN_HIGH = 31 * SCAN_COARSE;
   localparam int SCAN_FINE = (1 << 22) / FFT_N;
-  // A residual dispersion this small spreads a pulse by one sample
-  localparam int SCAN_CLOSE = int'((64'd1 << 31) / (FFT_N * FFT_N));
+  // Accuracy target of the specification, four samples of full-band pulse spread
+  localparam int SCAN_TARGET = int'((64'd1 << 33) / (FFT_N * FFT_N));
 
   logic clk;
   logic rst_n;
@@ -426,7 +426,9 @@ module tb_cdc;
     int reports_before;
     int span;
     int reports_expected;
+    int first_low;
     reports_before = reports_seen;
+    first_low = ctrl_cdc_cfg.scan_min;
     for (int w = 0; w < SCAN_BINS; w++) tone_phase[w] = real'($urandom_range(6283)) / 1000.0;
     start_scan(beta0, crossed, noise);
     first_block = blocks_sent - 1;
@@ -436,6 +438,7 @@ module tb_cdc;
     while (blocks_sent - first_block <= span) begin
       if (blocks_sent - first_block == 2 || blocks_sent - first_block == restart_at + 2) begin
         ctrl_cdc_cfg.scan_start = 1'b0;
+        ctrl_cdc_cfg.scan_min   = first_low;
       end
       if (restart_at > 0 && blocks_sent - first_block == restart_at - 30) begin
         prepare(ctrl_cdc_cfg.beta);
@@ -443,7 +446,9 @@ module tb_cdc;
           random_idle();
           send_block(scan_block(beta0, crossed, noise), 1'b0);
         end
+        // The second start moves the minimum, which only a scan it starts may use
         ctrl_cdc_cfg.scan_start = 1'b1;
+        ctrl_cdc_cfg.scan_min   = first_low + 8 * int'(ctrl_cdc_cfg.scan_coarse);
         send_block(scan_block(beta0, crossed, noise), 1'b1);
       end else begin
         random_idle();
@@ -469,7 +474,7 @@ module tb_cdc;
     idle_percent = 25;
     ctrl_cdc_cfg.beta = 0;
     scan_settings(16, SCAN_LOW, SCAN_HIGH, SCAN_COARSE, SCAN_FINE);
-    close = SCAN_CLOSE;
+    close = SCAN_TARGET;
 
     // Own products, then the result applied through the banks as control would
     scan_case("own products", SCAN_HIGH / 8 * 3, 1'b0, 20, close);
