@@ -295,7 +295,9 @@ Frame synchronizer seeds                     The synchronizer keeps one referenc
                                              apply to the headers in the window blocks just before a
                                              marker.
 Size at LANES = 128                          About 300 flops per butterfly and 200,000 in the CDC tone
-                                             products, roughly 100,000 flops in the repacker and
+                                             products, about 48,000 flops and 256 multipliers of 16 by
+                                             13 bits in the dispersion scan, of which 24,576 hold the
+                                             accumulation, roughly 100,000 flops in the repacker and
                                              377,000 gates per equalizer lane. Two full gradient
                                              engines in the equalizer could share one.
 Repeated logic                               Prefix compaction is written three times, rotation with
