@@ -6,8 +6,8 @@ block is joined with the previous valid block into an ``FFT_N``-point frame,
 which goes through a forward FFT, a bin-by-bin multiply with the dispersion
 table H(k) and an inverse FFT, and the second half of the result is the output
 block. Both transforms are fully unrolled, so one block per cycle is accepted
-with a fixed latency. The forward bins also give the four clock tone sums that
-timing recovery uses.
+with a fixed latency. The filtered bins also give the four clock tone sums
+that timing recovery uses.
 
 For acquisition the unit also runs a dispersion scan. It accumulates the
 band-edge tone products of a few blocks once, then scores candidate
@@ -199,21 +199,31 @@ previous table.
 Clock tone
 ----------
 
-From the forward bins of the same block (before the filter), with
-``K = FFT_N/2``::
+The tone is taken from the filtered bins ``V`` of the same block, the values
+that the inverse transform receives, so the compensated spectrum carries it.
+With ``K = FFT_N/2``::
 
-   xx = Σ X(k) · conj(X(k + K))
-   xy = Σ X(k) · conj(Y(k + K))
-   yx = Σ Y(k) · conj(X(k + K))
-   yy = Σ Y(k) · conj(Y(k + K))
+   xx = Σ Vx(k) · conj(Vx(k + K))
+   xy = Σ Vx(k) · conj(Vy(k + K))
+   yx = Σ Vy(k) · conj(Vx(k + K))
+   yy = Σ Vy(k) · conj(Vy(k + K))
 
-over ``k = 0 … K − 1``, where ``X`` and ``Y`` are the forward bins of the X
-and Y polarizations. The sums are exact and the reduction shift is 0. By
-Parseval the forward bins of one block hold about 2^29 of energy at most, so
-each component of a sum stays near or below 2^29 in magnitude and always
-fits the 32-bit ``tone_t`` fields. ``cdc_tr_tone`` carries the four sums
-with the block's ``seq``, and its ``valid`` is set for one cycle per valid
-input block.
+over ``k = 0 … K − 1``, where ``Vx`` and ``Vy`` are the filtered bins of the
+X and Y polarizations. The sums are exact and the reduction shift is 0.
+
+We need the filtered bins here because the band-edge products of the forward
+bins turn by the channel's dispersion phase, which grows linearly with
+``k``. Their sum fades as the dispersion grows (beyond about ``β`` =
+1.6·10^5 at LANES = 128), whatever table is active. After the filter only
+the residual dispersion is left.
+
+By Parseval the forward bins of one block hold about 2^29 of energy at most.
+The coefficients have magnitude 1 at most and the filter rounds to the
+nearest integer, so a filtered bin is at most one LSB larger than its
+forward bin. Each component of a sum therefore stays near or below 2^29 in
+magnitude and always fits the 32-bit ``tone_t`` fields. ``cdc_tr_tone``
+carries the four sums with the block's ``seq``, and its ``valid`` is set for
+one cycle per valid input block.
 
 Dispersion scan
 ---------------
@@ -254,7 +264,8 @@ a roll-off of up to 0.25. For each polarization pair ``ab`` (``xx``, ``xy``,
 
    A_ab[i] = Σ  A(m) · conj(B(m + K))   over scan blocks n = 0 … N−1
 
-where the product is exactly the per-bin term of the clock tone sum above.
+where the product is the per-bin term of the clock tone sum above, but
+taken from the forward bins ``X`` and ``Y`` instead of the filtered ones.
 Every product fits 32 bits and ``N`` is below 2^16, so the sum is exact in
 48 bits.
 
@@ -442,14 +453,15 @@ stage takes 3 cycles (sum and difference, twiddle products, final add),
 except the last two stages, which take 1 cycle each because their twiddles
 are only 1 and ∓j. A transform therefore takes ``3·S − 4`` cycles, the
 filter 2 and the output rounding 1. The tone takes 2 cycles after the
-forward bins for the products and the complex sums, then one cycle per two
-levels of its ``S − 1``-level adder tree.
+filtered bins for the products and the complex sums, then one cycle per two
+levels of its ``S − 1``-level adder tree. The scan takes its window products
+2 cycles after the forward bins.
 
 ============================  ====================  ====  ====  ====
 Output                        Formula               8     16    128
 ============================  ====================  ====  ====  ====
 ``cdc_tr_valid``              6·S − 5               25    31    49
-``cdc_tr_tone.valid``         3·S − 2 + ⌈(S−1)/2⌉   15    19    29
+``cdc_tr_tone.valid``         3·S + ⌈(S−1)/2⌉       17    21    31
 ============================  ====================  ====  ====  ====
 
 Reset
