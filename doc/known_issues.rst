@@ -77,6 +77,17 @@ top_search_8                 The same at LANES = 8, with 32 fine test angles: ev
                              offset about half a fine step smaller than the injected one. Not
                              yet explained. The run takes 582 s, against the runner's limit of
                              900 s.
+top_scan, top_scan_8         Dispersion scan through the slice on the seeded channel at 30 dB:
+                             both ends of the default range, near 0, a 45° rotation, half a
+                             symbol of DGD, a narrow range and ``CDC_SCAN_BLOCKS`` = 0, each
+                             result applied by control's own commit. In the one run so far, at
+                             LANES = 8, every boundary, ``scan_done`` and ``CDC_SCAN_BETA``
+                             matched the model. The results were 61, 42, 25, 1.5, 6.5 and 1.0
+                             fine steps off, inside the compensator's accuracy target of 64,
+                             but that run still held them to one fine step. Its start while a
+                             scan runs also came after the first scan had reported, so that
+                             case saw two scans. The test now uses the target and a 4,096-block
+                             scan for that case and has not been run since at either size.
 ===========================  ====================================================================
 
 The channel tests keep the timing loop's tap centering off (``TR_CONTROL``

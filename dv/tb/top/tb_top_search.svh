@@ -16,6 +16,7 @@
   localparam logic [11:0] REG_SEARCH_FOE_COMMAND = 12'h210;
   localparam logic [11:0] REG_SEARCH_FOE_FREQ = 12'h31C;
   localparam int IRQ_FOE_SEARCH_DONE = 9;
+  localparam int ST_SEARCH_BUSY = 6;
   localparam int SEARCH_BLOCKS = 128 / LANES + (179 * 4 + 11 * 32) * 512 / LANES + 64;
   localparam longint SEARCH_FINE_STEP = 64'h6E978;
 
@@ -51,6 +52,32 @@
       end
     end else if (rst_n === 1'b1 && dut.foe_ctrl_status.search_done !== 1'b0) begin
       check(1'b0, "search_done only with a valid output block");
+    end
+  end
+
+  // Running flag against the estimator's input blocks: high from the cycle after block 0 enters up
+  // to and including the cycle in which the landing block enters
+  bit busy_armed;
+  bit busy_expected;
+  int busy_count;
+  longint busy_errors;
+  longint busy_cycles;
+
+  always @(negedge clk) begin
+    if (rst_n === 1'b1 && model_on) begin
+      if (dut.foe_ctrl_search_busy !== busy_expected) busy_errors++;
+      if (busy_expected) busy_cycles++;
+      if (dut.eq_foe_valid === 1'b1) begin
+        if (busy_expected) begin
+          busy_count++;
+          if (busy_count == SEARCH_BLOCKS) busy_expected = 1'b0;
+        end
+        if (busy_armed && !busy_expected && dut.eq_foe_tag.commit === 1'b1) begin
+          busy_armed = 1'b0;
+          busy_expected = 1'b1;
+          busy_count = 0;
+        end
+      end
     end
   end
 
@@ -132,6 +159,8 @@
     int pulses;
     int landings;
     bit raised;
+    bit busy;
+    logic [31:0] base;
     logic [31:0] data;
 
     injected = longint'(offset * 4294967296.0);
@@ -141,10 +170,14 @@
     pulses = search_done_pulses;
     search_done_count = -1;
     landings = fd_top_dpi_search_landings();
+    apb_read(REG_SEARCH_FOE_FREQ_BASE, base);
 
     apb_write(REG_SEARCH_FOE_COMMAND, 32'h1);
     search_armed = 1'b1;
+    busy_armed = 1'b1;
     search_commit();
+    apb_read(REG_STATUS, data);
+    check(data[ST_SEARCH_BUSY], "STATUS.SEARCH_BUSY while the search runs");
 
     // A second start while the first runs is ignored
     if (restart) begin
@@ -155,9 +188,29 @@
       search_commit();
     end
 
+    // FOE_FREQ_BASE keeps its value while the search runs and holds the result once busy clears
+    busy = 1'b1;
+    for (int i = 0; i < 4 * SEARCH_BLOCKS / 8 && busy; i++) begin
+      apb_idle(8);
+      apb_read(REG_STATUS, data);
+      busy = data[ST_SEARCH_BUSY];
+      if (busy) begin
+        apb_read(REG_SEARCH_FOE_FREQ_BASE, data);
+        if (data != base) begin
+          check(1'b0, $sformatf("FOE_FREQ_BASE 0x%08x changed during the search", data));
+          base = data;
+        end
+      end
+    end
+    check(!busy, "STATUS.SEARCH_BUSY clears");
+    apb_read(REG_SEARCH_FOE_FREQ_BASE, base);
+    check(base == 32'(fd_top_dpi_search_result()), $sformatf(
+          "FOE_FREQ_BASE 0x%08x holds the result once SEARCH_BUSY clears", base));
+    check(fd_top_dpi_active(32'h200) == fd_top_dpi_search_result(),
+          "model active FOE_FREQ_BASE holds the result");
     raised = 1'b0;
-    for (int i = 0; i < 4 * SEARCH_BLOCKS / 64 && !raised; i++) begin
-      apb_idle(64);
+    for (int i = 0; i < 64 && !raised; i++) begin
+      apb_idle(1);
       raised = irq === 1'b1;
     end
     apb_idle(16);
@@ -206,6 +259,16 @@
     foreach (offsets[i]) search_one(offsets[i], i == 0);
     check(fd_top_dpi_search_starts() == $size(offsets), $sformatf(
           "model started %0d searches", fd_top_dpi_search_starts()));
+    check(busy_errors == 0 && busy_cycles > 0, $sformatf(
+          "foe_ctrl_search_busy follows the search blocks, %0d of %0d cycles differ", busy_errors,
+          busy_cycles));
+
+    // A commit after the search keeps the result, because control copied it into FOE_FREQ_BASE
+    search_commit();
+    apb_idle(64);
+    apb_read(REG_SEARCH_FOE_FREQ, data);
+    check(data == 32'(fd_top_dpi_search_result()), $sformatf(
+          "a commit after the search keeps the result, FOE_FREQ 0x%08x", data));
 
     // Without a start nothing changes, and a commit restores the written base
     apb_write(REG_SEARCH_FOE_FREQ_BASE, 32'h0000_1000);
