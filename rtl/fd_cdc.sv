@@ -2,8 +2,8 @@
 // the previous and the current block form an FFT_N-point frame, which goes
 // through the forward FFT, a bin-by-bin multiply with one of two coefficient
 // banks and the inverse FFT, and the second half of the result is the output
-// block. The forward bins also feed the clock tone sums for timing recovery
-// and, at the band edge, the dispersion scan.
+// block. The filtered bins feed the clock tone sums for timing recovery, and
+// the forward bins at the band edge feed the dispersion scan.
 module fd_cdc
   import fd_pkg::*;
   import fd_cdc_scan_pkg::*;
@@ -209,24 +209,41 @@ module fd_cdc
       .out_data (forward_y)
   );
 
-  // Clock tone
+  // Filter valids
+  logic [FILTER_LAT-1:0] filter_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      filter_valid_q <= '0;
+    end else begin
+      filter_valid_q <= {filter_valid_q[FILTER_LAT-2:0], forward_valid};
+    end
+  end
+
+  // Band-edge window for the scan
+  // The scan keeps the products before the filter, which are those of a flat
+  // table whatever bank is active.
   logic window_valid;
   scan_product_set_t [SCAN_BINS-1:0] window_products;
 
-  fd_cdc_tone #(
-      .FFT_SIZE(FFT_N),
-      .VALUE_W (FFT_W)
-  ) u_tone (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .in_valid       (forward_valid),
-      .in_seq         (forward_tag.seq),
-      .x_bins         (forward_x),
-      .y_bins         (forward_y),
-      .tone           (cdc_tr_tone),
-      .window_valid   (window_valid),
-      .window_products(window_products)
-  );
+  assign window_valid = filter_valid_q[1];
+
+  for (genvar bin = 0; bin < SCAN_BINS; bin++) begin : g_window
+    fd_cdc_tone_bin #(
+        .VALUE_W(FFT_W)
+    ) u_window_bin (
+        .clk   (clk),
+        .load  ({filter_valid_q[0], forward_valid}),
+        .x_low (forward_x[SCAN_FIRST_BIN+bin]),
+        .x_high(forward_x[SCAN_FIRST_BIN+bin+FFT_N/2]),
+        .y_low (forward_y[SCAN_FIRST_BIN+bin]),
+        .y_high(forward_y[SCAN_FIRST_BIN+bin+FFT_N/2]),
+        .xx    (window_products[bin].xx),
+        .xy    (window_products[bin].xy),
+        .yx    (window_products[bin].yx),
+        .yy    (window_products[bin].yy)
+    );
+  end
 
   // Dispersion scan
   logic scan_done;
@@ -270,17 +287,8 @@ module fd_cdc
   );
 
   // Filter
-  logic [FILTER_LAT-1:0] filter_valid_q;
   frame_t filtered_x;
   frame_t filtered_y;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      filter_valid_q <= '0;
-    end else begin
-      filter_valid_q <= {filter_valid_q[FILTER_LAT-2:0], forward_valid};
-    end
-  end
 
   for (genvar bin = 0; bin < FFT_N; bin++) begin : g_bin
     fd_cdc_bin #(
@@ -303,6 +311,31 @@ module fd_cdc
         .y_out       (filtered_y[bin])
     );
   end
+
+  // Clock tone
+  logic [FILTER_LAT-1:0][SEQ_W-1:0] filter_seq_q;
+
+  always_ff @(posedge clk) begin
+    if (forward_valid) begin
+      filter_seq_q[0] <= forward_tag.seq;
+    end
+    if (filter_valid_q[0]) begin
+      filter_seq_q[1] <= filter_seq_q[0];
+    end
+  end
+
+  fd_cdc_tone #(
+      .FFT_SIZE(FFT_N),
+      .VALUE_W (FFT_W)
+  ) u_tone (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_valid(filter_valid_q[FILTER_LAT-1]),
+      .in_seq  (filter_seq_q[FILTER_LAT-1]),
+      .x_bins  (filtered_x),
+      .y_bins  (filtered_y),
+      .tone    (cdc_tr_tone)
+  );
 
   // Inverse transforms
   // The first half of each inverse result is the discarded overlap.

@@ -1,25 +1,20 @@
-// Clock tone sums over the forward bins of both polarizations. Each bin pair
+// Clock tone sums over the filtered bins of both polarizations. Each bin pair
 // gives its four products, and a pipelined adder tree with two levels per
-// rank sums them into one tone_fb_t per valid block. The products of the
-// band-edge window also leave for the dispersion scan.
+// rank sums them into one tone_fb_t per valid block.
 module fd_cdc_tone
   import fd_pkg::*;
   import fd_cdc_scan_pkg::*;
 #(
-    parameter int FFT_SIZE     = FFT_N,
-    parameter int VALUE_W      = 16,
-    parameter int WINDOW_FIRST = SCAN_FIRST_BIN,
-    parameter int WINDOW_BINS  = SCAN_BINS
+    parameter int FFT_SIZE = FFT_N,
+    parameter int VALUE_W  = 16
 ) (
-    input  logic                                               clk,
-    input  logic                                               rst_n,
-    input  logic                                               in_valid,
-    input  logic              [      SEQ_W-1:0]                in_seq,
-    input  logic              [   FFT_SIZE-1:0][2*VALUE_W-1:0] x_bins,
-    input  logic              [   FFT_SIZE-1:0][2*VALUE_W-1:0] y_bins,
-    output tone_fb_t                                           tone,
-    output logic                                               window_valid,
-    output scan_product_set_t [WINDOW_BINS-1:0]                window_products
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic                                   in_valid,
+    input  logic     [   SEQ_W-1:0]                in_seq,
+    input  logic     [FFT_SIZE-1:0][2*VALUE_W-1:0] x_bins,
+    input  logic     [FFT_SIZE-1:0][2*VALUE_W-1:0] y_bins,
+    output tone_fb_t                               tone
 );
 
   localparam int PAIRS = FFT_SIZE / 2;
@@ -82,13 +77,6 @@ module fd_cdc_tone
         .yx    (leaf[pair].yx),
         .yy    (leaf[pair].yy)
     );
-  end
-
-  // Band-edge window for the scan
-  assign window_valid = valid_q[1];
-
-  for (genvar bin = 0; bin < WINDOW_BINS; bin++) begin : g_window
-    assign window_products[bin] = leaf[WINDOW_FIRST+bin];
   end
 
   // Adder tree, registered after every second level and after the last

@@ -32,7 +32,7 @@ module fd_cdc_checker
   localparam int STAGES = $clog2(FFT_N);
   localparam int FORWARD_LAT = 3 * STAGES - 4;
   localparam int UNIT_LAT = 2 * FORWARD_LAT + 3;
-  localparam int TONE_LAT = FORWARD_LAT + 2 + STAGES / 2;
+  localparam int TONE_LAT = FORWARD_LAT + 4 + STAGES / 2;
   localparam int COUNT_W = 8;
   localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
 
