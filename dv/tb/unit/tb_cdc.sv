@@ -5,7 +5,7 @@ module tb_cdc;
 
   localparam int STAGES = $clog2(FFT_N);
   localparam int LATENCY_BLOCK = 6 * STAGES - 5;
-  localparam int LATENCY_TONE = 3 * STAGES - 2 + STAGES / 2;
+  localparam int LATENCY_TONE = 3 * STAGES + STAGES / 2;
   localparam int FILL_CYCLES = FFT_N / 4 + 2;
   localparam longint WATCHDOG_CYCLES = 400000;
   localparam int SCAN_WAIT = 384;
@@ -468,6 +468,52 @@ module tb_cdc;
              real'(abs_int(scan_beta_held - beta0)) / real'(ctrl_cdc_cfg.scan_fine));
   endtask
 
+  function automatic real tone_determinant(input tone_fb_t tone);
+    real re;
+    real im;
+    re = real'(tone.xx.re) * real'(tone.yy.re) - real'(tone.xx.im) * real'(tone.yy.im)
+        - real'(tone.xy.re) * real'(tone.yx.re) + real'(tone.xy.im) * real'(tone.yx.im);
+    im = real'(tone.xx.re) * real'(tone.yy.im) + real'(tone.xx.im) * real'(tone.yy.re)
+        - real'(tone.xy.re) * real'(tone.yx.im) - real'(tone.xy.im) * real'(tone.yx.re);
+    return $sqrt(re * re + im * im);
+  endfunction
+
+  // Determinant magnitude of the model's tone after a marked block and a few more of the stimulus
+  task automatic dispersed_tone_run(input int beta, input int beta0, output real magnitude);
+    prepare(beta);
+    send_block(scan_block(beta0, 1'b0, 0), 1'b1);
+    repeat (4) begin
+      random_idle();
+      send_block(scan_block(beta0, 1'b0, 0), 1'b0);
+    end
+    magnitude = tone_determinant(expected_tones[$].tone);
+  endtask
+
+  // The window products of beta0 turn by one whole turn across the window, so the tone of the
+  // dispersed stimulus vanishes on the flat table. The table for beta0 must bring back the
+  // strength of the undispersed tone.
+  task automatic dispersed_tone();
+    int  beta0;
+    real reference;
+    real flat;
+    real matched;
+    beta0 = int'((64'd1 << 32) / (FFT_N * SCAN_BINS));
+    for (int w = 0; w < SCAN_BINS; w++) tone_phase[w] = real'($urandom_range(6283)) / 1000.0;
+    dispersed_tone_run(0, 0, reference);
+    dispersed_tone_run(0, beta0, flat);
+    dispersed_tone_run(beta0, beta0, matched);
+    check(reference > 0.0 && flat < 0.05 * reference, $sformatf(
+          "dispersed tone on the flat table: determinant %0.4g of %0.4g", flat, reference));
+    check(matched > 0.9 * reference, $sformatf(
+          "dispersed tone with the table for beta %0d: determinant %0.4g of %0.4g",
+          beta0,
+          matched,
+          reference
+          ));
+    $display("dispersed tone, beta %0d: flat %0.4g, matched %0.4g, undispersed %0.4g", beta0, flat,
+             matched, reference);
+  endtask
+
   // The dispersion scan, each case bit-exact with the model at every block
   task automatic scan_tests();
     int close;
@@ -602,6 +648,12 @@ module tb_cdc;
       end
       directed_flat($sformatf("tone bin %0d", bin), blocks);
     end
+    drain();
+
+    // Clock tone of a dispersed channel
+    dispersed_tone();
+    prepare(32'sd0);
+    random_traffic_block(1'b1);
     drain();
 
     // Random traffic on the flat table
