@@ -64,8 +64,10 @@ centering_8, centering_16    Timing recovery and the equalizer in a closed loop 
 top_search                   Frequency search through the slice at 30 dB from channel offsets
                              near 0, ±3.95 GHz and −1.3 GHz. With four test angles in the fine
                              trials every result missed the injected offset by 1.2 to 2.2 fine
-                             steps. It has not been run since the fine trials moved to 32 test
-                             angles.
+                             steps. Since the fine trials moved to 32 test angles, one run at
+                             LANES = 16 stopped at the runner's 900 s limit before its first
+                             search had printed a result, on a machine shared with other
+                             builds. Each search now takes 34,248 blocks at this size.
 top_search_8                 The same at LANES = 8, with 32 fine test angles: every coarse
                              winner is now the nearest trial, and the results are 0.79, 1.04,
                              1.04 and 0.23 fine steps off at +0.04, +3.95, −3.95 and −1.3 GHz.
