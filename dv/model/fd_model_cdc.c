@@ -115,7 +115,7 @@ static fd_tone_t tone_sum(const fd_cplx64_t *a, const fd_cplx64_t *b) {
 }
 
 static void filter_polarization(const fd_cdc_coef_t *table, const fd_cplx64_t *bins,
-                                fd_cplx_t *out) {
+                                fd_cplx64_t *filtered, fd_cplx_t *out) {
   fd_cplx64_t values[FD_FFT_N_MAX];
   int k;
   int i;
@@ -125,6 +125,7 @@ static void filter_polarization(const fd_cdc_coef_t *table, const fd_cplx64_t *b
     values[k].re = fd_sat(fd_round(bins[k].re * hc - bins[k].im * hs, FD_TRIG_FRAC), FD_CDC_FFT_W);
     values[k].im = fd_sat(fd_round(bins[k].re * hs + bins[k].im * hc, FD_TRIG_FRAC), FD_CDC_FFT_W);
   }
+  memcpy(filtered, values, sizeof(fd_cplx64_t) * (size_t)fd_fft_n);
   fd_cdc_fft(values, 1);
   for (i = 0; i < fd_spb; i++) {
     out[i].re = (int32_t)fd_sat(fd_round(values[fd_spb + i].re, 3), FD_DATA_W);
@@ -146,6 +147,7 @@ void fd_cdc_block(fd_cdc_state_t *state, const fd_sample_block_t *in, const fd_t
                   fd_sample_block_t *out, fd_tag_t *out_tag, fd_tone_fb_t *tone,
                   fd_cdc_bins_t *bins) {
   static fd_cdc_bins_t local;
+  static fd_cdc_bins_t filtered;
   fd_cdc_bins_t *forward = bins ? bins : &local;
   const fd_cdc_coef_t *table;
 
@@ -157,15 +159,16 @@ void fd_cdc_block(fd_cdc_state_t *state, const fd_sample_block_t *in, const fd_t
   fd_cdc_fft(forward->x, 0);
   fd_cdc_fft(forward->y, 0);
 
+  filter_polarization(table, forward->x, filtered.x, out->x);
+  filter_polarization(table, forward->y, filtered.y, out->y);
+
+  /* Clock tone of the filtered bins */
   tone->valid = 1;
   tone->seq = in_tag->seq;
-  tone->xx = tone_sum(forward->x, forward->x);
-  tone->xy = tone_sum(forward->x, forward->y);
-  tone->yx = tone_sum(forward->y, forward->x);
-  tone->yy = tone_sum(forward->y, forward->y);
-
-  filter_polarization(table, forward->x, out->x);
-  filter_polarization(table, forward->y, out->y);
+  tone->xx = tone_sum(filtered.x, filtered.x);
+  tone->xy = tone_sum(filtered.x, filtered.y);
+  tone->yx = tone_sum(filtered.y, filtered.x);
+  tone->yy = tone_sum(filtered.y, filtered.y);
   *out_tag = *in_tag;
 
   memcpy(state->previous_x, in->x, sizeof(fd_cplx_t) * (size_t)fd_spb);
