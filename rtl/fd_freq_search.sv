@@ -27,7 +27,7 @@ module fd_freq_search
   localparam int CAPTURE_BLOCKS = FOE_CAPTURE_LEN / LANES;
   localparam int COUNT_W = $clog2(FOE_SEARCH_BLOCKS + 1);
   localparam int TRIAL_W = $clog2(FOE_COARSE_TRIALS);
-  localparam int ANGLE_W = $clog2(FOE_FINE_ANGLES);
+  localparam int ANGLE_W = FOE_ANGLE_W;
   localparam int COARSE_ANGLE_SHIFT = PHASE_W - 2 - $clog2(FOE_COARSE_ANGLES);
   localparam int FINE_ANGLE_SHIFT = PHASE_W - 2 - ANGLE_W;
   localparam int TREE_W = FOE_DIST_W + PATH_SHIFT;

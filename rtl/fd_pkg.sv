@@ -201,6 +201,7 @@ package fd_pkg;
   localparam int FOE_PATHS = LANES / 4;
   localparam int FOE_COARSE_ANGLES = 4;
   localparam int FOE_FINE_ANGLES = 32;
+  localparam int FOE_ANGLE_W = $clog2(FOE_FINE_ANGLES);
   localparam int FOE_COARSE_TRIALS = 179;
   localparam int FOE_FINE_TRIALS = 11;
   localparam int FOE_PASS_BEATS = FOE_CAPTURE_LEN / FOE_PATHS;

@@ -2,23 +2,26 @@
 module fd_freq_checker
   import fd_pkg::*;
 (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      eq_foe_valid,
-    input logic          [SEQ_W-1:0] eq_foe_seq,
-    input logic                      feedback_valid,
-    input logic          [SEQ_W-1:0] feedback_seq,
-    input logic                      foe_fs_valid,
-    input symbol_block_t             foe_fs_block,
-    input block_tag_t                foe_fs_tag,
-    input nco_tag_t                  foe_fs_nco,
-    input foe_status_t               foe_ctrl_status,
-    input logic                      search_start,
-    input logic                      search_land,
-    input logic                      capture_shift,
-    input logic                      rotate,
-    input logic                      issue_valid,
-    input logic                      result_write
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            eq_foe_valid,
+    input logic          [      SEQ_W-1:0] eq_foe_seq,
+    input logic                            feedback_valid,
+    input logic          [      SEQ_W-1:0] feedback_seq,
+    input logic                            foe_fs_valid,
+    input symbol_block_t                   foe_fs_block,
+    input block_tag_t                      foe_fs_tag,
+    input nco_tag_t                        foe_fs_nco,
+    input foe_status_t                     foe_ctrl_status,
+    input logic                            search_start,
+    input logic                            search_land,
+    input logic                            capture_shift,
+    input logic                            rotate,
+    input logic                            issue_valid,
+    input logic                            result_write,
+    input logic                            search_busy,
+    input logic          [FOE_ANGLE_W-1:0] angle,
+    input logic          [FOE_ANGLE_W-1:0] angle_last
 );
 
   localparam int LATENCY = 9;
@@ -138,6 +141,19 @@ module fd_freq_checker
   a_result_at_land :
   assert property (@(posedge clk) disable iff (!rst_n) !search_land || (results_q == 2'd1));
 
+  // Control's busy bit follows the engine's own running flag
+  a_busy_is_running :
+  assert property (@(posedge clk) disable iff (!rst_n) search_busy == running_q);
+
+  // Four test angles in a coarse trial and 32 in a fine one, never more
+  a_angle_last_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !issue_valid || (angle_last == FOE_ANGLE_W'(FOE_COARSE_ANGLES - 1))
+      || (angle_last == FOE_ANGLE_W'(FOE_FINE_ANGLES - 1)));
+
+  a_angle_in_trial :
+  assert property (@(posedge clk) disable iff (!rst_n) !issue_valid || (angle <= angle_last));
+
 endmodule
 
 bind fd_freq fd_freq_checker u_fd_freq_checker (
@@ -157,5 +173,8 @@ bind fd_freq fd_freq_checker u_fd_freq_checker (
     .capture_shift  (u_search.capture_shift),
     .rotate         (u_search.valid_e2),
     .issue_valid    (u_search.issue_valid),
-    .result_write   (u_search.result_load)
+    .result_write   (u_search.result_load),
+    .search_busy    (foe_ctrl_search_busy),
+    .angle          (u_search.angle_q),
+    .angle_last     (u_search.angle_last_q)
 );
