@@ -160,6 +160,13 @@ The dispersion compensator's bank swap, one-shot commands and any other
 action taken at the marker therefore always land on a block that the
 reference model can name, whatever the idle pattern.
 
+Control also starts commits of its own. A dispersion scan result is
+written into ``CDC_BETA`` and applied by the next commit, which control
+starts at once when it is idle, and a same-header report is served the same
+way with the equalizer's Y-row reload. Such a commit keeps the other active
+registers and the shadows, and it ends with ``COMMIT_DONE`` like any other.
+The control section of the datapath specification gives the cycles.
+
 If the repacker drops the marked block, the marker moves to the next output
 block. A soft reset ends a commit in progress: the active registers keep the
 values it copied, the marker state and busy clear, and the units load both
@@ -215,9 +222,10 @@ at once.
 Register map
 ~~~~~~~~~~~~
 
-The reset value of ``LANES`` is the build's LANES (0x80, 0x10 or 0x08). The
-offsets 0x080 to 0x0FF are kept free for the acquisition sequencer and those
-from 0x400 up for the performance monitor.
+The reset value of ``LANES`` is the build's LANES (0x80, 0x10 or 0x08), and
+the scan range and sequencer limit registers reset to values that depend on
+the build, given with their fields. The offsets from 0x400 up are kept free
+for the performance monitor.
 
 ======  ======================  ======  ===========  ========
 Offset  Name                    Access  Reset        Shadowed
@@ -231,6 +239,17 @@ Offset  Name                    Access  Reset        Shadowed
 0x048   IRQ_ENABLE              RW      0x00000000   no
 0x04C   LOS_THRESHOLD           RW      0x00000040   no
 0x050   LOS_COUNT               RW      0x00000040   no
+0x080   ACQ_CONTROL             RW      0x00000001   no
+0x084   ACQ_STATUS              RO      0x00000000   no
+0x088   ACQ_RESTARTS            RO      0x00000000   no
+0x0A0   ACQ_LIMIT_DETECT        RW      0x00000000   no
+0x0A4   ACQ_LIMIT_SCAN          RW      0x00001000   no
+0x0A8   ACQ_LIMIT_TIMING        RW      by size      no
+0x0AC   ACQ_LIMIT_CMA           RW      by size      no
+0x0B0   ACQ_LIMIT_SEARCH        RW      by size      no
+0x0B4   ACQ_LIMIT_FRAME         RW      by size      no
+0x0B8   ACQ_LIMIT_PILOT         RW      by size      no
+0x0BC   ACQ_LIMIT_RDE           RW      by size      no
 0x100   FE_CONTROL              RW      0x00088807   yes
 0x104   FE_SKEW_INT             RW      0x00000000   yes
 0x108   FE_SKEW_FRAC            RW      0x00000000   yes
@@ -238,6 +257,10 @@ Offset  Name                    Access  Reset        Shadowed
 0x140   CDC_BETA                RW      0x00000000   yes
 0x144   CDC_SCAN_BLOCKS         RW      0x00000010   yes
 0x148   CDC_COMMAND             RW      0x00000000   yes
+0x14C   CDC_SCAN_MIN            RW      by size      yes
+0x150   CDC_SCAN_MAX            RW      by size      yes
+0x154   CDC_SCAN_COARSE         RW      by size      yes
+0x158   CDC_SCAN_FINE           RW      by size      yes
 0x180   TR_CONTROL              RW      0x00000001   yes
 0x184   TR_GAIN                 RW      0x0E060A04   yes
 0x1C0   EQ_CONTROL              RW      0x00000060   yes
@@ -298,14 +321,17 @@ STATUS.LOS              2      loss of signal, 1 after ``rst_n``
 STATUS.FRAME_LOCK       3      the frame synchronizer is locked
 STATUS.SOFT_RESET       4      copy of ``CONTROL.SOFT_RESET``
 STATUS.RELOAD_PENDING   5      a same-header reload waits for the next commit
-STATUS                  15:8   reserved for the acquisition sequencer state
+STATUS.SEARCH_BUSY      6      a frequency search runs or its result is not yet
+                               in ``FOE_FREQ_BASE``
+STATUS.SCAN_PENDING     7      a dispersion scan result waits for the next commit
+STATUS.ACQ_STEP         11:8   step of the acquisition sequencer, as ``ACQ_STATUS.STEP``
 LOS_THRESHOLD           15:0   mean square ADC sample below which a block is weak
 LOS_COUNT               15:0   consecutive blocks that set or clear ``LOS``
 ======================  =====  ==================================================
 
 ``IRQ_STATUS`` and ``IRQ_ENABLE`` share one bit layout. A status bit is set
-by its event and stays set until software writes 1 to it. Bits 10 and 11 are
-reserved for the acquisition sequencer, and bits 31:13 are reserved.
+by its event and stays set until software writes 1 to it. Bits 31:13 are
+reserved.
 
 =====  ===============  =============================================================
 Bit    Name             Set by
@@ -320,8 +346,8 @@ Bit    Name             Set by
 7      CPR_SLIP         a cycle slip corrected on either polarization
 8      CDC_SCAN_DONE    the dispersion scan finishing
 9      FOE_SEARCH_DONE  the frequency search finishing
-10     reserved         acquisition done (later release)
-11     reserved         acquisition timeout (later release)
+10     ACQ_DONE         the acquisition sequencer reaching decision-directed tracking
+11     ACQ_TIMEOUT      an acquisition sequencer step timing out
 12     EQ_HEADER        a commit taking a same-header reload of the equalizer's Y row
 =====  ===============  =============================================================
 
@@ -329,6 +355,46 @@ An event that reaches control in cycle t sets its status bit at the end of
 cycle t + 1, and ``irq`` follows the status and enable registers one cycle
 later. The loss-of-signal rule is given in the control section of the
 datapath specification.
+
+Acquisition sequencer
+~~~~~~~~~~~~~~~~~~~~~
+
+The sequencer's registers act at once. Its steps, the fields it writes and
+its timing are given in the control section of the datapath specification.
+Limits count blocks, as the front end accepts them.
+
+===========================  =====  ==============================================
+Register, field              Bits   Meaning
+===========================  =====  ==============================================
+ACQ_CONTROL.HOLD             0      sequencer held in step OFF, 1 after ``rst_n``
+ACQ_STATUS.STEP              3:0    0 OFF, 1 DETECT, 2 SCAN, 3 TIMING, 4 CMA,
+                                    5 SEARCH, 6 FRAME, 7 PILOT, 8 RDE, 9 DD
+ACQ_STATUS.BLOCKS            31:8   blocks since the step began, saturating
+ACQ_RESTARTS.TIMEOUTS        15:0   restarts after a timeout
+ACQ_RESTARTS.LOS             31:16  restarts after loss of signal
+ACQ_LIMIT_DETECT             23:0   timeout of DETECT, 0 for none
+ACQ_LIMIT_SCAN               23:0   timeout of SCAN, 0 for none
+ACQ_LIMIT_TIMING             23:0   dwell of TIMING
+ACQ_LIMIT_CMA                23:0   dwell of CMA
+ACQ_LIMIT_SEARCH             23:0   timeout of SEARCH, 0 for none
+ACQ_LIMIT_FRAME              23:0   timeout of FRAME, 0 for none
+ACQ_LIMIT_PILOT              23:0   dwell of PILOT
+ACQ_LIMIT_RDE                23:0   dwell of RDE
+===========================  =====  ==============================================
+
+The limits that depend on the build reset to a number of symbols divided by
+LANES, or to twice the frequency search's ``SEARCH_BLOCKS``:
+
+=================  ===================  ==========  ==========  ==========
+Register           Reset                LANES 128   LANES 16    LANES 8
+=================  ===================  ==========  ==========  ==========
+ACQ_LIMIT_TIMING   2^16 / LANES         0x00000200  0x00001000  0x00002000
+ACQ_LIMIT_CMA      2^17 / LANES         0x00000400  0x00002000  0x00004000
+ACQ_LIMIT_SEARCH   2 · SEARCH_BLOCKS    0x000021E2  0x00010B90  0x000216A0
+ACQ_LIMIT_FRAME    8 · 16384 / LANES    0x00000400  0x00002000  0x00004000
+ACQ_LIMIT_PILOT    16384 / LANES        0x00000080  0x00000400  0x00000800
+ACQ_LIMIT_RDE      2^16 / LANES         0x00000200  0x00001000  0x00002000
+=================  ===================  ==========  ==========  ==========
 
 Front end
 ~~~~~~~~~
@@ -359,7 +425,26 @@ Register, field              Bits   Meaning
 CDC_BETA                     31:0   dispersion coefficient ``beta``, signed
 CDC_SCAN_BLOCKS              15:0   blocks accumulated per scan
 CDC_COMMAND.SCAN_START       0      one-shot, starts a dispersion scan
+CDC_SCAN_MIN                 31:0   lowest scan candidate, signed
+CDC_SCAN_MAX                 31:0   highest scan candidate, signed
+CDC_SCAN_COARSE              23:0   coarse scan step, unsigned
+CDC_SCAN_FINE                23:0   fine scan step, unsigned
 ===========================  =====  ==============================================
+
+The scan range registers reset to values that scale with ``FFT_N`` =
+4·LANES, because ``beta`` is given per squared bin of the FFT:
+
+=================  ====================  ==========  ==========  ==========
+Register           Reset                 LANES 128   LANES 16    LANES 8
+=================  ====================  ==========  ==========  ==========
+CDC_SCAN_MIN       −2^30 / FFT_N         0xFFE00000  0xFF000000  0xFE000000
+CDC_SCAN_MAX       31 · 2^25 / FFT_N     0x001F0000  0x00F80000  0x01F00000
+CDC_SCAN_COARSE    2^25 / FFT_N          0x00010000  0x00080000  0x00100000
+CDC_SCAN_FINE      2^22 / FFT_N          0x00002000  0x00010000  0x00020000
+=================  ====================  ==========  ==========  ==========
+
+When a scan finishes, control writes its result into ``CDC_BETA`` and
+applies it with a commit of its own (see Commits).
 
 Timing recovery
 ~~~~~~~~~~~~~~~
@@ -407,9 +492,10 @@ Frequency words are in turns per symbol times 2^32. The default steps are
 45 MHz and 4.5 MHz at 42.67 GBd. The search tests 179 coarse trials, which
 reach ±89 coarse steps, and then 11 fine trials within ±5 fine steps of the
 best coarse one, as the frequency offset estimator section of the unit
-specification describes. Its result becomes the base frequency in use,
-which ``FOE_FREQ`` shows, but ``FOE_FREQ_BASE`` keeps the value software
-wrote.
+specification describes. Its result becomes the base frequency in use on
+the landing block, which ``FOE_FREQ`` shows, and control then writes it into
+``FOE_FREQ_BASE`` as well, so a later commit keeps it. ``STATUS.SEARCH_BUSY``
+clears at the same edge.
 
 ===========================  =====  ==============================================
 Register, field              Bits   Meaning
@@ -528,4 +614,20 @@ Soft reset during a commit                the active copy keeps the copied value
                                           stays pending. The automatic commit runs after the release.
 Soft reset as a commit finishes           soft reset wins and ``COMMIT_DONE`` is not set
 Write to ``LOS_*`` during a run           used from the next block, the run count is kept
+Search result and a write to              the result wins, in the shadow and in the active copy
+``FOE_FREQ_BASE`` or a commit copy in
+the same cycle
+Commit whose marked block enters the      the estimator loads the old base from the active copy and the
+estimator after the search's landing      result is lost from the datapath, although ``FOE_FREQ_BASE``
+block and before the copy (at most the    then holds it. Software avoids this by not committing while
+estimator's latency plus one cycle)       ``STATUS.SEARCH_BUSY`` is set.
+Scan result and a write to ``CDC_BETA``   the scan result wins, in the shadow and in the active copy
+in the copy cycle that serves it
+Second scan result before the first is    the later result replaces the earlier one, and one commit
+applied                                   applies it
+Soft reset with a scan result pending     the request is dropped and no commit applies it
+Sequencer shadow write and an APB write   the sequencer's fields win, the other fields of the APB write
+to one register in the same cycle         land
+Sequencer commit while busy               merged into ``COMMIT_PENDING`` like a ``COMMIT.GO``
+``HOLD`` set during a sequencer commit    the commit runs to its end, and the sequencer is OFF at once
 ========================================  ==============================================================

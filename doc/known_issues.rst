@@ -11,8 +11,14 @@ Features not built yet
 ========================================  ===============================================================
 Item                                      Reason
 ========================================  ===============================================================
-Dispersion scan                           Second release. ``scan_done`` and ``scan_beta`` stay 0.
-Acquisition sequencer                     Second release. Acquisition is stepped by software.
+Acquisition sequencer                     Second release. Specified in the control section and the
+                                          register map. ``fd_ctrl_acq`` is written and lints clean on its
+                                          own at all three sizes, apart from the control package's
+                                          unused parameters, but no project test covers it, so it is
+                                          not instantiated. Its registers (0x080 to 0x0BC) are unmapped
+                                          and its interrupt bits stay 0, so acquisition is stepped by
+                                          software. The default limits have not been tried against the
+                                          lock-time target.
 Blind mode, differential decoding         Third release. ``FRAME_CPR.BLIND`` is ignored.
 Performance monitor and capture buffer    Third release. The register space from 0x400 is kept free.
 Hitless reconfiguration tests             Third release. Commits of format and spacing in traffic are
@@ -74,16 +80,33 @@ centering_8, centering_16    Timing recovery and the equalizer in a closed loop 
                              accumulator on the same block, which is a change to the timing and
                              equalizer sections.
 top_search                   Frequency search through the slice at 30 dB from channel offsets
-                             near 0, ±3.95 GHz and −1.3 GHz. The landing block, the interrupt,
-                             the readback and the word at both edges are right, but the result
-                             misses the injected offset by more than one fine step at every
-                             offset (by 1.2 to 2.2 fine steps). The cause is in the specified
-                             metric (weaknesses).
-top_search_8                 The same at LANES = 8. Near 0 and at −3.95 GHz the result is 1.2
-                             and 1.04 fine steps off. At +3.95 GHz the coarse winner is the
-                             trial at −3.62 GHz, a miss that the phase of the capture does not
-                             explain. The model picks the same trials, so the captures
-                             themselves favour them.
+                             near 0, ±3.95 GHz and −1.3 GHz. With four test angles in the fine
+                             trials every result missed the injected offset by 1.2 to 2.2 fine
+                             steps. Since the fine trials moved to 32 test angles, one run at
+                             LANES = 16 stopped at the runner's 900 s limit before its first
+                             search had printed a result, on a machine shared with other
+                             builds. Each search now takes 34,248 blocks at this size.
+top_search_8                 The same at LANES = 8, with 32 fine test angles. It passed once
+                             (3,171,044 checks), on the RTL before the clock tone moved to the
+                             filtered bins: every coarse winner was the nearest trial and the
+                             results were 0.79, 0.96, 0.04 and 0.23 fine steps off at +0.04,
+                             +3.95, −3.95 and −1.3 GHz. The result copy into ``FOE_FREQ_BASE``,
+                             ``STATUS.SEARCH_BUSY`` and the running flag on every cycle were
+                             right. An earlier run with other APB timing was 1.04 steps off at
+                             both edges, so the margin is small (see the weaknesses). The run
+                             took 382 s of CPU but 1,147 s on the loaded machine, past the
+                             runner's limit of 900 s, and it has not run on the current RTL.
+top_scan, top_scan_8         Dispersion scan through the slice on the seeded channel at 30 dB:
+                             both ends of the default range, near 0, a 45° rotation, half a
+                             symbol of DGD, a narrow range and ``CDC_SCAN_BLOCKS`` = 0, each
+                             result applied by control's own commit. In the one run so far, at
+                             LANES = 8, every boundary, ``scan_done`` and ``CDC_SCAN_BETA``
+                             matched the model. The results were 61, 42, 25, 1.5, 6.5 and 1.0
+                             fine steps off, inside the compensator's accuracy target of 64,
+                             but that run still held them to one fine step. Its start while a
+                             scan runs also came after the first scan had reported, so that
+                             case saw two scans. The test now uses the target and a 4,096-block
+                             scan for that case and has not been run since at either size.
 ===========================  ====================================================================
 
 The channel tests keep the timing loop's tap centering off (``TR_CONTROL``
@@ -230,20 +253,53 @@ Carrier stages not yet timed                 The back end compares reference rec
                                              search has been synthesized. That every symbol's next
                                              reference has been checked when the back end reads its
                                              block is specified but not asserted.
-Frequency search accuracy                    The search metric tests only four angles, 1/16 turn apart,
-                                             so a trial whose phase ramp sweeps across the best angle
-                                             can score better than the right frequency held at a
-                                             constant offset of up to 1/32 turn. On noise-free
-                                             captures in the C model the error reaches about four fine
-                                             steps (about 18 MHz at the default steps) as the capture's
-                                             phase moves through 1/16 turn. Some captures also pick a
-                                             wrong coarse trial (``top_search_8``). Finer test angles
-                                             are a change to the unit specification.
-Frequency search result and control          The search result loads the NCO base inside the
-                                             estimator, but control does not copy it into
-                                             ``FOE_FREQ_BASE``, so the next commit reloads the old base
-                                             unless software first copies ``FOE_FREQ`` across. There is
-                                             no search-busy status bit.
+Frequency search accuracy                    The coarse trials test four angles and the fine trials 32,
+                                             1/128 turn apart. On 1,288 captures of random QPSK across
+                                             ±4 GHz in the C model the result lies within one fine step
+                                             of the offset when noise-free (worst 0.83 fine steps) and
+                                             at 30 dB (worst 0.90), with no wrong coarse trial. The 128
+                                             symbols of the capture limit it at lower SNR: at 20 dB 2%
+                                             of the captures miss by more than one fine step (worst
+                                             1.44) and at 10 dB 26% (worst 3.8). The Cramér-Rao bound
+                                             of a 128-symbol capture at 10 dB is already about 0.8 fine
+                                             steps RMS, so no metric can hold one fine step there. The
+                                             right trial can still sit up to 1/256 turn from its best
+                                             test angle, which costs about as much metric as the ramp of
+                                             a neighbour one fine step away, so the margin is small and
+                                             noise decides between the two. 64 fine angles would give a
+                                             clear margin for a third more search time. The search takes
+                                             4337 blocks at LANES = 128, about 555,000 of the 2^20
+                                             symbols that acquisition may take.
+Search and scan results in control           Control copies the search result into ``FOE_FREQ_BASE``,
+                                             shows ``STATUS.SEARCH_BUSY`` and applies a scan result with
+                                             a commit of its own. ``top_search`` and ``top_scan`` check
+                                             them. A commit whose marked block reaches the estimator in
+                                             the few cycles between a landing block and the copy loses
+                                             the result from the datapath (interface specification,
+                                             requests that meet).
+Dispersion scan resolution at small sizes    The scan window holds LANES/2 bin pairs, 4 at LANES = 8.
+                                             Neighbouring default fine candidates differ by 1/1024 turn
+                                             per bin, which is also the step of the sine table, so at
+                                             LANES = 8 they score almost alike. In ``cdc_8_scan`` the
+                                             results lie 1.0 to 6.7 fine steps from the dispersion of
+                                             the stimulus, and in ``cdc_16_scan`` within 0.7 fine steps,
+                                             well inside the specified target of 64 and 32 fine steps.
+                                             How far noise moves the result is not derived, and the
+                                             accuracy at LANES = 128 has not been measured.
+Clock tone taken before the filter           The clock tone sums, and so timing recovery, use the
+                                             forward bins before the filter, so they carry the channel's
+                                             dispersion whatever table is active. Across the band edge
+                                             of roll-off ρ the products turn by β·2K·ρK/2^32 turns, one
+                                             whole turn at β ≈ 1.6·10^5 at LANES = 128 and ρ = 0.2,
+                                             about 8% of the largest dispersion the overlap takes, and
+                                             the tone fades beyond that. Taking the sums from the
+                                             filtered bins would cure it at two more cycles of tone
+                                             latency. The scan needs the unfiltered products and keeps
+                                             them.
+Dispersion scan not synthesized              The scan engine has not been synthesized. Its sine and
+                                             cosine stage holds the whole 256-entry table lookup, as the
+                                             frequency search does, and its 70-bit score sums take a
+                                             stage each.
 Frequency word stage                         Cycle 2 of ``fd_freq`` chains two 32-bit saturating adds,
                                              slightly more than the two adder levels of the stage rule.
                                              It has not been synthesized.
@@ -291,7 +347,9 @@ Frame synchronizer seeds                     The synchronizer keeps one referenc
                                              apply to the headers in the window blocks just before a
                                              marker.
 Size at LANES = 128                          About 300 flops per butterfly and 200,000 in the CDC tone
-                                             products, roughly 100,000 flops in the repacker and
+                                             products, about 48,000 flops and 256 multipliers of 16 by
+                                             13 bits in the dispersion scan, of which 24,576 hold the
+                                             accumulation, roughly 100,000 flops in the repacker and
                                              377,000 gates per equalizer lane. Two full gradient
                                              engines in the equalizer could share one.
 Repeated logic                               Prefix compaction is written three times, rotation with

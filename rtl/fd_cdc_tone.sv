@@ -1,8 +1,9 @@
-// Clock tone sums over the forward bins of both polarizations. Each bin pair
+// Clock tone sums over the filtered bins of both polarizations. Each bin pair
 // gives its four products, and a pipelined adder tree with two levels per
 // rank sums them into one tone_fb_t per valid block.
 module fd_cdc_tone
   import fd_pkg::*;
+  import fd_cdc_scan_pkg::*;
 #(
     parameter int FFT_SIZE = FFT_N,
     parameter int VALUE_W  = 16
@@ -21,12 +22,7 @@ module fd_cdc_tone
   localparam int TREE_RANKS = (LEVELS + 1) / 2;
   localparam int RANKS = 2 + TREE_RANKS;
 
-  typedef struct packed {
-    tone_t xx;
-    tone_t xy;
-    tone_t yx;
-    tone_t yy;
-  } sums_t;
+  typedef scan_product_set_t sums_t;
 
   function automatic sums_t add(input sums_t left, input sums_t right);
     sums_t sum;

@@ -123,6 +123,171 @@ the ordinary commit path and is not counted.
 While ``CONTROL.SOFT_RESET`` is set the request flag is held at 0, because
 the datapath it refers to is being reset.
 
+Frequency search result
+-----------------------
+
+The frequency offset estimator loads its own base with the search result on
+the landing block, and control keeps the registers in step with it so that a
+later commit does not reload the old base. When control sees
+``foe_ctrl_status.search_done`` in cycle t, the shadow and the active
+``FOE_FREQ_BASE`` both take ``foe_ctrl_status.freq`` of that cycle, which is
+the result, at the end of cycle t. No commit is started, because the
+estimator already uses the result. The result wins over an APB write to
+``FOE_FREQ_BASE`` in cycle t and over a commit that copies in cycle t, so
+both copies hold the result afterwards.
+
+The estimator also sends its search running flag on a wire of its own,
+``foe_ctrl_search_busy``, high from the cycle after a search's block 0
+enters the estimator up to and including the cycle in which its landing
+block enters. The wire is not part of ``foe_status_t``, because it does not
+follow the output blocks. Control registers it once like every status
+input and keeps a busy flag, shown as ``STATUS.SEARCH_BUSY``::
+
+   busy = !soft_reset && (search_busy_seen || (busy && !search_done_seen))
+
+where ``soft_reset`` is ``CONTROL.SOFT_RESET``. The flag therefore rises
+three cycles after block 0 enters and falls at the edge that copies the
+result into ``FOE_FREQ_BASE``, so software that sees it clear can read the
+result from either register. A search that starts on its predecessor's
+landing block keeps the flag set throughout. A soft reset aborts the search
+without a result, and the flag clears with it.
+
+Dispersion scan result
+----------------------
+
+The compensator does not change its own table after a scan. Control applies
+the result with a commit of its own, so the new coefficients land on a
+marked block like every other change.
+
+Control keeps a scan request flag, 0 after ``rst_n`` and shown as
+``STATUS.SCAN_PENDING``, and a 32-bit request value. A
+``cdc_ctrl_status.scan_done`` seen in cycle t sets the flag and loads the
+request value from ``cdc_ctrl_status.scan_beta`` at the end of cycle t. A
+later result that arrives before the flag is served replaces the value.
+
+The commit sequencer treats the flag like the reload flag. In IDLE a commit
+starts when a ``COMMIT.GO`` write completes, ``COMMIT_PENDING`` is set, the
+reload flag is set or the scan flag is set. Every commit that starts while the scan
+flag is set (the automatic one included) serves it in its copy cycle t:
+
+* the shadow and the active ``CDC_BETA`` take the request value at the end
+  of cycle t, on top of whatever else the commit loads. The result wins over
+  the copied shadow and over an APB write to ``CDC_BETA`` in cycle t,
+* the flag clears, unless a new ``scan_done`` is seen in cycle t, which
+  stays pending with its own value for the next commit.
+
+A commit started by the scan flag alone, or by the two flags together, runs
+like the automatic commit apart from the fields above: the other active
+registers keep their values and the shadows are untouched. Its prepare pulse
+carries the new ``beta``, the compensator fills its idle bank from it, and
+the marked block is the first one filtered with the scan's result. Like
+every commit it ends with ``COMMIT_DONE``. The end of the scan itself sets
+``IRQ_STATUS.CDC_SCAN_DONE``.
+
+While ``CONTROL.SOFT_RESET`` is set the scan flag is held at 0, as the
+reload flag is, so a result that has not been applied by then is dropped.
+
+Acquisition sequencer
+---------------------
+
+The sequencer takes the slice from a cold start to decision-directed
+tracking without software. It walks through the steps below, writes the
+fields each step needs into the shadows and commits them through the
+ordinary commit path, so every change it makes lands on a marked block.
+After ``rst_n`` it is held (``ACQ_CONTROL.HOLD`` = 1), so software steps
+acquisition as before until it clears the bit.
+
+Steps
+~~~~~
+
+Each step has a limit register ``ACQ_LIMIT_<step>`` counted in blocks. In a
+step that waits for an event the limit is a timeout, and 0 means no
+timeout. A dwell step ends once its block count has reached the limit and
+its commit has finished.
+
+=====  ========  ====================================================  ==========================  ========
+Step   Name      Shadow fields written on entry, then a commit         Leaves when                 Limit
+=====  ========  ====================================================  ==========================  ========
+0      OFF       none, the sequencer is held                           ``HOLD`` clears             none
+1      DETECT    none                                                  ``STATUS.LOS`` is 0         timeout
+2      SCAN      ``CDC_COMMAND.SCAN_START`` = 1                        the commit that applies     timeout
+                                                                       the scan result finishes
+3      TIMING    ``TR_CONTROL.LOOP_ENABLE`` = 1, ``TRACK`` = 0,        limit reached               dwell
+                 ``EQ_CONTROL.FREEZE`` = 1, ``EQ_COMMAND.TAP_INIT`` = 1
+4      CMA       ``EQ_CONTROL.MODE`` = CMA, ``FREEZE`` = 0             limit reached               dwell
+5      SEARCH    ``FOE_CONTROL.TRACK_ENABLE`` = 0,                     the search result is        timeout
+                 ``FOE_COMMAND.SEARCH_START`` = 1                      copied into
+                                                                       ``FOE_FREQ_BASE``
+6      FRAME     none, corrections on header reports (below)           ``STATUS.FRAME_LOCK`` is 1  timeout
+7      PILOT     ``FOE_CONTROL.TRACK_ENABLE`` = 1                      limit reached               dwell
+8      RDE       ``EQ_CONTROL.MODE`` = RDE                             limit reached               dwell
+9      DD        ``EQ_CONTROL.MODE`` = DD, ``TR_CONTROL.TRACK`` = 1    never                       none
+=====  ========  ====================================================  ==========================  ========
+
+A step's block count starts at 0 on entry and rises by one for every valid
+``fe_ctrl_status`` that control sees, which is one per block the front end
+accepts. Every other field keeps the value software wrote, so gains, step
+sizes and search steps stay under software control.
+
+In FRAME, a header report (``fs_ctrl_status.header_found``) seen while the
+synchronizer is unlocked and no correction commit of this step is in
+progress starts one correction:
+
+* if ``swap`` is 1, ``EQ_COMMAND.ROW_EXCHANGE`` = 1,
+* otherwise, if ``lane_distance`` ``d`` is not 0 and lies in −7 … 7,
+  ``EQ_COMMAND.Y_SHIFT`` = ``d``,
+* otherwise nothing.
+
+Reports during a correction commit are ignored, because the next header
+after it shows whether the correction worked. Lock needs both headers on
+the same symbol, so a distance beyond ±7 ends in a timeout.
+
+The sequencer enters DD only after RDE's dwell, and it sets
+``IRQ_STATUS.ACQ_DONE`` when DD's commit finishes. It then stays in DD
+until loss of signal, a soft reset or ``HOLD``.
+
+Writes and commits
+~~~~~~~~~~~~~~~~~~
+
+On entry to a step in cycle e, the sequencer writes its fields into the
+shadows at the end of cycle e and sets ``COMMIT_PENDING`` at the same edge,
+as a ``COMMIT.GO`` that waits would. The commit therefore starts in cycle
+e + 1 at the earliest and copies the new fields. An APB write to the same
+register in cycle e lands in every field the sequencer does not write, and
+the sequencer's fields win. Software writes to other registers merge into
+the same commit if they come before its copy cycle.
+
+The sequencer waits for the commit that copies its fields to finish before
+it leaves a step, even when the step's condition is met earlier. Its block
+count runs during the commit, so a commit that waits long can use up a
+timeout.
+
+Restarts
+~~~~~~~~
+
+A step times out in the cycle in which its block count equals a non-zero
+timeout and its exit condition does not hold. The timeout sends the
+sequencer to DETECT, adds one to ``ACQ_RESTARTS.TIMEOUTS`` and sets
+``IRQ_STATUS.ACQ_TIMEOUT`` at the same edge. A change of ``LOS`` from 0 to 1
+in any step after DETECT sends it to DETECT and adds one to
+``ACQ_RESTARTS.LOS``. DETECT writes nothing, and the next pass through SCAN
+and TIMING scans the dispersion again and puts the taps back to centre
+spikes. A restart does not cancel a commit that is already pending or
+running.
+
+Setting ``HOLD`` sends the sequencer to OFF at the end of the write, from
+any step, and clearing it sends it to DETECT. While ``CONTROL.SOFT_RESET``
+is set the sequencer is held in DETECT (or OFF when held), and nothing is
+counted, so the release restarts acquisition from signal detect. The two
+restart counters wrap modulo 2^16 and are cleared only by ``rst_n``.
+
+When several of these meet in one cycle, ``HOLD`` comes first, then the
+soft reset, then loss of signal, then the step's own exit and last the
+timeout.
+
+``ACQ_STATUS`` shows the step and its block count, saturating at
+2^24 − 1, and ``STATUS`` shows the step again in bits 11:8.
+
 Loss of signal
 --------------
 
@@ -175,6 +340,8 @@ COMMIT_DONE        a commit ends in MARKED as above
 CPR_SLIP           ``cpr_ctrl_status.slip_x`` or ``slip_y``
 CDC_SCAN_DONE      ``cdc_ctrl_status.scan_done``
 FOE_SEARCH_DONE    ``foe_ctrl_status.search_done``
+ACQ_DONE           the sequencer's DD commit finishing
+ACQ_TIMEOUT        a sequencer timeout
 =================  ==================================================
 
 The counters ``TR_OVERFLOW_COUNT``, ``EQ_SINGULARITY_COUNT`` and
@@ -189,7 +356,8 @@ Resets
 ``rst_n`` returns every register, the sequencer, the loss-of-signal state and
 the interrupt state to their reset values, and control's outputs are low or
 at their reset values while it is held. The soft reset acts on the commit
-sequencer as described above and clears ``FS_STATUS.HEADER_FOUND``. The
+sequencer, the request flags and the search busy flag as described above
+and clears ``FS_STATUS.HEADER_FOUND``. The
 other registers, the active copy, the interrupt state, the counters and
 loss-of-signal detection keep working, and the readbacks show the units'
 reset status.
