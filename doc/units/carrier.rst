@@ -257,33 +257,93 @@ ML stages
 ---------
 
 ML stage ``s`` (1 or 2) takes the decision of every symbol ``k`` at the
-previous stage's offset ``ψ_(s−1)(k)`` as odd levels
-``α = 2·kre + 1`` and ``β = 2·kim + 1`` and forms::
+previous stage's offset ``ψ_(s−1)(k)`` as odd levels ``α = 2·kre + 1`` and
+``β = 2·kim + 1`` and forms::
 
    p.re = z'.re · α + z'.im · β
    p.im = z'.im · α − z'.re · β
 
-which is ``z' · conj(α + jβ)``, 16 bits exact. Its offset is the angle
-output of ``fd_cordic`` with ``IN_W = 24`` for the window sum of ``p``::
+which is ``z' · conj(α + jβ)``, 16 bits exact. The stage sums these
+products over the window of centre ``i``, and their angle is the new offset.
+All products of one window must therefore be taken in the same quadrant
+frame. The search offsets are folded into ±π/4, so two neighbours on either
+side of the fold are decided a quarter turn apart, and a window that mixes
+them would average the two quadrants. The first stage prevents this by
+turning every decision by the quarter count of the search offsets, which
+is the same as deciding each symbol at its unwrapped search offset.
 
-   ψ_s(i) = cordic_angle(Σ p.re, Σ p.im)
+The search count ``c0`` (2 bits, modulo 4) follows the search offsets
+along the lane stream of each polarization with the step rule of the
+unwrapping section. The search offsets are already folded, so with ``ψ_0``
+read as a signed 16-bit value::
 
-The window sum is exact in 24 bits. Stage 1 uses the levels kept by the
-search. Stage 2 decides ``y2 = derotate(z', ψ_1(k))`` with the derotation
-formula above (table at ``ψ_1(k)``, round and saturate to 12 bits) on the
+   δ0    = ψ_0(k) − ψ_0(k − 1)
+   c0(k) = (c0(k − 1) + 1) mod 4    when δ0 < −8192
+           (c0(k − 1) − 1) mod 4    when δ0 ≥ 8192
+           c0(k − 1)                otherwise
+
+It restarts at 0 at the first symbol of a lock interval and nowhere else,
+so it runs on through reference lanes and through unlocked blocks, whose
+products are zero anyway. After reset ``c0`` and the previous offset are 0.
+
+Stage 1 uses the levels kept by the search and turns each product by its
+symbol's count::
+
+   p1(k) = p(k) · j^c0(k)
+
+where one quarter turn maps ``(re, im)`` to ``(−im, re)``. No product
+exceeds 28672 in magnitude, so the turned product is exact in 16 bits. It
+equals ``z'`` times the conjugate of the turned level ``(α + jβ) · j^(−c0)``.
+The offset is the angle output of ``fd_cordic`` with ``IN_W = 24`` for the
+window sum::
+
+   ψ_1(i) = cordic_angle(Σ p1.re, Σ p1.im)
+
+The window sum is exact in 24 bits. ``ψ_1`` lies near the unwrapped search
+offset ``ψ_0 + 16384 · c0`` and can take any value of the turn. We use the
+count of each symbol rather than a quarter turn relative to the window's
+centre, because a term that depends only on its own symbol keeps the
+running window sums shared by all centres.
+
+Stage 2 decides ``y2 = derotate(z', ψ_1(k))`` with the derotation formula
+above (table at ``ψ_1(k)``, round and saturate to 12 bits) on the
 full-scale grid of the decision error section, ``kc = min(max(floor(y2.c /
-(2u)), −n/2), n/2 − 1)``.
+(2u)), −n/2), n/2 − 1)``, and sums ``p`` without a turn::
+
+   ψ_2(i) = cordic_angle(Σ p.re, Σ p.im)
+
+Because ``ψ_1`` already carries the quarter turns of ``c0``, the decisions
+of stage 2 are in one frame without a count of their own.
 
 Both stages are formed for every symbol. The symbol's offset is
 ``ψ(i) = ψ_L(i)`` with L of lane ``i``, so with no ML stage it is the search
 offset. A window of zeros gives angle 0 from the CORDIC.
 
+For example take a QPSK window with N = 1 across the fold, in which the
+search gave ``ψ_0`` = 0x1C00, 0xE000 and 0xE400 for the symbols ``i − 1``,
+``i`` and ``i + 1``:
+
+=========  ============  =======  ========  ============  ============
+Symbol     z'            ψ_0      (α, β)    p             p1
+=========  ============  =======  ========  ============  ============
+i − 1      (51, 722)     0x1C00   (1, 1)    (773, 671)    (773, 671)
+i          (−9, 724)     0xE000   (−1, 1)   (733, −715)   (715, 733)
+i + 1      (−63, 721)    0xE400   (−1, 1)   (784, −658)   (658, 784)
+=========  ============  =======  ========  ============  ============
+
+The step from 0x1C00 to 0xE000 is −15360, so ``c0`` is 0, 1 and 1 (with
+``c0(i − 1) = 0``). The turned sum is (2146, 2188) and ``ψ_1(i)`` = 0x2061,
+45.5°, which folds to −8095 and lets the unwrapping count the quarter turn.
+Without the turn the sum would be (2290, −702), at 0xF3E7 (−17°), an angle
+that no symbol of the window has.
+
 Unwrapping and slips
 --------------------
 
-The search and the ML stages find the offset only modulo a quarter turn,
-because the grids are symmetric. The offset is therefore split into a
-folded part and a count of quarter turns::
+The offset is only known modulo a quarter turn, because the grids are
+symmetric. The offset is therefore split into a folded part and a count of
+quarter turns, and any quarter turns that the first ML stage took from
+``c0`` are folded away here::
 
    r(i) = ((ψ(i) + 8192) mod 16384) − 8192        (−π/4 ≤ r < π/4)
 
