@@ -273,6 +273,29 @@ static void cpr_search(fd_carrier_state_t *state, int64_t i) {
   centre->have_search = 1;
 }
 
+/* Quarter count of the search offsets up to lane k, restarting only at the start of a lock interval */
+static void cpr_search_count(fd_carrier_state_t *state, int64_t k) {
+  int64_t start = k;
+  if (cpr_lane(state, k)->have_c0) return;
+  while (!cpr_lane(state, start)->first && !cpr_lane(state, start - 1)->have_c0) start--;
+  for (int64_t m = start; m <= k; m++) {
+    fd_cpr_lane_t *lane = cpr_lane(state, m);
+    cpr_search(state, m);
+    for (int p = 0; p < 2; p++) {
+      int count = 0;
+      if (!lane->first) {
+        fd_cpr_lane_t *before = cpr_lane(state, m - 1);
+        int32_t step = (int32_t)(int16_t)lane->offset0[p] - (int32_t)(int16_t)before->offset0[p];
+        count = before->c0[p];
+        if (step < -8192) count = (count + 1) & 3;
+        if (step >= 8192) count = (count + 3) & 3;
+      }
+      lane->c0[p] = count;
+    }
+    lane->have_c0 = 1;
+  }
+}
+
 /* Odd levels of lane k at the previous stage's offset */
 static void cpr_stage_levels(fd_carrier_state_t *state, int64_t k, int stage, int p, int64_t *alpha,
                              int64_t *beta) {
@@ -310,9 +333,21 @@ static void cpr_ml(fd_carrier_state_t *state, int64_t i, int stage) {
       int64_t alpha;
       int64_t beta;
       const fd_cplx_t *z = &lane->derotated[p];
+      int64_t product[2];
       cpr_stage_levels(state, k, stage, p, &alpha, &beta);
-      sum[p][0] += weight * (z->re * alpha + z->im * beta);
-      sum[p][1] += weight * (z->im * alpha - z->re * beta);
+      product[0] = z->re * alpha + z->im * beta;
+      product[1] = z->im * alpha - z->re * beta;
+      /* stage 1 sums every product in the quadrant frame of its symbol's search count */
+      if (stage == 1) {
+        cpr_search_count(state, k);
+        for (int turn = 0; turn < lane->c0[p]; turn++) {
+          int64_t re = product[0];
+          product[0] = -product[1];
+          product[1] = re;
+        }
+      }
+      sum[p][0] += weight * product[0];
+      sum[p][1] += weight * product[1];
     }
   }
   for (int p = 0; p < 2; p++) {
@@ -354,6 +389,7 @@ static void cpr_count(fd_carrier_state_t *state, int64_t i) {
   for (int64_t k = start; k <= i; k++) {
     fd_cpr_lane_t *lane = cpr_lane(state, k);
     if (lane->have_count) continue;
+    cpr_search_count(state, k);
     for (int p = 0; p < 2; p++) {
       int run = 0;
       if (!lane->first) {

@@ -191,6 +191,8 @@ typedef struct {
   int have_search;
   uint32_t offset0[2];
   int level0[2][2];
+  int have_c0;
+  int c0[2];          /* quarter count of the search offsets */
   int have_ml1;
   uint32_t offset1[2];
   int have_ml2;
