@@ -7,6 +7,7 @@ rtl/fd_carrier_lane.sv
 rtl/fd_carrier_search_lane.sv
 rtl/fd_carrier_window.sv
 rtl/fd_carrier_select.sv
+rtl/fd_carrier_search_count.sv
 rtl/fd_carrier_ml_product.sv
 rtl/fd_carrier_unwrap.sv
 rtl/fd_carrier_shift.sv

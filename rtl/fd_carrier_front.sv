@@ -2,9 +2,11 @@
 // polarizations. The pilot-derotated blocks go through three window steps,
 // the search and the two ML stages, and each step leaves its lanes
 // WINDOW_N_MAX lanes later in the stream, so the lane information is shifted
-// alongside it into the same frame. The unwrapping then works on blocks that
-// lag the input by HALO_MAX lanes. Every stage runs at a fixed latency, and
-// longer side delays sit in RAM delay lines.
+// alongside it into the same frame. The first ML stage turns its products by
+// the quarter count of the search offsets, so that a window across the fold
+// is summed in one quadrant. The unwrapping then works on blocks that lag the
+// input by HALO_MAX lanes. Every stage runs at a fixed latency, and longer
+// side delays sit in RAM delay lines.
 module fd_carrier_front
   import fd_pkg::*;
   import fd_carrier_pkg::*;
@@ -27,24 +29,22 @@ module fd_carrier_front
   localparam int T_METRIC = SEARCH_LAT;
   localparam int T_SEARCH = T_METRIC + WINDOW_LAT;
   localparam int T_SELECT = T_SEARCH + SELECT_LAT;
-  localparam int T_ML1_IN = T_SELECT + 1;
-  localparam int T_ML1_PRODUCT = T_ML1_IN + ML_PRODUCT_LAT;
+  localparam int T_ML1_PRODUCT = T_SELECT + SEARCH_COUNT_LAT;
+  localparam int T_ML1_IN = T_ML1_PRODUCT - ML_PRODUCT_LAT;
+  localparam int T_LEVEL = T_ML1_IN - 1;
   localparam int T_ML1_SUM = T_ML1_PRODUCT + WINDOW_LAT;
   localparam int T_ML1 = T_ML1_SUM + CORDIC_LAT;
   localparam int T_ML2_LEVEL = T_ML1 + ML_DECIDE_LAT;
   localparam int T_ML2_PRODUCT = T_ML2_LEVEL + ML_PRODUCT_LAT;
   localparam int T_ML2_SUM = T_ML2_PRODUCT + WINDOW_LAT;
   localparam int T_ML2 = T_ML2_SUM + CORDIC_LAT;
-  localparam int T_UNWRAP = T_ML2 + 1;
-  localparam int T_OUT = T_UNWRAP + UNWRAP_LAT;
+  localparam int T_OUT = T_ML2 + UNWRAP_LAT;
 
   typedef logic [TEST_ANGLES-1:0][$bits(level_pair_t)-1:0] levels_t;
 
   typedef struct packed {
-    logic [PHASE_W-1:0] search_x;
-    logic [PHASE_W-1:0] search_y;
-    logic [PHASE_W-1:0] first_x;
-    logic [PHASE_W-1:0] first_y;
+    logic [PHASE_W-1:0] x;
+    logic [PHASE_W-1:0] y;
   } offsets_t;
 
   // Valid of each time step
@@ -66,17 +66,31 @@ module fd_carrier_front
     return {angle[TEST_ANGLE_W-1], angle[TEST_ANGLE_W-1], angle, 10'd0};
   endfunction
 
+  // ML product as window input, turned by j^turns, exact because |p| <= 28672
+  function automatic logic [1:0][ML_SUM_W-1:0] quarter_turns(ml_product_t product,
+                                                             logic [1:0] turns);
+    logic signed [ML_SUM_W-1:0] re;
+    logic signed [ML_SUM_W-1:0] im;
+    re = ML_SUM_W'(product.re);
+    im = ML_SUM_W'(product.im);
+    case (turns)
+      2'd1: quarter_turns = {re, -im};
+      2'd2: quarter_turns = {-im, -re};
+      2'd3: quarter_turns = {-re, im};
+      default: quarter_turns = {im, re};
+    endcase
+  endfunction
+
   // Lane information in each frame
   lane_info_t [LANES-1:0] info_1;
-  lane_info_t [LANES-1:0] info_1_19;
+  lane_info_t [LANES-1:0] info_1_20;
   lane_info_t [LANES-1:0] info_2;
-  lane_info_t [LANES-1:0] info_2_40;
+  lane_info_t [LANES-1:0] info_2_41;
   lane_info_t [LANES-1:0] info_3;
-  lane_info_t [LANES-1:0] info_3_65;
+  lane_info_t [LANES-1:0] info_3_66;
   lane_info_t [LANES-1:0] info_0_metric;
   lane_info_t [LANES-1:0] info_1_product;
   lane_info_t [LANES-1:0] info_2_product;
-  lane_info_t [LANES-1:0] info_3_unwrap;
   /* verilator lint_off UNUSEDSIGNAL */
   // The shifters run on the frame valids, which the valid chain already holds
   logic shift_1_valid;
@@ -106,7 +120,7 @@ module fd_carrier_front
       .clk     (clk),
       .rst_n   (rst_n),
       .in_data (info_1),
-      .out_data(info_1_19)
+      .out_data(info_1_20)
   );
 
   fd_carrier_shift #(
@@ -116,7 +130,7 @@ module fd_carrier_front
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (valid[T_ML1_IN]),
-      .in_data  (info_1_19),
+      .in_data  (info_1_20),
       .out_valid(shift_2_valid),
       .out_data (info_2)
   );
@@ -128,7 +142,7 @@ module fd_carrier_front
       .clk     (clk),
       .rst_n   (rst_n),
       .in_data (info_2),
-      .out_data(info_2_40)
+      .out_data(info_2_41)
   );
 
   fd_carrier_shift #(
@@ -138,7 +152,7 @@ module fd_carrier_front
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (valid[T_ML1]),
-      .in_data  (info_2_40),
+      .in_data  (info_2_41),
       .out_valid(shift_3_valid),
       .out_data (info_3)
   );
@@ -150,7 +164,7 @@ module fd_carrier_front
       .clk     (clk),
       .rst_n   (rst_n),
       .in_data (info_3),
-      .out_data(info_3_65)
+      .out_data(info_3_66)
   );
 
   // Short alignments in flops
@@ -170,7 +184,7 @@ module fd_carrier_front
   ) u_delay_product_1 (
       .clk     (clk),
       .rst_n   (rst_n),
-      .in_data (info_1_19),
+      .in_data (info_1_20),
       .out_data(info_1_product)
   );
 
@@ -180,18 +194,26 @@ module fd_carrier_front
   ) u_delay_product_2 (
       .clk     (clk),
       .rst_n   (rst_n),
-      .in_data (info_2_40),
+      .in_data (info_2_41),
       .out_data(info_2_product)
   );
 
+  // Lock interval starts for the search count
+  logic [LANES-1:0] start_1;
+  logic [LANES-1:0] start_1_select;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_start
+    assign start_1[lane] = info_1[lane].start;
+  end
+
   fd_carrier_delay #(
-      .WIDTH (LANES * INFO_W),
-      .CYCLES(1)
-  ) u_delay_unwrap (
+      .WIDTH (LANES),
+      .CYCLES(T_SELECT - 1)
+  ) u_delay_start (
       .clk     (clk),
       .rst_n   (rst_n),
-      .in_data (info_3_65),
-      .out_data(info_3_unwrap)
+      .in_data (start_1),
+      .out_data(start_1_select)
   );
 
   // Shapes of the window centres
@@ -231,12 +253,11 @@ module fd_carrier_front
   logic [1:0][LANES-1:0][PHASE_W-1:0] search_offset_q;
   logic [1:0][LANES-1:0][PHASE_W-1:0] first_offset;
   logic [1:0][LANES-1:0][PHASE_W-1:0] second_offset;
-  logic [1:0][LANES-1:0][PHASE_W-1:0] offset_q;
   logic [1:0] unwrap_valid;
   logic [1:0][POSITION_W-1:0] unwrap_position;
   offsets_t [LANES-1:0] offsets_2;
   offsets_t [LANES-1:0] offsets_3;
-  offsets_t [LANES-1:0] offsets_3_65;
+  offsets_t [LANES-1:0] offsets_3_66;
 
   for (genvar pol = 0; pol < 2; pol++) begin : g_pol
     // Phase search metrics
@@ -290,6 +311,7 @@ module fd_carrier_front
     levels_t [LANES-1:0] level_1;
     levels_t [LANES-1:0] level_1_select;
     logic [LANES-1:0][TEST_ANGLE_W-1:0] angle;
+    logic [LANES-1:0][TEST_ANGLE_W-1:0] angle_level;
     level_pair_t [LANES-1:0] best_level_q;
     /* verilator lint_off UNUSEDSIGNAL */
     logic level_shift_valid;
@@ -313,7 +335,7 @@ module fd_carrier_front
 
     fd_carrier_delay #(
         .WIDTH (LANES * LEVELS_W),
-        .CYCLES(T_SELECT - T_METRIC - 1)
+        .CYCLES(T_LEVEL - T_METRIC - 1)
     ) u_delay_levels (
         .clk     (clk),
         .rst_n   (rst_n),
@@ -321,7 +343,7 @@ module fd_carrier_front
         .out_data(level_1_select)
     );
 
-    // Least sum and its levels
+    // Least sum, then its levels once the search count is under way
     for (genvar lane = 0; lane < LANES; lane++) begin : g_select
       fd_carrier_select u_select (
           .clk        (clk),
@@ -332,12 +354,34 @@ module fd_carrier_front
       );
 
       always_ff @(posedge clk) begin
-        if (valid[T_SELECT]) begin
-          best_level_q[lane] <= level_pair_t'(level_1_select[lane][angle[lane]]);
-          search_offset_q[pol][lane] <= test_angle(angle[lane]);
+        if (valid[T_LEVEL]) begin
+          best_level_q[lane] <= level_pair_t'(level_1_select[lane][angle_level[lane]]);
+          search_offset_q[pol][lane] <= test_angle(angle_level[lane]);
         end
       end
     end
+
+    fd_carrier_delay #(
+        .WIDTH (LANES * TEST_ANGLE_W),
+        .CYCLES(T_LEVEL - T_SELECT)
+    ) u_delay_angle (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .in_data (angle),
+        .out_data(angle_level)
+    );
+
+    // Quarter count of the search offsets
+    logic [LANES-1:0][1:0] search_count;
+
+    fd_carrier_search_count u_search_count (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .stage_valid(valid[T_ML1_PRODUCT:T_SELECT]),
+        .in_start   (start_1_select),
+        .in_angle   (angle),
+        .out_count  (search_count)
+    );
 
     // First ML stage
     ml_product_t [LANES-1:0] first_product;
@@ -348,15 +392,13 @@ module fd_carrier_front
       fd_carrier_ml_product u_product (
           .clk        (clk),
           .stage_valid(valid[T_ML1_PRODUCT-1:T_ML1_IN]),
-          .in_symbol  ((pol == 0) ? info_1_19[lane].symbol_x : info_1_19[lane].symbol_y),
+          .in_symbol  ((pol == 0) ? info_1_20[lane].symbol_x : info_1_20[lane].symbol_y),
           .in_level   (best_level_q[lane]),
           .out_product(first_product[lane])
       );
 
-      assign first_in[lane][0] = info_1_product[lane].lock ?
-          ML_SUM_W'(first_product[lane].re) : '0;
-      assign first_in[lane][1] = info_1_product[lane].lock ?
-          ML_SUM_W'(first_product[lane].im) : '0;
+      assign first_in[lane] = info_1_product[lane].lock ?
+          quarter_turns(first_product[lane], search_count[lane]) : '0;
 
       fd_cordic #(
           .IN_W(ML_SUM_W)
@@ -405,15 +447,15 @@ module fd_carrier_front
     );
 
     for (genvar lane = 0; lane < LANES; lane++) begin : g_second
-      assign second_symbol_in[lane] = (pol == 0) ? info_2_40[lane].symbol_x
-                                                 : info_2_40[lane].symbol_y;
+      assign second_symbol_in[lane] = (pol == 0) ? info_2_41[lane].symbol_x
+                                                 : info_2_41[lane].symbol_y;
 
       fd_carrier_ml_decide u_decide (
           .clk        (clk),
           .stage_valid(valid[T_ML2_LEVEL-1:T_ML1]),
           .in_symbol  (second_symbol_in[lane]),
           .in_offset  (first_offset[pol][lane]),
-          .in_grid    (info_2_40[lane].grid),
+          .in_grid    (info_2_41[lane].grid),
           .out_level  (second_level[lane])
       );
 
@@ -459,17 +501,15 @@ module fd_carrier_front
     );
   end
 
-  // Search and first-stage offsets into the last frame
+  // Search and first-stage offsets into the last frame. The offset of a
+  // lane with fewer than two stages is chosen on the way.
   offsets_t [LANES-1:0] offsets_1;
-  offsets_t [LANES-1:0] offsets_2_40;
+  offsets_t [LANES-1:0] offsets_2_41;
+  offsets_t [LANES-1:0] offsets_2_early;
+  logic [1:0][LANES-1:0][PHASE_W-1:0] unwrap_offset;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_offsets
-    assign offsets_1[lane] = '{
-            search_x: search_offset_q[0][lane],
-            search_y: search_offset_q[1][lane],
-            first_x: '0,
-            first_y: '0
-        };
+    assign offsets_1[lane] = '{x: search_offset_q[0][lane], y: search_offset_q[1][lane]};
   end
 
   fd_carrier_shift #(
@@ -491,18 +531,12 @@ module fd_carrier_front
       .clk     (clk),
       .rst_n   (rst_n),
       .in_data (offsets_2),
-      .out_data(offsets_2_40)
+      .out_data(offsets_2_41)
   );
 
-  offsets_t [LANES-1:0] offsets_2_full;
-
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_offsets_full
-    assign offsets_2_full[lane] = '{
-            search_x: offsets_2_40[lane].search_x,
-            search_y: offsets_2_40[lane].search_y,
-            first_x: first_offset[0][lane],
-            first_y: first_offset[1][lane]
-        };
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_offsets_early
+    assign offsets_2_early[lane] = (info_2_41[lane].shape.stages == 2'd0) ?
+        offsets_2_41[lane] : '{x: first_offset[0][lane], y: first_offset[1][lane]};
   end
 
   fd_carrier_shift #(
@@ -512,7 +546,7 @@ module fd_carrier_front
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (valid[T_ML1]),
-      .in_data  (offsets_2_full),
+      .in_data  (offsets_2_early),
       .out_valid(shift_bps_valid),
       .out_data (offsets_3)
   );
@@ -524,29 +558,16 @@ module fd_carrier_front
       .clk     (clk),
       .rst_n   (rst_n),
       .in_data (offsets_3),
-      .out_data(offsets_3_65)
+      .out_data(offsets_3_66)
   );
 
-  // Offset of the lane's last stage
-  always_ff @(posedge clk) begin
-    if (valid[T_ML2]) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        case (info_3_65[lane].shape.stages)
-          2'd0: begin
-            offset_q[0][lane] <= offsets_3_65[lane].search_x;
-            offset_q[1][lane] <= offsets_3_65[lane].search_y;
-          end
-          2'd1: begin
-            offset_q[0][lane] <= offsets_3_65[lane].first_x;
-            offset_q[1][lane] <= offsets_3_65[lane].first_y;
-          end
-          default: begin
-            offset_q[0][lane] <= second_offset[0][lane];
-            offset_q[1][lane] <= second_offset[1][lane];
-          end
-        endcase
-      end
-    end
+  // Offset of the lane's last stage, selected in the first unwrapping stage
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_last_offset
+    logic second;
+
+    assign second = info_3_66[lane].shape.stages[1];
+    assign unwrap_offset[0][lane] = second ? second_offset[0][lane] : offsets_3_66[lane].x;
+    assign unwrap_offset[1][lane] = second ? second_offset[1][lane] : offsets_3_66[lane].y;
   end
 
   // Unwrapping
@@ -555,8 +576,8 @@ module fd_carrier_front
   unwrap_lane_t [1:0][LANES-1:0] unwrap_lane;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_unwrap_lane
-    assign reference_3[lane] = info_3_unwrap[lane].ref_lane;
-    assign start_3[lane] = info_3_unwrap[lane].start;
+    assign reference_3[lane] = info_3_66[lane].ref_lane;
+    assign start_3[lane] = info_3_66[lane].start;
   end
 
   for (genvar pol = 0; pol < 2; pol++) begin : g_unwrap
@@ -569,10 +590,10 @@ module fd_carrier_front
     fd_carrier_unwrap u_unwrap (
         .clk         (clk),
         .rst_n       (rst_n),
-        .in_valid    (valid[T_UNWRAP]),
+        .in_valid    (valid[T_ML2]),
         .in_start    (start_3),
         .in_reference(reference_3),
-        .in_offset   (offset_q[pol]),
+        .in_offset   (unwrap_offset[pol]),
         .out_valid   (unwrap_valid[pol]),
         .out_position(unwrap_position[pol]),
         .out_offset  (offset),

@@ -50,6 +50,8 @@ package fd_carrier_pkg;
   localparam int ML_SUM_W = 24;
   localparam int ML_PRODUCT_LAT = 2;
   localparam int ML_DECIDE_LAT = 4;
+  // Search count: the step and one scan level, then two levels per stage
+  localparam int SEARCH_COUNT_LAT = 1 + $clog2(128) / 2;
 
   // Unwrapping, scan stages of the largest build at every size
   localparam int POSITION_W = 16;
@@ -63,8 +65,8 @@ package fd_carrier_pkg;
   localparam int BACK_LAT = COMPACT_LAT + 3;
 
   // Front, from the pilot-derotated block to the unwrapped offsets
-  localparam int FRONT_LAT = SEARCH_LAT + WINDOW_LAT + SELECT_LAT + 1 + ML_PRODUCT_LAT
-      + WINDOW_LAT + CORDIC_LAT + ML_DECIDE_LAT + ML_PRODUCT_LAT + WINDOW_LAT + CORDIC_LAT + 1
+  localparam int FRONT_LAT = SEARCH_LAT + WINDOW_LAT + SELECT_LAT + SEARCH_COUNT_LAT
+      + WINDOW_LAT + CORDIC_LAT + ML_DECIDE_LAT + ML_PRODUCT_LAT + WINDOW_LAT + CORDIC_LAT
       + UNWRAP_LAT;
 
   // Reference slots per block and phase queue size

@@ -1,0 +1,117 @@
+// Quarter count of the search offsets of one polarization, which turns the
+// products of the first ML stage. It follows the steps between neighbouring
+// test angles along the lane stream and restarts only at the start of a lock
+// interval. The count comes from a segmented prefix scan over the block, and
+// the previous block's last count is added in the final stage.
+module fd_carrier_search_count
+  import fd_pkg::*;
+  import fd_carrier_pkg::*;
+(
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  logic        [SEARCH_COUNT_LAT:0]        stage_valid,
+    input  logic        [LANES-1:0]                 in_start,
+    input  logic        [LANES-1:0][TEST_ANGLE_W-1:0] in_angle,
+    // Combinational, in the cycle of stage_valid[SEARCH_COUNT_LAT]
+    output logic        [LANES-1:0][1:0]            out_count
+);
+
+  localparam int LEVELS = LANE_W;
+  localparam int STAGES = SEARCH_COUNT_LAT;
+  localparam int STEP_W = TEST_ANGLE_W + 1;
+  // A step of half a quarter turn or more is 8 test angle indices
+  localparam int HALF_QUARTER = TEST_ANGLES / 2;
+
+  typedef struct packed {
+    logic anchor;
+    logic [1:0] sum;
+  } count_item_t;
+
+  typedef count_item_t [LANES-1:0] count_scan_t;
+
+  function automatic count_item_t count_combine(count_item_t left, count_item_t right);
+    count_combine.anchor = left.anchor || right.anchor;
+    count_combine.sum = right.anchor ? right.sum : left.sum + right.sum;
+  endfunction
+
+  function automatic count_scan_t count_levels(count_scan_t value, int first_level,
+                                               int last_level);
+    count_scan_t result;
+    result = value;
+    for (int level = first_level; level <= last_level; level++) begin
+      if (level < LEVELS) begin
+        count_scan_t previous;
+        previous = result;
+        for (int lane = (1 << level); lane < LANES; lane++) begin
+          result[lane] = count_combine(previous[lane-(1<<level)], previous[lane]);
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  // Stage 1: steps between test angle indices and the first scan level
+  logic [TEST_ANGLE_W-1:0] last_angle_q;
+  count_scan_t leaf;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic signed [STEP_W-1:0] delta;
+      logic [1:0] step;
+      delta = STEP_W'($signed(in_angle[lane]))
+          - STEP_W'($signed((lane == 0) ? last_angle_q : in_angle[(lane==0)?0 : lane-1]));
+      if (delta < -STEP_W'(HALF_QUARTER)) begin
+        step = 2'd1;
+      end else if (delta >= STEP_W'(HALF_QUARTER)) begin
+        step = 2'd3;
+      end else begin
+        step = 2'd0;
+      end
+      leaf[lane] = '{anchor: in_start[lane], sum: in_start[lane] ? 2'd0 : step};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_angle_q <= '0;
+    end else if (stage_valid[0]) begin
+      last_angle_q <= in_angle[LANES-1];
+    end
+  end
+
+  // Stages 2 to STAGES: two scan levels each
+  count_scan_t scan_q[1:STAGES];
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[0]) begin
+      scan_q[1] <= count_levels(leaf, 0, 0);
+    end
+  end
+
+  for (genvar stage = 2; stage <= STAGES; stage++) begin : g_scan
+    always_ff @(posedge clk) begin
+      if (stage_valid[stage-1]) begin
+        scan_q[stage] <= count_levels(scan_q[stage-1], 2 * stage - 3, 2 * stage - 2);
+      end
+    end
+  end
+
+  // Count stage: the carry of the previous block closes the scan
+  logic [1:0] carry_q;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      out_count[lane] = scan_q[STAGES][lane].anchor ? scan_q[STAGES][lane].sum
+                                                    : carry_q + scan_q[STAGES][lane].sum;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      carry_q <= '0;
+    end else if (stage_valid[STAGES]) begin
+      carry_q <= out_count[LANES-1];
+    end
+  end
+
+endmodule
