@@ -465,7 +465,8 @@ module fd_carrier
   cplx_t [LANES-1:0] derotated_y;
   logic [LANES-1:0][PHASE_W-1:0] phase_x;
   logic [LANES-1:0][PHASE_W-1:0] phase_y;
-  logic [LANES-1:0][PHASE_W-1:0] lane_nco;
+  logic [LANES-1:0][PHASE_W-1:0] return_x;
+  logic [LANES-1:0][PHASE_W-1:0] return_y;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     logic [INDEX_W-1:0] lane_index;
@@ -497,7 +498,8 @@ module fd_carrier
         .out_symbol_y (derotated_y[lane]),
         .out_phase_x  (phase_x[lane]),
         .out_phase_y  (phase_y[lane]),
-        .out_nco      (lane_nco[lane])
+        .out_return_x (return_x[lane]),
+        .out_return_y (return_y[lane])
     );
   end
 
@@ -523,7 +525,8 @@ module fd_carrier
             symbol_y: front_side.block.y[lane],
             phase_x: phase_x[lane],
             phase_y: phase_y[lane],
-            nco: lane_nco[lane],
+            return_x: return_x[lane],
+            return_y: return_y[lane],
             format: front_side.format[lane],
             known: front_side.known[lane],
             known_x: front_side.known_x[lane],
@@ -633,7 +636,8 @@ module fd_carrier
         .in_offset_y (unwrap_y[lane].offset),
         .in_count_x  (unwrap_x[lane].count),
         .in_count_y  (unwrap_y[lane].count),
-        .in_nco      (final_aligned[lane].nco),
+        .in_return_x (final_aligned[lane].return_x),
+        .in_return_y (final_aligned[lane].return_y),
         .in_format   (final_aligned[lane].format),
         .in_known    (final_aligned[lane].known),
         .in_known_x  (final_aligned[lane].known_x),

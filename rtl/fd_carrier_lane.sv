@@ -19,7 +19,9 @@ module fd_carrier_lane
     output cplx_t                     out_symbol_y,
     output logic        [PHASE_W-1:0] out_phase_x,
     output logic        [PHASE_W-1:0] out_phase_y,
-    output logic        [PHASE_W-1:0] out_nco
+    // Phase of the way back into the equalizer's frame, pilot phase plus NCO phase
+    output logic        [PHASE_W-1:0] out_return_x,
+    output logic        [PHASE_W-1:0] out_return_y
 );
 
   localparam int DISTANCE_W = INDEX_W;
@@ -204,7 +206,8 @@ module fd_carrier_lane
       out_symbol_y <= derotated(product_y_9_q);
       out_phase_x <= phase_x_9_q;
       out_phase_y <= phase_y_9_q;
-      out_nco <= nco_9_q;
+      out_return_x <= phase_x_9_q + nco_9_q;
+      out_return_y <= phase_y_9_q + nco_9_q;
     end
   end
 

@@ -19,7 +19,9 @@ module fd_carrier_output_lane
     input  logic        [PHASE_W-1:0] in_offset_y,
     input  logic        [        1:0] in_count_x,
     input  logic        [        1:0] in_count_y,
-    input  logic        [PHASE_W-1:0] in_nco,
+    // Pilot phase plus NCO phase
+    input  logic        [PHASE_W-1:0] in_return_x,
+    input  logic        [PHASE_W-1:0] in_return_y,
     input  logic        [        1:0] in_format,
     input  logic                      in_known,
     input  known_bits_t               in_known_x,
@@ -137,14 +139,14 @@ module fd_carrier_output_lane
       pol_x_1_q <= '{
           symbol: in_symbol_x,
           phase: in_phase_x + in_offset_x,
-          turn_back: in_phase_x + in_offset_x + in_nco,
+          turn_back: in_return_x + in_offset_x,
           count: in_count_x,
           known: in_known_x
       };
       pol_y_1_q <= '{
           symbol: in_symbol_y,
           phase: in_phase_y + in_offset_y,
-          turn_back: in_phase_y + in_offset_y + in_nco,
+          turn_back: in_return_y + in_offset_y,
           count: in_count_y,
           known: in_known_y
       };
