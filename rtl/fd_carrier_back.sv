@@ -212,12 +212,23 @@ module fd_carrier_back
     end
   end
 
-  // Lane corrections
+  // Lane corrections in two stages. The records are first made relative to
+  // the block, so that each lane compares them with its own constant offset.
+  typedef struct packed {
+    logic valid;
+    logic [POSITION_W-1:0] crossing;
+    logic [POSITION_W-1:0] ref_position;
+    logic [1:0] turns;
+  } relative_t;
+
+  logic relative_valid_q;
   logic check_valid_q;
+  line_word_t relative_word_q;
   /* verilator lint_off UNUSEDSIGNAL */
   // The block position has served the record checks
   line_word_t check_word_q;
   /* verilator lint_on UNUSEDSIGNAL */
+  relative_t [1:0][RECORDS-1:0] relative_q;
   logic [1:0][LANES-1:0][1:0] turns_q;
   line_word_t aligned_word;
 
@@ -225,26 +236,42 @@ module fd_carrier_back
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      relative_valid_q <= 1'b0;
       check_valid_q <= 1'b0;
     end else begin
-      check_valid_q <= read_valid_q[ALIGN];
+      relative_valid_q <= read_valid_q[ALIGN];
+      check_valid_q <= relative_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (read_valid_q[ALIGN]) begin
-      check_word_q <= aligned_word;
+      relative_word_q <= aligned_word;
+      for (int pol = 0; pol < 2; pol++) begin
+        for (int slot = 0; slot < RECORDS; slot++) begin
+          relative_q[pol][slot] <= '{
+              valid: window_q[pol][slot].valid,
+              crossing: window_q[pol][slot].record.crossing - aligned_word.position,
+              ref_position: window_q[pol][slot].record.ref_position - aligned_word.position,
+              turns: window_q[pol][slot].record.turns
+          };
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (relative_valid_q) begin
+      check_word_q <= relative_word_q;
       for (int pol = 0; pol < 2; pol++) begin
         for (int lane = 0; lane < LANES; lane++) begin
-          logic [POSITION_W-1:0] position;
           logic [1:0] turns;
-          position = aligned_word.position + POSITION_W'(lane);
           turns = '0;
           for (int slot = 0; slot < RECORDS; slot++) begin
-            if (window_q[pol][slot].valid
-                && not_before(position, window_q[pol][slot].record.crossing)
-                && not_before(window_q[pol][slot].record.ref_position, position)) begin
-              turns = turns | window_q[pol][slot].record.turns;
+            if (relative_q[pol][slot].valid
+                && not_before(POSITION_W'(lane), relative_q[pol][slot].crossing)
+                && not_before(relative_q[pol][slot].ref_position, POSITION_W'(lane))) begin
+              turns = turns | relative_q[pol][slot].turns;
             end
           end
           turns_q[pol][lane] <= turns;

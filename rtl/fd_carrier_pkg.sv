@@ -62,7 +62,7 @@ package fd_carrier_pkg;
   localparam int OUTPUT_LAT = 7;
   localparam int SLIP_RECORDS = (CPR_BACK_BLOCKS + 1) * CPR_REFS_MAX;
   localparam int SLIP_AGE_W = $clog2(CPR_BACK_BLOCKS + 2);
-  localparam int BACK_LAT = COMPACT_LAT + 3;
+  localparam int BACK_LAT = COMPACT_LAT + 4;
 
   // Front, from the pilot-derotated block to the unwrapped offsets
   localparam int FRONT_LAT = SEARCH_LAT + WINDOW_LAT + SELECT_LAT + SEARCH_COUNT_LAT

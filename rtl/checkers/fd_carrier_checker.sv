@@ -48,6 +48,10 @@ module fd_carrier_checker
     input logic          [  BACK_ADDR_W-1:0] back_read_addr,
     input logic                              segment_valid,
     input segment_t      [        LANES-1:0] segment,
+    input logic                              front_valid,
+    input logic                              front_lock,
+    input logic          [        LANES-1:0] front_ref_mask,
+    input logic                              finished_write,
     input logic                              cpr_dm_valid,
     input symbol_block_t                     cpr_dm_block,
     input block_tag_t                        cpr_dm_tag,
@@ -206,6 +210,82 @@ module fd_carrier_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       !back_read || back_unread_q[back_read_addr]);
 
+  // Every symbol's next reference has been checked when the back end reads its
+  // block. A lane is labelled with its stream position plus HALO_MAX, as the
+  // back end labels it. For every block entering the front we keep the label
+  // of the last boundary so far (a reference lane or an unlocked lane, after
+  // which no symbol of an earlier lock interval waits for a reference), and
+  // the finished block written with a read looks up its own entry.
+  localparam int HISTORY_DEPTH = 1 << $clog2(CPR_HALO_BLOCKS + CPR_BACK_BLOCKS + FRONT_LAT
+                                             + OUTPUT_LAT + 8);
+  localparam int HISTORY_ADDR_W = $clog2(HISTORY_DEPTH);
+  localparam int HALF = 1 << (POSITION_W - 1);
+
+  typedef struct packed {
+    logic lock;
+    logic boundary_seen;
+    logic [POSITION_W-1:0] boundary;
+  } front_entry_t;
+
+  front_entry_t front_history_q[HISTORY_DEPTH];
+  logic [HISTORY_ADDR_W-1:0] front_count_q;
+  logic [HISTORY_ADDR_W-1:0] written_count_q;
+  logic boundary_seen_q;
+  logic [POSITION_W-1:0] boundary_q;
+  logic [POSITION_W-1:0] front_label_q;
+  logic [POSITION_W-1:0] written_label_q;
+  front_entry_t front_entry;
+
+  always_comb begin
+    front_entry = '{lock: front_lock, boundary_seen: boundary_seen_q, boundary: boundary_q};
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (!front_lock || front_ref_mask[lane]) begin
+        front_entry.boundary_seen = 1'b1;
+        front_entry.boundary = front_label_q + POSITION_W'(lane);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      front_count_q <= '0;
+      written_count_q <= '0;
+      boundary_seen_q <= 1'b0;
+      boundary_q <= '0;
+      front_label_q <= POSITION_W'(HALO_MAX);
+      written_label_q <= POSITION_W'(HALO_MAX);
+    end else begin
+      if (front_valid) begin
+        front_history_q[front_count_q] <= front_entry;
+        front_count_q <= front_count_q + HISTORY_ADDR_W'(1);
+        boundary_seen_q <= front_entry.boundary_seen;
+        boundary_q <= front_entry.boundary;
+        front_label_q <= front_label_q + POSITION_W'(LANES);
+      end
+      if (finished_write) begin
+        written_count_q <= written_count_q + HISTORY_ADDR_W'(1);
+        written_label_q <= written_label_q + POSITION_W'(LANES);
+      end
+    end
+  end
+
+  logic read_lock;
+  logic written_boundary_seen;
+  logic [POSITION_W-1:0] written_boundary;
+  logic [POSITION_W-1:0] read_last_label;
+  logic [POSITION_W-1:0] boundary_distance;
+
+  assign written_boundary_seen = front_history_q[written_count_q].boundary_seen;
+  assign written_boundary = front_history_q[written_count_q].boundary;
+  assign read_lock = front_history_q[written_count_q - HISTORY_ADDR_W'(CPR_BACK_BLOCKS)].lock;
+  assign read_last_label = written_label_q - POSITION_W'(CPR_BACK_BLOCKS * LANES - LANES + 1);
+  assign boundary_distance = written_boundary - read_last_label;
+
+  a_back_next_reference :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(back_read && read_lock)
+      || (written_boundary_seen && (boundary_distance < POSITION_W'(HALF))));
+
   // Known outputs
   a_block_known :
   assert property (@(posedge clk) disable iff (!rst_n) !cpr_dm_valid || !$isunknown(
@@ -271,6 +351,10 @@ bind fd_carrier fd_carrier_checker #(
     .back_read_addr    (u_back.read_addr_q),
     .segment_valid  (segment_valid),
     .segment        (segment),
+    .front_valid    (side_valid_q[FRONT_STAGE]),
+    .front_lock     (front_side.lock),
+    .front_ref_mask (front_side.ref_mask),
+    .finished_write (finished_write),
     .cpr_dm_valid   (cpr_dm_valid),
     .cpr_dm_block   (cpr_dm_block),
     .cpr_dm_tag     (cpr_dm_tag),
