@@ -269,8 +269,8 @@ All products of one window must therefore be taken in the same quadrant
 frame. The search offsets are folded into ±π/4, so two neighbours on either
 side of the fold are decided a quarter turn apart, and a window that mixes
 them would average the two quadrants. The first stage prevents this by
-turning every decision by the quarter count of the search offsets, which
-is the same as deciding each symbol at its unwrapped search offset.
+turning every decision by the quarter count of the search offsets, so each
+symbol is in effect decided at its unwrapped search offset.
 
 The search count ``c0`` (2 bits, modulo 4) follows the search offsets
 along the lane stream of each polarization with the step rule of the
@@ -508,7 +508,16 @@ The search and ML windows are formed from running sums over the lane
 stream. Each of the three window steps shifts the stream by
 ``WINDOW_N_MAX`` = 15 lanes, so its halo is a fixed number of lanes carried
 from block to block whatever N is set, and the steps together lag the
-pilot phases by ``HALO_MAX`` = 45 lanes.
+pilot phases by ``HALO_MAX`` = 45 lanes. The search count ``c0`` and the
+unwrapping count are segmented prefix scans over the block with the last
+count of the previous block added at the end. The first ML stage turns its
+products at the input of its window, in the cycle in which ``c0`` is
+complete.
+
+The back compares every slip record with every lane of the block it
+reads. It first makes the record's crossing point and reference position
+relative to the block's first lane, so that in the next cycle each lane
+compares them with its own constant lane number.
 
 ==================  ==========================================================
 Storage             Content
@@ -569,10 +578,10 @@ and more cycles than planned, so ``CPR_LOOKAHEAD_BLOCKS`` grew from 6, 36
 and 71 blocks and ``LAT_CPR`` from 48 to 128 cycles, and every loop delay
 through carrier recovery (``DELAY_CPR_PATH``, ``DELAY_EQ_LONG``,
 ``DELAY_FREQ``) grew with them. The checker asserts that a block finds the
-reference after it in the phase queue when the front reads it, and that no
-entry of a delay line is overwritten before it is read. That every symbol's
-next reference has been checked when the back reads its block follows from
-the back part of the look-ahead and is not asserted.
+reference after it in the phase queue when the front reads it, that no
+entry of a delay line is overwritten before it is read, and that the next
+reference of every symbol, or the end of its lock interval, has been
+written to the back when the back reads the symbol's block.
 
 Latency
 -------
@@ -584,15 +593,15 @@ frequency error leaves from the front, so it belongs to block ``m − K_f``.
 ==============================  ======  ==============
 Path                            Cycles  Block
 ==============================  ======  ==============
-Input to ``cpr_dm_valid``       126     ``m − K``
-Input to ``cpr_eq_error``       126     ``m − K``
+Input to ``cpr_dm_valid``       127     ``m − K``
+Input to ``cpr_eq_error``       127     ``m − K``
 Input to ``cpr_foe_freq``       30      ``m − K_f``
 ==============================  ======  ==============
 
 The figures are the same at every build size and are within ``LAT_CPR``.
-The 126 cycles are 24 to the reference phases, 10 to the pilot-derotated
+The 127 cycles are 24 to the reference phases, 10 to the pilot-derotated
 block, 77 through the search, ML stages and unwrapping, 7 in the output
-lanes, 1 to realign the block, and 7 in the back.
+lanes, 1 to realign the block, and 8 in the back.
 
 Reset
 -----
