@@ -12,9 +12,9 @@ module tb_carrier;
   localparam int ERROR_W = $bits(error_fb_t);
   localparam int FREQ_W = $bits(freq_fb_t);
   // Latencies of the unit section, plusargs override them only to study a failure
-  int latency_block = 126;
+  int latency_block = 127;
   int latency_freq = 30;
-  int latency_error = 126;
+  int latency_error = 127;
   localparam int BLOCKS_PER_FRAME = FRAME_LEN / LANES;
   localparam longint WATCHDOG_CYCLES = 64'd12 * BLOCKS_PER_FRAME + 64'd80000;
   localparam real TWO_PI = 6.283185307179586;
@@ -181,6 +181,8 @@ module tb_carrier;
   // slips and quarter-turn bursts
   int slips_expected;
   int slips_seen;
+  int slips_seen_pol[2];
+  bit show_slips;
   int slip_blocks[$];
   bit burst_check_on;
   bit phase_check_on;
@@ -318,6 +320,11 @@ module tb_carrier;
         item.due   = cycle + longint'(latency_block);
         if (item.status.slip_x || item.status.slip_y) slip_blocks.push_back(int'(item.tag.seq));
         slips_seen += int'(item.status.slip_x) + int'(item.status.slip_y);
+        slips_seen_pol[0] += int'(item.status.slip_x);
+        slips_seen_pol[1] += int'(item.status.slip_y);
+        if (show_slips && (item.status.slip_x || item.status.slip_y))
+          $display("tb_carrier: slip X %0d Y %0d in seq %0d, first index %0d", item.status.slip_x,
+                   item.status.slip_y, item.tag.seq, fdb_gen_tx_index(int'(item.tag.seq)));
         out_frame_tag = frame_tag_t'(out_frame);
         if (burst_check_on && out_frame_tag.lock)
           burst_check(item.tag.seq, symbol_block_t'(out_bits));
@@ -711,6 +718,15 @@ module tb_carrier;
       relock_at((FRAME_LEN - lane - 6 * LANES) % FRAME_LEN, cfg);
       run_blocks(CPR_LOOKAHEAD_BLOCKS + 20);
     end
+
+    // Lock starts in the middle of a header group, so the lanes before it in the group's sum
+    // come from an unlocked block and must count as zero
+    for (int group = 0; group < 4; group++) begin
+      cfg = make_cfg(FORMAT_QPSK, 16, group % 3);
+      set_bound(cfg);
+      relock_at(16 * group + 8, cfg);
+      run_blocks(CPR_LOOKAHEAD_BLOCKS + 20);
+    end
   endtask
 
   // Every N, B, shape and stage count with spacings, formats and M at random, bit-exact only
@@ -751,24 +767,45 @@ module tb_carrier;
     end
   endtask
 
-  // One quarter-turn step between two pilots, M = 0, no noise on the phase. The pilot
-  // phase ramps across the step and the search offset crosses the quarter-turn fold, so
-  // every turned symbol must lie between the pilots around the step. Without ML stages
-  // the count turns at the fold and the slip is found and corrected at the next pilot.
-  // With ML stages the fold does not move the count (see the known issues), so no slip
-  // flag is required there.
+  // One quarter-turn step between two pilots, with no noise on the phase. The pilot phase
+  // ramps across the step and the offset crosses the quarter-turn fold inside that pilot
+  // interval, so every turned symbol must lie between the two pilots, and the count must turn
+  // at the fold and flag the slip at the next pilot in both polarizations.
   task automatic wait_slip(input int spacing, input int step_index, input real turns);
     int next_pilot;
+    int slips_before[2];
     next_pilot = HEADER_LEN + ((step_index - HEADER_LEN) / spacing + 1) * spacing;
     fdb_gen_step(step_index, turns);
     burst_low = next_pilot - spacing;
     burst_high = next_pilot;
     burst_check_on = 1'b1;
-    run_blocks(BLOCKS_PER_FRAME + CPR_LOOKAHEAD_BLOCKS + 4);
+    slips_before = slips_seen_pol;
+    // the step index may have just passed, so the pilot after it can be a frame away
+    run_blocks(BLOCKS_PER_FRAME + (spacing + 16) / LANES + CPR_LOOKAHEAD_BLOCKS + 4);
     burst_check_on = 1'b0;
+    check(slips_seen_pol[0] == slips_before[0] + 1 && slips_seen_pol[1] == slips_before[1] + 1,
+          $sformatf("N %0d, %0d ML stages, S %0d, M %0d: %0d X and %0d Y slip flags, step %f at %0d",
+                    search.window_n, search.ml_stages, spacing, int'(ctrl_cpr_frame_cfg.avg_m),
+                    slips_seen_pol[0] - slips_before[0], slips_seen_pol[1] - slips_before[1], turns,
+                    step_index));
   endtask
 
-  task automatic test_slip();
+  // Rounds without ML stages, then a commit inside a slip interval (slip), or rounds with one
+  // and two ML stages (slip_ml)
+  task automatic test_slip(input bit ml);
+    // window N, ML stages, S, M, format, triangular
+    int rounds[10][6] = '{
+        '{4, 0, 64, 0, FORMAT_16QAM, 0},
+        '{10, 0, 64, 0, FORMAT_QPSK, 1},
+        '{15, 0, 128, 0, FORMAT_16QAM, 0},
+        '{7, 2, 128, 0, FORMAT_QPSK, 1},
+        '{7, 1, 32, 0, FORMAT_64QAM, 0},
+        '{15, 1, 128, 2, FORMAT_16QAM, 1},
+        '{11, 2, 32, 1, FORMAT_64QAM, 1},
+        '{15, 2, 64, 2, FORMAT_QPSK, 0},
+        '{0, 1, 0, 0, 0, 0},
+        '{0, 2, 0, 0, 0, 0}
+    };
     frame_cfg_t cfg;
     int spacing;
     int slips_before;
@@ -776,22 +813,30 @@ module tb_carrier;
     fdb_gen_channel(0, 6.0, 1.0, 0, 0, 0);
     fdb_gen_phase(0.03, 0.0, 0.0);
     injected_freq = 0.0;
-    for (int round = 0; round < 4; round++) begin
+
+    // the last two rounds draw N, S, M, format and shape
+    for (int round = 8; round < 10; round++) begin
+      rounds[round][0] = $urandom_range(7, 15);
+      rounds[round][2] = $urandom_range(32, 128);
+      rounds[round][3] = $urandom_range(0, 2);
+      rounds[round][4] = $urandom_range(0, 2);
+      rounds[round][5] = $urandom_range(0, 1);
+    end
+
+    for (int round = 0; round < 10; round++) begin
       int pilot;
-      spacing = round < 2 ? 64 : 128;
-      search = '{window_n: round == 0 ? 4 : round == 1 ? 10 : round == 2 ? 15 : 7,
-                 ml_stages: round == 3 ? 2 : 0, bps_16: 1'b1, triangular: 1'(round % 2)};
-      cfg = make_cfg(round % 2 == 0 ? FORMAT_16QAM : FORMAT_QPSK, spacing, 0);
+      if ((rounds[round][1] != 0) != ml) continue;
+      spacing = rounds[round][2];
+      search = '{window_n: rounds[round][0], ml_stages: rounds[round][1], bps_16: 1'b1,
+                 triangular: 1'(rounds[round][5])};
+      cfg = make_cfg(rounds[round][4], spacing, rounds[round][3]);
       relock_at($urandom_range(0, FRAME_LEN - 1), cfg);
       run_blocks(2 * CPR_LOOKAHEAD_BLOCKS);
-      slips_before = slips_seen;
       pilot = HEADER_LEN + spacing * $urandom_range(10, 100);
       wait_slip(spacing, pilot + 2, 0.25);
       wait_slip(spacing, pilot + spacing / 2 - 3, -0.25);
-      if (search.ml_stages == 0)
-        check(slips_seen >= slips_before + 2, $sformatf("round %0d: %0d slip flags for two steps",
-                                                        round, slips_seen - slips_before));
     end
+    if (ml) return;
 
     // A commit from QPSK to 64QAM lands at the frame start inside the interval of a slip,
     // between the last pilot of one frame and the first header group of the next
@@ -807,8 +852,8 @@ module tb_carrier;
     check(slips_seen > slips_before, "no slip flag for the step across the commit");
   endtask
 
-  // Design review case DR-11: N = 15, two ML stages, S = 128, M = 2, quarter-turn steps with
-  // the pilots on the last lane of a block and the fold crossing on a block edge
+  // Design review case DR-11: N = 15, two ML stages, S = 128, M = 2, quarter-turn steps one
+  // symbol after a pilot on the last lane of a block, so the fold is crossed on a block edge
   task automatic test_dr11();
     frame_cfg_t cfg;
     phase_check_on = 1'b0;
@@ -819,10 +864,8 @@ module tb_carrier;
     cfg = make_cfg(FORMAT_16QAM, 128, 2);
     relock_at((FRAME_LEN - 20 * LANES + 1) % FRAME_LEN, cfg);
     run_blocks(2 * CPR_LOOKAHEAD_BLOCKS);
-    for (int round = 0; round < 3; round++) begin
-      fdb_gen_step(HEADER_LEN + 128 * (3 + 4 * round) + 1, round == 1 ? -0.25 : 0.25);
-      run_blocks(BLOCKS_PER_FRAME + CPR_LOOKAHEAD_BLOCKS + 4);
-    end
+    for (int round = 0; round < 3; round++)
+      wait_slip(128, HEADER_LEN + 128 * (3 + 4 * round) + 1, round == 1 ? -0.25 : 0.25);
   endtask
 
   // Wiener phase noise and a residual frequency without slips; the phase of every steady
@@ -914,6 +957,8 @@ module tb_carrier;
     frame_starts = LANES;
     report_limit = 10;
     slips_seen = 0;
+    slips_seen_pol = '{0, 0};
+    show_slips = $test$plusargs("show_slips");
     burst_check_on = 1'b0;
     measure_on = 1'b0;
     run_fill = '{0, 0};
@@ -947,7 +992,8 @@ module tb_carrier;
       "base": test_base();
       "sweep": test_sweep();
       "edges": test_edges();
-      "slip": test_slip();
+      "slip": test_slip(1'b0);
+      "slip_ml": test_slip(1'b1);
       "dr11": test_dr11();
       "wiener": test_wiener();
       "targets": test_targets();
