@@ -1089,6 +1089,7 @@ module tb_top;
 
   // End-to-end channel tests
   `include "tb_top_e2e.svh"
+  `include "tb_top_e2e64.svh"
   `include "tb_top_search.svh"
 
   // Front end, frequency estimator, frame synchronizer and demapper
@@ -1153,6 +1154,7 @@ module tb_top;
         e2e_run(test_name, known);
         if (!known) units_run(test_name, known);
         if (!known) search_run(test_name, known);
+        if (!known) e2e64_run(test_name, known);
         check(known, $sformatf("unknown test %s", test_name));
       end
     endcase
