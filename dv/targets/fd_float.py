@@ -167,6 +167,9 @@ def recover(z, known_values, index, fmt, spacing, avg_m, half, angles, stages, t
     derotated = z * np.exp(-1j * phase)
     known_lanes = roles != 0
     offset = phase_search(derotated, fmt, known_lanes, angles, half, triangular)
+    # the first ML stage decides at the search offset unwrapped in quarter turns
+    if stages:
+        offset = np.unwrap(offset, period=QUARTER)
     for _ in range(stages):
         offset = ml_stage(derotated, offset, fmt, known_lanes, half, triangular)
     offset, slips = unwrap_and_correct(offset, positions)
