@@ -126,19 +126,24 @@ module fd_carrier_window
   lane_value_t [LANES-1:0] rect;
   lane_value_t [LANES-1:0] rect_q[2:PREFIX_STAGES];
 
-  always_ff @(posedge clk) begin
-    if (valid_q[RECT_STAGE]) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        for (int n = 0; n < SPAN; n++) begin
-          if (shape_p_q[RECT_STAGE][lane].window_n == WINDOW_N_W'(n)) begin
-            rect_high_q[lane] <= prefix_q[RECT_STAGE][lane+HALO+n];
-            if (lane + HALO - n - 1 >= 0) begin
-              rect_low_q[lane] <= prefix_q[RECT_STAGE][lane+HALO-n-1];
-            end else begin
-              rect_low_q[lane] <= '0;
-            end
-          end
-        end
+  // One selection per lane keeps the processes small for synthesis
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_rect_select
+    lane_value_t [SPAN-1:0] high_choice;
+    lane_value_t [SPAN-1:0] low_choice;
+
+    for (genvar n = 0; n < SPAN; n++) begin : g_span
+      assign high_choice[n] = prefix_q[RECT_STAGE][lane+HALO+n];
+      if (lane + HALO - n - 1 >= 0) begin : g_low
+        assign low_choice[n] = prefix_q[RECT_STAGE][lane+HALO-n-1];
+      end else begin : g_zero
+        assign low_choice[n] = '0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (valid_q[RECT_STAGE]) begin
+        rect_high_q[lane] <= high_choice[shape_p_q[RECT_STAGE][lane].window_n];
+        rect_low_q[lane] <= low_choice[shape_p_q[RECT_STAGE][lane].window_n];
       end
     end
   end
@@ -190,37 +195,43 @@ module fd_carrier_window
   lane_value_t [LANES-1:0] rect_s_q;
   logic [LANES-1:0] triangular_s_q;
 
-  always_ff @(posedge clk) begin
-    if (valid_q[SELECT_STAGE]) begin
-      for (int lane = 0; lane < LANES; lane++) begin
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_double_select
+    lane_value_t [SPAN-1:0] high_choice;
+    lane_value_t [SPAN-1:0] low_choice;
+
+    for (genvar n = 0; n < SPAN; n++) begin : g_span
+      assign high_choice[n] = double_q[PREFIX_STAGES][lane+HALO+n];
+      if (lane + HALO - n - 2 >= 0) begin : g_low
+        assign low_choice[n] = double_q[PREFIX_STAGES][lane+HALO-n-2];
+      end else begin : g_zero
+        assign low_choice[n] = '0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (valid_q[SELECT_STAGE]) begin
         middle_s_q[lane] <= double_q[PREFIX_STAGES][lane+HALO-1];
         triangular_s_q[lane] <= shape_pp_q[PREFIX_STAGES][lane].triangular;
-        for (int n = 0; n < SPAN; n++) begin
-          if (shape_pp_q[PREFIX_STAGES][lane].window_n == WINDOW_N_W'(n)) begin
-            high_s_q[lane] <= double_q[PREFIX_STAGES][lane+HALO+n];
-            if (lane + HALO - n - 2 >= 0) begin
-              low_s_q[lane] <= double_q[PREFIX_STAGES][lane+HALO-n-2];
-            end else begin
-              low_s_q[lane] <= '0;
-            end
-          end
-        end
+        high_s_q[lane] <= high_choice[shape_pp_q[PREFIX_STAGES][lane].window_n];
+        low_s_q[lane] <= low_choice[shape_pp_q[PREFIX_STAGES][lane].window_n];
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[SELECT_STAGE]) begin
       rect_s_q <= rect_q[PREFIX_STAGES];
     end
   end
 
   // Window sums
-  always_ff @(posedge clk) begin
-    if (valid_q[SELECT_STAGE+1]) begin
-      for (int lane = 0; lane < LANES; lane++) begin
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_sum
+    always_ff @(posedge clk) begin
+      if (valid_q[SELECT_STAGE+1]) begin
         for (int item = 0; item < VALUES; item++) begin
-          if (triangular_s_q[lane]) begin
-            out_sum[lane][item] <= high_s_q[lane][item] - (middle_s_q[lane][item] << 1)
-                + low_s_q[lane][item];
-          end else begin
-            out_sum[lane][item] <= rect_s_q[lane][item];
-          end
+          out_sum[lane][item] <= triangular_s_q[lane] ?
+              high_s_q[lane][item] - (middle_s_q[lane][item] << 1) + low_s_q[lane][item]
+              : rect_s_q[lane][item];
         end
       end
     end
