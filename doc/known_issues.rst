@@ -141,11 +141,6 @@ Required SNR within 1.0 dB of AWGN        Met with the C model at LANES = 128 on
 theory and 0.3 dB of a float model        (``make targets``, README). Not measured through the slice end
                                           to end, because the equalizer and timing loops in front of
                                           carrier recovery are not part of that sweep.
-Every slip corrected at the next pilot    No slip occurred in the 2^22 symbols of ``make targets`` at 1 dB
-                                          above the 64QAM threshold, so the correction is covered there
-                                          only by the absence of quarter-turn runs. Forced slips are
-                                          corrected in ``carrier_*_slip`` without ML stages. With ML
-                                          stages no slip is flagged (weakness below).
 Lock within 2^20 symbols, no false lock   Not measured. The acquisition sequencer and the dispersion scan
                                           are not built, and the frequency search misses its accuracy.
 Blind-mode BER factor within 15% of 1.43  Blind mode is a third-release feature.
@@ -197,20 +192,26 @@ test. None corrupts data in the tests that run today.
 ===========================================  ==========================================================
 Weakness                                     Detail
 ===========================================  ==========================================================
-ML stages hide a quarter-turn fold           Each ML stage decides every window symbol at that symbol's
-                                             own folded offset. A window that straddles the ±π/4 fold
-                                             mixes decisions from two quadrants, so the stage's angle
-                                             passes smoothly through the fold and the quarter count
-                                             never turns. In the C model a quarter-turn phase step
-                                             between two pilots gives a slip flag with no ML stage but
-                                             none with one or two (N = 7 to 15, S = 32 to 128, M = 0 to
-                                             2), and the offsets within about N symbols of the fold are
-                                             off by up to π/4. The symbols after the window are right,
-                                             so no turned run outlasts the pilot interval, but
-                                             ``CPR_SLIP_COUNT`` stays 0 and design review case DR-11
-                                             cannot force a slip with two ML stages. Deciding the ML
-                                             windows on the unwrapped search offset would cure it and
-                                             is a change to the carrier section.
+Quarter-turn steps with ML stages            The first ML stage sums its window in the quadrant frame
+                                             of the search count, so a quarter-turn step between two
+                                             pilots is flagged and corrected with one and two ML stages
+                                             as well (``carrier_*_slip_ml``, ``carrier_16_dr11``). That
+                                             stimulus is harsh, because the pilot phase ramps by a
+                                             quarter turn across one interval, and at S = 32 a window
+                                             of 15 symbols spans 42° of it. With 64QAM, N = 7 and one
+                                             ML stage, seed 8 of ``carrier_8_slip`` (before the ML
+                                             rounds had their own test) left the step of one
+                                             polarization unflagged. Its search offsets lagged the ramp
+                                             by 10° to 15°, crossed the fold and came back, so that
+                                             polarization's symbols between the step and the next pilot
+                                             were off by tens of degrees, but none after that pilot.
+                                             The seeds in the test list pass. With ML stages the slip
+                                             count also counts fold crossings that noise causes near
+                                             ±π/4, each corrected at its pilot. In the C model DP-16QAM
+                                             at a linewidth-symbol-time product of 1e-4 and 13.7 dB
+                                             gave 40 slip flags in 2^18 symbols, where the earlier rule
+                                             gave none, with no quarter-turned run and a bit error
+                                             ratio 1.4% higher.
 Carrier loop delays grew                     The complete search and ML pipeline needs 126 cycles, so
                                              ``LAT_CPR`` went from 48 to 128 and the look-ahead from 6,
                                              36 and 71 blocks to 7, 37 and 74 (LANES = 128, 16, 8).

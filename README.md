@@ -154,9 +154,9 @@ bit-exact with the RTL at the sizes simulated (LANES = 16 and 8).
 | Verilator `-Wall` and slang, whole slice with checkers | `make lint` | clean at LANES = 128, 16 and 8 |
 | Yosys elaboration (latches, loops, undriven, multiple drivers) | `make elab` | clean for the whole slice at LANES = 16 and 8; at 128 each unit is read on its own outside CI |
 | Unit and top-level tests, bit-exact against the C model on every unit boundary | `make test` | 67 tests (42 at LANES = 16, 25 at LANES = 8): 60 pass; 7 listed as known failures (16QAM and overflow channel runs, the same-header reload, tap centering at both sizes, frequency search accuracy at both sizes) |
-| DP-64QAM, two 100 kHz lasers, required SNR at BER 2e-2 (S = 32, M = 1, N = 15, two ML stages) | `make targets` | 18.69 dB: 0.26 dB above AWGN theory (18.43 dB, target 1.0 dB) and 0.06 dB above the floating-point model (18.63 dB, target 0.3 dB) |
-| DP-16QAM, linewidth-symbol-time product 1e-4 (S = 32, M = 1, N = 10, one ML stage) | `make targets` | 13.10 dB: 0.39 dB above theory (12.71 dB) and 0.04 dB above the floating-point model (13.07 dB) |
-| Slips over 2^22 symbols of DP-64QAM at 1 dB above the threshold | `make targets` | no slip and no quarter-turned run occurred, so the correction was not exercised there (known issues) |
+| DP-64QAM, two 100 kHz lasers, required SNR at BER 2e-2 (S = 32, M = 1, N = 15, two ML stages) | `make targets` | 18.69 dB: 0.27 dB above AWGN theory (18.43 dB, target 1.0 dB) and 0.06 dB above the floating-point model (18.64 dB, target 0.3 dB) |
+| DP-16QAM, linewidth-symbol-time product 1e-4 (S = 32, M = 1, N = 10, one ML stage) | `make targets` | 13.13 dB: 0.42 dB above theory (12.71 dB) and 0.05 dB above the floating-point model (13.08 dB) |
+| Slips over 2^22 symbols of DP-64QAM at 1 dB above the threshold | `make targets` | 9 slips flagged, each corrected at its next pilot, and no quarter-turned run in the output |
 | Short accuracy measurement at LANES = 16, DP-64QAM and DP-16QAM at 1 dB above the threshold | `make test` (`carrier_16_targets`) | bit error ratio 1.33e-2 (64QAM) and 1.42e-2 (16QAM) against 2e-2, no quarter-turned run |
 | Deliberate test bugs of the units whose tests pass | `make mutants` | 28 of the 31 drawn faults run in CI, each on a copy at LANES = 8: 24 killed by their test and 4 proved equivalent with eqy. Carrier recovery's 3, run by hand against `carrier_8` before the phase search joined: M20 and M35 killed, M38 survives, so the unit is not in CI and its rows have not run on this landing's carrier RTL (known issues) |
 | Bounded proof of the control checkers, depth 40 | `make formal` | passes |
