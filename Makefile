@@ -25,10 +25,8 @@ RTL_F := rtl/fd_slice.f
 CHECKERS_F := rtl/checkers.f
 UNITS := ctrl frontend cdc timing equalizer freq framesync carrier demapper
 
-# Units whose deliberate test bugs are all killed or proved equivalent. Carrier
-# recovery is left out because its row M38 survives carrier_8 and is not yet
-# proved equivalent.
-MUTANT_UNITS ?= ctrl frontend cdc timing equalizer freq framesync demapper
+# Units whose deliberate test bugs are all killed or proved equivalent
+MUTANT_UNITS ?= ctrl frontend cdc timing equalizer freq framesync demapper carrier
 
 # Bounded proof of the control checkers (outside CI)
 formal:

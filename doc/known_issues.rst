@@ -120,14 +120,18 @@ that had not run before, and the four proofs pass. M06 (read data driven
 high outside a read) and M31 (interrupt status held in reset) stop at a
 bound checker assertion before the testbench's own checks see them.
 
-Carrier recovery's three rows were run against ``carrier_8`` before the
-phase search, ML stages and slip correction joined the unit, and have not
-run on this landing's carrier RTL. M20 and M35 are killed, and M38 survives. M38
-sets the known product of a lane without a known symbol to all ones instead
-of zero (``fd_carrier_refs``, polarization Y). We expect it to be
-equivalent, because the window sums of such lanes should never be picked
-as a reference, but this is neither proved nor covered by a test yet. The
-unit is left out of ``MUTANT_UNITS`` until M38 is resolved.
+Carrier recovery's three rows were run the same way against the carrier RTL
+of this landing, with the first ML stage on the search count, and all three
+are killed by ``carrier_8``'s tests. M20 (Y's interpolation weight made
+negative) fails every test. M35 (the negative saturation value of the
+frequency error) fails ``carrier_8_slip``, where a quarter-turn step
+saturates the error. M38 sets the known product of a lane without a known
+symbol to all ones instead of zero (``fd_carrier_refs``, polarization Y). It
+is not equivalent, because a header group whose first lanes come from an
+unlocked block sums those lanes. ``carrier_8`` now starts lock in the middle
+of each header group after an unlocked block, and M38 fails there with 17
+mismatches in the Y symbols and the frequency error. Carrier recovery joined
+``MUTANT_UNITS``, so ``make mutants`` runs all 31 rows.
 
 Targets not met or not measured
 -------------------------------

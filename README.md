@@ -158,7 +158,7 @@ bit-exact with the RTL at the sizes simulated (LANES = 16 and 8).
 | DP-16QAM, linewidth-symbol-time product 1e-4 (S = 32, M = 1, N = 10, one ML stage) | `make targets` | 13.13 dB: 0.42 dB above theory (12.71 dB) and 0.05 dB above the floating-point model (13.08 dB) |
 | Slips over 2^22 symbols of DP-64QAM at 1 dB above the threshold | `make targets` | 9 slips flagged, each corrected at its next pilot, and no quarter-turned run in the output |
 | Short accuracy measurement at LANES = 16, DP-64QAM and DP-16QAM at 1 dB above the threshold | `make test` (`carrier_16_targets`) | bit error ratio 1.33e-2 (64QAM) and 1.42e-2 (16QAM) against 2e-2, no quarter-turned run |
-| Deliberate test bugs of the units whose tests pass | `make mutants` | 28 of the 31 drawn faults run in CI, each on a copy at LANES = 8: 24 killed by their test and 4 proved equivalent with eqy. Carrier recovery's 3, run by hand against `carrier_8` before the phase search joined: M20 and M35 killed, M38 survives, so the unit is not in CI and its rows have not run on this landing's carrier RTL (known issues) |
+| Deliberate test bugs of the units whose tests pass | `make mutants` | all 31 drawn faults, each on a copy at LANES = 8: 27 killed by their test and 4 proved equivalent with eqy. Carrier recovery's 3 (M20, M35, M38) were run on the final carrier RTL and the unit joined CI. The other 28 ran earlier in this landing (known issues) |
 | Bounded proof of the control checkers, depth 40 | `make formal` | passes |
 | Synthesis and setup timing at LANES = 128, ASAP7 slow corner, 2.99 ns, before placement | `make synth` | fails: run once before the phase search, frequency search and 64QAM landed; 97 of 132 module runs timed, every buffered one with positive slack (worst +641 ps, `fd_tr_tone`); `fd_demapper`, timed unbuffered, missed by 21.6 ns on a valid flop with 6,564 loads; 131 million cells and 17.1 mm² instance-weighted over the timed modules (known issues) |
 | Layout of `fd_ctrl` at LANES = 8, ASAP7, 2.99 ns, slow and fast corners | `make pnr` | 7,177 cells, every net routed, 0 router DRC violations, setup slack +833 ps, hold slack +3 ps |
