@@ -214,8 +214,9 @@ module fd_carrier_checker
   // block. A lane is labelled with its stream position plus HALO_MAX, as the
   // back end labels it. For every block entering the front we keep the label
   // of the last boundary so far (a reference lane or an unlocked lane, after
-  // which no symbol of an earlier lock interval waits for a reference), and
-  // the finished block written with a read looks up its own entry.
+  // which no symbol of an earlier lock interval waits for a reference). A read
+  // looks up the entry of the block it reads and that of the finished block
+  // written with it, counting both from reset.
   localparam int HISTORY_DEPTH = 1 << $clog2(CPR_HALO_BLOCKS + CPR_BACK_BLOCKS + FRONT_LAT
                                              + OUTPUT_LAT + 8);
   localparam int HISTORY_ADDR_W = $clog2(HISTORY_DEPTH);
@@ -230,10 +231,11 @@ module fd_carrier_checker
   front_entry_t front_history_q[HISTORY_DEPTH];
   logic [HISTORY_ADDR_W-1:0] front_count_q;
   logic [HISTORY_ADDR_W-1:0] written_count_q;
+  logic [HISTORY_ADDR_W-1:0] read_count_q;
   logic boundary_seen_q;
   logic [POSITION_W-1:0] boundary_q;
   logic [POSITION_W-1:0] front_label_q;
-  logic [POSITION_W-1:0] written_label_q;
+  logic [POSITION_W-1:0] read_label_q;
   front_entry_t front_entry;
 
   always_comb begin
@@ -250,10 +252,11 @@ module fd_carrier_checker
     if (!rst_n) begin
       front_count_q <= '0;
       written_count_q <= '0;
+      read_count_q <= '0;
       boundary_seen_q <= 1'b0;
       boundary_q <= '0;
       front_label_q <= POSITION_W'(HALO_MAX);
-      written_label_q <= POSITION_W'(HALO_MAX);
+      read_label_q <= POSITION_W'(HALO_MAX);
     end else begin
       if (front_valid) begin
         front_history_q[front_count_q] <= front_entry;
@@ -264,7 +267,10 @@ module fd_carrier_checker
       end
       if (finished_write) begin
         written_count_q <= written_count_q + HISTORY_ADDR_W'(1);
-        written_label_q <= written_label_q + POSITION_W'(LANES);
+      end
+      if (back_read) begin
+        read_count_q <= read_count_q + HISTORY_ADDR_W'(1);
+        read_label_q <= read_label_q + POSITION_W'(LANES);
       end
     end
   end
@@ -277,8 +283,8 @@ module fd_carrier_checker
 
   assign written_boundary_seen = front_history_q[written_count_q].boundary_seen;
   assign written_boundary = front_history_q[written_count_q].boundary;
-  assign read_lock = front_history_q[written_count_q - HISTORY_ADDR_W'(CPR_BACK_BLOCKS)].lock;
-  assign read_last_label = written_label_q - POSITION_W'(CPR_BACK_BLOCKS * LANES - LANES + 1);
+  assign read_lock = front_history_q[read_count_q].lock;
+  assign read_last_label = read_label_q + POSITION_W'(LANES - 1);
   assign boundary_distance = written_boundary - read_last_label;
 
   a_back_next_reference :
