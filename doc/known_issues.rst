@@ -42,14 +42,14 @@ top_e2e_16qam                16QAM at 16 dB through the seeded channel (dispersi
 top_e2e_64qam                DP-64QAM at 22 dB through the same channel, with M = 1, N = 15, 16
                              test angles and two ML stages, held to the AWGN theory at 1 dB less
                              SNR (4.2e-3). The slice locks without a correction, the FEC checker
-                             finds the frames once, all three frames are clean and the symbol
-                             accounting is exact, but the bit error ratio is 1.19e-2 on X and
-                             1.17e-2 on Y (1.30e-2 and 1.32e-2 with seed 2). With noise and the
-                             clock offset alone (``+e2e_clean``) it is still 9.9e-3, so the loss
-                             is not in carrier recovery. It lies in front of it, as for 16QAM,
-                             and acquisition goes from CMA straight to decision-directed LMS at
-                             the reset step size. These runs were made before the first ML
-                             stage took the search count.
+                             finds the frames once, all three frames are clean, the symbol
+                             accounting is exact and every boundary is bit-exact, but the bit
+                             error ratio is 1.18e-2 on X and 1.16e-2 on Y. Before the first ML
+                             stage took the search count, seed 2 gave 1.30e-2 and 1.32e-2, and
+                             noise with the clock offset alone (``+e2e_clean``) still gave
+                             9.9e-3, so the loss is not in carrier recovery. It lies in front of
+                             it, as for 16QAM, and acquisition goes from CMA straight to
+                             decision-directed LMS at the reset step size.
 top_e2e_overflow             QPSK at 12 dB and 100 ppm, then the idle cycles are removed so that
                              the repacker drops a block (DR-12). The overflow, its interrupt and
                              the damaged frame are seen, but the clean frames after it give
