@@ -50,6 +50,8 @@ package fd_carrier_pkg;
   localparam int ML_SUM_W = 24;
   localparam int ML_PRODUCT_LAT = 2;
   localparam int ML_DECIDE_LAT = 4;
+  // Search count: the step and one scan level, then two levels per stage
+  localparam int SEARCH_COUNT_LAT = 1 + $clog2(128) / 2;
 
   // Unwrapping, scan stages of the largest build at every size
   localparam int POSITION_W = 16;
@@ -60,11 +62,11 @@ package fd_carrier_pkg;
   localparam int OUTPUT_LAT = 7;
   localparam int SLIP_RECORDS = (CPR_BACK_BLOCKS + 1) * CPR_REFS_MAX;
   localparam int SLIP_AGE_W = $clog2(CPR_BACK_BLOCKS + 2);
-  localparam int BACK_LAT = COMPACT_LAT + 3;
+  localparam int BACK_LAT = COMPACT_LAT + 4;
 
   // Front, from the pilot-derotated block to the unwrapped offsets
-  localparam int FRONT_LAT = SEARCH_LAT + WINDOW_LAT + SELECT_LAT + 1 + ML_PRODUCT_LAT
-      + WINDOW_LAT + CORDIC_LAT + ML_DECIDE_LAT + ML_PRODUCT_LAT + WINDOW_LAT + CORDIC_LAT + 1
+  localparam int FRONT_LAT = SEARCH_LAT + WINDOW_LAT + SELECT_LAT + SEARCH_COUNT_LAT
+      + WINDOW_LAT + CORDIC_LAT + ML_DECIDE_LAT + ML_PRODUCT_LAT + WINDOW_LAT + CORDIC_LAT
       + UNWRAP_LAT;
 
   // Reference slots per block and phase queue size
@@ -216,7 +218,8 @@ package fd_carrier_pkg;
     cplx_t symbol_y;
     logic [PHASE_W-1:0] phase_x;
     logic [PHASE_W-1:0] phase_y;
-    logic [PHASE_W-1:0] nco;
+    logic [PHASE_W-1:0] return_x;
+    logic [PHASE_W-1:0] return_y;
     logic [1:0] format;
     logic known;
     known_bits_t known_x;

@@ -1089,6 +1089,7 @@ module tb_top;
 
   // End-to-end channel tests
   `include "tb_top_e2e.svh"
+  `include "tb_top_e2e64.svh"
   `include "tb_top_search.svh"
   `include "tb_top_scan.svh"
 
@@ -1155,6 +1156,7 @@ module tb_top;
         if (!known) units_run(test_name, known);
         if (!known) search_run(test_name, known);
         if (!known) scan_run(test_name, known);
+        if (!known) e2e64_run(test_name, known);
         check(known, $sformatf("unknown test %s", test_name));
       end
     endcase
