@@ -37,7 +37,7 @@ top_e2e_16qam                16QAM at 16 dB through the seeded channel (dispersi
                              clean frame (weaknesses). The test now goes from CMA straight to
                              DD, and with a DD step shift of 10 (now the reset value) the RTL
                              run finds the frames once with three clean frames, but gives
-                             8.8e-3 on X and 2.4e-2 on Y. The C model gives 7.4e-3 to 1.06e-2
+                             7.7e-3 on X and 4.1e-2 on Y. The C model gives 7.4e-3 to 1.06e-2
                              over 8 start symbols, and 5.4e-3 to 7.5e-3 with ``FRAME_CPR``
                              0x3FF2. Carrier recovery alone gives 3.1e-3 on the symbol-rate
                              channel (``make targets`` driver, LANES = 16), and the front-end
