@@ -66,6 +66,12 @@ top_e2e_64qam                DP-64QAM at 22 dB through the same channel, with M 
                              9.9e-3, so the loss is not in carrier recovery. It lies in front of
                              it, as for 16QAM, and acquisition goes from CMA straight to
                              decision-directed LMS at the reset step size.
+carrier_8_slip_ml_2          The ML-stage slip test at LANES = 8 with seed 2. In the round with
+                             N = 7, one ML stage, S = 32 and M = 0, a quarter step at symbol
+                             1,965 gives a slip flag on Y but none on X. The RTL and the model
+                             agree bit for bit, and no turned symbol leaves the pilot interval.
+                             The same setup lost a flag with seed 8 of the older slip test
+                             (weaknesses, "Quarter-turn steps with ML stages"). Not resolved.
 top_e2e_reload               The lagged singularity of 45° and one symbol of DGD with channel
                              seed 1 never reaches the same-header state, so no reload is taken
                              and the test's two same-header checks fail. The slice locks after
