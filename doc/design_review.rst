@@ -5,8 +5,10 @@ The plan was reviewed twice before the RTL was written, by reviewers who had
 no part in it and worked concrete cases through it by reading and
 arithmetic. Every fault they could show is listed here with its fix and the
 test or run that covers it. A test named here is in ``dv/tests.txt`` and runs
-in ``make test`` unless the entry says otherwise. Where no test covers a case
-yet, the entry says so and the case is also in the known issues.
+in ``make test`` unless the entry says otherwise. The unit tests at
+LANES = 8 (names with ``_8``) run in ``make test-all``, outside CI. Where no
+test covers a case yet, the entry says so and the case is also in the known
+issues.
 
 .. list-table::
    :header-rows: 1
@@ -120,15 +122,19 @@ yet, the entry says so and the case is also in the known issues.
      - Cascaded ML stages and the slip check need more halo and look-ahead
        than first planned.
      - Medium
-     - Halo (1 + stages)·N and look-ahead (M + 2)·S + 3N, sized in ``fd_pkg``
-       for the complete design.
+     - Halo (1 + stages)·N and a look-ahead in front, halo and back parts,
+       sized in ``fd_pkg`` for the complete design. The first ML stage sums
+       its window in the quadrant frame of the search offsets, so a quarter
+       step turns the count with ML stages too.
      - ``carrier_16_dr11``: N = 15, two ML stages, S = 128, M = 2 at
-       LANES = 16 with quarter-turn steps near a block edge, bit-exact with
-       the model. With two ML stages no slip is flagged (known issues), so
-       the case checks the halo and look-ahead, not the slip path.
-       ``carrier_*_slip`` forces slips without ML stages. The complete
-       pipeline needed more than planned, so ``LAT_CPR`` and the look-ahead
-       grew (carrier section).
+       LANES = 16 with three quarter-turn steps near a block edge, bit-exact
+       with the model, each step flagged once per polarization and no turned
+       symbol outside its pilot interval. ``carrier_16_slip`` forces slips
+       without ML stages and ``carrier_16_slip_ml`` with one and two. The
+       checker asserts that every symbol's next reference has been checked
+       when the back end reads its block. The complete pipeline needed more
+       than planned, so ``LAT_CPR`` and the look-ahead grew (carrier
+       section). One seed at LANES = 8 misses a flag (known issues).
    * - DR-12
      - A repacker overflow sends frames with misplaced pilot masks out as
        valid.
@@ -138,9 +144,9 @@ yet, the entry says so and the case is also in the known issues.
      - ``timing_16``: forced overflow, drop flag and marker move.
        ``top_framesync``: drop flag keeps lock and advances the index.
        ``top_demapper``: damaged marks. ``top_e2e_overflow``: the same at the
-       top level on the channel, where the overflow, its interrupt and the
-       damaged frame are seen but the clean frames after it miss their bit
-       error bound (known issues).
+       top level on the channel: the overflow, its interrupt and the damaged
+       frame are seen and the clean frames after it meet their bit error
+       bound.
    * - SR-1
      - The summed clock tone X·X* + Y·Y* vanishes at half a symbol of DGD at
        any rotation, so timing cannot lock and a drifting DGD flips the loop
@@ -160,13 +166,14 @@ yet, the entry says so and the case is also in the known issues.
      - High
      - The guard takes the largest normalized cross-correlation over every
        whole-symbol lag from −7 to 7. Control and the equalizer reload the Y
-       row on a same-header report, which the frame synchronizer does not
-       raise yet (known issue).
+       row on a same-header report, which the frame synchronizer raises when
+       one header reference pairs on both outputs of an unlocked block.
      - The lag search is compared bit for bit with the model in
        ``equalizer_16``. ``top_e2e_reload`` drives 45° and one symbol of DGD
-       through CMA at the top level and expects the same-header reload,
-       which fails because the frame synchronizer does not raise
-       ``same_header`` yet (known issue). ``top_e2e_rotation`` and
+       through CMA at the top level and expects the same-header reload, but
+       its channel seed never reaches the lagged state, so its two
+       same-header checks fail (known issue). The report itself is compared
+       with the model in ``top_framesync``. ``top_e2e_rotation`` and
        ``top_e2e_rotation_dgd`` sweep eight rotations through CMA with the
        guard on, and ``equalizer_16_lagged`` and ``equalizer_8_lagged``
        provoke the lagged case and show the guard separate the outputs.
