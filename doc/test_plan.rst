@@ -10,7 +10,10 @@ of traffic and random initial state, and compares every valid output block,
 tag and feedback output with the model at the exact latency the unit
 section gives. Every other unit is tested in the top-level testbench. Each
 test also makes checks that do not rely on the model. ``dv/tests.txt`` lists
-what ``make test`` runs.
+every test. ``make test``, which CI runs, leaves out the unit testbenches at
+LANES = 8, whose builds would take about twelve minutes of a two-core CI
+run, and ``make test-all`` runs them too. The top-level tests run at both
+sizes in CI.
 
 Top-level tests
 ---------------
@@ -125,11 +128,13 @@ tb_carrier     Pilots on lane 0 and lane LANES − 1, S = 16 and 128, a pilot ri
                window shapes and 0 to 2 ML stages at random S, M and format;
                ``edges`` runs N = 0 and 15 with two ML stages, pilots on lane 0 and
                on the last lane and the ±π crossing; ``slip`` puts quarter-turn phase
-               steps between two pilots (M = 0, no phase noise) and requires every
-               turned symbol inside that pilot interval, and slip flags where no ML
-               stage runs, and ends with a commit from QPSK to 64QAM inside the
-               interval of a slip; ``dr11`` is design review case DR-11 with
-               quarter-turn steps (bit-exact only, see the known issues);
+               steps between two pilots (M = 0, no phase noise) with no ML stage and
+               requires every turned symbol inside that pilot interval and one slip
+               flag per step and polarization, and ends with a commit from QPSK to
+               64QAM inside the interval of a slip; ``slip_ml`` does the same with one
+               and two ML stages, N = 7 to 15, S = 32 to 128 and M = 0 to 2;
+               ``dr11`` is design review case DR-11 with three quarter-turn steps
+               near a block edge and two ML stages, each flagged;
                ``targets`` measures the bit error ratio of DP-64QAM and DP-16QAM at
                1 dB above the AWGN threshold against 2e-2 and the quarter-turn runs
                against one pilot interval; ``wiener`` runs
