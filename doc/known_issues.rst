@@ -264,17 +264,22 @@ Quarter-turn steps with ML stages            The first ML stage sums its window 
                                              gave 40 slip flags in 2^18 symbols, where the earlier rule
                                              gave none, with no quarter-turned run and a bit error
                                              ratio 1.4% higher.
-Carrier loop delays grew                     The complete search and ML pipeline needs 126 cycles, so
+Carrier loop delays grew                     The complete search and ML pipeline needs 127 cycles, so
                                              ``LAT_CPR`` went from 48 to 128 and the look-ahead from 6,
                                              36 and 71 blocks to 7, 37 and 74 (LANES = 128, 16, 8).
                                              ``DELAY_EQ_LONG`` and ``DELAY_FREQ`` grew with them, which
                                              slows decision-directed LMS and frequency tracking.
-Carrier stages not yet timed                 The back end compares reference records across all lanes
-                                             and the output lane has two serial adds. Both may exceed
-                                             the stage budget at LANES = 128. Nothing of the phase
-                                             search has been synthesized. That every symbol's next
-                                             reference has been checked when the back end reads its
-                                             block is specified but not asserted.
+Carrier stages not yet timed                 The back end's record compare now takes two stages and the
+                                             output lane one add per phase, and the checker asserts that
+                                             every symbol's next reference has been checked when the
+                                             back end reads its block. These stages, the search count
+                                             scan (its step and one scan level share a stage) and the
+                                             offset selection after the unwrapper's RAM read fit the
+                                             stage rules by reasoning only, because no carrier module
+                                             was timed at LANES = 128 (``make synth`` row). At LANES = 8
+                                             the worst reference gap of the tests (135 lanes) stays
+                                             below the 143 the back look-ahead covers, so the new
+                                             assertion has not been driven to its limit.
 Frequency search accuracy                    The coarse trials test four angles and the fine trials 32,
                                              1/128 turn apart. On 1,288 captures of random QPSK across
                                              ±4 GHz in the C model the result lies within one fine step
