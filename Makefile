@@ -95,9 +95,12 @@ pnr:
 # CI). Fails on a module without a timed result or with negative slack.
 SYNTH_BUILD ?= $(BUILD)/synth
 SYNTH_JOBS ?= 3
+# Extra driver options, for example --memory 2.5 --big-memory 5.5 --resume
+SYNTH_FLAGS ?=
 .PHONY: synth
 synth:
-	python3 scripts/synth_modules.py --lanes 128 --build $(SYNTH_BUILD) --jobs $(SYNTH_JOBS)
+	python3 scripts/synth_modules.py --lanes 128 --build $(SYNTH_BUILD) --jobs $(SYNTH_JOBS) \
+	  $(SYNTH_FLAGS)
 	python3 scripts/synth_report.py $(SYNTH_BUILD) --output $(SYNTH_BUILD)/report.md \
 	  --failing $(SYNTH_BUILD)/failing.md
 

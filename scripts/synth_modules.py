@@ -183,14 +183,19 @@ class Flow:
         if not (folder / "children.il").exists():
             status = self.yosys(folder, module, True, self.args.read_memory, self.args.timeout)
             if status != 0:
+                # The module and everything below it stay without a result,
+                # which the report counts as a failure
                 (folder / "children.il").unlink(missing_ok=True)
-                sys.exit(f"synth: cannot read {name} ({status}), see {folder}/yosys.log")
+                (folder / "status").write_text(f"read failed ({status})\n0\n")
+                print(f"synth: cannot read {name} ({status}), see {folder}/yosys.log", flush=True)
+                return None
         return read_children(folder / "children.il", self.headers)
 
     def discover(self, top):
         """Every distinct module and parameter set under top, with its instance count."""
         nodes = {node_name(top, ()): None}
         edges = {}
+        unread = set()
         wave = {node_name(top, ()): (top, ())}
         with ThreadPoolExecutor(max_workers=self.args.jobs) as pool:
             while wave:
@@ -200,6 +205,9 @@ class Flow:
                     name = futures[future]
                     children = future.result()
                     edges[name] = {}
+                    if children is None:
+                        unread.add(name)
+                        children = []
                     for child in children:
                         child_name = node_name(*child)
                         edges[name][child_name] = edges[name].get(child_name, 0) + 1
@@ -229,7 +237,8 @@ class Flow:
         for name in order:
             depth[name] = 1 + max((depth[child] for child in edges[name]), default=0)
         for name, node in nodes.items():
-            node.update(instances=counts[name], depth=depth[name], children=edges[name])
+            node.update(instances=counts[name], depth=depth[name], children=edges[name],
+                        unread=name in unread)
         return nodes
 
     def choose(self, nodes):
@@ -287,7 +296,7 @@ class Flow:
         return result
 
     def synthesize_all(self, nodes):
-        todo = [name for name, node in nodes.items() if node["synthesized"]
+        todo = [name for name, node in nodes.items() if node["synthesized"] and not node["unread"]
                 and not (self.args.resume and (Path(node["folder"]) / "status").read_text(errors="replace").startswith("ok")
                          if (Path(node["folder"]) / "status").exists() else False)]
         todo.sort(key=lambda name: (nodes[name]["depth"], name))
@@ -336,7 +345,8 @@ def main():
     plan = flow.build / "plan.json"
     nodes = flow.discover(args.top)
     flow.choose(nodes)
-    plan.write_text(json.dumps({"lanes": args.lanes, "top": args.top, "nodes": nodes}, indent=1))
+    plan.write_text(json.dumps({"lanes": args.lanes, "top": args.top, "modules": sorted(flow.headers),
+                                "nodes": nodes}, indent=1))
     flow.synthesize_all(nodes)
 
 

@@ -119,6 +119,12 @@ def main():
             report += [f"  - {slack:.0f} ps from {start} to {end}" for slack, start, end in violations]
         Path(args.failing).write_text("\n".join(report) + "\n")
 
+    # A module of the file list that no parent reached has no result either
+    reached = {node["module"] for node in nodes.values()}
+    for module in plan["modules"]:
+        if module not in reached:
+            problems.append(f"{module}: not reached from {plan['top']}")
+
     for problem in problems:
         print(f"synth: {problem}", file=sys.stderr)
     if problems:

@@ -16,7 +16,9 @@ foreach lib $macro_libs {
   yosys read_liberty -lib $lib
 }
 
-yosys read_slang -DFD_LANES=$lanes -DSYNTHESIS -f $file_list --top $top {*}$slang_args
+# The carrier output loops run past slang's default unroll limit at 128 lanes
+yosys read_slang -DFD_LANES=$lanes -DSYNTHESIS -f $file_list --top $top --unroll-limit=1000000 \
+  {*}$slang_args
 yosys hierarchy -check -top $top
 
 # Children and their parameters, read by the driver
@@ -26,6 +28,12 @@ yosys select -clear
 if {[lindex $argv 5] eq "children"} {
   return
 }
+
+# Flop copies that split a large fanout are named *_replica_q. Split them to
+# single bits and keep them, or opt_merge folds every copy back into one flop.
+yosys proc
+yosys splitcells w:*_replica_q %ci1 w:*_replica_q %d
+yosys setattr -set keep 1 w:*_replica_q %ci1 w:*_replica_q %d
 
 # Generic synthesis
 yosys synth -top $top -run begin:fine
