@@ -42,6 +42,9 @@ module fd_demapper
   localparam int CONTROL_ADDR_W = $clog2(CONTROL_DEPTH);
   localparam int LINE_ADDR_W = $clog2(LINE_DEPTH);
   localparam int PAYLOAD_START = HEADER_LEN + 1;
+  // Lanes per valid copy
+  localparam int GROUP_LANES = 2;
+  localparam int GROUPS = LANES / GROUP_LANES;
 
   // Elaboration stops if the pipeline outgrows its budget
   if (LLR_STAGE + PACK_LAT > LAT_DM) begin : g_over_budget
@@ -145,10 +148,21 @@ module fd_demapper
   } input_t;
 
   typedef struct packed {
-    input_t base;
+    logic lock;
+    logic drop;
+    logic flush;
+    logic commit_done;
     copy_fields_t [COPIES-1:0] copy;
     logic [3:0] noise_shift;
-  } align_t;
+  } align_shared_t;
+
+  typedef struct packed {
+    cplx_t x;
+    cplx_t y;
+    logic  epoch;
+    logic  damaged;
+    logic  start;
+  } align_lane_t;
 
   logic   in_valid_q;
   input_t in_q;
@@ -243,7 +257,7 @@ module fd_demapper
 
   // Block alongside the masks
   logic [MASK_LAT-1:0] align_valid_q;
-  align_t align_q[MASK_LAT];
+  align_shared_t align_shared_q[MASK_LAT];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -255,28 +269,86 @@ module fd_demapper
 
   always_ff @(posedge clk) begin
     if (in_valid_q) begin
-      align_q[0] <= '{
-          base: in_q,
+      align_shared_q[0] <= '{
+          lock: in_q.frame.lock,
+          drop: in_q.drop,
+          flush: in_q.flush,
+          commit_done: in_q.commit_done,
           copy: copy_fields,
           noise_shift: copy_q[in_q.frame.epoch[0]].noise_shift
       };
     end
     for (int stage = 1; stage < MASK_LAT; stage++) begin
       if (align_valid_q[stage-1]) begin
-        align_q[stage] <= align_q[stage-1];
+        align_shared_q[stage] <= align_shared_q[stage-1];
       end
     end
   end
 
+  // Each lane group carries its own copy of the valid pipeline, so one flop
+  // enables about a hundred block register bits instead of the whole block.
+  // The synthesis flow keeps every *_replica_q flop apart.
+  logic [GROUPS-1:0][MASK_LAT-1:0] align_group_valid;
+  align_lane_t [LANES-1:0] aligned_lane;
+
+  for (genvar group = 0; group < GROUPS; group++) begin : g_align
+    logic [MASK_LAT-1:0] valid_replica_q;
+    align_lane_t [GROUP_LANES-1:0] lane_q[MASK_LAT];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        valid_replica_q <= '0;
+      end else begin
+        valid_replica_q <= {valid_replica_q[MASK_LAT-2:0], cpr_dm_valid};
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (valid_replica_q[0]) begin
+        for (int slot = 0; slot < GROUP_LANES; slot++) begin
+          lane_q[0][slot] <= '{
+              x: in_q.block.x[group*GROUP_LANES+slot],
+              y: in_q.block.y[group*GROUP_LANES+slot],
+              epoch: in_q.frame.epoch[group*GROUP_LANES+slot],
+              damaged: in_q.damaged[group*GROUP_LANES+slot],
+              start: in_q.start[group*GROUP_LANES+slot]
+          };
+        end
+      end
+      for (int stage = 1; stage < MASK_LAT; stage++) begin
+        if (valid_replica_q[stage]) begin
+          lane_q[stage] <= lane_q[stage-1];
+        end
+      end
+    end
+
+    assign align_group_valid[group] = valid_replica_q;
+    assign aligned_lane[group*GROUP_LANES+:GROUP_LANES] = lane_q[MASK_LAT-1];
+  end
+
   logic aligned_valid;
-  align_t aligned;
+  align_shared_t aligned;
+  symbol_block_t aligned_block;
+  logic [LANES-1:0] aligned_epoch;
+  logic [LANES-1:0] aligned_damaged;
+  logic [LANES-1:0] aligned_start;
   logic [LANES-1:0] known_pilot;
   logic [LANES-1:0] payload;
 
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      aligned_block.x[lane] = aligned_lane[lane].x;
+      aligned_block.y[lane] = aligned_lane[lane].y;
+      aligned_epoch[lane]   = aligned_lane[lane].epoch;
+      aligned_damaged[lane] = aligned_lane[lane].damaged;
+      aligned_start[lane]   = aligned_lane[lane].start;
+    end
+  end
+
   assign aligned_valid = align_valid_q[MASK_LAT-1];
-  assign aligned = align_q[MASK_LAT-1];
-  assign known_pilot = {LANES{aligned.base.frame.lock}} & pilot;
-  assign payload = {LANES{aligned.base.frame.lock}} & ~header & ~pilot;
+  assign aligned = align_shared_q[MASK_LAT-1];
+  assign known_pilot = {LANES{aligned.lock}} & pilot;
+  assign payload = {LANES{aligned.lock}} & ~header & ~pilot;
 
   // Valid of each stage behind the aligned one
   logic [PIPE_STAGES-1:0] pipe_valid_q;
@@ -299,7 +371,7 @@ module fd_demapper
       .rst_n         (rst_n),
       .in_valid      (aligned_valid),
       .in_pilot      (known_pilot),
-      .in_symbol     (aligned.base.block.x),
+      .in_symbol     (aligned_block.x),
       .in_bit_re     (bit_x_re),
       .in_bit_im     (bit_x_im),
       .in_noise_shift(aligned.noise_shift),
@@ -313,7 +385,7 @@ module fd_demapper
       .rst_n         (rst_n),
       .in_valid      (aligned_valid),
       .in_pilot      (known_pilot),
-      .in_symbol     (aligned.base.block.y),
+      .in_symbol     (aligned_block.y),
       .in_bit_re     (bit_y_re),
       .in_bit_im     (bit_y_im),
       .in_noise_shift(aligned.noise_shift),
@@ -412,10 +484,18 @@ module fd_demapper
   } line_word_t;
 
   typedef struct packed {
-    side_t side;
-    logic [LANES-1:0][RANK_W-1:0] skip;
+    logic drop;
+    logic flush;
+    logic commit_done;
     logic [RANK_W-1:0] count;
-  } pack_side_t;
+  } side_shared_t;
+
+  typedef struct packed {
+    logic damaged;
+    logic start;
+    logic payload;
+    logic [RANK_W-1:0] skip;
+  } side_lane_t;
 
   localparam int SIDE_STAGES = LLR_STAGE - SYMBOL_STAGE;
 
@@ -424,7 +504,7 @@ module fd_demapper
   line_addr_t read_addr_q;
   line_word_t line_write;
   line_word_t line_data;
-  pack_side_t side_q[SIDE_STAGES+1];
+  side_shared_t side_shared_q[SIDE_STAGES+1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -443,14 +523,14 @@ module fd_demapper
   assign line_read = pipe_valid_q[pipe_index(SYMBOL_STAGE-1)];
 
   assign line_write = '{
-          block: aligned.base.block,
+          block: aligned_block,
           side: '{
-              epoch: aligned.base.frame.epoch,
-              drop: aligned.base.drop,
-              flush: aligned.base.flush,
-              commit_done: aligned.base.commit_done,
-              damaged: aligned.base.damaged,
-              start: aligned.base.start & payload,
+              epoch: aligned_epoch,
+              drop: aligned.drop,
+              flush: aligned.flush,
+              commit_done: aligned.commit_done,
+              damaged: aligned_damaged,
+              start: aligned_start & payload,
               payload: payload,
               copy: aligned.copy
           }
@@ -469,14 +549,62 @@ module fd_demapper
       .read_data   (line_data)
   );
 
-  assign side_q[0] = '{side: line_data.side, skip: rank_skip, count: rank_count};
+  assign side_shared_q[0] = '{
+          drop: line_data.side.drop,
+          flush: line_data.side.flush,
+          commit_done: line_data.side.commit_done,
+          count: rank_count
+      };
 
   always_ff @(posedge clk) begin
     for (int stage = 1; stage <= SIDE_STAGES; stage++) begin
       if (pipe_valid_q[pipe_index(SYMBOL_STAGE+stage-1)]) begin
-        side_q[stage] <= side_q[stage-1];
+        side_shared_q[stage] <= side_shared_q[stage-1];
       end
     end
+  end
+
+  // Lane sideband and LLR stage enables, one valid copy per lane group
+  logic [GROUPS-1:0][SIDE_STAGES-1:0] side_group_valid;
+  side_lane_t [LANES-1:0] llr_lane;
+
+  for (genvar group = 0; group < GROUPS; group++) begin : g_side
+    logic [SIDE_STAGES-1:0] valid_replica_q;
+    side_lane_t [GROUP_LANES-1:0] lane_in;
+    side_lane_t [GROUP_LANES-1:0] lane_q[1:SIDE_STAGES];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        valid_replica_q <= '0;
+      end else begin
+        valid_replica_q <= {valid_replica_q[SIDE_STAGES-2:0], line_read};
+      end
+    end
+
+    always_comb begin
+      for (int slot = 0; slot < GROUP_LANES; slot++) begin
+        lane_in[slot] = '{
+            damaged: line_data.side.damaged[group*GROUP_LANES+slot],
+            start: line_data.side.start[group*GROUP_LANES+slot],
+            payload: line_data.side.payload[group*GROUP_LANES+slot],
+            skip: rank_skip[group*GROUP_LANES+slot]
+        };
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (valid_replica_q[0]) begin
+        lane_q[1] <= lane_in;
+      end
+      for (int stage = 2; stage <= SIDE_STAGES; stage++) begin
+        if (valid_replica_q[stage-1]) begin
+          lane_q[stage] <= lane_q[stage-1];
+        end
+      end
+    end
+
+    assign side_group_valid[group] = valid_replica_q;
+    assign llr_lane[group*GROUP_LANES+:GROUP_LANES] = lane_q[SIDE_STAGES];
   end
 
   // LLRs
@@ -486,17 +614,17 @@ module fd_demapper
 
   always_comb begin
     for (int copy = 0; copy < COPIES; copy++) begin
-      copy_format[copy] = side_q[0].side.copy[copy].format;
+      copy_format[copy] = line_data.side.copy[copy].format;
     end
   end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     fd_demapper_lane u_lane (
         .clk        (clk),
-        .stage_valid(pipe_valid_q[pipe_index(LLR_STAGE-1):pipe_index(SYMBOL_STAGE)]),
+        .stage_valid(side_group_valid[lane/GROUP_LANES]),
         .in_symbol_x(line_data.block.x[lane]),
         .in_symbol_y(line_data.block.y[lane]),
-        .in_copy    (side_q[0].side.epoch[lane]),
+        .in_copy    (line_data.side.epoch[lane]),
         .in_format  (copy_format),
         .in_gain    (gain),
         .in_level   (level),
@@ -511,37 +639,39 @@ module fd_demapper
       dm_ctrl_status.commit_done <= 1'b0;
     end else begin
       dm_ctrl_status.commit_done <= pipe_valid_q[pipe_index(LLR_STAGE-1)] &&
-          side_q[SIDE_STAGES-1].side.commit_done;
+          side_shared_q[SIDE_STAGES-1].commit_done;
     end
   end
 
   // Compaction and packing
   payload_t [LANES-1:0] packed_in;
-  pack_side_t llr_side;
+  logic [LANES-1:0] llr_keep;
+  logic [LANES-1:0][RANK_W-1:0] llr_skip;
   logic llr_valid;
 
-  assign llr_side  = side_q[SIDE_STAGES];
   assign llr_valid = pipe_valid_q[pipe_index(LLR_STAGE)];
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_payload
     assign packed_in[lane] = '{
             x: llr_x[lane],
             y: llr_y[lane],
-            damaged: llr_side.side.damaged[lane],
-            start: llr_side.side.start[lane]
+            damaged: llr_lane[lane].damaged,
+            start: llr_lane[lane].start
         };
+    assign llr_keep[lane] = llr_lane[lane].payload;
+    assign llr_skip[lane] = llr_lane[lane].skip;
   end
 
   fd_demapper_pack u_pack (
       .clk            (clk),
       .rst_n          (rst_n),
       .in_valid       (llr_valid),
-      .in_keep        (llr_side.side.payload),
-      .in_skip        (llr_side.skip),
-      .in_count       (llr_side.count),
+      .in_keep        (llr_keep),
+      .in_skip        (llr_skip),
+      .in_count       (side_shared_q[SIDE_STAGES].count),
       .in_payload     (packed_in),
-      .in_flush       (llr_side.side.flush),
-      .in_drop        (llr_side.side.drop),
+      .in_flush       (side_shared_q[SIDE_STAGES].flush),
+      .in_drop        (side_shared_q[SIDE_STAGES].drop),
       .out_valid      (dm_fec_valid),
       .out_llr        (dm_fec_llr),
       .out_lane_mask  (dm_fec_lane_mask),

@@ -2,26 +2,41 @@
 module fd_demapper_checker
   import fd_pkg::*;
   import fd_demapper_pkg::*;
-(
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           pilot_valid,
-    input logic       [PILOT_COUNT_W-1:0] pilot_count,
-    input logic       [              1:0] noise_valid,
-    input logic                           control_valid,
-    input logic                           line_write,
-    input logic                           control_read,
-    input logic                           line_read,
-    input logic       [              7:0] control_depth,
-    input logic       [              7:0] line_depth,
-    input logic                           dm_fec_valid,
-    input llr_block_t                     dm_fec_llr,
-    input logic       [        LANES-1:0] dm_fec_lane_mask,
-    input logic                           dm_fec_frame_start,
-    input logic       [       LANE_W-1:0] dm_fec_start_lane,
-    input logic                           dm_fec_damaged,
-    input dm_status_t                     dm_ctrl_status
+#(
+    parameter int GROUPS = 1,
+    parameter int ALIGN_STAGES = 1,
+    parameter int SIDE_STAGES = 1
+) (
+    input logic                                             clk,
+    input logic                                             rst_n,
+    input logic       [ ALIGN_STAGES-1:0]                   align_valid,
+    input logic       [       GROUPS-1:0][ALIGN_STAGES-1:0] align_group_valid,
+    input logic       [  SIDE_STAGES-1:0]                   side_valid,
+    input logic       [       GROUPS-1:0][ SIDE_STAGES-1:0] side_group_valid,
+    input logic                                             pilot_valid,
+    input logic       [PILOT_COUNT_W-1:0]                   pilot_count,
+    input logic       [              1:0]                   noise_valid,
+    input logic                                             control_valid,
+    input logic                                             line_write,
+    input logic                                             control_read,
+    input logic                                             line_read,
+    input logic       [              7:0]                   control_depth,
+    input logic       [              7:0]                   line_depth,
+    input logic                                             dm_fec_valid,
+    input llr_block_t                                       dm_fec_llr,
+    input logic       [        LANES-1:0]                   dm_fec_lane_mask,
+    input logic                                             dm_fec_frame_start,
+    input logic       [       LANE_W-1:0]                   dm_fec_start_lane,
+    input logic                                             dm_fec_damaged,
+    input dm_status_t                                       dm_ctrl_status
 );
+
+  // Every lane group's valid copies follow the valid pipeline
+  a_align_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) align_group_valid == {GROUPS{align_valid}});
+
+  a_side_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) side_group_valid == {GROUPS{side_valid}});
 
   // A word is full, or a flush that fills the low lanes
   a_word_mask :
@@ -92,9 +107,17 @@ module fd_demapper_checker
 
 endmodule
 
-bind fd_demapper fd_demapper_checker u_fd_demapper_checker (
+bind fd_demapper fd_demapper_checker #(
+    .GROUPS      (GROUPS),
+    .ALIGN_STAGES(MASK_LAT),
+    .SIDE_STAGES (SIDE_STAGES)
+) u_fd_demapper_checker (
     .clk               (clk),
     .rst_n             (rst_n),
+    .align_valid       ({align_valid_q[MASK_LAT-2:0], in_valid_q}),
+    .align_group_valid (align_group_valid),
+    .side_valid        (pipe_valid_q[LLR_STAGE-ALIGN_STAGE-2:SYMBOL_STAGE-ALIGN_STAGE-1]),
+    .side_group_valid  (side_group_valid),
     .pilot_valid       (u_noise_x.valid_q[3]),
     .pilot_count       (u_noise_x.pilot_count),
     .noise_valid       (noise_valid),
