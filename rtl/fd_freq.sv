@@ -27,6 +27,7 @@ module fd_freq
   localparam int ERROR_W = 24;
   localparam int SHIFT_W = 5;
   localparam int ROUND_W = NCO_W + 1;
+  localparam int WIDE_W = NCO_W + 2;
 
   typedef struct packed {
     logic signed [NCO_W-1:0] freq_base;
@@ -35,15 +36,31 @@ module fd_freq
   } settings_t;
 
   typedef logic [NCO_W-1:0] word_t;
+  typedef logic signed [WIDE_W-1:0] wide_t;
+
+  localparam word_t WORD_MAX = {1'b0, {(NCO_W - 1) {1'b1}}};
+  localparam word_t WORD_MIN = {1'b1, {(NCO_W - 1) {1'b0}}};
 
   // Signed sum clamped to the word range
   function automatic word_t add_saturate(input word_t left, input word_t right);
     logic signed [NCO_W:0] sum;
     sum = $signed({left[NCO_W-1], left}) + $signed({right[NCO_W-1], right});
     if (sum[NCO_W] != sum[NCO_W-1]) begin
-      return sum[NCO_W] ? {1'b1, {(NCO_W - 1) {1'b0}}} : {1'b0, {(NCO_W - 1) {1'b1}}};
+      return sum[NCO_W] ? WORD_MIN : WORD_MAX;
     end
     return sum[NCO_W-1:0];
+  endfunction
+
+  // A wide sum clamped to the word range
+  function automatic word_t clamp_wide(input wide_t sum);
+    if (sum[WIDE_W-1:NCO_W-1] != '0 && sum[WIDE_W-1:NCO_W-1] != '1) begin
+      return sum[WIDE_W-1] ? WORD_MIN : WORD_MAX;
+    end
+    return sum[NCO_W-1:0];
+  endfunction
+
+  function automatic wide_t widen(input word_t word);
+    return wide_t'($signed(word));
   endfunction
 
   // round(error, shift) on the exact error, sign extended to the word
@@ -103,6 +120,10 @@ module fd_freq
   word_t base_s2;
   word_t integrator_q;
   word_t integrator_next;
+  logic signed [NCO_W:0] integrator_sum;
+  word_t word_exact;
+  word_t word_at_limit;
+  word_t freq_next;
   word_t freq_s3;
   word_t accumulator_q;
   word_t start_phase_s4;
@@ -241,8 +262,26 @@ module fd_freq
     end
   end
 
-  // Integrator and frequency word, cleared by a landing search result
-  assign integrator_next = (track_s2 && !land_s2) ? add_saturate(integrator_q, gain_s2) : '0;
+  // Integrator and frequency word, cleared by a landing search result.
+  // sat(base + sat(I + gain)) is taken as a three-input sum, with the base
+  // plus the integrator limit chosen when the integrator itself clamps, so
+  // the stage holds one carry chain instead of two in series.
+  always_comb begin
+    integrator_sum = $signed({integrator_q[NCO_W-1], integrator_q}) +
+        $signed({gain_s2[NCO_W-1], gain_s2});
+    integrator_next = add_saturate(integrator_q, gain_s2);
+    word_exact = clamp_wide(widen(base_s2) + widen(integrator_q) + widen(gain_s2));
+    word_at_limit = integrator_sum[NCO_W] ? clamp_wide(widen(base_s2) + widen(WORD_MIN)) :
+        clamp_wide(widen(base_s2) + widen(WORD_MAX));
+    if (!track_s2 || land_s2) begin
+      integrator_next = '0;
+      freq_next = base_s2;
+    end else if (integrator_sum[NCO_W] != integrator_sum[NCO_W-1]) begin
+      freq_next = word_at_limit;
+    end else begin
+      freq_next = word_exact;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -254,7 +293,7 @@ module fd_freq
 
   always_ff @(posedge clk) begin
     if (valid_s2) begin
-      freq_s3 <= add_saturate(base_s2, integrator_next);
+      freq_s3 <= freq_next;
     end
   end
 
