@@ -26,15 +26,10 @@ module fd_fe_deskew
   localparam int HISTORY = SKEW_MAX + TAPS - 1;
   localparam int EXTENDED = HISTORY + SPB;
   localparam int WINDOW = SPB + TAPS - 1;
-  localparam int PRODUCT_W = ADC_W + TAP_W;
-  localparam int SUM_W = PRODUCT_W + 2;
-  localparam int ROUND_SHIFT = 8;
 
   typedef logic signed [TAP_W-1:0] tap_t;
   typedef tap_t [TAPS-1:0] tap_set_t;
   typedef tap_set_t [FRACS-1:0] tap_table_t;
-  typedef logic signed [PRODUCT_W-1:0] product_t;
-  typedef logic signed [SUM_W-1:0] sum_t;
 
   // Lagrange taps for the points -1, 0, 1, 2 at f/64, rounded half away
   function automatic longint round_ratio(longint numerator, longint denominator);
@@ -71,8 +66,6 @@ module fd_fe_deskew
   logic [2:0] shift;
   adc_t [WINDOW-1:0] window_q;
   tap_set_t taps_q;
-  product_t [SPB-1:0][TAPS-1:0] product_q;
-  logic [SPB-1:0][SAMPLE_W-1:0] sample_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -116,29 +109,17 @@ module fd_fe_deskew
     end
   end
 
-  // Tap products
-  always_ff @(posedge clk) begin
-    if (valid_q[0]) begin
-      for (int n = 0; n < SPB; n++) begin
-        for (int j = 0; j < TAPS; j++) begin
-          product_q[n][j] <= product_t'(taps_q[j]) * product_t'(window_q[n+TAPS-1-j]);
-        end
-      end
-    end
+  // Filter per output sample
+  for (genvar n = 0; n < SPB; n++) begin : g_sample
+    fd_fe_deskew_tap u_tap (
+        .clk        (clk),
+        .stage_valid(valid_q[1:0]),
+        .in_taps    (taps_q),
+        .in_window  (window_q[n+:TAPS]),
+        .out_sample (out_samples[n])
+    );
   end
 
-  // Tap sum and rounding
-  always_ff @(posedge clk) begin
-    if (valid_q[1]) begin
-      for (int n = 0; n < SPB; n++) begin
-        sample_q[n] <= SAMPLE_W'((sum_t'(product_q[n][0]) + sum_t'(product_q[n][1])
-            + sum_t'(product_q[n][2]) + sum_t'(product_q[n][3])
-            + (sum_t'(1) <<< (ROUND_SHIFT - 1))) >>> ROUND_SHIFT);
-      end
-    end
-  end
-
-  assign out_valid   = valid_q[2];
-  assign out_samples = sample_q;
+  assign out_valid = valid_q[2];
 
 endmodule
