@@ -31,19 +31,10 @@ module fd_tr_farrow
   localparam int GROUPS = 1 << GROUP_W;
   localparam int WINDOW = SPB + 5;
   localparam int COMPONENTS = 4;
-  localparam int PRODUCT_W = DATA_W + TAP_W;
-  localparam int PAIR_W = PRODUCT_W + 1;
-  localparam int SUM_W = PRODUCT_W + 2;
-  localparam int ROUND_HALF = 1 << (TAP_FRAC - 1);
-  localparam int DATA_MAX = (1 << (DATA_W - 1)) - 1;
-  localparam int DATA_MIN = -(1 << (DATA_W - 1));
 
   typedef logic signed [TAP_W-1:0] tap_t;
   typedef tap_t [TAPS-1:0] tap_set_t;
   typedef tap_set_t [MUS-1:0] tap_table_t;
-  typedef logic signed [PRODUCT_W-1:0] product_t;
-  typedef logic signed [PAIR_W-1:0] pair_t;
-  typedef logic signed [SUM_W-1:0] sum_t;
 
   // Lagrange taps for the points -1, 0, 1, 2 at mu/256, rounded half away
   function automatic longint round_ratio(longint numerator, longint denominator);
@@ -72,15 +63,6 @@ module fd_tr_farrow
   endfunction
 
   localparam tap_table_t TAP_TABLE = build_taps();
-
-  function automatic comp_t saturate(sum_t value);
-    if (value > sum_t'(DATA_MAX)) begin
-      return comp_t'(DATA_MAX);
-    end else if (value < sum_t'(DATA_MIN)) begin
-      return comp_t'(DATA_MIN);
-    end
-    return comp_t'(value);
-  endfunction
 
   logic [4:0] valid_q;
 
@@ -121,53 +103,31 @@ module fd_tr_farrow
     end
   end
 
-  // Products
-  product_t [COMPONENTS-1:0][OUTPUTS-1:0][TAPS-1:0] product_q;
+  // Filter per output sample
+  for (genvar i = 0; i < OUTPUTS; i++) begin : g_output
+    comp_t [COMPONENTS-1:0][TAPS-1:0] window;
+    comp_t [COMPONENTS-1:0] result;
 
-  for (genvar c = 0; c < COMPONENTS; c++) begin : g_component
-    always_ff @(posedge clk) begin
-      if (valid_q[1]) begin
-        for (int i = 0; i < OUTPUTS; i++) begin
-          for (int j = 0; j < TAPS; j++) begin
-            product_q[c][i][j] <= product_t'(taps_q[j]) * product_t'(window_r2_q[c][i+3-j]);
-          end
-        end
-      end
-    end
-  end
-
-  // Pair sums, then the final sum with rounding and saturation
-  pair_t [COMPONENTS-1:0][OUTPUTS-1:0][1:0] pair_q;
-  comp_t [COMPONENTS-1:0][OUTPUTS-1:0] result_q;
-
-  always_ff @(posedge clk) begin
-    if (valid_q[2]) begin
+    always_comb begin
       for (int c = 0; c < COMPONENTS; c++) begin
-        for (int i = 0; i < OUTPUTS; i++) begin
-          pair_q[c][i][0] <= pair_t'(product_q[c][i][0]) + pair_t'(product_q[c][i][1]);
-          pair_q[c][i][1] <= pair_t'(product_q[c][i][2]) + pair_t'(product_q[c][i][3]);
-        end
+        window[c] = window_r2_q[c][i+:TAPS];
       end
     end
-  end
 
-  always_ff @(posedge clk) begin
-    if (valid_q[3]) begin
-      for (int c = 0; c < COMPONENTS; c++) begin
-        for (int i = 0; i < OUTPUTS; i++) begin
-          result_q[c][i] <= saturate((sum_t'(pair_q[c][i][0]) + sum_t'(pair_q[c][i][1]) +
-                                      sum_t'(ROUND_HALF)) >>> TAP_FRAC);
-        end
-      end
-    end
+    fd_tr_farrow_output u_output (
+        .clk        (clk),
+        .stage_valid(valid_q[3:1]),
+        .in_taps    (taps_q),
+        .in_window  (window),
+        .out_result (result)
+    );
+
+    assign out_x[i].re = result[0];
+    assign out_x[i].im = result[1];
+    assign out_y[i].re = result[2];
+    assign out_y[i].im = result[3];
   end
 
   assign out_valid = valid_q[4];
-  for (genvar i = 0; i < OUTPUTS; i++) begin : g_out
-    assign out_x[i].re = result_q[0][i];
-    assign out_x[i].im = result_q[1][i];
-    assign out_y[i].re = result_q[2][i];
-    assign out_y[i].im = result_q[3][i];
-  end
 
 endmodule

@@ -32,21 +32,11 @@ module fd_tr_repacker
     output logic                            marker_pending
 );
 
-  localparam int CAPACITY = 3 * SPB;
   localparam int HELD = 2 * SPB;
   localparam int LOW_W = 4;
-  localparam int LOW_SPAN = 2 * ((1 << LOW_W) - 1);
-  localparam int SHIFTED = INPUTS + LOW_SPAN;
-  localparam int HIGH_STEP = 2 << LOW_W;
-  localparam int HIGH_COUNT = ((SPB >> LOW_W) > 0) ? (SPB >> LOW_W) : 1;
   localparam int PAIR_W = $clog2(SPB);
 
   typedef logic [OCCUPANCY_W-1:0] occupancy_t;
-
-  typedef struct packed {
-    cplx_t x;
-    cplx_t y;
-  } pair_t;
 
   typedef struct packed {
     logic append;
@@ -155,96 +145,55 @@ module fd_tr_repacker
     end
   end
 
-  // Trim to the block's contribution
-  pair_t [INPUTS-1:0] trimmed_q;
+  // Data path, one plane per sample component
+  localparam int COMPONENTS = 4;
 
-  always_ff @(posedge clk) begin
-    if (in_valid) begin
-      for (int i = 0; i < INPUTS; i++) begin
-        if (in_step == 2'sd1) begin
-          trimmed_q[i] <= {in_x[i], in_y[i]};
-        end else if (in_step == 2'sd0) begin
-          trimmed_q[i] <= (i + 2 < INPUTS) ? {in_x[i+2], in_y[i+2]} : '0;
-        end else begin
-          trimmed_q[i] <= (i + 4 < INPUTS) ? {in_x[i+4], in_y[i+4]} : '0;
-        end
-      end
-    end
-  end
-
-  // Barrel shift to the offset, low pair bits then high pair bits
-  pair_t [SHIFTED-1:0] low_q;
-  pair_t [CAPACITY-1:0] placed_q;
   logic [LOW_W-1:0] low_shift;
   logic [PAIR_W-LOW_W:0] high_shift;
+  logic [HELD-1:0] take_placed;
+  comp_t [COMPONENTS-1:0][INPUTS-1:0] in_planes;
+  comp_t [COMPONENTS-1:0][SPB-1:0] out_planes;
 
   assign low_shift  = op_q[0].offset[LOW_W:1];
   assign high_shift = (PAIR_W - LOW_W + 1)'(op_q[1].offset >> (LOW_W + 1));
 
-  for (genvar p = 0; p < SHIFTED; p++) begin : g_low
-    pair_t [(1<<LOW_W)-1:0] candidate;
-
-    for (genvar s = 0; s < (1 << LOW_W); s++) begin : g_candidate
-      if (p - 2 * s >= 0 && p - 2 * s < INPUTS) begin : g_in
-        assign candidate[s] = trimmed_q[p-2*s];
-      end else begin : g_out
-        assign candidate[s] = '0;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (op_q[0].append) begin
-        low_q[p] <= candidate[low_shift];
-      end
-    end
-  end
-
-  for (genvar p = 0; p < CAPACITY; p++) begin : g_high
-    pair_t [HIGH_COUNT-1:0] candidate;
-
-    for (genvar s = 0; s < HIGH_COUNT; s++) begin : g_candidate
-      if (p - HIGH_STEP * s >= 0 && p - HIGH_STEP * s < SHIFTED) begin : g_in
-        assign candidate[s] = low_q[p-HIGH_STEP*s];
-      end else begin : g_out
-        assign candidate[s] = '0;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (op_q[1].append) begin
-        placed_q[p] <= (int'(high_shift) < HIGH_COUNT) ? candidate[high_shift] : '0;
-      end
-    end
-  end
-
-  // Merge, emit and shift down
-  pair_t [HELD-1:0] held_q;
-  pair_t [CAPACITY-1:0] merged;
-
   always_comb begin
-    for (int p = 0; p < CAPACITY; p++) begin
-      if (op_q[2].append && occupancy_t'(p) >= op_q[2].offset) begin
-        merged[p] = placed_q[p];
-      end else if (p < HELD) begin
-        merged[p] = held_q[p];
-      end else begin
-        merged[p] = placed_q[p];
-      end
+    for (int p = 0; p < HELD; p++) begin
+      take_placed[p] = op_q[2].append && occupancy_t'(p) >= op_q[2].offset;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (op_q[2].append || op_q[2].emit) begin
-      for (int p = 0; p < HELD; p++) begin
-        if (op_q[2].emit && op_q[2].drop) begin
-          held_q[p] <= (p + HELD < CAPACITY) ? merged[p+HELD] : '0;
-        end else if (op_q[2].emit || op_q[2].drop) begin
-          held_q[p] <= merged[p+SPB];
-        end else begin
-          held_q[p] <= merged[p];
-        end
-      end
-    end
+  for (genvar i = 0; i < INPUTS; i++) begin : g_in
+    assign in_planes[0][i] = in_x[i].re;
+    assign in_planes[1][i] = in_x[i].im;
+    assign in_planes[2][i] = in_y[i].re;
+    assign in_planes[3][i] = in_y[i].im;
+  end
+
+  for (genvar c = 0; c < COMPONENTS; c++) begin : g_plane
+    fd_tr_repacker_plane u_plane (
+        .clk          (clk),
+        .in_valid     (in_valid),
+        .in_step      (in_step),
+        .in_data      (in_planes[c]),
+        .low_enable   (op_q[0].append),
+        .low_shift    (low_shift),
+        .high_enable  (op_q[1].append),
+        .high_shift   (high_shift),
+        .take_placed  (take_placed),
+        .held_enable  (op_q[2].append || op_q[2].emit),
+        .held_by_held (op_q[2].emit && op_q[2].drop),
+        .held_by_block(op_q[2].emit || op_q[2].drop),
+        .out_enable   (op_q[2].emit),
+        .out_data     (out_planes[c])
+    );
+  end
+
+  for (genvar i = 0; i < SPB; i++) begin : g_out
+    assign out_block.x[i].re = out_planes[0][i];
+    assign out_block.x[i].im = out_planes[1][i];
+    assign out_block.y[i].re = out_planes[2][i];
+    assign out_block.y[i].im = out_planes[3][i];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -259,10 +208,6 @@ module fd_tr_repacker
 
   always_ff @(posedge clk) begin
     if (op_q[2].emit) begin
-      for (int i = 0; i < SPB; i++) begin
-        out_block.x[i] <= merged[i].x;
-        out_block.y[i] <= merged[i].y;
-      end
       out_tag.seq    <= op_q[2].seq;
       out_tag.commit <= op_q[2].commit;
       out_tag.drop   <= op_q[2].dropped_before;
