@@ -50,6 +50,16 @@ def module_headers(files):
     return headers
 
 
+def instantiated(files):
+    """Module names that some file instantiates."""
+    names = set()
+    for path in files:
+        text = re.sub(r"//[^\n]*|/\*.*?\*/", "", path.read_text(), flags=re.S)
+        text = re.sub(r"\b(?:end)?module\s+\w+", "", text)
+        names.update(re.findall(r"\b(fd_\w+)\s*(?:#\s*\(|\w+\s*\()", text))
+    return names
+
+
 def sv_value(value):
     """RTLIL parameter value as a SystemVerilog literal."""
     sized = re.fullmatch(r"(\d+)'([01xz]+)", value)
@@ -345,7 +355,10 @@ def main():
     plan = flow.build / "plan.json"
     nodes = flow.discover(args.top)
     flow.choose(nodes)
-    plan.write_text(json.dumps({"lanes": args.lanes, "top": args.top, "modules": sorted(flow.headers),
+    used = instantiated(flow.files) | {args.top}
+    plan.write_text(json.dumps({"lanes": args.lanes, "top": args.top,
+                                "modules": sorted(name for name in flow.headers if name in used),
+                                "unused": sorted(name for name in flow.headers if name not in used),
                                 "nodes": nodes}, indent=1))
     flow.synthesize_all(nodes)
 

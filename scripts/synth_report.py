@@ -125,6 +125,9 @@ def main():
         if module not in reached:
             problems.append(f"{module}: not reached from {plan['top']}")
 
+    for module in plan["unused"]:
+        print(f"synth: {module} is not instantiated anywhere, so it is not synthesized", file=sys.stderr)
+
     for problem in problems:
         print(f"synth: {problem}", file=sys.stderr)
     if problems:
