@@ -76,5 +76,13 @@ yosys write_verilog -noattr -noexpr $out/netlist.v
 # Child pins become ports, so paths into and out of a child are timed to
 # its registered boundary with the same port delays as the module own ports.
 yosys expose -evert $top/t:fd_*
+yosys splitnets -ports
+yosys opt_clean -purge
+
+# Ports that touch no cell only pass a bus between children or ports. They
+# hold no logic to time, and a parent such as fd_eq_gradient has 640,000 of
+# them, which stalls OpenROAD, so they are dropped from the timing netlist.
+yosys select -set used $top/t:* %x1 w:* %i
+yosys delete -port $top/x:* @used %d
 yosys opt_clean -purge
 yosys write_verilog -noattr -noexpr $out/timing.v
