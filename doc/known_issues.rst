@@ -140,22 +140,26 @@ Lock within 2^20 symbols, no false lock   Not measured. The acquisition sequence
 Blind-mode BER factor within 15% of 1.43  Blind mode is a third-release feature.
 Coverage and formal CI targets            Not in CI yet. The control checkers have a bounded proof
                                           (``make formal``, depth 40) that runs outside CI.
-``make synth`` at LANES = 128             Written and run once, before the phase search, the frequency
-                                          search and the demapper's 64QAM landed, and it fails. 35 of
-                                          the 132 module runs had no result: fd_fe_correct and
-                                          fd_fe_deskew (Yosys past 5 GB in techmap, a per-lane submodule
-                                          would fit), fd_tr_farrow and fd_tr_repacker (ABC mapping past
-                                          15 minutes, a lane-level Farrow output module and a per-lane
-                                          repacker slice would fit), fd_eq_gradient (timing past 15
-                                          minutes), and fd_cdc_tone, fd_eq_guard, fd_fe_loops, the 18
-                                          fd_fft_stage and 2 fd_fft sets and the unit tops, which were
-                                          not reached while other builds shared the machine. fd_demapper
-                                          was timed without gain buffering and missed by 21.6 ns on the
-                                          valid flop that enables 6,564 loads. Timing is taken before
-                                          placement with no wire parasitics, so a positive slack there
-                                          does not show that a stage meets 2.99 ns after layout. The
-                                          carrier, frequency estimator and demapper RTL of this landing
-                                          has not been synthesized.
+``make synth`` at LANES = 128             Fails, because not every module has a result. On this landing's
+                                          RTL, 54 of the 183 module runs were timed before the run was
+                                          stopped, every one with positive setup slack (worst +776 ps,
+                                          fd_demapper_lane, from the level products input to a product
+                                          register), so no path is listed as failing. The other 129 were
+                                          not reached: most leaves of the carrier, dispersion
+                                          compensator, FFT, equalizer lane, frame synchronizer, control
+                                          and the RAM wrappers, and the unit tops fd_cdc, fd_equalizer,
+                                          fd_framesync, fd_carrier, fd_ctrl and fd_slice. Of the unit
+                                          tops, fd_frontend, fd_timing, fd_freq and fd_demapper are
+                                          timed. fd_cdc_tone (FFT_SIZE = 512) has no result after 25
+                                          minutes of timing, and fd_carrier_window takes about 28 minutes
+                                          only to be read. The demapper now times buffered at +1,728 ps,
+                                          with a copy of its valid pipeline per two lanes, and the
+                                          frequency word of fd_freq is one carry chain (+1,682 ps on that
+                                          path). fd_fe_correct, fd_fe_deskew, fd_tr_farrow,
+                                          fd_tr_repacker and fd_eq_gradient, which had no result before,
+                                          are timed. Timing is taken before placement with no wire
+                                          parasitics, so a positive slack does not show that a stage
+                                          meets 2.99 ns after layout.
 ``make pnr`` at LANES = 8                 Only the control unit has been taken through the flow. Every
                                           other unit is past 40,000 cells and needs its lane-level
                                           modules laid out one by one. The RAM wrappers now map to the
@@ -225,12 +229,13 @@ Frequency search result and control          The search result loads the NCO bas
                                              ``FOE_FREQ_BASE``, so the next commit reloads the old base
                                              unless software first copies ``FOE_FREQ`` across. There is
                                              no search-busy status bit.
-Frequency word stage                         Cycle 2 of ``fd_freq`` chains two 32-bit saturating adds,
-                                             slightly more than the two adder levels of the stage rule.
-                                             It has not been synthesized.
-Demapper valid fanout                        The demapper's input valid enables 6,564 flops. It missed
-                                             by 21.6 ns when timed without buffering. A buffer tree or
-                                             copies of the flop close it.
+Stage valid fanout into lane modules         The demapper gives every pair of lanes its own copies of
+                                             the valid pipeline. Other units still drive a stage valid
+                                             into every lane or sample module from one flop (for
+                                             example the front end's 512 correction modules). A parent
+                                             is timed with its children's pins as ports with no load,
+                                             so synthesis does not show that fanout, and layout must
+                                             build buffer trees or flop copies for it.
 Same-header report                           Control and the equalizer reload the Y row on
                                              ``fs_status_t.same_header``, but the frame synchronizer
                                              does not raise it yet (the field stays 0), so the reload

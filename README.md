@@ -142,6 +142,14 @@ wire parasitics or clock skew, so it is optimistic by the wire delay.
 Gain buffering is given ten minutes per module. A module that needs longer
 is timed unbuffered and marked so in the table, and its slack is then
 pessimistic, because every load of a high-fanout net sits on one driver.
+Ports of the timing netlist that reach no cell, such as a bus passed from
+one child to the next, are dropped, since they hold no logic. Flops named
+`*_replica_q` are copies made to split a fanout (the demapper's valids), and
+the flow keeps them apart instead of merging them. A module that cannot be
+read has no result, and neither has anything below it. `SYNTH_JOBS` and
+`SYNTH_FLAGS` (for example `--memory 2.8 --big-memory 5.5 --resume`) set the
+parallel runs, their memory limits and a restart that keeps finished
+modules.
 
 ## Measured results
 
@@ -160,7 +168,7 @@ bit-exact with the RTL at the sizes simulated (LANES = 16 and 8).
 | Short accuracy measurement at LANES = 16, DP-64QAM and DP-16QAM at 1 dB above the threshold | `make test` (`carrier_16_targets`) | bit error ratio 1.33e-2 (64QAM) and 1.42e-2 (16QAM) against 2e-2, no quarter-turned run |
 | Deliberate test bugs of the units whose tests pass | `make mutants` | 28 of the 31 drawn faults run in CI, each on a copy at LANES = 8: 24 killed by their test and 4 proved equivalent with eqy. Carrier recovery's 3, run by hand against `carrier_8` before the phase search joined: M20 and M35 killed, M38 survives, so the unit is not in CI and its rows have not run on this landing's carrier RTL (known issues) |
 | Bounded proof of the control checkers, depth 40 | `make formal` | passes |
-| Synthesis and setup timing at LANES = 128, ASAP7 slow corner, 2.99 ns, before placement | `make synth` | fails: run once before the phase search, frequency search and 64QAM landed; 97 of 132 module runs timed, every buffered one with positive slack (worst +641 ps, `fd_tr_tone`); `fd_demapper`, timed unbuffered, missed by 21.6 ns on a valid flop with 6,564 loads; 131 million cells and 17.1 mm² instance-weighted over the timed modules (known issues) |
+| Synthesis and setup timing at LANES = 128, ASAP7 slow corner, 2.99 ns, before placement | `make synth` | fails: not every module has a result. On this landing's RTL 54 of 183 module runs were timed, all buffered and all with positive slack (worst +776 ps, `fd_demapper_lane`), including the unit tops `fd_frontend`, `fd_timing`, `fd_freq` and `fd_demapper` (+1,728 ps). The other 129 were not reached in the time given (known issues) |
 | Layout of `fd_ctrl` at LANES = 8, ASAP7, 2.99 ns, slow and fast corners | `make pnr` | 7,177 cells, every net routed, 0 router DRC violations, setup slack +833 ps, hold slack +3 ps |
 
 The layout figure comes from the flow settings of `make pnr` run by hand on
