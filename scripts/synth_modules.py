@@ -50,6 +50,16 @@ def module_headers(files):
     return headers
 
 
+def instantiated(files):
+    """Module names that some file instantiates."""
+    names = set()
+    for path in files:
+        text = re.sub(r"//[^\n]*|/\*.*?\*/", "", path.read_text(), flags=re.S)
+        text = re.sub(r"\b(?:end)?module\s+\w+", "", text)
+        names.update(re.findall(r"\b(fd_\w+)\s*(?:#\s*\(|\w+\s*\()", text))
+    return names
+
+
 def sv_value(value):
     """RTLIL parameter value as a SystemVerilog literal."""
     sized = re.fullmatch(r"(\d+)'([01xz]+)", value)
@@ -183,14 +193,19 @@ class Flow:
         if not (folder / "children.il").exists():
             status = self.yosys(folder, module, True, self.args.read_memory, self.args.timeout)
             if status != 0:
+                # The module and everything below it stay without a result,
+                # which the report counts as a failure
                 (folder / "children.il").unlink(missing_ok=True)
-                sys.exit(f"synth: cannot read {name} ({status}), see {folder}/yosys.log")
+                (folder / "status").write_text(f"read failed ({status})\n0\n")
+                print(f"synth: cannot read {name} ({status}), see {folder}/yosys.log", flush=True)
+                return None
         return read_children(folder / "children.il", self.headers)
 
     def discover(self, top):
         """Every distinct module and parameter set under top, with its instance count."""
         nodes = {node_name(top, ()): None}
         edges = {}
+        unread = set()
         wave = {node_name(top, ()): (top, ())}
         with ThreadPoolExecutor(max_workers=self.args.jobs) as pool:
             while wave:
@@ -200,6 +215,9 @@ class Flow:
                     name = futures[future]
                     children = future.result()
                     edges[name] = {}
+                    if children is None:
+                        unread.add(name)
+                        children = []
                     for child in children:
                         child_name = node_name(*child)
                         edges[name][child_name] = edges[name].get(child_name, 0) + 1
@@ -229,7 +247,8 @@ class Flow:
         for name in order:
             depth[name] = 1 + max((depth[child] for child in edges[name]), default=0)
         for name, node in nodes.items():
-            node.update(instances=counts[name], depth=depth[name], children=edges[name])
+            node.update(instances=counts[name], depth=depth[name], children=edges[name],
+                        unread=name in unread)
         return nodes
 
     def choose(self, nodes):
@@ -287,7 +306,7 @@ class Flow:
         return result
 
     def synthesize_all(self, nodes):
-        todo = [name for name, node in nodes.items() if node["synthesized"]
+        todo = [name for name, node in nodes.items() if node["synthesized"] and not node["unread"]
                 and not (self.args.resume and (Path(node["folder"]) / "status").read_text(errors="replace").startswith("ok")
                          if (Path(node["folder"]) / "status").exists() else False)]
         todo.sort(key=lambda name: (nodes[name]["depth"], name))
@@ -336,7 +355,11 @@ def main():
     plan = flow.build / "plan.json"
     nodes = flow.discover(args.top)
     flow.choose(nodes)
-    plan.write_text(json.dumps({"lanes": args.lanes, "top": args.top, "nodes": nodes}, indent=1))
+    used = instantiated(flow.files) | {args.top}
+    plan.write_text(json.dumps({"lanes": args.lanes, "top": args.top,
+                                "modules": sorted(name for name in flow.headers if name in used),
+                                "unused": sorted(name for name in flow.headers if name not in used),
+                                "nodes": nodes}, indent=1))
     flow.synthesize_all(nodes)
 
 
