@@ -152,8 +152,9 @@ The faults of ``dv/mutants.tsv`` were drawn once across the units, 30 at
 first. Seven of those rows named lines that later RTL changes removed (the
 demapper noise estimator and lane rewrite and the timing loop rework), so
 they left the table together with the proof of M24. A second draw added
-M31 to M38, four in control logic and four in the datapath, which gives 31
-rows.
+M31 to M38, four in control logic and four in the datapath. M07 named a
+pairing line of the frame synchronizer that the same-header report
+rewrote, so it left too, which gives 30 rows.
 
 Four rows turned out equivalent and are proved so with eqy on the logic
 around their line (``dv/formal/m03``, ``m16``, ``m19`` and ``m33``). M33
@@ -161,8 +162,12 @@ compares the rounded derotator output with ``>=`` instead of ``>``, and at
 equality both branches return the same word. We saw this when it was drawn,
 so its proof replaced a run against ``top_freq_8``.
 
-For this landing all 31 rows were run with ``make mutants``' runner on
-copies at LANES = 8. Outside carrier recovery, all 24 simulated rows are
+The rows of the dispersion compensator, timing recovery, the equalizer and
+carrier recovery now name their unit's tests at LANES = 16, because CI
+builds the unit testbenches at that size only. The rows below were run at
+LANES = 8 before that change. On the tree before this landing's channel,
+carrier and acquisition work all 28 rows outside carrier recovery
+were run with ``make mutants``' runner on copies at LANES = 8, and all 24 simulated rows are
 killed by their test, including the control rows M06, M09, M10 and M15
 that had not run before, and the four proofs pass. M06 (read data driven
 high outside a read) and M31 (interrupt status held in reset) stop at a
@@ -179,7 +184,7 @@ is not equivalent, because a header group whose first lanes come from an
 unlocked block sums those lanes. ``carrier_8`` now starts lock in the middle
 of each header group after an unlocked block, and M38 fails there with 17
 mismatches in the Y symbols and the frequency error. Carrier recovery joined
-``MUTANT_UNITS``, so ``make mutants`` runs all 31 rows.
+``MUTANT_UNITS``, so ``make mutants`` runs all 30 rows.
 
 Targets not met or not measured
 -------------------------------
