@@ -41,8 +41,11 @@ stall:
   orthogonalization as block-rate loops, block power for loss of signal.
 - Dispersion compensator: overlap-save with an unrolled 4·LANES-point FFT
   and IFFT per polarization per clock, two coefficient banks filled by a
-  quadratic phase recursion, hitless bank swap at a marked block, and the
-  four clock tone sums XX, XY, YX and YY.
+  quadratic phase recursion, hitless bank swap at a marked block, the
+  four clock tone sums XX, XY, YX and YY of the compensated spectrum, and a
+  dispersion scan that scores coarse then fine candidates from one
+  accumulation of band-edge products by the determinant of the tone
+  matrix, applied by a commit of its own.
 - Timing recovery: clock phase from the determinant of the tone matrix,
   taken modulo half a symbol, so it holds at any DGD and rotation, a
   gear-shifted second-order loop, a cubic Farrow interpolator and a repacker
@@ -57,16 +60,19 @@ stall:
 - Frequency offset estimator: 32-bit NCO with LANES phases per clock,
   derotation, a pilot-difference tracking integrator, a saturating frequency
   word, and a captured-block minimum-distance search over ±4 GHz, coarse
-  then fine, that loads the NCO on a named block.
+  then fine with 4 and 32 test angles, that loads the NCO on a named block
+  and whose result control copies into the base register.
 - Frame synchronizer: header correlation at every lane offset on both
   polarizations, K-hit lock and M-miss unlock, swap, lane distance and
-  quadrant reports, and the per-lane frame index and configuration epoch.
+  quadrant reports, a same-header report, and the per-lane frame index and
+  configuration epoch.
 - Carrier recovery: pilot and header references averaged over 2M + 1
   references and interpolated to every symbol, then a blind phase search
   with 8 or 16 test angles inside ±π/4 over a rectangular or triangular
   window of 2N + 1 symbols (N up to 15, with a halo across blocks), zero to
-  two ML stages, quarter-turn unwrapping, and cycle slips detected and
-  corrected against the next pilot. The decision and frequency errors go
+  two ML stages summed in the quadrant frame of the search, quarter-turn
+  unwrapping, and cycle slips detected and corrected against the next
+  pilot. The decision and frequency errors go
   back at their fixed delays.
 - Demapper: max-log LLRs for Gray-mapped QPSK, 16QAM and 64QAM scaled by a
   pilot noise estimate, header and pilot removal, compaction and packing
@@ -74,9 +80,10 @@ stall:
 - Control: APB4 registers with shadow and active copies, commits that land on
   a named block, interrupts, loss of signal and the datapath soft reset.
 
-The dispersion scan and the acquisition sequencer (second release) and blind
-mode, the performance monitor and hitless reconfiguration tests (third
-release) are not built yet, so acquisition is stepped by software.
+The acquisition sequencer is specified and written (`fd_ctrl_acq`) but not
+connected, because no test covers it yet, so acquisition is stepped by
+software. Blind mode, the performance monitor and hitless reconfiguration
+tests (third release) are not built yet.
 
 ## Layout
 
@@ -102,9 +109,11 @@ make test
 ```
 
 It builds the C model, builds each testbench once per size with Verilator,
-runs every test in `dv/tests.txt` in parallel and ends with a line
+runs the tests of `dv/tests.txt` in parallel and ends with a line
 `N passed, N failed`. Tests listed as `known` run and are reported but do
-not fail the target. `make lint` runs Verilator `-Wall` and slang at
+not fail the target. `make test` leaves out the unit testbenches at
+LANES = 8 to keep CI inside two hours on two cores, and `make test-all`
+runs every test. `make lint` runs Verilator `-Wall` and slang at
 LANES = 128, 16 and 8, `make elab` runs the Yosys elaboration check, and
 `make mutants` runs the deliberate test bugs of the units whose tests pass.
 `.ci/run` installs what it needs and runs these targets. Outside CI,
