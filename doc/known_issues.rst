@@ -322,16 +322,6 @@ Dispersion scan resolution at small sizes    The scan window holds LANES/2 bin p
                                              well inside the specified target of 64 and 32 fine steps.
                                              How far noise moves the result is not derived, and the
                                              accuracy at LANES = 128 has not been measured.
-Clock tone taken before the filter           The clock tone sums, and so timing recovery, use the
-                                             forward bins before the filter, so they carry the channel's
-                                             dispersion whatever table is active. Across the band edge
-                                             of roll-off ρ the products turn by β·2K·ρK/2^32 turns, one
-                                             whole turn at β ≈ 1.6·10^5 at LANES = 128 and ρ = 0.2,
-                                             about 8% of the largest dispersion the overlap takes, and
-                                             the tone fades beyond that. Taking the sums from the
-                                             filtered bins would cure it at two more cycles of tone
-                                             latency. The scan needs the unfiltered products and keeps
-                                             them.
 Dispersion scan not synthesized              The scan engine has not been synthesized. Its sine and
                                              cosine stage holds the whole 256-entry table lookup, as the
                                              frequency search does, and its 70-bit score sums take a

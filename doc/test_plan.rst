@@ -100,7 +100,9 @@ Testbench      What it covers
 =============  ======================================================================
 tb_cdc         Impulses and tones through the FFT path, random blocks, the four tone
                sums, a dispersion change with a commit in traffic, the flat table
-               giving the input delayed by LANES samples. With ``scan`` it runs
+               giving the input delayed by LANES samples, and a dispersed tone that
+               must fade on the flat table and come back with the matching table.
+               With ``scan`` it runs
                dispersion scans on tone pairs turned by a known dispersion, once on
                the own products and once on the cross products alone, a start with
                another range while a scan runs and one on the reporting block, a
