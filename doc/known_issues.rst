@@ -141,25 +141,26 @@ Blind-mode BER factor within 15% of 1.43  Blind mode is a third-release feature.
 Coverage and formal CI targets            Not in CI yet. The control checkers have a bounded proof
                                           (``make formal``, depth 40) that runs outside CI.
 ``make synth`` at LANES = 128             Fails, because not every module has a result. On this landing's
-                                          RTL, 54 of the 183 module runs were timed before the run was
-                                          stopped, every one with positive setup slack (worst +776 ps,
-                                          fd_demapper_lane, from the level products input to a product
-                                          register), so no path is listed as failing. The other 129 were
-                                          not reached: most leaves of the carrier, dispersion
-                                          compensator, FFT, equalizer lane, frame synchronizer, control
-                                          and the RAM wrappers, and the unit tops fd_cdc, fd_equalizer,
-                                          fd_framesync, fd_carrier, fd_ctrl and fd_slice. Of the unit
-                                          tops, fd_frontend, fd_timing, fd_freq and fd_demapper are
-                                          timed. fd_cdc_tone (FFT_SIZE = 512) has no result after 25
-                                          minutes of timing, and fd_carrier_window takes about 28 minutes
-                                          only to be read. The demapper now times buffered at +1,728 ps,
-                                          with a copy of its valid pipeline per two lanes, and the
-                                          frequency word of fd_freq is one carry chain (+1,682 ps on that
-                                          path). fd_fe_correct, fd_fe_deskew, fd_tr_farrow,
-                                          fd_tr_repacker and fd_eq_gradient, which had no result before,
-                                          are timed. Timing is taken before placement with no wire
-                                          parasitics, so a positive slack does not show that a stage
-                                          meets 2.99 ns after layout.
+                                          RTL, 68 of the 183 module runs were timed before the run was
+                                          stopped, every one buffered and with positive setup slack
+                                          (worst +776 ps, fd_demapper_lane, from the level products input
+                                          to a product register), so no path is listed as failing.
+                                          fd_carrier_window (VALUES = 2) went past 2.8 GB in Yosys and
+                                          was not retried alone, and the other 114 were not reached: most
+                                          leaves of the carrier, dispersion compensator, FFT, frame
+                                          synchronizer and control, the RAM wrappers, and the unit tops
+                                          fd_cdc, fd_equalizer, fd_framesync, fd_carrier, fd_ctrl and
+                                          fd_slice. Of the unit tops, fd_frontend, fd_timing, fd_freq and
+                                          fd_demapper are timed. fd_cdc_tone (FFT_SIZE = 512) had no
+                                          result after 25 minutes of timing, and fd_carrier_window
+                                          (VALUES = 16) takes about 28 minutes only to be read. The
+                                          demapper now times buffered at +1,728 ps, with a copy of its
+                                          valid pipeline per two lanes, and the frequency word of fd_freq
+                                          is one carry chain (+1,682 ps on that path). fd_fe_correct,
+                                          fd_fe_deskew, fd_tr_farrow, fd_tr_repacker and fd_eq_gradient,
+                                          which had no result before, are timed. Timing is taken before
+                                          placement with no wire parasitics, so a positive slack does not
+                                          show that a stage meets 2.99 ns after layout.
 ``make pnr`` at LANES = 8                 Only the control unit has been taken through the flow. Every
                                           other unit is past 40,000 cells and needs its lane-level
                                           modules laid out one by one. The RAM wrappers now map to the

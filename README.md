@@ -168,7 +168,7 @@ bit-exact with the RTL at the sizes simulated (LANES = 16 and 8).
 | Short accuracy measurement at LANES = 16, DP-64QAM and DP-16QAM at 1 dB above the threshold | `make test` (`carrier_16_targets`) | bit error ratio 1.33e-2 (64QAM) and 1.42e-2 (16QAM) against 2e-2, no quarter-turned run |
 | Deliberate test bugs of the units whose tests pass | `make mutants` | 28 of the 31 drawn faults run in CI, each on a copy at LANES = 8: 24 killed by their test and 4 proved equivalent with eqy. Carrier recovery's 3, run by hand against `carrier_8` before the phase search joined: M20 and M35 killed, M38 survives, so the unit is not in CI and its rows have not run on this landing's carrier RTL (known issues) |
 | Bounded proof of the control checkers, depth 40 | `make formal` | passes |
-| Synthesis and setup timing at LANES = 128, ASAP7 slow corner, 2.99 ns, before placement | `make synth` | fails: not every module has a result. On this landing's RTL 54 of 183 module runs were timed, all buffered and all with positive slack (worst +776 ps, `fd_demapper_lane`), including the unit tops `fd_frontend`, `fd_timing`, `fd_freq` and `fd_demapper` (+1,728 ps). The other 129 were not reached in the time given (known issues) |
+| Synthesis and setup timing at LANES = 128, ASAP7 slow corner, 2.99 ns, before placement | `make synth` | fails: not every module has a result. On this landing's RTL 68 of 183 module runs were timed, all buffered and all with positive slack (worst +776 ps, `fd_demapper_lane`), including the unit tops `fd_frontend`, `fd_timing`, `fd_freq` and `fd_demapper` (+1,728 ps). One Yosys run went past its memory limit and the other 114 were not reached in the time given (known issues) |
 | Layout of `fd_ctrl` at LANES = 8, ASAP7, 2.99 ns, slow and fast corners | `make pnr` | 7,177 cells, every net routed, 0 router DRC violations, setup slack +833 ps, hold slack +3 ps |
 
 The layout figure comes from the flow settings of `make pnr` run by hand on
