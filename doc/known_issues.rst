@@ -81,14 +81,18 @@ top_search_8                 The same at LANES = 8, with 32 fine test angles. It
 top_scan, top_scan_8         Dispersion scan through the slice on the seeded channel at 30 dB:
                              both ends of the default range, near 0, a 45° rotation, half a
                              symbol of DGD, a narrow range and ``CDC_SCAN_BLOCKS`` = 0, each
-                             result applied by control's own commit. In the one run so far, at
-                             LANES = 8, every boundary, ``scan_done`` and ``CDC_SCAN_BETA``
-                             matched the model. The results were 61, 42, 25, 1.5, 6.5 and 1.0
-                             fine steps off, inside the compensator's accuracy target of 64,
-                             but that run still held them to one fine step. Its start while a
-                             scan runs also came after the first scan had reported, so that
-                             case saw two scans. The test now uses the target and a 4,096-block
-                             scan for that case and has not been run since at either size.
+                             result applied by control's own commit. ``top_scan_8`` is
+                             bit-exact with the model on every boundary of 40,495 blocks, on
+                             every ``scan_done`` and on ``CDC_SCAN_BETA``, and a start during a
+                             scan is ignored. The results are 46, 67, 49, 39, 28 and 1.0 fine
+                             steps off, so the high end misses the compensator's accuracy
+                             target of 64 fine steps. The check that the apply commit marks
+                             one block counts from the end of the start commit, which at
+                             LANES = 8 can outlast a 400-block scan, so it fails in two cases
+                             although the apply commit and both copies of ``CDC_BETA`` are
+                             right. It should count from ``scan_done``. ``top_scan`` has not
+                             run. In the C model alone at LANES = 16 the worst miss over the
+                             range was 28 fine steps against a target of 32.
 ===========================  ====================================================================
 
 The channel tests keep the timing loop's tap centering off (``TR_CONTROL``

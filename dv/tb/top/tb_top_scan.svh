@@ -144,12 +144,11 @@
     scan_armed = 1'b1;
     scan_commit();
 
-    // A second start while the first runs is ignored, and so is its range
+    // A second start while the first runs is ignored, and so is its range. A commit can take a
+    // frame of blocks at LANES = 8, so this case runs a long scan.
     if (restart) begin
       apb_write(REG_SCAN_MIN, 32'(low + 8 * coarse));
       apb_write(REG_SCAN_COMMAND, 32'h1);
-      scan_commit();
-      apb_write(REG_SCAN_MIN, 32'(low));
       scan_commit();
       scan_check(fd_top_dpi_scan_running() != 0 && scan_done_pulses == pulses, $sformatf(
                  "%s: the scan still runs after the ignored start", name));
@@ -216,7 +215,7 @@
     fd_channel_defaults();
     scan_check(fd_channel_init(LANES, seed) == 0, "channel generator accepts the build size");
     adc_stimulus = STIM_CHANNEL;
-    watchdog_limit = cycle + 64 * longint'(SCAN_WAIT + 64) + 2 * 4096 + 64 * FRAME_LEN / LANES;
+    watchdog_limit = cycle + 64 * longint'(SCAN_WAIT + 64) + 2 * 16384 + 64 * FRAME_LEN / LANES;
 
     // Reset range of the scan registers
     apb_read(REG_SCAN_MIN, data);
@@ -235,7 +234,7 @@
 
     // Both ends of the range, near zero, a 45 degree rotation and half a symbol of DGD
     fine = SCAN_FINE_RESET;
-    scan_one("low end", SCAN_MIN_RESET + 3 * fine, 0.4, 0.0, 4096, SCAN_MIN_RESET, SCAN_MAX_RESET,
+    scan_one("low end", SCAN_MIN_RESET + 3 * fine, 0.4, 0.0, 16384, SCAN_MIN_RESET, SCAN_MAX_RESET,
              SCAN_COARSE_RESET, fine, 1'b1, 1'b1);
     scan_one("high end", SCAN_MAX_RESET - 3 * fine, 0.4, 0.0, 16, SCAN_MIN_RESET, SCAN_MAX_RESET,
              SCAN_COARSE_RESET, fine, 1'b1, 1'b0);
