@@ -86,13 +86,9 @@ top_scan, top_scan_8         Dispersion scan through the slice on the seeded cha
                              every ``scan_done`` and on ``CDC_SCAN_BETA``, and a start during a
                              scan is ignored. The results are 46, 67, 49, 39, 28 and 1.0 fine
                              steps off, so the high end misses the compensator's accuracy
-                             target of 64 fine steps. The check that the apply commit marks
-                             one block counts from the end of the start commit, which at
-                             LANES = 8 can outlast a 400-block scan, so it fails in two cases
-                             although the apply commit and both copies of ``CDC_BETA`` are
-                             right. It should count from ``scan_done``. ``top_scan`` has not
-                             run. In the C model alone at LANES = 16 the worst miss over the
-                             range was 28 fine steps against a target of 32.
+                             target of 64 fine steps, which is the one check that fails.
+                             ``top_scan`` has not run. In the C model alone at LANES = 16 the
+                             worst miss over the range was 28 fine steps against a target of 32.
 ===========================  ====================================================================
 
 The channel tests keep the timing loop's tap centering off (``TR_CONTROL``

@@ -41,6 +41,7 @@
   bit scan_input_last;
   longint scan_held_errors;
   longint scan_applies;
+  longint scan_done_markers;
 
   always @(negedge clk) begin
     if (rst_n === 1'b1 && scan_watch) begin
@@ -54,6 +55,7 @@
               "scan_done with scan_beta %0d, model result %0d after %0d reports",
               signed'(scan_done_beta), fd_top_dpi_scan_beta(), fd_top_dpi_scan_reports()));
         scan_model_reports = fd_top_dpi_scan_reports();
+        scan_done_markers = markers_at_fe;
         scan_held_beta = scan_done_beta;
         scan_counting = 1'b0;
       end else if (dut.cdc_ctrl_status.scan_beta !== scan_held_beta) begin
@@ -120,7 +122,6 @@
     int pulses;
     int reports;
     int expected_count;
-    longint markers;
     longint applies;
     longint seen;
     bit raised;
@@ -153,7 +154,6 @@
       scan_check(fd_top_dpi_scan_running() != 0 && scan_done_pulses == pulses, $sformatf(
                  "%s: the scan still runs after the ignored start", name));
     end
-    markers = markers_at_fe;
 
     raised = 1'b0;
     for (int i = 0; i < 8 * (blocks + SCAN_WAIT) / 16 && !raised; i++) begin
@@ -191,8 +191,8 @@
 
     // Applied: both copies of CDC_BETA, one marked block and COMMIT_DONE, no request left
     scan_check(scan_applies == applies + 1, $sformatf("%s: one commit applies the result", name));
-    scan_check(markers_at_fe == markers + 1, $sformatf(
-          "%s: one marked block for the apply commit, %0d seen", name, markers_at_fe - markers));
+    scan_check(markers_at_fe == scan_done_markers + 1, $sformatf(
+          "%s: one marked block after scan_done, %0d seen", name, markers_at_fe - scan_done_markers));
     apb_read(REG_CDC_BETA, data);
     scan_check(data == 32'(seen), $sformatf("%s: CDC_BETA shadow 0x%08x takes the result", name, data));
     scan_check(fd_top_dpi_active(32'h140) == int'(seen), $sformatf("%s: model active CDC_BETA", name));
