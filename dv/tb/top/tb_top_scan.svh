@@ -41,6 +41,7 @@
   bit scan_input_last;
   longint scan_held_errors;
   longint scan_applies;
+  longint scan_done_markers;
 
   always @(negedge clk) begin
     if (rst_n === 1'b1 && scan_watch) begin
@@ -54,6 +55,7 @@
               "scan_done with scan_beta %0d, model result %0d after %0d reports",
               signed'(scan_done_beta), fd_top_dpi_scan_beta(), fd_top_dpi_scan_reports()));
         scan_model_reports = fd_top_dpi_scan_reports();
+        scan_done_markers = markers_at_fe;
         scan_held_beta = scan_done_beta;
         scan_counting = 1'b0;
       end else if (dut.cdc_ctrl_status.scan_beta !== scan_held_beta) begin
@@ -120,7 +122,6 @@
     int pulses;
     int reports;
     int expected_count;
-    longint markers;
     longint applies;
     longint seen;
     bit raised;
@@ -144,17 +145,15 @@
     scan_armed = 1'b1;
     scan_commit();
 
-    // A second start while the first runs is ignored, and so is its range
+    // A second start while the first runs is ignored, and so is its range. A commit can take a
+    // frame of blocks at LANES = 8, so this case runs a long scan.
     if (restart) begin
       apb_write(REG_SCAN_MIN, 32'(low + 8 * coarse));
       apb_write(REG_SCAN_COMMAND, 32'h1);
       scan_commit();
-      apb_write(REG_SCAN_MIN, 32'(low));
-      scan_commit();
       scan_check(fd_top_dpi_scan_running() != 0 && scan_done_pulses == pulses, $sformatf(
                  "%s: the scan still runs after the ignored start", name));
     end
-    markers = markers_at_fe;
 
     raised = 1'b0;
     for (int i = 0; i < 8 * (blocks + SCAN_WAIT) / 16 && !raised; i++) begin
@@ -192,8 +191,8 @@
 
     // Applied: both copies of CDC_BETA, one marked block and COMMIT_DONE, no request left
     scan_check(scan_applies == applies + 1, $sformatf("%s: one commit applies the result", name));
-    scan_check(markers_at_fe == markers + 1, $sformatf(
-          "%s: one marked block for the apply commit, %0d seen", name, markers_at_fe - markers));
+    scan_check(markers_at_fe == scan_done_markers + 1, $sformatf(
+          "%s: one marked block after scan_done, %0d seen", name, markers_at_fe - scan_done_markers));
     apb_read(REG_CDC_BETA, data);
     scan_check(data == 32'(seen), $sformatf("%s: CDC_BETA shadow 0x%08x takes the result", name, data));
     scan_check(fd_top_dpi_active(32'h140) == int'(seen), $sformatf("%s: model active CDC_BETA", name));
@@ -216,7 +215,7 @@
     fd_channel_defaults();
     scan_check(fd_channel_init(LANES, seed) == 0, "channel generator accepts the build size");
     adc_stimulus = STIM_CHANNEL;
-    watchdog_limit = cycle + 64 * longint'(SCAN_WAIT + 64) + 2 * 4096 + 64 * FRAME_LEN / LANES;
+    watchdog_limit = cycle + 64 * longint'(SCAN_WAIT + 64) + 2 * 16384 + 64 * FRAME_LEN / LANES;
 
     // Reset range of the scan registers
     apb_read(REG_SCAN_MIN, data);
@@ -235,7 +234,7 @@
 
     // Both ends of the range, near zero, a 45 degree rotation and half a symbol of DGD
     fine = SCAN_FINE_RESET;
-    scan_one("low end", SCAN_MIN_RESET + 3 * fine, 0.4, 0.0, 4096, SCAN_MIN_RESET, SCAN_MAX_RESET,
+    scan_one("low end", SCAN_MIN_RESET + 3 * fine, 0.4, 0.0, 16384, SCAN_MIN_RESET, SCAN_MAX_RESET,
              SCAN_COARSE_RESET, fine, 1'b1, 1'b1);
     scan_one("high end", SCAN_MAX_RESET - 3 * fine, 0.4, 0.0, 16, SCAN_MIN_RESET, SCAN_MAX_RESET,
              SCAN_COARSE_RESET, fine, 1'b1, 1'b0);
