@@ -205,24 +205,24 @@ step that waits for an event the limit is a timeout, and 0 means no
 timeout. A dwell step ends once its block count has reached the limit and
 its commit has finished.
 
-=====  ========  ====================================================  ==========================  ========
-Step   Name      Shadow fields written on entry, then a commit         Leaves when                 Limit
-=====  ========  ====================================================  ==========================  ========
-0      OFF       none, the sequencer is held                           ``HOLD`` clears             none
-1      DETECT    none                                                  ``STATUS.LOS`` is 0         timeout
-2      SCAN      ``CDC_COMMAND.SCAN_START`` = 1                        the commit that applies     timeout
-                                                                       the scan result finishes
-3      TIMING    ``TR_CONTROL.LOOP_ENABLE`` = 1, ``TRACK`` = 0,        limit reached               dwell
+=====  ========  ======================================================  ==========================  ========
+Step   Name      Shadow fields written on entry, then a commit           Leaves when                 Limit
+=====  ========  ======================================================  ==========================  ========
+0      OFF       none, the sequencer is held                             ``HOLD`` clears             none
+1      DETECT    none                                                    ``STATUS.LOS`` is 0         timeout
+2      SCAN      ``CDC_COMMAND.SCAN_START`` = 1                          the commit that applies     timeout
+                                                                         the scan result finishes
+3      TIMING    ``TR_CONTROL.LOOP_ENABLE`` = 1, ``TRACK`` = 0,          limit reached               dwell
                  ``EQ_CONTROL.FREEZE`` = 1, ``EQ_COMMAND.TAP_INIT`` = 1
-4      CMA       ``EQ_CONTROL.MODE`` = CMA, ``FREEZE`` = 0             limit reached               dwell
-5      SEARCH    ``FOE_CONTROL.TRACK_ENABLE`` = 0,                     the search result is        timeout
-                 ``FOE_COMMAND.SEARCH_START`` = 1                      copied into
-                                                                       ``FOE_FREQ_BASE``
-6      FRAME     none, corrections on header reports (below)           ``STATUS.FRAME_LOCK`` is 1  timeout
-7      PILOT     ``FOE_CONTROL.TRACK_ENABLE`` = 1                      limit reached               dwell
-8      RDE       ``EQ_CONTROL.MODE`` = RDE                             limit reached               dwell
-9      DD        ``EQ_CONTROL.MODE`` = DD, ``TR_CONTROL.TRACK`` = 1    never                       none
-=====  ========  ====================================================  ==========================  ========
+4      CMA       ``EQ_CONTROL.MODE`` = CMA, ``FREEZE`` = 0               limit reached               dwell
+5      SEARCH    ``FOE_CONTROL.TRACK_ENABLE`` = 0,                       the search result is        timeout
+                 ``FOE_COMMAND.SEARCH_START`` = 1                        copied into
+                                                                         ``FOE_FREQ_BASE``
+6      FRAME     none, corrections on header reports (below)             ``STATUS.FRAME_LOCK`` is 1  timeout
+7      PILOT     ``FOE_CONTROL.TRACK_ENABLE`` = 1                        limit reached               dwell
+8      RDE       ``EQ_CONTROL.MODE`` = RDE                               limit reached               dwell
+9      DD        ``EQ_CONTROL.MODE`` = DD, ``TR_CONTROL.TRACK`` = 1      never                       none
+=====  ========  ======================================================  ==========================  ========
 
 A step's block count starts at 0 on entry and rises by one for every valid
 ``fe_ctrl_status`` that control sees, which is one per block the front end
