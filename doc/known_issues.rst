@@ -394,7 +394,14 @@ Repeated logic                               Prefix compaction is written three 
                                              simulation models repeat one pattern. The unit
                                              testbenches (``tb_equalizer_lagged`` and
                                              ``tb_centering`` too) repeat their clock, reset and
-                                             check preambles.
+                                             check preambles. The duplicate finder on this landing's
+                                             change also shows the prefix scan of the carrier's search
+                                             count and unwrapper written twice, the registered tree
+                                             level of ``fd_cdc_scan`` and ``fd_cdc_tone``, the
+                                             register read and write logic of ``fd_ctrl_acq`` beside
+                                             ``fd_ctrl``'s, two reference memory updates in the frame
+                                             synchronizer model, and the similar per-sample shells of
+                                             the new front-end and Farrow submodules.
 Comment style                                About half the comments are short labels, against the
                                              house style's three quarters, and five stage-suffix
                                              schemes are in use.
