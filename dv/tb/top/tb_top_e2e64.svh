@@ -5,14 +5,16 @@
   localparam logic [31:0] E2E64_FRAME_CPR = 32'h0000_12F1;
   localparam real E2E64_SNR_DB = 22.0;
 
+  bit e2e64_active;
   bit e2e64_frame_open;
   int e2e64_frame_payload;
   int e2e64_frames_counted;
   int e2e64_frames_wrong;
 
-  // Payload symbols between frame starts on the FEC port, counted only while the checker runs
+  // Payload symbols between frame starts on the FEC port, counted only in this test and while
+  // the checker runs
   always @(negedge clk) begin
-    if (e2e_monitor && rst_n === 1'b1 && fec_valid === 1'b1) begin
+    if (e2e64_active && e2e_monitor && rst_n === 1'b1 && fec_valid === 1'b1) begin
       int count;
       count = 0;
       while (count < LANES && fec_lane_mask[count]) count++;
@@ -44,6 +46,7 @@
   // accuracy targets committed together with the format
   task automatic e2e64_qam64();
     int frames;
+    e2e64_active = 1'b1;
     e2e64_frame_open = 1'b0;
     e2e64_frames_counted = 0;
     e2e64_frames_wrong = 0;
