@@ -72,6 +72,15 @@ carrier_8_slip_ml_2          The ML-stage slip test at LANES = 8 with seed 2. In
                              agree bit for bit, and no turned symbol leaves the pilot interval.
                              The same setup lost a flag with seed 8 of the older slip test
                              (weaknesses, "Quarter-turn steps with ML stages"). Not resolved.
+top_e2e_rotation_dgd_half    Passed before this landing. With half a symbol of DGD, at the fifth
+                             rotation (45°, channel seed 5) the equalizer output differs from the
+                             chained model from block 358 on, during CMA and before any commit of
+                             the test, and every boundary after it follows. The other four
+                             rotations stay bit-exact. The first suspect is the same-header
+                             report that this landing made the frame synchronizer raise, with
+                             the Y-row reload that control then commits on its own, because 45°
+                             with DGD is where it fires, but this was not confirmed. The cause
+                             has not been found.
 top_e2e_reload               The lagged singularity of 45° and one symbol of DGD with channel
                              seed 1 never reaches the same-header state, so no reload is taken
                              and the test's two same-header checks fail. The slice locks after
@@ -97,33 +106,25 @@ centering_8, centering_16    Timing recovery and the equalizer in a closed loop 
                              accumulator on the same block, which is a change to the timing and
                              equalizer sections.
 top_search                   Frequency search through the slice at 30 dB from channel offsets
-                             near 0, ±3.95 GHz and −1.3 GHz. With four test angles in the fine
-                             trials every result missed the injected offset by 1.2 to 2.2 fine
-                             steps. Since the fine trials moved to 32 test angles, one run at
-                             LANES = 16 stopped at the runner's 900 s limit before its first
-                             search had printed a result, on a machine shared with other
-                             builds. Each search now takes 34,248 blocks at this size.
-top_search_8                 The same at LANES = 8, with 32 fine test angles. It passed once
-                             (3,171,044 checks), on the RTL before the clock tone moved to the
-                             filtered bins: every coarse winner was the nearest trial and the
-                             results were 0.79, 0.96, 0.04 and 0.23 fine steps off at +0.04,
-                             +3.95, −3.95 and −1.3 GHz. The result copy into ``FOE_FREQ_BASE``,
-                             ``STATUS.SEARCH_BUSY`` and the running flag on every cycle were
-                             right. An earlier run with other APB timing was 1.04 steps off at
-                             both edges, so the margin is small (see the weaknesses). The run
-                             took 382 s of CPU but 1,147 s on the loaded machine, past the
-                             runner's limit of 900 s, and it has not run on the current RTL.
-top_scan, top_scan_8         Dispersion scan through the slice on the seeded channel at 30 dB:
+                             near 0, ±3.95 GHz and −1.3 GHz, with 32 fine test angles (294 s in
+                             CI). Every result lies within one fine step of the offset and the
+                             readbacks and landing words agree, but in two of the four searches
+                             the test sees ``FOE_FREQ_BASE`` change while the search runs
+                             (0x17ADD1D0 and 0xE8522E30), which the control section forbids
+                             until the result is copied. ``top_search_8`` passes the same
+                             check. Whether the test samples the register on the cycle of the
+                             copy or control writes it early has not been found.
+top_scan_8                   Dispersion scan through the slice on the seeded channel at 30 dB:
                              both ends of the default range, near 0, a 45° rotation, half a
                              symbol of DGD, a narrow range and ``CDC_SCAN_BLOCKS`` = 0, each
-                             result applied by control's own commit. ``top_scan_8`` is
-                             bit-exact with the model on every boundary of 40,495 blocks, on
-                             every ``scan_done`` and on ``CDC_SCAN_BETA``, and a start during a
-                             scan is ignored. The results are 46, 67, 49, 39, 28 and 1.0 fine
-                             steps off, so the high end misses the compensator's accuracy
-                             target of 64 fine steps, which is the one check that fails.
-                             ``top_scan`` has not run. In the C model alone at LANES = 16 the
-                             worst miss over the range was 28 fine steps against a target of 32.
+                             result applied by control's own commit. It is bit-exact with the
+                             model on every boundary, on every ``scan_done`` and on
+                             ``CDC_SCAN_BETA``, and a start during a scan is ignored. The high
+                             end misses the compensator's accuracy target of 64 fine steps by
+                             three (67), which is the one check that fails, because at
+                             LANES = 8 the scan window holds only 4 bin pairs (weaknesses).
+                             ``top_scan`` at LANES = 16 passes, with errors of 0.7 to 18 fine
+                             steps against a target of 32.
 ===========================  ====================================================================
 
 The channel tests keep the timing loop's tap centering off (``TR_CONTROL``
@@ -234,15 +235,21 @@ Elaboration at LANES = 128 in CI          ``make elab-128`` reads each unit on i
                                           and the flattened slice does not fit in 24 GB. CI runs the
                                           Yosys check on the whole slice at LANES = 16 and 8 and lint at
                                           all three sizes.
-``.ci/run`` within 30 minutes, and        Not met on eight cores: 3,274 s in all, of which lint, test and
-120 minutes on two cores                  elab took 1,789 s, on a clean clone of this landing (README).
-                                          On two cores the
-                                          tree before this landing's channel, carrier and frequency
-                                          search work took 3,953 s. This landing adds about 1,300 s of
-                                          simulation and has not been timed on two cores. The first
-                                          mutant copy of each testbench still recompiles nearly every
-                                          object, because its precompiled header misses the object
-                                          cache, and tests start only once most builds are done.
+``.ci/run`` within 30 minutes, and        On eight cores, lint, test and elab took 1,571 s on a clean clone
+120 minutes on two cores                  of this landing and the mutant phase MUTSECS s, so the whole run
+                                          is over the 30 minutes aimed at (the second attempt, so the miss
+                                          stays listed). Pinned to two cores, this landing's CI changes on
+                                          the tree before its unit work took 6,503 s, inside 120 minutes
+                                          but with little margin. The final tree, which leaves the unit
+                                          testbenches at LANES = 8 out of CI but adds tests and RTL, has
+                                          not been timed on two cores. The first mutant copy of each
+                                          testbench still compiles nearly every object (M01 180 of 184 on
+                                          two cores) and the later ones 1 to 8, although a copy built
+                                          beside a finished main build by hand hit the cache for every
+                                          object. The cause was not found. A CI run once stopped in
+                                          its mutant phase when a write failed with an I/O
+                                          error, most likely a full disk on the CI machine, so every
+                                          copy's build is now deleted after its test.
 ========================================  ===============================================================
 
 Weaknesses found by review

@@ -170,7 +170,7 @@ bit-exact with the RTL at the sizes simulated (LANES = 16 and 8).
 |---|---|---|
 | Verilator `-Wall` and slang, whole slice with checkers | `make lint` | clean at LANES = 128, 16 and 8 |
 | Yosys elaboration (latches, loops, undriven, multiple drivers) | `make elab` | clean for the whole slice at LANES = 16 and 8; at 128 each unit is read on its own outside CI |
-| Unit and top-level tests, bit-exact against the C model on every unit boundary | `make test` | 67 tests (42 at LANES = 16, 25 at LANES = 8): 60 pass; 7 listed as known failures (16QAM and overflow channel runs, the same-header reload, tap centering at both sizes, frequency search accuracy at both sizes) |
+| Unit and top-level tests, bit-exact against the C model on every unit boundary | `make test` | 55 tests (46 at LANES = 16, 9 top-level at LANES = 8): 48 pass; 7 listed as known failures (16QAM and 64QAM channel runs, the rotation sweep at half a symbol of DGD, the same-header reload, tap centering, the frequency search's base-register check at LANES = 16, the scan's accuracy at LANES = 8). `make test-all` adds 20 unit tests at LANES = 8, not run as a set on this landing's final tree (the carrier, compensator and timing ones passed on the unit branches; tap centering and one ML-stage slip seed are known failures) |
 | DP-64QAM, two 100 kHz lasers, required SNR at BER 2e-2 (S = 32, M = 1, N = 15, two ML stages) | `make targets` | 18.69 dB: 0.27 dB above AWGN theory (18.43 dB, target 1.0 dB) and 0.06 dB above the floating-point model (18.64 dB, target 0.3 dB) |
 | DP-16QAM, linewidth-symbol-time product 1e-4 (S = 32, M = 1, N = 10, one ML stage) | `make targets` | 13.13 dB: 0.42 dB above theory (12.71 dB) and 0.05 dB above the floating-point model (13.08 dB) |
 | Slips over 2^22 symbols of DP-64QAM at 1 dB above the threshold | `make targets` | 9 slips flagged, each corrected at its next pilot, and no quarter-turned run in the output |
@@ -184,18 +184,21 @@ The layout figure comes from the flow settings of `make pnr` run by hand on
 the control unit before the target was written. The other units are past
 40,000 cells at LANES = 8, so they have not been laid out.
 
-`.ci/run` builds each testbench once per size under one job pool that the
-Makefile sizes from `nproc` and the free memory, runs the tests in parallel
-as their testbenches are ready, and caches Verilator's objects with ccache
-in the build folder, so a mutant copy compiles only the files its fault
-changes. On a clean clone of this landing, on this machine's eight cores
-while another run held two of them, the whole run took 3,274 s, of which
-lint, test and elab took 1,789 s, above the thirty and ten minutes aimed at
-(lint at LANES = 128 alone takes about 450 s and 7 GB). Pinned to two cores (`taskset -c 0,1`), a clean clone of the tree
-just before the channel, carrier and frequency-search work joined took
-3,953 s in all (2,364 s for lint, test and elab). This landing adds about
-1,300 s of simulation, mostly the ±100 ppm, rotation and frequency-search
-runs, and has not been timed on two cores.
+`.ci/run` runs lint, elaboration and the tests under one job pool that it
+sizes from `nproc` and the free memory, so the testbenches build while lint
+at LANES = 128 (about 540 s and 7.7 GB on its own) runs. Tests start as
+their testbench is ready, and Verilator's objects are cached with ccache in
+the build folder, so a mutant copy compiles only the files its fault
+changes, apart from the first copy of each testbench (known issues). Each
+copy's build is deleted once its test has run. On a clean clone of this
+landing on this machine's eight cores, lint, test and elab took 1,571 s and
+the mutant phase MUTSECS s. Pinned to two cores (`taskset -c 0,1`), a
+clean clone of this landing's CI changes on the tree before its unit work
+took 6,503 s in all (4,745 s for lint, test and elab and 1,758 s for the
+mutants), inside the 120 minutes of CI. The unit testbenches at LANES = 8
+were left out of `make test` after that run, which saves their builds
+(about a fifth of the compile time). The final tree has not been timed on
+two cores.
 
 The open items, missed targets and features not yet built are listed in
 `doc/known_issues.rst`.
