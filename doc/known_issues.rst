@@ -186,10 +186,8 @@ unlocked block sums those lanes. ``carrier_8`` now starts lock in the middle
 of each header group after an unlocked block, and M38 fails there with 17
 mismatches in the Y symbols and the frequency error. Carrier recovery joined
 ``MUTANT_UNITS``, so ``make mutants`` runs all 30 rows. On a clean clone of
-this landing, 20 simulated rows had run when it closed, all killed (the
-unit rows against their LANES = 16 tests), and the four proofs passed.
-M12, M20, M34, M35, M37 and M38 were still running, so they have not run
-against their new tests on this tree.
+this landing all 26 simulated rows were killed by their test (the unit
+rows against their LANES = 16 tests) and the four proofs passed.
 
 Targets not met or not measured
 -------------------------------
@@ -240,9 +238,9 @@ Elaboration at LANES = 128 in CI          ``make elab-128`` reads each unit on i
                                           Yosys check on the whole slice at LANES = 16 and 8 and lint at
                                           all three sizes.
 ``.ci/run`` within 30 minutes, and        On eight cores, lint, test and elab took 1,571 s on a clean clone
-120 minutes on two cores                  of this landing, and the mutant phase, rerun on its own, had not
-                                          finished after 19 minutes, so the whole run is over the 30
-                                          minutes aimed at (the second attempt, so the miss stays listed). Pinned to two cores, this landing's CI changes on
+120 minutes on two cores                  of this landing, and the mutant phase, rerun on its own, 1,294 s,
+                                          so the whole run is over the 30 minutes aimed at (the second
+                                          attempt, so the miss stays listed). Pinned to two cores, this landing's CI changes on
                                           the tree before its unit work took 6,503 s, inside 120 minutes
                                           but with little margin. The final tree, which leaves the unit
                                           testbenches at LANES = 8 out of CI but adds tests and RTL, has

@@ -175,7 +175,7 @@ bit-exact with the RTL at the sizes simulated (LANES = 16 and 8).
 | DP-16QAM, linewidth-symbol-time product 1e-4 (S = 32, M = 1, N = 10, one ML stage) | `make targets` | 13.13 dB: 0.42 dB above theory (12.71 dB) and 0.05 dB above the floating-point model (13.08 dB) |
 | Slips over 2^22 symbols of DP-64QAM at 1 dB above the threshold | `make targets` | 9 slips flagged, each corrected at its next pilot, and no quarter-turned run in the output |
 | Short accuracy measurement at LANES = 16, DP-64QAM and DP-16QAM at 1 dB above the threshold | `make test` (`carrier_16_targets`) | bit error ratio 1.33e-2 (64QAM) and 1.42e-2 (16QAM) against 2e-2, no quarter-turned run |
-| Deliberate test bugs of the units whose tests pass | `make mutants` | 30 drawn faults, each on a copy (unit rows against their LANES = 16 tests, the others at LANES = 8). On a clean clone of this landing, when it closed, 20 simulated rows had run and all were killed, and the 4 eqy proofs passed; M12, M20, M34, M35, M37 and M38 were still running. Carrier recovery's 3 were killed at LANES = 8 on the unit branch (known issues) |
+| Deliberate test bugs of the units whose tests pass | `make mutants` | 30 drawn faults, each on a copy (unit rows against their LANES = 16 tests, the others at LANES = 8). On a clean clone of this landing all 26 simulated rows were killed by their test and the 4 eqy proofs passed (known issues) |
 | Bounded proof of the control checkers, depth 40 | `make formal` | passes |
 | Synthesis and setup timing at LANES = 128, ASAP7 slow corner, 2.99 ns, before placement | `make synth` | fails: not every module has a result. On this landing's RTL 68 of 183 module runs were timed, all buffered and all with positive slack (worst +776 ps, `fd_demapper_lane`), including the unit tops `fd_frontend`, `fd_timing`, `fd_freq` and `fd_demapper` (+1,728 ps). One Yosys run went past its memory limit and the other 114 were not reached in the time given (known issues) |
 | Layout of `fd_ctrl` at LANES = 8, ASAP7, 2.99 ns, slow and fast corners | `make pnr` | 7,177 cells, every net routed, 0 router DRC violations, setup slack +833 ps, hold slack +3 ps |
@@ -192,8 +192,7 @@ the build folder, so a mutant copy compiles only the files its fault
 changes, apart from the first copy of each testbench (known issues). Each
 copy's build is deleted once its test has run. On a clean clone of this
 landing on this machine's eight cores, lint, test and elab took 1,571 s and
-the mutant phase, rerun on its own after an interruption, had not finished
-after 19 minutes. Pinned to two cores (`taskset -c 0,1`), a
+the mutant phase, rerun on its own after an interruption, 1,294 s. Pinned to two cores (`taskset -c 0,1`), a
 clean clone of this landing's CI changes on the tree before its unit work
 took 6,503 s in all (4,745 s for lint, test and elab and 1,758 s for the
 mutants), inside the 120 minutes of CI. The unit testbenches at LANES = 8
