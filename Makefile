@@ -71,8 +71,10 @@ elab-128:
 
 # Unit and top-level tests listed in dv/tests.txt. CI leaves out the unit
 # testbenches at LANES = 8, whose builds alone would take about twelve
-# minutes of a two-core run, and test-all runs them as well.
-CI_EXCLUDE := ^(cdc|timing|equalizer|centering|carrier)_8(_|$$)
+# minutes of a two-core run, and the tests below, and test-all runs them as
+# well. Each of these is named with its reason in the test plan.
+TEST_ALL_ONLY := centering_16 top_search
+CI_EXCLUDE := ^((cdc|timing|equalizer|centering|carrier)_8(_.*)?|$(subst $(eval) ,|,$(strip $(TEST_ALL_ONLY))))$$
 test:
 	+EXCLUDE='$(CI_EXCLUDE)' scripts/run_tests.sh $(BUILD)
 

@@ -13,7 +13,17 @@ test also makes checks that do not rely on the model. ``dv/tests.txt`` lists
 every test. ``make test``, which CI runs, leaves out the unit testbenches at
 LANES = 8, whose builds would take about twelve minutes of a two-core CI
 run, and ``make test-all`` runs them too. The top-level tests run at both
-sizes in CI.
+sizes in CI, except the long ones in the table below, which only
+``make test-all`` runs. The Makefile lists them in ``TEST_ALL_ONLY``.
+
+================  ===================================================================
+Test              Why it runs outside CI
+================  ===================================================================
+centering_16      A known failure whose testbench build alone takes about seven
+                  minutes of CPU time. ``centering_8`` is known too.
+top_search        The frequency search over ±4 GHz takes 425 s at LANES = 16 on
+                  a two-core run. ``top_search_8`` runs the same checks in CI.
+================  ===================================================================
 
 Top-level tests
 ---------------

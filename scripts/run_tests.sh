@@ -33,6 +33,12 @@ if [[ "${1:-}" == --compile ]]; then
   exec "${arguments[@]}"
 fi
 
+# The object cache hashes the locale variables, and Python sets LC_CTYPE for
+# its children when it starts in the C locale, so the mutant copies (run from
+# Python) would miss every object of the main build without one fixed locale
+unset LANG LC_CTYPE LC_MESSAGES
+export LC_ALL=C
+
 # Steps called back from the generated makefile
 if [[ "${1:-}" == --step ]]; then
   step=$2
