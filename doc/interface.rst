@@ -234,13 +234,13 @@ Offset  Name                    Access  Reset        Shadowed
 0x004   LANES                   RO      LANES        no
 0x008   CONTROL                 RW      0x00000000   no
 0x00C   COMMIT                  WO      0x00000000   no
-0x040   STATUS                  RO      0x00000005   no
+0x040   STATUS                  RO      0x00000105   no
 0x044   IRQ_STATUS              W1C     0x00000000   no
 0x048   IRQ_ENABLE              RW      0x00000000   no
 0x04C   LOS_THRESHOLD           RW      0x00000040   no
 0x050   LOS_COUNT               RW      0x00000040   no
-0x080   ACQ_CONTROL             RW      0x00000001   no
-0x084   ACQ_STATUS              RO      0x00000000   no
+0x080   ACQ_CONTROL             RW      0x00000000   no
+0x084   ACQ_STATUS              RO      0x00000001   no
 0x088   ACQ_RESTARTS            RO      0x00000000   no
 0x0A0   ACQ_LIMIT_DETECT        RW      0x00000000   no
 0x0A4   ACQ_LIMIT_SCAN          RW      0x00001000   no
@@ -309,8 +309,9 @@ COMMIT.GO               0      writing 1 requests a commit, writing 0 has no eff
 Interrupts and status
 ~~~~~~~~~~~~~~~~~~~~~
 
-``STATUS`` reads 0x00000005 after ``rst_n``, because the automatic commit is
-busy and no signal has been seen yet.
+``STATUS`` reads 0x00000105 after ``rst_n``, because the automatic commit is
+busy, no signal has been seen yet and the acquisition sequencer waits in
+DETECT.
 
 ======================  =====  ==================================================
 Register, field         Bits   Meaning
@@ -366,7 +367,7 @@ Limits count blocks, as the front end accepts them.
 ===========================  =====  ==============================================
 Register, field              Bits   Meaning
 ===========================  =====  ==============================================
-ACQ_CONTROL.HOLD             0      sequencer held in step OFF, 1 after ``rst_n``
+ACQ_CONTROL.HOLD             0      sequencer held in step OFF, 0 after ``rst_n``
 ACQ_STATUS.STEP              3:0    0 OFF, 1 DETECT, 2 SCAN, 3 TIMING, 4 CMA,
                                     5 SEARCH, 6 FRAME, 7 PILOT, 8 RDE, 9 DD
 ACQ_STATUS.BLOCKS            31:8   blocks since the step began, saturating

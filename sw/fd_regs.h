@@ -66,13 +66,13 @@
 #define FD_ID_RESET                    0x46440100u
 #define FD_CONTROL_RESET               0x00000000u
 #define FD_COMMIT_RESET                0x00000000u
-#define FD_STATUS_RESET                0x00000005u
+#define FD_STATUS_RESET                0x00000105u
 #define FD_IRQ_STATUS_RESET            0x00000000u
 #define FD_IRQ_ENABLE_RESET            0x00000000u
 #define FD_LOS_THRESHOLD_RESET         0x00000040u
 #define FD_LOS_COUNT_RESET             0x00000040u
-#define FD_ACQ_CONTROL_RESET           0x00000001u
-#define FD_ACQ_STATUS_RESET            0x00000000u
+#define FD_ACQ_CONTROL_RESET           0x00000000u
+#define FD_ACQ_STATUS_RESET            0x00000001u
 #define FD_ACQ_RESTARTS_RESET          0x00000000u
 #define FD_ACQ_LIMIT_DETECT_RESET      0x00000000u
 #define FD_ACQ_LIMIT_SCAN_RESET        0x00001000u

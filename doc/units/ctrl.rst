@@ -194,8 +194,17 @@ The sequencer takes the slice from a cold start to decision-directed
 tracking without software. It walks through the steps below, writes the
 fields each step needs into the shadows and commits them through the
 ordinary commit path, so every change it makes lands on a marked block.
-After ``rst_n`` it is held (``ACQ_CONTROL.HOLD`` = 1), so software steps
-acquisition as before until it clears the bit.
+After ``rst_n`` it runs (``ACQ_CONTROL.HOLD`` = 0) and waits in DETECT for
+signal, so the slice acquires by itself from reset and again after every
+loss of signal.
+
+Software that steps acquisition itself sets ``HOLD`` after ``rst_n`` and
+before the first block of signal reaches the front end. DETECT writes
+nothing and requests no commit, so a sequencer held from DETECT leaves the
+shadows, the active copy and ``COMMIT_PENDING`` exactly as software and
+the automatic commit left them. Setting ``HOLD`` later does not undo the
+fields that the sequencer has already written or a commit that it has
+already requested.
 
 Steps
 ~~~~~
@@ -286,7 +295,8 @@ soft reset, then loss of signal, then the step's own exit and last the
 timeout.
 
 ``ACQ_STATUS`` shows the step and its block count, saturating at
-2^24 − 1, and ``STATUS`` shows the step again in bits 11:8.
+2^24 − 1, and ``STATUS`` shows the step again in bits 11:8. After ``rst_n``
+the step is DETECT with its count at 0.
 
 Loss of signal
 --------------
