@@ -1,11 +1,14 @@
 // Slice control. An APB4 slave reaches the register file, whose configuration
 // shadows are copied into the active set by the commit sequencer and then follow
 // a marker down the datapath. Unit status is registered once on entry and feeds
-// the readbacks, the interrupt status and loss-of-signal detection. The soft
-// reset bit holds the datapath in reset while all of this keeps running.
+// the readbacks, the interrupt status and loss-of-signal detection. The
+// acquisition sequencer writes the shadows and requests commits like software
+// does. The soft reset bit holds the datapath in reset while all of this keeps
+// running.
 module fd_ctrl
   import fd_pkg::*;
   import fd_ctrl_pkg::*;
+  import fd_ctrl_acq_pkg::*;
 (
     input  logic               clk,
     input  logic               rst_n,
@@ -88,6 +91,17 @@ module fd_ctrl
   logic commit_cfg_scan;
   logic commit_regs_scan_pending;
   reg_word_t scan_request_beta_q;
+
+  // Acquisition sequencer
+  reg_word_t acq_regs_read_word;
+  logic acq_regs_read_hit;
+  logic acq_regs_read_only;
+  logic acq_cfg_write;
+  acq_write_t acq_cfg_fields;
+  logic acq_commit_request;
+  acq_step_e acq_regs_step;
+  logic acq_irq_done;
+  logic acq_irq_timeout;
   logic search_busy_q;
   /* verilator lint_off UNUSED */
   // Only the bound checker reads the sequencer state
@@ -206,6 +220,8 @@ module fd_ctrl
       .scan_cfg_beta     (scan_request_beta_q),
       .search_cfg_load   (foe_status_q.search_done),
       .search_cfg_freq   (foe_status_q.freq),
+      .acq_cfg_write     (acq_cfg_write),
+      .acq_cfg_fields    (acq_cfg_fields),
       .cfg_active        (cfg_active),
       .cfg_regs_read_word(cfg_regs_read_word),
       .cfg_regs_read_hit (cfg_regs_read_hit)
@@ -224,6 +240,10 @@ module fd_ctrl
       .regs_apb_write_error            (regs_apb_write_error),
       .cfg_regs_read_word              (cfg_regs_read_word),
       .cfg_regs_read_hit               (cfg_regs_read_hit),
+      .acq_regs_read_word              (acq_regs_read_word),
+      .acq_regs_read_hit               (acq_regs_read_hit),
+      .acq_regs_read_only              (acq_regs_read_only),
+      .acq_regs_step                   (acq_regs_step),
       .commit_regs_busy                (commit_regs_busy),
       .commit_regs_pending             (commit_regs_pending),
       .commit_regs_reload_pending      (commit_regs_reload_pending),
@@ -263,6 +283,7 @@ module fd_ctrl
       .dm_commit_done             (dm_commit_done_q),
       .fs_commit_same_header      (fs_status_q.same_header),
       .cdc_commit_scan_done       (cdc_status_q.scan_done),
+      .acq_commit_request         (acq_commit_request),
       .commit_cfg_copy            (commit_cfg_copy),
       .commit_cfg_finish          (commit_cfg_finish),
       .commit_cfg_reload          (commit_cfg_reload),
@@ -274,6 +295,37 @@ module fd_ctrl
       .commit_regs_scan_pending   (commit_regs_scan_pending),
       .ctrl_cdc_prepare           (ctrl_cdc_prepare),
       .ctrl_fe_commit             (ctrl_fe_commit)
+  );
+
+  // Acquisition sequencer
+  fd_ctrl_acq u_acq (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .apb_acq_write      (apb_regs_write),
+      .apb_acq_addr       (apb_regs_addr),
+      .apb_acq_wdata      (apb_regs_wdata),
+      .apb_acq_wstrb      (apb_regs_wstrb),
+      .acq_regs_read_word (acq_regs_read_word),
+      .acq_regs_read_hit  (acq_regs_read_hit),
+      .acq_regs_read_only (acq_regs_read_only),
+      .regs_acq_soft_reset(ctrl_soft_reset),
+      .los_acq_los        (los_regs_los),
+      .los_acq_set        (los_irq_set),
+      .fe_acq_block       (fe_status_q.valid),
+      .fs_acq_lock        (fs_status_q.lock),
+      .fs_acq_header      (fs_status_q.header_found),
+      .fs_acq_swap        (fs_status_q.swap),
+      .fs_acq_distance    (fs_status_q.lane_distance),
+      .foe_acq_search_done(foe_status_q.search_done),
+      .commit_acq_copy    (commit_cfg_copy),
+      .commit_acq_finish  (commit_cfg_finish),
+      .commit_acq_scan    (commit_cfg_scan),
+      .acq_cfg_write      (acq_cfg_write),
+      .acq_cfg_fields     (acq_cfg_fields),
+      .acq_commit_request (acq_commit_request),
+      .acq_regs_step      (acq_regs_step),
+      .acq_irq_done       (acq_irq_done),
+      .acq_irq_timeout    (acq_irq_timeout)
   );
 
   // Loss of signal
@@ -301,6 +353,8 @@ module fd_ctrl
     event_irq_set[IRQ_CPR_SLIP] = cpr_status_q.slip_x | cpr_status_q.slip_y;
     event_irq_set[IRQ_CDC_SCAN_DONE] = cdc_status_q.scan_done;
     event_irq_set[IRQ_FOE_SEARCH_DONE] = foe_status_q.search_done;
+    event_irq_set[IRQ_ACQ_DONE] = acq_irq_done;
+    event_irq_set[IRQ_ACQ_TIMEOUT] = acq_irq_timeout;
     event_irq_set[IRQ_EQ_HEADER] = commit_cfg_reload;
   end
 

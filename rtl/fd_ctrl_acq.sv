@@ -114,7 +114,7 @@ module fd_ctrl_acq
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hold_q <= 1'b1;
+      hold_q <= 1'b0;
     end else begin
       hold_q <= hold_d;
     end
@@ -175,7 +175,7 @@ module fd_ctrl_acq
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      step_q  <= ACQ_OFF;
+      step_q  <= ACQ_DETECT;
       entry_q <= 1'b0;
       count_q <= '0;
     end else begin
@@ -203,6 +203,7 @@ module fd_ctrl_acq
       ACQ_SCAN: acq_cfg_fields.scan_start = 1'b1;
       ACQ_TIMING: begin
         acq_cfg_fields.timing_loop = 1'b1;
+        acq_cfg_fields.timing_track_write = 1'b1;
         acq_cfg_fields.freeze_write = 1'b1;
         acq_cfg_fields.freeze = 1'b1;
         acq_cfg_fields.tap_init = 1'b1;
@@ -231,7 +232,7 @@ module fd_ctrl_acq
       ACQ_DD: begin
         acq_cfg_fields.mode_write = 1'b1;
         acq_cfg_fields.mode = EQ_DD;
-        acq_cfg_fields.timing_loop = 1'b1;
+        acq_cfg_fields.timing_track_write = 1'b1;
         acq_cfg_fields.timing_track = 1'b1;
       end
       default:  ;

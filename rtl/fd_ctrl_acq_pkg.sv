@@ -11,8 +11,6 @@ package fd_ctrl_acq_pkg;
   localparam int ACQ_LIMIT_W = 24;
   localparam int ACQ_LIMITS = 8;
   localparam int ACQ_STEP_W = 4;
-  localparam int IRQ_ACQ_DONE = 10;
-  localparam int IRQ_ACQ_TIMEOUT = 11;
 
   typedef enum logic [ACQ_STEP_W-1:0] {
     ACQ_OFF    = 4'd0,
@@ -33,6 +31,7 @@ package fd_ctrl_acq_pkg;
   typedef struct packed {
     logic scan_start;
     logic timing_loop;
+    logic timing_track_write;
     logic timing_track;
     logic freeze_write;
     logic freeze;

@@ -5,6 +5,7 @@
 module fd_ctrl_cfg
   import fd_pkg::*;
   import fd_ctrl_pkg::*;
+  import fd_ctrl_acq_pkg::*;
 (
     input  logic      clk,
     input  logic      rst_n,
@@ -19,6 +20,8 @@ module fd_ctrl_cfg
     input  reg_word_t scan_cfg_beta,
     input  logic      search_cfg_load,
     input  reg_word_t search_cfg_freq,
+    input  logic       acq_cfg_write,
+    input  acq_write_t acq_cfg_fields,
     output cfg_set_t  cfg_active,
     output reg_word_t cfg_regs_read_word,
     output logic      cfg_regs_read_hit
@@ -275,6 +278,40 @@ module fd_ctrl_cfg
       endcase
     end
 
+    // Sequencer fields win over an APB write to the same register
+    if (acq_cfg_write) begin
+      if (acq_cfg_fields.scan_start) begin
+        shadow_d.cdc.scan_start = 1'b1;
+      end
+      if (acq_cfg_fields.timing_loop) begin
+        shadow_d.tr.loop_enable = 1'b1;
+      end
+      if (acq_cfg_fields.timing_track_write) begin
+        shadow_d.tr.track = acq_cfg_fields.timing_track;
+      end
+      if (acq_cfg_fields.freeze_write) begin
+        shadow_d.eq.freeze = acq_cfg_fields.freeze;
+      end
+      if (acq_cfg_fields.tap_init) begin
+        shadow_d.eq.tap_init = 1'b1;
+      end
+      if (acq_cfg_fields.mode_write) begin
+        shadow_d.eq.mode = acq_cfg_fields.mode;
+      end
+      if (acq_cfg_fields.foe_track_write) begin
+        shadow_d.foe.track_enable = acq_cfg_fields.foe_track;
+      end
+      if (acq_cfg_fields.search_start) begin
+        shadow_d.foe.search_start = 1'b1;
+      end
+      if (acq_cfg_fields.row_exchange) begin
+        shadow_d.eq.row_exchange = 1'b1;
+      end
+      if (acq_cfg_fields.y_shift_write) begin
+        shadow_d.eq.y_shift = acq_cfg_fields.y_shift;
+      end
+    end
+
     // Results from the datapath win over a write in the same cycle
     if (commit_cfg_scan) begin
       shadow_d.cdc.beta = scan_cfg_beta;
@@ -284,7 +321,8 @@ module fd_ctrl_cfg
     end
   end
 
-  assign shadow_enable = write_hit | commit_cfg_copy | commit_cfg_scan | search_cfg_load;
+  assign shadow_enable = write_hit | commit_cfg_copy | commit_cfg_scan | search_cfg_load
+                         | acq_cfg_write;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

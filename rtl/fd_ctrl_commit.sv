@@ -19,6 +19,7 @@ module fd_ctrl_commit
     input  logic          dm_commit_done,
     input  logic          fs_commit_same_header,
     input  logic          cdc_commit_scan_done,
+    input  logic          acq_commit_request,
     output logic          commit_cfg_copy,
     output logic          commit_cfg_finish,
     output logic          commit_cfg_reload,
@@ -119,6 +120,9 @@ module fd_ctrl_commit
         end
       endcase
     end
+
+    // The sequencer writes the shadows at this edge, so its request can only wait
+    pending_d = pending_d | acq_commit_request;
   end
 
   // Same-header reload request

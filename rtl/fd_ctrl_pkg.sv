@@ -76,8 +76,9 @@ package fd_ctrl_pkg;
   localparam int STATUS_RELOAD_PENDING = 5;
   localparam int STATUS_SEARCH_BUSY = 6;
   localparam int STATUS_SCAN_PENDING = 7;
+  localparam int STATUS_ACQ_STEP = 8;
 
-  // IRQ_STATUS and IRQ_ENABLE bits, 10 and 11 held for the acquisition sequencer
+  // IRQ_STATUS and IRQ_ENABLE bits
   localparam int IRQ_LOS_SET = 0;
   localparam int IRQ_LOS_CLEAR = 1;
   localparam int IRQ_FRAME_LOCK = 2;
@@ -88,13 +89,14 @@ package fd_ctrl_pkg;
   localparam int IRQ_CPR_SLIP = 7;
   localparam int IRQ_CDC_SCAN_DONE = 8;
   localparam int IRQ_FOE_SEARCH_DONE = 9;
+  localparam int IRQ_ACQ_DONE = 10;
+  localparam int IRQ_ACQ_TIMEOUT = 11;
   localparam int IRQ_EQ_HEADER = 12;
   localparam int IRQ_W = 13;
 
   typedef logic [IRQ_W-1:0] irq_vec_t;
 
-  // Bits 10 and 11 stay reserved, so their enables read as 0
-  localparam irq_vec_t IRQ_IMPLEMENTED = 13'h13FF;
+  localparam irq_vec_t IRQ_IMPLEMENTED = 13'h1FFF;
 
   // Event counters
   localparam int EVENT_COUNT_W = 16;

@@ -5,6 +5,7 @@
 module fd_ctrl_regs
   import fd_pkg::*;
   import fd_ctrl_pkg::*;
+  import fd_ctrl_acq_pkg::*;
 (
     input  logic                               clk,
     input  logic                               rst_n,
@@ -17,6 +18,10 @@ module fd_ctrl_regs
     output logic                               regs_apb_write_error,
     input  reg_word_t                          cfg_regs_read_word,
     input  logic                               cfg_regs_read_hit,
+    input  reg_word_t                          acq_regs_read_word,
+    input  logic                               acq_regs_read_hit,
+    input  logic                               acq_regs_read_only,
+    input  acq_step_e                          acq_regs_step,
     input  logic                               commit_regs_busy,
     input  logic                               commit_regs_pending,
     input  logic                               commit_regs_reload_pending,
@@ -89,8 +94,9 @@ module fd_ctrl_regs
     endcase
   end
 
-  assign regs_apb_read_error = ~local_hit & ~cfg_regs_read_hit;
-  assign regs_apb_write_error = regs_apb_read_error | local_read_only;
+  assign regs_apb_read_error = ~local_hit & ~cfg_regs_read_hit & ~acq_regs_read_hit;
+  assign regs_apb_write_error = regs_apb_read_error | local_read_only
+                                | (acq_regs_read_hit & acq_regs_read_only);
 
   // Writes
   assign write_mask = strobe_mask(apb_regs_wstrb);
@@ -167,6 +173,7 @@ module fd_ctrl_regs
     status_word[STATUS_RELOAD_PENDING] = commit_regs_reload_pending;
     status_word[STATUS_SEARCH_BUSY] = search_regs_busy;
     status_word[STATUS_SCAN_PENDING] = commit_regs_scan_pending;
+    status_word[STATUS_ACQ_STEP+:ACQ_STEP_W] = acq_regs_step;
   end
 
   assign lane_distance_word = LANE_DISTANCE_W'($signed(status_regs_fs.lane_distance));
@@ -209,6 +216,14 @@ module fd_ctrl_regs
     endcase
   end
 
-  assign regs_apb_read_data = local_hit ? local_read_word : cfg_regs_read_word;
+  always_comb begin
+    if (local_hit) begin
+      regs_apb_read_data = local_read_word;
+    end else if (acq_regs_read_hit) begin
+      regs_apb_read_data = acq_regs_read_word;
+    end else begin
+      regs_apb_read_data = cfg_regs_read_word;
+    end
+  end
 
 endmodule

@@ -1,0 +1,226 @@
+// Step order, commit, restart and hold invariants of the acquisition sequencer.
+module fd_ctrl_acq_checker
+  import fd_pkg::*;
+  import fd_ctrl_pkg::*;
+  import fd_ctrl_acq_pkg::*;
+(
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          apb_acq_write,
+    input reg_addr_t                     apb_acq_addr,
+    input logic                          apb_acq_hold_data,
+    input logic                          apb_acq_hold_strobe,
+    input logic                          regs_acq_soft_reset,
+    input logic                          los_acq_set,
+    input logic                          fe_acq_block,
+    input logic                          commit_acq_copy,
+    input logic                          commit_acq_finish,
+    input logic                          acq_cfg_write,
+    input logic                          acq_commit_request,
+    input logic                          acq_irq_done,
+    input logic                          acq_irq_timeout,
+    input logic                          hold_q,
+    input acq_step_e                     step_q,
+    input logic      [ACQ_LIMIT_W-1:0]   count_q,
+    input acq_limit_t                    limit,
+    input event_count_t                  timeout_count_q,
+    input event_count_t                  los_count_q
+);
+
+  // Low during rst_n, so the properties need no reset term of their own
+  logic checking_q;
+
+  logic hold_write;
+  logic hold_next;
+  logic los_event;
+  logic entered;
+  logic writing_step;
+  logic timeout_step;
+  logic advance;
+
+  logic hold_next_q;
+  logic soft_reset_q;
+  logic los_event_q;
+  logic timeout_q;
+  logic block_q;
+  acq_step_e step_past_q;
+  logic [ACQ_LIMIT_W-1:0] count_past_q;
+  event_count_t timeout_count_past_q;
+  event_count_t los_count_past_q;
+  logic requested_q;
+  logic wait_copy_q;
+  logic wait_finish_q;
+  logic leave_ready_q;
+
+  // Independent view of the hold write and the restart events
+  assign hold_write = apb_acq_write && (apb_acq_addr == ADDR_ACQ_CONTROL) && apb_acq_hold_strobe;
+  assign hold_next = hold_write ? apb_acq_hold_data : hold_q;
+  assign los_event = los_acq_set && (step_q != ACQ_OFF) && (step_q != ACQ_DETECT);
+  assign entered = step_q != step_past_q;
+  assign writing_step = (step_q == ACQ_SCAN) || (step_q == ACQ_TIMING) || (step_q == ACQ_CMA)
+      || (step_q == ACQ_SEARCH) || (step_q == ACQ_PILOT) || (step_q == ACQ_RDE)
+      || (step_q == ACQ_DD);
+  assign timeout_step = (step_q == ACQ_DETECT) || (step_q == ACQ_SCAN)
+      || (step_q == ACQ_SEARCH) || (step_q == ACQ_FRAME);
+  assign advance = (step_past_q != ACQ_OFF) && (step_q == acq_step_e'(step_past_q + 1'b1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checking_q <= 1'b0;
+      hold_next_q <= 1'b0;
+      soft_reset_q <= 1'b0;
+      los_event_q <= 1'b0;
+      timeout_q <= 1'b0;
+      block_q <= 1'b0;
+      step_past_q <= ACQ_DETECT;
+      count_past_q <= '0;
+      timeout_count_past_q <= '0;
+      los_count_past_q <= '0;
+    end else begin
+      checking_q <= 1'b1;
+      hold_next_q <= hold_next;
+      soft_reset_q <= regs_acq_soft_reset;
+      los_event_q <= los_event;
+      timeout_q <= acq_irq_timeout;
+      block_q <= fe_acq_block;
+      step_past_q <= step_q;
+      count_past_q <= count_q;
+      timeout_count_past_q <= timeout_count_q;
+      los_count_past_q <= los_count_q;
+    end
+  end
+
+  // Own commit of the current step, from the request to its finish
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      requested_q <= 1'b0;
+      wait_copy_q <= 1'b0;
+      wait_finish_q <= 1'b0;
+      leave_ready_q <= 1'b0;
+    end else begin
+      leave_ready_q <= (requested_q || !writing_step) && !wait_copy_q && !wait_finish_q;
+      if (entered) begin
+        requested_q <= acq_commit_request;
+        wait_copy_q <= acq_commit_request;
+        wait_finish_q <= 1'b0;
+      end else if (acq_commit_request) begin
+        requested_q <= 1'b1;
+        wait_copy_q <= 1'b1;
+      end else if (wait_copy_q && commit_acq_copy) begin
+        wait_copy_q <= 1'b0;
+        wait_finish_q <= 1'b1;
+      end else if (wait_finish_q && commit_acq_finish) begin
+        wait_finish_q <= 1'b0;
+      end
+    end
+  end
+
+  // Step order
+  step_in_range :
+  assert property (@(posedge clk) !checking_q || step_q <= ACQ_DD);
+
+  one_step_at_a_time :
+  assert property (@(posedge clk) !checking_q || !entered || advance || step_q == ACQ_DETECT
+                   || step_q == ACQ_OFF);
+
+  off_exactly_when_held :
+  assert property (@(posedge clk) !checking_q || hold_q == (step_q == ACQ_OFF));
+
+  leave_after_own_commit :
+  assert property (@(posedge clk) !checking_q || !advance || step_past_q == ACQ_DETECT
+                   || leave_ready_q);
+
+  // Precedence: hold, soft reset, loss of signal, exit, timeout
+  hold_comes_first :
+  assert property (@(posedge clk) !checking_q || !hold_next_q || step_q == ACQ_OFF);
+
+  soft_reset_holds_detect :
+  assert property (@(posedge clk) !checking_q || !soft_reset_q || hold_next_q
+                   || step_q == ACQ_DETECT);
+
+  los_restarts_in_detect :
+  assert property (@(posedge clk) !checking_q || !los_event_q || hold_next_q || soft_reset_q
+                   || step_q == ACQ_DETECT);
+
+  // Shadow writes and commit requests
+  request_is_the_write :
+  assert property (@(posedge clk) !checking_q || acq_commit_request == acq_cfg_write);
+
+  request_on_entry :
+  assert property (@(posedge clk) !checking_q || !entered || !writing_step
+                   || acq_commit_request == !(hold_next || regs_acq_soft_reset || los_event));
+
+  request_only_on_entry_or_frame :
+  assert property (@(posedge clk) !checking_q || !acq_commit_request
+                   || (entered && writing_step) || step_q == ACQ_FRAME);
+
+  one_request_per_entry :
+  assert property (@(posedge clk) !checking_q || !acq_commit_request || entered
+                   || !requested_q || step_q == ACQ_FRAME);
+
+  frame_corrections_one_at_a_time :
+  assert property (@(posedge clk) !checking_q || !acq_commit_request || step_q != ACQ_FRAME
+                   || (!wait_copy_q && !wait_finish_q));
+
+  no_write_while_held :
+  assert property (@(posedge clk) !checking_q || !acq_cfg_write
+                   || (!hold_next && !regs_acq_soft_reset));
+
+  // Block count
+  count_zero_on_entry :
+  assert property (@(posedge clk) !checking_q || !entered || count_q == '0);
+
+  count_follows_blocks :
+  assert property (@(posedge clk) !checking_q || entered || timeout_q || hold_next_q
+                   || soft_reset_q
+                   || count_q == ((count_past_q == '1) ? count_past_q
+                                                       : count_past_q + ACQ_LIMIT_W'(block_q)));
+
+  // Restarts and their counters
+  timeout_at_limit :
+  assert property (@(posedge clk) !checking_q || !acq_irq_timeout
+                   || (timeout_step && limit != '0 && count_q == limit && !hold_next
+                       && !regs_acq_soft_reset && !los_event));
+
+  timeout_restarts_detect :
+  assert property (@(posedge clk) !checking_q || !timeout_q
+                   || (step_q == ACQ_DETECT && count_q == '0));
+
+  timeouts_counted :
+  assert property (@(posedge clk) !checking_q
+                   || timeout_count_q == timeout_count_past_q + EVENT_COUNT_W'(timeout_q));
+
+  los_restarts_counted :
+  assert property (@(posedge clk) !checking_q
+                   || los_count_q == los_count_past_q
+                      + EVENT_COUNT_W'(los_event_q && !hold_next_q && !soft_reset_q));
+
+  done_at_dd_finish :
+  assert property (@(posedge clk) !checking_q || !acq_irq_done
+                   || (step_q == ACQ_DD && commit_acq_finish && wait_finish_q));
+
+endmodule
+
+bind fd_ctrl_acq fd_ctrl_acq_checker u_acq_checker (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .apb_acq_write      (apb_acq_write),
+    .apb_acq_addr       (apb_acq_addr),
+    .apb_acq_hold_data  (apb_acq_wdata[0]),
+    .apb_acq_hold_strobe(apb_acq_wstrb[0]),
+    .regs_acq_soft_reset(regs_acq_soft_reset),
+    .los_acq_set        (los_acq_set),
+    .fe_acq_block       (fe_acq_block),
+    .commit_acq_copy    (commit_acq_copy),
+    .commit_acq_finish  (commit_acq_finish),
+    .acq_cfg_write      (acq_cfg_write),
+    .acq_commit_request (acq_commit_request),
+    .acq_irq_done       (acq_irq_done),
+    .acq_irq_timeout    (acq_irq_timeout),
+    .hold_q             (hold_q),
+    .step_q             (step_q),
+    .count_q            (count_q),
+    .limit              (limit),
+    .timeout_count_q    (timeout_count_q),
+    .los_count_q        (los_count_q)
+);
