@@ -17,7 +17,7 @@ module fd_ctrl_acq
     output reg_word_t              acq_regs_read_word,
     output logic                   acq_regs_read_hit,
     output logic                   acq_regs_read_only,
-    input  logic                   regs_acq_soft_reset,
+    input  logic                   regs_acq_soft_reset_next,
     input  logic                   los_acq_los,
     input  logic                   los_acq_set,
     input  logic                   fe_acq_block,
@@ -159,7 +159,7 @@ module fd_ctrl_acq
     step_d = step_q;
     if (hold_d) begin
       step_d = ACQ_OFF;
-    end else if (regs_acq_soft_reset || (step_q == ACQ_OFF)) begin
+    end else if (regs_acq_soft_reset_next || (step_q == ACQ_OFF)) begin
       step_d = ACQ_DETECT;
     end else if (los_restart) begin
       step_d = ACQ_DETECT;
@@ -180,8 +180,8 @@ module fd_ctrl_acq
       count_q <= '0;
     end else begin
       step_q  <= step_d;
-      entry_q <= (step_d != step_q) && !hold_d && !regs_acq_soft_reset;
-      if (step_change || hold_d || regs_acq_soft_reset) begin
+      entry_q <= (step_d != step_q) && !hold_d && !regs_acq_soft_reset_next;
+      if (step_change || hold_d || regs_acq_soft_reset_next) begin
         count_q <= '0;
       end else if (fe_acq_block && (count_q != '1)) begin
         count_q <= count_q + 1'b1;
@@ -191,7 +191,7 @@ module fd_ctrl_acq
 
   // Fields of each step, written in its entry cycle
   assign correct = (step_q == ACQ_FRAME) && commit_idle && !fs_acq_lock && fs_acq_header
-      && !hold_d && !regs_acq_soft_reset && !los_restart && !timeout;
+      && !hold_d && !regs_acq_soft_reset_next && !los_restart && !timeout;
   assign correction_write = correct && (fs_acq_swap
       || ((fs_acq_distance != '0) && (fs_acq_distance >= SHIFT_MIN)
           && (fs_acq_distance <= SHIFT_MAX)));
@@ -241,7 +241,7 @@ module fd_ctrl_acq
 
   // DETECT and FRAME write nothing on entry
   assign acq_cfg_write = (entry_q && (step_q != ACQ_DETECT) && (step_q != ACQ_FRAME)
-      && (step_q != ACQ_OFF) && !hold_d && !regs_acq_soft_reset && !los_restart)
+      && (step_q != ACQ_OFF) && !hold_d && !regs_acq_soft_reset_next && !los_restart)
       || correction_write;
   assign acq_commit_request = acq_cfg_write;
 
@@ -250,7 +250,7 @@ module fd_ctrl_acq
     if (!rst_n) begin
       wait_copy_q   <= 1'b0;
       wait_finish_q <= 1'b0;
-    end else if (hold_d || regs_acq_soft_reset || step_change) begin
+    end else if (hold_d || regs_acq_soft_reset_next || step_change) begin
       wait_copy_q   <= 1'b0;
       wait_finish_q <= 1'b0;
     end else if (acq_commit_request) begin
@@ -283,7 +283,7 @@ module fd_ctrl_acq
 
   // DD's own commit is its only one, so its finish is the done event
   assign acq_irq_done = (step_q == ACQ_DD) && wait_finish_q && commit_acq_finish;
-  assign acq_irq_timeout = timeout && !hold_d && !regs_acq_soft_reset && !los_restart && !leave;
+  assign acq_irq_timeout = timeout && !hold_d && !regs_acq_soft_reset_next && !los_restart && !leave;
 
   // Restart counters, wrapping
   always_ff @(posedge clk or negedge rst_n) begin
@@ -297,7 +297,7 @@ module fd_ctrl_acq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       los_count_q <= '0;
-    end else if (los_restart && !hold_d && !regs_acq_soft_reset) begin
+    end else if (los_restart && !hold_d && !regs_acq_soft_reset_next) begin
       los_count_q <= los_count_q + 1'b1;
     end
   end

@@ -7,24 +7,24 @@ module fd_ctrl_cfg
   import fd_ctrl_pkg::*;
   import fd_ctrl_acq_pkg::*;
 (
-    input  logic      clk,
-    input  logic      rst_n,
-    input  logic      apb_cfg_write,
-    input  reg_addr_t apb_cfg_addr,
-    input  reg_word_t apb_cfg_wdata,
-    input  reg_strb_t apb_cfg_wstrb,
-    input  logic      commit_cfg_copy,
-    input  logic      commit_cfg_finish,
-    input  logic      commit_cfg_reload,
-    input  logic      commit_cfg_scan,
-    input  reg_word_t scan_cfg_beta,
-    input  logic      search_cfg_load,
-    input  reg_word_t search_cfg_freq,
+    input  logic       clk,
+    input  logic       rst_n,
+    input  logic       apb_cfg_write,
+    input  reg_addr_t  apb_cfg_addr,
+    input  reg_word_t  apb_cfg_wdata,
+    input  reg_strb_t  apb_cfg_wstrb,
+    input  logic       commit_cfg_copy,
+    input  logic       commit_cfg_finish,
+    input  logic       commit_cfg_reload,
+    input  logic       commit_cfg_scan,
+    input  reg_word_t  scan_cfg_beta,
+    input  logic       search_cfg_load,
+    input  reg_word_t  search_cfg_freq,
     input  logic       acq_cfg_write,
     input  acq_write_t acq_cfg_fields,
-    output cfg_set_t  cfg_active,
-    output reg_word_t cfg_regs_read_word,
-    output logic      cfg_regs_read_hit
+    output cfg_set_t   cfg_active,
+    output reg_word_t  cfg_regs_read_word,
+    output logic       cfg_regs_read_hit
 );
 
   cfg_set_t shadow_q;

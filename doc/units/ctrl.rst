@@ -233,14 +233,36 @@ Step   Name      Shadow fields written on entry, then a commit           Leaves 
 9      DD        ``EQ_CONTROL.MODE`` = DD, ``TR_CONTROL.TRACK`` = 1      never                       none
 =====  ========  ======================================================  ==========================  ========
 
-A step's block count starts at 0 on entry and rises by one for every valid
-``fe_ctrl_status`` that control sees, which is one per block the front end
-accepts. Every other field keeps the value software wrote, so gains, step
-sizes and search steps stay under software control.
+Every field the table does not name keeps the value software wrote, so
+gains, step sizes and search steps stay under software control.
 
-In FRAME, a header report (``fs_ctrl_status.header_found``) seen while the
-synchronizer is unlocked and no correction commit of this step is in
-progress starts one correction:
+The sequencer changes step at the end of a cycle. The entry cycle e of a
+step is the first cycle in which ``ACQ_STATUS`` shows it, and the block
+count is 0 in that cycle. Every valid ``fe_ctrl_status`` that control sees
+in a cycle c ≥ e, which is one per block the front end accepts, adds one to
+the count at the end of cycle c. The exit conditions are looked at in every
+cycle c ≥ e, and one that holds in cycle c moves the sequencer on at the
+end of cycle c:
+
+=======  ===============================================================
+Step     Exit condition in cycle c
+=======  ===============================================================
+DETECT   ``STATUS.LOS`` is 0
+SCAN     the commit that applies the scan result ends in cycle c, at the
+         edge that sets ``COMMIT_DONE``
+SEARCH   the result was copied into ``FOE_FREQ_BASE`` at the end of an
+         earlier cycle of the step
+FRAME    ``STATUS.FRAME_LOCK`` is 1
+dwell    the block count is at least the step's limit
+=======  ===============================================================
+
+In every step but DETECT the sequencer's own commits must also have
+finished, as described under Writes and commits.
+
+In FRAME, a header report (``fs_ctrl_status.header_found``) seen in a
+cycle c in which ``STATUS.FRAME_LOCK`` is 0 and no correction commit of
+this step is in progress starts one correction, written at the end of
+cycle c like an entry:
 
 * if ``swap`` is 1, ``EQ_COMMAND.ROW_EXCHANGE`` = 1,
 * otherwise, if ``lane_distance`` ``d`` is not 0 and lies in −7 … 7,
@@ -252,7 +274,8 @@ after it shows whether the correction worked. Lock needs both headers on
 the same symbol, so a distance beyond ±7 ends in a timeout.
 
 The sequencer enters DD only after RDE's dwell, and it sets
-``IRQ_STATUS.ACQ_DONE`` when DD's commit finishes. It then stays in DD
+``IRQ_STATUS.ACQ_DONE`` at the edge at which DD's commit sets
+``COMMIT_DONE``. It then stays in DD
 until loss of signal, a soft reset or ``HOLD``.
 
 Writes and commits
@@ -267,9 +290,12 @@ the sequencer's fields win. Software writes to other registers merge into
 the same commit if they come before its copy cycle.
 
 The sequencer waits for the commit that copies its fields to finish before
-it leaves a step, even when the step's condition is met earlier. Its block
-count runs during the commit, so a commit that waits long can use up a
-timeout.
+it leaves a step, even when the step's condition is met earlier. That
+commit is in progress from the write to the edge that sets ``COMMIT_DONE``,
+and it counts as finished from the next cycle on. A step that ends on an
+exit condition therefore leaves two cycles after its commit's
+``commit_done`` reaches control at the earliest. Its block count runs
+during the commit, so a commit that waits long can use up a timeout.
 
 Restarts
 ~~~~~~~~
@@ -279,15 +305,18 @@ timeout and its exit condition does not hold. The timeout sends the
 sequencer to DETECT, adds one to ``ACQ_RESTARTS.TIMEOUTS`` and sets
 ``IRQ_STATUS.ACQ_TIMEOUT`` at the same edge. A change of ``LOS`` from 0 to 1
 in any step after DETECT sends it to DETECT and adds one to
-``ACQ_RESTARTS.LOS``. DETECT writes nothing, and the next pass through SCAN
+``ACQ_RESTARTS.LOS`` at the edge at which ``LOS`` changes, which is the edge
+that sets ``IRQ_STATUS.LOS_SET``. DETECT writes nothing, and the next pass through SCAN
 and TIMING scans the dispersion again and puts the taps back to centre
 spikes. A restart does not cancel a commit that is already pending or
 running.
 
 Setting ``HOLD`` sends the sequencer to OFF at the end of the write, from
-any step, and clearing it sends it to DETECT. While ``CONTROL.SOFT_RESET``
-is set the sequencer is held in DETECT (or OFF when held), and nothing is
-counted, so the release restarts acquisition from signal detect. The two
+any step, and clearing it sends it to DETECT. Setting
+``CONTROL.SOFT_RESET`` sends it to DETECT at the end of the write, like
+the commit sequencer. It is held there (or in OFF when held), writes
+nothing and counts nothing until the end of the write that clears the bit,
+so the release restarts acquisition from signal detect. The two
 restart counters wrap modulo 2^16 and are cleared only by ``rst_n``.
 
 When several of these meet in one cycle, ``HOLD`` comes first, then the

@@ -4,27 +4,27 @@ module fd_ctrl_acq_checker
   import fd_ctrl_pkg::*;
   import fd_ctrl_acq_pkg::*;
 (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic                          apb_acq_write,
-    input reg_addr_t                     apb_acq_addr,
-    input logic                          apb_acq_hold_data,
-    input logic                          apb_acq_hold_strobe,
-    input logic                          regs_acq_soft_reset,
-    input logic                          los_acq_set,
-    input logic                          fe_acq_block,
-    input logic                          commit_acq_copy,
-    input logic                          commit_acq_finish,
-    input logic                          acq_cfg_write,
-    input logic                          acq_commit_request,
-    input logic                          acq_irq_done,
-    input logic                          acq_irq_timeout,
-    input logic                          hold_q,
-    input acq_step_e                     step_q,
-    input logic      [ACQ_LIMIT_W-1:0]   count_q,
-    input acq_limit_t                    limit,
-    input event_count_t                  timeout_count_q,
-    input event_count_t                  los_count_q
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           apb_acq_write,
+    input reg_addr_t                      apb_acq_addr,
+    input logic                           apb_acq_hold_data,
+    input logic                           apb_acq_hold_strobe,
+    input logic                           regs_acq_soft_reset_next,
+    input logic                           los_acq_set,
+    input logic                           fe_acq_block,
+    input logic                           commit_acq_copy,
+    input logic                           commit_acq_finish,
+    input logic                           acq_cfg_write,
+    input logic                           acq_commit_request,
+    input logic                           acq_irq_done,
+    input logic                           acq_irq_timeout,
+    input logic                           hold_q,
+    input acq_step_e                      step_q,
+    input logic         [ACQ_LIMIT_W-1:0] count_q,
+    input acq_limit_t                     limit,
+    input event_count_t                   timeout_count_q,
+    input event_count_t                   los_count_q
 );
 
   // Low during rst_n, so the properties need no reset term of their own
@@ -79,7 +79,7 @@ module fd_ctrl_acq_checker
     end else begin
       checking_q <= 1'b1;
       hold_next_q <= hold_next;
-      soft_reset_q <= regs_acq_soft_reset;
+      soft_reset_q <= regs_acq_soft_reset_next;
       los_event_q <= los_event;
       timeout_q <= acq_irq_timeout;
       block_q <= fe_acq_block;
@@ -93,21 +93,21 @@ module fd_ctrl_acq_checker
   // Own commit of the current step, from the request to its finish
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      requested_q <= 1'b0;
-      wait_copy_q <= 1'b0;
+      requested_q   <= 1'b0;
+      wait_copy_q   <= 1'b0;
       wait_finish_q <= 1'b0;
       leave_ready_q <= 1'b0;
     end else begin
       leave_ready_q <= (requested_q || !writing_step) && !wait_copy_q && !wait_finish_q;
       if (entered) begin
-        requested_q <= acq_commit_request;
-        wait_copy_q <= acq_commit_request;
+        requested_q   <= acq_commit_request;
+        wait_copy_q   <= acq_commit_request;
         wait_finish_q <= 1'b0;
       end else if (acq_commit_request) begin
         requested_q <= 1'b1;
         wait_copy_q <= 1'b1;
       end else if (wait_copy_q && commit_acq_copy) begin
-        wait_copy_q <= 1'b0;
+        wait_copy_q   <= 1'b0;
         wait_finish_q <= 1'b1;
       end else if (wait_finish_q && commit_acq_finish) begin
         wait_finish_q <= 1'b0;
@@ -148,7 +148,7 @@ module fd_ctrl_acq_checker
 
   request_on_entry :
   assert property (@(posedge clk) !checking_q || !entered || !writing_step
-                   || acq_commit_request == !(hold_next || regs_acq_soft_reset || los_event));
+                   || acq_commit_request == !(hold_next || regs_acq_soft_reset_next || los_event));
 
   request_only_on_entry_or_frame :
   assert property (@(posedge clk) !checking_q || !acq_commit_request
@@ -164,7 +164,7 @@ module fd_ctrl_acq_checker
 
   no_write_while_held :
   assert property (@(posedge clk) !checking_q || !acq_cfg_write
-                   || (!hold_next && !regs_acq_soft_reset));
+                   || (!hold_next && !regs_acq_soft_reset_next));
 
   // Block count
   count_zero_on_entry :
@@ -180,7 +180,7 @@ module fd_ctrl_acq_checker
   timeout_at_limit :
   assert property (@(posedge clk) !checking_q || !acq_irq_timeout
                    || (timeout_step && limit != '0 && count_q == limit && !hold_next
-                       && !regs_acq_soft_reset && !los_event));
+                       && !regs_acq_soft_reset_next && !los_event));
 
   timeout_restarts_detect :
   assert property (@(posedge clk) !checking_q || !timeout_q
@@ -202,25 +202,25 @@ module fd_ctrl_acq_checker
 endmodule
 
 bind fd_ctrl_acq fd_ctrl_acq_checker u_acq_checker (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .apb_acq_write      (apb_acq_write),
-    .apb_acq_addr       (apb_acq_addr),
-    .apb_acq_hold_data  (apb_acq_wdata[0]),
-    .apb_acq_hold_strobe(apb_acq_wstrb[0]),
-    .regs_acq_soft_reset(regs_acq_soft_reset),
-    .los_acq_set        (los_acq_set),
-    .fe_acq_block       (fe_acq_block),
-    .commit_acq_copy    (commit_acq_copy),
-    .commit_acq_finish  (commit_acq_finish),
-    .acq_cfg_write      (acq_cfg_write),
-    .acq_commit_request (acq_commit_request),
-    .acq_irq_done       (acq_irq_done),
-    .acq_irq_timeout    (acq_irq_timeout),
-    .hold_q             (hold_q),
-    .step_q             (step_q),
-    .count_q            (count_q),
-    .limit              (limit),
-    .timeout_count_q    (timeout_count_q),
-    .los_count_q        (los_count_q)
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .apb_acq_write           (apb_acq_write),
+    .apb_acq_addr            (apb_acq_addr),
+    .apb_acq_hold_data       (apb_acq_wdata[0]),
+    .apb_acq_hold_strobe     (apb_acq_wstrb[0]),
+    .regs_acq_soft_reset_next(regs_acq_soft_reset_next),
+    .los_acq_set             (los_acq_set),
+    .fe_acq_block            (fe_acq_block),
+    .commit_acq_copy         (commit_acq_copy),
+    .commit_acq_finish       (commit_acq_finish),
+    .acq_cfg_write           (acq_cfg_write),
+    .acq_commit_request      (acq_commit_request),
+    .acq_irq_done            (acq_irq_done),
+    .acq_irq_timeout         (acq_irq_timeout),
+    .hold_q                  (hold_q),
+    .step_q                  (step_q),
+    .count_q                 (count_q),
+    .limit                   (limit),
+    .timeout_count_q         (timeout_count_q),
+    .los_count_q             (los_count_q)
 );
