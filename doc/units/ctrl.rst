@@ -395,7 +395,8 @@ Resets
 ``rst_n`` returns every register, the sequencer, the loss-of-signal state and
 the interrupt state to their reset values, and control's outputs are low or
 at their reset values while it is held. The soft reset acts on the commit
-sequencer, the request flags and the search busy flag as described above
+sequencer, the acquisition sequencer, the request flags and the search busy
+flag as described above
 and clears ``FS_STATUS.HEADER_FOUND``. The
 other registers, the active copy, the interrupt state, the counters and
 loss-of-signal detection keep working, and the readbacks show the units'
