@@ -631,4 +631,7 @@ Sequencer shadow write and an APB write   the sequencer's fields win, the other 
 to one register in the same cycle         land
 Sequencer commit while busy               merged into ``COMMIT_PENDING`` like a ``COMMIT.GO``
 ``HOLD`` set during a sequencer commit    the commit runs to its end, and the sequencer is OFF at once
+Soft reset during a sequencer step        the sequencer is in DETECT at the end of the write, a commit
+                                          it requested stays pending, and acquisition starts again from
+                                          DETECT after the release
 ========================================  ==============================================================
