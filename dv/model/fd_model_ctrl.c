@@ -3,6 +3,8 @@
 
 #include <string.h>
 
+#include "fd_model_units_b.h"
+
 #define RO FD_ACCESS_RO
 #define RW FD_ACCESS_RW
 
@@ -11,11 +13,22 @@ const fd_reg_info_t fd_reg_table[FD_CTRL_REGS] = {
     {0x004, "LANES", RO, 0, 0x0000FFFFu, 0, 0},
     {0x008, "CONTROL", RW, 0, 0x00000001u, 0, 0},
     {0x00C, "COMMIT", FD_ACCESS_WO, 0, 0x00000001u, 0, 0},
-    {0x040, "STATUS", RO, 0x00000005u, 0x000000FFu, 0, 0},
+    {0x040, "STATUS", RO, 0x00000105u, 0x00000FFFu, 0, 0},
     {0x044, "IRQ_STATUS", FD_ACCESS_W1C, 0, FD_IRQ_MASK, 0, 0},
     {0x048, "IRQ_ENABLE", RW, 0, FD_IRQ_MASK, 0, 0},
     {0x04C, "LOS_THRESHOLD", RW, 0x40u, 0x0000FFFFu, 0, 0},
     {0x050, "LOS_COUNT", RW, 0x40u, 0x0000FFFFu, 0, 0},
+    {0x080, "ACQ_CONTROL", RW, 0, 0x00000001u, 0, 0},
+    {0x084, "ACQ_STATUS", RO, 0x1u, 0xFFFFFF0Fu, 0, 0},
+    {0x088, "ACQ_RESTARTS", RO, 0, 0xFFFFFFFFu, 0, 0},
+    {0x0A0, "ACQ_LIMIT_DETECT", RW, 0, 0x00FFFFFFu, 0, 0},
+    {0x0A4, "ACQ_LIMIT_SCAN", RW, 0x1000u, 0x00FFFFFFu, 0, 0},
+    {0x0A8, "ACQ_LIMIT_TIMING", RW, 0, 0x00FFFFFFu, 0, 0},
+    {0x0AC, "ACQ_LIMIT_CMA", RW, 0, 0x00FFFFFFu, 0, 0},
+    {0x0B0, "ACQ_LIMIT_SEARCH", RW, 0, 0x00FFFFFFu, 0, 0},
+    {0x0B4, "ACQ_LIMIT_FRAME", RW, 0, 0x00FFFFFFu, 0, 0},
+    {0x0B8, "ACQ_LIMIT_PILOT", RW, 0, 0x00FFFFFFu, 0, 0},
+    {0x0BC, "ACQ_LIMIT_RDE", RW, 0, 0x00FFFFFFu, 0, 0},
     {0x100, "FE_CONTROL", RW, 0x00088807u, 0x000FFF07u, 1, 0},
     {0x104, "FE_SKEW_INT", RW, 0, 0x07070707u, 1, 0},
     {0x108, "FE_SKEW_FRAC", RW, 0, 0x3F3F3F3Fu, 1, 0},
@@ -69,8 +82,15 @@ int fd_reg_index(uint32_t address) {
 
 uint32_t fd_reg_reset(int index) {
   int32_t fft_n = 4 * fd_lanes;
+  uint32_t lanes = (uint32_t)fd_lanes;
   switch (fd_reg_table[index].offset) {
     case 0x004: return (uint32_t)fd_lanes;
+    case 0x0A8: return 0x10000u / lanes;
+    case 0x0AC: return 0x20000u / lanes;
+    case 0x0B0: return 2u * (uint32_t)fd_freq_search_blocks();
+    case 0x0B4: return 8u * 16384u / lanes;
+    case 0x0B8: return 16384u / lanes;
+    case 0x0BC: return 0x10000u / lanes;
     case 0x14C: return (uint32_t)(-(INT32_C(1) << 30) / fft_n);
     case 0x150: return (uint32_t)(31 * ((INT32_C(1) << 25) / fft_n));
     case 0x154: return (uint32_t)((INT32_C(1) << 25) / fft_n);
@@ -89,6 +109,8 @@ void fd_ctrl_reset(fd_ctrl_state_t *state) {
   }
   state->los = 1;
   state->status = 1;
+  state->acq_step = FD_ACQ_DETECT;
+  state->acq_finished = 1;
 }
 
 static uint32_t clamp_field(uint32_t value, int lsb, int width, uint32_t low, uint32_t high) {
@@ -128,10 +150,15 @@ uint32_t fd_ctrl_read(const fd_ctrl_state_t *state, uint32_t address, int *error
     case FD_ACCESS_W1C: return state->irq_status;
     default: break;
   }
-  if (fd_reg_table[index].offset == 0x040)
-    return (state->status & 0xBu) | (state->los ? 4u : 0u) | ((state->shadow[2] & 1u) << 4) |
-           (state->reload_pending ? 0x20u : 0u) | (state->search_busy ? 0x40u : 0u) |
-           (state->scan_pending ? 0x80u : 0u);
+  switch (fd_reg_table[index].offset) {
+    case 0x040:
+      return (state->status & 0xBu) | (state->los ? 4u : 0u) | ((state->shadow[2] & 1u) << 4) |
+             (state->reload_pending ? 0x20u : 0u) | (state->search_busy ? 0x40u : 0u) |
+             (state->scan_pending ? 0x80u : 0u) | ((uint32_t)state->acq_step << 8);
+    case 0x084: return fd_ctrl_acq_status(state);
+    case 0x088: return fd_ctrl_acq_restarts(state);
+    default: break;
+  }
   return state->shadow[index];
 }
 
@@ -139,6 +166,8 @@ int fd_ctrl_write(fd_ctrl_state_t *state, uint32_t address, uint32_t data, uint3
   int index = fd_reg_index(address);
   const fd_reg_info_t *info;
   uint32_t bytes = 0;
+  int held;
+  int soft_reset;
   int b;
   if (index < 0) return 1;
   info = &fd_reg_table[index];
@@ -151,14 +180,34 @@ int fd_ctrl_write(fd_ctrl_state_t *state, uint32_t address, uint32_t data, uint3
   }
   if (info->access == FD_ACCESS_WO) return 0;
   if (bytes == 0) return 0;
+  held = (int)(state->shadow[fd_reg_index(0x080)] & 1u);
+  soft_reset = (int)(state->shadow[fd_reg_index(0x008)] & 1u);
   state->shadow[index] =
       fd_ctrl_clamp(info->offset, ((state->shadow[index] & ~bytes) | (data & bytes)) & info->mask);
   /* Registers outside the shadowed range act at once */
   if (!info->shadowed) state->active[index] = state->shadow[index];
+  if (info->offset == 0x008 && soft_reset && !(state->shadow[index] & 1u)) state->acq_release = 1;
   if (info->offset == 0x008 && (state->shadow[index] & 1u)) {
     state->reload_pending = 0;
     state->scan_pending = 0;
     state->search_busy = 0;
+  }
+  /* HOLD sends the sequencer to OFF at the end of the write, and its release to DETECT */
+  if (info->offset == 0x080) {
+    int hold = (int)(state->shadow[index] & 1u);
+    if (hold && state->acq_step != FD_ACQ_OFF) {
+      state->acq_step = FD_ACQ_OFF;
+      state->acq_blocks = 0;
+    } else if (!hold && held) {
+      state->acq_step = FD_ACQ_DETECT;
+      state->acq_blocks = 0;
+      state->acq_requested = 0;
+      state->acq_copied = 0;
+      state->acq_finished = 1;
+      state->acq_correcting = 0;
+      state->acq_done_pending = 0;
+      state->acq_release = 1;
+    }
   }
   return 0;
 }
@@ -348,4 +397,172 @@ void fd_ctrl_frame_cfg(const fd_ctrl_state_t *state, fd_frame_cfg_t *cfg) {
   cfg->triangular = (int)((cpr >> 13) & 1u);
   cfg->noise_shift = demap & 0xFu;
   cfg->llr_shift = (demap >> 4) & 0xFu;
+}
+
+/* Acquisition sequencer --------------------------------------------------- */
+
+#define ACQ_BLOCKS_MAX 0xFFFFFFu
+
+uint32_t fd_ctrl_acq_status(const fd_ctrl_state_t *state) {
+  uint32_t blocks = state->acq_blocks > ACQ_BLOCKS_MAX ? ACQ_BLOCKS_MAX : state->acq_blocks;
+  return (uint32_t)state->acq_step | (blocks << 8);
+}
+
+uint32_t fd_ctrl_acq_restarts(const fd_ctrl_state_t *state) {
+  return (state->acq_timeouts & 0xFFFFu) | ((state->acq_los_restarts & 0xFFFFu) << 16);
+}
+
+static uint32_t acq_limit(const fd_ctrl_state_t *state, int step) {
+  static const uint32_t offsets[] = {0, 0x0A0, 0x0A4, 0x0A8, 0x0AC, 0x0B0, 0x0B4, 0x0B8, 0x0BC};
+  if (step <= FD_ACQ_OFF || step >= FD_ACQ_DD) return 0;
+  return state->shadow[fd_reg_index(offsets[step])] & ACQ_BLOCKS_MAX;
+}
+
+/* Shadow field write of the sequencer, which wins over an APB write of the same edge */
+static void acq_field(fd_ctrl_state_t *state, uint32_t offset, uint32_t mask, uint32_t value) {
+  int index = fd_reg_index(offset);
+  state->shadow[index] = fd_ctrl_clamp(offset, (state->shadow[index] & ~mask) | (value & mask));
+}
+
+static void acq_request(fd_ctrl_state_t *state) {
+  state->status |= 2u;
+  state->acq_requested = 1;
+  state->acq_copied = 0;
+  state->acq_finished = 0;
+}
+
+static void acq_enter(fd_ctrl_state_t *state, int step) {
+  state->acq_step = step;
+  state->acq_blocks = 0;
+  state->acq_requested = 0;
+  state->acq_copied = 0;
+  state->acq_finished = 1;
+  state->acq_search_seen = 0;
+  state->acq_correcting = 0;
+  state->acq_done_pending = 0;
+  switch (step) {
+    case FD_ACQ_SCAN:
+      acq_field(state, 0x148, 0x1u, 0x1u);
+      acq_request(state);
+      break;
+    case FD_ACQ_TIMING:
+      acq_field(state, 0x180, 0x3u, 0x1u);
+      acq_field(state, 0x1C0, 0x10u, 0x10u);
+      acq_field(state, 0x1CC, 0x1u, 0x1u);
+      acq_request(state);
+      break;
+    case FD_ACQ_CMA:
+      acq_field(state, 0x1C0, 0x13u, 0x0u);
+      acq_request(state);
+      break;
+    case FD_ACQ_SEARCH:
+      acq_field(state, 0x204, 0x1u, 0x0u);
+      acq_field(state, 0x210, 0x1u, 0x1u);
+      acq_request(state);
+      break;
+    case FD_ACQ_PILOT:
+      acq_field(state, 0x204, 0x1u, 0x1u);
+      acq_request(state);
+      break;
+    case FD_ACQ_RDE:
+      acq_field(state, 0x1C0, 0x3u, 0x1u);
+      acq_request(state);
+      break;
+    case FD_ACQ_DD:
+      acq_field(state, 0x1C0, 0x3u, 0x2u);
+      acq_field(state, 0x180, 0x2u, 0x2u);
+      acq_request(state);
+      state->acq_done_pending = 1;
+      break;
+    default: break;
+  }
+}
+
+void fd_ctrl_acq_copy(fd_ctrl_state_t *state, int scan) {
+  state->status &= ~2u;
+  state->acq_scan_serving = scan;
+  if (state->acq_requested) {
+    state->acq_requested = 0;
+    state->acq_copied = 1;
+  }
+}
+
+void fd_ctrl_acq_commit_done(fd_ctrl_state_t *state) {
+  state->acq_scan_serving = 0;
+  if (!state->acq_copied) return;
+  state->acq_copied = 0;
+  state->acq_finished = 1;
+  if (state->acq_step == FD_ACQ_FRAME) state->acq_correcting = 0;
+  if (state->acq_done_pending) {
+    state->acq_done_pending = 0;
+    state->irq_status |= 1u << FD_IRQ_ACQ_DONE;
+  }
+}
+
+/* FRAME: one correction per header report while unlocked */
+static void acq_correct(fd_ctrl_state_t *state, const fd_acq_inputs_t *in) {
+  if (!in->header_found || in->frame_lock || state->acq_correcting) return;
+  if (in->swap) {
+    acq_field(state, 0x1CC, 0x2u, 0x2u);
+  } else if (in->lane_distance != 0 && in->lane_distance >= -7 && in->lane_distance <= 7) {
+    acq_field(state, 0x1CC, 0xF0u, ((uint32_t)in->lane_distance & 0xFu) << 4);
+  } else {
+    return;
+  }
+  acq_request(state);
+  state->acq_correcting = 1;
+}
+
+void fd_ctrl_acq_cycle(fd_ctrl_state_t *state, const fd_acq_inputs_t *in) {
+  int step = state->acq_step;
+  uint32_t limit = acq_limit(state, step);
+  int leave = 0;
+
+  if (step == FD_ACQ_OFF) return;
+  /* Held until the end of the write that releases HOLD or the soft reset */
+  if (state->acq_release) {
+    state->acq_release = 0;
+    return;
+  }
+  if (state->shadow[fd_reg_index(0x008)] & 1u) {
+    if (step != FD_ACQ_DETECT || state->acq_blocks != 0) acq_enter(state, FD_ACQ_DETECT);
+    return;
+  }
+  if (in->los_set && step > FD_ACQ_DETECT) {
+    state->acq_los_restarts = (state->acq_los_restarts + 1u) & 0xFFFFu;
+    acq_enter(state, FD_ACQ_DETECT);
+    return;
+  }
+
+  switch (step) {
+    case FD_ACQ_DETECT: leave = !in->los; break;
+    case FD_ACQ_SCAN:
+      leave = in->commit_done && state->acq_scan_serving && state->acq_finished;
+      break;
+    case FD_ACQ_SEARCH: leave = state->acq_search_seen && state->acq_finished; break;
+    case FD_ACQ_FRAME: leave = in->frame_lock && state->acq_finished; break;
+    case FD_ACQ_TIMING:
+    case FD_ACQ_CMA:
+    case FD_ACQ_PILOT:
+    case FD_ACQ_RDE: leave = state->acq_blocks >= limit && state->acq_finished; break;
+    default: break;
+  }
+  if (leave) {
+    acq_enter(state, step + 1);
+    return;
+  }
+
+  /* Timeout of a step that waits for an event */
+  if ((step == FD_ACQ_DETECT || step == FD_ACQ_SCAN || step == FD_ACQ_SEARCH ||
+       step == FD_ACQ_FRAME) &&
+      limit != 0 && state->acq_blocks == limit) {
+    state->acq_timeouts = (state->acq_timeouts + 1u) & 0xFFFFu;
+    state->irq_status |= 1u << FD_IRQ_ACQ_TIMEOUT;
+    acq_enter(state, FD_ACQ_DETECT);
+    return;
+  }
+
+  if (step == FD_ACQ_SEARCH && in->search_done) state->acq_search_seen = 1;
+  if (step == FD_ACQ_FRAME) acq_correct(state, in);
+  if (in->block && state->acq_blocks < 0xFFFFFFFFu) state->acq_blocks++;
 }

@@ -10,7 +10,7 @@
 extern "C" {
 #endif
 
-#define FD_CTRL_REGS 47
+#define FD_CTRL_REGS 58
 
 /* Access types of the register map */
 enum { FD_ACCESS_RW = 0, FD_ACCESS_RO = 1, FD_ACCESS_W1C = 2, FD_ACCESS_WO = 3 };
@@ -27,9 +27,38 @@ enum {
   FD_IRQ_CPR_SLIP = 7,
   FD_IRQ_CDC_SCAN_DONE = 8,
   FD_IRQ_FOE_SEARCH_DONE = 9,
+  FD_IRQ_ACQ_DONE = 10,
+  FD_IRQ_ACQ_TIMEOUT = 11,
   FD_IRQ_EQ_HEADER = 12
 };
-#define FD_IRQ_MASK 0x13FFu
+#define FD_IRQ_MASK 0x1FFFu
+
+/* Acquisition sequencer steps */
+enum {
+  FD_ACQ_OFF = 0,
+  FD_ACQ_DETECT = 1,
+  FD_ACQ_SCAN = 2,
+  FD_ACQ_TIMING = 3,
+  FD_ACQ_CMA = 4,
+  FD_ACQ_SEARCH = 5,
+  FD_ACQ_FRAME = 6,
+  FD_ACQ_PILOT = 7,
+  FD_ACQ_RDE = 8,
+  FD_ACQ_DD = 9
+};
+
+/* What control sees in one cycle, for the acquisition sequencer */
+typedef struct {
+  int block;         /* a valid fe_ctrl_status */
+  int los;           /* STATUS.LOS in this cycle */
+  int los_set;       /* LOS changes from 0 to 1 at the end of this cycle */
+  int commit_done;   /* a commit ends at the end of this cycle */
+  int frame_lock;    /* fs_ctrl_status.lock */
+  int header_found;  /* fs_ctrl_status.header_found */
+  int swap;          /* fs_ctrl_status.swap */
+  int lane_distance; /* fs_ctrl_status.lane_distance, signed */
+  int search_done;   /* foe_ctrl_status.search_done */
+} fd_acq_inputs_t;
 
 typedef struct {
   uint32_t offset;
@@ -54,6 +83,20 @@ typedef struct {
   int search_busy;         /* STATUS.SEARCH_BUSY */
   int scan_pending;        /* scan request flag, STATUS.SCAN_PENDING */
   uint32_t scan_request;   /* scan result waiting for its commit */
+
+  /* Acquisition sequencer */
+  int acq_step;
+  uint32_t acq_blocks;
+  uint32_t acq_timeouts;
+  uint32_t acq_los_restarts;
+  int acq_requested;     /* the step's fields wait for a commit copy */
+  int acq_copied;        /* the running commit carries the step's fields */
+  int acq_finished;      /* the step's commit has finished, or it has none */
+  int acq_scan_serving;  /* the running commit serves the scan flag */
+  int acq_search_seen;   /* the search result has been copied in this step */
+  int acq_correcting;    /* a FRAME correction commit is requested or running */
+  int acq_done_pending;  /* DD's commit sets ACQ_DONE when it finishes */
+  int acq_release;       /* a write released HOLD or the soft reset at the end of this cycle */
 } fd_ctrl_state_t;
 
 /* Register table, index by fd_reg_index */
@@ -84,6 +127,16 @@ void fd_ctrl_search_done(fd_ctrl_state_t *state, uint32_t freq);
 void fd_ctrl_scan_done(fd_ctrl_state_t *state, uint32_t beta);
 /* Copy cycle of a commit started by the scan flag alone: only CDC_BETA is loaded */
 void fd_ctrl_scan_copy(fd_ctrl_state_t *state);
+
+/* Acquisition sequencer: one control cycle with its inputs, acting at the end of the cycle */
+void fd_ctrl_acq_cycle(fd_ctrl_state_t *state, const fd_acq_inputs_t *in);
+/* A commit copies at the end of this cycle, before the sequencer acts; scan tells whether it
+ * serves the scan flag */
+void fd_ctrl_acq_copy(fd_ctrl_state_t *state, int scan);
+/* A commit ends in MARKED at the end of this cycle */
+void fd_ctrl_acq_commit_done(fd_ctrl_state_t *state);
+uint32_t fd_ctrl_acq_status(const fd_ctrl_state_t *state);
+uint32_t fd_ctrl_acq_restarts(const fd_ctrl_state_t *state);
 
 /* Loss of signal, one block power or a run of 4,096 idle cycles; returns the LOS change, 0 none */
 int fd_ctrl_los_block(fd_ctrl_state_t *state, uint32_t power);

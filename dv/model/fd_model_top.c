@@ -203,6 +203,23 @@ void fd_top_commit_copy(int automatic) {
 
 /* Chain ------------------------------------------------------------------- */
 
+/* Status events of the chain, for standalone runs of the sequencer */
+/* Repacker inserts: seq of each surplus block, and how many reached the frame synchronizer's
+ * output locked with a pilot in them */
+static uint8_t insert_marked[FD_SEQ_MOD];
+static int64_t inserts;
+static int64_t inserts_with_pilot;
+
+static struct {
+  int search_done;
+  int frame_lock;
+  int header_found;
+  int swap;
+  int lane_distance;
+  int commit_done;
+  int64_t fec_words;
+} seen;
+
 static void demapper_stage(const fd_symbol_block_t *in, const fd_tag_t *tag,
                            const fd_frame_tag_t *frame, const fd_frame_cfg_t *frame_cfg) {
   static fd_dm_word_t word;
@@ -214,9 +231,11 @@ static void demapper_stage(const fd_symbol_block_t *in, const fd_tag_t *tag,
   int lsb = 0;
   int lane;
   memset(&word, 0, sizeof(word));
-  if (!fd_demapper_block(&dm_state, in, tag, frame, frame_cfg, &word, &commit_done, &payload,
-                         &pilots, &headers))
-    return;
+  int gives = fd_demapper_block(&dm_state, in, tag, frame, frame_cfg, &word, &commit_done,
+                                &payload, &pilots, &headers);
+  if (commit_done) seen.commit_done = 1;
+  if (!gives) return;
+  seen.fec_words++;
   words = expect_push(FD_TOP_FEC, tag->seq);
   fd_bits_put(words, lsb, 1, (uint64_t)(word.damaged != 0));
   lsb += 1;
@@ -259,7 +278,10 @@ static void symbol_chain(const fd_symbol_block_t *eq_out, const fd_tag_t *eq_tag
   memset(&nco, 0, sizeof(nco));
   starts = foe_state.search_starts;
   fd_freq_block(&foe_state, eq_out, eq_tag, &foe_cfg, &foe_out, &nco);
-  if (foe_state.status.search_done) fd_ctrl_search_done(&fd_top_ctrl, nco.freq);
+  if (foe_state.status.search_done) {
+    fd_ctrl_search_done(&fd_top_ctrl, nco.freq);
+    seen.search_done = 1;
+  }
   if (foe_state.search_starts != starts && !(fd_top_ctrl.shadow[fd_reg_index(0x008)] & 1u))
     fd_top_ctrl.search_busy = 1;
   words = expect_push(FD_TOP_FOE, eq_tag->seq);
@@ -272,7 +294,23 @@ static void symbol_chain(const fd_symbol_block_t *eq_out, const fd_tag_t *eq_tag
   if (!fd_framesync_block(&fs_state, &foe_out, eq_tag, &nco, &fs_cfg, &frame_cfg, &fs_out, &fs_tag,
                           &fs_nco, &fs_frame))
     return;
+  if (insert_marked[fs_tag.seq]) {
+    int lane;
+    insert_marked[fs_tag.seq] = 0;
+    for (lane = 0; lane < fd_lanes && fs_frame.lock; lane++) {
+      if (fd_frame_role((fs_frame.index + (uint32_t)lane) % FD_FRAME_LEN, frame_cfg.spacing) == 2) {
+        inserts_with_pilot++;
+        break;
+      }
+    }
+  }
   if (fs_state.status.same_header) fd_ctrl_same_header(&fd_top_ctrl);
+  seen.frame_lock = fs_state.status.lock;
+  if (fs_state.status.header_found) {
+    seen.header_found = 1;
+    seen.swap = fs_state.status.swap;
+    seen.lane_distance = fs_state.status.lane_distance;
+  }
   words = expect_push(FD_TOP_FS, fs_tag.seq);
   lsb = put_tag(words, 0, &fs_tag);
   lsb = put_nco(words, lsb, &fs_nco);
@@ -389,7 +427,11 @@ void fd_top_timing_cycle(int valid) {
   static fd_tr_output_t out;
   fd_tr_cfg_t tr_cfg;
   if (!valid) {
-    if (fd_tr_idle(&tr_state, &out)) timing_output(&out);
+    if (fd_tr_idle(&tr_state, &out)) {
+      insert_marked[out.tag.seq] = 1;
+      inserts++;
+      timing_output(&out);
+    }
     return;
   }
   if (cdc_count == 0) {
@@ -613,3 +655,142 @@ int fd_top_dpi_scan_pending(void) { return fd_top_ctrl.scan_pending; }
 void fd_top_dpi_scan_copy(void) { fd_top_scan_copy(); }
 
 int fd_top_dpi_active(int offset) { return (int)fd_top_ctrl.active[fd_reg_index((uint32_t)offset)]; }
+
+/* Acquisition sequencer ------------------------------------------------------ */
+
+/* One control cycle of the sequencer with what control sees in it */
+void fd_top_dpi_acq_cycle(int block, int los, int los_set, int commit_done, int frame_lock,
+                          int header_found, int swap, int lane_distance, int search_done) {
+  fd_acq_inputs_t in;
+  in.block = block;
+  in.los = los;
+  in.los_set = los_set;
+  in.commit_done = commit_done;
+  in.frame_lock = frame_lock;
+  in.header_found = header_found;
+  in.swap = swap;
+  in.lane_distance = lane_distance;
+  in.search_done = search_done;
+  fd_ctrl_acq_cycle(&fd_top_ctrl, &in);
+}
+
+/* Copy cycle of a commit that control started on its own, seen by its prepare pulse. The
+ * automatic commit's copy was made with the datapath reset. A commit for COMMIT_PENDING copies
+ * every shadow, one for the scan flag alone only CDC_BETA, and one for the reload flag alone is
+ * served on its marked block. */
+void fd_top_dpi_acq_copy(int automatic) {
+  int scan = fd_top_ctrl.scan_pending;
+  if (automatic) {
+    fd_ctrl_acq_copy(&fd_top_ctrl, 0);
+    return;
+  }
+  if (fd_top_ctrl.status & 2u) fd_top_commit_copy(0);
+  else if (scan) fd_top_scan_copy();
+  fd_ctrl_acq_copy(&fd_top_ctrl, scan);
+}
+
+void fd_top_dpi_acq_commit_done(void) { fd_ctrl_acq_commit_done(&fd_top_ctrl); }
+
+int fd_top_dpi_acq_status(void) { return (int)fd_ctrl_acq_status(&fd_top_ctrl); }
+
+int fd_top_dpi_acq_restarts(void) { return (int)fd_ctrl_acq_restarts(&fd_top_ctrl); }
+
+int fd_top_dpi_shadow(int offset) { return (int)fd_top_ctrl.shadow[fd_reg_index((uint32_t)offset)]; }
+
+/* Standalone acquisition ------------------------------------------------------
+ * Control's cycle without a simulator, one call per cycle. A commit copies in the first cycle in
+ * which control is free and has a reason, its marker goes on the first block accepted once the
+ * compensator has had its prepare time, and it ends when the marked block leaves the demapper.
+ * The latencies between units are those of the model, not of the RTL. */
+
+static int standalone_running;
+static int standalone_marker_owed;
+static int standalone_prepare_left;
+static int standalone_los;
+
+void fd_top_standalone_reset(void) {
+  fd_top_ctrl_reset();
+  fd_top_datapath_reset();
+  fd_top_commit_copy(1);
+  fd_ctrl_acq_copy(&fd_top_ctrl, 0);
+  memset(&seen, 0, sizeof(seen));
+  standalone_running = 1;
+  standalone_marker_owed = 1;
+  standalone_prepare_left = fd_lanes + 8;
+  standalone_los = fd_top_ctrl.los;
+}
+
+static void standalone_drain(void) {
+  int b;
+  for (b = 0; b < FD_TOP_BOUNDARIES; b++)
+    while (fd_top_pop(b, NULL)) {
+    }
+}
+
+void fd_top_standalone_cycle(const fd_adc_block_t *block, fd_top_standalone_t *out) {
+  fd_acq_inputs_t in;
+  int commit = 0;
+  int los_before = fd_top_ctrl.los;
+
+  /* A commit starts when control is free */
+  if (!standalone_running &&
+      ((fd_top_ctrl.status & 2u) || fd_top_ctrl.scan_pending || fd_top_ctrl.reload_pending)) {
+    int pending = (fd_top_ctrl.status & 2u) != 0;
+    if (pending || fd_top_ctrl.scan_pending) {
+      fd_top_dpi_acq_copy(0);
+    } else {
+      fd_ctrl_acq_copy(&fd_top_ctrl, 0);
+    }
+    standalone_running = 1;
+    standalone_marker_owed = 1;
+    standalone_prepare_left = fd_lanes + 8;
+  }
+  if (standalone_prepare_left > 0) standalone_prepare_left--;
+
+  seen.search_done = 0;
+  seen.header_found = 0;
+  seen.commit_done = 0;
+  if (block != NULL) {
+    if (standalone_marker_owed && standalone_prepare_left == 0) {
+      commit = 1;
+      standalone_marker_owed = 0;
+    }
+    fd_top_adc_block(block, commit);
+    fd_top_timing_cycle(1);
+    fd_ctrl_los_block(&fd_top_ctrl, fe_state.status.power);
+  } else {
+    fd_top_timing_cycle(0);
+    fd_ctrl_los_idle(&fd_top_ctrl);
+  }
+  standalone_drain();
+
+  memset(&in, 0, sizeof(in));
+  in.block = block != NULL;
+  in.los = los_before;
+  in.los_set = fd_top_ctrl.los && !los_before;
+  in.commit_done = seen.commit_done && standalone_running && !standalone_marker_owed;
+  in.frame_lock = seen.frame_lock;
+  in.header_found = seen.header_found;
+  in.swap = seen.swap;
+  in.lane_distance = seen.lane_distance;
+  in.search_done = seen.search_done;
+  fd_ctrl_acq_cycle(&fd_top_ctrl, &in);
+  if (in.commit_done) {
+    fd_ctrl_commit_done(&fd_top_ctrl);
+    fd_ctrl_acq_commit_done(&fd_top_ctrl);
+    fd_top_ctrl.irq_status |= 1u << FD_IRQ_COMMIT_DONE;
+    standalone_running = 0;
+  }
+
+  out->step = fd_top_ctrl.acq_step;
+  out->frame_lock = seen.frame_lock;
+  out->fec_words = seen.fec_words;
+  out->timeouts = (int)fd_top_ctrl.acq_timeouts;
+  out->los_restarts = (int)fd_top_ctrl.acq_los_restarts;
+  out->irq_status = fd_top_ctrl.irq_status;
+}
+
+/* Repacker inserts so far, and those whose block held a pilot at the frame synchronizer */
+long long fd_top_dpi_inserts(void) { return (long long)inserts; }
+
+long long fd_top_dpi_inserts_pilot(void) { return (long long)inserts_with_pilot; }

@@ -68,6 +68,24 @@ typedef struct {
 } fd_top_units_t;
 void fd_top_units(fd_top_units_t *units);
 
+/* Standalone acquisition from reset with control emulated per cycle */
+typedef struct {
+  int step;
+  int frame_lock;
+  int64_t fec_words;
+  int timeouts;
+  int los_restarts;
+  uint32_t irq_status;
+} fd_top_standalone_t;
+
+void fd_top_standalone_reset(void);
+/* One cycle, block null when the input is idle */
+void fd_top_standalone_cycle(const fd_adc_block_t *block, fd_top_standalone_t *out);
+void fd_top_dpi_acq_copy(int automatic);
+/* Repacker inserts so far, and those whose block held a pilot with the frame locked */
+long long fd_top_dpi_inserts(void);
+long long fd_top_dpi_inserts_pilot(void);
+
 #ifdef __cplusplus
 }
 #endif
