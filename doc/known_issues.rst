@@ -201,8 +201,17 @@ Required SNR within 1.0 dB of AWGN        Met with the C model at LANES = 128 on
 theory and 0.3 dB of a float model        (``make targets``, README). Not measured through the slice end
                                           to end, because the equalizer and timing loops in front of
                                           carrier recovery are not part of that sweep.
-Lock within 2^20 symbols, no false lock   Not measured. The acquisition sequencer and the dispersion scan
-                                          are not built, and the frequency search misses its accuracy.
+Lock within 2^20 symbols, no false lock   Met with the C model at LANES = 128 (``make targets``), with
+                                          control emulated per cycle at the model's unit latencies, not the
+                                          RTL's. From reset, with the default limits and QPSK at 12 dB, the
+                                          sequencer leaves FRAME on lock after 892,800 to 926,720 symbols
+                                          at nine seeded corners (nominal, offsets of ±3.95 GHz, both ends
+                                          of the dispersion scan range, a polarization swap, half a symbol
+                                          of DGD and ±100 ppm), with no timeout. The frequency search takes
+                                          573,000 of these symbols, so the margin is only about 120,000
+                                          symbols, and ``ACQ_DONE`` follows at 1,023,616 to 1,058,816.
+                                          Noise alone gives no frame lock and no FEC word in 2^20 symbols.
+                                          Through the slice only LANES = 16 is run (``top_acq*``).
 Blind-mode BER factor within 15% of 1.43  Blind mode is a third-release feature.
 Coverage and formal CI targets            Not in CI yet. The control checkers have a bounded proof
                                           (``make formal``, depth 40) that runs outside CI.

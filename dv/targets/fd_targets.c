@@ -6,6 +6,7 @@
 
 #include "fd_channel.h"
 #include "fd_model.h"
+#include "fd_model_top.h"
 #include "fd_model_units_b.h"
 
 #define PI 3.14159265358979323846
@@ -138,6 +139,124 @@ static void frame_cfg(fd_frame_cfg_t *cfg) {
   cfg->llr_shift = 4;
 }
 
+/* Acquisition from reset through the chained model ------------------------------
+ * fd_targets --acquire [--lanes L] [--seed S] [--symbols COUNT] [--snr DB] [--beta B]
+ *   [--freq TURNS] [--theta RAD] [--dgd SYMBOLS] [--ppm PPM] [--noise 0|1]
+ * prints the symbols sent at the first frame lock, at the lock that ends FRAME, at DD and at
+ * ACQ_DONE, the restarts and the FEC words. With noise the input is uniform noise of about the
+ * channel's level, and nothing may lock. */
+
+typedef struct {
+  int lanes;
+  int seed;
+  int64_t symbols;
+  double snr_db;
+  double beta;
+  double freq;
+  double theta;
+  double dgd;
+  double ppm;
+  int noise;
+} acquire_options_t;
+
+static int acquire(int argc, char **argv) {
+  acquire_options_t opt = {128, 1, INT64_C(1) << 21, 12.0, 62500.0, 0.02, 0.4, 0.0, 20.0, 0};
+  static int xi[FD_SPB_MAX], xq[FD_SPB_MAX], yi[FD_SPB_MAX], yq[FD_SPB_MAX];
+  static fd_adc_block_t block;
+  fd_top_standalone_t out;
+  int64_t lock_symbols = -1;
+  int64_t first_lock_symbols = -1;
+  int64_t dd_symbols = -1;
+  int64_t done_symbols = -1;
+  int64_t sent = 0;
+  int64_t cycles = 0;
+  int64_t lock_cycles = 0;
+  int last_step = -1;
+  int previous_lock = 0;
+  uint32_t noise_state;
+
+  for (int i = 1; i < argc; i++) {
+    const char *name = argv[i];
+    const char *value = i + 1 < argc ? argv[i + 1] : NULL;
+    if (!value) usage();
+    i++;
+    if (!strcmp(name, "--lanes")) opt.lanes = atoi(value);
+    else if (!strcmp(name, "--seed")) opt.seed = atoi(value);
+    else if (!strcmp(name, "--symbols")) opt.symbols = atoll(value);
+    else if (!strcmp(name, "--snr")) opt.snr_db = atof(value);
+    else if (!strcmp(name, "--beta")) opt.beta = atof(value);
+    else if (!strcmp(name, "--freq")) opt.freq = atof(value);
+    else if (!strcmp(name, "--theta")) opt.theta = atof(value);
+    else if (!strcmp(name, "--dgd")) opt.dgd = atof(value);
+    else if (!strcmp(name, "--ppm")) opt.ppm = atof(value);
+    else if (!strcmp(name, "--noise")) opt.noise = atoi(value);
+    else usage();
+  }
+  if (fd_set_lanes(opt.lanes) != 0) return 2;
+
+  fd_channel_defaults();
+  fd_channel_set_format(0);
+  fd_channel_set_start_symbol(opt.seed * 1237 % FD_FRAME_LEN);
+  fd_channel_set_snr_db(opt.snr_db);
+  fd_channel_set_clock_ppm(opt.ppm);
+  fd_channel_set_cd_beta(opt.beta);
+  fd_channel_set_freq_offset(opt.freq);
+  fd_channel_set_linewidth(1.0e-5, 1.0e-5);
+  fd_channel_set_jones(opt.theta, 0.3, 0.0);
+  if (opt.dgd != 0.0) fd_channel_set_dgd(opt.dgd, 0.0);
+  fd_channel_set_idle_ppm(400.0);
+  if (fd_channel_init(opt.lanes, opt.seed) != 0) return 2;
+  noise_state = 0x9E3779B9u ^ (uint32_t)opt.seed;
+
+  fd_top_standalone_reset();
+  while (sent < opt.symbols) {
+    int valid = fd_channel_next_block(xi, xq, yi, yq);
+    if (valid) {
+      for (int i = 0; i < 2 * opt.lanes; i++) {
+        if (opt.noise) {
+          /* Uniform noise of about the channel's RMS level */
+          int *sample[4] = {&xi[i], &xq[i], &yi[i], &yq[i]};
+          for (int c = 0; c < 4; c++) {
+            noise_state = noise_state * 1664525u + 1013904223u;
+            *sample[c] = (int)(noise_state >> 26) - 32;
+          }
+        }
+        block.xi[i] = xi[i];
+        block.xq[i] = xq[i];
+        block.yi[i] = yi[i];
+        block.yq[i] = yq[i];
+      }
+      sent += opt.lanes;
+    }
+    fd_top_standalone_cycle(valid ? &block : NULL, &out);
+    cycles++;
+    /* Lock counts once the sequencer has taken it, which is FRAME's exit */
+    if (out.frame_lock && !previous_lock && first_lock_symbols < 0) first_lock_symbols = sent;
+    previous_lock = out.frame_lock;
+    if (out.step == 7 && lock_symbols < 0) {
+      lock_symbols = sent;
+      lock_cycles = cycles;
+    }
+    if (out.step == 9 && dd_symbols < 0) dd_symbols = sent;
+    if ((out.irq_status & (1u << FD_IRQ_ACQ_DONE)) && done_symbols < 0) done_symbols = sent;
+    if (out.step != last_step && getenv("FD_ACQ_TRACE") != NULL)
+      printf("step %d at %lld symbols: CDC_BETA %d FOE_FREQ_BASE %d (offset %d) EQ_CONTROL 0x%x\n",
+             out.step, (long long)sent, (int32_t)fd_top_ctrl.active[fd_reg_index(0x140)],
+             (int32_t)fd_top_ctrl.active[fd_reg_index(0x200)],
+             (int32_t)llround(opt.freq * 4294967296.0), fd_top_ctrl.active[fd_reg_index(0x1C0)]);
+    last_step = out.step;
+    if (done_symbols >= 0 && !opt.noise && sent > done_symbols + 4 * FD_FRAME_LEN) break;
+  }
+  printf("lanes=%d seed=%d noise=%d first_lock_symbols=%lld lock_symbols=%lld lock_cycles=%lld "
+         "dd_symbols=%lld done_symbols=%lld timeouts=%d los_restarts=%d fec_words=%lld step=%d "
+         "symbols=%lld inserts=%lld model_errors=%d\n",
+         opt.lanes, opt.seed, opt.noise, (long long)first_lock_symbols, (long long)lock_symbols,
+         (long long)lock_cycles,
+         (long long)dd_symbols, (long long)done_symbols, out.timeouts, out.los_restarts,
+         (long long)out.fec_words, out.step, (long long)sent, fd_top_dpi_inserts(), fd_model_errors);
+  return fd_model_errors != 0;
+}
+
 int main(int argc, char **argv) {
   static fd_symbol_block_t in;
   static fd_symbol_block_t out;
@@ -154,6 +273,7 @@ int main(int argc, char **argv) {
   int bits_per_symbol;
   double level_scale;
 
+  if (argc > 1 && !strcmp(argv[1], "--acquire")) return acquire(argc - 1, argv + 1);
   parse(argc, argv);
   if (fd_set_lanes(options.lanes) != 0) return 2;
   bits_per_symbol = fd_channel_label_bits(options.format);

@@ -27,6 +27,25 @@ CASES = [
 ]
 STEPS_DB = np.arange(-0.25, 2.01, 0.25)
 
+# Acquisition from reset at LANES = 128: frame lock within 2^20 symbols at each corner, and no
+# lock on noise over the same span. Dispersion is in CDC_BETA units of the 512-point FFT, whose
+# scan range is -2^30/512 to 31 * 2^25/512, and the frequency offset in turns per symbol
+# (4 GHz is 0.0937 at 42.67 GBd).
+LOCK_SYMBOLS = 1 << 20
+ACQ_NOMINAL = dict(beta=62500, freq=0.02, theta=0.4, dgd=0.0, ppm=20.0)
+ACQ_CORNERS = [
+    ("nominal", {}),
+    ("offset +3.95 GHz", dict(freq=0.0925)),
+    ("offset -3.95 GHz", dict(freq=-0.0925)),
+    ("dispersion at the high end", dict(beta=1930000)),
+    ("dispersion at the low end", dict(beta=-1990000)),
+    ("polarization swap", dict(theta=1.5708)),
+    ("half a symbol of DGD", dict(dgd=0.5)),
+    ("clock +100 ppm", dict(ppm=100.0)),
+    ("clock -100 ppm", dict(ppm=-100.0)),
+]
+ACQ_SNR_DB = 12.0
+
 
 def run_model(driver, case, snr, symbols, seed, dump=None):
     command = [driver, "--lanes", "128", "--format", str(case["format"]), "--spacing", str(case["spacing"]),
@@ -42,6 +61,54 @@ def run_model(driver, case, snr, symbols, seed, dump=None):
     if result.returncode != 0 or "ber" not in fields:
         raise RuntimeError("fd_targets failed at %.2f dB: %s %s" % (snr, line, result.stderr.strip()))
     return fields
+
+
+def run_acquire(driver, settings, seed, noise, symbols):
+    command = [driver, "--acquire", "--lanes", "128", "--seed", str(seed), "--snr", "%.1f" % ACQ_SNR_DB,
+               "--noise", str(int(noise)), "--symbols", str(symbols)]
+    for key in ("beta", "freq", "theta", "dgd", "ppm"):
+        command += ["--" + key, repr(settings[key])]
+    result = subprocess.run(command, capture_output=True, text=True)
+    line = result.stdout.strip().splitlines()[-1] if result.stdout.strip() else ""
+    fields = dict(re.findall(r"(\w+)=(\S+)", line))
+    if result.returncode != 0 or "lock_symbols" not in fields:
+        raise RuntimeError("fd_targets --acquire failed: %s %s" % (line, result.stderr.strip()))
+    return fields
+
+
+def acquisition(driver, seed, jobs):
+    """One row per corner and one for noise, each with its figures and result"""
+    runs = [(name, dict(ACQ_NOMINAL, **change), False) for name, change in ACQ_CORNERS]
+    runs.append(("noise only", dict(ACQ_NOMINAL), True))
+
+    def one(k):
+        name, settings, noise = runs[k]
+        try:
+            return run_acquire(driver, settings, seed + k, noise, 2 * LOCK_SYMBOLS if not noise else LOCK_SYMBOLS)
+        except RuntimeError as error:
+            print(error, file=sys.stderr)
+            return None
+
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        results = list(pool.map(one, range(len(runs))))
+    rows = []
+    for (name, settings, noise), fields in zip(runs, results):
+        if fields is None:
+            rows.append((name, "did not run", "FAIL"))
+            continue
+        lock = int(fields["lock_symbols"])
+        if noise:
+            first = int(fields["first_lock_symbols"])
+            ok = first < 0 and lock < 0 and int(fields["fec_words"]) == 0
+            detail = "%s symbols, %s, %s FEC words, %s timeouts" % (
+                fields["symbols"], "no frame lock" if first < 0 else "frame lock at %d" % first,
+                fields["fec_words"], fields["timeouts"])
+        else:
+            ok = 0 <= lock <= LOCK_SYMBOLS and int(fields["done_symbols"]) >= 0
+            detail = "FRAME left on lock at %s symbols, ACQ_DONE at %s, %s timeouts" % (
+                fields["lock_symbols"] if lock >= 0 else "never", fields["done_symbols"], fields["timeouts"])
+        rows.append((name, detail, "pass" if ok else "FAIL"))
+    return rows
 
 
 def crossing(snrs, bers):
@@ -81,8 +148,27 @@ def main():
     parser.add_argument("--slip-symbols", type=int, default=1 << 22)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--only", choices=["accuracy", "acquisition"], default=None)
     args = parser.parse_args()
     os.makedirs(args.work, exist_ok=True)
+
+    acquisition_rows = [] if args.only == "accuracy" else acquisition(args.driver, args.seed, args.jobs)
+    acquisition_failed = sum(row[-1] != "pass" for row in acquisition_rows)
+    acquisition_lines = []
+    if acquisition_rows:
+        header = ("Acquisition case", "Figures", "Result")
+        widths = [max(len(str(row[k])) for row in acquisition_rows + [header]) for k in range(3)]
+        acquisition_lines.append("Acquisition from reset, LANES = 128, QPSK at %.0f dB, limit 2^20 symbols, seeds from %d"
+                                 % (ACQ_SNR_DB, args.seed))
+        for row in [header] + acquisition_rows:
+            acquisition_lines.append("  ".join(str(cell).ljust(width) for cell, width in zip(row, widths)))
+    if args.only == "acquisition":
+        report = "\n".join(acquisition_lines)
+        print(report)
+        with open(os.path.join(args.work, "report.txt"), "w") as handle:
+            handle.write(report + "\n")
+        print("targets: %d of %d failed" % (acquisition_failed, len(acquisition_rows)))
+        return 1 if acquisition_failed else 0
 
     rows = []
     failed = 0
@@ -128,11 +214,12 @@ def main():
              (TARGET_BER, args.symbols, args.seed)]
     for row in [header] + rows:
         lines.append("  ".join(str(cell).ljust(width) for cell, width in zip(row, widths)))
-    report = "\n".join(lines)
+    report = "\n".join(lines + [""] + acquisition_lines)
     print(report)
     with open(os.path.join(args.work, "report.txt"), "w") as handle:
         handle.write(report + "\n")
-    print("targets: %d of %d failed" % (failed, len(rows)))
+    failed += acquisition_failed
+    print("targets: %d of %d failed" % (failed, len(rows) + len(acquisition_rows)))
     return 1 if failed else 0
 
 
