@@ -31,6 +31,7 @@ module tb_top;
   localparam logic [11:0] REG_IRQ_ENABLE = 12'h048;
   localparam logic [11:0] REG_LOS_THRESHOLD = 12'h04C;
   localparam logic [11:0] REG_LOS_COUNT = 12'h050;
+  localparam logic [11:0] REG_ACQ_CONTROL = 12'h080;
   localparam logic [11:0] REG_FE_CONTROL = 12'h100;
   localparam logic [11:0] REG_CDC_BETA = 12'h140;
   localparam logic [11:0] REG_TR_GAIN = 12'h184;
@@ -617,6 +618,15 @@ module tb_top;
 
   // Resets ------------------------------------------------------------------
 
+  // Tests that step acquisition themselves hold the sequencer after every rst_n, before any
+  // signal can clear LOS. The write waits out control's reset synchronizer.
+  bit acq_hold_on_reset;
+  bit acq_automatic_owed;
+
+  task automatic acq_hold();
+    apb_write(REG_ACQ_CONTROL, 32'h1);
+  endtask
+
   task automatic reset_slice(input int cycles);
     adc_accepting = 1'b0;
     adc_queue.delete();
@@ -630,7 +640,12 @@ module tb_top;
     los_history.delete();
     los_track = 1'b1;
     adc_run = 1'b0;
+    acq_automatic_owed = 1'b1;
     rst_n = 1'b1;
+    if (acq_hold_on_reset) begin
+      apb_idle(4);
+      acq_hold();
+    end
   endtask
 
   // Traffic restarts a few cycles after a reset release, so the first accepted block is certain
@@ -765,6 +780,7 @@ module tb_top;
     logic [31:0] data;
     bit reached;
     int guard;
+    acq_hold();
     apb_write(REG_LOS_THRESHOLD, 32'h40);
     apb_write(REG_LOS_COUNT, 32'h1);
     adc_stimulus = STIM_RANDOM;
@@ -928,6 +944,7 @@ module tb_top;
     adc_stimulus  = STIM_RANDOM;
     adc_idle_ppm  = 20000;
     adc_burst_max = 3;
+    acq_hold_on_reset = 1'b0;
     for (int gap = 0; gap < 4; gap++) begin
       start_traffic();
       apb_idle(200 + int'($urandom_range(100)));
@@ -949,7 +966,9 @@ module tb_top;
       void'(fd_top_dpi_write(int'(REG_LOS_THRESHOLD), 32'h55, 32'hF));
       apb_read_check(REG_LOS_THRESHOLD);
       apb_read_check(REG_FE_CONTROL);
+      acq_hold();
     end
+    acq_hold_on_reset = 1'b1;
 
     // Soft reset in mid-traffic with the model following the datapath
     model_on = 1'b1;
@@ -1092,6 +1111,7 @@ module tb_top;
   `include "tb_top_e2e64.svh"
   `include "tb_top_search.svh"
   `include "tb_top_scan.svh"
+  `include "tb_top_acq.svh"
 
   // Front end, frequency estimator, frame synchronizer and demapper
   `include "tb_top_units.svh"
@@ -1129,6 +1149,11 @@ module tb_top;
     if (!$value$plusargs("test=%s", test_name)) test_name = "registers";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("watchdog=%d", watchdog_limit)) watchdog_limit = 400000;
+    // The register test reads the reset values, the readback test has no traffic, and the
+    // acquisition tests let the sequencer run from reset
+    acq_model_on = test_name == "acq" || test_name == "acq_los" || test_name == "acq_timeout" ||
+        test_name == "acq_noise";
+    acq_hold_on_reset = !(acq_model_on || test_name == "registers" || test_name == "readbacks");
     void'($urandom(seed));
     lanes_ok = fd_top_dpi_init(LANES);
     check(lanes_ok == 0, "model accepts the build size");
@@ -1157,6 +1182,7 @@ module tb_top;
         if (!known) search_run(test_name, known);
         if (!known) scan_run(test_name, known);
         if (!known) e2e64_run(test_name, known);
+        if (!known) acq_run(test_name, known);
         check(known, $sformatf("unknown test %s", test_name));
       end
     endcase
