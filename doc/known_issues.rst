@@ -458,4 +458,21 @@ Unit inputs forced in three top-level tests  ``top_freq``, ``top_framesync`` and
 Icarus cannot read the RTL                   Constant functions that build the interpolator tap tables
                                              stop Icarus. Only the gate-level run needs Icarus, and it
                                              reads the netlist.
+Sequencer model takes the slice's commits    In the ``top_acq*`` tests the model's sequencer runs once
+                                             per cycle on the unit status that control sees, but it
+                                             copies a commit when the slice's ``ctrl_cdc_prepare``
+                                             shows one and ends it on the demapper's ``commit_done``.
+                                             A commit that started a cycle early or late would go
+                                             unnoticed there, and only ``top_commit`` checks the start
+                                             cycle. The model also applies an APB write before a copy
+                                             of the same cycle, so the tests write no shadow register
+                                             while a sequencer commit may copy.
+Soft reset during acquisition untested       No top-level test sets ``CONTROL.SOFT_RESET`` while the
+                                             sequencer runs, so no simulation checks the release cycle
+                                             (the sequencer is held up to the end of the clearing
+                                             write) against the model.
+Lock margin of the default limits            In the C model sweep at LANES = 128 the frequency search
+                                             takes 573,000 of the 2^20 symbols and lock comes at about
+                                             900,000, so a second pass after any timeout cannot lock in
+                                             time. The limits have not been tuned for margin.
 ===========================================  ==========================================================
