@@ -52,6 +52,10 @@ module fd_ctrl_acq
   logic [LIMIT_INDEX_W-1:0] limit_write_index;
   reg_word_t write_mask;
 
+  // Soft reset, held through the cycle of the write that clears it
+  logic soft_reset_q;
+  logic soft_reset_held;
+
   // Sequencer
   acq_step_e step_q;
   acq_step_e step_d;
@@ -154,12 +158,22 @@ module fd_ctrl_acq
   assign leave = exit_ready;
   assign timeout = timeout_step && !exit_ready && (limit != '0) && (count_q == limit);
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      soft_reset_q <= 1'b0;
+    end else begin
+      soft_reset_q <= regs_acq_soft_reset_next;
+    end
+  end
+
+  assign soft_reset_held = regs_acq_soft_reset_next || soft_reset_q;
+
   // Step order, highest priority first
   always_comb begin
     step_d = step_q;
     if (hold_d) begin
       step_d = ACQ_OFF;
-    end else if (regs_acq_soft_reset_next || (step_q == ACQ_OFF)) begin
+    end else if (soft_reset_held || (step_q == ACQ_OFF)) begin
       step_d = ACQ_DETECT;
     end else if (los_restart) begin
       step_d = ACQ_DETECT;
@@ -180,8 +194,8 @@ module fd_ctrl_acq
       count_q <= '0;
     end else begin
       step_q  <= step_d;
-      entry_q <= (step_d != step_q) && !hold_d && !regs_acq_soft_reset_next;
-      if (step_change || hold_d || regs_acq_soft_reset_next) begin
+      entry_q <= (step_d != step_q) && !hold_d && !soft_reset_held;
+      if (step_change || hold_d || soft_reset_held) begin
         count_q <= '0;
       end else if (fe_acq_block && (count_q != '1)) begin
         count_q <= count_q + 1'b1;
@@ -191,7 +205,7 @@ module fd_ctrl_acq
 
   // Fields of each step, written in its entry cycle
   assign correct = (step_q == ACQ_FRAME) && commit_idle && !fs_acq_lock && fs_acq_header
-      && !hold_d && !regs_acq_soft_reset_next && !los_restart && !timeout;
+      && !hold_d && !soft_reset_held && !los_restart && !timeout;
   assign correction_write = correct && (fs_acq_swap
       || ((fs_acq_distance != '0) && (fs_acq_distance >= SHIFT_MIN)
           && (fs_acq_distance <= SHIFT_MAX)));
@@ -241,7 +255,7 @@ module fd_ctrl_acq
 
   // DETECT and FRAME write nothing on entry
   assign acq_cfg_write = (entry_q && (step_q != ACQ_DETECT) && (step_q != ACQ_FRAME)
-      && (step_q != ACQ_OFF) && !hold_d && !regs_acq_soft_reset_next && !los_restart)
+      && (step_q != ACQ_OFF) && !hold_d && !soft_reset_held && !los_restart)
       || correction_write;
   assign acq_commit_request = acq_cfg_write;
 
@@ -250,7 +264,7 @@ module fd_ctrl_acq
     if (!rst_n) begin
       wait_copy_q   <= 1'b0;
       wait_finish_q <= 1'b0;
-    end else if (hold_d || regs_acq_soft_reset_next || step_change) begin
+    end else if (hold_d || soft_reset_held || step_change) begin
       wait_copy_q   <= 1'b0;
       wait_finish_q <= 1'b0;
     end else if (acq_commit_request) begin
@@ -283,7 +297,7 @@ module fd_ctrl_acq
 
   // DD's own commit is its only one, so its finish is the done event
   assign acq_irq_done = (step_q == ACQ_DD) && wait_finish_q && commit_acq_finish;
-  assign acq_irq_timeout = timeout && !hold_d && !regs_acq_soft_reset_next && !los_restart && !leave;
+  assign acq_irq_timeout = timeout && !hold_d && !soft_reset_held && !los_restart && !leave;
 
   // Restart counters, wrapping
   always_ff @(posedge clk or negedge rst_n) begin
@@ -297,7 +311,7 @@ module fd_ctrl_acq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       los_count_q <= '0;
-    end else if (los_restart && !hold_d && !regs_acq_soft_reset_next) begin
+    end else if (los_restart && !hold_d && !soft_reset_held) begin
       los_count_q <= los_count_q + 1'b1;
     end
   end

@@ -40,6 +40,8 @@ module fd_ctrl_acq_checker
 
   logic hold_next_q;
   logic soft_reset_q;
+  logic soft_reset_held;
+  logic soft_reset_held_q;
   logic los_event_q;
   logic timeout_q;
   logic block_q;
@@ -55,6 +57,7 @@ module fd_ctrl_acq_checker
   // Independent view of the hold write and the restart events
   assign hold_write = apb_acq_write && (apb_acq_addr == ADDR_ACQ_CONTROL) && apb_acq_hold_strobe;
   assign hold_next = hold_write ? apb_acq_hold_data : hold_q;
+  assign soft_reset_held = regs_acq_soft_reset_next || soft_reset_q;
   assign los_event = los_acq_set && (step_q != ACQ_OFF) && (step_q != ACQ_DETECT);
   assign entered = step_q != step_past_q;
   assign writing_step = (step_q == ACQ_SCAN) || (step_q == ACQ_TIMING) || (step_q == ACQ_CMA)
@@ -69,6 +72,7 @@ module fd_ctrl_acq_checker
       checking_q <= 1'b0;
       hold_next_q <= 1'b0;
       soft_reset_q <= 1'b0;
+      soft_reset_held_q <= 1'b0;
       los_event_q <= 1'b0;
       timeout_q <= 1'b0;
       block_q <= 1'b0;
@@ -80,6 +84,7 @@ module fd_ctrl_acq_checker
       checking_q <= 1'b1;
       hold_next_q <= hold_next;
       soft_reset_q <= regs_acq_soft_reset_next;
+      soft_reset_held_q <= soft_reset_held;
       los_event_q <= los_event;
       timeout_q <= acq_irq_timeout;
       block_q <= fe_acq_block;
@@ -135,11 +140,11 @@ module fd_ctrl_acq_checker
   assert property (@(posedge clk) !checking_q || !hold_next_q || step_q == ACQ_OFF);
 
   soft_reset_holds_detect :
-  assert property (@(posedge clk) !checking_q || !soft_reset_q || hold_next_q
+  assert property (@(posedge clk) !checking_q || !soft_reset_held_q || hold_next_q
                    || step_q == ACQ_DETECT);
 
   los_restarts_in_detect :
-  assert property (@(posedge clk) !checking_q || !los_event_q || hold_next_q || soft_reset_q
+  assert property (@(posedge clk) !checking_q || !los_event_q || hold_next_q || soft_reset_held_q
                    || step_q == ACQ_DETECT);
 
   // Shadow writes and commit requests
@@ -148,7 +153,7 @@ module fd_ctrl_acq_checker
 
   request_on_entry :
   assert property (@(posedge clk) !checking_q || !entered || !writing_step
-                   || acq_commit_request == !(hold_next || regs_acq_soft_reset_next || los_event));
+                   || acq_commit_request == !(hold_next || soft_reset_held || los_event));
 
   request_only_on_entry_or_frame :
   assert property (@(posedge clk) !checking_q || !acq_commit_request
@@ -164,7 +169,7 @@ module fd_ctrl_acq_checker
 
   no_write_while_held :
   assert property (@(posedge clk) !checking_q || !acq_cfg_write
-                   || (!hold_next && !regs_acq_soft_reset_next));
+                   || (!hold_next && !soft_reset_held));
 
   // Block count
   count_zero_on_entry :
@@ -172,7 +177,7 @@ module fd_ctrl_acq_checker
 
   count_follows_blocks :
   assert property (@(posedge clk) !checking_q || entered || timeout_q || hold_next_q
-                   || soft_reset_q
+                   || soft_reset_held_q
                    || count_q == ((count_past_q == '1) ? count_past_q
                                                        : count_past_q + ACQ_LIMIT_W'(block_q)));
 
@@ -180,7 +185,7 @@ module fd_ctrl_acq_checker
   timeout_at_limit :
   assert property (@(posedge clk) !checking_q || !acq_irq_timeout
                    || (timeout_step && limit != '0 && count_q == limit && !hold_next
-                       && !regs_acq_soft_reset_next && !los_event));
+                       && !soft_reset_held && !los_event));
 
   timeout_restarts_detect :
   assert property (@(posedge clk) !checking_q || !timeout_q
@@ -193,7 +198,7 @@ module fd_ctrl_acq_checker
   los_restarts_counted :
   assert property (@(posedge clk) !checking_q
                    || los_count_q == los_count_past_q
-                      + EVENT_COUNT_W'(los_event_q && !hold_next_q && !soft_reset_q));
+                      + EVENT_COUNT_W'(los_event_q && !hold_next_q && !soft_reset_held_q));
 
   done_at_dd_finish :
   assert property (@(posedge clk) !checking_q || !acq_irq_done
