@@ -17,6 +17,7 @@ module fd_ctrl_formal
     input tr_status_t tr_ctrl_status,
     input eq_status_t eq_ctrl_status,
     input foe_status_t foe_ctrl_status,
+    input logic foe_ctrl_search_busy,
     input fs_status_t fs_ctrl_status,
     input cpr_status_t cpr_ctrl_status,
     input dm_status_t dm_ctrl_status
