@@ -201,8 +201,17 @@ Required SNR within 1.0 dB of AWGN        Met with the C model at LANES = 128 on
 theory and 0.3 dB of a float model        (``make targets``, README). Not measured through the slice end
                                           to end, because the equalizer and timing loops in front of
                                           carrier recovery are not part of that sweep.
-Lock within 2^20 symbols, no false lock   Not measured. The acquisition sequencer and the dispersion scan
-                                          are not built, and the frequency search misses its accuracy.
+Lock within 2^20 symbols, no false lock   Met with the C model at LANES = 128 (``make targets``), with
+                                          control emulated per cycle at the model's unit latencies, not the
+                                          RTL's. From reset, with the default limits and QPSK at 12 dB, the
+                                          sequencer leaves FRAME on lock after 892,800 to 926,720 symbols
+                                          at nine seeded corners (nominal, offsets of ±3.95 GHz, both ends
+                                          of the dispersion scan range, a polarization swap, half a symbol
+                                          of DGD and ±100 ppm), with no timeout. The frequency search takes
+                                          573,000 of these symbols, so the margin is only about 120,000
+                                          symbols, and ``ACQ_DONE`` follows at 1,023,616 to 1,058,816.
+                                          Noise alone gives no frame lock and no FEC word in 2^20 symbols.
+                                          Through the slice only LANES = 16 is run (``top_acq*``).
 Blind-mode BER factor within 15% of 1.43  Blind mode is a third-release feature.
 Coverage and formal CI targets            Not in CI yet. The control checkers have a bounded proof
                                           (``make formal``, depth 40) that runs outside CI.
@@ -449,4 +458,21 @@ Unit inputs forced in three top-level tests  ``top_freq``, ``top_framesync`` and
 Icarus cannot read the RTL                   Constant functions that build the interpolator tap tables
                                              stop Icarus. Only the gate-level run needs Icarus, and it
                                              reads the netlist.
+Sequencer model takes the slice's commits    In the ``top_acq*`` tests the model's sequencer runs once
+                                             per cycle on the unit status that control sees, but it
+                                             copies a commit when the slice's ``ctrl_cdc_prepare``
+                                             shows one and ends it on the demapper's ``commit_done``.
+                                             A commit that started a cycle early or late would go
+                                             unnoticed there, and only ``top_commit`` checks the start
+                                             cycle. The model also applies an APB write before a copy
+                                             of the same cycle, so the tests write no shadow register
+                                             while a sequencer commit may copy.
+Soft reset during acquisition untested       No top-level test sets ``CONTROL.SOFT_RESET`` while the
+                                             sequencer runs, so no simulation checks the release cycle
+                                             (the sequencer is held up to the end of the clearing
+                                             write) against the model.
+Lock margin of the default limits            In the C model sweep at LANES = 128 the frequency search
+                                             takes 573,000 of the 2^20 symbols and lock comes at about
+                                             900,000, so a second pass after any timeout cannot lock in
+                                             time. The limits have not been tuned for margin.
 ===========================================  ==========================================================

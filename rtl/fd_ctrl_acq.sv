@@ -17,7 +17,7 @@ module fd_ctrl_acq
     output reg_word_t              acq_regs_read_word,
     output logic                   acq_regs_read_hit,
     output logic                   acq_regs_read_only,
-    input  logic                   regs_acq_soft_reset,
+    input  logic                   regs_acq_soft_reset_next,
     input  logic                   los_acq_los,
     input  logic                   los_acq_set,
     input  logic                   fe_acq_block,
@@ -51,6 +51,10 @@ module fd_ctrl_acq
   logic limit_hit;
   logic [LIMIT_INDEX_W-1:0] limit_write_index;
   reg_word_t write_mask;
+
+  // Soft reset, held through the cycle of the write that clears it
+  logic soft_reset_q;
+  logic soft_reset_held;
 
   // Sequencer
   acq_step_e step_q;
@@ -114,7 +118,7 @@ module fd_ctrl_acq
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hold_q <= 1'b1;
+      hold_q <= 1'b0;
     end else begin
       hold_q <= hold_d;
     end
@@ -154,12 +158,22 @@ module fd_ctrl_acq
   assign leave = exit_ready;
   assign timeout = timeout_step && !exit_ready && (limit != '0) && (count_q == limit);
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      soft_reset_q <= 1'b0;
+    end else begin
+      soft_reset_q <= regs_acq_soft_reset_next;
+    end
+  end
+
+  assign soft_reset_held = regs_acq_soft_reset_next || soft_reset_q;
+
   // Step order, highest priority first
   always_comb begin
     step_d = step_q;
     if (hold_d) begin
       step_d = ACQ_OFF;
-    end else if (regs_acq_soft_reset || (step_q == ACQ_OFF)) begin
+    end else if (soft_reset_held || (step_q == ACQ_OFF)) begin
       step_d = ACQ_DETECT;
     end else if (los_restart) begin
       step_d = ACQ_DETECT;
@@ -175,13 +189,13 @@ module fd_ctrl_acq
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      step_q  <= ACQ_OFF;
+      step_q  <= ACQ_DETECT;
       entry_q <= 1'b0;
       count_q <= '0;
     end else begin
       step_q  <= step_d;
-      entry_q <= (step_d != step_q) && !hold_d && !regs_acq_soft_reset;
-      if (step_change || hold_d || regs_acq_soft_reset) begin
+      entry_q <= (step_d != step_q) && !hold_d && !soft_reset_held;
+      if (step_change || hold_d || soft_reset_held) begin
         count_q <= '0;
       end else if (fe_acq_block && (count_q != '1)) begin
         count_q <= count_q + 1'b1;
@@ -191,7 +205,7 @@ module fd_ctrl_acq
 
   // Fields of each step, written in its entry cycle
   assign correct = (step_q == ACQ_FRAME) && commit_idle && !fs_acq_lock && fs_acq_header
-      && !hold_d && !regs_acq_soft_reset && !los_restart && !timeout;
+      && !hold_d && !soft_reset_held && !los_restart && !timeout;
   assign correction_write = correct && (fs_acq_swap
       || ((fs_acq_distance != '0) && (fs_acq_distance >= SHIFT_MIN)
           && (fs_acq_distance <= SHIFT_MAX)));
@@ -203,6 +217,7 @@ module fd_ctrl_acq
       ACQ_SCAN: acq_cfg_fields.scan_start = 1'b1;
       ACQ_TIMING: begin
         acq_cfg_fields.timing_loop = 1'b1;
+        acq_cfg_fields.timing_track_write = 1'b1;
         acq_cfg_fields.freeze_write = 1'b1;
         acq_cfg_fields.freeze = 1'b1;
         acq_cfg_fields.tap_init = 1'b1;
@@ -231,7 +246,7 @@ module fd_ctrl_acq
       ACQ_DD: begin
         acq_cfg_fields.mode_write = 1'b1;
         acq_cfg_fields.mode = EQ_DD;
-        acq_cfg_fields.timing_loop = 1'b1;
+        acq_cfg_fields.timing_track_write = 1'b1;
         acq_cfg_fields.timing_track = 1'b1;
       end
       default:  ;
@@ -240,7 +255,7 @@ module fd_ctrl_acq
 
   // DETECT and FRAME write nothing on entry
   assign acq_cfg_write = (entry_q && (step_q != ACQ_DETECT) && (step_q != ACQ_FRAME)
-      && (step_q != ACQ_OFF) && !hold_d && !regs_acq_soft_reset && !los_restart)
+      && (step_q != ACQ_OFF) && !hold_d && !soft_reset_held && !los_restart)
       || correction_write;
   assign acq_commit_request = acq_cfg_write;
 
@@ -249,7 +264,7 @@ module fd_ctrl_acq
     if (!rst_n) begin
       wait_copy_q   <= 1'b0;
       wait_finish_q <= 1'b0;
-    end else if (hold_d || regs_acq_soft_reset || step_change) begin
+    end else if (hold_d || soft_reset_held || step_change) begin
       wait_copy_q   <= 1'b0;
       wait_finish_q <= 1'b0;
     end else if (acq_commit_request) begin
@@ -282,7 +297,7 @@ module fd_ctrl_acq
 
   // DD's own commit is its only one, so its finish is the done event
   assign acq_irq_done = (step_q == ACQ_DD) && wait_finish_q && commit_acq_finish;
-  assign acq_irq_timeout = timeout && !hold_d && !regs_acq_soft_reset && !los_restart && !leave;
+  assign acq_irq_timeout = timeout && !hold_d && !soft_reset_held && !los_restart && !leave;
 
   // Restart counters, wrapping
   always_ff @(posedge clk or negedge rst_n) begin
@@ -296,7 +311,7 @@ module fd_ctrl_acq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       los_count_q <= '0;
-    end else if (los_restart && !hold_d && !regs_acq_soft_reset) begin
+    end else if (los_restart && !hold_d && !soft_reset_held) begin
       los_count_q <= los_count_q + 1'b1;
     end
   end
