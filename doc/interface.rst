@@ -522,7 +522,7 @@ FS_LOCK.UNLOCK_MISSES        11:8   consecutive misses to unlock (M), 1 to 15
 FS_LOCK.THRESHOLD            23:16  header detection threshold
 FRAME_FORMAT.FORMAT          1:0    0 QPSK, 1 16QAM, 2 64QAM
 FRAME_FORMAT.SPACING         15:8   pilot spacing S, 16 to 128
-FRAME_FORMAT.BLIND           16     blind carrier recovery, no pilots
+FRAME_FORMAT.BLIND           16     blind mode, change only while unlocked
 FRAME_SEED_X                 14:0   X polarization PRBS seed
 FRAME_SEED_Y                 14:0   Y polarization PRBS seed
 FRAME_CPR.AVG_M              1:0    pilot reference averaging M, 0 to 2

@@ -18,10 +18,12 @@ so block ``n`` leaves the unit when block ``n + K`` has been processed, with
 ``K = CPR_LOOKAHEAD_BLOCKS`` (7, 37 and 74 at LANES = 128, 16 and 8), as
 the section on the look-ahead below explains.
 
-The phase search runs on every locked block in this release. There is no
-pilot-only setting, so ``window_n = 0``, ``ml_stages = 0`` is the smallest
-configuration. Blind mode belongs to the third release and is not built:
-``blind`` is ignored and the unit always uses the pilots.
+The phase search runs on every locked block. There is no pilot-only
+setting, so ``window_n = 0``, ``ml_stages = 0`` is the smallest
+configuration. In blind mode (``blind`` set) the pilot stage is left out,
+the offset of the phase search is unwrapped across the whole lock interval
+and each frame header sets its quarter turn, as the section on blind mode
+below explains.
 
 The unit also returns two results upstream. The decision error of every
 symbol, rotated back into the equalizer's frame, goes to the equalizer
@@ -489,6 +491,88 @@ symbol with a count other than 1 is 70, so ``x = 71``: symbols 71 to 80
 leave as ``z'' · j``, which is the same as derotating them by
 ``φ + r`` without the extra quarter turn, and symbols 64 to 70 are
 unchanged. The block that holds index 80 asserts ``slip_x``.
+
+Blind mode
+----------
+
+A lane whose copy has ``blind`` set is a blind lane. The frame format does
+not change in blind mode. The frame still carries its header and a pilot
+every S symbols, the frame synchronizer still finds the header, and the
+demapper still removes header and pilots. Only carrier recovery stops using
+them for the phase, and the transmitter differentially encodes the quadrant
+of every payload symbol, which the demapper decodes.
+
+Carrier recovery changes in four places for a blind lane:
+
+* The lane gives no reference. A header group or pilot on a blind lane adds
+  nothing to the reference stream, so a lock interval of blind lanes has no
+  references, no frequency pairs and no slip checks.
+* The pilot phase is ``φ = 0``, so ``z'`` is ``z`` through the derotation
+  formula at angle 0.
+* The lane at frame index 0 is an anchor whose count is set from the
+  header (below) instead of restarting at 0.
+* On a known lane the decision error uses the QPSK grid decision of
+  ``z''``, as on a data lane, instead of the known symbol.
+
+Everything else is unchanged. The search uses the same test angles, which
+already cover the whole quarter turn from −π/4 to π/4 around ``φ``, header
+and pilot lanes are still decided on the QPSK grid by the search and the ML
+stages, and the windows, ``c0``, the ML stages and the unwrapping rule work
+as above. Because there is no reference, the count ``c`` is carried
+across every symbol and block of the lock interval, and it restarts at 0
+only at the first symbol of the lock interval, and at the header anchor.
+
+Header anchor
+~~~~~~~~~~~~~
+
+The frame synchronizer marks the header through the frame tag, whose
+``index`` and ``lock`` give every lane its frame index. At the blind lane
+``h`` with frame index 0 the unit measures the angle of the first header
+symbol against its known value, with ``(a, b)`` its known sign pair::
+
+   w.re = a · z'.re + b · z'.im
+   w.im = a · z'.im − b · z'.re
+   A    = cordic_angle(w.re, w.im)              (IN_W = 14)
+   c(h) = ((A − r(h) + 8192) mod 65536) >> 14
+
+``A`` is the angle output of ``fd_cordic`` and ``r(h)`` the folded offset
+of the lane, read as a signed value. The count of ``h`` is ``c(h)``, and
+the lanes after it follow the unwrapping rule from there. So from the
+header on, ``r + 16384 · c`` is the absolute phase to within the quarter
+turn closest to the header symbol. This is the same quadrant that the frame
+synchronizer reports for the header, measured here on the full-precision
+symbol and against the offset that the unit will use for it. A single
+QPSK symbol is enough, because at the operating points of the slice a
+symbol error of the header is far less likely than a slip.
+
+For example, with ``z' = (−600, 500)``, ``(a, b) = (1, 1)`` and
+``r(h) = 0x0100``, ``w = (−100, 1100)`` and ``A`` is about 0x43B2 (95°),
+so ``c(h) = (0x43B2 − 0x0100 + 0x2000) >> 14 = 1``.
+
+Slips in blind mode
+~~~~~~~~~~~~~~~~~~~
+
+Without references there is nothing to check a slip against, so no symbol
+is corrected and ``slip_x`` and ``slip_y`` stay 0 for blind lanes. A slip
+between two headers leaves the count wrong by a quarter turn until the next
+header anchor. The differential code of the payload makes this harmless,
+because only the one payload symbol at the slip decodes wrongly.
+
+Frequency error in blind mode
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A blind block has no reference pairs, so ``cpr_foe_freq`` sends 0 for it
+and the tracking integrator of the frequency offset estimator holds its
+value. A residual frequency is then followed by the phase search and the
+unwrapping as a phase ramp, which works while the phase step per symbol
+stays well inside the unwrapping range.
+
+Mode changes
+~~~~~~~~~~~~
+
+``blind`` must only change while the frame synchronizer is unlocked. The
+slip check at the first reference after blind lanes would look back to the
+start of the lock interval, which is beyond the depth of the back.
 
 Microarchitecture
 -----------------

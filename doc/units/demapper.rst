@@ -9,8 +9,9 @@ Header and pilot symbols are then removed, the payload of each block is
 compacted to the low lanes, and the symbols are packed across blocks into
 full words of LANES symbols, at most one word per cycle.
 
-QPSK, 16QAM and 64QAM are supported. Differential decoding belongs to a
-later release.
+QPSK, 16QAM and 64QAM are supported. In blind mode the quadrant of every
+payload symbol is differentially coded, and the unit decodes it across
+lanes and blocks and estimates the noise from decisions.
 
 Formats
 -------
@@ -158,6 +159,86 @@ Bit     ``t``                        ``t · G``     Field
 The hard decisions 0, 1, 0 name the level +3u. A coordinate ``y`` = −700 has
 ``r`` = 3 and gives ``t`` = −1456, 28 and −280, so the fields −32 (saturated),
 1 and −8, which name −7u.
+
+Blind mode
+----------
+
+A lane whose copy has ``blind`` set is a blind lane. Header, pilot and
+payload lanes are the same as in pilot mode, and the pilots stay QPSK
+symbols with their PRBS values. Only the payload is differentially coded.
+
+Differential code
+~~~~~~~~~~~~~~~~~
+
+The quadrant of a point follows the signs of its coordinates, with the sign
+bits ``(s_re, s_im)`` of the labels:
+
+==========  ========  ========
+Quadrant    re        im
+==========  ========  ========
+0           ≥ 0 (0)   ≥ 0 (0)
+1           < 0 (1)   ≥ 0 (0)
+2           < 0 (1)   < 0 (1)
+3           ≥ 0 (0)   < 0 (1)
+==========  ========  ========
+
+so a quarter turn adds one to the quadrant. ``G(s_re, s_im)`` is the
+quadrant of the row with those bits.
+
+In blind mode the transmitter takes the two sign bits of a payload label as
+data. For the payload symbols of one polarization in frame order, skipping
+header and pilots, it sends quadrant::
+
+   Q(k) = (Q(k − 1) + G(s_re(k), s_im(k))) mod 4
+
+with ``Q = 0`` before the first payload symbol of each frame (index 65).
+The magnitude bits place the point in quadrant 0, at the levels they name
+on re and im, and that point is turned by ``Q(k)`` quarter turns. So in
+quadrants 1 and 3 the in-phase coordinate carries the level of the
+quadrature magnitude bits and the other way round.
+
+The demapper reverses this on every blind payload lane. With ``y`` the
+received symbol, its quadrant is ``R(k) = G(y.re < 0, y.im < 0)``, and
+the LLR fields are first formed as in pilot mode. Then:
+
+1. When ``R(k)`` is odd, the magnitude fields of re (bits 1 and 2 of the
+   first half) and of im (bits 1 and 2 of the second half) change places.
+2. The difference ``D = (R(k) − R(p)) mod 4`` against the reference ``p``
+   gives the hard bits ``(d_re, d_im)`` of the row of quadrant ``D``.
+3. With ``μ`` the least of 31 and the magnitudes of the sign fields of ``k``
+   and ``p`` (four fields), the sign field of re becomes ``μ`` when
+   ``d_re = 0`` and ``−μ`` when ``d_re = 1``, and that of im likewise.
+
+The reference ``p`` of a payload lane is the previous payload lane of the
+same polarization in arrival order, in the same block or an earlier one. It
+is replaced by a fixed reference with ``R(p) = 0`` and all four sign field
+magnitudes taken as 31 (so only ``k`` limits ``μ``) when a header lane or
+the start of a lock interval lies between the two, or there is no earlier
+payload lane since reset. The first payload symbol of a frame is therefore
+decoded against quadrant 0, which carrier recovery sets at the header, and
+the first one after a loss of lock or a lock in the middle of a frame
+against the same fixed reference, which may cost that one symbol. A dropped
+block needs no special case, because the frame is marked damaged.
+
+A quarter-turn error of the carrier phase turns ``R`` of a symbol and of
+its reference alike, so it costs nothing, and a slip between two symbols
+costs the quadrant bits of one symbol. The magnitude LLR ``μ`` is the
+max-log bound of the least reliable of the four sign decisions.
+
+For example, take 16QAM with two consecutive payload symbols ``p`` at
+``(−250, 40)`` and ``k`` at ``(−30, −400)``, both with field magnitudes
+below 31. ``R(p) = 1`` and ``R(k) = 2``, so ``D = 1`` and the quadrant bits
+of ``k`` are (1, 0). ``R(k)`` is even, so the magnitude fields stay.
+
+Noise estimate in blind mode
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+On a blind pilot lane the known symbol of the noise estimate is replaced by
+the QPSK decision of the symbol, ``UNIT_QPSK · (sgn(z.re) + j·sgn(z.im))``
+with ``sgn(0) = +1``. The pilot lanes, the count ``c`` and the update are
+the same as in pilot mode. A decision does not depend on the quadrant of
+the carrier phase, which in blind mode is only known up to the header
+anchor and its slips.
 
 Payload packing
 ---------------
