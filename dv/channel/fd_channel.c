@@ -34,11 +34,14 @@ typedef double complex cplx;
 /* Settings */
 struct channel_config {
   int format;
+  int blind;
   int spacing;
   int seed_x;
   int seed_y;
   double rolloff;
   int start_symbol;
+  int step_index;
+  double step_turns;
   double tx_linewidth;
   double lo_linewidth;
   double freq_offset;
@@ -106,6 +109,7 @@ static double rng_gauss(struct rng *r) {
 /* Stream state */
 struct frame_state {
   int format;
+  int blind;
   int spacing;
   int seed[2];
 };
@@ -124,9 +128,13 @@ struct channel_state {
   int64_t frame_number;
   int symbol_index;
   unsigned prbs[2];
+  double step_phase;
+  int step_armed;
   int64_t tx_symbols;
   int64_t payload_count;
   uint8_t *record_label[2];
+  uint8_t *record_line[2];
+  int quadrant[2];
   uint8_t *record_format;
   uint8_t *record_first;
   int32_t *record_frame;
@@ -200,6 +208,11 @@ void fd_channel_set_format(int format) {
   config.format = clamp_int(format, 0, 2);
 }
 
+void fd_channel_set_blind(int blind) {
+  ensure_config();
+  config.blind = blind != 0;
+}
+
 void fd_channel_set_spacing(int spacing) {
   ensure_config();
   config.spacing = clamp_int(spacing, 16, 128);
@@ -219,6 +232,13 @@ void fd_channel_set_rolloff(double rolloff) {
 void fd_channel_set_start_symbol(int symbol) {
   ensure_config();
   config.start_symbol = clamp_int(symbol, 0, FRAME_LEN - 1);
+}
+
+void fd_channel_set_phase_step(int index, double turns) {
+  ensure_config();
+  config.step_index = clamp_int(index, 0, FRAME_LEN - 1);
+  config.step_turns = turns;
+  state.step_armed = 1;
 }
 
 void fd_channel_set_linewidth(double tx_linewidth, double lo_linewidth) {
@@ -351,6 +371,31 @@ int fd_channel_payload_per_frame(int spacing) {
   return FRAME_LEN - HEADER_LEN - pilots;
 }
 
+/* Differential code of blind mode. The sign bits of the label add their quadrant to the
+ * polarization's running quadrant, and the magnitude bits name the point in quadrant 0, which is
+ * then turned by the running quadrant. Returns the label of the point sent. */
+static const int quadrant_signs[4][2] = {{0, 0}, {1, 0}, {1, 1}, {0, 1}};
+
+static int quadrant_of(int sign_re, int sign_im) {
+  for (int q = 0; q < 4; q++)
+    if (quadrant_signs[q][0] == sign_re && quadrant_signs[q][1] == sign_im) return q;
+  return 0;
+}
+
+static int differential_encode(int pol, int format, int label) {
+  int half = fd_channel_label_bits(format) / 2;
+  int mask = (1 << half) - 1;
+  int re = label & mask;
+  int im = (label >> half) & mask;
+  int q = (state.quadrant[pol] + quadrant_of(re & 1, im & 1)) & 3;
+  int magnitude_re = (q & 1) ? im >> 1 : re >> 1;
+  int magnitude_im = (q & 1) ? re >> 1 : im >> 1;
+  state.quadrant[pol] = q;
+  re = quadrant_signs[q][0] | (magnitude_re << 1);
+  im = quadrant_signs[q][1] | (magnitude_im << 1);
+  return re | (im << half);
+}
+
 /* Transmitter */
 static int prbs_bit(unsigned *s) {
   int b = (int)(((*s >> 14) ^ (*s >> 13)) & 1u);
@@ -360,6 +405,9 @@ static int prbs_bit(unsigned *s) {
 
 static void start_frame(void) {
   state.frame.format = config.format;
+  state.frame.blind = config.blind;
+  state.quadrant[0] = 0;
+  state.quadrant[1] = 0;
   state.frame.spacing = config.spacing;
   state.frame.seed[0] = config.seed_x;
   state.frame.seed[1] = config.seed_y;
@@ -367,10 +415,11 @@ static void start_frame(void) {
   state.prbs[1] = (unsigned)config.seed_y;
 }
 
-static void record_payload(int pol, int label) {
+static void record_payload(int pol, int label, int line) {
   int64_t n = state.payload_count;
   int slot = (int)(n & (FD_CHANNEL_RECORD - 1));
   state.record_label[pol][slot] = (uint8_t)label;
+  state.record_line[pol][slot] = (uint8_t)line;
   if (pol == 1) {
     state.record_format[slot] = (uint8_t)state.frame.format;
     state.record_first[slot] = (uint8_t)(state.symbol_index == HEADER_LEN + 1);
@@ -383,6 +432,10 @@ static void record_payload(int pol, int label) {
 
 static void transmit_symbol(cplx out[2]) {
   int i = state.symbol_index;
+  if (state.step_armed && i == config.step_index) {
+    state.step_phase += 2.0 * PI * config.step_turns;
+    state.step_armed = 0;
+  }
   int known = i < HEADER_LEN || (i - HEADER_LEN) % state.frame.spacing == 0;
   for (int pol = 0; pol < 2; pol++) {
     int bit_re = prbs_bit(&state.prbs[pol]);
@@ -393,10 +446,11 @@ static void transmit_symbol(cplx out[2]) {
     } else {
       int bits = fd_channel_label_bits(state.frame.format);
       int label = (int)(rng_next(&state.payload_rng) >> 40) & ((1 << bits) - 1);
-      fd_channel_map(state.frame.format, label, &re, &im);
-      record_payload(pol, label);
+      int line = state.frame.blind ? differential_encode(pol, state.frame.format, label) : label;
+      fd_channel_map(state.frame.format, line, &re, &im);
+      record_payload(pol, label, line);
     }
-    out[pol] = re + I * im;
+    out[pol] = (re + I * im) * cexp(I * state.step_phase);
   }
   state.tx_symbols++;
   state.symbol_index++;
@@ -603,7 +657,9 @@ static double interpolate(int pol, int imaginary, int64_t base, double frac) {
 static void free_record(void) {
   for (int p = 0; p < 2; p++) {
     free(state.record_label[p]);
+    free(state.record_line[p]);
     state.record_label[p] = NULL;
+    state.record_line[p] = NULL;
   }
   free(state.record_format);
   free(state.record_first);
@@ -637,6 +693,7 @@ int fd_channel_init(int lanes, int seed) {
   rng_seed(&state.idle_rng, base * 4 + 4);
   for (int p = 0; p < 2; p++) {
     state.record_label[p] = (uint8_t *)calloc(FD_CHANNEL_RECORD, 1);
+    state.record_line[p] = (uint8_t *)calloc(FD_CHANNEL_RECORD, 1);
     state.fifo[p] = (cplx *)calloc(FIFO_SIZE, sizeof(cplx));
   }
   state.record_format = (uint8_t *)calloc(FD_CHANNEL_RECORD, 1);
@@ -793,6 +850,7 @@ int64_t fd_channel_cycles(void) { return state.cycles; }
 int64_t fd_channel_valid_blocks(void) { return state.valid_blocks; }
 int64_t fd_channel_tx_symbols(void) { return state.tx_symbols; }
 int64_t fd_channel_tx_frames(void) { return state.frame_number; }
+int fd_channel_tx_index(void) { return state.symbol_index; }
 int fd_channel_clip_count(void) { return state.clips; }
 int64_t fd_channel_tx_payload_count(void) { return state.payload_count; }
 
@@ -806,6 +864,14 @@ int fd_channel_tx_payload(int pol, int64_t n, int *label, int *format, int64_t *
   if (format) *format = state.record_format[slot];
   if (frame) *frame = state.record_frame[slot];
   if (first) *first = state.record_first[slot];
+  return 1;
+}
+
+int fd_channel_tx_payload_line(int pol, int64_t n, int *label) {
+  if (!state.lanes || pol < 0 || pol > 1 || n < 0 || n >= state.payload_count ||
+      n < state.payload_count - FD_CHANNEL_RECORD)
+    return 0;
+  if (label) *label = state.record_line[pol][(int)(n & (FD_CHANNEL_RECORD - 1))];
   return 1;
 }
 

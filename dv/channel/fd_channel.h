@@ -27,7 +27,7 @@ extern "C" {
  *   idle rate              idle ADC cycles per million
  *
  * Every impairment is off after fd_channel_defaults(). The settings are kept
- * by fd_channel_init(), which restarts the stream. Format, spacing and seeds
+ * by fd_channel_init(), which restarts the stream. Format, blind mode, spacing and seeds
  * may also change while running and apply from the next transmitted frame.
  */
 
@@ -37,12 +37,16 @@ int fd_channel_init(int lanes, int seed);
 
 /* Transmitter */
 void fd_channel_set_format(int format);
+/* Blind mode: the quadrant of every payload symbol is differentially coded (demapper section) */
+void fd_channel_set_blind(int blind);
 void fd_channel_set_spacing(int spacing);
 void fd_channel_set_seeds(int seed_x, int seed_y);
 void fd_channel_set_rolloff(double rolloff);
 void fd_channel_set_start_symbol(int symbol);
 
-/* Impairments */
+/* Impairments. A phase step turns both polarizations once, from the next transmitted symbol
+ * with the given frame index on. */
+void fd_channel_set_phase_step(int index, double turns);
 void fd_channel_set_linewidth(double tx_linewidth, double lo_linewidth);
 void fd_channel_set_freq_offset(double turns_per_symbol);
 void fd_channel_set_cd_beta(double beta);
@@ -93,6 +97,7 @@ int64_t fd_channel_cycles(void);
 int64_t fd_channel_valid_blocks(void);
 int64_t fd_channel_tx_symbols(void);
 int64_t fd_channel_tx_frames(void);
+int fd_channel_tx_index(void);
 int fd_channel_clip_count(void);
 
 /*
@@ -105,6 +110,9 @@ int fd_channel_clip_count(void);
 #define FD_CHANNEL_RECORD (1 << 21)
 int fd_channel_tx_payload(int pol, int64_t n, int *label, int *format, int64_t *frame,
                           int *first);
+/* Label of the point sent for payload symbol n, which differs from the recorded label in blind
+ * mode */
+int fd_channel_tx_payload_line(int pol, int64_t n, int *label);
 int64_t fd_channel_tx_payload_count(void);
 int64_t fd_channel_frame_first_payload(int64_t frame);
 int fd_channel_payload_per_frame(int spacing);
