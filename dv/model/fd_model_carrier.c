@@ -158,6 +158,14 @@ static void cpr_symbol_phase(fd_carrier_state_t *state, int64_t k) {
 
   if (lane->have_phase) return;
   if (lane->interval < 0) fd_model_error("carrier searches an unlocked lane");
+  if (lane->blind) {
+    for (int p = 0; p < 2; p++) {
+      lane->phase[p] = 0;
+      lane->derotated[p] = cpr_derotate(lane->z[p], 0);
+    }
+    lane->have_phase = 1;
+    return;
+  }
 
   if (cpr_ref_exists(state, last_ref) && cpr_ref(state, last_ref)->interval == lane->interval)
     prev_id = last_ref;
@@ -381,6 +389,20 @@ static int32_t cpr_folded(fd_carrier_state_t *state, int64_t i, int p) {
   return (int32_t)((offset + 8192) & 0x3FFF) - 8192;
 }
 
+/* Quarter count of a blind lane at frame index 0 from the angle of the first header symbol */
+static int cpr_anchor(fd_carrier_state_t *state, int64_t k, int p) {
+  fd_cpr_lane_t *lane = cpr_lane(state, k);
+  int64_t a = lane->known_value[p][0] / FD_UNIT_QPSK;
+  int64_t b = lane->known_value[p][1] / FD_UNIT_QPSK;
+  const fd_cplx_t *z = &lane->derotated[p];
+  int64_t w_re = a * z->re + b * z->im;
+  int64_t w_im = a * z->im - b * z->re;
+  uint32_t angle;
+  int64_t magnitude;
+  fd_cordic(w_re, w_im, 14, &angle, &magnitude);
+  return (int)((((int64_t)angle - cpr_folded(state, k, p) + 8192) & 0xFFFF) >> 14);
+}
+
 /* Quarter counts up to lane i, with the slip check at every reference on the way */
 static void cpr_count(fd_carrier_state_t *state, int64_t i) {
   int64_t start = i;
@@ -399,6 +421,7 @@ static void cpr_count(fd_carrier_state_t *state, int64_t i) {
         if (step < -8192) run = (run + 1) & 3;
         if (step >= 8192) run = (run + 3) & 3;
       }
+      if (lane->blind && lane->known && lane->index == 0) run = cpr_anchor(state, k, p);
       lane->count[p] = run;
       lane->carry[p] = lane->reference ? 0 : run;
       lane->slip[p] = lane->reference && run != 0;
@@ -458,6 +481,7 @@ static void cpr_enter(fd_carrier_state_t *state, fd_cpr_block_t *entry, const fd
     lane->angles = copy->bps_16 ? 16 : 8;
     lane->stages = copy->ml_stages > FD_ML_STAGES_MAX ? FD_ML_STAGES_MAX : (int)copy->ml_stages;
     lane->triangular = copy->triangular != 0;
+    lane->blind = copy->blind != 0;
     role = locked ? fd_lane_role(index, &lane_cfg) : 0;
     lane->known = role != 0;
     if (role != 0) {
@@ -473,7 +497,7 @@ static void cpr_enter(fd_carrier_state_t *state, fd_cpr_block_t *entry, const fd
       }
     }
     closes_group = role == 1 && (index % 16) == 15;
-    if (closes_group || role == 2) {
+    if ((closes_group || role == 2) && !lane->blind) {
       fd_cpr_ref_t *ref = cpr_ref(state, state->ref_total);
       memset(ref, 0, sizeof(*ref));
       ref->interval = state->interval;
@@ -543,7 +567,9 @@ static void cpr_leave(fd_carrier_state_t *state, fd_cpr_block_t *entry, fd_symbo
         (uint32_t)(((uint32_t)entry->nco.phase << 16) + (uint32_t)l * entry->nco.freq) >> 16;
 
     /* the reference at or after the lane decides its slip correction */
-    if (check < 0 && lane->ref_last + 1 < state->ref_total) {
+    if (lane->blind) {
+      check = -1;
+    } else if (check < 0 && lane->ref_last + 1 < state->ref_total) {
       fd_cpr_ref_t *next = cpr_ref(state, lane->ref_last + 1);
       if (next->interval == lane->interval) check = next->lane;
     } else if (check < 0 && lane->interval > state->closed_interval) {
@@ -564,7 +590,10 @@ static void cpr_leave(fd_carrier_state_t *state, fd_cpr_block_t *entry, fd_symbo
       fd_cplx_t e;
       int32_t dre;
       int32_t dim;
-      if (lane->known) {
+      if (lane->known && lane->blind) {
+        dre = cpr_decide(turned.re, FD_FMT_QPSK);
+        dim = cpr_decide(turned.im, FD_FMT_QPSK);
+      } else if (lane->known) {
         fd_cplx_t known = {lane->known_value[p][0], lane->known_value[p][1]};
         fd_cplx_t back = cpr_quarter(known, 4 - lane->count[p]);
         dre = back.re;

@@ -68,6 +68,51 @@ void fd_dm_llr(const fd_cplx_t *z, uint32_t format, uint32_t gain, int8_t *field
   }
 }
 
+/* Quadrant of a point, a quarter turn adding one */
+static int dm_quadrant(const fd_cplx_t *z) {
+  static const int quadrant[2][2] = {{0, 3}, {1, 2}}; /* [re < 0][im < 0] */
+  return quadrant[z->re < 0][z->im < 0];
+}
+
+static int dm_magnitude(int value) { return value < 0 ? -value : value; }
+
+/* Differential decoding of one blind payload lane of one polarization. The fields come in as
+ * in pilot mode and leave with the magnitude fields in the quadrant 0 frame and the quadrant
+ * difference to the reference in the sign fields. */
+static void dm_differential(fd_demapper_state_t *state, int pol, const fd_cplx_t *z,
+                            uint32_t format, int8_t *fields) {
+  static const int difference_bits[4][2] = {{0, 0}, {1, 0}, {1, 1}, {0, 1}};
+  int half = format == FD_FMT_64QAM ? 3 : format == FD_FMT_16QAM ? 2 : 1;
+  int quadrant = dm_quadrant(z);
+  int magnitude[2] = {dm_magnitude(fields[0]), dm_magnitude(fields[half])};
+  int reference = state->reference_valid[pol] ? state->reference_quadrant[pol] : 0;
+  int mu = 31;
+  int difference;
+
+  if (state->reference_valid[pol]) {
+    for (int d = 0; d < 2; d++)
+      if (state->reference_magnitude[pol][d] < mu) mu = state->reference_magnitude[pol][d];
+  }
+  for (int d = 0; d < 2; d++)
+    if (magnitude[d] < mu) mu = magnitude[d];
+
+  if (quadrant & 1) {
+    for (int j = 1; j < half; j++) {
+      int8_t swap = fields[j];
+      fields[j] = fields[half + j];
+      fields[half + j] = swap;
+    }
+  }
+  difference = (quadrant - reference) & 3;
+  fields[0] = (int8_t)(difference_bits[difference][0] ? -mu : mu);
+  fields[half] = (int8_t)(difference_bits[difference][1] ? -mu : mu);
+
+  state->reference_valid[pol] = 1;
+  state->reference_quadrant[pol] = quadrant;
+  state->reference_magnitude[pol][0] = magnitude[0];
+  state->reference_magnitude[pol][1] = magnitude[1];
+}
+
 static void dm_emit(fd_demapper_state_t *state, int count, fd_dm_word_t *word) {
   memset(word, 0, sizeof(*word));
   word->valid = 1;
@@ -123,6 +168,8 @@ int fd_demapper_block(fd_demapper_state_t *state, const fd_symbol_block_t *in,
     }
     state->damaged_state = 0;
     state->last_lock = 0;
+    state->reference_valid[0] = 0;
+    state->reference_valid[1] = 0;
     return flushed;
   }
   state->last_lock = 1;
@@ -146,7 +193,12 @@ int fd_demapper_block(fd_demapper_state_t *state, const fd_symbol_block_t *in,
           int b;
           int64_t e_re;
           int64_t e_im;
-          fd_known_signs(lane->seed[p], index, &a, &b);
+          if (state->copy[frame->epoch[l] & 1].blind) {
+            a = z->re < 0 ? -1 : 1;
+            b = z->im < 0 ? -1 : 1;
+          } else {
+            fd_known_signs(lane->seed[p], index, &a, &b);
+          }
           e_re = (int64_t)z->re - a * FD_UNIT_QPSK;
           e_im = (int64_t)z->im - b * FD_UNIT_QPSK;
           energy[p] += e_re * e_re + e_im * e_im;
@@ -185,10 +237,18 @@ int fd_demapper_block(fd_demapper_state_t *state, const fd_symbol_block_t *in,
     int copy = frame->epoch[l] & 1;
     fd_dm_symbol_t *symbol;
     if (index == 0 && l > 0) state->damaged_state = 0;
+    if (role[l] == 1) {
+      state->reference_valid[0] = 0;
+      state->reference_valid[1] = 0;
+    }
     if (role[l] != 0) continue;
     symbol = &state->buffer[state->buffered++];
     fd_dm_llr(&in->x[l], lane_cfg[copy].format, gain[copy][0], symbol->llr[0]);
     fd_dm_llr(&in->y[l], lane_cfg[copy].format, gain[copy][1], symbol->llr[1]);
+    if (state->copy[copy].blind) {
+      dm_differential(state, 0, &in->x[l], lane_cfg[copy].format, symbol->llr[0]);
+      dm_differential(state, 1, &in->y[l], lane_cfg[copy].format, symbol->llr[1]);
+    }
     symbol->damaged = state->damaged_state;
     symbol->frame_start = index == 65;
   }

@@ -205,6 +205,7 @@ typedef struct {
   int carry[2];       /* count handed to the next lane, 0 after an anchor */
   int slip[2];        /* a slip found at this reference */
   int turn[2];        /* quarter turns applied at the output */
+  int blind;          /* no reference, pilot phase 0, count set at the header */
 } fd_cpr_lane_t;
 
 typedef struct {
@@ -273,6 +274,10 @@ typedef struct {
   int last_lock;
   int armed;
   int armed_copy;
+  /* differential reference of blind mode per polarization: quadrant and sign field magnitudes */
+  int reference_valid[2];
+  int reference_quadrant[2];
+  int reference_magnitude[2][2];
   /* per block results for the testbench */
   uint32_t gain[2][2]; /* [copy][pol] of the last block */
 } fd_demapper_state_t;
