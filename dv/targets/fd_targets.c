@@ -24,6 +24,7 @@ typedef struct {
   int ml_stages;
   int bps_16;
   int triangular;
+  int blind;
   double linewidth;
   double snr_db;
   int64_t symbols;
@@ -49,7 +50,7 @@ typedef struct {
   int64_t pilot_in_run;
 } run_state_t;
 
-static options_t options = {128, 2, 32, 1, 10, 2, 1, 0, 2.34e-6, 18.0, 1 << 20, 1, NULL};
+static options_t options = {128, 2, 32, 1, 10, 2, 1, 0, 0, 2.34e-6, 18.0, 1 << 20, 1, NULL};
 static fd_carrier_state_t carrier;
 static fd_demapper_state_t demapper;
 static sent_block_t sent[QUEUE];
@@ -59,8 +60,8 @@ static int64_t pilot_history[2][WINDOW];
 static void usage(void) {
   fprintf(stderr,
           "usage: fd_targets [--lanes L] [--format F] [--spacing S] [--avg-m M] [--window-n N]\n"
-          "  [--ml-stages K] [--bps-16 0|1] [--triangular 0|1] [--linewidth DT] [--snr DB]\n"
-          "  [--symbols COUNT] [--seed SEED] [--dump FILE]\n");
+          "  [--ml-stages K] [--bps-16 0|1] [--triangular 0|1] [--blind 0|1] [--linewidth DT]\n"
+          "  [--snr DB] [--symbols COUNT] [--seed SEED] [--dump FILE]\n");
   exit(2);
 }
 
@@ -78,6 +79,7 @@ static void parse(int argc, char **argv) {
     else if (!strcmp(name, "--ml-stages")) options.ml_stages = atoi(value);
     else if (!strcmp(name, "--bps-16")) options.bps_16 = atoi(value);
     else if (!strcmp(name, "--triangular")) options.triangular = atoi(value);
+    else if (!strcmp(name, "--blind")) options.blind = atoi(value);
     else if (!strcmp(name, "--linewidth")) options.linewidth = atof(value);
     else if (!strcmp(name, "--snr")) options.snr_db = atof(value);
     else if (!strcmp(name, "--symbols")) options.symbols = atoll(value);
@@ -123,6 +125,58 @@ static void run_step(run_state_t *run, int64_t *pilots, double re, double im, in
   run->run_turn = turn;
 }
 
+/* Hard decisions on the grid and labels of the channel, for the bit error ratio without the
+ * differential code. turned[t][label] is the label of the point turned by t quarter turns. */
+static int label_of_level[8][8];
+static int turned_label[4][64];
+
+static int grid_levels(void) { return options.format == 2 ? 8 : options.format == 1 ? 4 : 2; }
+
+static void labels_prepare(void) {
+  int bits = fd_channel_label_bits(options.format);
+  double unit = options.format == 2 ? sqrt(42.0) : options.format == 1 ? sqrt(10.0) : sqrt(2.0);
+  int levels = grid_levels();
+  int position[64][2];
+  for (int label = 0; label < (1 << bits); label++) {
+    double re;
+    double im;
+    fd_channel_map(options.format, label, &re, &im);
+    position[label][0] = (int)lround((re * unit - 1.0) / 2.0) + levels / 2;
+    position[label][1] = (int)lround((im * unit - 1.0) / 2.0) + levels / 2;
+    label_of_level[position[label][0]][position[label][1]] = label;
+  }
+  for (int label = 0; label < (1 << bits); label++) {
+    int re = position[label][0];
+    int im = position[label][1];
+    for (int t = 0; t < 4; t++) {
+      int next_re = levels - 1 - im;
+      turned_label[t][label] = label_of_level[re][im];
+      im = re;
+      re = next_re;
+    }
+  }
+}
+
+static int plain_decision(const fd_cplx_t *z) {
+  int64_t unit = options.format == 2 ? FD_UNIT_64QAM : options.format == 1 ? FD_UNIT_16QAM : FD_UNIT_QPSK;
+  int levels = grid_levels();
+  int64_t component[2] = {z->re, z->im};
+  int position[2];
+  for (int d = 0; d < 2; d++) {
+    int64_t k = component[d] >= 0 ? component[d] / (2 * unit) : -((-component[d] - 1) / (2 * unit)) - 1;
+    if (k < -levels / 2) k = -levels / 2;
+    if (k > levels / 2 - 1) k = levels / 2 - 1;
+    position[d] = (int)k + levels / 2;
+  }
+  return label_of_level[position[0]][position[1]];
+}
+
+static int popcount(unsigned x) {
+  int n = 0;
+  for (; x; x &= x - 1) n++;
+  return n;
+}
+
 static void frame_cfg(fd_frame_cfg_t *cfg) {
   memset(cfg, 0, sizeof(*cfg));
   cfg->format = (uint32_t)options.format;
@@ -134,6 +188,7 @@ static void frame_cfg(fd_frame_cfg_t *cfg) {
   cfg->ml_stages = (uint32_t)options.ml_stages;
   cfg->bps_16 = options.bps_16;
   cfg->triangular = options.triangular;
+  cfg->blind = options.blind;
   cfg->noise_shift = 4;
   cfg->llr_shift = 4;
 }
@@ -150,6 +205,9 @@ int main(int argc, char **argv) {
   int64_t errors[2] = {0, 0};
   int64_t blocks;
   int64_t slips = 0;
+  int64_t plain_payload = 0;
+  int64_t plain_bits = 0;
+  int64_t plain_errors = 0;
   uint32_t seq = 0;
   int bits_per_symbol;
   double level_scale;
@@ -162,7 +220,9 @@ int main(int argc, char **argv) {
 
   fd_channel_defaults();
   fd_channel_set_format(options.format);
+  fd_channel_set_blind(options.blind);
   fd_channel_set_spacing(options.spacing);
+  labels_prepare();
   fd_channel_set_linewidth(options.linewidth / 2.0, options.linewidth / 2.0);
   fd_channel_set_snr_db(options.snr_db);
   if (fd_channel_init(options.lanes, options.seed) != 0) return 2;
@@ -237,6 +297,35 @@ int main(int argc, char **argv) {
       }
     }
 
+    /* Plain hard decisions against the point sent, in the quadrant that fits each block best,
+     * which is the bit error ratio of the same symbols without the differential code */
+    {
+      int64_t errors_turned[2][4] = {{0, 0, 0, 0}, {0, 0, 0, 0}};
+      for (int l = 0; l < options.lanes; l++) {
+        uint32_t index = (entry->index + (uint32_t)l) % FD_FRAME_LEN;
+        if (index < FD_HEADER_LEN || is_pilot(index)) continue;
+        for (int p = 0; p < 2; p++) {
+          int line;
+          int decision = plain_decision(p == 0 ? &out.x[l] : &out.y[l]);
+          if (!fd_channel_tx_payload_line(p, plain_payload, &line)) {
+            fprintf(stderr, "fd_targets: payload symbol %lld is no longer recorded\n",
+                    (long long)plain_payload);
+            return 1;
+          }
+          for (int t = 0; t < 4; t++)
+            errors_turned[p][t] += popcount((unsigned)(decision ^ turned_label[t][line]));
+          plain_bits += bits_per_symbol;
+        }
+        plain_payload++;
+      }
+      for (int p = 0; p < 2; p++) {
+        int64_t least = errors_turned[p][0];
+        for (int t = 1; t < 4; t++)
+          if (errors_turned[p][t] < least) least = errors_turned[p][t];
+        plain_errors += least;
+      }
+    }
+
     /* hard decisions of the LLR signs against the transmitted labels */
     {
       int commit_done;
@@ -273,6 +362,8 @@ int main(int argc, char **argv) {
            (long long)(errors[0] + errors[1]), ber, bits[0] ? (double)errors[0] / bits[0] : 1.0,
            bits[1] ? (double)errors[1] / bits[1] : 1.0);
     printf(" slips=%lld", (long long)slips);
+    printf(" plain_bits=%lld plain_errors=%lld ber_plain=%.6e", (long long)plain_bits,
+           (long long)plain_errors, plain_bits > 0 ? (double)plain_errors / plain_bits : 1.0);
     printf(" runs=%lld longest_run=%lld runs_over_pilot=%lld model_errors=%d\n",
            (long long)(runs[0].runs + runs[1].runs),
            (long long)(runs[0].longest > runs[1].longest ? runs[0].longest : runs[1].longest),

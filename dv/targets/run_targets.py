@@ -27,9 +27,17 @@ CASES = [
 ]
 STEPS_DB = np.arange(-0.25, 2.01, 0.25)
 
+# Blind mode: bit error ratio after differential decoding over that of the same symbols decided
+# against the point sent, with the 64QAM settings above, 0.25 dB above the theory's threshold
+BLIND_FACTOR = 1.43
+BLIND_TOLERANCE = 0.15
+BLIND_CONFIDENCE = 0.05
+BLIND_SNR_OFFSET_DB = 0.25
 
-def run_model(driver, case, snr, symbols, seed, dump=None):
-    command = [driver, "--lanes", "128", "--format", str(case["format"]), "--spacing", str(case["spacing"]),
+
+def run_model(driver, case, snr, symbols, seed, dump=None, blind=0):
+    command = [driver, "--lanes", "128", "--blind", str(blind), "--format", str(case["format"]),
+               "--spacing", str(case["spacing"]),
                "--avg-m", str(case["avg_m"]), "--window-n", str(case["window_n"]),
                "--ml-stages", str(case["ml_stages"]), "--bps-16", "1", "--triangular", str(case["triangular"]),
                "--linewidth", repr(case["linewidth"]), "--snr", "%.3f" % snr, "--symbols", str(symbols),
@@ -121,6 +129,29 @@ def main():
     failed += not ok
     rows.append(("Slips, DP-64QAM at %.2f dB, 2^%d symbols" % (snr, int(np.log2(args.slip_symbols))),
                  "as above", "", "", "", detail, "pass" if ok else "FAIL"))
+
+    # Differential-coding factor in blind mode. The interval is the 95% one of the ratio of two
+    # counts, taken as independent, which overstates it because both count the same symbols.
+    snr = fd_float.required_snr(case["format"], TARGET_BER) + BLIND_SNR_OFFSET_DB
+    try:
+        fields = run_model(args.driver, case, snr, args.symbols, args.seed + 200, blind=1)
+        errors = int(fields["errors"])
+        plain_errors = int(fields["plain_errors"])
+        if errors == 0 or plain_errors == 0:
+            raise RuntimeError("no bit errors at %.2f dB" % snr)
+        factor = float(fields["ber"]) / float(fields["ber_plain"])
+        spread = 1.96 * np.sqrt(1.0 / errors + 1.0 / plain_errors)
+        ok = abs(factor - BLIND_FACTOR) <= BLIND_TOLERANCE * BLIND_FACTOR and spread <= BLIND_CONFIDENCE
+        detail = "factor %.3f (target %.2f +- %d%%), %.3e over %.3e, +- %.1f%%, %s slips" % (
+            factor, BLIND_FACTOR, round(100 * BLIND_TOLERANCE), float(fields["ber"]),
+            float(fields["ber_plain"]), 100 * spread, fields.get("slips", "?"))
+    except RuntimeError as error:
+        print(error, file=sys.stderr)
+        ok = False
+        detail = "did not run"
+    failed += not ok
+    rows.append(("Blind mode, DP-64QAM at %.2f dB, %d symbols" % (snr, args.symbols), "as above", "", "",
+                 "", detail, "pass" if ok else "FAIL"))
 
     header = ("Case", "Settings (B = 16)", "Theory", "C model", "Float model", "C - theory / C - float", "Result")
     widths = [max(len(str(row[k])) for row in rows + [header]) for k in range(len(header))]
