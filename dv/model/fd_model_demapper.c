@@ -237,11 +237,11 @@ int fd_demapper_block(fd_demapper_state_t *state, const fd_symbol_block_t *in,
     int copy = frame->epoch[l] & 1;
     fd_dm_symbol_t *symbol;
     if (index == 0 && l > 0) state->damaged_state = 0;
-    if (role[l] == 1) {
+    if (role[l] != 0) continue;
+    if (index == 65) {
       state->reference_valid[0] = 0;
       state->reference_valid[1] = 0;
     }
-    if (role[l] != 0) continue;
     symbol = &state->buffer[state->buffered++];
     fd_dm_llr(&in->x[l], lane_cfg[copy].format, gain[copy][0], symbol->llr[0]);
     fd_dm_llr(&in->y[l], lane_cfg[copy].format, gain[copy][1], symbol->llr[1]);
