@@ -98,6 +98,7 @@ module fd_carrier
   logic [COPIES-1:0][PRBS_W-1:0] copy_seed_y;
   logic [LANES-1:0][1:0] lane_format;
   logic [LANES-1:0][1:0] lane_avg_m;
+  logic [LANES-1:0] lane_blind;
   lane_shape_t [LANES-1:0] lane_shape;
 
   always_comb begin
@@ -109,6 +110,7 @@ module fd_carrier
     for (int lane = 0; lane < LANES; lane++) begin
       lane_format[lane] = copy_q[in_frame_q.epoch[lane]].format;
       lane_avg_m[lane]  = copy_q[in_frame_q.epoch[lane]].avg_m;
+      lane_blind[lane]  = copy_q[in_frame_q.epoch[lane]].blind;
       lane_shape[lane] = '{
           window_n: copy_q[in_frame_q.epoch[lane]].window_n,
           triangular: copy_q[in_frame_q.epoch[lane]].triangular,
@@ -176,6 +178,7 @@ module fd_carrier
     frame_tag_t frame;
     logic [LANES-1:0][1:0] format;
     logic [LANES-1:0][1:0] avg_m;
+    logic [LANES-1:0] blind;
     lane_shape_t [LANES-1:0] shape;
   } aligned_t;
 
@@ -199,6 +202,7 @@ module fd_carrier
           frame: in_frame_q,
           format: lane_format,
           avg_m: lane_avg_m,
+          blind: lane_blind,
           shape: lane_shape
       };
     end
@@ -216,6 +220,7 @@ module fd_carrier
   logic [LANES-1:0] known;
   logic [LANES-1:0] known_group_end;
   logic [LANES-1:0] known_pilot;
+  logic [LANES-1:0] header_anchor;
   known_bits_t [LANES-1:0] known_x;
   known_bits_t [LANES-1:0] known_y;
 
@@ -223,8 +228,15 @@ module fd_carrier
   assign aligned = align_q[MASK_LAT-1];
   assign aligned_lock = aligned.frame.lock;
   assign known = {LANES{aligned_lock}} & (header | pilot);
-  assign known_group_end = {LANES{aligned_lock}} & group_end;
-  assign known_pilot = {LANES{aligned_lock}} & pilot;
+
+  // Blind lanes give no reference, and the first header symbol anchors the count
+  assign known_group_end = {LANES{aligned_lock}} & group_end & ~aligned.blind;
+  assign known_pilot = {LANES{aligned_lock}} & pilot & ~aligned.blind;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_anchor
+    assign header_anchor[lane] = aligned_lock && aligned.blind[lane]
+        && (aligned.frame.index == INDEX_W'(-lane));
+  end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_known
     assign known_x[lane] = '{re: bit_x_re[lane], im: bit_x_im[lane]};
@@ -263,7 +275,8 @@ module fd_carrier
           tag: aligned.tag,
           nco: aligned.nco,
           frame: aligned.frame,
-          ref_mask: known_group_end | known_pilot
+          ref_mask: known_group_end | known_pilot,
+          blind: |aligned.blind
       };
   // A lock interval starts at a locked block after an unlocked one or reset
   logic previous_lock_q;
@@ -277,6 +290,8 @@ module fd_carrier
           known_y: known_y,
           shape: aligned.shape,
           ref_mask: known_group_end | known_pilot,
+          blind: aligned.blind,
+          anchor: header_anchor,
           start: aligned_lock && !previous_lock_q
       };
 
@@ -361,6 +376,8 @@ module fd_carrier
     known_bits_t [LANES-1:0] known_y;
     lane_shape_t [LANES-1:0] shape;
     logic [LANES-1:0] ref_mask;
+    logic [LANES-1:0] blind;
+    logic [LANES-1:0] anchor;
     symbol_block_t block;
   } late_t;
 
@@ -399,6 +416,8 @@ module fd_carrier
         known_y: symbol_read_data.known_y,
         shape: symbol_read_data.shape,
         ref_mask: symbol_read_data.ref_mask,
+        blind: symbol_read_data.blind,
+        anchor: symbol_read_data.anchor,
         block: symbol_read_data.block
     };
   end
@@ -510,6 +529,11 @@ module fd_carrier
 
   assign front_side = late_q[FRONT_STAGE];
 
+  // A blind known lane takes the QPSK grid decision for its error
+  logic [LANES-1:0] blind_known;
+
+  assign blind_known = front_side.known & front_side.blind;
+
   for (genvar lane = 0; lane < LANES; lane++) begin : g_front_lane
     assign front_info[lane] = '{
             symbol_x: derotated_x[lane],
@@ -518,7 +542,10 @@ module fd_carrier
             lock: front_side.lock,
             shape: front_side.shape[lane],
             ref_lane: front_side.ref_mask[lane],
-            start: (lane == 0) && front_side.start
+            start: (lane == 0) && front_side.start,
+            anchor: front_side.anchor[lane],
+            known_x: front_side.known_x[lane],
+            known_y: front_side.known_y[lane]
         };
     assign final_lane[lane] = '{
             symbol_x: front_side.block.x[lane],
@@ -527,8 +554,8 @@ module fd_carrier
             phase_y: phase_y[lane],
             return_x: return_x[lane],
             return_y: return_y[lane],
-            format: front_side.format[lane],
-            known: front_side.known[lane],
+            format: blind_known[lane] ? 2'(FMT_QPSK) : front_side.format[lane],
+            known: front_side.known[lane] && !front_side.blind[lane],
             known_x: front_side.known_x[lane],
             known_y: front_side.known_y[lane],
             lock: front_side.lock

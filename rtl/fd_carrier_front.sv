@@ -570,14 +570,110 @@ module fd_carrier_front
     assign unwrap_offset[1][lane] = second ? second_offset[1][lane] : offsets_3_66[lane].y;
   end
 
+  // Header anchor angle. At most one lane of a block is the first header
+  // symbol, so its symbol and known bits are selected before the product.
+  localparam int ANCHOR_W = ANCHOR_PRODUCT_W;
+  localparam int T_ANCHOR = T_ML1 + 3 + CORDIC_LAT;
+
+  typedef logic signed [ANCHOR_W-1:0] anchor_value_t;
+
+  logic anchor_select_valid_q;
+  logic anchor_product_valid_q;
+  cplx_t [1:0] anchor_symbol_q;
+  known_bits_t [1:0] anchor_bits_q;
+  anchor_value_t [1:0] anchor_re_q;
+  anchor_value_t [1:0] anchor_im_q;
+  cplx_t [1:0] anchor_symbol;
+  known_bits_t [1:0] anchor_bits;
+  logic [1:0][PHASE_W-1:0] anchor_angle;
+  logic [1:0][PHASE_W-1:0] anchor_angle_3;
+
+  always_comb begin
+    anchor_symbol = '0;
+    anchor_bits = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (info_3[lane].anchor) begin
+        anchor_symbol[0] |= info_3[lane].symbol_x;
+        anchor_symbol[1] |= info_3[lane].symbol_y;
+        anchor_bits[0] |= info_3[lane].known_x;
+        anchor_bits[1] |= info_3[lane].known_y;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      anchor_select_valid_q <= 1'b0;
+      anchor_product_valid_q <= 1'b0;
+    end else begin
+      anchor_select_valid_q <= valid[T_ML1+1];
+      anchor_product_valid_q <= anchor_select_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid[T_ML1+1]) begin
+      anchor_symbol_q <= anchor_symbol;
+      anchor_bits_q <= anchor_bits;
+    end
+  end
+
+  // Symbol times the conjugate known sign pair, adds only
+  for (genvar pol = 0; pol < 2; pol++) begin : g_anchor
+    anchor_value_t symbol_re;
+    anchor_value_t symbol_im;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the angle of the product is used
+    logic cordic_valid;
+    logic [ANCHOR_W+1:0] cordic_magnitude;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign symbol_re = ANCHOR_W'(anchor_symbol_q[pol].re);
+    assign symbol_im = ANCHOR_W'(anchor_symbol_q[pol].im);
+
+    always_ff @(posedge clk) begin
+      if (anchor_select_valid_q) begin
+        anchor_re_q[pol] <= (anchor_bits_q[pol].re ? -symbol_re : symbol_re)
+            + (anchor_bits_q[pol].im ? -symbol_im : symbol_im);
+        anchor_im_q[pol] <= (anchor_bits_q[pol].re ? -symbol_im : symbol_im)
+            - (anchor_bits_q[pol].im ? -symbol_re : symbol_re);
+      end
+    end
+
+    fd_cordic #(
+        .IN_W(ANCHOR_W)
+    ) u_cordic (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .in_valid     (anchor_product_valid_q),
+        .in_x         (anchor_re_q[pol]),
+        .in_y         (anchor_im_q[pol]),
+        .out_valid    (cordic_valid),
+        .out_phase    (anchor_angle[pol]),
+        .out_magnitude(cordic_magnitude)
+    );
+  end
+
+  fd_carrier_delay #(
+      .WIDTH (2 * PHASE_W),
+      .CYCLES(T_ML2 - T_ANCHOR)
+  ) u_delay_anchor (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data (anchor_angle),
+      .out_data(anchor_angle_3)
+  );
+
   // Unwrapping
   logic [LANES-1:0] reference_3;
   logic [LANES-1:0] start_3;
+  logic [LANES-1:0] anchor_3;
   unwrap_lane_t [1:0][LANES-1:0] unwrap_lane;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_unwrap_lane
     assign reference_3[lane] = info_3_66[lane].ref_lane;
     assign start_3[lane] = info_3_66[lane].start;
+    assign anchor_3[lane] = info_3_66[lane].anchor;
   end
 
   for (genvar pol = 0; pol < 2; pol++) begin : g_unwrap
@@ -593,6 +689,8 @@ module fd_carrier_front
         .in_valid    (valid[T_ML2]),
         .in_start    (start_3),
         .in_reference(reference_3),
+        .in_anchor   (anchor_3),
+        .in_anchor_angle(anchor_angle_3[pol]),
         .in_offset   (unwrap_offset[pol]),
         .out_valid   (unwrap_valid[pol]),
         .out_position(unwrap_position[pol]),

@@ -55,6 +55,8 @@ package fd_carrier_pkg;
 
   // Unwrapping, scan stages of the largest build at every size
   localparam int POSITION_W = 16;
+  // Header anchor product, a sum of two symbol components
+  localparam int ANCHOR_PRODUCT_W = 14;
   localparam int UNWRAP_SCAN_STAGES = ($clog2(128) + 1) / 2;
   localparam int UNWRAP_LAT = 2 * UNWRAP_SCAN_STAGES + 3;
 
@@ -149,6 +151,12 @@ package fd_carrier_pkg;
     logic [1:0] stages;
   } lane_shape_t;
 
+  // Known symbol bits of one lane, bit 0 is +UNIT_QPSK
+  typedef struct packed {
+    logic re;
+    logic im;
+  } known_bits_t;
+
   // One lane entering the phase search, grid is QPSK on a known lane
   typedef struct packed {
     cplx_t symbol_x;
@@ -158,6 +166,9 @@ package fd_carrier_pkg;
     lane_shape_t shape;
     logic ref_lane;
     logic start;
+    logic anchor;
+    known_bits_t known_x;
+    known_bits_t known_y;
   } lane_info_t;
 
   // One lane and polarization after unwrapping, before slip correction
@@ -186,18 +197,13 @@ package fd_carrier_pkg;
     slip_lane_t slip_y;
   } back_lane_t;
 
-  // Known symbol bits of one lane, bit 0 is +UNIT_QPSK
-  typedef struct packed {
-    logic re;
-    logic im;
-  } known_bits_t;
-
   // Delay line words
   typedef struct packed {
     block_tag_t tag;
     nco_tag_t nco;
     frame_tag_t frame;
     logic [LANES-1:0] ref_mask;
+    logic blind;
   } control_word_t;
 
   typedef struct packed {
@@ -209,6 +215,8 @@ package fd_carrier_pkg;
     known_bits_t [LANES-1:0] known_y;
     lane_shape_t [LANES-1:0] shape;
     logic [LANES-1:0] ref_mask;
+    logic [LANES-1:0] blind;
+    logic [LANES-1:0] anchor;
     logic start;
   } symbol_word_t;
 

@@ -1,7 +1,8 @@
 // Quarter-turn unwrapping of one polarization. The offset of each lane is
 // folded into a quarter turn, and the count of quarter turns follows the
 // steps between neighbouring lanes, restarting at every reference and at the
-// start of a lock interval. Both the count and the crossing point of a slip
+// start of a lock interval. In blind mode the first header symbol restarts it
+// at the quarter turn of its anchor angle instead. Both the count and the crossing point of a slip
 // come from segmented prefix scans over the block, with the state of the
 // previous block carried in at the end.
 module fd_carrier_unwrap
@@ -14,6 +15,9 @@ module fd_carrier_unwrap
     // First lane of a lock interval
     input  logic        [LANES-1:0]               in_start,
     input  logic        [LANES-1:0]               in_reference,
+    // Blind header anchor and its angle against the known symbol
+    input  logic        [LANES-1:0]               in_anchor,
+    input  logic        [PHASE_W-1:0]             in_anchor_angle,
     input  logic        [LANES-1:0][PHASE_W-1:0]  in_offset,
     output logic                                  out_valid,
     output logic        [POSITION_W-1:0]          out_position,
@@ -118,11 +122,26 @@ module fd_carrier_unwrap
   fold_t [LANES-1:0] fold_1_q;
   logic [LANES-1:0][1:0] step_1_q;
   logic [LANES-1:0] anchor_1_q;
+  logic [LANES-1:0] header_1_q;
+  logic [1:0] header_count_1_q;
   logic [LANES-1:0] check_1_q;
   logic [POSITION_W-1:0] position_1_q;
   fold_t [LANES-1:0] fold;
   logic [LANES-1:0][1:0] step;
   logic [LANES-1:0] anchor;
+  fold_t header_fold;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the quarter turns of the anchor angle count
+  logic [PHASE_W-1:0] header_turns;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    header_fold = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      header_fold |= in_anchor[lane] ? fold[lane] : '0;
+    end
+    header_turns = in_anchor_angle - PHASE_W'(header_fold) + PHASE_W'(1 << (FOLD_W - 1));
+  end
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -136,7 +155,7 @@ module fd_carrier_unwrap
       end else begin
         step[lane] = 2'd0;
       end
-      anchor[lane] = in_reference[lane] || in_start[lane];
+      anchor[lane] = in_reference[lane] || in_start[lane] || in_anchor[lane];
     end
   end
 
@@ -155,6 +174,8 @@ module fd_carrier_unwrap
       fold_1_q <= fold;
       step_1_q <= step;
       anchor_1_q <= anchor;
+      header_1_q <= in_anchor;
+      header_count_1_q <= header_turns[PHASE_W-1-:2];
       check_1_q <= in_reference & ~in_start;
       position_1_q <= position_q;
     end
@@ -176,7 +197,7 @@ module fd_carrier_unwrap
     for (int lane = 0; lane < LANES; lane++) begin
       count_scan_q[0][lane] = '{
           anchor: anchor_1_q[lane],
-          sum: anchor_1_q[lane] ? 2'd0 : step_1_q[lane]
+          sum: header_1_q[lane] ? header_count_1_q : (anchor_1_q[lane] ? 2'd0 : step_1_q[lane])
       };
     end
     count_side_q[0] = '{

@@ -17,6 +17,8 @@ module fd_carrier_checker
     input logic                              pop_valid,
     input logic          [  REF_COUNT_W-1:0] pop_count,
     input logic                              pop_lock,
+    input logic                              control_valid,
+    input logic                              control_blind,
     input logic          [QUEUE_COUNT_W-1:0] queue_count,
     input logic                              head_last,
     input logic                              compact_valid,
@@ -51,6 +53,7 @@ module fd_carrier_checker
     input logic                              front_valid,
     input logic                              front_lock,
     input logic          [        LANES-1:0] front_ref_mask,
+    input logic          [        LANES-1:0] front_blind,
     input logic                              finished_write,
     input logic                              cpr_dm_valid,
     input symbol_block_t                     cpr_dm_block,
@@ -78,10 +81,19 @@ module fd_carrier_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       !pop_valid || (SUM_W'(pop_count) <= SUM_W'(queue_count)));
 
-  // A locked block finds the reference after it, or the end marker, in the queue
+  // A locked block finds the reference after it, or the end marker, in the
+  // queue. A blind block has no reference to wait for.
+  logic pop_blind_q;
+
+  always_ff @(posedge clk) begin
+    if (control_valid) begin
+      pop_blind_q <= control_blind;
+    end
+  end
+
   a_next_reference :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(pop_valid && pop_lock) || (SUM_W'(queue_count) > SUM_W'(pop_count)));
+      !(pop_valid && pop_lock && !pop_blind_q) || (SUM_W'(queue_count) > SUM_W'(pop_count)));
 
   // An unlocked block only ever removes an end marker
   a_end_marker :
@@ -241,7 +253,7 @@ module fd_carrier_checker
   always_comb begin
     front_entry = '{lock: front_lock, boundary_seen: boundary_seen_q, boundary: boundary_q};
     for (int lane = 0; lane < LANES; lane++) begin
-      if (!front_lock || front_ref_mask[lane]) begin
+      if (!front_lock || front_ref_mask[lane] || front_blind[lane]) begin
         front_entry.boundary_seen = 1'b1;
         front_entry.boundary = front_label_q + POSITION_W'(lane);
       end
@@ -326,6 +338,8 @@ bind fd_carrier fd_carrier_checker #(
     .pop_valid      (pop_valid),
     .pop_count      (pop_count),
     .pop_lock       (u_phase.lock_1_q),
+    .control_valid  (side_valid_q[0]),
+    .control_blind  (control_read_data.blind),
     .queue_count    (queue_count),
     .head_last      (queue_head[0].last),
     .compact_valid  (u_refs.compact_valid),
@@ -360,6 +374,7 @@ bind fd_carrier fd_carrier_checker #(
     .front_valid    (side_valid_q[FRONT_STAGE]),
     .front_lock     (front_side.lock),
     .front_ref_mask (front_side.ref_mask),
+    .front_blind    (front_side.blind),
     .finished_write (finished_write),
     .cpr_dm_valid   (cpr_dm_valid),
     .cpr_dm_block   (cpr_dm_block),
