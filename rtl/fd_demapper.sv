@@ -198,6 +198,7 @@ module fd_demapper
     for (int copy = 0; copy < COPIES; copy++) begin
       copy_fields[copy].format = copy_q[copy].format;
       copy_fields[copy].llr_shift = copy_q[copy].llr_shift;
+      copy_fields[copy].blind = copy_q[copy].blind;
       copy_spacing[copy] = copy_q[copy].spacing;
       copy_seed_x[copy] = copy_q[copy].seed_x;
       copy_seed_y[copy] = copy_q[copy].seed_y;
@@ -350,6 +351,28 @@ module fd_demapper
   assign known_pilot = {LANES{aligned.lock}} & pilot;
   assign payload = {LANES{aligned.lock}} & ~header & ~pilot;
 
+  // A blind pilot is measured against its own QPSK decision
+  logic [LANES-1:0] noise_x_re;
+  logic [LANES-1:0] noise_x_im;
+  logic [LANES-1:0] noise_y_re;
+  logic [LANES-1:0] noise_y_im;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (aligned.copy[aligned_epoch[lane]].blind) begin
+        noise_x_re[lane] = aligned_block.x[lane].re < 0;
+        noise_x_im[lane] = aligned_block.x[lane].im < 0;
+        noise_y_re[lane] = aligned_block.y[lane].re < 0;
+        noise_y_im[lane] = aligned_block.y[lane].im < 0;
+      end else begin
+        noise_x_re[lane] = bit_x_re[lane];
+        noise_x_im[lane] = bit_x_im[lane];
+        noise_y_re[lane] = bit_y_re[lane];
+        noise_y_im[lane] = bit_y_im[lane];
+      end
+    end
+  end
+
   // Valid of each stage behind the aligned one
   logic [PIPE_STAGES-1:0] pipe_valid_q;
 
@@ -372,8 +395,8 @@ module fd_demapper
       .in_valid      (aligned_valid),
       .in_pilot      (known_pilot),
       .in_symbol     (aligned_block.x),
-      .in_bit_re     (bit_x_re),
-      .in_bit_im     (bit_x_im),
+      .in_bit_re     (noise_x_re),
+      .in_bit_im     (noise_x_im),
       .in_noise_shift(aligned.noise_shift),
       .out_valid     (noise_valid[0]),
       .out_position  (noise_position[0]),
@@ -386,8 +409,8 @@ module fd_demapper
       .in_valid      (aligned_valid),
       .in_pilot      (known_pilot),
       .in_symbol     (aligned_block.y),
-      .in_bit_re     (bit_y_re),
-      .in_bit_im     (bit_y_im),
+      .in_bit_re     (noise_y_re),
+      .in_bit_im     (noise_y_im),
       .in_noise_shift(aligned.noise_shift),
       .out_valid     (noise_valid[1]),
       .out_position  (noise_position[1]),
@@ -471,6 +494,7 @@ module fd_demapper
     logic [LANES-1:0] epoch;
     logic drop;
     logic flush;
+    logic unlocked;
     logic commit_done;
     logic [LANES-1:0] damaged;
     logic [LANES-1:0] start;
@@ -486,6 +510,7 @@ module fd_demapper
   typedef struct packed {
     logic drop;
     logic flush;
+    logic unlocked;
     logic commit_done;
     logic [RANK_W-1:0] count;
   } side_shared_t;
@@ -494,6 +519,10 @@ module fd_demapper
     logic damaged;
     logic start;
     logic payload;
+    logic blind;
+    logic [1:0] format;
+    logic [1:0] quadrant_x;
+    logic [1:0] quadrant_y;
     logic [RANK_W-1:0] skip;
   } side_lane_t;
 
@@ -528,6 +557,7 @@ module fd_demapper
               epoch: aligned_epoch,
               drop: aligned.drop,
               flush: aligned.flush,
+              unlocked: !aligned.lock,
               commit_done: aligned.commit_done,
               damaged: aligned_damaged,
               start: aligned_start & payload,
@@ -552,6 +582,7 @@ module fd_demapper
   assign side_shared_q[0] = '{
           drop: line_data.side.drop,
           flush: line_data.side.flush,
+          unlocked: line_data.side.unlocked,
           commit_done: line_data.side.commit_done,
           count: rank_count
       };
@@ -583,10 +614,22 @@ module fd_demapper
 
     always_comb begin
       for (int slot = 0; slot < GROUP_LANES; slot++) begin
+        logic copy;
+        logic [1:0] format;
+        cplx_t symbol_x;
+        cplx_t symbol_y;
+        copy = line_data.side.epoch[group*GROUP_LANES+slot];
+        format = line_data.side.copy[copy].format;
+        symbol_x = line_data.block.x[group*GROUP_LANES+slot];
+        symbol_y = line_data.block.y[group*GROUP_LANES+slot];
         lane_in[slot] = '{
             damaged: line_data.side.damaged[group*GROUP_LANES+slot],
             start: line_data.side.start[group*GROUP_LANES+slot],
             payload: line_data.side.payload[group*GROUP_LANES+slot],
+            blind: line_data.side.copy[copy].blind,
+            format: (format == 2'd3) ? 2'(FMT_QPSK) : format,
+            quadrant_x: quadrant_of(symbol_x.re < 0, symbol_x.im < 0),
+            quadrant_y: quadrant_of(symbol_y.re < 0, symbol_y.im < 0),
             skip: rank_skip[group*GROUP_LANES+slot]
         };
       end
@@ -651,12 +694,56 @@ module fd_demapper
 
   assign llr_valid = pipe_valid_q[pipe_index(LLR_STAGE)];
 
+  // Blind symbols in quadrants 1 and 3 carry the magnitude levels of re on im
+  // and the other way round
+  function automatic llr_symbol_t turn_back(llr_symbol_t fields, logic [1:0] format,
+                                            logic odd);
+    turn_back = fields;
+    if (odd && (format == FMT_16QAM)) begin
+      turn_back[1] = fields[3];
+      turn_back[3] = fields[1];
+    end else if (odd && (format == FMT_64QAM)) begin
+      turn_back[1] = fields[4];
+      turn_back[2] = fields[5];
+      turn_back[4] = fields[1];
+      turn_back[5] = fields[2];
+    end
+  endfunction
+
+  function automatic logic [MAGNITUDE_W-1:0] field_magnitude(llr_t field);
+    logic [LLR_W-1:0] magnitude;
+    magnitude = (field < 0) ? LLR_W'(-field) : LLR_W'(field);
+    return (magnitude > LLR_W'(MAGNITUDE_MAX)) ? MAGNITUDE_W'(MAGNITUDE_MAX)
+                                               : magnitude[MAGNITUDE_W-1:0];
+  endfunction
+
+  function automatic differential_t differential(llr_symbol_t fields, logic [1:0] format,
+                                                 logic [1:0] quadrant);
+    logic [MAGNITUDE_W-1:0] re;
+    logic [MAGNITUDE_W-1:0] im;
+    re = field_magnitude(fields[0]);
+    im = field_magnitude(fields[sign_im_field(format)]);
+    differential.quadrant = quadrant;
+    differential.magnitude = (re < im) ? re : im;
+  endfunction
+
   for (genvar lane = 0; lane < LANES; lane++) begin : g_payload
+    logic blind;
+
+    assign blind = llr_lane[lane].blind;
     assign packed_in[lane] = '{
-            x: llr_x[lane],
-            y: llr_y[lane],
+            x: turn_back(llr_x[lane], llr_lane[lane].format,
+                         blind && llr_lane[lane].quadrant_x[0]),
+            y: turn_back(llr_y[lane], llr_lane[lane].format,
+                         blind && llr_lane[lane].quadrant_y[0]),
             damaged: llr_lane[lane].damaged,
-            start: llr_lane[lane].start
+            start: llr_lane[lane].start,
+            blind: blind,
+            format: llr_lane[lane].format,
+            differential_x: differential(llr_x[lane], llr_lane[lane].format,
+                                         llr_lane[lane].quadrant_x),
+            differential_y: differential(llr_y[lane], llr_lane[lane].format,
+                                         llr_lane[lane].quadrant_y)
         };
     assign llr_keep[lane] = llr_lane[lane].payload;
     assign llr_skip[lane] = llr_lane[lane].skip;
@@ -671,6 +758,7 @@ module fd_demapper
       .in_count       (side_shared_q[SIDE_STAGES].count),
       .in_payload     (packed_in),
       .in_flush       (side_shared_q[SIDE_STAGES].flush),
+      .in_unlocked    (side_shared_q[SIDE_STAGES].unlocked),
       .in_drop        (side_shared_q[SIDE_STAGES].drop),
       .out_valid      (dm_fec_valid),
       .out_llr        (dm_fec_llr),

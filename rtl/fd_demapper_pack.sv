@@ -3,7 +3,9 @@
 // packing offset, which compacts them and places them behind the symbols the
 // buffer already holds. The ranks come in with the block, so the first stage
 // only adds the offset. The merge stage then sends a full word, or a partial
-// one on a flush, and keeps the rest.
+// one on a flush, and keeps the rest. Consecutive payload symbols are
+// neighbours in the packed stream, so the merge stage also decodes the blind
+// quadrant of each symbol against the lane before it.
 module fd_demapper_pack
   import fd_pkg::*;
   import fd_demapper_pkg::*;
@@ -16,6 +18,7 @@ module fd_demapper_pack
     input  logic       [RANK_W-1:0]             in_count,
     input  payload_t   [ LANES-1:0]             in_payload,
     input  logic                                in_flush,
+    input  logic                                in_unlocked,
     input  logic                                in_drop,
     output logic                                out_valid,
     output llr_block_t                          out_llr,
@@ -63,6 +66,7 @@ module fd_demapper_pack
   logic [COUNT_W-1:0] count_1_q;
   logic flush_1_q;
   logic drop_1_q;
+  logic unlocked_1_q;
   logic [LANE_W-1:0] offset_next;
   /* verilator lint_off UNUSEDSIGNAL */
   // A full word leaves, so the offset wraps modulo LANES
@@ -106,6 +110,7 @@ module fd_demapper_pack
       count_1_q  <= in_count;
       flush_1_q  <= in_flush;
       drop_1_q   <= in_drop;
+      unlocked_1_q <= in_unlocked;
     end
   end
 
@@ -122,6 +127,8 @@ module fd_demapper_pack
   logic flush_3_q;
   logic drop_2_q;
   logic drop_3_q;
+  logic unlocked_2_q;
+  logic unlocked_3_q;
 
   always_comb begin
     items_2 = items_1_q;
@@ -141,6 +148,7 @@ module fd_demapper_pack
       count_2_q  <= count_1_q;
       flush_2_q  <= flush_1_q;
       drop_2_q   <= drop_1_q;
+      unlocked_2_q <= unlocked_1_q;
     end
     if (valid_q[1]) begin
       items_3_q  <= items_3;
@@ -148,6 +156,7 @@ module fd_demapper_pack
       count_3_q  <= count_2_q;
       flush_3_q  <= flush_2_q;
       drop_3_q   <= drop_2_q;
+      unlocked_3_q <= unlocked_2_q;
     end
   end
 
@@ -198,6 +207,65 @@ module fd_demapper_pack
     end
   end
 
+  // Differential decoding. The first payload symbol of a frame, and the first
+  // after an unlocked block or reset, is decoded against the fixed reference.
+  localparam differential_t FIXED_REFERENCE = '{quadrant: 2'd0, magnitude: MAGNITUDE_W'(MAGNITUDE_MAX)};
+
+  function automatic llr_symbol_t decode(llr_symbol_t fields, logic [1:0] format,
+                                         differential_t symbol, differential_t reference);
+    logic [1:0] difference;
+    logic [MAGNITUDE_W-1:0] magnitude;
+    llr_t positive;
+    difference = symbol.quadrant - reference.quadrant;
+    magnitude = (symbol.magnitude < reference.magnitude) ? symbol.magnitude
+                                                         : reference.magnitude;
+    positive = LLR_W'(magnitude);
+    decode = fields;
+    decode[0] = (difference[1] ^ difference[0]) ? -positive : positive;
+    decode[sign_im_field(format)] = difference[1] ? -positive : positive;
+  endfunction
+
+  differential_t [1:0] last_q;
+  llr_symbol_t [LANES-1:0] decoded_x;
+  llr_symbol_t [LANES-1:0] decoded_y;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      differential_t reference_x;
+      differential_t reference_y;
+      if (word[lane].start) begin
+        reference_x = FIXED_REFERENCE;
+        reference_y = FIXED_REFERENCE;
+      end else if (lane == 0) begin
+        reference_x = last_q[0];
+        reference_y = last_q[1];
+      end else begin
+        reference_x = word[(lane==0)?0 : lane-1].differential_x;
+        reference_y = word[(lane==0)?0 : lane-1].differential_y;
+      end
+      decoded_x[lane] = word[lane].x;
+      decoded_y[lane] = word[lane].y;
+      if (word[lane].blind) begin
+        decoded_x[lane] = decode(word[lane].x, word[lane].format, word[lane].differential_x,
+                                 reference_x);
+        decoded_y[lane] = decode(word[lane].y, word[lane].format, word[lane].differential_y,
+                                 reference_y);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_q <= {FIXED_REFERENCE, FIXED_REFERENCE};
+    end else if (valid_q[2]) begin
+      if (unlocked_3_q) begin
+        last_q <= {FIXED_REFERENCE, FIXED_REFERENCE};
+      end else if (full) begin
+        last_q <= {word[LANES-1].differential_y, word[LANES-1].differential_x};
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid <= 1'b0;
@@ -211,8 +279,8 @@ module fd_demapper_pack
   always_ff @(posedge clk) begin
     if (valid_q[2] && send) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        out_llr.x[lane] <= word[lane].x;
-        out_llr.y[lane] <= word[lane].y;
+        out_llr.x[lane] <= decoded_x[lane];
+        out_llr.y[lane] <= decoded_y[lane];
       end
       out_lane_mask <= word_mask;
       out_frame_start <= word_start;

@@ -18,6 +18,9 @@ package fd_demapper_pkg;
   localparam int PILOT_COUNT_W = $clog2(PILOTS_MAX + 1);
   localparam int RANK_W = LANE_W + 1;
   localparam logic [NOISE_W-1:0] NOISE_RESET = NOISE_W'(16384);
+  // Differential decoding: largest sign field magnitude
+  localparam int MAGNITUDE_W = LLR_W - 1;
+  localparam int MAGNITUDE_MAX = 2 ** MAGNITUDE_W - 1;
 
   // Pipeline depths
   localparam int NOISE_LAT = 11;
@@ -36,18 +39,30 @@ package fd_demapper_pkg;
 
   typedef logic [LEVEL_PRODUCTS-1:0][LEVEL_W-1:0] level_set_t;
 
+  // Quadrant of one polarization of a blind symbol and the least magnitude of
+  // its two sign fields
+  typedef struct packed {
+    logic [1:0] quadrant;
+    logic [MAGNITUDE_W-1:0] magnitude;
+  } differential_t;
+
   // One packed payload symbol
   typedef struct packed {
     llr_symbol_t x;
     llr_symbol_t y;
     logic damaged;
     logic start;
+    logic blind;
+    logic [1:0] format;
+    differential_t differential_x;
+    differential_t differential_y;
   } payload_t;
 
   // Per-block copy of the configuration fields the demapper uses
   typedef struct packed {
     logic [1:0] format;
     logic [3:0] llr_shift;
+    logic blind;
   } copy_fields_t;
 
   // value / divisor rounded half up, for constant tables
@@ -61,6 +76,18 @@ package fd_demapper_pkg;
     if (format == FMT_16QAM) return UNIT_16QAM;
     if (format == FMT_64QAM) return UNIT_64QAM;
     return UNIT_QPSK;
+  endfunction
+
+  // Field of the im sign bit in a format's label
+  function automatic int sign_im_field(logic [1:0] format);
+    if (format == FMT_16QAM) return 2;
+    if (format == FMT_64QAM) return 3;
+    return 1;
+  endfunction
+
+  // Quadrant of a point from its signs, one more for every quarter turn
+  function automatic logic [1:0] quadrant_of(logic negative_re, logic negative_im);
+    return {negative_im, negative_re ^ negative_im};
   endfunction
 
 endpackage
