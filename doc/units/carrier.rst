@@ -588,6 +588,13 @@ unwrapping, and forms the decision errors. The back of the symbol path
 holds the front's results in a second delay line until the reference after
 each symbol has been checked, and applies the slip corrections.
 
+In blind mode the first header symbol's product ``w`` is selected from the
+lanes once the third window step has shifted them into the frame of the
+unwrapping, and its angle comes from a CORDIC of its own in time for the
+first unwrapping stage. There the folded offset of the anchor lane is
+selected and subtracted, and the anchor starts its segment of the count
+scan with ``c(h)`` instead of 0.
+
 The search and ML windows are formed from running sums over the lane
 stream. Each of the three window steps shifts the stream by
 ``WINDOW_N_MAX`` = 15 lanes, so its halo is a fixed number of lanes carried

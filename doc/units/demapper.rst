@@ -209,16 +209,18 @@ the LLR fields are first formed as in pilot mode. Then:
    and ``p`` (four fields), the sign field of re becomes ``μ`` when
    ``d_re = 0`` and ``−μ`` when ``d_re = 1``, and that of im likewise.
 
-The reference ``p`` of a payload lane is the previous payload lane of the
-same polarization in arrival order, in the same block or an earlier one. It
-is replaced by a fixed reference with ``R(p) = 0`` and all four sign field
-magnitudes taken as 31 (so only ``k`` limits ``μ``) when a header lane or
-the start of a lock interval lies between the two, or there is no earlier
-payload lane since reset. The first payload symbol of a frame is therefore
-decoded against quadrant 0, which carrier recovery sets at the header, and
-the first one after a loss of lock or a lock in the middle of a frame
-against the same fixed reference, which may cost that one symbol. A dropped
-block needs no special case, because the frame is marked damaged.
+The reference ``p`` of a payload lane is the previous payload lane in
+arrival order, in the same block or an earlier one, which is the previous
+symbol of the packed output stream. A fixed reference with ``R(p) = 0``
+and sign field magnitudes of 31 (so only ``k`` limits ``μ``) takes its place
+for the payload symbol of frame index 65, and for the first payload symbol
+after reset or after an unlocked block. The first payload symbol of a frame
+is therefore decoded against quadrant 0, which carrier recovery sets at the
+header, and the first one after a loss of lock or a lock in the middle of a
+frame against the same fixed reference, which may cost that one symbol. A
+dropped block needs no special case, because the frame is marked damaged.
+Both polarizations decode in the same way, each with its own quadrants and
+magnitudes.
 
 A quarter-turn error of the carrier phase turns ``R`` of a symbol and of
 its reference alike, so it costs nothing, and a slip between two symbols
@@ -360,6 +362,15 @@ need the fields. There the payload ranks start: for each lane the number of
 non-payload lanes before it, a prefix sum in log depth with a register after
 every two adder levels, which is ready at stage 21 and travels with the
 sideband to the packing stages.
+
+The blind quadrants ``R`` are formed from the symbol signs when the symbols
+leave the delay line, and travel with the lane sideband. At the packing
+input each blind symbol gets its magnitude fields turned back and its
+``min(31, |sign re|, |sign im|)`` per polarization, which travel through the
+network with the symbol. Consecutive payload symbols are neighbours in the
+packed stream, so the merge stage decodes every lane of the word against
+the lane before it, and lane 0 against the last lane of the previous word,
+which it keeps. No stage is added for it.
 
 The compaction network works on a vector of 2·LANES positions. Payload symbols
 start in the upper half and each moves down by LANES minus the packing offset
