@@ -67,8 +67,8 @@ enters the unit, before the block is processed. Lane ``l`` of a block uses
 the copy named by ``epoch[l]`` of its frame tag, and every per-lane choice
 below (format, spacing, seed, M) is made when the block enters. While the
 unit is in reset both copies load on every cycle. From a copy the unit takes
-``format``, ``spacing``, ``seed_x``, ``seed_y`` and ``avg_m`` with these
-limits:
+``format``, ``spacing``, ``seed_x``, ``seed_y``, ``avg_m`` and ``blind``
+with these limits:
 
 * ``S = min(max(spacing, 16), 128)``, the spacing limits of the frame format;
 * ``M = min(avg_m, 2)``;

@@ -34,8 +34,8 @@ carrier recovery does: a valid block whose tag has ``commit`` set loads copy
 ``cfg_epoch`` from ``ctrl_dm_frame_cfg`` before the block is processed, lane
 ``l`` uses the copy named by ``epoch[l]``, and both copies load on every
 cycle in reset. From a copy the unit takes ``format``, ``spacing`` (limited
-to 16 … 128), the seeds, ``noise_shift`` and ``llr_shift``. Format code 3 is
-treated as QPSK.
+to 16 … 128), the seeds, ``noise_shift``, ``llr_shift`` and ``blind``. Format
+code 3 is treated as QPSK.
 
 Header, pilot and payload lanes follow the carrier recovery section (Known
 symbols), with the same shared modules. A lane is payload when its block has
