@@ -19,7 +19,6 @@ Acquisition sequencer                     Second release. Specified in the contr
                                           and its interrupt bits stay 0, so acquisition is stepped by
                                           software. The default limits have not been tried against the
                                           lock-time target.
-Blind mode, differential decoding         Third release. ``FRAME_CPR.BLIND`` is ignored.
 Performance monitor and capture buffer    Third release. The register space from 0x400 is kept free.
 Hitless reconfiguration tests             Third release. Commits of format and spacing in traffic are
                                           covered only at unit level (``top_demapper``, ``carrier_*``).
@@ -449,4 +448,25 @@ Unit inputs forced in three top-level tests  ``top_freq``, ``top_framesync`` and
 Icarus cannot read the RTL                   Constant functions that build the interpolator tap tables
                                              stop Icarus. Only the gate-level run needs Icarus, and it
                                              reads the netlist.
+Blind frequency tracking                     A blind block has no reference pairs, so carrier recovery
+                                             sends a frequency error of 0 and the tracking integrator
+                                             of the frequency offset estimator holds. A laser that
+                                             drifts after lock is followed only by the phase search and
+                                             the unwrapping, as a phase ramp. No test drifts the
+                                             frequency in blind mode.
+Blind bit in traffic                         ``FRAME_FORMAT.BLIND`` must only change while the frame
+                                             synchronizer is unlocked, because the slip check at the
+                                             first reference after blind lanes would look back further
+                                             than the back of carrier recovery holds. Control commits
+                                             it like any other frame field and does not enforce this.
+Blind header anchor                          The quarter turn of each frame comes from the header
+                                             symbol at index 0 alone. A symbol error there turns the
+                                             first payload symbol of the frame, and before the first
+                                             header of a lock interval the quadrant is arbitrary. The
+                                             differential code limits both to the first payload symbol.
+Differential LLR magnitude                   The decoded quadrant bits take the least magnitude of the
+                                             four sign fields of the symbol and its reference. This is
+                                             a bound, not the max-log LLR of the difference, so the FEC
+                                             sees those bits as less reliable than they are. Its effect
+                                             on a soft-decision FEC has not been measured.
 ===========================================  ==========================================================
