@@ -176,6 +176,10 @@ module tb_carrier;
   int errors_checked;
   int freqs_checked;
   search_t search;
+  bit blind_mode;
+  // blocks after the first header of their lock interval, for the phase check in blind mode
+  bit anchored_at[1024];
+  bit anchored_now;
   string only;
   int frame_starts;
   // slips and quarter-turn bursts
@@ -230,6 +234,7 @@ module tb_carrier;
     cfg.ml_stages = 2'(search.ml_stages);
     cfg.bps_16 = search.bps_16;
     cfg.triangular = search.triangular;
+    cfg.blind = blind_mode;
     return cfg;
   endfunction
 
@@ -285,6 +290,10 @@ module tb_carrier;
       locked_run = lock_now ? locked_run + 1 : 0;
       locked_at[next_seq] = lock_now;
       run_at[next_seq] = locked_run;
+      anchored_at[next_seq] = lock_now && anchored_now;
+      if (!lock_now) anchored_now = 1'b0;
+      else if (index0 % FRAME_LEN > (index0 + LANES - 1) % FRAME_LEN || index0 % FRAME_LEN == 0)
+        anchored_now = 1'b1;
       leaves = fdb_cpr_block(
           block_bits,
           int'(tag),
@@ -300,6 +309,8 @@ module tb_carrier;
 
       // the frequency error belongs to the block the front reads
       freq = freq_fb_t'(out_freq);
+      if (freq.valid && blind_mode)
+        check(freq.error == '0, $sformatf("frequency error %0d of blind seq %0d", freq.error, freq.seq));
       if (freq.valid) begin
         freq_queue.push_back('{freq, cycle + longint'(latency_freq)});
         if (locked_at[freq.seq] && run_at[freq.seq] > steady_needed &&
@@ -335,6 +346,7 @@ module tb_carrier;
         if (error.valid) error_queue.push_back('{error, cycle + longint'(latency_error)});
         // a block is steady when it and the look-ahead after it stayed locked
         if (phase_check_on && locked_at[item.tag.seq] && run_at[item.tag.seq] > steady_needed &&
+            (!blind_mode || anchored_at[item.tag.seq]) &&
             locked_run == run_at[item.tag.seq] + CPR_LOOKAHEAD_BLOCKS)
           phase_check(item.tag.seq, symbol_block_t'(out_bits));
       end
@@ -927,6 +939,71 @@ module tb_carrier;
     check(run_longest <= 32 && runs_over_pilot == 0, "a quarter-turn run outlasts one pilot interval");
   endtask
 
+  // Blind mode in QPSK, 16QAM and 64QAM with a phase ramp and phase noise, the quadrant set at
+  // every header. The phase is checked only after the first header of a lock interval, because
+  // before it the quadrant is that of the first symbol. A quarter-turn step between headers is
+  // invisible to the search on a square grid, so the output stays turned from the step to the
+  // next header and no slip is flagged. The last round goes back to pilot mode while unlocked.
+  task automatic test_blind();
+    frame_cfg_t cfg;
+    int formats[3] = '{FORMAT_QPSK, FORMAT_16QAM, FORMAT_64QAM};
+    int inside_before;
+    blind_mode = 1'b1;
+    slips_expected = 0;
+    fdb_gen_channel(0, 12.0, 1.0, 0, 0, 0);
+    for (int round = 0; round < 3; round++) begin
+      search = '{window_n: 7 + 4 * round, ml_stages: round, bps_16: 1'(round != 0),
+                 triangular: 1'(round == 1)};
+      cfg = make_cfg(formats[round], 16 << round, round);
+      set_ramp(round == 1 ? -1.0 / 65536.0 : 1.0 / 65536.0, 10, 0.00002);
+      set_bound(cfg);
+      // Without an ML stage and without pilots the offset is one of the test angles, so the
+      // bound takes half an angle step more
+      if (search.ml_stages == 0) phase_bound += 1.0 / (8.0 * (search.bps_16 ? 16.0 : 8.0));
+      relock_at($urandom_range(0, FRAME_LEN - 1), cfg);
+      run_blocks(BLOCKS_PER_FRAME + 100);
+    end
+
+    // Lock on the header symbol at index 0 itself, and with index 0 on the last lane of the
+    // first locked block
+    for (int round = 0; round < 2; round++) begin
+      cfg = make_cfg(FORMAT_16QAM, 32, 1);
+      set_bound(cfg);
+      relock_at(round == 0 ? 0 : FRAME_LEN - LANES + 1, cfg);
+      run_blocks(BLOCKS_PER_FRAME / 4 + CPR_LOOKAHEAD_BLOCKS);
+    end
+
+    phase_check_on = 1'b0;
+    search = '{window_n: 10, ml_stages: 1, bps_16: 1'b1, triangular: 1'b0};
+    fdb_gen_phase(0.03, 0.0, 0.0);
+    injected_freq = 0.0;
+    cfg = make_cfg(FORMAT_16QAM, 32, 1);
+    relock_at(FRAME_LEN - 8 * LANES, cfg);
+    run_blocks(2 * CPR_LOOKAHEAD_BLOCKS + 16);
+    for (int round = 0; round < 2; round++) begin
+      int step_index;
+      step_index = 3000 + 6000 * round + int'($urandom_range(0, 999));
+      fdb_gen_step(step_index, round == 0 ? 0.25 : -0.25);
+      burst_low = step_index - WINDOW_N_MAX - 1;
+      burst_high = FRAME_LEN;
+      inside_before = burst_inside;
+      burst_check_on = 1'b1;
+      run_blocks(2 * BLOCKS_PER_FRAME + CPR_LOOKAHEAD_BLOCKS + 4);
+      burst_check_on = 1'b0;
+      check(burst_inside > inside_before + 2 * (FRAME_LEN - step_index) - 64, $sformatf(
+            "step %0d: %0d symbols turned until the header", step_index, burst_inside - inside_before));
+    end
+
+    blind_mode = 1'b0;
+    phase_check_on = 1'b1;
+    search = '{window_n: 7, ml_stages: 1, bps_16: 1'b1, triangular: 1'b0};
+    cfg = make_cfg(FORMAT_64QAM, 32, 1);
+    set_ramp(1.0 / 65536.0, 10, 0.00002);
+    set_bound(cfg);
+    relock_at($urandom_range(0, FRAME_LEN - 1), cfg);
+    run_blocks(BLOCKS_PER_FRAME / 2 + 100);
+  endtask
+
   initial begin
     #(2 * WATCHDOG_CYCLES);
     $display("%0d passed, %0d failed", passed, failed + 1);
@@ -967,6 +1044,8 @@ module tb_carrier;
     phase_check_on = 1'b1;
     burst_inside = 0;
     burst_outside = 0;
+    blind_mode = 1'b0;
+    anchored_now = 1'b0;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("report=%d", report_limit));
     void'($value$plusargs("latency_block=%d", latency_block));
@@ -997,6 +1076,7 @@ module tb_carrier;
       "dr11": test_dr11();
       "wiener": test_wiener();
       "targets": test_targets();
+      "blind": test_blind();
       default: check(0, $sformatf("unknown test %s", only));
     endcase
     lock_now = 1'b0;
