@@ -161,6 +161,17 @@ int fd_fec_check_errors(void);
 int fd_fec_check_best_hypothesis(void);
 void fd_fec_check_report(void);
 
+/*
+ * Plain decisions of the carrier recovery output in blind mode, one call per output block with
+ * its lock bit and the frame index of lane 0, against the points sent. Uses the lanes of
+ * fd_fec_check_init().
+ */
+enum fd_plain_count { FD_PLAIN_SYMBOLS = 0, FD_PLAIN_BITS, FD_PLAIN_ERRORS, FD_PLAIN_FAILURES };
+void fd_plain_check_init(void);
+void fd_plain_check_block(int lock, int index0, int spacing, const int *x_re, const int *x_im,
+                          const int *y_re, const int *y_im);
+int64_t fd_plain_check_count(int which);
+
 #ifdef __cplusplus
 }
 #endif

@@ -440,3 +440,92 @@ void fd_fec_check_report(void) {
   printf("fec check: BER X %.3e, BER Y %.3e, hypothesis in use %d, best %d\n", fd_fec_check_ber(0),
          fd_fec_check_ber(1), check.hypothesis, fd_fec_check_best_hypothesis());
 }
+
+/* Plain decisions of the carrier recovery output against the points sent, for the bit error
+ * ratio of blind mode without the differential code. Each block and polarization counts in the
+ * quadrant that fits it best, so a slip between headers does not count. */
+static struct {
+  int synced;
+  int64_t frame;
+  int64_t counts[4];
+} plain;
+
+void fd_plain_check_init(void) { memset(&plain, 0, sizeof(plain)); }
+
+static int plain_label(int format, int re, int im) {
+  int unit = format == 2 ? 112 : format == 1 ? 229 : 512;
+  int levels = format == 2 ? 8 : format == 1 ? 4 : 2;
+  int value[2] = {re, im};
+  int odd[2];
+  for (int d = 0; d < 2; d++) {
+    int k = value[d] >= 0 ? value[d] / (2 * unit) : -((-value[d] - 1) / (2 * unit)) - 1;
+    if (k < -levels / 2) k = -levels / 2;
+    if (k > levels / 2 - 1) k = levels / 2 - 1;
+    odd[d] = 2 * k + 1;
+  }
+  return label_from_levels(format, odd[0], odd[1]);
+}
+
+static void plain_failure(const char *what, int64_t value) {
+  plain.counts[FD_PLAIN_FAILURES]++;
+  if (plain.counts[FD_PLAIN_FAILURES] <= 10) printf("plain check: %s (%lld)\n", what, (long long)value);
+}
+
+/*
+ * The carrier recovery output reaches index 0 of a frame while the transmitter is early in the
+ * same frame, because the slice holds far less than half a frame, which names the frame.
+ */
+void fd_plain_check_block(int lock, int index0, int spacing, const int *x_re, const int *x_im,
+                          const int *y_re, const int *y_im) {
+  int64_t errors[2][4] = {{0, 0, 0, 0}, {0, 0, 0, 0}};
+  if (!lock) {
+    plain.synced = 0;
+    return;
+  }
+  for (int l = 0; l < check.lanes; l++) {
+    int index = (index0 + l) % 16384;
+    int64_t first;
+    int64_t n;
+    if (index == 0) {
+      if (plain.synced) {
+        plain.frame++;
+      } else if (fd_channel_tx_index() < 8192) {
+        plain.frame = fd_channel_tx_frames();
+        plain.synced = 1;
+      } else {
+        plain_failure("frame start with the transmitter late in its frame", fd_channel_tx_index());
+      }
+    }
+    if (!plain.synced || index < 65 || (index - 64) % spacing == 0) continue;
+    first = fd_channel_frame_first_payload(plain.frame);
+    n = first + (index - 64) - (index - 64 + spacing - 1) / spacing;
+    for (int pol = 0; pol < 2; pol++) {
+      int format;
+      int line;
+      int64_t frame;
+      int decision;
+      if (first < 0 || !fd_channel_tx_payload(pol, n, NULL, &format, &frame, NULL) ||
+          !fd_channel_tx_payload_line(pol, n, &line) || frame != plain.frame) {
+        plain_failure("payload symbol not in the transmitted record", n);
+        plain.synced = 0;
+        return;
+      }
+      decision = pol == 0 ? plain_label(format, x_re[l], x_im[l]) : plain_label(format, y_re[l], y_im[l]);
+      for (int t = 0; t < 4; t++)
+        errors[pol][t] += popcount((unsigned)(decision ^ rotate_label(format, line, t)));
+      plain.counts[FD_PLAIN_BITS] += fd_channel_label_bits(format);
+    }
+    plain.counts[FD_PLAIN_SYMBOLS]++;
+  }
+  for (int pol = 0; pol < 2; pol++) {
+    int64_t least = errors[pol][0];
+    for (int t = 1; t < 4; t++)
+      if (errors[pol][t] < least) least = errors[pol][t];
+    plain.counts[FD_PLAIN_ERRORS] += least;
+  }
+}
+
+int64_t fd_plain_check_count(int which) {
+  if (which < 0 || which > 3) return 0;
+  return plain.counts[which];
+}
