@@ -20,8 +20,6 @@ Acquisition sequencer                     Second release. Specified in the contr
                                           software. The default limits have not been tried against the
                                           lock-time target.
 Performance monitor and capture buffer    Third release. The register space from 0x400 is kept free.
-Hitless reconfiguration tests             Third release. Commits of format and spacing in traffic are
-                                          covered only at unit level (``top_demapper``, ``carrier_*``).
 ========================================  ===============================================================
 
 Tests that fail
@@ -113,6 +111,21 @@ top_search                   Frequency search through the slice at 30 dB from ch
                              until the result is copied. ``top_search_8`` passes the same
                              check. Whether the test samples the register on the cycle of the
                              copy or control writes it early has not been found.
+top_reconfig                 Commits in traffic through the slice at 30 dB: the format in every
+                             order, the pilot spacing (16, 128, 32), ML stages 0 and 1, N = 3,
+                             the triangular window, the dispersion 2% off and back, and a commit
+                             from QPSK to 64QAM that lands in the pilot interval of a quarter-turn
+                             step. Every commit lands on the frame it names, lock is held, the
+                             FEC checker finds every frame once with exact symbol accounting and
+                             no flush or damaged frame, and every boundary is bit-exact with the
+                             chained model over 76,955 cycles. The step is flagged as a slip on
+                             both polarizations and costs 100 bit errors, inside one pilot
+                             interval. The one failing check is the bit error bound: 283 errors
+                             outside the step in 1.03e7 bits (2.7e-5), against the AWGN theory of
+                             64QAM at 29 dB, which allows none. The test does not record where
+                             they fall, so whether they are the 64QAM error floor of the
+                             equalizer and timing loops (``top_e2e_64qam``) or lie next to the
+                             commits has not been found.
 top_scan_8                   Dispersion scan through the slice on the seeded channel at 30 dB:
                              both ends of the default range, near 0, a 45° rotation, half a
                              symbol of DGD, a narrow range and ``CDC_SCAN_BLOCKS`` = 0, each
@@ -202,7 +215,15 @@ theory and 0.3 dB of a float model        (``make targets``, README). Not measur
                                           carrier recovery are not part of that sweep.
 Lock within 2^20 symbols, no false lock   Not measured. The acquisition sequencer and the dispersion scan
                                           are not built, and the frequency search misses its accuracy.
-Blind-mode BER factor within 15% of 1.43  Blind mode is a third-release feature.
+Blind-mode BER factor within 15% of 1.43  Met with the C model at LANES = 128 on the symbol-rate channel
+                                          (``make targets``): DP-64QAM at 18.68 dB, 0.25 dB above the
+                                          AWGN threshold, with the 64QAM carrier settings and 2^20
+                                          symbols gives 3.02e-2 after differential decoding against
+                                          1.97e-2 for plain decisions of the same symbols, a factor of
+                                          1.53 (±0.5% at 95%). The whole ``make targets`` run was taken
+                                          only at 2^17 symbols per point (factor 1.53 there too).
+                                          Through the slice, ``top_blind`` measures 1.40 (±1.4%) at
+                                          21 dB and LANES = 16, where the bit error ratio is 4.9e-2.
 Coverage and formal CI targets            Not in CI yet. The control checkers have a bounded proof
                                           (``make formal``, depth 40) that runs outside CI.
 ``make synth`` at LANES = 128             Fails, because not every module has a result. On this landing's

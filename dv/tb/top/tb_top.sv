@@ -1092,6 +1092,8 @@ module tb_top;
   `include "tb_top_e2e64.svh"
   `include "tb_top_search.svh"
   `include "tb_top_scan.svh"
+  `include "tb_top_reconfig.svh"
+  `include "tb_top_blind.svh"
 
   // Front end, frequency estimator, frame synchronizer and demapper
   `include "tb_top_units.svh"
@@ -1157,6 +1159,8 @@ module tb_top;
         if (!known) search_run(test_name, known);
         if (!known) scan_run(test_name, known);
         if (!known) e2e64_run(test_name, known);
+        if (!known) reconfig_run(test_name, known);
+        if (!known) blind_run(test_name, known);
         check(known, $sformatf("unknown test %s", test_name));
       end
     endcase

@@ -1,0 +1,230 @@
+// Hitless reconfiguration in traffic, included in tb_top after tb_top_e2e.svh
+
+  import "DPI-C" function void fd_channel_set_phase_step(input int index, input real turns);
+  import "DPI-C" function int fd_channel_tx_index();
+
+  localparam logic [11:0] REG_RECONFIG_FRAME_CPR = 12'h250;
+  localparam logic [11:0] REG_RECONFIG_SLIP_COUNT = 12'h324;
+  localparam int RECONFIG_IRQ_FRAME_UNLOCK = 3;
+  localparam int RECONFIG_IRQ_SLIP = 7;
+  localparam int FEC_FORMAT_ERRORS = 10;
+  localparam int FEC_BITS_X = 11;
+  localparam int FEC_BITS_Y = 12;
+  localparam int FEC_BIT_ERRORS_X = 13;
+  localparam int FEC_BIT_ERRORS_Y = 14;
+
+  localparam real RECONFIG_SNR_DB = 30.0;
+  localparam int RECONFIG_BETA = 4000000;
+  localparam real RECONFIG_FREQUENCY = 0.002;
+  // M = 1, N = 15, two ML stages, 16 test angles, rectangular, as the 64QAM accuracy target
+  localparam logic [31:0] RECONFIG_CPR = 32'h0000_12F1;
+  // The pilot interval that holds the last pilot of a frame at S = 32 and the first header group
+  // of the next frame
+  localparam int RECONFIG_STEP_INDEX = FRAME_LEN - 24;
+
+  typedef struct {
+    int format;
+    int spacing;
+    logic [31:0] cpr;
+    int beta;
+  } reconfig_t;
+
+  reconfig_t reconfig_now;
+  int reconfig_commits;
+
+  // Channel of the end-to-end tests with a laser linewidth that 64QAM tolerates
+  function automatic void reconfig_channel();
+    int start_symbol;
+    start_symbol = int'($urandom_range(FRAME_LEN - 1));
+    $display("reconfig: channel seed %0d, first symbol %0d", seed, start_symbol);
+    fd_channel_defaults();
+    fd_channel_set_format(0);
+    fd_channel_set_spacing(E2E_SPACING);
+    fd_channel_set_start_symbol(start_symbol);
+    fd_channel_set_snr_db(RECONFIG_SNR_DB);
+    fd_channel_set_clock_ppm(20.0);
+    fd_channel_set_cd_beta(real'(RECONFIG_BETA));
+    fd_channel_set_freq_offset(RECONFIG_FREQUENCY);
+    fd_channel_set_linewidth(2.5e-6, 2.5e-6);
+    fd_channel_set_jones(0.4, 0.3, 0.0);
+    fd_channel_set_idle_ppm(400.0);
+    void'(fd_channel_init(LANES, seed));
+  endfunction
+
+  // Frame lock, slip and commit state that every step must keep
+  task automatic reconfig_check_state(input string what);
+    logic [31:0] data;
+    apb_read(REG_STATUS, data);
+    check(data[E2E_STATUS_FRAME_LOCK], $sformatf("%s: frame lock held", what));
+    check(!data[ST_BUSY], $sformatf("%s: commit finished", what));
+    apb_read(REG_IRQ_STATUS, data);
+    check(!data[RECONFIG_IRQ_FRAME_UNLOCK], $sformatf("%s: frame lock never lost", what));
+    check(fd_fec_check_count(FEC_FLUSHES) == 0, $sformatf("%s: no flush", what));
+    check(fd_fec_check_count(FEC_FRAMES_DAMAGED) == 0, $sformatf("%s: no damaged frame", what));
+    check(fd_fec_check_count(FEC_ACCOUNTING_ERRORS) == 0,
+          $sformatf("%s: symbol accounting", what));
+    check(fd_fec_check_count(FEC_FORMAT_ERRORS) == 0, $sformatf("%s: LLR fields of the format", what));
+    check(fd_fec_check_count(FEC_LOST_SYMBOLS) == 0, $sformatf("%s: no symbol lost", what));
+  endtask
+
+  function automatic longint reconfig_bit_errors();
+    return fd_fec_check_count(FEC_BIT_ERRORS_X) + fd_fec_check_count(FEC_BIT_ERRORS_Y);
+  endfunction
+
+  // One commit that lands on the channel's next frame. The shadows and the channel change while
+  // the transmitter is in the first half of a frame, so the marker reaches the frame
+  // synchronizer inside the same frame and the new copy starts at the next frame start on both
+  // sides. With step set, the channel turns by a quarter turn near the end of the frame, so the
+  // commit lands inside the slip's pilot interval.
+  task automatic reconfig_step(input reconfig_t next, input bit step, input string what);
+    bit reached;
+    longint limit;
+    longint frame;
+    longint errors_before;
+    logic [31:0] slips_before;
+    logic [31:0] slips_after;
+    logic [31:0] data;
+    wait_status_bit(ST_BUSY, 1'b0, 4000, reached);
+    check(reached, $sformatf("%s: no commit busy before the step", what));
+    limit = cycle + 2 * FRAME_LEN / LANES;
+    while (!(fd_channel_tx_index() >= FRAME_LEN / 4 && fd_channel_tx_index() < FRAME_LEN / 2) &&
+           cycle < limit)
+      apb_idle(1);
+    frame = fd_channel_tx_frames() + 1;
+    apb_read(REG_RECONFIG_SLIP_COUNT, slips_before);
+    errors_before = reconfig_bit_errors();
+    apb_write(REG_E2E_FRAME_FORMAT, {16'h0, 8'(next.spacing), 6'h0, 2'(next.format)});
+    apb_write(REG_RECONFIG_FRAME_CPR, next.cpr);
+    apb_write(REG_CDC_BETA, next.beta);
+    fd_channel_set_format(next.format);
+    fd_channel_set_spacing(next.spacing);
+    if (step) begin
+      apb_write(REG_IRQ_STATUS, 32'(1 << RECONFIG_IRQ_SLIP));
+      fd_channel_set_phase_step(RECONFIG_STEP_INDEX, 0.25);
+    end
+    check(fd_channel_tx_frames() == frame - 1 && fd_channel_tx_index() < FRAME_LEN / 2 + 512,
+          $sformatf("%s: shadows written in the frame before the change", what));
+    apb_write(REG_COMMIT, 32'h1);
+    fd_top_dpi_commit_copy(0);
+    reconfig_commits++;
+    $display("reconfig: %s, format %0d, S %0d, FRAME_CPR 0x%04x, beta %0d from frame %0d at cycle %0d",
+             what, next.format, next.spacing, next.cpr[15:0], next.beta, frame, cycle);
+
+    // Two whole frames in the new configuration
+    while (fd_channel_tx_frames() < frame + 2 && cycle < limit + 4 * FRAME_LEN / LANES)
+      apb_idle(16);
+    apb_idle(FRAME_LEN / LANES / 2);
+    reconfig_check_state(what);
+    reconfig_now = next;
+    if (step) begin
+      apb_read(REG_RECONFIG_SLIP_COUNT, slips_after);
+      apb_read(REG_IRQ_STATUS, data);
+      $display("reconfig: slips X %0d, Y %0d, bit errors %0d in the step", 16'(slips_after[15:0] -
+                                                                             slips_before[15:0]),
+               16'(slips_after[31:16] - slips_before[31:16]), reconfig_bit_errors() - errors_before);
+      check(slips_after[15:0] != slips_before[15:0] && slips_after[31:16] != slips_before[31:16],
+            $sformatf("%s: a slip corrected on both polarizations", what));
+      check(data[RECONFIG_IRQ_SLIP], $sformatf("%s: IRQ_STATUS.CPR_SLIP set", what));
+      // The quarter turn is wrong at most until the slip's reference, one pilot interval of
+      // QPSK symbols across the frame boundary
+      check(reconfig_bit_errors() - errors_before <= longint'(2 * 2 * (E2E_SPACING + 16)),
+            $sformatf("%s: %0d bit errors, no more than one pilot interval", what,
+                      reconfig_bit_errors() - errors_before));
+    end
+  endtask
+
+  task automatic reconfig_run_all();
+    bit locked;
+    int frames;
+    real bound;
+    longint bits;
+    longint slip_errors;
+    reconfig_t next;
+    int formats[6] = '{1, 2, 0, 2, 1, 0};
+    int spacings[3] = '{16, 128, 32};
+    // ML stages 0 and 1, N = 3, triangular, then back
+    logic [31:0] settings[5] = '{
+        32'h0000_10F1, 32'h0000_11F1, 32'h0000_1231, 32'h0000_32F1, 32'h0000_12F1
+    };
+    reconfig_channel();
+    watchdog_limit = cycle + longint'(80) * FRAME_LEN / LANES * 2;
+    e2e_start();
+    apb_write(REG_RECONFIG_FRAME_CPR, RECONFIG_CPR);
+    e2e_acquire(0, RECONFIG_BETA, RECONFIG_FREQUENCY, locked);
+    if (!locked) return;
+    reconfig_now = '{format: 0, spacing: E2E_SPACING, cpr: RECONFIG_CPR, beta: RECONFIG_BETA};
+    reconfig_commits = 0;
+    apb_write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+
+    fd_fec_check_init(LANES);
+    e2e_monitor = 1'b1;
+    apb_idle(2 * FRAME_LEN / LANES);
+    reconfig_check_state("before the first step");
+
+    // Every ordered pair of formats: QPSK, 16QAM, 64QAM, QPSK, 64QAM, 16QAM, QPSK
+    for (int k = 0; k < 6; k++) begin
+      next = reconfig_now;
+      next.format = formats[k];
+      reconfig_step(next, 1'b0, $sformatf("format %0d to %0d", reconfig_now.format, formats[k]));
+    end
+
+    // Pilot spacing in 16QAM, at both ends of the range
+    for (int k = 0; k < 3; k++) begin
+      next = reconfig_now;
+      next.format = 1;
+      next.spacing = spacings[k];
+      reconfig_step(next, 1'b0, $sformatf("spacing %0d to %0d", reconfig_now.spacing, spacings[k]));
+    end
+
+    // ML stages, window and shape in 64QAM
+    for (int k = 0; k < 5; k++) begin
+      next = reconfig_now;
+      next.format = 2;
+      next.cpr = settings[k];
+      reconfig_step(next, 1'b0, $sformatf("FRAME_CPR 0x%04x to 0x%04x", reconfig_now.cpr[15:0],
+                                          settings[k][15:0]));
+    end
+
+    // Dispersion: 2% off the channel's and back, which the equalizer absorbs
+    next = reconfig_now;
+    next.beta = RECONFIG_BETA + RECONFIG_BETA / 50;
+    reconfig_step(next, 1'b0, "dispersion 2% high");
+    next.beta = RECONFIG_BETA;
+    reconfig_step(next, 1'b0, "dispersion back");
+
+    // QPSK, then a commit to 64QAM that lands in a cycle slip
+    next = reconfig_now;
+    next.format = 0;
+    reconfig_step(next, 1'b0, "format 2 to 0 before the slip");
+    slip_errors = reconfig_bit_errors();
+    next.format = 2;
+    reconfig_step(next, 1'b1, "format 0 to 2 in a slip");
+    slip_errors = reconfig_bit_errors() - slip_errors;
+    apb_idle(FRAME_LEN / LANES);
+    e2e_monitor = 1'b0;
+    fd_fec_check_report();
+
+    // Bit errors outside the slip within the theory at 1 dB less SNR in 64QAM, the worst format
+    bits = fd_fec_check_count(FEC_BITS_X) + fd_fec_check_count(FEC_BITS_Y);
+    bound = fd_channel_theory_ber(2, RECONFIG_SNR_DB - 1.0) * real'(bits);
+    $display("reconfig: %0d commits, %0d bits, %0d bit errors (%0d in the slip), bound %.2f",
+             reconfig_commits, bits, reconfig_bit_errors(), slip_errors, bound);
+    check(real'(reconfig_bit_errors() - slip_errors) <= bound + 0.5,
+          $sformatf("%0d bit errors outside the slip against %.2f expected at %.1f dB",
+                    reconfig_bit_errors() - slip_errors, bound, RECONFIG_SNR_DB - 1.0));
+    check(fd_fec_check_count(FEC_SYNCS) == 1, "FEC checker found the transmitted frames once");
+    if (!$value$plusargs("frames=%d", frames)) frames = 2 * reconfig_commits;
+    check(fd_fec_check_count(FEC_FRAMES_CLEAN) >= longint'(frames),
+          $sformatf("%0d clean frames checked", fd_fec_check_count(FEC_FRAMES_CLEAN)));
+    check(fd_fec_check_errors() == 0, "FEC word format");
+    reconfig_check_state("end of the run");
+    e2e_active = 1'b0;
+  endtask
+
+  task automatic reconfig_run(input string name, output bit known);
+    known = 1'b1;
+    case (name)
+      "reconfig": reconfig_run_all();
+      default: known = 1'b0;
+    endcase
+  endtask
