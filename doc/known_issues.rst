@@ -122,10 +122,16 @@ top_reconfig                 Commits in traffic through the slice at 30 dB: the 
                              both polarizations and costs 100 bit errors, inside one pilot
                              interval. The one failing check is the bit error bound: 283 errors
                              outside the step in 1.03e7 bits (2.7e-5), against the AWGN theory of
-                             64QAM at 29 dB, which allows none. The test does not record where
-                             they fall, so whether they are the 64QAM error floor of the
-                             equalizer and timing loops (``top_e2e_64qam``) or lie next to the
-                             commits has not been found.
+                             64QAM at 29 dB, which allows none. Counted per commit, over the rest
+                             of the old frame and two new ones, every step that holds only QPSK
+                             and 16QAM frames has no error, including the format changes into and
+                             out of 16QAM and all three spacing changes. The errors come with
+                             64QAM frames and follow the carrier settings, 4 to 8 per step with
+                             N = 15 and two ML stages, 15 and 19 with one and no ML stage, 47
+                             with the triangular window and 115 with N = 3. This points to the
+                             64QAM error floor at 30 dB (``top_e2e_64qam``) rather than to the
+                             commits, but the test does not record where in the frames the
+                             errors fall, so that is not shown.
 top_scan_8                   Dispersion scan through the slice on the seeded channel at 30 dB:
                              both ends of the default range, near 0, a 45° rotation, half a
                              symbol of DGD, a narrow range and ``CDC_SCAN_BLOCKS`` = 0, each
@@ -219,9 +225,9 @@ Blind-mode BER factor within 15% of 1.43  Met with the C model at LANES = 128 on
                                           (``make targets``): DP-64QAM at 18.68 dB, 0.25 dB above the
                                           AWGN threshold, with the 64QAM carrier settings and 2^20
                                           symbols gives 3.02e-2 after differential decoding against
-                                          1.97e-2 for plain decisions of the same symbols, a factor of
-                                          1.53 (±0.5% at 95%). The whole ``make targets`` run was taken
-                                          only at 2^17 symbols per point (factor 1.53 there too).
+                                          1.98e-2 for plain decisions of the same symbols, a factor of
+                                          1.53 (±0.5% at 95%). The same run repeats the README's other
+                                          target figures (18.69 dB, 13.13 dB, 9 slips).
                                           Through the slice, ``top_blind`` measures 1.40 (±1.4%) at
                                           21 dB and LANES = 16, where the bit error ratio is 4.9e-2.
 Coverage and formal CI targets            Not in CI yet. The control checkers have a bounded proof

@@ -115,6 +115,8 @@
       apb_idle(16);
     apb_idle(FRAME_LEN / LANES / 2);
     reconfig_check_state(what);
+    $display("reconfig: %s: %0d bit errors since the shadows were written", what,
+             reconfig_bit_errors() - errors_before);
     reconfig_now = next;
     if (step) begin
       apb_read(REG_RECONFIG_SLIP_COUNT, slips_after);
