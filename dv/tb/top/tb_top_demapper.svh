@@ -80,8 +80,9 @@
 
   function automatic frame_cfg_t demap_make_cfg(input int format, input int spacing);
     frame_cfg_t cfg;
-    // Fields of later releases take random values to show they are ignored
+    // Fields the demapper does not read take random values to show they are ignored
     cfg = frame_cfg_t'({($bits(frame_cfg_t) / 32 + 1) {$urandom}});
+    cfg.blind = 1'b0;
     cfg.format = format_e'(format);
     cfg.spacing = SPACING_W'(spacing);
     cfg.seed_x = SEED_X_DEFAULT;
