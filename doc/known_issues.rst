@@ -19,10 +19,7 @@ Acquisition sequencer                     Second release. Specified in the contr
                                           and its interrupt bits stay 0, so acquisition is stepped by
                                           software. The default limits have not been tried against the
                                           lock-time target.
-Blind mode, differential decoding         Third release. ``FRAME_CPR.BLIND`` is ignored.
 Performance monitor and capture buffer    Third release. The register space from 0x400 is kept free.
-Hitless reconfiguration tests             Third release. Commits of format and spacing in traffic are
-                                          covered only at unit level (``top_demapper``, ``carrier_*``).
 ========================================  ===============================================================
 
 Tests that fail
@@ -114,6 +111,27 @@ top_search                   Frequency search through the slice at 30 dB from ch
                              until the result is copied. ``top_search_8`` passes the same
                              check. Whether the test samples the register on the cycle of the
                              copy or control writes it early has not been found.
+top_reconfig                 Commits in traffic through the slice at 30 dB: the format in every
+                             order, the pilot spacing (16, 128, 32), ML stages 0 and 1, N = 3,
+                             the triangular window, the dispersion 2% off and back, and a commit
+                             from QPSK to 64QAM that lands in the pilot interval of a quarter-turn
+                             step. Every commit lands on the frame it names, lock is held, the
+                             FEC checker finds every frame once with exact symbol accounting and
+                             no flush or damaged frame, and every boundary is bit-exact with the
+                             chained model over 76,955 cycles. The step is flagged as a slip on
+                             both polarizations and costs 100 bit errors, inside one pilot
+                             interval. The one failing check is the bit error bound: 283 errors
+                             outside the step in 1.03e7 bits (2.7e-5), against the AWGN theory of
+                             64QAM at 29 dB, which allows none. Counted per commit, over the rest
+                             of the old frame and two new ones, every step that holds only QPSK
+                             and 16QAM frames has no error, including the format changes into and
+                             out of 16QAM and all three spacing changes. The errors come with
+                             64QAM frames and follow the carrier settings, 4 to 8 per step with
+                             N = 15 and two ML stages, 15 and 19 with one and no ML stage, 47
+                             with the triangular window and 115 with N = 3. This points to the
+                             64QAM error floor at 30 dB (``top_e2e_64qam``) rather than to the
+                             commits, but the test does not record where in the frames the
+                             errors fall, so that is not shown.
 top_scan_8                   Dispersion scan through the slice on the seeded channel at 30 dB:
                              both ends of the default range, near 0, a 45° rotation, half a
                              symbol of DGD, a narrow range and ``CDC_SCAN_BLOCKS`` = 0, each
@@ -212,7 +230,15 @@ Lock within 2^20 symbols, no false lock   Met with the C model at LANES = 128 (`
                                           symbols, and ``ACQ_DONE`` follows at 1,023,616 to 1,058,816.
                                           Noise alone gives no frame lock and no FEC word in 2^20 symbols.
                                           Through the slice only LANES = 16 is run (``top_acq*``).
-Blind-mode BER factor within 15% of 1.43  Blind mode is a third-release feature.
+Blind-mode BER factor within 15% of 1.43  Met with the C model at LANES = 128 on the symbol-rate channel
+                                          (``make targets``): DP-64QAM at 18.68 dB, 0.25 dB above the
+                                          AWGN threshold, with the 64QAM carrier settings and 2^20
+                                          symbols gives 3.02e-2 after differential decoding against
+                                          1.98e-2 for plain decisions of the same symbols, a factor of
+                                          1.53 (±0.5% at 95%). The same run repeats the README's other
+                                          target figures (18.69 dB, 13.13 dB, 9 slips).
+                                          Through the slice, ``top_blind`` measures 1.40 (±1.4%) at
+                                          21 dB and LANES = 16, where the bit error ratio is 4.9e-2.
 Coverage and formal CI targets            Not in CI yet. The control checkers have a bounded proof
                                           (``make formal``, depth 40) that runs outside CI.
 ``make synth`` at LANES = 128             Fails, because not every module has a result. On this landing's
@@ -475,4 +501,25 @@ Lock margin of the default limits            In the C model sweep at LANES = 128
                                              takes 573,000 of the 2^20 symbols and lock comes at about
                                              900,000, so a second pass after any timeout cannot lock in
                                              time. The limits have not been tuned for margin.
+Blind frequency tracking                     A blind block has no reference pairs, so carrier recovery
+                                             sends a frequency error of 0 and the tracking integrator
+                                             of the frequency offset estimator holds. A laser that
+                                             drifts after lock is followed only by the phase search and
+                                             the unwrapping, as a phase ramp. No test drifts the
+                                             frequency in blind mode.
+Blind bit in traffic                         ``FRAME_FORMAT.BLIND`` must only change while the frame
+                                             synchronizer is unlocked, because the slip check at the
+                                             first reference after blind lanes would look back further
+                                             than the back of carrier recovery holds. Control commits
+                                             it like any other frame field and does not enforce this.
+Blind header anchor                          The quarter turn of each frame comes from the header
+                                             symbol at index 0 alone. A symbol error there turns the
+                                             first payload symbol of the frame, and before the first
+                                             header of a lock interval the quadrant is arbitrary. The
+                                             differential code limits both to the first payload symbol.
+Differential LLR magnitude                   The decoded quadrant bits take the least magnitude of the
+                                             four sign fields of the symbol and its reference. This is
+                                             a bound, not the max-log LLR of the difference, so the FEC
+                                             sees those bits as less reliable than they are. Its effect
+                                             on a soft-decision FEC has not been measured.
 ===========================================  ==========================================================
