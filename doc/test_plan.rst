@@ -16,14 +16,22 @@ run, and ``make test-all`` runs them too. The top-level tests run at both
 sizes in CI, except the long ones in the table below, which only
 ``make test-all`` runs. The Makefile lists them in ``TEST_ALL_ONLY``.
 
-================  ===================================================================
-Test              Why it runs outside CI
-================  ===================================================================
-centering_16      A known failure whose testbench build alone takes about seven
-                  minutes of CPU time. ``centering_8`` is known too.
-top_search        The frequency search over ±4 GHz takes 425 s at LANES = 16 on
-                  a two-core run. ``top_search_8`` runs the same checks in CI.
-================  ===================================================================
+==================  =================================================================
+Test                Why it runs outside CI
+==================  =================================================================
+centering_16        A known failure whose testbench build alone takes about seven
+                    minutes of CPU time. ``centering_8`` is known too.
+top_search          The frequency search over ±4 GHz takes 425 s at LANES = 16 on
+                    a two-core run. ``top_search_8`` runs the same checks in CI.
+top_acq_*           Each acquisition from reset takes 270 to 410 s at LANES = 16,
+                    because the frequency search alone is 34,248 blocks. CI runs
+                    ``top_acq`` at the nominal channel, ``top_acq_timeout`` and
+                    ``top_acq_noise_short``. The corners, the loss-of-signal restart
+                    and noise alone over 2^20 symbols (297 s) run outside CI.
+top_repacker_pilot  About 500 s at +100 ppm until seven repacker inserts have
+                    happened, three of them holding a pilot.
+top_reconfig        18 commits in traffic over 77,000 cycles take 300 to 590 s.
+==================  =================================================================
 
 Top-level tests
 ---------------
