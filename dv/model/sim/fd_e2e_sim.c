@@ -49,6 +49,11 @@ typedef struct {
   int trace;
   int rde;
   int overflow;
+  int settle_frames;
+  int lagged;
+  int lagged_frames[3];
+  int lagged_delay;
+  int no_reload;
 } options_t;
 
 static options_t options;
@@ -62,6 +67,8 @@ static int64_t lock_losses;
 static int last_lock;
 static int64_t drops_seen;
 static int64_t pairs_seen;
+static int64_t same_headers_seen;
+static double source_share = 1.0;
 static int64_t corrections;
 static int64_t integrator_min = INT64_MAX;
 static int64_t integrator_max = INT64_MIN;
@@ -243,6 +250,33 @@ static void trace_report(void) {
   memset(trace_sums, 0, sizeof(trace_sums));
 }
 
+/* Lagged single source at the ADC: X = (x + s y) / n and Y = (x - s y) / n delayed by whole
+ * symbols, with n = sqrt(1 + s^2). At s = 0 both tributary pairs carry the X source, at s = 1 the
+ * channel is a 45 degree rotation with a delay on the Y pair. */
+static void lagged_source(int *xi, int *xq, int *yi, int *yq) {
+  enum { HISTORY = 64 };
+  static int history_i[HISTORY], history_q[HISTORY];
+  static int64_t written;
+  double norm = sqrt(1.0 + source_share * source_share);
+  int delay = 2 * options.lagged_delay;
+  for (int i = 0; i < fd_spb; i++) {
+    double x_re = xi[i], x_im = xq[i], y_re = yi[i], y_im = yq[i];
+    int slot = (int)(written & (HISTORY - 1));
+    int old = (int)((written - delay) & (HISTORY - 1));
+    xi[i] = (int)lround((x_re + source_share * y_re) / norm);
+    xq[i] = (int)lround((x_im + source_share * y_im) / norm);
+    history_i[slot] = (int)lround((x_re - source_share * y_re) / norm);
+    history_q[slot] = (int)lround((x_im - source_share * y_im) / norm);
+    yi[i] = written >= delay ? history_i[old] : 0;
+    yq[i] = written >= delay ? history_q[old] : 0;
+    written++;
+  }
+  for (int i = 0; i < fd_spb; i++) {
+    int *tributary[4] = {&xi[i], &xq[i], &yi[i], &yq[i]};
+    for (int t = 0; t < 4; t++) *tributary[t] = *tributary[t] < -128 ? -128 : *tributary[t] > 127 ? 127 : *tributary[t];
+  }
+}
+
 /* One ADC cycle through the chain */
 static void step(void) {
   static int xi[FD_SPB_MAX], xq[FD_SPB_MAX], yi[FD_SPB_MAX], yq[FD_SPB_MAX];
@@ -251,10 +285,11 @@ static void step(void) {
   int valid = fd_channel_next_block(xi, xq, yi, yq);
   int b;
   int i;
+  if (valid && options.lagged) lagged_source(xi, xq, yi, yq);
 
   /* Control starts a commit of its own for a pending same-header reload once no commit is busy,
    * and the model serves the reload when the marker arrives */
-  if (fd_top_ctrl.reload_pending && !commit_due && cycles > commit_done_at) {
+  if (fd_top_ctrl.reload_pending && !options.no_reload && !commit_due && cycles > commit_done_at) {
     reload_commits++;
     commit_done_at = cycles + 400;
     reload_marker_due = 1;
@@ -290,6 +325,10 @@ static void step(void) {
   }
   last_lock = framesync()->lock;
   if (framesync()->status.header_found) pairs_seen++;
+  if (framesync()->status.same_header) {
+    same_headers_seen++;
+    if (options.verbose) printf("cycle %lld same-header report\n", (long long)cycles);
+  }
   if (options.trace && cycles % (FD_FRAME_LEN / fd_lanes / 4) == 0) trace_report();
   if (options.verbose && cycles % (FD_FRAME_LEN / fd_lanes / 4) == 0)
     printf("cycle %lld lock %d hits %u misses %u swap %d lane distance %d clock %.1f ppm accumulator %lld "
@@ -355,7 +394,7 @@ static void usage(void) {
           "  [--eq-mu HEX] [--tr-gain HEX] [--frame-cpr HEX] [--tr-control HEX] [--eq-control HEX]\n"
           "  [--foe-control HEX] [--reg ADDRESS=VALUE]..."
           "  [--cma-only] [--correct] [--software-reload] [--rde] [--overflow]"
-          "  [--acquire-frames N] [--start-symbol N] [--verbose] [--trace]\n");
+          "  [--acquire-frames N] [--settle-frames N] [--lagged-source F1,F2,F3,D] [--start-symbol N] [--verbose] [--trace]\n");
   exit(2);
 }
 
@@ -394,6 +433,7 @@ static void parse(int argc, char **argv) {
     else if (!strcmp(name, "--trace")) options.trace = 1;
     else if (!strcmp(name, "--rde")) options.rde = 1;
     else if (!strcmp(name, "--overflow")) options.overflow = 1;
+    else if (!strcmp(name, "--no-reload")) options.no_reload = 1;
     else if (value == NULL) usage();
     else {
       i++;
@@ -402,6 +442,12 @@ static void parse(int argc, char **argv) {
       else if (!strcmp(name, "--snr")) options.snr_db = atof(value);
       else if (!strcmp(name, "--frames")) options.frames = atoi(value);
       else if (!strcmp(name, "--acquire-frames")) options.acquire_frames = atoi(value);
+      else if (!strcmp(name, "--settle-frames")) options.settle_frames = atoi(value);
+      else if (!strcmp(name, "--lagged-source")) {
+        options.lagged = 1;
+        sscanf(value, "%d,%d,%d,%d", &options.lagged_frames[0], &options.lagged_frames[1], &options.lagged_frames[2],
+               &options.lagged_delay);
+      }
       else if (!strcmp(name, "--seed")) options.seed = atoi(value);
       else if (!strcmp(name, "--start-symbol")) options.start_symbol = atoi(value);
       else if (!strcmp(name, "--beta")) options.beta = atof(value);
@@ -476,7 +522,32 @@ int main(int argc, char **argv) {
   if (options.foe_control >= 0) write_register(0x204, (uint32_t)options.foe_control);
   for (int w = 0; w < options.writes; w++) write_register(options.write_address[w], options.write_data[w]);
   write_register(0x244, (32u << 8) | (uint32_t)options.format);
+  if (options.lagged) {
+    /* Headers hidden while CMA learns one source on both outputs and the second fades in */
+    fd_channel_set_seeds(0x1234, 0x4321);
+    source_share = 0.0;
+  }
   commit();
+  if (options.lagged) {
+    int64_t ramp = (int64_t)options.lagged_frames[1] * frame_cycles;
+    run_cycles((int64_t)options.lagged_frames[0] * frame_cycles);
+    for (int64_t c = 0; c < ramp; c++) {
+      source_share = (double)(c + 1) / (double)ramp;
+      run_cycles(1);
+    }
+    source_share = 1.0;
+    run_cycles((int64_t)options.lagged_frames[2] * frame_cycles);
+    printf("lagged source in place at cycle %lld: same-header reports %lld, guard %u\n", (long long)cycles,
+           (long long)same_headers_seen, equalizer()->guard_triggers);
+    fd_channel_set_seeds(0x6EDD, 0x521D);
+  }
+  if (options.settle_frames > 0) {
+    /* The reload test's first frames: CMA with no software correction */
+    run_cycles((int64_t)options.settle_frames * frame_cycles);
+    printf("after %d frames: same-header reports %lld, reload commits %lld, header reloads %u, guard %u\n",
+           options.settle_frames, (long long)same_headers_seen, (long long)reload_commits,
+           fd_top_ctrl.header_reloads, equalizer()->guard_triggers);
+  }
   locked = wait_lock(options.acquire_frames);
   printf("lock after CMA: %d at cycle %lld (%.2f frames) corrections %lld\n", locked, (long long)cycles,
          (double)cycles / (double)frame_cycles, (long long)corrections);
@@ -492,7 +563,8 @@ int main(int argc, char **argv) {
     printf("lock after a software reload: %d at cycle %lld, corrections %lld, header reloads %u\n", locked,
            (long long)cycles, (long long)corrections, equalizer()->header_reloads);
   }
-  if (reload_commits > 0) {
+  if (reload_commits > 0 || same_headers_seen > 0) {
+    printf("same-header reports %lld, ", (long long)same_headers_seen);
     printf("same-header reload commits %lld, header reloads %u\n", (long long)reload_commits,
            equalizer()->header_reloads);
   }
