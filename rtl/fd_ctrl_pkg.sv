@@ -168,10 +168,10 @@ package fd_ctrl_pkg;
       loop_enable: 1'b1,
       track: 1'b0,
       centroid_enable: 1'b0,
-      kp_shift_acq: 5'd4,
-      ki_shift_acq: 5'd10,
-      kp_shift_trk: 5'd6,
-      ki_shift_trk: 5'd14
+      kp_shift_acq: 5'd3,
+      ki_shift_acq: 5'd8,
+      kp_shift_trk: 5'd5,
+      ki_shift_trk: 5'd12
   };
 
   localparam eq_cfg_t EQ_CFG_RESET = '{
