@@ -262,7 +262,7 @@ Offset  Name                    Access  Reset        Shadowed
 0x154   CDC_SCAN_COARSE         RW      by size      yes
 0x158   CDC_SCAN_FINE           RW      by size      yes
 0x180   TR_CONTROL              RW      0x00000001   yes
-0x184   TR_GAIN                 RW      0x0E060A04   yes
+0x184   TR_GAIN                 RW      0x0C050803   yes
 0x1C0   EQ_CONTROL              RW      0x00000060   yes
 0x1C4   EQ_MU                   RW      0x000A0707   yes
 0x1C8   EQ_GUARD                RW      0x00408000   yes
@@ -460,6 +460,11 @@ TR_GAIN.KI_SHIFT_ACQ         12:8   integral gain shift, acquisition
 TR_GAIN.KP_SHIFT_TRK         20:16  proportional gain shift, tracking
 TR_GAIN.KI_SHIFT_TRK         28:24  integral gain shift, tracking
 ===========================  =====  ==============================================
+
+The gain shifts are those of LANES = 128. The unit adds ``K`` to the
+proportional shifts and ``2·K`` to the integral shifts, with ``K`` = 3 at
+LANES = 16 and 4 at LANES = 8, so the same word gives the same loop
+bandwidth in symbols at every size.
 
 Equalizer
 ~~~~~~~~~

@@ -30,6 +30,9 @@ module fd_timing
   // Cycles from the input register to the loop's interpolator settings
   localparam int LOOP_LAT = 7;
   localparam int FARROW_LAT = 5;
+  // Tones are averaged over about 128 symbols, and the loop gains scale with
+  // the block size so that the loop bandwidth in symbols is the same at every size
+  localparam int TONE_AVERAGE_SHIFT = (LANES >= 128) ? 0 : 7 - $clog2(LANES);
 
   // Configuration copy, also loaded on every cycle in reset
   tr_cfg_t cfg_q;
@@ -119,7 +122,9 @@ module fd_timing
   logic [SEQ_W-1:0] phase_seq;
   logic [PHASE_W-1:0] phase;
 
-  fd_tr_tone u_tone (
+  fd_tr_tone #(
+      .AVERAGE_SHIFT(TONE_AVERAGE_SHIFT)
+  ) u_tone (
       .clk        (clk),
       .rst_n      (rst_n),
       .cdc_tr_tone(cdc_tr_tone),
@@ -149,7 +154,9 @@ module fd_timing
   logic marker_pending;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  fd_tr_loop u_loop (
+  fd_tr_loop #(
+      .GAIN_SCALE(TONE_AVERAGE_SHIFT)
+  ) u_loop (
       .clk                  (clk),
       .rst_n                (rst_n),
       .phase_valid          (phase_valid),

@@ -8,38 +8,39 @@
 module fd_tr_loop
   import fd_pkg::*;
 #(
+    parameter int GAIN_SCALE = 0,
     localparam int PHASE_ACC_W = 32,
     localparam int SLOT_W = 5
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
+    input  logic                       clk,
+    input  logic                       rst_n,
     // Tone phases
-    input  logic                           phase_valid,
-    input  logic         [      SEQ_W-1:0] phase_seq,
-    input  logic         [    PHASE_W-1:0] phase,
+    input  logic                       phase_valid,
+    input  logic         [  SEQ_W-1:0] phase_seq,
+    input  logic         [PHASE_W-1:0] phase,
     // Block, input register
-    input  logic                           in_valid,
-    input  logic         [      SEQ_W-1:0] in_seq,
-    input  tr_cfg_t                        in_cfg,
+    input  logic                       in_valid,
+    input  logic         [  SEQ_W-1:0] in_seq,
+    input  tr_cfg_t                    in_cfg,
     // Centroid feedback
-    input  centroid_fb_t                   eq_tr_centroid,
+    input  centroid_fb_t               eq_tr_centroid,
     // Drops, reported by the repacker for every appended block
-    input  logic                           drop_valid,
-    input  logic         [     SLOT_W-1:0] drop_index,
-    input  logic                           drop_flag,
+    input  logic                       drop_valid,
+    input  logic         [ SLOT_W-1:0] drop_index,
+    input  logic                       drop_flag,
     // Interpolator settings of the block, seven cycles after the input register
-    output logic                           out_valid,
-    output logic                           out_sample,
-    output logic         [            7:0] out_mu,
-    output logic signed  [            1:0] out_step,
-    output logic signed  [           31:0] clock_offset,
+    output logic                       out_valid,
+    output logic                       out_sample,
+    output logic         [        7:0] out_mu,
+    output logic signed  [        1:0] out_step,
+    output logic signed  [       31:0] clock_offset,
     // Buffer tags for the checker
-    output logic                           tone_check,
-    output logic         [      SEQ_W-1:0] tone_stored_seq,
-    output logic         [      SEQ_W-1:0] tone_expected_seq,
-    output logic                           centroid_check,
-    output logic         [      SEQ_W-1:0] centroid_stored_seq,
-    output logic         [      SEQ_W-1:0] centroid_expected_seq
+    output logic                       tone_check,
+    output logic         [  SEQ_W-1:0] tone_stored_seq,
+    output logic         [  SEQ_W-1:0] tone_expected_seq,
+    output logic                       centroid_check,
+    output logic         [  SEQ_W-1:0] centroid_stored_seq,
+    output logic         [  SEQ_W-1:0] centroid_expected_seq
 );
 
   localparam int SPB_LOG = $clog2(SPB);
@@ -327,17 +328,20 @@ module fd_tr_loop
     end
   end
 
-  // Gear-shifted loop gains
-  logic [4:0] kp_shift;
-  logic [4:0] ki_shift;
+  // Gear-shifted loop gains, scaled with the block size
+  localparam int GAIN_SHIFT_W = 6;
+  logic [GAIN_SHIFT_W-1:0] kp_shift;
+  logic [GAIN_SHIFT_W-1:0] ki_shift;
   scaled_t scaled_error;
   scaled_t integral_step;
   error_t proportional_step;
   increment_t integral_increment_q;
   proportional_t proportional_increment_q;
 
-  assign kp_shift = cfg_q[4].track ? cfg_q[4].kp_shift_trk : cfg_q[4].kp_shift_acq;
-  assign ki_shift = cfg_q[4].track ? cfg_q[4].ki_shift_trk : cfg_q[4].ki_shift_acq;
+  assign kp_shift = GAIN_SHIFT_W'(cfg_q[4].track ? cfg_q[4].kp_shift_trk : cfg_q[4].kp_shift_acq)
+      + GAIN_SHIFT_W'(GAIN_SCALE);
+  assign ki_shift = GAIN_SHIFT_W'(cfg_q[4].track ? cfg_q[4].ki_shift_trk : cfg_q[4].ki_shift_acq)
+      + GAIN_SHIFT_W'(2 * GAIN_SCALE);
   assign scaled_error = scaled_t'(error_q) <<< INTEGRATOR_SHIFT;
   assign integral_step = scaled_error >>> ki_shift;
   assign proportional_step = error_q >>> kp_shift;
@@ -382,7 +386,9 @@ module fd_tr_loop
         integrator_q <= integrator_t'(integrator_sum);
       end
       accumulator_q <= accumulator_q + PHASE_ACC_W'(integrator_q >>> INTEGRATOR_SHIFT)
-          + PHASE_ACC_W'(proportional_increment_q) + PHASE_ACC_W'($signed(centre_step_q[STAGES-2]));
+          + PHASE_ACC_W'(proportional_increment_q) + PHASE_ACC_W'($signed(
+          centre_step_q[STAGES-2]
+      ));
     end
   end
 

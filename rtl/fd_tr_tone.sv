@@ -1,10 +1,13 @@
-// Sampling phase from the four clock tone sums. The sums share one block
-// exponent and the determinant of the tone matrix goes through the CORDIC.
-// Half the determinant phase is the sampling phase modulo half a symbol, which
-// is the CORDIC angle read with one more fraction bit.
+// Sampling phase from the four clock tone sums. The sums are averaged over
+// blocks, then share one block exponent, and the determinant of the tone
+// matrix goes through the CORDIC. Half the determinant phase is the sampling
+// phase modulo half a symbol, which is the CORDIC angle read with one more
+// fraction bit.
 module fd_tr_tone
   import fd_pkg::*;
-(
+#(
+    parameter int AVERAGE_SHIFT = 0
+) (
     input  logic                   clk,
     input  logic                   rst_n,
     input  tone_fb_t               cdc_tr_tone,
@@ -14,25 +17,24 @@ module fd_tr_tone
 );
 
   localparam int TONE_W = 32;
+  localparam int AVERAGE_W = TONE_W + AVERAGE_SHIFT;
   localparam int COMPONENTS = 8;
   localparam int REDUCED_W = 16;
   localparam int PRODUCT_W = 2 * REDUCED_W;
   localparam int DET_W = PRODUCT_W + 2;
   localparam int DET_SHIFT = 10;
   localparam int CORDIC_W = DET_W - DET_SHIFT;
-  localparam int LENGTH_W = $clog2(TONE_W + 1);
+  localparam int LENGTH_W = $clog2(AVERAGE_W + 1);
 
   typedef logic signed [TONE_W-1:0] tone_value_t;
+  typedef logic signed [AVERAGE_W-1:0] average_t;
   typedef logic signed [REDUCED_W-1:0] reduced_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [DET_W-1:0] det_t;
 
-  // Common block exponent
+  // Tone average, in the cycle of the tone so that the tone path keeps its latency
   tone_value_t [COMPONENTS-1:0] component;
-  logic [TONE_W-1:0] magnitude_or;
-  logic [LENGTH_W-1:0] length;
-  logic [LENGTH_W-1:0] shift;
-  reduced_t [COMPONENTS-1:0] reduced;
+  average_t [COMPONENTS-1:0] average;
 
   assign component = {
     cdc_tr_tone.xx.re,
@@ -45,20 +47,50 @@ module fd_tr_tone
     cdc_tr_tone.yy.im
   };
 
+  if (AVERAGE_SHIFT == 0) begin : g_single
+    always_comb begin
+      for (int c = 0; c < COMPONENTS; c++) begin
+        average[c] = average_t'(component[c]);
+      end
+    end
+  end else begin : g_average
+    average_t [COMPONENTS-1:0] average_q;
+
+    always_comb begin
+      for (int c = 0; c < COMPONENTS; c++) begin
+        average[c] = average_q[c] - (average_q[c] >>> AVERAGE_SHIFT) + average_t'(component[c]);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        average_q <= '0;
+      end else if (cdc_tr_tone.valid) begin
+        average_q <= average;
+      end
+    end
+  end
+
+  // Common block exponent
+  logic [AVERAGE_W-1:0] magnitude_or;
+  logic [LENGTH_W-1:0] length;
+  logic [LENGTH_W-1:0] shift;
+  reduced_t [COMPONENTS-1:0] reduced;
+
   always_comb begin
     magnitude_or = '0;
     for (int c = 0; c < COMPONENTS; c++) begin
-      magnitude_or = magnitude_or | (component[c] ^ {TONE_W{component[c][TONE_W-1]}});
+      magnitude_or = magnitude_or | (average[c] ^ {AVERAGE_W{average[c][AVERAGE_W-1]}});
     end
     length = '0;
-    for (int bit_index = 0; bit_index < TONE_W; bit_index++) begin
+    for (int bit_index = 0; bit_index < AVERAGE_W; bit_index++) begin
       if (magnitude_or[bit_index]) begin
         length = LENGTH_W'(bit_index + 1);
       end
     end
     shift = (length > LENGTH_W'(REDUCED_W - 1)) ? length - LENGTH_W'(REDUCED_W - 1) : '0;
     for (int c = 0; c < COMPONENTS; c++) begin
-      reduced[c] = REDUCED_W'(component[c] >>> shift);
+      reduced[c] = REDUCED_W'(average[c] >>> shift);
     end
   end
 

@@ -97,7 +97,7 @@
 #define FD_CDC_SCAN_COARSE_RESET(lanes) ((unsigned)(0x2000000 / (4 * (lanes))))
 #define FD_CDC_SCAN_FINE_RESET(lanes)   ((unsigned)(0x400000 / (4 * (lanes))))
 #define FD_TR_CONTROL_RESET            0x00000001u
-#define FD_TR_GAIN_RESET               0x0E060A04u
+#define FD_TR_GAIN_RESET               0x0C050803u
 #define FD_EQ_CONTROL_RESET            0x00000060u
 #define FD_EQ_MU_RESET                 0x000A0707u
 #define FD_EQ_GUARD_RESET              0x00408000u

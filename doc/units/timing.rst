@@ -3,9 +3,9 @@ Timing recovery
 
 Timing recovery resamples the compensated samples onto the transmitter's
 symbol clock. The dispersion compensator measures the clock tone of every
-block. We turn the four tone sums into one sampling phase per block, and a
-second-order loop follows that phase. The loop's accumulator is the timing
-offset in symbols, unwrapped. Its fraction sets the delay of a cubic
+block. We average the four tone sums over about 128 symbols and turn them
+into one sampling phase per block, and a second-order loop follows that
+phase. The loop's accumulator is the timing offset in symbols, unwrapped. Its fraction sets the delay of a cubic
 Lagrange (Farrow) interpolator that is held for the whole block, and its
 integer part moves the block boundary by whole symbols, so the equalizer's
 T/2 phase never flips. A repacker then cuts the resampled stream into blocks
@@ -21,7 +21,8 @@ Formats
 =====================  =========  =============================================
 Quantity               Width      Format
 =====================  =========  =============================================
-Reduced tone           16 signed  each component of the four sums
+Tone average ``T``     32 + K     each component of the four sums, signed
+Reduced tone           16 signed  each component of ``T``
 Determinant            34 signed  each component, exact
 CORDIC input           24 signed  ``rshift(det, 10)``
 Tone phase ``φ``       16         fraction of a turn of the determinant
@@ -55,15 +56,38 @@ the tone of the sampling phase, and that product has determinant 1. So the deter
 phase with a magnitude that depends on neither, and half its phase is the
 timing error in symbols, modulo half a symbol.
 
+A single block's tone is too noisy at small sizes. At LANES = 16 the
+sampling phase taken from one block has a spread of about 0.1 symbol, and at
+LANES = 8 of 0.13 symbol, which is close to a uniform spread over the
+detector's range of ±1/4 symbol. The loop filter cannot recover from that,
+because the phase is taken modulo half a symbol before it. So we average the
+tone matrix as vectors, before the determinant, over about 128 symbols. The
+average shift is
+
+   ``K = max(0, 7 − log2(LANES))``
+
+which is 0 at LANES = 128, 3 at 16 and 4 at 8. The same ``K`` scales the
+loop gains (see Loop).
+
 For each tone ``j``, in the order they arrive:
 
-1. Reduction. With ``u = v`` for ``v ≥ 0`` and ``u = −v − 1`` for ``v < 0``
-   over the eight components ``v``, let ``L`` be the bit length of the OR of
-   all ``u`` (0 if it is 0) and ``sh = max(0, L − 15)``. Each component
-   becomes ``r = rshift(v, sh)``, which fits 16 bits.
-2. Determinant. ``det = r_xx · r_yy − r_xy · r_yx`` as complex products,
+1. Average. The unit keeps eight signed accumulators ``T``, one per
+   component, in the order ``xx.re``, ``xx.im``, ``xy.re``, ``xy.im``,
+   ``yx.re``, ``yx.im``, ``yy.re``, ``yy.im``. For each component ``v`` of
+   the tone::
+
+      T = T − rshift(T, K) + v
+
+   ``T`` is about ``2^K`` times the mean of the last ``2^K`` tones. It stays
+   within ``2^K`` times the range of ``v``, so it fits 32 + K bits. At
+   LANES = 128 ``T`` equals ``v``.
+2. Reduction. With ``u = T`` for ``T ≥ 0`` and ``u = −T − 1`` for ``T < 0``
+   over the eight components, let ``L`` be the bit length of the OR of all
+   ``u`` (0 if it is 0) and ``sh = max(0, L − 15)``. Each component becomes
+   ``r = rshift(T, sh)``, which fits 16 bits.
+3. Determinant. ``det = r_xx · r_yy − r_xy · r_yx`` as complex products,
    exact.
-3. Angle. ``φ_j`` is the ``out_phase`` of ``fd_cordic`` (``IN_W`` = 24) for
+4. Angle. ``φ_j`` is the ``out_phase`` of ``fd_cordic`` (``IN_W`` = 24) for
    ``in_x = rshift(det.re, 10)`` and ``in_y = rshift(det.im, 10)``.
 
 ``φ`` counts 2^−16 turn of the determinant, which is 2^−17 symbol of
@@ -92,8 +116,9 @@ reset, and for each valid input block ``n``, in order:
 3. The centering step is ``d_n = −8 · c_n``, where ``c_n`` is the centroid
    offset when ``centroid_enable`` is set and the centroid input is warm,
    and 0 otherwise (see Centroid).
-4. The shifts are ``kp, ki = kp_shift_trk, ki_shift_trk`` when ``track`` is
-   set and ``kp_shift_acq, ki_shift_acq`` otherwise.
+4. The shifts are ``kp = kp_shift_trk + K`` and ``ki = ki_shift_trk + 2·K``
+   when ``track`` is set, and ``kp = kp_shift_acq + K`` and ``ki =
+   ki_shift_acq + 2·K`` otherwise. They reach 39 at most.
 5. When ``loop_enable`` is set::
 
       I_n = sat(I_(n−1) + rshift(e · 2^8, ki), 24)
@@ -111,7 +136,30 @@ LANES = 128). The error compares the tone of block ``n − 8`` with the
 reference of the same block, so the loop has a delay of 8 blocks and
 tracks a clock offset with no steady-state error. A linear model of the loop
 (not the RTL) is stable with that delay for ``kp`` of 3 or more and ``ki``
-of at least ``kp + 4``, and unstable for ``kp`` = 2.
+of at least ``kp + 4``, and unstable for ``kp`` = 2. This applies to the
+effective shifts at LANES = 128, where ``K`` is 0.
+
+The register shifts are the ones of LANES = 128. A block of LANES symbols
+carries LANES/128 of the tone energy of a 128-lane block, so its phase is
+that much noisier. Adding ``K`` to ``kp`` and ``2·K`` to ``ki`` keeps the
+proportional and integral gains per symbol, and with them the loop bandwidth
+in symbols, the same at every size. The reset gains are ``kp`` 3 and ``ki``
+8 for acquisition and ``kp`` 5 and ``ki`` 12 for tracking (6, 14, 8 and 18
+at LANES = 16). The tracking shifts are the gear shift after lock. Note
+that the proportional step is at most a quarter symbol shifted down by
+``kp`` per block, and it has to carry the integrator's error at the switch
+until the integrator catches up. A tracking gear too narrow for that error
+lets the loop slip by half symbols, which in the C model ended in a wrong
+clock offset and a loss of frame lock.
+
+With the average and the scaled reset gains, C model runs on the seeded
+channel held lock at 128, 16 and 8 lanes. At LANES = 8 and 20 ppm (12 dB,
+the dispersion of the 16-lane tests) the integrator stays within 16.3 to
+18.5 ppm over four frames for four seeds, and ±100 ppm is tracked at 16 and
+8 lanes. On 16QAM at 16 dB (seeds 1 and 2, ``FRAME_CPR`` 0x3FF2, eight
+frames) the bit error ratio with the loop at 20 ppm is within 0.2·10^−3 of
+a run with the loop off and no clock offset, so timing recovery no longer
+adds a measurable loss there.
 
 From ``A_n`` the block takes ``N_n = A_n[31:17]`` (whole symbols), ``k_n =
 A_n[16]`` (a whole sample) and ``μ_n = A_n[15:8]`` (the fraction in 1/256
@@ -224,9 +272,9 @@ Latency and timing
 
 An output block emitted in the cycle of its last input block leaves 17
 cycles after that block entered. The tone path takes 12 cycles from
-``cdc_tr_tone.valid`` to the phase buffer (one reduction, one product, one
-sum, ``CORDIC_LAT`` and the buffer write), and block ``n`` reads the buffer 4
-cycles after it entered. The tone of block ``j`` must therefore arrive at
+``cdc_tr_tone.valid`` to the phase buffer (one average and reduction, one
+product, one sum, ``CORDIC_LAT`` and the buffer write), and block ``n``
+reads the buffer 4 cycles after it entered. The tone of block ``j`` must therefore arrive at
 least 8 cycles before block ``j + DELAY_TONE``, and at most 60 cycles before
 block ``j`` (the buffer has 64 words). The dispersion compensator sends its
 tone well before its block, so both hold. Block ``n`` reads its centroid 3
@@ -250,7 +298,8 @@ Resets
 
 ``rst_n`` clears every valid bit, ``R``, the marker, the pending drop, the
 output count, the loop state (``A``, ``I``, ``S``, ``N``, ``P``, ``D``, the
-drop flags and the warm flag) and the input history. The configuration copy
-loads from ``ctrl_tr_cfg`` on every cycle while it is low. The tone,
+tone average ``T``, the drop flags and the warm flag) and the input history.
+The configuration copy loads from ``ctrl_tr_cfg`` on every cycle while it
+is low. The tone,
 reference, position and centroid buffers are not cleared, because
 no word is used before it is written.
