@@ -28,6 +28,13 @@ void fd_tr_reset(fd_tr_state_t *state, const fd_tr_cfg_t *active_cfg) {
   state->cfg = *active_cfg;
 }
 
+/* Tone average shift K = max(0, 7 - log2(LANES)), which also widens the loop shifts */
+static int average_shift(void) {
+  int shift = 7;
+  for (int lanes = fd_lanes; lanes > 1 && shift > 0; lanes >>= 1) shift--;
+  return shift;
+}
+
 static int bit_length(uint64_t value) {
   int length = 0;
   while (value != 0) {
@@ -59,6 +66,12 @@ void fd_tr_tone(fd_tr_state_t *state, const fd_tone_fb_t *tone) {
   v[5] = tone->yx.im;
   v[6] = tone->yy.re;
   v[7] = tone->yy.im;
+
+  /* Average */
+  for (i = 0; i < 8; i++) {
+    state->tone_average[i] = state->tone_average[i] - fd_rshift(state->tone_average[i], average_shift()) + v[i];
+    v[i] = state->tone_average[i];
+  }
 
   /* Reduction */
   for (i = 0; i < 8; i++) bits |= (uint64_t)(v[i] >= 0 ? v[i] : -v[i] - 1);
@@ -157,8 +170,8 @@ static void loop_update(fd_tr_state_t *state, uint32_t block_index) {
   /* Centering moves A and the reference together, so the tone does not oppose it */
   step = -8 * (int64_t)centroid;
   error = error_tone;
-  kp = state->cfg.track ? state->cfg.kp_shift_trk : state->cfg.kp_shift_acq;
-  ki = state->cfg.track ? state->cfg.ki_shift_trk : state->cfg.ki_shift_acq;
+  kp = (state->cfg.track ? state->cfg.kp_shift_trk : state->cfg.kp_shift_acq) + (uint32_t)average_shift();
+  ki = (state->cfg.track ? state->cfg.ki_shift_trk : state->cfg.ki_shift_acq) + 2u * (uint32_t)average_shift();
   if (state->cfg.loop_enable) {
     int64_t integrator_previous = state->integrator;
     state->integrator = fd_sat(state->integrator + fd_rshift(error * 256, (int)ki), 24);

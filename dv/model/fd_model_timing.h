@@ -22,6 +22,7 @@ typedef struct {
   fd_tr_cfg_t cfg;
 
   /* Tone path, in arrival order */
+  int64_t tone_average[8]; /* T, 32 + K bits */
   uint32_t last_phase;
   int64_t unwrapped;
   int64_t tone_u[FD_SEQ_MOD];
