@@ -28,7 +28,7 @@ const fd_reg_info_t fd_reg_table[FD_CTRL_REGS] = {
     {0x154, "CDC_SCAN_COARSE", RW, 0, 0x00FFFFFFu, 1, 0},
     {0x158, "CDC_SCAN_FINE", RW, 0, 0x00FFFFFFu, 1, 0},
     {0x180, "TR_CONTROL", RW, 0x1u, 0x00000007u, 1, 0},
-    {0x184, "TR_GAIN", RW, 0x0E060A04u, 0x1F1F1F1Fu, 1, 0},
+    {0x184, "TR_GAIN", RW, 0x0C050803u, 0x1F1F1F1Fu, 1, 0},
     {0x1C0, "EQ_CONTROL", RW, 0x60u, 0x00000073u, 1, 0},
     {0x1C4, "EQ_MU", RW, 0x000A0707u, 0x001F1F1Fu, 1, 0},
     {0x1C8, "EQ_GUARD", RW, 0x00408000u, 0x00FFFFFFu, 1, 0},
