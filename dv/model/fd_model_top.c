@@ -151,6 +151,9 @@ static int put_frame(uint32_t *words, int lsb, const fd_frame_tag_t *frame) {
 
 void fd_top_ctrl_reset(void) { fd_ctrl_reset(&fd_top_ctrl); }
 
+/* Commit copies whose marker has not reached the front end yet */
+static int copies_owed;
+
 void fd_top_datapath_reset(void) {
   fd_fe_cfg_t fe_cfg;
   fd_tr_cfg_t tr_cfg;
@@ -173,10 +176,9 @@ void fd_top_datapath_reset(void) {
   fd_carrier_reset(&cpr_state, &frame_cfg);
   fd_demapper_reset(&dm_state, &frame_cfg);
   queues_clear();
+  /* A reset loses every marker in flight */
+  copies_owed = 0;
 }
-
-/* Commit copies whose marker has not reached the front end yet */
-static int copies_owed;
 
 /* Copy cycle of a commit that control starts for a scan result alone */
 void fd_top_scan_copy(void) {
