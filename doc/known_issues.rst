@@ -72,15 +72,6 @@ carrier_8_slip_ml_2          The ML-stage slip test at LANES = 8 with seed 2. In
                              agree bit for bit, and no turned symbol leaves the pilot interval.
                              The same setup lost a flag with seed 8 of the older slip test
                              (weaknesses, "Quarter-turn steps with ML stages"). Not resolved.
-top_e2e_rotation_dgd_half    Passed before this landing. With half a symbol of DGD, at the fifth
-                             rotation (45°, channel seed 5) the equalizer output differs from the
-                             chained model from block 358 on, during CMA and before any commit of
-                             the test, and every boundary after it follows. The other four
-                             rotations stay bit-exact. The first suspect is the same-header
-                             report that this landing made the frame synchronizer raise, with
-                             the Y-row reload that control then commits on its own, because 45°
-                             with DGD is where it fires, but this was not confirmed. The cause
-                             has not been found.
 top_e2e_reload               The lagged singularity of 45° and one symbol of DGD with channel
                              seed 1 never reaches the same-header state, so no reload is taken
                              and the test's two same-header checks fail. The slice locks after
