@@ -274,12 +274,12 @@ same-header state, because both rows carry one polarization.
 
 The rule does not keep out every mixture. Before CMA has separated the
 outputs, one reference can pair on both outputs in a block where the other
-pairs on neither. In ``top_e2e_rotation_dgd_half`` this happens at 45° with
-half a symbol of DGD (channel seed 5): the pulse comes with block 20, right
-after the reset, and control reloads the Y row on block 358 while CMA is
-still running. The reload then rebuilds the Y row from a half-converged X
-row, and in that run the slice still locked after two corrections, like
-every other angle of the sweep.
+forms no straight or swapped pair. In ``top_e2e_rotation_dgd_half`` this
+happens at 45° with half a symbol of DGD (channel seed 5): the pulse comes
+with block 20, right after the reset, and control reloads the Y row on block
+358 while CMA is still running. The reload then rebuilds the Y row from a
+half-converged X row, and in that run the slice still locked after two
+corrections, like every other angle of the sweep.
 
 Pipeline
 --------
