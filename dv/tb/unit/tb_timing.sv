@@ -8,6 +8,9 @@ module tb_timing;
   localparam int CENTROID_DELAY_MAX = 50;
   localparam real PI = 3.14159265358979323846;
   localparam real TONE_AMPLITUDE = 4194304.0;
+  // The unit adds this to its proportional shifts and twice this to its integral shifts, so the
+  // words below subtract it to keep the loop bandwidths the test was written for
+  localparam int GAIN_SCALE = (LANES >= 128) ? 0 : 7 - $clog2(LANES);
 
   // Model counters
   localparam int COUNT_DROPS = 0;
@@ -742,10 +745,12 @@ module tb_timing;
     end
   endtask
 
-  // Strong acquisition gains committed in traffic (integral shift 3, below the stable range). The
-  // loop starts open under a fast drift, so the first error is many symbols, the integrator runs
-  // into its rails with the error still large, and random tones and centroids follow.
+  // Strong acquisition gains committed in traffic (an effective integral shift of 6 at LANES = 16
+  // and 8 at LANES = 8, below the stable range). The loop starts open under a fast drift, so the
+  // first error is many symbols, the integrator runs into its rails with the error still large,
+  // and random tones and centroids follow.
   task automatic phase_gains(input tr_cfg_t cfg);
+    int chunks;
     longint integrator;
     longint integrator_top;
     longint integrator_bottom;
@@ -760,16 +765,24 @@ module tb_timing;
     traffic(100, 20000, 6);
     cfg.loop_enable = 1'b1;
     cfg.centroid_enable = 1'b1;
-    cfg.kp_shift_acq = 5'd6;
-    cfg.ki_shift_acq = 5'd3;
+    cfg.kp_shift_acq = 5'(6 - GAIN_SCALE);
+    cfg.ki_shift_acq = 5'd0;
     cfg.kp_shift_trk = 5'd23;
     cfg.ki_shift_trk = 5'd6;
     commit(cfg);
     integrator_top = 0;
     integrator_bottom = 0;
     // The centroid no longer enters the loop error, so only the tone errors drive the integrator
-    // to its rails, and the random tones run long enough for both
-    for (int chunk = 0; chunk < 90; chunk++) begin
+    // to its rails. The tone average leaves the integrator a random walk of at most 2^(23 - 2K)
+    // per block, so the random tones run until both rails are seen, for longer at LANES = 8.
+    chunks = LANES >= 16 ? 20000 : 100000;
+    watchdog_cycles = cycle + longint'(chunks) * 60 + 100000;
+    for (int chunk = 0; chunk < chunks; chunk++) begin
+      if (chunk >= 90 && integrator_top == longint'((1 << 23) - 1) &&
+          integrator_bottom == -longint'(1 << 23)) begin
+        $display("strong gains: both rails after %0d chunks", chunk);
+        break;
+      end
       if (chunk == 10) tone_pattern = TONE_RANDOM;
       traffic(20, 200000, 6);
       integrator = fd_dpi_tr_count(COUNT_INTEGRATOR);
@@ -821,10 +834,10 @@ module tb_timing;
 
     cfg = '0;
     cfg.loop_enable = 1'b1;
-    cfg.kp_shift_acq = 5'd4;
-    cfg.ki_shift_acq = 5'd8;
-    cfg.kp_shift_trk = 5'd6;
-    cfg.ki_shift_trk = 5'd12;
+    cfg.kp_shift_acq = 5'(4 - GAIN_SCALE);
+    cfg.ki_shift_acq = 5'(8 - 2 * GAIN_SCALE);
+    cfg.kp_shift_trk = 5'(6 - GAIN_SCALE);
+    cfg.ki_shift_trk = 5'(12 - 2 * GAIN_SCALE);
     ctrl_tr_cfg = cfg;
 
     if (!$value$plusargs("only=%s", only)) only = "all";
