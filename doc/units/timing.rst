@@ -56,10 +56,11 @@ the tone of the sampling phase, and that product has determinant 1. So the deter
 phase with a magnitude that depends on neither, and half its phase is the
 timing error in symbols, modulo half a symbol.
 
-A single block's tone is too noisy at small sizes. At LANES = 16 the
-sampling phase taken from one block has a spread of about 0.1 symbol, and at
-LANES = 8 of 0.13 symbol, which is close to a uniform spread over the
-detector's range of ±1/4 symbol. The loop filter cannot recover from that,
+A single block's tone is too noisy at small sizes. In the C model at 12 dB
+the sampling phase taken from one block has an RMS spread of about 0.1
+symbol at LANES = 16 and 0.13 symbol at LANES = 8, which is close to a
+uniform spread over the detector's range of ±1/4 symbol. With the average
+it falls to about 0.025 symbol at both sizes. The loop filter cannot recover from that,
 because the phase is taken modulo half a symbol before it. So we average the
 tone matrix as vectors, before the determinant, over about 128 symbols. The
 average shift is
