@@ -316,10 +316,10 @@ module tb_centering;
     // Reset gains and step sizes, loop on, centroid feedback off, guard off
     tr_cfg = '0;
     tr_cfg.loop_enable = 1'b1;
-    tr_cfg.kp_shift_acq = 5'd4;
-    tr_cfg.ki_shift_acq = 5'd10;
-    tr_cfg.kp_shift_trk = 5'd6;
-    tr_cfg.ki_shift_trk = 5'd14;
+    tr_cfg.kp_shift_acq = 5'd3;
+    tr_cfg.ki_shift_acq = 5'd8;
+    tr_cfg.kp_shift_trk = 5'd5;
+    tr_cfg.ki_shift_trk = 5'd12;
     eq_cfg = '0;
     eq_cfg.mode = EQ_CMA;
     eq_cfg.format = FMT_QPSK;
