@@ -83,11 +83,14 @@ top_e2e_reload               The lagged singularity of 45° and one symbol of DG
 centering_8, centering_16    Timing recovery and the equalizer in a closed loop with the taps
                              three symbols late. The centering step moves the accumulator the
                              specified way (about 0.006 symbol per block at first, 23 symbols in
-                             4,000 blocks in the C model at LANES = 8), but the taps do not
-                             follow the moving stream and the centroid stays near 96, so the
-                             offset never decays. With a step 8 or 32 times smaller the centroid
-                             falls only after the accumulator has moved by 1.5 to 9 symbols,
-                             and by jumps of the taps, and with the other sign it does not fall.
+                             4,000 blocks in the C model at LANES = 8, and 23.3 symbols in
+                             ``centering_16`` with the tone average and the reset gain shifts),
+                             but the taps do not follow the moving stream and the centroid stays
+                             near 96 (94.2 at the end of ``centering_16``), so the offset never
+                             decays. RTL and model agree throughout. With a step 8 or 32 times
+                             smaller the centroid falls only after the accumulator has moved by
+                             1.5 to 9 symbols, and by jumps of the taps, and with the other sign
+                             it does not fall.
                              In the C model, with the same signal and the taps centred, a
                              constant move of 20 units per block in either direction leaves the
                              tap energy on tap 7 while the stream moves by 0.8 symbol, and then
@@ -411,24 +414,18 @@ End-to-end runs at LANES = 128 and 8         C model runs of the ``top_e2e_qpsk`
                                              so at LANES = 128 that value is 64 times the dispersion
                                              of LANES = 16, a response of about 488 samples against
                                              the ``SPB`` + 1 = 257 that the compensator covers, and
-                                             the clock tone is lost (with that dispersion alone the
-                                             integrator reads −17 ppm for +20 ppm). With the same
-                                             physical dispersion (``beta`` 62,500) and the test's
-                                             other impairments at 12 dB and 20 ppm, seeds 1 and 2
-                                             hold lock over 4 frames, the integrator reads 20.2 and
-                                             20.1 ppm, and the bit error ratios are 4.1e-4 and 3.9e-4,
-                                             and 2.5e-4 and 3.4e-4, against the bound of 1.9e-4. At
-                                             LANES = 8 (``beta`` 16,000,000, the same dispersion) the
-                                             loop does not hold. With the reset tracking gains the
-                                             integrator wanders from −17 to 64 ppm and the ratios are
-                                             0.11 and 0.05, with the acquisition gains it runs away
-                                             to 2,700 ppm, and ``TR_GAIN`` 0x12080C05 narrows the
-                                             wander to 13 to 26 ppm without lowering the ratios
-                                             (0.18 and 0.10). Neither size has been run through the
-                                             RTL.
-Timing acquisition gains at LANES = 16       With the reset acquisition gains the clock integrator
-                                             wanders by ±50 ppm at LANES = 16 and 9 dB, and lock was
-                                             lost once in a model run that kept them after lock.
+                                             the clock tone is lost. With the same physical
+                                             dispersion and the test's other impairments at 12 dB and
+                                             20 ppm over four frames (``fd_e2e_sim``, with the tone
+                                             average), both sizes hold lock. At LANES = 128
+                                             (``beta`` 62,500) the integrator stays within 19.9 to
+                                             20.3 ppm and the bit error ratios are 3.4e-4 and 3.5e-4
+                                             (seed 1) and 4.4e-4 and 5.4e-4 (seed 2), against the
+                                             bound of 1.9e-4. At LANES = 8 (``beta`` 16,000,000)
+                                             seeds 1 to 4 are within the bound (5.7e-5 to 1.1e-4),
+                                             but the integrator reads 14.0 to 16.5 ppm for the
+                                             channel's 20 ppm at the end of the run. Neither size has
+                                             been run through the RTL.
 Unit inputs forced in three top-level tests  ``top_freq``, ``top_framesync`` and ``top_demapper`` drive
                                              their unit's input ports inside the slice and compare with
                                              the block model, with the chained model off.
