@@ -169,10 +169,10 @@ issues.
        row on a same-header report, which the frame synchronizer raises when
        one header reference pairs on both outputs of an unlocked block.
      - The lag search is compared bit for bit with the model in
-       ``equalizer_16``. ``top_e2e_reload`` drives 45° and one symbol of DGD
-       through CMA at the top level and expects the same-header reload, but
-       its channel seed never reaches the lagged state, so its two
-       same-header checks fail (known issue). The report itself is compared
+       ``equalizer_16``. ``top_e2e_reload`` builds the lagged state at the
+       ADC with the guard off and shows the same-header report, control's
+       reload commit and the outputs separating at the top level. The report
+       itself is compared
        with the model in ``top_framesync``. ``top_e2e_rotation`` and
        ``top_e2e_rotation_dgd`` sweep eight rotations through CMA with the
        guard on, and ``equalizer_16_lagged`` and ``equalizer_8_lagged``

@@ -72,14 +72,6 @@ carrier_8_slip_ml_2          The ML-stage slip test at LANES = 8 with seed 2. In
                              agree bit for bit, and no turned symbol leaves the pilot interval.
                              The same setup lost a flag with seed 8 of the older slip test
                              (weaknesses, "Quarter-turn steps with ML stages"). Not resolved.
-top_e2e_reload               The lagged singularity of 45° and one symbol of DGD with channel
-                             seed 1 never reaches the same-header state, so no reload is taken
-                             and the test's two same-header checks fail. The slice locks after
-                             one correction, and the checks after a software reload pass
-                             (weaknesses, "Same-header reload not shown to matter"). Runs of the
-                             test with seeds 4 and 7 outside the list did not reach the state
-                             either (no guard or one guard reload, lock after one or two
-                             corrections).
 centering_8, centering_16    Timing recovery and the equalizer in a closed loop with the taps
                              three symbols late. The centering step moves the accumulator the
                              specified way (about 0.006 symbol per block at first, 23 symbols in
@@ -337,18 +329,36 @@ Stage valid fanout into lane modules         The demapper gives every pair of la
                                              is timed with its children's pins as ports with no load,
                                              so synthesis does not show that fanout, and layout must
                                              build buffer trees or flop copies for it.
-Same-header reload not shown to matter       The frame synchronizer raises ``same_header`` on an
-                                             unlocked block that pairs one reference on both outputs
-                                             and pairs no two references. In the C model the lagged
-                                             singularity (45°, one symbol of DGD, 12 dB, seeds 1 to
-                                             12 of the model run at LANES = 16) raised it in one seed
-                                             only, and that run locked on the same block with and
-                                             without the reload, after a row exchange and a Y-row
-                                             shift. At LANES = 8 none of 8 seeds raised it. So no
-                                             channel is known yet where the reload is needed.
-                                             ``top_e2e_reload`` with seed 1 does not reach the state
-                                             either: the slice locks after one correction with no
-                                             pulse, and only the test's two same-header checks fail.
+Same-header reload needs the guard off       ``top_e2e_reload`` reaches the same-header state only
+                                             with a source built at the ADC and the guard off. Both
+                                             outputs learn the X source while the Y source is absent
+                                             and keep it, one symbol apart, while a 45° rotation with
+                                             one symbol of delay on the Y pair fades in. The reload
+                                             then separates them. In the C model run of that stimulus
+                                             (``fd_e2e_sim --lagged-source``, LANES = 16, 12 dB) the
+                                             slice locked after the reload with no correction for
+                                             seeds 1 to 9, and with the reload withheld it raised the
+                                             report on every frame and did not lock within 12 frames.
+                                             With the guard on, the guard reloaded the Y row 9 or 10
+                                             times before the first header and no report came. On
+                                             the seeded channel alone (45°, one symbol of DGD, 12 dB,
+                                             seeds 1 to 12 in the C model) one seed raised the report,
+                                             early in CMA, and that run locked with or without the
+                                             reload. So no channel of the generator is known where
+                                             the guard misses a case that the reload cures.
+Same-header requests in the chained model    The model sets its reload request when it runs the
+                                             block through the chain, about 32 cycles before control
+                                             sees the pulse (9 in the equalizer, 12 in the frequency
+                                             estimator, 10 in the frame synchronizer and one in
+                                             control). A software commit whose copy falls in that
+                                             window serves the reload in the model but not in the
+                                             RTL, which then runs a reload commit of its own. The
+                                             end-to-end tests poll too slowly to meet it. The model
+                                             also keeps ``y_reload`` in its active copy after a
+                                             reload commit until the next software copy, because the
+                                             channel tests do not report commit completion to it, so
+                                             a scan-only commit in between would reload again in the
+                                             model only. Neither case is reached by a test.
 Tap centering off at reset                   Tap centering has not been shown to converge
                                              (``centering_8``), so ``TR_CONTROL`` resets with
                                              ``CENTROID_ENABLE`` clear.

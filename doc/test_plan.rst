@@ -184,12 +184,23 @@ top_e2e_rotation_dgd        the guard on, each from reset, at 12 dB. Each acquir
 top_e2e_rotation_dgd_half   within eight frames, and both outputs carry their own polarization
                             (one clean frame, bit error ratio below 1e-2 on each). The three
                             tests run with no DGD, one symbol and half a symbol of DGD.
-top_e2e_reload              The lagged singularity of 45° and one symbol of DGD through CMA. The
-                            frame synchronizer should find one header on both outputs and
-                            control should reload the Y row with a commit (``EQ_HEADER``
-                            interrupt and count). The slice then locks with both outputs
-                            separate. A software ``EQ_COMMAND.Y_RELOAD`` after lock is served
-                            by an ordinary commit, is not counted, and the slice locks again.
+top_e2e_reload              The lagged singularity through CMA with the guard off, at 12 dB. The
+                            testbench builds it at the ADC from a channel with no rotation: at
+                            first both tributary pairs carry the X source, the Y pair one symbol
+                            later, and then the Y source fades in over two frames until the
+                            input is a 45° rotation with one symbol of delay on the Y pair. The
+                            transmitter uses other known-symbol seeds until then, so no header
+                            is found. Both outputs must carry one source (squared correlation
+                            above 0.5 at a lag of −7 to 7 symbols). When the headers return, the
+                            frame synchronizer reports one header on both outputs and control
+                            reloads the Y row with a commit of its own. The test checks the
+                            ``same_header`` pulse, one marked block that the model names for its
+                            reload too, ``EQ_SINGULARITY_COUNT.HEADER`` = 1 with no guard reload
+                            since the test's commit turned the guard off (it is on from reset),
+                            the ``EQ_HEADER`` interrupt, outputs no longer correlated (below
+                            0.1), frame lock and both outputs separate. A software
+                            ``EQ_COMMAND.Y_RELOAD`` after lock is served by an ordinary commit,
+                            is not counted, and the slice locks again.
 ==========================  ======================================================================
 
 The same runs can be made on the C model alone, which takes seconds where

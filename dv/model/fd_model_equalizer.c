@@ -331,6 +331,7 @@ void fd_eq_block(fd_eq_state_t *state, const fd_eq_cfg_t *active_cfg, const fd_s
     state->reload_due[target] = 1;
     state->reload_mirror[target] = zero_energy ? 14 : 14 + (int)fd_rshift(r + 4, 3);
     state->header_reloads++;
+    state->header_reload_seq = seq;
   }
 
   for (f = 0; f < FD_EQ_FILTERS; f++)

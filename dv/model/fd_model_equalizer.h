@@ -61,6 +61,7 @@ typedef struct {
   uint32_t guard_triggers;
   uint32_t reloads;
   uint32_t header_reloads;
+  uint32_t header_reload_seq; /* marked block of the last same-header reload */
   uint32_t commands;
 } fd_eq_state_t;
 

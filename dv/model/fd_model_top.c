@@ -614,4 +614,8 @@ int fd_top_dpi_scan_pending(void) { return fd_top_ctrl.scan_pending; }
 
 void fd_top_dpi_scan_copy(void) { fd_top_scan_copy(); }
 
+int fd_top_dpi_eq_header_reloads(void) { return (int)eq_state.header_reloads; }
+
+int fd_top_dpi_eq_header_reload_seq(void) { return (int)eq_state.header_reload_seq; }
+
 int fd_top_dpi_active(int offset) { return (int)fd_top_ctrl.active[fd_reg_index((uint32_t)offset)]; }

@@ -14,6 +14,9 @@
   import "DPI-C" function void fd_channel_set_dgd(input real dgd_symbols, input real axis_angle);
   import "DPI-C" function void fd_channel_set_clock_ppm(input real ppm);
   import "DPI-C" function void fd_channel_set_idle_ppm(input real ppm);
+  import "DPI-C" function void fd_channel_set_seeds(input int seed_x, input int seed_y);
+  import "DPI-C" function int fd_top_dpi_eq_header_reloads();
+  import "DPI-C" function int fd_top_dpi_eq_header_reload_seq();
   import "DPI-C" function real fd_channel_theory_ber(input int format, input real snr_db);
   import "DPI-C" function longint fd_channel_tx_frames();
   import "DPI-C" function void fd_fec_check_set_ambiguity(input int allow);
@@ -60,6 +63,55 @@
   bit e2e_active;
   bit e2e_monitor;
 
+  // Lagged single source at the ADC for the reload test: X = (x + s·y) / n and Y = (x − s·y) / n
+  // one symbol later, n = sqrt(1 + s²). The share s of the Y source ramps from 0 to 1, so CMA
+  // first learns the X source on both outputs and then keeps it while a 45° rotation with one
+  // symbol of delay on the Y pair fades in.
+  localparam int E2E_LAG_SAMPLES = 2;
+  localparam int E2E_SEED_X = 'h6EDD;
+  localparam int E2E_SEED_Y = 'h521D;
+  bit e2e_lagged;
+  longint e2e_ramp_start;
+  longint e2e_ramp_cycles;
+  int e2e_lag_i[E2E_LAG_SAMPLES];
+  int e2e_lag_q[E2E_LAG_SAMPLES];
+
+  function automatic int e2e_clip(input real value);
+    int rounded;
+    rounded = int'(value);
+    return rounded < -128 ? -128 : rounded > 127 ? 127 : rounded;
+  endfunction
+
+  function automatic void e2e_lagged_source(inout int xi[SPB], inout int xq[SPB],
+                                            inout int yi[SPB], inout int yq[SPB]);
+    real share;
+    real norm;
+    int mixed_i[SPB + E2E_LAG_SAMPLES];
+    int mixed_q[SPB + E2E_LAG_SAMPLES];
+    share = cycle < e2e_ramp_start ? 0.0 :
+        cycle >= e2e_ramp_start + e2e_ramp_cycles ? 1.0 :
+        real'(cycle - e2e_ramp_start + 1) / real'(e2e_ramp_cycles);
+    norm = $sqrt(1.0 + share * share);
+    for (int i = 0; i < E2E_LAG_SAMPLES; i++) begin
+      mixed_i[i] = e2e_lag_i[i];
+      mixed_q[i] = e2e_lag_q[i];
+    end
+    for (int i = 0; i < SPB; i++) begin
+      mixed_i[i+E2E_LAG_SAMPLES] = e2e_clip((real'(xi[i]) - share * real'(yi[i])) / norm);
+      mixed_q[i+E2E_LAG_SAMPLES] = e2e_clip((real'(xq[i]) - share * real'(yq[i])) / norm);
+      xi[i] = e2e_clip((real'(xi[i]) + share * real'(yi[i])) / norm);
+      xq[i] = e2e_clip((real'(xq[i]) + share * real'(yq[i])) / norm);
+    end
+    for (int i = 0; i < SPB; i++) begin
+      yi[i] = mixed_i[i];
+      yq[i] = mixed_q[i];
+    end
+    for (int i = 0; i < E2E_LAG_SAMPLES; i++) begin
+      e2e_lag_i[i] = mixed_i[SPB+i];
+      e2e_lag_q[i] = mixed_q[SPB+i];
+    end
+  endfunction
+
   // Channel drives the ADC ports just after the regular driver, which is kept idle. Every
   // accepted block also goes to the chained model, so the boundaries are compared in these
   // tests as well (+e2e_no_model turns that off).
@@ -73,6 +125,7 @@
       int valid;
       adc_block_t block;
       valid = fd_channel_next_block(xi, xq, yi, yq);
+      if (valid != 0 && e2e_lagged) e2e_lagged_source(xi, xq, yi, yq);
       adc_valid = valid != 0;
       for (int i = 0; i < SPB; i++) begin
         block.xi[i] = adc_t'(xi[i]);
@@ -359,7 +412,8 @@
   endtask
 
   // Clean channel with a rotation and DGD, restarted from reset
-  task automatic e2e_restart(input real theta, input real dgd, input int channel_seed);
+  task automatic e2e_restart(input real theta, input real dgd, input int channel_seed,
+                             input bit hidden_headers = 1'b0);
     int start_symbol;
     // The FEC port falls idle once the input stops, so the reset does not meet a valid word
     e2e_active = 1'b0;
@@ -376,6 +430,8 @@
     fd_channel_set_snr_db(12.0);
     fd_channel_set_jones(theta, 0.3, 0.0);
     if (dgd != 0.0) fd_channel_set_dgd(dgd, 0.0);
+    // Other known-symbol seeds in the transmitter leave the frame synchronizer nothing to find
+    if (hidden_headers) fd_channel_set_seeds(E2E_SEED_X ^ 'h5A5A, E2E_SEED_Y ^ 'h5A5A);
     fd_channel_set_idle_ppm(400.0);
     void'(fd_channel_init(LANES, channel_seed));
     apb_idle(8);
@@ -393,6 +449,81 @@
     check(fd_fec_check_ber(0) < 1.0e-2 && fd_fec_check_ber(1) < 1.0e-2,
           $sformatf("%s: both outputs separate, BER X %.2e Y %.2e", what, fd_fec_check_ber(0),
                     fd_fec_check_ber(1)));
+  endtask
+
+  // Same-header pulses and marked blocks at the equalizer input
+  longint e2e_same_headers;
+  longint e2e_eq_markers;
+  int e2e_eq_marker_seq;
+  always @(negedge clk) begin
+    if (rst_n === 1'b1 && dut.fs_ctrl_status.same_header === 1'b1) e2e_same_headers++;
+    if (rst_n === 1'b1 && dut.tr_eq_valid === 1'b1 && dut.tr_eq_tag.commit === 1'b1) begin
+      e2e_eq_markers++;
+      e2e_eq_marker_seq = int'(dut.tr_eq_tag.seq);
+    end
+  end
+
+  // Equalizer outputs kept for the cross-correlation of X and Y
+  bit e2e_collect;
+  real e2e_output_re[2][$];
+  real e2e_output_im[2][$];
+  always @(negedge clk) begin
+    if (e2e_collect && rst_n === 1'b1 && dut.eq_foe_valid === 1'b1) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        e2e_output_re[0].push_back(real'($signed(dut.eq_foe_block.x[lane].re)));
+        e2e_output_im[0].push_back(real'($signed(dut.eq_foe_block.x[lane].im)));
+        e2e_output_re[1].push_back(real'($signed(dut.eq_foe_block.y[lane].re)));
+        e2e_output_im[1].push_back(real'($signed(dut.eq_foe_block.y[lane].im)));
+      end
+    end
+  end
+
+  // Largest squared normalized correlation of X with Y over lags of −7 to 7 symbols, taken over
+  // the equalizer outputs of the next quarter frame. Near 1 when both carry one source.
+  task automatic e2e_cross_correlation(output real peak, output int peak_lag);
+    int symbols;
+    for (int p = 0; p < 2; p++) begin
+      e2e_output_re[p].delete();
+      e2e_output_im[p].delete();
+    end
+    e2e_collect = 1'b1;
+    apb_idle(FRAME_LEN / LANES / 4);
+    e2e_collect = 1'b0;
+    symbols = e2e_output_re[0].size();
+    check(symbols >= FRAME_LEN / 8, $sformatf("%0d equalizer output symbols for the correlation", symbols));
+    peak = 0.0;
+    peak_lag = 0;
+    for (int lag = -7; lag <= 7; lag++) begin
+      real sum_re;
+      real sum_im;
+      real power_x;
+      real power_y;
+      real value;
+      sum_re = 0.0;
+      sum_im = 0.0;
+      power_x = 0.0;
+      power_y = 0.0;
+      for (int n = 7; n < symbols - 7; n++) begin
+        real x_re;
+        real x_im;
+        real y_re;
+        real y_im;
+        x_re = e2e_output_re[0][n];
+        x_im = e2e_output_im[0][n];
+        y_re = e2e_output_re[1][n+lag];
+        y_im = e2e_output_im[1][n+lag];
+        sum_re += x_re * y_re + x_im * y_im;
+        sum_im += x_im * y_re - x_re * y_im;
+        power_x += x_re * x_re + x_im * x_im;
+        power_y += y_re * y_re + y_im * y_im;
+      end
+      value = power_x > 0.0 && power_y > 0.0 ?
+          (sum_re * sum_re + sum_im * sum_im) / (power_x * power_y) : 0.0;
+      if (value > peak) begin
+        peak = value;
+        peak_lag = lag;
+      end
+    end
   endtask
 
   // Rotation sweep through CMA with the guard on: each angle acquires and locks
@@ -418,30 +549,88 @@
     e2e_active = 1'b0;
   endtask
 
-  // Lagged singularity (45 degrees and one symbol of DGD through CMA): the frame synchronizer
-  // finds one header on both outputs and control reloads the Y row with a commit
+  // Lagged singularity through CMA: the frame synchronizer finds one header on both outputs and
+  // control reloads the Y row with a commit of its own. The guard is turned off, because it would
+  // separate the outputs before a header arrives. It is on from reset until the test's commit
+  // lands, and its reloads of that time are read before the headers return and must not grow.
   task automatic e2e_reload();
     int corrections;
+    int lag;
     bit locked;
+    bit reported;
+    real peak;
+    longint markers_before;
     longint header_count;
+    logic [15:0] guard_count;
     logic [31:0] data;
     watchdog_limit = cycle + longint'(40) * FRAME_LEN / LANES * 2;
-    e2e_restart(E2E_PI / 4.0, 1.0, seed);
+    e2e_same_headers = 0;
+    e2e_lagged = 1'b1;
+    e2e_ramp_start = longint'(1) << 60;
+    e2e_ramp_cycles = 2 * FRAME_LEN / LANES;
+    for (int i = 0; i < E2E_LAG_SAMPLES; i++) begin
+      e2e_lag_i[i] = 0;
+      e2e_lag_q[i] = 0;
+    end
+    e2e_restart(0.0, 0.0, seed, 1'b1);
     apb_write(REG_IRQ_ENABLE, 32'(1 << E2E_IRQ_EQ_HEADER));
+    apb_write(REG_E2E_EQ_CONTROL, 32'h0000_0040);
     apb_write(REG_E2E_TR_CONTROL, E2E_TR_ACQUIRE);
     apb_write(REG_E2E_FRAME_FORMAT, {16'h0, 8'(E2E_SPACING), 8'h0});
     e2e_commit();
-    apb_idle(4 * FRAME_LEN / LANES);
+
+    // One source for a frame, the Y source fading in over two, then a frame at full share
+    e2e_ramp_start = cycle + FRAME_LEN / LANES;
+    apb_idle(3 * FRAME_LEN / LANES);
+    e2e_cross_correlation(peak, lag);
+    $display("e2e: before the headers, X and Y correlate %.4f at lag %0d", peak, lag);
+    check(peak > 0.5, $sformatf("stimulus: both outputs carry one source, %.4f at lag %0d", peak,
+                                lag));
+    check(e2e_same_headers == 0, "no same-header report while the headers are hidden");
+    apb_read(REG_E2E_EQ_SINGULARITY_COUNT, data);
+    guard_count = data[15:0];
+    $display("e2e: %0d guard reloads before the test's commit turned the guard off", guard_count);
+    check(data[31:16] == 0,
+          $sformatf("no same-header reload before the headers, EQ_SINGULARITY_COUNT 0x%08x", data));
+    check(irq === 1'b0, "irq low before the headers");
+
+    // Headers back: a same-header pulse, then control's own commit with the reload
+    markers_before = e2e_eq_markers;
+    fd_channel_set_seeds(E2E_SEED_X, E2E_SEED_Y);
+    reported = 1'b0;
+    for (int i = 0; i < 3 * FRAME_LEN / LANES / 64 && !reported; i++) begin
+      apb_idle(64);
+      reported = irq === 1'b1;
+    end
+    apb_idle(FRAME_LEN / LANES / 4);
+    $display("e2e: %0d same-header pulses, %0d markers, the last on block %0d, model reload on %0d",
+             e2e_same_headers, e2e_eq_markers - markers_before, e2e_eq_marker_seq,
+             fd_top_dpi_eq_header_reload_seq());
+    check(reported, "irq on EQ_HEADER after the headers return");
+    check(e2e_same_headers >= 1, "same-header report from the frame synchronizer");
+    check(e2e_eq_markers - markers_before == 1, "one marked block from control's reload commit");
+    check(fd_top_dpi_eq_header_reloads() == 1 &&
+              fd_top_dpi_eq_header_reload_seq() == e2e_eq_marker_seq,
+          $sformatf("reload taken on the marked block %0d in the model too", e2e_eq_marker_seq));
     apb_read(REG_E2E_EQ_SINGULARITY_COUNT, data);
     header_count = longint'(data[31:16]);
     $display("e2e: guard reloads %0d, same-header reloads %0d", data[15:0], data[31:16]);
-    check(header_count >= 1, "same-header reload taken by a commit");
+    check(data[31:16] == 1 && data[15:0] == guard_count,
+          "one same-header reload counted, no guard reload");
     apb_read(REG_IRQ_STATUS, data);
     check(data[E2E_IRQ_EQ_HEADER], "IRQ_STATUS.EQ_HEADER set");
+    apb_read(REG_STATUS, data);
+    check(!data[E2E_STATUS_RELOAD_PENDING], "no reload pending after the reload commit");
 
+    e2e_cross_correlation(peak, lag);
+    $display("e2e: after the reload, X and Y correlate %.4f at lag %0d", peak, lag);
+    check(peak < 0.1, $sformatf("outputs no longer carry one source, %.4f at lag %0d", peak, lag));
     e2e_wait_lock(8, locked, corrections);
     check(locked, $sformatf("frame lock after the reload and %0d corrections", corrections));
     if (locked) e2e_outputs_separate("after the same-header reload");
+    apb_read(REG_E2E_EQ_SINGULARITY_COUNT, data);
+    check(longint'(data[31:16]) == header_count && data[15:0] == guard_count,
+          "no further reload once separated");
 
     // A software reload is an ordinary commit and is not counted. It rebuilds the Y row about
     // the X row's timing, which drops an earlier Y-row shift, so the slice may need another
@@ -459,6 +648,7 @@
     check(locked, $sformatf("frame lock after a software reload and %0d corrections", corrections));
     if (locked) e2e_outputs_separate("after a software reload");
     e2e_active = 1'b0;
+    e2e_lagged = 1'b0;
   endtask
 
   // The noise-free channel run of tb_top, held to the theory at the ADC quantization noise.
