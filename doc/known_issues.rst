@@ -40,32 +40,38 @@ top_e2e_16qam                16QAM at 16 dB through the seeded channel (dispersi
                              offset, linewidth, a static rotation, 20 ppm), held to the AWGN
                              theory at 1 dB less SNR (4.5e-3). With RDE between CMA and DD the
                              outputs collapsed onto the inner ring and the checker found no
-                             clean frame (weaknesses). The test now goes from CMA straight to
-                             DD, and with a DD step shift of 10 (now the reset value) the RTL
-                             run finds the frames once with three clean frames, but gives
-                             7.7e-3 on X and 4.1e-2 on Y. The C model gives 7.4e-3 to 1.06e-2
-                             over 8 start symbols, and 5.4e-3 to 7.5e-3 with ``FRAME_CPR``
-                             0x3FF2. Carrier recovery alone gives 3.1e-3 on the symbol-rate
-                             channel (``make targets`` driver, LANES = 16), and the front-end
-                             loops and frequency tracking do not change the result, so about
-                             1 dB is lost in the equalizer and timing recovery. In the model
-                             with noise as the only impairment, DD is still converging when the
-                             test measures (6.3e-3 after two frames of DD, 4.8e-3 after eight).
-                             After eight frames each impairment added alone gives 5.3e-3 to
-                             5.5e-3 (dispersion, frequency offset, linewidth) and 6.6e-3 (20
-                             ppm), and all of them together 7.5e-3 to 8.8e-3, so the clock
-                             offset through timing recovery costs the most. Not resolved.
+                             clean frame (weaknesses), so the test goes from CMA straight to DD.
+                             With the tone average in timing recovery the RTL run locks with no
+                             correction, finds the frames once with three clean frames, is
+                             bit-exact on every boundary and reads 19.7 ppm, but gives 6.6e-3
+                             on X and 1.6e-2 on Y (7.7e-3 and 4.1e-2 before the average). In the
+                             C model (``fd_e2e_sim``, three frames) seeds 1 to 3 give 6.7e-3 to
+                             7.0e-3. Over eight frames with ``FRAME_CPR`` 0x3FF2 seeds 1 and 2
+                             give 4.9e-3 and 4.5e-3, and 5.1e-3 and 5.0e-3, and with the timing
+                             loop off and no clock offset 4.5e-3 and 4.4e-3, and 5.1e-3 and
+                             5.0e-3, so timing recovery no longer costs a measurable share.
+                             Carrier recovery alone gives 3.1e-3 on the symbol-rate channel
+                             (``make targets`` driver, LANES = 16), and the front-end loops and
+                             frequency tracking do not change the result. In the model with
+                             noise as the only impairment, DD is still converging when the test
+                             measures (6.3e-3 after two frames of DD, 4.8e-3 after eight), so
+                             the remaining loss lies in the equalizer's convergence and in
+                             carrier recovery at the reset settings. Not resolved.
 top_e2e_64qam                DP-64QAM at 22 dB through the same channel, with M = 1, N = 15, 16
                              test angles and two ML stages, held to the AWGN theory at 1 dB less
                              SNR (4.2e-3). The slice locks without a correction, the FEC checker
                              finds the frames once, all three frames are clean, the symbol
-                             accounting is exact and every boundary is bit-exact, but the bit
-                             error ratio is 1.18e-2 on X and 1.16e-2 on Y. Before the first ML
-                             stage took the search count, seed 2 gave 1.30e-2 and 1.32e-2, and
-                             noise with the clock offset alone (``+e2e_clean``) still gave
-                             9.9e-3, so the loss is not in carrier recovery. It lies in front of
-                             it, as for 16QAM, and acquisition goes from CMA straight to
-                             decision-directed LMS at the reset step size.
+                             accounting is exact and every boundary is bit-exact, but with the
+                             tone average the bit error ratio is 9.9e-3 on X and 1.01e-2 on Y
+                             (1.18e-2 and 1.16e-2 before it). In the C model seeds 1 and 2 give
+                             1.7e-2 and 1.4e-2, and 8.2e-2 and 9.9e-2, with the timing loop off
+                             and no clock offset, so the loss is not in timing recovery. Before
+                             the first ML stage took the search count, seed 2 gave 1.30e-2 and
+                             1.32e-2, and noise with the clock offset alone (``+e2e_clean``)
+                             still gave 9.9e-3, so it is not in carrier recovery's phase
+                             estimate either. Acquisition goes from CMA straight to
+                             decision-directed LMS at the reset step size, and the equalizer's
+                             convergence is the first suspect.
 carrier_8_slip_ml_2          The ML-stage slip test at LANES = 8 with seed 2. In the round with
                              N = 7, one ML stage, S = 32 and M = 0, a quarter step at symbol
                              1,965 gives a slip flag on Y but none on X. The RTL and the model
@@ -115,8 +121,8 @@ top_scan_8                   Dispersion scan through the slice on the seeded cha
 
 The channel tests keep the timing loop's tap centering off (``TR_CONTROL``
 0x1 during acquisition and 0x3 when tracking), which is also its reset
-value now. ``top_e2e_qpsk`` (9 dB, 3.6e-3 and 3.8e-3 against 6.0e-3 with
-the DD step shift of 10), ``top_e2e_overflow``, the ±100 ppm runs over 2^20
+value now. ``top_e2e_qpsk`` (9 dB, 2.9e-3 and 3.4e-3 against 6.0e-3 with
+the DD step shift of 10 and the tone average), ``top_e2e_overflow``, the ±100 ppm runs over 2^20
 symbols, the rotation sweeps with and without DGD and the channel
 run with a bit error bound pass with the phase search in place. Before it,
 the pilot phase estimate was the main cause of the excess over the AWGN
