@@ -97,15 +97,6 @@ centering_8, centering_16    Timing recovery and the equalizer in a closed loop 
                              by whole symbols together with a one-symbol move of the
                              accumulator on the same block, which is a change to the timing and
                              equalizer sections.
-top_search                   Frequency search through the slice at 30 dB from channel offsets
-                             near 0, ±3.95 GHz and −1.3 GHz, with 32 fine test angles (294 s in
-                             CI). Every result lies within one fine step of the offset and the
-                             readbacks and landing words agree, but in two of the four searches
-                             the test sees ``FOE_FREQ_BASE`` change while the search runs
-                             (0x17ADD1D0 and 0xE8522E30), which the control section forbids
-                             until the result is copied. ``top_search_8`` passes the same
-                             check. Whether the test samples the register on the cycle of the
-                             copy or control writes it early has not been found.
 top_scan_8                   Dispersion scan through the slice on the seeded channel at 30 dB:
                              both ends of the default range, near 0, a 45° rotation, half a
                              symbol of DGD, a narrow range and ``CDC_SCAN_BLOCKS`` = 0, each

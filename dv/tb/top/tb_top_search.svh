@@ -188,18 +188,19 @@
       search_commit();
     end
 
-    // FOE_FREQ_BASE keeps its value while the search runs and holds the result once busy clears
+    // FOE_FREQ_BASE keeps its value while the search runs and holds the result once busy clears.
+    // The copy and the fall of busy share one edge, so the base is read first and only judged
+    // when the status read after it still shows busy.
     busy = 1'b1;
     for (int i = 0; i < 4 * SEARCH_BLOCKS / 8 && busy; i++) begin
+      logic [31:0] base_now;
       apb_idle(8);
+      apb_read(REG_SEARCH_FOE_FREQ_BASE, base_now);
       apb_read(REG_STATUS, data);
       busy = data[ST_SEARCH_BUSY];
-      if (busy) begin
-        apb_read(REG_SEARCH_FOE_FREQ_BASE, data);
-        if (data != base) begin
-          check(1'b0, $sformatf("FOE_FREQ_BASE 0x%08x changed during the search", data));
-          base = data;
-        end
+      if (busy && base_now != base) begin
+        check(1'b0, $sformatf("FOE_FREQ_BASE 0x%08x changed during the search", base_now));
+        base = base_now;
       end
     end
     check(!busy, "STATUS.SEARCH_BUSY clears");
