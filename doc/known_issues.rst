@@ -33,67 +33,70 @@ the specified algorithms, not a difference between RTL and model.
 ===========================  ====================================================================
 Test                         Reason
 ===========================  ====================================================================
+timing_8_gains               The strong-gain phase commits an integral shift below the stable
+                             range and expects the integrator to reach both rails under random
+                             tones. With the tone average (``K`` = 4 at LANES = 8) the smallest
+                             effective integral shift is 8, so one block moves the integrator by
+                             at most 32,768 of its 8,388,608 rail, and over 100,000 chunks of 20
+                             blocks it stayed between −342,104 and 2,352,107. RTL and model agree
+                             throughout. ``timing_16_gains`` reaches both rails after 2,819
+                             chunks. The average also smooths the fast drift that once drove the
+                             loop to a rail, so the phase needs another way to hold the tone
+                             error at its extreme. Not in ``make test``, which leaves the unit
+                             testbenches at LANES = 8 out.
 top_e2e_16qam                16QAM at 16 dB through the seeded channel (dispersion, frequency
                              offset, linewidth, a static rotation, 20 ppm), held to the AWGN
                              theory at 1 dB less SNR (4.5e-3). With RDE between CMA and DD the
                              outputs collapsed onto the inner ring and the checker found no
-                             clean frame (weaknesses). The test now goes from CMA straight to
-                             DD, and with a DD step shift of 10 (now the reset value) the RTL
-                             run finds the frames once with three clean frames, but gives
-                             7.7e-3 on X and 4.1e-2 on Y. The C model gives 7.4e-3 to 1.06e-2
-                             over 8 start symbols, and 5.4e-3 to 7.5e-3 with ``FRAME_CPR``
-                             0x3FF2. Carrier recovery alone gives 3.1e-3 on the symbol-rate
-                             channel (``make targets`` driver, LANES = 16), and the front-end
-                             loops and frequency tracking do not change the result, so about
-                             1 dB is lost in the equalizer and timing recovery. In the model
-                             with noise as the only impairment, DD is still converging when the
-                             test measures (6.3e-3 after two frames of DD, 4.8e-3 after eight).
-                             After eight frames each impairment added alone gives 5.3e-3 to
-                             5.5e-3 (dispersion, frequency offset, linewidth) and 6.6e-3 (20
-                             ppm), and all of them together 7.5e-3 to 8.8e-3, so the clock
-                             offset through timing recovery costs the most. Not resolved.
+                             clean frame (weaknesses), so the test goes from CMA straight to DD.
+                             With the tone average in timing recovery the RTL run locks with no
+                             correction, finds the frames once with three clean frames, is
+                             bit-exact on every boundary and reads 19.7 ppm, but gives 6.6e-3
+                             on X and 1.6e-2 on Y (7.7e-3 and 4.1e-2 before the average). In the
+                             C model (``fd_e2e_sim``, three frames) seeds 1 to 3 give 6.7e-3 to
+                             7.0e-3. Over eight frames with ``FRAME_CPR`` 0x3FF2 seeds 1 and 2
+                             give 4.9e-3 and 4.5e-3, and 5.1e-3 and 5.0e-3, and with the timing
+                             loop off and no clock offset 4.5e-3 and 4.4e-3, and 5.1e-3 and
+                             5.0e-3, so timing recovery no longer costs a measurable share.
+                             Carrier recovery alone gives 3.1e-3 on the symbol-rate channel
+                             (``make targets`` driver, LANES = 16), and the front-end loops and
+                             frequency tracking do not change the result. In the model with
+                             noise as the only impairment, DD is still converging when the test
+                             measures (6.3e-3 after two frames of DD, 4.8e-3 after eight), so
+                             the remaining loss lies in the equalizer's convergence and in
+                             carrier recovery at the reset settings. Not resolved.
 top_e2e_64qam                DP-64QAM at 22 dB through the same channel, with M = 1, N = 15, 16
                              test angles and two ML stages, held to the AWGN theory at 1 dB less
                              SNR (4.2e-3). The slice locks without a correction, the FEC checker
                              finds the frames once, all three frames are clean, the symbol
-                             accounting is exact and every boundary is bit-exact, but the bit
-                             error ratio is 1.18e-2 on X and 1.16e-2 on Y. Before the first ML
-                             stage took the search count, seed 2 gave 1.30e-2 and 1.32e-2, and
-                             noise with the clock offset alone (``+e2e_clean``) still gave
-                             9.9e-3, so the loss is not in carrier recovery. It lies in front of
-                             it, as for 16QAM, and acquisition goes from CMA straight to
-                             decision-directed LMS at the reset step size.
+                             accounting is exact and every boundary is bit-exact, but with the
+                             tone average the bit error ratio is 9.9e-3 on X and 1.01e-2 on Y
+                             (1.18e-2 and 1.16e-2 before it). In the C model seeds 1 and 2 give
+                             1.7e-2 and 1.4e-2, and 8.2e-2 and 9.9e-2, with the timing loop off
+                             and no clock offset, so the loss is not in timing recovery. Before
+                             the first ML stage took the search count, seed 2 gave 1.30e-2 and
+                             1.32e-2, and noise with the clock offset alone (``+e2e_clean``)
+                             still gave 9.9e-3, so it is not in carrier recovery's phase
+                             estimate either. Acquisition goes from CMA straight to
+                             decision-directed LMS at the reset step size, and the equalizer's
+                             convergence is the first suspect.
 carrier_8_slip_ml_2          The ML-stage slip test at LANES = 8 with seed 2. In the round with
                              N = 7, one ML stage, S = 32 and M = 0, a quarter step at symbol
                              1,965 gives a slip flag on Y but none on X. The RTL and the model
                              agree bit for bit, and no turned symbol leaves the pilot interval.
                              The same setup lost a flag with seed 8 of the older slip test
                              (weaknesses, "Quarter-turn steps with ML stages"). Not resolved.
-top_e2e_rotation_dgd_half    Passed before this landing. With half a symbol of DGD, at the fifth
-                             rotation (45°, channel seed 5) the equalizer output differs from the
-                             chained model from block 358 on, during CMA and before any commit of
-                             the test, and every boundary after it follows. The other four
-                             rotations stay bit-exact. The first suspect is the same-header
-                             report that this landing made the frame synchronizer raise, with
-                             the Y-row reload that control then commits on its own, because 45°
-                             with DGD is where it fires, but this was not confirmed. The cause
-                             has not been found.
-top_e2e_reload               The lagged singularity of 45° and one symbol of DGD with channel
-                             seed 1 never reaches the same-header state, so no reload is taken
-                             and the test's two same-header checks fail. The slice locks after
-                             one correction, and the checks after a software reload pass
-                             (weaknesses, "Same-header reload not shown to matter"). Runs of the
-                             test with seeds 4 and 7 outside the list did not reach the state
-                             either (no guard or one guard reload, lock after one or two
-                             corrections).
 centering_8, centering_16    Timing recovery and the equalizer in a closed loop with the taps
                              three symbols late. The centering step moves the accumulator the
                              specified way (about 0.006 symbol per block at first, 23 symbols in
-                             4,000 blocks in the C model at LANES = 8), but the taps do not
-                             follow the moving stream and the centroid stays near 96, so the
-                             offset never decays. With a step 8 or 32 times smaller the centroid
-                             falls only after the accumulator has moved by 1.5 to 9 symbols,
-                             and by jumps of the taps, and with the other sign it does not fall.
+                             4,000 blocks in the C model at LANES = 8, and 23.3 symbols in
+                             ``centering_16`` with the tone average and the reset gain shifts),
+                             but the taps do not follow the moving stream and the centroid stays
+                             near 96 (94.2 at the end of ``centering_16``), so the offset never
+                             decays. RTL and model agree throughout. With a step 8 or 32 times
+                             smaller the centroid falls only after the accumulator has moved by
+                             1.5 to 9 symbols, and by jumps of the taps, and with the other sign
+                             it does not fall.
                              In the C model, with the same signal and the taps centred, a
                              constant move of 20 units per block in either direction leaves the
                              tap energy on tap 7 while the stream moves by 0.8 symbol, and then
@@ -102,15 +105,6 @@ centering_8, centering_16    Timing recovery and the equalizer in a closed loop 
                              by whole symbols together with a one-symbol move of the
                              accumulator on the same block, which is a change to the timing and
                              equalizer sections.
-top_search                   Frequency search through the slice at 30 dB from channel offsets
-                             near 0, ±3.95 GHz and −1.3 GHz, with 32 fine test angles (294 s in
-                             CI). Every result lies within one fine step of the offset and the
-                             readbacks and landing words agree, but in two of the four searches
-                             the test sees ``FOE_FREQ_BASE`` change while the search runs
-                             (0x17ADD1D0 and 0xE8522E30), which the control section forbids
-                             until the result is copied. ``top_search_8`` passes the same
-                             check. Whether the test samples the register on the cycle of the
-                             copy or control writes it early has not been found.
 top_reconfig                 Commits in traffic through the slice at 30 dB: the format in every
                              order, the pilot spacing (16, 128, 32), ML stages 0 and 1, N = 3,
                              the triangular window, the dispersion 2% off and back, and a commit
@@ -147,8 +141,8 @@ top_scan_8                   Dispersion scan through the slice on the seeded cha
 
 The channel tests keep the timing loop's tap centering off (``TR_CONTROL``
 0x1 during acquisition and 0x3 when tracking), which is also its reset
-value now. ``top_e2e_qpsk`` (9 dB, 3.6e-3 and 3.8e-3 against 6.0e-3 with
-the DD step shift of 10), ``top_e2e_overflow``, the ±100 ppm runs over 2^20
+value now. ``top_e2e_qpsk`` (9 dB, 2.9e-3 and 3.4e-3 against 6.0e-3 with
+the DD step shift of 10 and the tone average), ``top_e2e_overflow``, the ±100 ppm runs over 2^20
 symbols, the rotation sweeps with and without DGD and the channel
 run with a bit error bound pass with the phase search in place. Before it,
 the pilot phase estimate was the main cause of the excess over the AWGN
@@ -378,18 +372,36 @@ Stage valid fanout into lane modules         The demapper gives every pair of la
                                              is timed with its children's pins as ports with no load,
                                              so synthesis does not show that fanout, and layout must
                                              build buffer trees or flop copies for it.
-Same-header reload not shown to matter       The frame synchronizer raises ``same_header`` on an
-                                             unlocked block that pairs one reference on both outputs
-                                             and pairs no two references. In the C model the lagged
-                                             singularity (45°, one symbol of DGD, 12 dB, seeds 1 to
-                                             12 of the model run at LANES = 16) raised it in one seed
-                                             only, and that run locked on the same block with and
-                                             without the reload, after a row exchange and a Y-row
-                                             shift. At LANES = 8 none of 8 seeds raised it. So no
-                                             channel is known yet where the reload is needed.
-                                             ``top_e2e_reload`` with seed 1 does not reach the state
-                                             either: the slice locks after one correction with no
-                                             pulse, and only the test's two same-header checks fail.
+Same-header reload needs the guard off       ``top_e2e_reload`` reaches the same-header state only
+                                             with a source built at the ADC and the guard off. Both
+                                             outputs learn the X source while the Y source is absent
+                                             and keep it, one symbol apart, while a 45° rotation with
+                                             one symbol of delay on the Y pair fades in. The reload
+                                             then separates them. In the C model run of that stimulus
+                                             (``fd_e2e_sim --lagged-source``, LANES = 16, 12 dB) the
+                                             slice locked after the reload with no correction for
+                                             seeds 1 to 9, and with the reload withheld it raised the
+                                             report on every frame and did not lock within 12 frames.
+                                             With the guard on, the guard reloaded the Y row 9 or 10
+                                             times before the first header and no report came. On
+                                             the seeded channel alone (45°, one symbol of DGD, 12 dB,
+                                             seeds 1 to 12 in the C model) one seed raised the report,
+                                             early in CMA, and that run locked with or without the
+                                             reload. So no channel of the generator is known where
+                                             the guard misses a case that the reload cures.
+Same-header requests in the chained model    The model sets its reload request when it runs the
+                                             block through the chain, about 32 cycles before control
+                                             sees the pulse (9 in the equalizer, 12 in the frequency
+                                             estimator, 10 in the frame synchronizer and one in
+                                             control). A software commit whose copy falls in that
+                                             window serves the reload in the model but not in the
+                                             RTL, which then runs a reload commit of its own. The
+                                             end-to-end tests poll too slowly to meet it. The model
+                                             also keeps ``y_reload`` in its active copy after a
+                                             reload commit until the next software copy, because the
+                                             channel tests do not report commit completion to it, so
+                                             a scan-only commit in between would reload again in the
+                                             model only. Neither case is reached by a test.
 Tap centering off at reset                   Tap centering has not been shown to converge
                                              (``centering_8``), so ``TR_CONTROL`` resets with
                                              ``CENTROID_ENABLE`` clear.
@@ -455,24 +467,18 @@ End-to-end runs at LANES = 128 and 8         C model runs of the ``top_e2e_qpsk`
                                              so at LANES = 128 that value is 64 times the dispersion
                                              of LANES = 16, a response of about 488 samples against
                                              the ``SPB`` + 1 = 257 that the compensator covers, and
-                                             the clock tone is lost (with that dispersion alone the
-                                             integrator reads −17 ppm for +20 ppm). With the same
-                                             physical dispersion (``beta`` 62,500) and the test's
-                                             other impairments at 12 dB and 20 ppm, seeds 1 and 2
-                                             hold lock over 4 frames, the integrator reads 20.2 and
-                                             20.1 ppm, and the bit error ratios are 4.1e-4 and 3.9e-4,
-                                             and 2.5e-4 and 3.4e-4, against the bound of 1.9e-4. At
-                                             LANES = 8 (``beta`` 16,000,000, the same dispersion) the
-                                             loop does not hold. With the reset tracking gains the
-                                             integrator wanders from −17 to 64 ppm and the ratios are
-                                             0.11 and 0.05, with the acquisition gains it runs away
-                                             to 2,700 ppm, and ``TR_GAIN`` 0x12080C05 narrows the
-                                             wander to 13 to 26 ppm without lowering the ratios
-                                             (0.18 and 0.10). Neither size has been run through the
-                                             RTL.
-Timing acquisition gains at LANES = 16       With the reset acquisition gains the clock integrator
-                                             wanders by ±50 ppm at LANES = 16 and 9 dB, and lock was
-                                             lost once in a model run that kept them after lock.
+                                             the clock tone is lost. With the same physical
+                                             dispersion and the test's other impairments at 12 dB and
+                                             20 ppm over four frames (``fd_e2e_sim``, with the tone
+                                             average), both sizes hold lock. At LANES = 128
+                                             (``beta`` 62,500) the integrator stays within 19.9 to
+                                             20.3 ppm and the bit error ratios are 3.4e-4 and 3.5e-4
+                                             (seed 1) and 4.4e-4 and 5.4e-4 (seed 2), against the
+                                             bound of 1.9e-4. At LANES = 8 (``beta`` 16,000,000)
+                                             seeds 1 to 4 are within the bound (5.7e-5 to 1.1e-4),
+                                             but the integrator reads 14.0 to 16.5 ppm for the
+                                             channel's 20 ppm at the end of the run. Neither size has
+                                             been run through the RTL.
 Unit inputs forced in three top-level tests  ``top_freq``, ``top_framesync`` and ``top_demapper`` drive
                                              their unit's input ports inside the slice and compare with
                                              the block model, with the chained model off.

@@ -151,6 +151,9 @@ static int put_frame(uint32_t *words, int lsb, const fd_frame_tag_t *frame) {
 
 void fd_top_ctrl_reset(void) { fd_ctrl_reset(&fd_top_ctrl); }
 
+/* Commit copies whose marker has not reached the front end yet */
+static int copies_owed;
+
 void fd_top_datapath_reset(void) {
   fd_fe_cfg_t fe_cfg;
   fd_tr_cfg_t tr_cfg;
@@ -173,10 +176,9 @@ void fd_top_datapath_reset(void) {
   fd_carrier_reset(&cpr_state, &frame_cfg);
   fd_demapper_reset(&dm_state, &frame_cfg);
   queues_clear();
+  /* A reset loses every marker in flight */
+  copies_owed = 0;
 }
-
-/* Commit copies whose marker has not reached the front end yet */
-static int copies_owed;
 
 /* Copy cycle of a commit that control starts for a scan result alone */
 void fd_top_scan_copy(void) {
@@ -653,6 +655,10 @@ int fd_top_dpi_scan_coarse_winner(void) { return cdc_state.scan.coarse_winner; }
 int fd_top_dpi_scan_pending(void) { return fd_top_ctrl.scan_pending; }
 
 void fd_top_dpi_scan_copy(void) { fd_top_scan_copy(); }
+
+int fd_top_dpi_eq_header_reloads(void) { return (int)eq_state.header_reloads; }
+
+int fd_top_dpi_eq_header_reload_seq(void) { return (int)eq_state.header_reload_seq; }
 
 int fd_top_dpi_active(int offset) { return (int)fd_top_ctrl.active[fd_reg_index((uint32_t)offset)]; }
 
