@@ -11,14 +11,6 @@ Features not built yet
 ========================================  ===============================================================
 Item                                      Reason
 ========================================  ===============================================================
-Acquisition sequencer                     Second release. Specified in the control section and the
-                                          register map. ``fd_ctrl_acq`` is written and lints clean on its
-                                          own at all three sizes, apart from the control package's
-                                          unused parameters, but no project test covers it, so it is
-                                          not instantiated. Its registers (0x080 to 0x0BC) are unmapped
-                                          and its interrupt bits stay 0, so acquisition is stepped by
-                                          software. The default limits have not been tried against the
-                                          lock-time target.
 Performance monitor and capture buffer    Third release. The register space from 0x400 is kept free.
 ========================================  ===============================================================
 
@@ -26,9 +18,11 @@ Tests that fail
 ---------------
 
 These tests stay in ``dv/tests.txt`` with the status ``known``. ``make test``
-runs them and reports them, and they do not fail CI. Every unit boundary in
-them is bit-exact with the C model, so each failure below is a shortfall of
-the specified algorithms, not a difference between RTL and model.
+runs them and reports them, except those the test plan keeps for
+``make test-all`` (``centering_16`` and ``top_reconfig``), and they do not
+fail CI. Every unit boundary in them is bit-exact with the C model, so each
+failure below is a shortfall of the specified algorithms, not a difference
+between RTL and model.
 
 ===========================  ====================================================================
 Test                         Reason
