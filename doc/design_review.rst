@@ -73,8 +73,12 @@ issues.
      - Medium
      - The frame-lock step gets K + 1 frames (65,536 symbols), and a commit
        while unlocked lands at the marker.
-     - Not covered yet. The budget belongs to the acquisition sequencer of the
-       second release. The commit landing while unlocked is covered by
+     - The sequencer's FRAME timeout resets to eight frames (131,072
+       symbols). ``top_acq_swap`` (``make test-all``) acquires from reset with
+       the polarizations swapped and locks inside 2^20 symbols, and the
+       ``make targets`` acquisition sweep does the same at LANES = 128 with the
+       C model. Neither places the first header at the worst phase on
+       purpose. The commit landing while unlocked is covered by
        ``top_framesync``.
    * - DR-7
      - A soft reset leaves the per-lane configuration copies at defaults and
@@ -85,8 +89,10 @@ issues.
        registers (restarting the sequencer once it exists).
      - ``top_resets``: the soft reset and ``rst_n`` in mid-traffic with an
        APB access in the first cycle after each, and a soft reset during a
-       commit. Re-acquisition after the release is not covered (no sequencer
-       yet).
+       commit. The sequencer's hold and restart on a soft reset are checked
+       by its bound checker and ``make formal`` (depth 40), but no simulation
+       sets a soft reset while the sequencer runs, so re-acquisition after
+       the release is not covered (known issues).
    * - DR-8
      - The singularity reload about the array centre can set the two outputs
        one symbol apart, so every Y pilot is misplaced.
