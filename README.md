@@ -28,7 +28,8 @@ layout. Control is one APB4 port with a level interrupt.
    |
   fd_demapper    LLRs, header and pilot removal, packing ---> fec_* (valid-masked)
 
-  fd_ctrl        APB4 registers, shadow commit, interrupts, loss of signal, soft reset
+  fd_ctrl        APB4 registers, shadow commit, acquisition sequencer, interrupts,
+                 loss of signal, soft reset
 ```
 
 ## Features
@@ -47,8 +48,9 @@ stall:
   accumulation of band-edge products by the determinant of the tone
   matrix, applied by a commit of its own.
 - Timing recovery: clock phase from the determinant of the tone matrix,
-  taken modulo half a symbol, so it holds at any DGD and rotation, a
-  gear-shifted second-order loop, a cubic Farrow interpolator and a repacker
+  averaged over about 128 symbols and taken modulo half a symbol, so it
+  holds at any DGD and rotation, a gear-shifted second-order loop with gains
+  scaled by the block size, a cubic Farrow interpolator and a repacker
   that skips, inserts and, on overflow, drops a whole block with a flag.
   Tap centering moves the loop's reference beside the tone loop (off at
   reset, see the known issues).
@@ -72,18 +74,24 @@ stall:
   window of 2N + 1 symbols (N up to 15, with a halo across blocks), zero to
   two ML stages summed in the quadrant frame of the search, quarter-turn
   unwrapping, and cycle slips detected and corrected against the next
-  pilot. The decision and frequency errors go
-  back at their fixed delays.
+  pilot. In blind mode the test angles cover the whole quarter turn, the
+  quadrant count runs across blocks and each header re-anchors it. The
+  decision and frequency errors go back at their fixed delays.
 - Demapper: max-log LLRs for Gray-mapped QPSK, 16QAM and 64QAM scaled by a
-  pilot noise estimate, header and pilot removal, compaction and packing
+  pilot noise estimate, differential decoding of the quadrant bits along the
+  output stream in blind mode, header and pilot removal, compaction and packing
   into full FEC words with frame-start, flush and damaged-frame marks.
 - Control: APB4 registers with shadow and active copies, commits that land on
   a named block, interrupts, loss of signal and the datapath soft reset.
+- Acquisition sequencer: from reset or loss of signal it steps through
+  signal detect, dispersion scan, timing, CMA, frequency search, frame lock
+  with row exchange and Y-row shift corrections, pilot carrier lock, RDE and
+  decision-directed LMS, each step's fields landing through the commit path,
+  with a timeout or dwell per step, restart counts and interrupts. Software
+  can hold it and step acquisition itself.
 
-The acquisition sequencer is specified and written (`fd_ctrl_acq`) but not
-connected, because no test covers it yet, so acquisition is stepped by
-software. Blind mode, the performance monitor and hitless reconfiguration
-tests (third release) are not built yet.
+The performance monitor and capture buffer (third release) are not built
+yet.
 
 ## Layout
 
