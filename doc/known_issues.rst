@@ -451,7 +451,13 @@ Repeated logic                               Prefix compaction is written three 
                                              register read and write logic of ``fd_ctrl_acq`` beside
                                              ``fd_ctrl``'s, two reference memory updates in the frame
                                              synchronizer model, and the similar per-sample shells of
-                                             the new front-end and Farrow submodules.
+                                             the new front-end and Farrow submodules. On the
+                                             acquisition and blind-mode change it shows the
+                                             sequencer checker's commit tracker written as the
+                                             sequencer's own (so a fault common to both would pass
+                                             the checker), the step-field merge of ``fd_ctrl_cfg``
+                                             as one ``if`` per field, and the model's step table
+                                             repeated per step in ``fd_model_ctrl.c``.
 Comment style                                About half the comments are short labels, against the
                                              house style's three quarters, and five stage-suffix
                                              schemes are in use.
