@@ -120,17 +120,6 @@ top_reconfig                 Commits in traffic through the slice at 30 dB: the 
                              64QAM error floor at 30 dB (``top_e2e_64qam``) rather than to the
                              commits, but the test does not record where in the frames the
                              errors fall, so that is not shown.
-top_scan_8                   Dispersion scan through the slice on the seeded channel at 30 dB:
-                             both ends of the default range, near 0, a 45° rotation, half a
-                             symbol of DGD, a narrow range and ``CDC_SCAN_BLOCKS`` = 0, each
-                             result applied by control's own commit. It is bit-exact with the
-                             model on every boundary, on every ``scan_done`` and on
-                             ``CDC_SCAN_BETA``, and a start during a scan is ignored. The high
-                             end misses the compensator's accuracy target of 64 fine steps by
-                             three (67), which is the one check that fails, because at
-                             LANES = 8 the scan window holds only 4 bin pairs (weaknesses).
-                             ``top_scan`` at LANES = 16 passes, with errors of 0.7 to 18 fine
-                             steps against a target of 32.
 ===========================  ====================================================================
 
 The channel tests keep the timing loop's tap centering off (``TR_CONTROL``
@@ -458,6 +447,14 @@ Repeated logic                               Prefix compaction is written three 
                                              the checker), the step-field merge of ``fd_ctrl_cfg``
                                              as one ``if`` per field, and the model's step table
                                              repeated per step in ``fd_model_ctrl.c``.
+Scan accuracy at LANES = 8                   At LANES = 8 the scan window holds only 4 bin pairs.
+                                             ``top_scan_8`` passes on this tree with errors of −42.5
+                                             to 46 fine steps against the target of 64 (seed 2, the
+                                             one-block scan is not held to it), but an
+                                             earlier tree, whose random setup differed, missed the high
+                                             end by three steps (67) with the same seed, so the margin
+                                             is small. ``top_scan`` at LANES = 16 gives 0.7 to 18
+                                             fine steps against a target of 32.
 Comment style                                About half the comments are short labels, against the
                                              house style's three quarters, and five stage-suffix
                                              schemes are in use.
