@@ -26,8 +26,9 @@ top_search          The frequency search over ±4 GHz takes 425 s at LANES = 16 
 top_acq_*           Each acquisition from reset takes 270 to 410 s at LANES = 16,
                     because the frequency search alone is 34,248 blocks. CI runs
                     ``top_acq`` at the nominal channel, ``top_acq_timeout`` and
-                    ``top_acq_noise_short``. The corners, the loss-of-signal restart
-                    and noise alone over 2^20 symbols (297 s) run outside CI.
+                    ``top_acq_noise_short``. The corners, the loss-of-signal restart,
+                    noise alone over 2^20 symbols (297 s) and the acquisition at
+                    LANES = 8 (``top_acq_8``, 141 s) run outside CI.
 top_repacker_pilot  About 500 s at +100 ppm until seven repacker inserts have
                     happened, three of them holding a pilot.
 top_reconfig        18 commits in traffic over 77,000 cycles take 300 to 590 s.
