@@ -206,7 +206,9 @@ Lock within 2^20 symbols, no false lock   Met with the C model at LANES = 128 (`
                                           573,000 of these symbols, so the margin is only about 120,000
                                           symbols, and ``ACQ_DONE`` follows at 1,023,616 to 1,058,816.
                                           Noise alone gives no frame lock and no FEC word in 2^20 symbols.
-                                          Through the slice only LANES = 16 is run (``top_acq*``).
+                                          Through the slice the ``top_acq*`` tests at LANES = 16 lock
+                                          after 777,000 to 811,000 symbols, and ``top_acq_8`` after
+                                          777,433 (``make test-all``).
 Blind-mode BER factor within 15% of 1.43  Met with the C model at LANES = 128 on the symbol-rate channel
                                           (``make targets``): DP-64QAM at 18.68 dB, 0.25 dB above the
                                           AWGN threshold, with the 64QAM carrier settings and 2^20
