@@ -207,7 +207,7 @@ Lock within 2^20 symbols, no false lock   Met with the C model at LANES = 128 (`
                                           symbols, and ``ACQ_DONE`` follows at 1,023,616 to 1,058,816.
                                           Noise alone gives no frame lock and no FEC word in 2^20 symbols.
                                           Through the slice the ``top_acq*`` tests at LANES = 16 lock
-                                          after 777,000 to 811,000 symbols, and ``top_acq_8`` after
+                                          after 780,656 to 811,120 symbols, and ``top_acq_8`` after
                                           777,433 (``make test-all``).
 Blind-mode BER factor within 15% of 1.43  Met with the C model at LANES = 128 on the symbol-rate channel
                                           (``make targets``): DP-64QAM at 18.68 dB, 0.25 dB above the
