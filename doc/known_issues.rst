@@ -240,7 +240,13 @@ Coverage and formal CI targets            Not in CI yet. The control checkers ha
                                           fd_fe_deskew, fd_tr_farrow, fd_tr_repacker and fd_eq_gradient,
                                           which had no result before, are timed. Timing is taken before
                                           placement with no wire parasitics, so a positive slack does not
-                                          show that a stage meets 2.99 ns after layout.
+                                          show that a stage meets 2.99 ns after layout. The modules that
+                                          the acquisition sequencer, blind mode and the tone average
+                                          changed were run again on their own (``--only``): fd_ctrl_acq
+                                          +1,341 ps, fd_tr_tone +1,310 ps, fd_tr_loop +1,562 ps,
+                                          fd_carrier_unwrap (with the blind anchor) +1,730 ps and
+                                          fd_demapper_pack (with the differential decoder) +1,890 ps.
+                                          fd_carrier_front had no result before this landing closed.
 ``make pnr`` at LANES = 8                 Only the control unit has been taken through the flow. Every
                                           other unit is past 40,000 cells and needs its lane-level
                                           modules laid out one by one. The RAM wrappers now map to the
