@@ -216,8 +216,9 @@ Blind-mode BER factor within 15% of 1.43  Met with the C model at LANES = 128 on
                                           1.98e-2 for plain decisions of the same symbols, a factor of
                                           1.53 (±0.5% at 95%). The same run repeats the README's other
                                           target figures (18.69 dB, 13.13 dB, 9 slips).
-                                          Through the slice, ``top_blind`` measures 1.40 (±1.4%) at
-                                          21 dB and LANES = 16, where the bit error ratio is 4.9e-2.
+                                          Through the slice, ``top_blind`` measures 1.54 (±2.1%) at
+                                          21 dB and LANES = 16, where the bit error ratio after
+                                          differential decoding is 2.4e-2.
 Coverage and formal CI targets            Not in CI yet. The control checkers have a bounded proof
                                           (``make formal``, depth 40) that runs outside CI.
 ``make synth`` at LANES = 128             Fails, because not every module has a result. On this landing's

@@ -178,13 +178,16 @@ bit-exact with the RTL at the sizes simulated (LANES = 16 and 8).
 |---|---|---|
 | Verilator `-Wall` and slang, whole slice with checkers | `make lint` | clean at LANES = 128, 16 and 8 |
 | Yosys elaboration (latches, loops, undriven, multiple drivers) | `make elab` | clean for the whole slice at LANES = 16 and 8; at 128 each unit is read on its own outside CI |
-| Unit and top-level tests, bit-exact against the C model on every unit boundary | `make test` | 55 tests (46 at LANES = 16, 9 top-level at LANES = 8): 48 pass; 7 listed as known failures (16QAM and 64QAM channel runs, the rotation sweep at half a symbol of DGD, the same-header reload, tap centering, the frequency search's base-register check at LANES = 16, the scan's accuracy at LANES = 8). `make test-all` adds 20 unit tests at LANES = 8, not run as a set on this landing's final tree (the carrier, compensator and timing ones passed on the unit branches; tap centering and one ML-stage slip seed are known failures) |
+| Unit and top-level tests, bit-exact against the C model on every unit boundary | `make test` | 59 tests (50 at LANES = 16, 9 top-level at LANES = 8): 56 pass; 3 listed as known failures (the 16QAM and 64QAM channel runs miss their bit error bounds). `make test-all` adds 35 tests: the unit tests at LANES = 8 and the long top-level runs the test plan names (acquisition corners, loss of signal, noise alone over 2^20 symbols, LANES = 8 acquisition, reconfiguration in traffic); of those, `top_acq_8` was run on this landing's tree (pass), and the others passed or failed as listed on the branches where they were written, not as one set |
 | DP-64QAM, two 100 kHz lasers, required SNR at BER 2e-2 (S = 32, M = 1, N = 15, two ML stages) | `make targets` | 18.69 dB: 0.27 dB above AWGN theory (18.43 dB, target 1.0 dB) and 0.06 dB above the floating-point model (18.64 dB, target 0.3 dB) |
 | DP-16QAM, linewidth-symbol-time product 1e-4 (S = 32, M = 1, N = 10, one ML stage) | `make targets` | 13.13 dB: 0.42 dB above theory (12.71 dB) and 0.05 dB above the floating-point model (13.08 dB) |
 | Slips over 2^22 symbols of DP-64QAM at 1 dB above the threshold | `make targets` | 9 slips flagged, each corrected at its next pilot, and no quarter-turned run in the output |
+| Lock from reset within 2^20 symbols at nine channel corners (±3.95 GHz, both ends of the scan range, a swap, half a symbol of DGD, ±100 ppm), QPSK at 12 dB, and no lock on noise alone | `make targets` | frame lock after 892,800 to 926,720 symbols with the default limits, no timeout; noise alone gives no lock and no FEC word in 2^20 symbols. Control is emulated at the model's latencies |
+| Acquisition from reset through the slice at LANES = 16 | `make test` (`top_acq`) | every step lands on a marked block, frame lock after 792,556 symbols, exact accounting, bit error ratio 7.3e-5 and 6.3e-5 |
+| DP-64QAM blind-mode differential-coding factor (target 1.43 ± 15%) | `make targets` | 1.53 (±0.5% at 95%), 3.02e-2 after differential decoding against 1.98e-2 at 18.68 dB over 2^20 symbols; `top_blind` (`make test`, LANES = 16, 21 dB) measures 1.54 (±2.1%) |
 | Short accuracy measurement at LANES = 16, DP-64QAM and DP-16QAM at 1 dB above the threshold | `make test` (`carrier_16_targets`) | bit error ratio 1.33e-2 (64QAM) and 1.42e-2 (16QAM) against 2e-2, no quarter-turned run |
 | Deliberate test bugs of the units whose tests pass | `make mutants` | 30 drawn faults, each on a copy (unit rows against their LANES = 16 tests, the others at LANES = 8). On a clean clone of this landing all 26 simulated rows were killed by their test and the 4 eqy proofs passed (known issues) |
-| Bounded proof of the control checkers, depth 40 | `make formal` | passes |
+| Bounded proof of the control and acquisition sequencer checkers, depth 40 | `make formal` | passes |
 | Synthesis and setup timing at LANES = 128, ASAP7 slow corner, 2.99 ns, before placement | `make synth` | fails: not every module has a result. On this landing's RTL 68 of 183 module runs were timed, all buffered and all with positive slack (worst +776 ps, `fd_demapper_lane`), including the unit tops `fd_frontend`, `fd_timing`, `fd_freq` and `fd_demapper` (+1,728 ps). One Yosys run went past its memory limit and the other 114 were not reached in the time given (known issues) |
 | Layout of `fd_ctrl` at LANES = 8, ASAP7, 2.99 ns, slow and fast corners | `make pnr` | 7,177 cells, every net routed, 0 router DRC violations, setup slack +833 ps, hold slack +3 ps |
 
