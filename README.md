@@ -120,8 +120,8 @@ It builds the C model, builds each testbench once per size with Verilator,
 runs the tests of `dv/tests.txt` in parallel and ends with a line
 `N passed, N failed`. Tests listed as `known` run and are reported but do
 not fail the target. `make test` leaves out the unit testbenches at
-LANES = 8 to keep CI inside two hours on two cores, and `make test-all`
-runs every test. `make lint` runs Verilator `-Wall` and slang at
+LANES = 8 and the long top-level runs that the test plan lists, to keep CI
+inside two hours on two cores, and `make test-all` runs every test. `make lint` runs Verilator `-Wall` and slang at
 LANES = 128, 16 and 8, `make elab` runs the Yosys elaboration check, and
 `make mutants` runs the deliberate test bugs of the units whose tests pass.
 `.ci/run` installs what it needs and runs these targets. Outside CI,
