@@ -258,21 +258,23 @@ Elaboration at LANES = 128 in CI          ``make elab-128`` reads each unit on i
                                           and the flattened slice does not fit in 24 GB. CI runs the
                                           Yosys check on the whole slice at LANES = 16 and 8 and lint at
                                           all three sizes.
-``.ci/run`` within 30 minutes, and        On eight cores, lint, test and elab took 1,571 s on a clean clone
-120 minutes on two cores                  of this landing, and the mutant phase, rerun on its own, 1,294 s,
-                                          so the whole run is over the 30 minutes aimed at (the second
-                                          attempt, so the miss stays listed). Pinned to two cores, this landing's CI changes on
-                                          the tree before its unit work took 6,503 s, inside 120 minutes
-                                          but with little margin. The final tree, which leaves the unit
-                                          testbenches at LANES = 8 out of CI but adds tests and RTL, has
-                                          not been timed on two cores. The first mutant copy of each
-                                          testbench still compiles nearly every object (M01 180 of 184 on
-                                          two cores) and the later ones 1 to 8, although a copy built
-                                          beside a finished main build by hand hit the cache for every
-                                          object. The cause was not found. A CI run once stopped in
-                                          its mutant phase when a write failed with an I/O
-                                          error, most likely a full disk on the CI machine, so every
-                                          copy's build is now deleted after its test.
+``.ci/run`` within 30 minutes, and        On eight cores, with a synthesis run beside it, a clean clone of
+120 minutes on two cores                  this landing's tree before its last test-list and document
+                                          changes took 2,341 s (1,569 s for lint, test and elab and 772 s
+                                          for the mutants), over the 30 minutes aimed at (listed since the
+                                          second attempt). The tree before this landing, pinned to two cores
+                                          while other work loaded the machine, took 7,557 s, over the 120
+                                          minutes, because the first mutant copy of each testbench compiled
+                                          nearly every object: Python sets ``LC_CTYPE`` for its children
+                                          when it starts in the C locale, as it does under CI's empty
+                                          environment, and the object cache hashes the locale. The test
+                                          runner now fixes the locale, and every copy compiles 1 to 8
+                                          objects. Tap centering's known testbench and the long top-level
+                                          runs moved to ``make test-all``. Half the eight-core run's CPU
+                                          time (11,088 s) gives about 5,500 s for two cores, which has not
+                                          been measured on this tree. A CI run once stopped in its mutant
+                                          phase when a write failed with an I/O error, most likely a full
+                                          disk, so every copy's build is deleted after its test.
 ========================================  ===============================================================
 
 Weaknesses found by review

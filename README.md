@@ -197,19 +197,20 @@ the control unit before the target was written. The other units are past
 
 `.ci/run` runs lint, elaboration and the tests under one job pool that it
 sizes from `nproc` and the free memory, so the testbenches build while lint
-at LANES = 128 (about 540 s and 7.7 GB on its own) runs. Tests start as
+at LANES = 128 (about 580 s and 7.7 GB on its own) runs. Tests start as
 their testbench is ready, and Verilator's objects are cached with ccache in
-the build folder, so a mutant copy compiles only the files its fault
-changes, apart from the first copy of each testbench (known issues). Each
-copy's build is deleted once its test has run. On a clean clone of this
-landing on this machine's eight cores, lint, test and elab took 1,571 s and
-the mutant phase, rerun on its own after an interruption, 1,294 s. Pinned to two cores (`taskset -c 0,1`), a
-clean clone of this landing's CI changes on the tree before its unit work
-took 6,503 s in all (4,745 s for lint, test and elab and 1,758 s for the
-mutants), inside the 120 minutes of CI. The unit testbenches at LANES = 8
-were left out of `make test` after that run, which saves their builds
-(about a fifth of the compile time). The final tree has not been timed on
-two cores.
+the build folder under one fixed locale, so every mutant copy compiles only
+the files its fault changes (1 to 8 objects). Each copy's build is deleted
+once its test has run. On a clean clone of this landing's tree before its
+last test-list and document changes, on this machine's eight cores with a
+synthesis run beside it, lint, test and elab took 1,569 s and the mutants
+772 s, 2,341 s in all, for 11,088 s of CPU time. Pinned to two cores
+(`taskset -c 0,1`) while other work loaded the rest of the machine, the
+tree before this landing took 7,557 s (4,431 s for lint, test and elab and
+3,126 s for the mutants, whose first copy of each testbench then compiled
+nearly every object) for 14,770 s of CPU time, which is over the 120
+minutes of CI. Half the CPU time of the eight-core run, about 5,500 s, is
+the estimate for two cores now. This tree has not been timed on two cores.
 
 The open items, missed targets and features not yet built are listed in
 `doc/known_issues.rst`.
