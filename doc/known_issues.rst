@@ -247,7 +247,8 @@ Coverage and formal CI targets            Not in CI yet. The control checkers ha
                                           +1,341 ps, fd_tr_tone +1,310 ps, fd_tr_loop +1,562 ps,
                                           fd_carrier_unwrap (with the blind anchor) +1,730 ps and
                                           fd_demapper_pack (with the differential decoder) +1,890 ps.
-                                          fd_carrier_front had no result before this landing closed.
+                                          fd_carrier_front was mapped, but its timing run passed the
+                                          15-minute step limit without a result.
 ``make pnr`` at LANES = 8                 Only the control unit has been taken through the flow. Every
                                           other unit is past 40,000 cells and needs its lane-level
                                           modules laid out one by one. The RAM wrappers now map to the

@@ -188,7 +188,7 @@ bit-exact with the RTL at the sizes simulated (LANES = 16 and 8).
 | Short accuracy measurement at LANES = 16, DP-64QAM and DP-16QAM at 1 dB above the threshold | `make test` (`carrier_16_targets`) | bit error ratio 1.33e-2 (64QAM) and 1.42e-2 (16QAM) against 2e-2, no quarter-turned run |
 | Deliberate test bugs of the units whose tests pass | `make mutants` | 30 drawn faults, each on a copy (unit rows against their LANES = 16 tests, the others at LANES = 8). On a clean clone of this landing all 26 simulated rows were killed by their test and the 4 eqy proofs passed (known issues) |
 | Bounded proof of the control and acquisition sequencer checkers, depth 40 | `make formal` | passes |
-| Synthesis and setup timing at LANES = 128, ASAP7 slow corner, 2.99 ns, before placement | `make synth` | fails: not every module has a result. On this landing's RTL 68 of 183 module runs were timed, all buffered and all with positive slack (worst +776 ps, `fd_demapper_lane`), including the unit tops `fd_frontend`, `fd_timing`, `fd_freq` and `fd_demapper` (+1,728 ps). One Yosys run went past its memory limit and the other 114 were not reached in the time given. The modules that the acquisition sequencer, blind mode and the tone average changed, timed again on their own, have +1,310 to +1,890 ps, and `fd_carrier_front` had no result yet (known issues) |
+| Synthesis and setup timing at LANES = 128, ASAP7 slow corner, 2.99 ns, before placement | `make synth` | fails: not every module has a result. On this landing's RTL 68 of 183 module runs were timed, all buffered and all with positive slack (worst +776 ps, `fd_demapper_lane`), including the unit tops `fd_frontend`, `fd_timing`, `fd_freq` and `fd_demapper` (+1,728 ps). One Yosys run went past its memory limit and the other 114 were not reached in the time given. The modules that the acquisition sequencer, blind mode and the tone average changed, timed again on their own, have +1,310 to +1,890 ps, and `fd_carrier_front` was mapped but its timing run passed the 15-minute step limit without a result (known issues) |
 | Layout of `fd_ctrl` at LANES = 8, ASAP7, 2.99 ns, slow and fast corners | `make pnr` | 7,177 cells, every net routed, 0 router DRC violations, setup slack +833 ps, hold slack +3 ps |
 
 The layout figure comes from the flow settings of `make pnr` run by hand on
