@@ -259,12 +259,11 @@ Elaboration at LANES = 128 in CI          ``make elab-128`` reads each unit on i
                                           and the flattened slice does not fit in 24 GB. CI runs the
                                           Yosys check on the whole slice at LANES = 16 and 8 and lint at
                                           all three sizes.
-``.ci/run`` within 30 minutes, and        On eight cores, with a synthesis run beside it, a clean clone of
-120 minutes on two cores                  this landing's tree before its last test-list and document
-                                          changes took 2,341 s (1,569 s for lint, test and elab and 772 s
-                                          for the mutants), over the 30 minutes aimed at (listed since the
-                                          second attempt). The tree before this landing, pinned to two cores
-                                          while other work loaded the machine, took 7,557 s, over the 120
+``.ci/run`` within 30 minutes, and        On eight cores a clean clone of this landing took 1,920 s (1,190 s
+120 minutes on two cores                  for lint, test and elab and 730 s for the mutants), over the 30
+                                          minutes aimed at (listed since the second attempt). The tree
+                                          before this landing, pinned to two cores while other work
+                                          loaded the machine, took 7,557 s, over the 120
                                           minutes, because the first mutant copy of each testbench compiled
                                           nearly every object: Python sets ``LC_CTYPE`` for its children
                                           when it starts in the C locale, as it does under CI's empty
@@ -272,10 +271,11 @@ Elaboration at LANES = 128 in CI          ``make elab-128`` reads each unit on i
                                           runner now fixes the locale, and every copy compiles 1 to 8
                                           objects. Tap centering's known testbench and the long top-level
                                           runs moved to ``make test-all``. Half the eight-core run's CPU
-                                          time (11,088 s) gives about 5,500 s for two cores, which has not
-                                          been measured on this tree. A CI run once stopped in its mutant
-                                          phase when a write failed with an I/O error, most likely a full
-                                          disk, so every copy's build is deleted after its test.
+                                          time (12,550 s) gives about 6,300 s for two cores, inside the 120
+                                          minutes with little margin, which has not been measured on this
+                                          tree. A CI run once stopped in its mutant phase when a write
+                                          failed with an I/O error, most likely a full disk, so every
+                                          copy's build is deleted after its test.
 ========================================  ===============================================================
 
 Weaknesses found by review

@@ -201,16 +201,15 @@ at LANES = 128 (about 580 s and 7.7 GB on its own) runs. Tests start as
 their testbench is ready, and Verilator's objects are cached with ccache in
 the build folder under one fixed locale, so every mutant copy compiles only
 the files its fault changes (1 to 8 objects). Each copy's build is deleted
-once its test has run. On a clean clone of this landing's tree before its
-last test-list and document changes, on this machine's eight cores with a
-synthesis run beside it, lint, test and elab took 1,569 s and the mutants
-772 s, 2,341 s in all, for 11,088 s of CPU time. Pinned to two cores
-(`taskset -c 0,1`) while other work loaded the rest of the machine, the
-tree before this landing took 7,557 s (4,431 s for lint, test and elab and
-3,126 s for the mutants, whose first copy of each testbench then compiled
-nearly every object) for 14,770 s of CPU time, which is over the 120
-minutes of CI. Half the CPU time of the eight-core run, about 5,500 s, is
-the estimate for two cores now. This tree has not been timed on two cores.
+once its test has run. On a clean clone of this landing on this machine's
+eight cores, lint, test and elab took 1,190 s and the mutants 730 s, 1,920 s
+in all, for 12,550 s of CPU time. Pinned to two cores (`taskset -c 0,1`)
+while other work loaded the rest of the machine, the tree before this
+landing took 7,557 s (4,431 s for lint, test and elab and 3,126 s for the
+mutants, whose first copy of each testbench then compiled nearly every
+object) for 14,770 s of CPU time, which is over the 120 minutes of CI. Half
+the CPU time of the eight-core run, about 6,300 s, is the estimate for two
+cores now. This tree has not been timed on two cores.
 
 The open items, missed targets and features not yet built are listed in
 `doc/known_issues.rst`.
