@@ -53,129 +53,129 @@ module fd_carrier_lane
   endfunction
 
   // Stage 4: distance into the segment
-  logic [GAP_W-1:0] distance_4_q;
-  logic [RECIP_W-1:0] recip_4_q;
-  logic signed [PHASE_W-1:0] delta_x_4_q;
-  logic signed [PHASE_W-1:0] delta_y_4_q;
-  logic [PHASE_W-1:0] base_x_4_q;
-  logic [PHASE_W-1:0] base_y_4_q;
-  logic [PHASE_W-1:0] nco_phase_4_q;
+  logic [GAP_W-1:0] distance_q4;
+  logic [RECIP_W-1:0] recip_q4;
+  logic signed [PHASE_W-1:0] delta_x_q4;
+  logic signed [PHASE_W-1:0] delta_y_q4;
+  logic [PHASE_W-1:0] base_x_q4;
+  logic [PHASE_W-1:0] base_y_q4;
+  logic [PHASE_W-1:0] nco_phase_q4;
   logic [DISTANCE_W-1:0] distance;
 
   assign distance = in_lane_index - in_segment.position;
 
   always_ff @(posedge clk) begin
     if (stage_valid[0]) begin
-      distance_4_q <= (distance > DISTANCE_W'(in_segment.gap)) ? in_segment.gap : GAP_W'(distance);
-      recip_4_q <= in_segment.recip;
-      delta_x_4_q <= in_segment.delta_x;
-      delta_y_4_q <= in_segment.delta_y;
-      base_x_4_q <= in_segment.base_x;
-      base_y_4_q <= in_segment.base_y;
-      nco_phase_4_q <= in_nco_phase;
+      distance_q4 <= (distance > DISTANCE_W'(in_segment.gap)) ? in_segment.gap : GAP_W'(distance);
+      recip_q4 <= in_segment.recip;
+      delta_x_q4 <= in_segment.delta_x;
+      delta_y_q4 <= in_segment.delta_y;
+      base_x_q4 <= in_segment.base_x;
+      base_y_q4 <= in_segment.base_y;
+      nco_phase_q4 <= in_nco_phase;
     end
   end
 
   // Stage 5: weight, lane NCO phase
-  logic [WEIGHT_W-1:0] weight_5_q;
-  logic signed [PHASE_W-1:0] delta_x_5_q;
-  logic signed [PHASE_W-1:0] delta_y_5_q;
-  logic [PHASE_W-1:0] base_x_5_q;
-  logic [PHASE_W-1:0] base_y_5_q;
-  logic [PHASE_W-1:0] nco_5_q;
+  logic [WEIGHT_W-1:0] weight_q5;
+  logic signed [PHASE_W-1:0] delta_x_q5;
+  logic signed [PHASE_W-1:0] delta_y_q5;
+  logic [PHASE_W-1:0] base_x_q5;
+  logic [PHASE_W-1:0] base_y_q5;
+  logic [PHASE_W-1:0] nco_q5;
   /* verilator lint_off UNUSEDSIGNAL */
   // The distance never exceeds the gap, so the weight stays within 17 bits
   logic [GAP_W+RECIP_W-1:0] weight;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign weight = (GAP_W + RECIP_W)'(distance_4_q) * (GAP_W + RECIP_W)'(recip_4_q);
+  assign weight = (GAP_W + RECIP_W)'(distance_q4) * (GAP_W + RECIP_W)'(recip_q4);
 
   always_ff @(posedge clk) begin
     if (stage_valid[1]) begin
-      weight_5_q <= weight[WEIGHT_W-1:0];
-      delta_x_5_q <= delta_x_4_q;
-      delta_y_5_q <= delta_y_4_q;
-      base_x_5_q <= base_x_4_q;
-      base_y_5_q <= base_y_4_q;
-      nco_5_q <= nco_phase_4_q + in_nco_offset;
+      weight_q5 <= weight[WEIGHT_W-1:0];
+      delta_x_q5 <= delta_x_q4;
+      delta_y_q5 <= delta_y_q4;
+      base_x_q5 <= base_x_q4;
+      base_y_q5 <= base_y_q4;
+      nco_q5 <= nco_phase_q4 + in_nco_offset;
     end
   end
 
   // Stage 6: phase step times weight
-  logic signed [DW_W-1:0] step_x_6_q;
-  logic signed [DW_W-1:0] step_y_6_q;
-  logic [PHASE_W-1:0] base_x_6_q;
-  logic [PHASE_W-1:0] base_y_6_q;
-  logic [PHASE_W-1:0] nco_6_q;
+  logic signed [DW_W-1:0] step_x_q6;
+  logic signed [DW_W-1:0] step_y_q6;
+  logic [PHASE_W-1:0] base_x_q6;
+  logic [PHASE_W-1:0] base_y_q6;
+  logic [PHASE_W-1:0] nco_q6;
 
   always_ff @(posedge clk) begin
     if (stage_valid[2]) begin
-      step_x_6_q <= DW_W'(delta_x_5_q) * $signed({1'b0, weight_5_q});
-      step_y_6_q <= DW_W'(delta_y_5_q) * $signed({1'b0, weight_5_q});
-      base_x_6_q <= base_x_5_q;
-      base_y_6_q <= base_y_5_q;
-      nco_6_q <= nco_5_q;
+      step_x_q6 <= DW_W'(delta_x_q5) * $signed({1'b0, weight_q5});
+      step_y_q6 <= DW_W'(delta_y_q5) * $signed({1'b0, weight_q5});
+      base_x_q6 <= base_x_q5;
+      base_y_q6 <= base_y_q5;
+      nco_q6 <= nco_q5;
     end
   end
 
   // Stage 7: symbol phase
-  logic [PHASE_W-1:0] phase_x_7_q;
-  logic [PHASE_W-1:0] phase_y_7_q;
-  logic [PHASE_W-1:0] nco_7_q;
+  logic [PHASE_W-1:0] phase_x_q7;
+  logic [PHASE_W-1:0] phase_y_q7;
+  logic [PHASE_W-1:0] nco_q7;
   /* verilator lint_off UNUSEDSIGNAL */
   // The phase is modulo one turn
   logic signed [DW_W-1:0] rounded_x;
   logic signed [DW_W-1:0] rounded_y;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign rounded_x = (step_x_6_q + DW_W'(1 << (PHASE_W - 1))) >>> PHASE_W;
-  assign rounded_y = (step_y_6_q + DW_W'(1 << (PHASE_W - 1))) >>> PHASE_W;
+  assign rounded_x = (step_x_q6 + DW_W'(1 << (PHASE_W - 1))) >>> PHASE_W;
+  assign rounded_y = (step_y_q6 + DW_W'(1 << (PHASE_W - 1))) >>> PHASE_W;
 
   always_ff @(posedge clk) begin
     if (stage_valid[3]) begin
-      phase_x_7_q <= base_x_6_q + rounded_x[PHASE_W-1:0];
-      phase_y_7_q <= base_y_6_q + rounded_y[PHASE_W-1:0];
-      nco_7_q <= nco_6_q;
+      phase_x_q7 <= base_x_q6 + rounded_x[PHASE_W-1:0];
+      phase_y_q7 <= base_y_q6 + rounded_y[PHASE_W-1:0];
+      nco_q7 <= nco_q6;
     end
   end
 
   // Stage 8: sine and cosine of the carrier phases
   trig_t derotate_x;
   trig_t derotate_y;
-  trig_t derotate_x_8_q;
-  trig_t derotate_y_8_q;
-  logic [PHASE_W-1:0] phase_x_8_q;
-  logic [PHASE_W-1:0] phase_y_8_q;
-  logic [PHASE_W-1:0] nco_8_q;
+  trig_t derotate_x_q8;
+  trig_t derotate_y_q8;
+  logic [PHASE_W-1:0] phase_x_q8;
+  logic [PHASE_W-1:0] phase_y_q8;
+  logic [PHASE_W-1:0] nco_q8;
 
   fd_trig u_trig_derotate_x (
-      .phase (phase_x_7_q),
+      .phase (phase_x_q7),
       .cosine(derotate_x.cosine),
       .sine  (derotate_x.sine)
   );
 
   fd_trig u_trig_derotate_y (
-      .phase (phase_y_7_q),
+      .phase (phase_y_q7),
       .cosine(derotate_y.cosine),
       .sine  (derotate_y.sine)
   );
 
   always_ff @(posedge clk) begin
     if (stage_valid[4]) begin
-      derotate_x_8_q <= derotate_x;
-      derotate_y_8_q <= derotate_y;
-      phase_x_8_q <= phase_x_7_q;
-      phase_y_8_q <= phase_y_7_q;
-      nco_8_q <= nco_7_q;
+      derotate_x_q8 <= derotate_x;
+      derotate_y_q8 <= derotate_y;
+      phase_x_q8 <= phase_x_q7;
+      phase_y_q8 <= phase_y_q7;
+      nco_q8 <= nco_q7;
     end
   end
 
   // Stage 9: derotation products, the symbols arrive from the delay line
-  rotate_product_t product_x_9_q;
-  rotate_product_t product_y_9_q;
-  logic [PHASE_W-1:0] phase_x_9_q;
-  logic [PHASE_W-1:0] phase_y_9_q;
-  logic [PHASE_W-1:0] nco_9_q;
+  rotate_product_t product_x_q9;
+  rotate_product_t product_y_q9;
+  logic [PHASE_W-1:0] phase_x_q9;
+  logic [PHASE_W-1:0] phase_y_q9;
+  logic [PHASE_W-1:0] nco_q9;
 
   function automatic rotate_product_t rotate_products(cplx_t symbol, trig_t trig);
     rotate_products.re_cos = ROTATE_W'(symbol.re) * ROTATE_W'(trig.cosine);
@@ -186,11 +186,11 @@ module fd_carrier_lane
 
   always_ff @(posedge clk) begin
     if (stage_valid[5]) begin
-      product_x_9_q <= rotate_products(in_symbol_x, derotate_x_8_q);
-      product_y_9_q <= rotate_products(in_symbol_y, derotate_y_8_q);
-      phase_x_9_q <= phase_x_8_q;
-      phase_y_9_q <= phase_y_8_q;
-      nco_9_q <= nco_8_q;
+      product_x_q9 <= rotate_products(in_symbol_x, derotate_x_q8);
+      product_y_q9 <= rotate_products(in_symbol_y, derotate_y_q8);
+      phase_x_q9 <= phase_x_q8;
+      phase_y_q9 <= phase_y_q8;
+      nco_q9 <= nco_q8;
     end
   end
 
@@ -202,12 +202,12 @@ module fd_carrier_lane
 
   always_ff @(posedge clk) begin
     if (stage_valid[6]) begin
-      out_symbol_x <= derotated(product_x_9_q);
-      out_symbol_y <= derotated(product_y_9_q);
-      out_phase_x <= phase_x_9_q;
-      out_phase_y <= phase_y_9_q;
-      out_return_x <= phase_x_9_q + nco_9_q;
-      out_return_y <= phase_y_9_q + nco_9_q;
+      out_symbol_x <= derotated(product_x_q9);
+      out_symbol_y <= derotated(product_y_q9);
+      out_phase_x <= phase_x_q9;
+      out_phase_y <= phase_y_q9;
+      out_return_x <= phase_x_q9 + nco_q9;
+      out_return_y <= phase_y_q9 + nco_q9;
     end
   end
 

@@ -63,9 +63,9 @@ module fd_carrier_ml_decide
 
   // Stage 1: table lookup
   trig_t trig;
-  trig_t trig_1_q;
-  cplx_t symbol_1_q;
-  logic [1:0] grid_1_q;
+  trig_t trig_q1;
+  cplx_t symbol_q1;
+  logic [1:0] grid_q1;
 
   fd_trig u_trig (
       .phase (in_offset),
@@ -75,46 +75,46 @@ module fd_carrier_ml_decide
 
   always_ff @(posedge clk) begin
     if (stage_valid[0]) begin
-      trig_1_q <= trig;
-      symbol_1_q <= in_symbol;
-      grid_1_q <= in_grid;
+      trig_q1 <= trig;
+      symbol_q1 <= in_symbol;
+      grid_q1 <= in_grid;
     end
   end
 
   // Stage 2: products
-  logic signed [ROTATE_W-1:0] re_cos_2_q;
-  logic signed [ROTATE_W-1:0] im_sin_2_q;
-  logic signed [ROTATE_W-1:0] im_cos_2_q;
-  logic signed [ROTATE_W-1:0] re_sin_2_q;
-  logic [1:0] grid_2_q;
+  logic signed [ROTATE_W-1:0] re_cos_q2;
+  logic signed [ROTATE_W-1:0] im_sin_q2;
+  logic signed [ROTATE_W-1:0] im_cos_q2;
+  logic signed [ROTATE_W-1:0] re_sin_q2;
+  logic [1:0] grid_q2;
 
   always_ff @(posedge clk) begin
     if (stage_valid[1]) begin
-      re_cos_2_q <= ROTATE_W'(symbol_1_q.re) * ROTATE_W'(trig_1_q.cosine);
-      im_sin_2_q <= ROTATE_W'(symbol_1_q.im) * ROTATE_W'(trig_1_q.sine);
-      im_cos_2_q <= ROTATE_W'(symbol_1_q.im) * ROTATE_W'(trig_1_q.cosine);
-      re_sin_2_q <= ROTATE_W'(symbol_1_q.re) * ROTATE_W'(trig_1_q.sine);
-      grid_2_q <= grid_1_q;
+      re_cos_q2 <= ROTATE_W'(symbol_q1.re) * ROTATE_W'(trig_q1.cosine);
+      im_sin_q2 <= ROTATE_W'(symbol_q1.im) * ROTATE_W'(trig_q1.sine);
+      im_cos_q2 <= ROTATE_W'(symbol_q1.im) * ROTATE_W'(trig_q1.cosine);
+      re_sin_q2 <= ROTATE_W'(symbol_q1.re) * ROTATE_W'(trig_q1.sine);
+      grid_q2 <= grid_q1;
     end
   end
 
   // Stage 3: turned symbol
-  cplx_t turned_3_q;
-  logic [1:0] grid_3_q;
+  cplx_t turned_q3;
+  logic [1:0] grid_q3;
 
   always_ff @(posedge clk) begin
     if (stage_valid[2]) begin
-      turned_3_q.re <= round_saturate(ROUND_W'(re_cos_2_q) + ROUND_W'(im_sin_2_q));
-      turned_3_q.im <= round_saturate(ROUND_W'(im_cos_2_q) - ROUND_W'(re_sin_2_q));
-      grid_3_q <= grid_2_q;
+      turned_q3.re <= round_saturate(ROUND_W'(re_cos_q2) + ROUND_W'(im_sin_q2));
+      turned_q3.im <= round_saturate(ROUND_W'(im_cos_q2) - ROUND_W'(re_sin_q2));
+      grid_q3 <= grid_q2;
     end
   end
 
   // Stage 4: level indices
   always_ff @(posedge clk) begin
     if (stage_valid[3]) begin
-      out_level.re <= level_index(turned_3_q.re, grid_3_q);
-      out_level.im <= level_index(turned_3_q.im, grid_3_q);
+      out_level.re <= level_index(turned_q3.re, grid_q3);
+      out_level.im <= level_index(turned_q3.im, grid_q3);
     end
   end
 

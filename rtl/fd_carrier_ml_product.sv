@@ -21,25 +21,25 @@ module fd_carrier_ml_product
   endfunction
 
   // Stage 1: the four partial products
-  term_t re_alpha_1_q;
-  term_t im_beta_1_q;
-  term_t im_alpha_1_q;
-  term_t re_beta_1_q;
+  term_t re_alpha_q1;
+  term_t im_beta_q1;
+  term_t im_alpha_q1;
+  term_t re_beta_q1;
 
   always_ff @(posedge clk) begin
     if (stage_valid[0]) begin
-      re_alpha_1_q <= TERM_W'(in_symbol.re) * TERM_W'(odd_level(in_level.re));
-      im_beta_1_q  <= TERM_W'(in_symbol.im) * TERM_W'(odd_level(in_level.im));
-      im_alpha_1_q <= TERM_W'(in_symbol.im) * TERM_W'(odd_level(in_level.re));
-      re_beta_1_q  <= TERM_W'(in_symbol.re) * TERM_W'(odd_level(in_level.im));
+      re_alpha_q1 <= TERM_W'(in_symbol.re) * TERM_W'(odd_level(in_level.re));
+      im_beta_q1  <= TERM_W'(in_symbol.im) * TERM_W'(odd_level(in_level.im));
+      im_alpha_q1 <= TERM_W'(in_symbol.im) * TERM_W'(odd_level(in_level.re));
+      re_beta_q1  <= TERM_W'(in_symbol.re) * TERM_W'(odd_level(in_level.im));
     end
   end
 
   // Stage 2: sums, exact in 16 bits
   always_ff @(posedge clk) begin
     if (stage_valid[1]) begin
-      out_product.re <= ML_PRODUCT_W'(re_alpha_1_q + im_beta_1_q);
-      out_product.im <= ML_PRODUCT_W'(im_alpha_1_q - re_beta_1_q);
+      out_product.re <= ML_PRODUCT_W'(re_alpha_q1 + im_beta_q1);
+      out_product.im <= ML_PRODUCT_W'(im_alpha_q1 - re_beta_q1);
     end
   end
 

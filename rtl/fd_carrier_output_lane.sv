@@ -128,31 +128,31 @@ module fd_carrier_output_lane
   endfunction
 
   // Stage 1: output phases and the phases of the way back
-  polarization_t pol_x_1_q;
-  polarization_t pol_y_1_q;
-  logic lock_1_q;
-  logic [1:0] format_1_q;
-  logic known_1_q;
+  polarization_t pol_x_q1;
+  polarization_t pol_y_q1;
+  logic lock_q1;
+  logic [1:0] format_q1;
+  logic known_q1;
 
   always_ff @(posedge clk) begin
     if (stage_valid[0]) begin
-      pol_x_1_q <= '{
+      pol_x_q1 <= '{
           symbol: in_symbol_x,
           phase: in_phase_x + in_offset_x,
           turn_back: in_return_x + in_offset_x,
           count: in_count_x,
           known: in_known_x
       };
-      pol_y_1_q <= '{
+      pol_y_q1 <= '{
           symbol: in_symbol_y,
           phase: in_phase_y + in_offset_y,
           turn_back: in_return_y + in_offset_y,
           count: in_count_y,
           known: in_known_y
       };
-      lock_1_q <= in_lock;
-      format_1_q <= in_format;
-      known_1_q <= in_known;
+      lock_q1 <= in_lock;
+      format_q1 <= in_format;
+      known_q1 <= in_known;
     end
   end
 
@@ -161,79 +161,79 @@ module fd_carrier_output_lane
   trig_t derotate_y;
   trig_t return_x;
   trig_t return_y;
-  trig_t derotate_x_2_q;
-  trig_t derotate_y_2_q;
-  trig_t return_x_2_q;
-  trig_t return_y_2_q;
-  polarization_t pol_x_2_q;
-  polarization_t pol_y_2_q;
-  logic lock_2_q;
-  logic [1:0] format_2_q;
-  logic known_2_q;
+  trig_t derotate_x_q2;
+  trig_t derotate_y_q2;
+  trig_t return_x_q2;
+  trig_t return_y_q2;
+  polarization_t pol_x_q2;
+  polarization_t pol_y_q2;
+  logic lock_q2;
+  logic [1:0] format_q2;
+  logic known_q2;
 
   fd_trig u_trig_derotate_x (
-      .phase (pol_x_1_q.phase),
+      .phase (pol_x_q1.phase),
       .cosine(derotate_x.cosine),
       .sine  (derotate_x.sine)
   );
 
   fd_trig u_trig_derotate_y (
-      .phase (pol_y_1_q.phase),
+      .phase (pol_y_q1.phase),
       .cosine(derotate_y.cosine),
       .sine  (derotate_y.sine)
   );
 
   fd_trig u_trig_return_x (
-      .phase (pol_x_1_q.turn_back),
+      .phase (pol_x_q1.turn_back),
       .cosine(return_x.cosine),
       .sine  (return_x.sine)
   );
 
   fd_trig u_trig_return_y (
-      .phase (pol_y_1_q.turn_back),
+      .phase (pol_y_q1.turn_back),
       .cosine(return_y.cosine),
       .sine  (return_y.sine)
   );
 
   always_ff @(posedge clk) begin
     if (stage_valid[1]) begin
-      derotate_x_2_q <= derotate_x;
-      derotate_y_2_q <= derotate_y;
-      return_x_2_q <= return_x;
-      return_y_2_q <= return_y;
-      pol_x_2_q <= pol_x_1_q;
-      pol_y_2_q <= pol_y_1_q;
-      lock_2_q <= lock_1_q;
-      format_2_q <= format_1_q;
-      known_2_q <= known_1_q;
+      derotate_x_q2 <= derotate_x;
+      derotate_y_q2 <= derotate_y;
+      return_x_q2 <= return_x;
+      return_y_q2 <= return_y;
+      pol_x_q2 <= pol_x_q1;
+      pol_y_q2 <= pol_y_q1;
+      lock_q2 <= lock_q1;
+      format_q2 <= format_q1;
+      known_q2 <= known_q1;
     end
   end
 
   // Stage 3: derotation products
-  product_t product_x_3_q;
-  product_t product_y_3_q;
-  trig_t return_x_3_q;
-  trig_t return_y_3_q;
+  product_t product_x_q3;
+  product_t product_y_q3;
+  trig_t return_x_q3;
+  trig_t return_y_q3;
   /* verilator lint_off UNUSEDSIGNAL */
   // The phases have served the lookups
-  polarization_t pol_x_3_q;
-  polarization_t pol_y_3_q;
+  polarization_t pol_x_q3;
+  polarization_t pol_y_q3;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic lock_3_q;
-  logic [1:0] format_3_q;
-  logic known_3_q;
+  logic lock_q3;
+  logic [1:0] format_q3;
+  logic known_q3;
 
   always_ff @(posedge clk) begin
     if (stage_valid[2]) begin
-      product_x_3_q <= products(widen(pol_x_2_q.symbol), derotate_x_2_q);
-      product_y_3_q <= products(widen(pol_y_2_q.symbol), derotate_y_2_q);
-      return_x_3_q <= return_x_2_q;
-      return_y_3_q <= return_y_2_q;
-      pol_x_3_q <= pol_x_2_q;
-      pol_y_3_q <= pol_y_2_q;
-      lock_3_q <= lock_2_q;
-      format_3_q <= format_2_q;
-      known_3_q <= known_2_q;
+      product_x_q3 <= products(widen(pol_x_q2.symbol), derotate_x_q2);
+      product_y_q3 <= products(widen(pol_y_q2.symbol), derotate_y_q2);
+      return_x_q3 <= return_x_q2;
+      return_y_q3 <= return_y_q2;
+      pol_x_q3 <= pol_x_q2;
+      pol_y_q3 <= pol_y_q2;
+      lock_q3 <= lock_q2;
+      format_q3 <= format_q2;
+      known_q3 <= known_q2;
     end
   end
 
@@ -243,29 +243,29 @@ module fd_carrier_output_lane
     derotated.im = round_saturate(ROUND_W'(product.im_cos) - ROUND_W'(product.re_sin));
   endfunction
 
-  cplx_t symbol_x_4_q;
-  cplx_t symbol_y_4_q;
-  trig_t return_x_4_q;
-  trig_t return_y_4_q;
-  logic [1:0] count_x_4_q;
-  logic [1:0] count_y_4_q;
-  known_bits_t known_x_4_q;
-  known_bits_t known_y_4_q;
-  logic [1:0] format_4_q;
-  logic known_4_q;
+  cplx_t symbol_x_q4;
+  cplx_t symbol_y_q4;
+  trig_t return_x_q4;
+  trig_t return_y_q4;
+  logic [1:0] count_x_q4;
+  logic [1:0] count_y_q4;
+  known_bits_t known_x_q4;
+  known_bits_t known_y_q4;
+  logic [1:0] format_q4;
+  logic known_q4;
 
   always_ff @(posedge clk) begin
     if (stage_valid[3]) begin
-      symbol_x_4_q <= lock_3_q ? derotated(product_x_3_q) : pol_x_3_q.symbol;
-      symbol_y_4_q <= lock_3_q ? derotated(product_y_3_q) : pol_y_3_q.symbol;
-      return_x_4_q <= return_x_3_q;
-      return_y_4_q <= return_y_3_q;
-      count_x_4_q <= pol_x_3_q.count;
-      count_y_4_q <= pol_y_3_q.count;
-      known_x_4_q <= pol_x_3_q.known;
-      known_y_4_q <= pol_y_3_q.known;
-      format_4_q <= format_3_q;
-      known_4_q <= known_3_q;
+      symbol_x_q4 <= lock_q3 ? derotated(product_x_q3) : pol_x_q3.symbol;
+      symbol_y_q4 <= lock_q3 ? derotated(product_y_q3) : pol_y_q3.symbol;
+      return_x_q4 <= return_x_q3;
+      return_y_q4 <= return_y_q3;
+      count_x_q4 <= pol_x_q3.count;
+      count_y_q4 <= pol_y_q3.count;
+      known_x_q4 <= pol_x_q3.known;
+      known_y_q4 <= pol_y_q3.known;
+      format_q4 <= format_q3;
+      known_q4 <= known_q3;
     end
   end
 
@@ -283,36 +283,36 @@ module fd_carrier_output_lane
     decision_error.im = decision.im - ERROR_W'(symbol.im);
   endfunction
 
-  error_t error_x_5_q;
-  error_t error_y_5_q;
-  trig_t return_x_5_q;
-  trig_t return_y_5_q;
-  cplx_t symbol_x_5_q;
-  cplx_t symbol_y_5_q;
+  error_t error_x_q5;
+  error_t error_y_q5;
+  trig_t return_x_q5;
+  trig_t return_y_q5;
+  cplx_t symbol_x_q5;
+  cplx_t symbol_y_q5;
 
   always_ff @(posedge clk) begin
     if (stage_valid[4]) begin
-      error_x_5_q <= decision_error(symbol_x_4_q, format_4_q, known_4_q, known_x_4_q, count_x_4_q);
-      error_y_5_q <= decision_error(symbol_y_4_q, format_4_q, known_4_q, known_y_4_q, count_y_4_q);
-      return_x_5_q <= return_x_4_q;
-      return_y_5_q <= return_y_4_q;
-      symbol_x_5_q <= symbol_x_4_q;
-      symbol_y_5_q <= symbol_y_4_q;
+      error_x_q5 <= decision_error(symbol_x_q4, format_q4, known_q4, known_x_q4, count_x_q4);
+      error_y_q5 <= decision_error(symbol_y_q4, format_q4, known_q4, known_y_q4, count_y_q4);
+      return_x_q5 <= return_x_q4;
+      return_y_q5 <= return_y_q4;
+      symbol_x_q5 <= symbol_x_q4;
+      symbol_y_q5 <= symbol_y_q4;
     end
   end
 
   // Stage 6: return products
-  product_t error_product_x_6_q;
-  product_t error_product_y_6_q;
-  cplx_t symbol_x_6_q;
-  cplx_t symbol_y_6_q;
+  product_t error_product_x_q6;
+  product_t error_product_y_q6;
+  cplx_t symbol_x_q6;
+  cplx_t symbol_y_q6;
 
   always_ff @(posedge clk) begin
     if (stage_valid[5]) begin
-      error_product_x_6_q <= products(error_x_5_q, return_x_5_q);
-      error_product_y_6_q <= products(error_y_5_q, return_y_5_q);
-      symbol_x_6_q <= symbol_x_5_q;
-      symbol_y_6_q <= symbol_y_5_q;
+      error_product_x_q6 <= products(error_x_q5, return_x_q5);
+      error_product_y_q6 <= products(error_y_q5, return_y_q5);
+      symbol_x_q6 <= symbol_x_q5;
+      symbol_y_q6 <= symbol_y_q5;
     end
   end
 
@@ -324,10 +324,10 @@ module fd_carrier_output_lane
 
   always_ff @(posedge clk) begin
     if (stage_valid[6]) begin
-      out_error_x  <= returned(error_product_x_6_q);
-      out_error_y  <= returned(error_product_y_6_q);
-      out_symbol_x <= symbol_x_6_q;
-      out_symbol_y <= symbol_y_6_q;
+      out_error_x  <= returned(error_product_x_q6);
+      out_error_y  <= returned(error_product_y_q6);
+      out_symbol_x <= symbol_x_q6;
+      out_symbol_y <= symbol_y_q6;
     end
   end
 

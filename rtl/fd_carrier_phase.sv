@@ -48,10 +48,10 @@ module fd_carrier_phase
   localparam recip_table_t RECIP = recip_table();
 
   // Stage 1: references at or before each lane
-  logic valid_1_q;
-  logic lock_1_q;
-  logic [LANES-1:0][REF_COUNT_W-1:0] before_1_q;
-  logic [REF_COUNT_W-1:0] total_1_q;
+  logic valid_q1;
+  logic lock_q1;
+  logic [LANES-1:0][REF_COUNT_W-1:0] before_q1;
+  logic [REF_COUNT_W-1:0] total_q1;
   logic [LANES-1:0][LANE_COUNT_W-1:0] prefix;
 
   always_comb begin
@@ -67,18 +67,18 @@ module fd_carrier_phase
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_1_q <= 1'b0;
+      valid_q1 <= 1'b0;
     end else begin
-      valid_1_q <= in_valid;
+      valid_q1 <= in_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      lock_1_q  <= in_lock;
-      total_1_q <= REF_COUNT_W'(prefix[LANES-1]);
+      lock_q1  <= in_lock;
+      total_q1 <= REF_COUNT_W'(prefix[LANES-1]);
       for (int lane = 0; lane < LANES; lane++) begin
-        before_1_q[lane] <= REF_COUNT_W'(prefix[lane]);
+        before_q1[lane] <= REF_COUNT_W'(prefix[lane]);
       end
     end
   end
@@ -87,11 +87,11 @@ module fd_carrier_phase
   logic previous_valid_q;
   phase_entry_t previous_q;
   logic previous_lock_q;
-  logic valid_2_q;
-  logic lock_2_q;
-  logic [LANES-1:0][REF_COUNT_W-1:0] before_2_q;
-  segment_t [SEGMENTS-1:0] segment_2_q;
-  pair_t [SEGMENTS-1:0] pair_2_q;
+  logic valid_q2;
+  logic lock_q2;
+  logic [LANES-1:0][REF_COUNT_W-1:0] before_q2;
+  segment_t [SEGMENTS-1:0] segment_q2;
+  pair_t [SEGMENTS-1:0] pair_q2;
   segment_t [SEGMENTS-1:0] segment;
   pair_t [SEGMENTS-1:0] pair;
 
@@ -109,7 +109,7 @@ module fd_carrier_phase
       start = (index == 0) ? previous_q : queue_head[(index==0)?0 : index-1];
       stop = queue_head[index];
       start_exists = (index == 0) ? previous_valid_q : 1'b1;
-      stop_exists = (REF_COUNT_W'(index) < total_1_q)
+      stop_exists = (REF_COUNT_W'(index) < total_q1)
           || ((queue_count > QUEUE_COUNT_W'(index)) && !stop.last);
       distance = stop.position - start.position;
 
@@ -132,28 +132,28 @@ module fd_carrier_phase
 
       // A pair ends on a reference of this block
       pair[index] = '0;
-      if (lock_1_q && start_exists && (REF_COUNT_W'(index) < total_1_q)) begin
+      if (lock_q1 && start_exists && (REF_COUNT_W'(index) < total_q1)) begin
         pair[index] = PAIR_W'(segment[index].delta_x) + PAIR_W'(segment[index].delta_y);
       end
     end
   end
 
   // One end marker leaves with the first unlocked block after an interval
-  assign pop_valid = valid_1_q;
-  assign pop_count = lock_1_q ? total_1_q : REF_COUNT_W'(previous_lock_q);
+  assign pop_valid = valid_q1;
+  assign pop_count = lock_q1 ? total_q1 : REF_COUNT_W'(previous_lock_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_2_q <= 1'b0;
+      valid_q2 <= 1'b0;
       previous_valid_q <= 1'b0;
       previous_lock_q <= 1'b0;
     end else begin
-      valid_2_q <= valid_1_q;
-      if (valid_1_q) begin
-        previous_lock_q <= lock_1_q;
-        if (!lock_1_q) begin
+      valid_q2 <= valid_q1;
+      if (valid_q1) begin
+        previous_lock_q <= lock_q1;
+        if (!lock_q1) begin
           previous_valid_q <= 1'b0;
-        end else if (total_1_q != '0) begin
+        end else if (total_q1 != '0) begin
           previous_valid_q <= 1'b1;
         end
       end
@@ -161,9 +161,9 @@ module fd_carrier_phase
   end
 
   always_ff @(posedge clk) begin
-    if (valid_1_q && lock_1_q) begin
+    if (valid_q1 && lock_q1) begin
       for (int count = 1; count <= REFS; count++) begin
-        if (total_1_q == REF_COUNT_W'(count)) begin
+        if (total_q1 == REF_COUNT_W'(count)) begin
           previous_q <= queue_head[count-1];
         end
       end
@@ -171,18 +171,18 @@ module fd_carrier_phase
   end
 
   always_ff @(posedge clk) begin
-    if (valid_1_q) begin
-      lock_2_q <= lock_1_q;
-      before_2_q <= before_1_q;
-      segment_2_q <= segment;
-      pair_2_q <= pair;
+    if (valid_q1) begin
+      lock_q2 <= lock_q1;
+      before_q2 <= before_q1;
+      segment_q2 <= segment;
+      pair_q2 <= pair;
     end
   end
 
   // Stage 3: per-lane segment and the spacing reciprocal
-  logic valid_3_q;
-  logic lock_3_q;
-  group_t [GROUPS-1:0] group_3_q;
+  logic valid_q3;
+  logic lock_q3;
+  group_t [GROUPS-1:0] group_q3;
   segment_t [SEGMENTS-1:0] segment_recip;
   group_t [GROUPS-1:0] group_sum;
 
@@ -191,79 +191,79 @@ module fd_carrier_phase
       group_sum[group] = '0;
       for (int member = 0; member < 4; member++) begin
         if (4 * group + member < SEGMENTS) begin
-          group_sum[group] = group_sum[group] + GROUP_W'(pair_2_q[4*group+member]);
+          group_sum[group] = group_sum[group] + GROUP_W'(pair_q2[4*group+member]);
         end
       end
     end
   end
 
   always_comb begin
-    segment_recip = segment_2_q;
+    segment_recip = segment_q2;
     for (int index = 0; index < SEGMENTS; index++) begin
-      segment_recip[index].recip = RECIP[segment_2_q[index].gap];
+      segment_recip[index].recip = RECIP[segment_q2[index].gap];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_3_q <= 1'b0;
+      valid_q3 <= 1'b0;
     end else begin
-      valid_3_q <= valid_2_q;
+      valid_q3 <= valid_q2;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_2_q) begin
-      lock_3_q <= lock_2_q;
+    if (valid_q2) begin
+      lock_q3 <= lock_q2;
       for (int lane = 0; lane < LANES; lane++) begin
         out_segment[lane] <= segment_recip[0];
         for (int index = 1; index < SEGMENTS; index++) begin
-          if (before_2_q[lane] == REF_COUNT_W'(index)) begin
+          if (before_q2[lane] == REF_COUNT_W'(index)) begin
             out_segment[lane] <= segment_recip[index];
           end
         end
       end
-      group_3_q <= group_sum;
+      group_q3 <= group_sum;
     end
   end
 
-  assign out_valid = valid_3_q;
+  assign out_valid = valid_q3;
 
   // Stages 4 and 5: frequency error
-  logic valid_4_q;
-  logic lock_4_q;
+  logic valid_q4;
+  logic lock_q4;
   logic signed [TOTAL_W-1:0] total;
-  logic signed [TOTAL_W-1:0] total_4_q;
+  logic signed [TOTAL_W-1:0] total_q4;
   logic signed [SCALED_W-1:0] scaled;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_4_q  <= 1'b0;
+      valid_q4   <= 1'b0;
       freq_valid <= 1'b0;
     end else begin
-      valid_4_q  <= valid_3_q;
-      freq_valid <= valid_4_q && lock_4_q;
+      valid_q4   <= valid_q3;
+      freq_valid <= valid_q4 && lock_q4;
     end
   end
 
   always_comb begin
     total = '0;
     for (int group = 0; group < GROUPS; group++) begin
-      total = total + TOTAL_W'(group_3_q[group]);
+      total = total + TOTAL_W'(group_q3[group]);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_3_q) begin
-      lock_4_q  <= lock_3_q;
-      total_4_q <= total;
+    if (valid_q3) begin
+      lock_q4  <= lock_q3;
+      total_q4 <= total;
     end
   end
 
-  assign scaled = SCALED_W'(total_4_q) <<< FREQ_SHIFT;
+  assign scaled = SCALED_W'(total_q4) <<< FREQ_SHIFT;
 
   always_ff @(posedge clk) begin
-    if (valid_4_q) begin
+    if (valid_q4) begin
       if (scaled > SCALED_W'(2 ** (FREQ_W - 1) - 1)) begin
         freq_error <= FREQ_W'(2 ** (FREQ_W - 1) - 1);
       end else if (scaled < -SCALED_W'(2 ** (FREQ_W - 1))) begin

@@ -60,25 +60,25 @@ module fd_carrier_refs
   endfunction
 
   // Stage 1: products and lane history
-  logic valid_1_q;
-  logic lock_1_q;
-  logic [INDEX_W-1:0] index_1_q;
+  logic valid_q1;
+  logic lock_q1;
+  logic [INDEX_W-1:0] index_q1;
   product_t [LANES-1:0] product_x;
   product_t [LANES-1:0] product_y;
-  product_t [LANES-1:0] product_x_1_q;
-  product_t [LANES-1:0] product_y_1_q;
+  product_t [LANES-1:0] product_x_q1;
+  product_t [LANES-1:0] product_y_q1;
   product_t [HISTORY_LANES-1:0] history_x_q;
   product_t [HISTORY_LANES-1:0] history_y_q;
-  product_t [HISTORY_LANES-1:0] history_x_1_q;
-  product_t [HISTORY_LANES-1:0] history_y_1_q;
+  product_t [HISTORY_LANES-1:0] history_x_q1;
+  product_t [HISTORY_LANES-1:0] history_y_q1;
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the newest lanes of the stream stay in the history
   product_t [EXT-1:0] stream_x;
   product_t [EXT-1:0] stream_y;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [LANES-1:0] group_end_1_q;
-  logic [LANES-1:0] pilot_1_q;
-  logic [LANES-1:0][1:0] avg_m_1_q;
+  logic [LANES-1:0] group_end_q1;
+  logic [LANES-1:0] pilot_q1;
+  logic [LANES-1:0][1:0] avg_m_q1;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_product
     assign product_x[lane] = in_known[lane] ? known_product(
@@ -95,11 +95,11 @@ module fd_carrier_refs
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_1_q   <= 1'b0;
+      valid_q1   <= 1'b0;
       history_x_q <= '0;
       history_y_q <= '0;
     end else begin
-      valid_1_q <= in_valid;
+      valid_q1 <= in_valid;
       if (in_valid) begin
         history_x_q <= stream_x[EXT-1-:HISTORY_LANES];
         history_y_q <= stream_y[EXT-1-:HISTORY_LANES];
@@ -109,36 +109,36 @@ module fd_carrier_refs
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      lock_1_q <= in_lock;
-      index_1_q <= in_index;
-      product_x_1_q <= product_x;
-      product_y_1_q <= product_y;
-      history_x_1_q <= history_x_q;
-      history_y_1_q <= history_y_q;
-      group_end_1_q <= in_group_end;
-      pilot_1_q <= in_pilot;
-      avg_m_1_q <= in_avg_m;
+      lock_q1 <= in_lock;
+      index_q1 <= in_index;
+      product_x_q1 <= product_x;
+      product_y_q1 <= product_y;
+      history_x_q1 <= history_x_q;
+      history_y_q1 <= history_y_q;
+      group_end_q1 <= in_group_end;
+      pilot_q1 <= in_pilot;
+      avg_m_q1 <= in_avg_m;
     end
   end
 
   // Stage 2: window sums over two and four lanes
-  logic valid_2_q;
-  logic lock_2_q;
-  logic [INDEX_W-1:0] index_2_q;
+  logic valid_q2;
+  logic lock_q2;
+  logic [INDEX_W-1:0] index_q2;
   product_t [EXT-1:0] ext_x;
   product_t [EXT-1:0] ext_y;
   sum4_t [EXT-1:0] sum4_x;
   sum4_t [EXT-1:0] sum4_y;
-  sum4_t [EXT-1:0] sum4_x_2_q;
-  sum4_t [EXT-1:0] sum4_y_2_q;
-  product_t [LANES-1:0] product_x_2_q;
-  product_t [LANES-1:0] product_y_2_q;
-  logic [LANES-1:0] group_end_2_q;
-  logic [LANES-1:0] pilot_2_q;
-  logic [LANES-1:0][1:0] avg_m_2_q;
+  sum4_t [EXT-1:0] sum4_x_q2;
+  sum4_t [EXT-1:0] sum4_y_q2;
+  product_t [LANES-1:0] product_x_q2;
+  product_t [LANES-1:0] product_y_q2;
+  logic [LANES-1:0] group_end_q2;
+  logic [LANES-1:0] pilot_q2;
+  logic [LANES-1:0][1:0] avg_m_q2;
 
-  assign ext_x = {product_x_1_q, history_x_1_q};
-  assign ext_y = {product_y_1_q, history_y_1_q};
+  assign ext_x = {product_x_q1, history_x_q1};
+  assign ext_y = {product_y_q1, history_y_q1};
 
   function automatic sum4_t window4(product_t [EXT-1:0] ext, int position);
     logic signed [SUM2_W-1:0] pair_re[2];
@@ -164,32 +164,32 @@ module fd_carrier_refs
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_2_q <= 1'b0;
+      valid_q2 <= 1'b0;
     end else begin
-      valid_2_q <= valid_1_q;
+      valid_q2 <= valid_q1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_1_q) begin
-      lock_2_q <= lock_1_q;
-      index_2_q <= index_1_q;
-      sum4_x_2_q <= sum4_x;
-      sum4_y_2_q <= sum4_y;
-      product_x_2_q <= product_x_1_q;
-      product_y_2_q <= product_y_1_q;
-      group_end_2_q <= group_end_1_q;
-      pilot_2_q <= pilot_1_q;
-      avg_m_2_q <= avg_m_1_q;
+    if (valid_q1) begin
+      lock_q2 <= lock_q1;
+      index_q2 <= index_q1;
+      sum4_x_q2 <= sum4_x;
+      sum4_y_q2 <= sum4_y;
+      product_x_q2 <= product_x_q1;
+      product_y_q2 <= product_y_q1;
+      group_end_q2 <= group_end_q1;
+      pilot_q2 <= pilot_q1;
+      avg_m_q2 <= avg_m_q1;
     end
   end
 
   // Stage 3: group sums and reference values
-  logic valid_3_q;
-  logic lock_3_q;
-  logic [LANES-1:0] ref_3_q;
+  logic valid_q3;
+  logic lock_q3;
+  logic [LANES-1:0] ref_q3;
   ref_slot_t [LANES-1:0] slot_3;
-  ref_slot_t [LANES-1:0] slot_3_q;
+  ref_slot_t [LANES-1:0] slot_q3;
 
   function automatic ref_value_t window16(sum4_t [EXT-1:0] sum4, int position);
     logic signed [SUM8_W-1:0] high_re;
@@ -206,31 +206,31 @@ module fd_carrier_refs
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_reference
     always_comb begin
-      if (group_end_2_q[lane]) begin
-        slot_3[lane].x = window16(sum4_x_2_q, HISTORY_LANES + lane);
-        slot_3[lane].y = window16(sum4_y_2_q, HISTORY_LANES + lane);
+      if (group_end_q2[lane]) begin
+        slot_3[lane].x = window16(sum4_x_q2, HISTORY_LANES + lane);
+        slot_3[lane].y = window16(sum4_y_q2, HISTORY_LANES + lane);
       end else begin
-        slot_3[lane].x = widen_product(product_x_2_q[lane]);
-        slot_3[lane].y = widen_product(product_y_2_q[lane]);
+        slot_3[lane].x = widen_product(product_x_q2[lane]);
+        slot_3[lane].y = widen_product(product_y_q2[lane]);
       end
-      slot_3[lane].position = index_2_q + INDEX_W'(lane);
-      slot_3[lane].avg_m = (avg_m_2_q[lane] > 2'(AVG_M_MAX)) ? 2'(AVG_M_MAX) : avg_m_2_q[lane];
+      slot_3[lane].position = index_q2 + INDEX_W'(lane);
+      slot_3[lane].avg_m = (avg_m_q2[lane] > 2'(AVG_M_MAX)) ? 2'(AVG_M_MAX) : avg_m_q2[lane];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_3_q <= 1'b0;
+      valid_q3 <= 1'b0;
     end else begin
-      valid_3_q <= valid_2_q;
+      valid_q3 <= valid_q2;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_2_q) begin
-      lock_3_q <= lock_2_q;
-      ref_3_q  <= group_end_2_q | pilot_2_q;
-      slot_3_q <= slot_3;
+    if (valid_q2) begin
+      lock_q3 <= lock_q2;
+      ref_q3  <= group_end_q2 | pilot_q2;
+      slot_q3 <= slot_3;
     end
   end
 
@@ -248,9 +248,9 @@ module fd_carrier_refs
   ) u_compact (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (valid_3_q),
-      .in_keep  (ref_3_q),
-      .in_data  (slot_3_q),
+      .in_valid (valid_q3),
+      .in_keep  (ref_q3),
+      .in_data  (slot_q3),
       .out_valid(compact_valid),
       .out_count(compact_count),
       .out_keep (compact_keep),
@@ -262,22 +262,22 @@ module fd_carrier_refs
     if (!rst_n) begin
       lock_compact_q <= '0;
     end else begin
-      lock_compact_q <= {lock_compact_q[COMPACT_LAT-2:0], valid_3_q && lock_3_q};
+      lock_compact_q <= {lock_compact_q[COMPACT_LAT-2:0], valid_q3 && lock_q3};
     end
   end
 
   // Stage 7: reference stream, the history holds the last four references
-  logic valid_7_q;
-  logic last_7_q;
-  logic [REF_COUNT_W-1:0] complete_7_q;
-  stream_entry_t [ENTRIES-1:0] entry_7_q;
+  logic valid_q7;
+  logic last_q7;
+  logic [REF_COUNT_W-1:0] complete_q7;
+  stream_entry_t [ENTRIES-1:0] entry_q7;
   stream_entry_t [REF_HISTORY-1:0] history_q;
   logic lock_previous_q;
   logic block_lock;
   logic block_last;
   logic [REF_COUNT_W-1:0] complete;
   stream_entry_t [ENTRIES-1:0] entry;
-  stream_entry_t [REF_HISTORY-1:0] history_next;
+  stream_entry_t [REF_HISTORY-1:0] history_d;
 
   assign block_lock = lock_compact_q[COMPACT_LAT-1];
   assign block_last = !block_lock && lock_previous_q;
@@ -301,11 +301,11 @@ module fd_carrier_refs
       complete = '0;
     end
 
-    history_next = '0;
+    history_d = '0;
     if (block_lock) begin
       for (int count = 0; count <= REFS; count++) begin
         if (compact_count == LANE_COUNT_W'(count)) begin
-          history_next = entry[count+:REF_HISTORY];
+          history_d = entry[count+:REF_HISTORY];
         end
       end
     end
@@ -313,13 +313,13 @@ module fd_carrier_refs
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_7_q <= 1'b0;
+      valid_q7 <= 1'b0;
       history_q <= '0;
       lock_previous_q <= 1'b0;
     end else begin
-      valid_7_q <= compact_valid;
+      valid_q7 <= compact_valid;
       if (compact_valid) begin
-        history_q <= history_next;
+        history_q <= history_d;
         lock_previous_q <= block_lock;
       end
     end
@@ -327,24 +327,24 @@ module fd_carrier_refs
 
   always_ff @(posedge clk) begin
     if (compact_valid) begin
-      last_7_q <= block_last;
-      complete_7_q <= complete;
-      entry_7_q <= entry;
+      last_q7 <= block_last;
+      complete_q7 <= complete;
+      entry_q7 <= entry;
     end
   end
 
   // Stage 8: neighbour pairs by M of the centre
-  logic valid_8_q;
-  logic last_8_q;
-  logic [REF_COUNT_W-1:0] complete_8_q;
-  logic [REFS-1:0] slot_valid_8_q;
-  logic [REFS-1:0][INDEX_W-1:0] position_8_q;
-  average_t [REFS-1:0] center_x_8_q;
-  average_t [REFS-1:0] center_y_8_q;
-  average_t [REFS-1:0] near_x_8_q;
-  average_t [REFS-1:0] near_y_8_q;
-  average_t [REFS-1:0] far_x_8_q;
-  average_t [REFS-1:0] far_y_8_q;
+  logic valid_q8;
+  logic last_q8;
+  logic [REF_COUNT_W-1:0] complete_q8;
+  logic [REFS-1:0] slot_valid_q8;
+  logic [REFS-1:0][INDEX_W-1:0] position_q8;
+  average_t [REFS-1:0] center_x_q8;
+  average_t [REFS-1:0] center_y_q8;
+  average_t [REFS-1:0] near_x_q8;
+  average_t [REFS-1:0] near_y_q8;
+  average_t [REFS-1:0] far_x_q8;
+  average_t [REFS-1:0] far_y_q8;
 
   function automatic average_t widen_ref(ref_value_t value);
     widen_ref.re = AVG_W'(value.re);
@@ -358,57 +358,57 @@ module fd_carrier_refs
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_8_q <= 1'b0;
+      valid_q8 <= 1'b0;
     end else begin
-      valid_8_q <= valid_7_q;
+      valid_q8 <= valid_q7;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_7_q) begin
-      last_8_q <= last_7_q;
-      complete_8_q <= complete_7_q;
+    if (valid_q7) begin
+      last_q8 <= last_q7;
+      complete_q8 <= complete_q7;
       for (int slot = 0; slot < REFS; slot++) begin
-        slot_valid_8_q[slot] <= (REF_COUNT_W'(slot) < complete_7_q) && entry_7_q[slot+2].real_ref;
-        position_8_q[slot] <= entry_7_q[slot+2].slot.position;
-        center_x_8_q[slot] <= widen_ref(entry_7_q[slot+2].slot.x);
-        center_y_8_q[slot] <= widen_ref(entry_7_q[slot+2].slot.y);
-        near_x_8_q[slot] <= add_refs(
-            entry_7_q[slot+1].slot.x, entry_7_q[slot+3].slot.x, entry_7_q[slot+2].slot.avg_m != 2'd0
+        slot_valid_q8[slot] <= (REF_COUNT_W'(slot) < complete_q7) && entry_q7[slot+2].real_ref;
+        position_q8[slot] <= entry_q7[slot+2].slot.position;
+        center_x_q8[slot] <= widen_ref(entry_q7[slot+2].slot.x);
+        center_y_q8[slot] <= widen_ref(entry_q7[slot+2].slot.y);
+        near_x_q8[slot] <= add_refs(
+            entry_q7[slot+1].slot.x, entry_q7[slot+3].slot.x, entry_q7[slot+2].slot.avg_m != 2'd0
         );
-        near_y_8_q[slot] <= add_refs(
-            entry_7_q[slot+1].slot.y, entry_7_q[slot+3].slot.y, entry_7_q[slot+2].slot.avg_m != 2'd0
+        near_y_q8[slot] <= add_refs(
+            entry_q7[slot+1].slot.y, entry_q7[slot+3].slot.y, entry_q7[slot+2].slot.avg_m != 2'd0
         );
-        far_x_8_q[slot] <= add_refs(
-            entry_7_q[slot].slot.x, entry_7_q[slot+4].slot.x, entry_7_q[slot+2].slot.avg_m == 2'd2
+        far_x_q8[slot] <= add_refs(
+            entry_q7[slot].slot.x, entry_q7[slot+4].slot.x, entry_q7[slot+2].slot.avg_m == 2'd2
         );
-        far_y_8_q[slot] <= add_refs(
-            entry_7_q[slot].slot.y, entry_7_q[slot+4].slot.y, entry_7_q[slot+2].slot.avg_m == 2'd2
+        far_y_q8[slot] <= add_refs(
+            entry_q7[slot].slot.y, entry_q7[slot+4].slot.y, entry_q7[slot+2].slot.avg_m == 2'd2
         );
       end
     end
   end
 
   // Stage 9: averages
-  logic valid_9_q;
-  average_t [REFS-1:0] average_x_9_q;
-  average_t [REFS-1:0] average_y_9_q;
+  logic valid_q9;
+  average_t [REFS-1:0] average_x_q9;
+  average_t [REFS-1:0] average_y_q9;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_9_q <= 1'b0;
+      valid_q9 <= 1'b0;
     end else begin
-      valid_9_q <= valid_8_q;
+      valid_q9 <= valid_q8;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_8_q) begin
+    if (valid_q8) begin
       for (int slot = 0; slot < REFS; slot++) begin
-        average_x_9_q[slot].re <= center_x_8_q[slot].re + near_x_8_q[slot].re + far_x_8_q[slot].re;
-        average_x_9_q[slot].im <= center_x_8_q[slot].im + near_x_8_q[slot].im + far_x_8_q[slot].im;
-        average_y_9_q[slot].re <= center_y_8_q[slot].re + near_y_8_q[slot].re + far_y_8_q[slot].re;
-        average_y_9_q[slot].im <= center_y_8_q[slot].im + near_y_8_q[slot].im + far_y_8_q[slot].im;
+        average_x_q9[slot].re <= center_x_q8[slot].re + near_x_q8[slot].re + far_x_q8[slot].re;
+        average_x_q9[slot].im <= center_x_q8[slot].im + near_x_q8[slot].im + far_x_q8[slot].im;
+        average_y_q9[slot].re <= center_y_q8[slot].re + near_y_q8[slot].re + far_y_q8[slot].re;
+        average_y_q9[slot].im <= center_y_q8[slot].im + near_y_q8[slot].im + far_y_q8[slot].im;
       end
     end
   end
@@ -423,7 +423,7 @@ module fd_carrier_refs
 
   typedef logic [SIDE_ADDR_W-1:0] side_addr_t;
 
-  function automatic side_addr_t side_next(side_addr_t address);
+  function automatic side_addr_t side_d(side_addr_t address);
     return (address == side_addr_t'(SIDE_DEPTH - 1)) ? '0 : address + side_addr_t'(1);
   endfunction
 
@@ -438,10 +438,10 @@ module fd_carrier_refs
 
   assign side_read  = side_pending_q[CORDIC_LAT-1];
   assign side_write = '{
-          last: last_8_q,
-          complete: complete_8_q,
-          slot_valid: slot_valid_8_q,
-          position: position_8_q
+          last: last_q8,
+          complete: complete_q8,
+          slot_valid: slot_valid_q8,
+          position: position_q8
       };
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -450,12 +450,12 @@ module fd_carrier_refs
       side_write_addr_q <= '0;
       side_read_addr_q <= '0;
     end else begin
-      side_pending_q <= {side_pending_q[CORDIC_LAT-2:0], valid_8_q};
-      if (valid_8_q) begin
-        side_write_addr_q <= side_next(side_write_addr_q);
+      side_pending_q <= {side_pending_q[CORDIC_LAT-2:0], valid_q8};
+      if (valid_q8) begin
+        side_write_addr_q <= side_d(side_write_addr_q);
       end
       if (side_read) begin
-        side_read_addr_q <= side_next(side_read_addr_q);
+        side_read_addr_q <= side_d(side_read_addr_q);
       end
     end
   end
@@ -465,7 +465,7 @@ module fd_carrier_refs
       .DEPTH(SIDE_DEPTH)
   ) u_side_line (
       .clk         (clk),
-      .write_enable(valid_8_q),
+      .write_enable(valid_q8),
       .write_addr  (side_write_addr_q),
       .write_data  (side_write),
       .read_enable (side_read),
@@ -494,9 +494,9 @@ module fd_carrier_refs
     ) u_cordic_x (
         .clk          (clk),
         .rst_n        (rst_n),
-        .in_valid     (valid_9_q),
-        .in_x         (average_x_9_q[slot].re),
-        .in_y         (average_x_9_q[slot].im),
+        .in_valid     (valid_q9),
+        .in_x         (average_x_q9[slot].re),
+        .in_y         (average_x_q9[slot].im),
         .out_valid    (cordic_valid_x[slot]),
         .out_phase    (phase_x[slot]),
         .out_magnitude(magnitude_x)
@@ -507,9 +507,9 @@ module fd_carrier_refs
     ) u_cordic_y (
         .clk          (clk),
         .rst_n        (rst_n),
-        .in_valid     (valid_9_q),
-        .in_x         (average_y_9_q[slot].re),
-        .in_y         (average_y_9_q[slot].im),
+        .in_valid     (valid_q9),
+        .in_x         (average_y_q9[slot].re),
+        .in_y         (average_y_q9[slot].im),
         .out_valid    (cordic_valid_y[slot]),
         .out_phase    (phase_y[slot]),
         .out_magnitude(magnitude_y)

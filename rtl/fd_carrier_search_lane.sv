@@ -100,11 +100,11 @@ module fd_carrier_search_lane
   endfunction
 
   // Stage 1: reduced symbol times every constant
-  product_t [COEFFS-1:0] re_cos_1_q;
-  product_t [COEFFS-1:0] im_cos_1_q;
-  product_t [COEFFS-1:0] re_sin_1_q;
-  product_t [COEFFS-1:0] im_sin_1_q;
-  logic [1:0] format_1_q;
+  product_t [COEFFS-1:0] re_cos_q1;
+  product_t [COEFFS-1:0] im_cos_q1;
+  product_t [COEFFS-1:0] re_sin_q1;
+  product_t [COEFFS-1:0] im_sin_q1;
+  logic [1:0] format_q1;
   logic signed [REDUCED_W-1:0] reduced_re;
   logic signed [REDUCED_W-1:0] reduced_im;
 
@@ -114,18 +114,18 @@ module fd_carrier_search_lane
   always_ff @(posedge clk) begin
     if (stage_valid[0]) begin
       for (int coeff = 0; coeff < COEFFS; coeff++) begin
-        re_cos_1_q[coeff] <= TURN_W'(reduced_re) * TURN_W'(COSINE[coeff]);
-        im_cos_1_q[coeff] <= TURN_W'(reduced_im) * TURN_W'(COSINE[coeff]);
-        re_sin_1_q[coeff] <= TURN_W'(reduced_re) * TURN_W'(SINE[coeff]);
-        im_sin_1_q[coeff] <= TURN_W'(reduced_im) * TURN_W'(SINE[coeff]);
+        re_cos_q1[coeff] <= TURN_W'(reduced_re) * TURN_W'(COSINE[coeff]);
+        im_cos_q1[coeff] <= TURN_W'(reduced_im) * TURN_W'(COSINE[coeff]);
+        re_sin_q1[coeff] <= TURN_W'(reduced_re) * TURN_W'(SINE[coeff]);
+        im_sin_q1[coeff] <= TURN_W'(reduced_im) * TURN_W'(SINE[coeff]);
       end
-      format_1_q <= in_format;
+      format_q1 <= in_format;
     end
   end
 
   // Stage 2: test rotations, y = v exp(-j theta) rounded to 10 bits
-  test_symbol_t [TEST_ANGLES-1:0] test_2_q;
-  logic [1:0] format_2_q;
+  test_symbol_t [TEST_ANGLES-1:0] test_q2;
+  logic [1:0] format_q2;
 
   function automatic test_symbol_t test_rotation(
       product_t [COEFFS-1:0] re_cos, product_t [COEFFS-1:0] im_cos,
@@ -149,44 +149,44 @@ module fd_carrier_search_lane
   always_ff @(posedge clk) begin
     if (stage_valid[1]) begin
       for (int angle = 0; angle < TEST_ANGLES; angle++) begin
-        test_2_q[angle] <= test_rotation(re_cos_1_q, im_cos_1_q, re_sin_1_q, im_sin_1_q, angle);
+        test_q2[angle] <= test_rotation(re_cos_q1, im_cos_q1, re_sin_q1, im_sin_q1, angle);
       end
-      format_2_q <= format_1_q;
+      format_q2 <= format_q1;
     end
   end
 
   // Stage 3: levels and deviations
-  level_pair_t [TEST_ANGLES-1:0] level_3_q;
-  deviation_t [TEST_ANGLES-1:0] deviation_3_q;
+  level_pair_t [TEST_ANGLES-1:0] level_q3;
+  deviation_t [TEST_ANGLES-1:0] deviation_q3;
   level_pair_t [TEST_ANGLES-1:0] level;
 
   always_comb begin
     for (int angle = 0; angle < TEST_ANGLES; angle++) begin
-      level[angle].re = reduced_level(test_2_q[angle].re, format_2_q);
-      level[angle].im = reduced_level(test_2_q[angle].im, format_2_q);
+      level[angle].re = reduced_level(test_q2[angle].re, format_q2);
+      level[angle].im = reduced_level(test_q2[angle].im, format_q2);
     end
   end
 
   always_ff @(posedge clk) begin
     if (stage_valid[2]) begin
-      level_3_q <= level;
+      level_q3 <= level;
       for (int angle = 0; angle < TEST_ANGLES; angle++) begin
-        deviation_3_q[angle].re <= deviation(test_2_q[angle].re, level[angle].re, format_2_q);
-        deviation_3_q[angle].im <= deviation(test_2_q[angle].im, level[angle].im, format_2_q);
+        deviation_q3[angle].re <= deviation(test_q2[angle].re, level[angle].re, format_q2);
+        deviation_q3[angle].im <= deviation(test_q2[angle].im, level[angle].im, format_q2);
       end
     end
   end
 
   // Stage 4: clipped magnitudes
-  level_pair_t [TEST_ANGLES-1:0] level_4_q;
-  clipped_t [TEST_ANGLES-1:0] clipped_4_q;
+  level_pair_t [TEST_ANGLES-1:0] level_q4;
+  clipped_t [TEST_ANGLES-1:0] clipped_q4;
 
   always_ff @(posedge clk) begin
     if (stage_valid[3]) begin
-      level_4_q <= level_3_q;
+      level_q4 <= level_q3;
       for (int angle = 0; angle < TEST_ANGLES; angle++) begin
-        clipped_4_q[angle].re <= clip(deviation_3_q[angle].re);
-        clipped_4_q[angle].im <= clip(deviation_3_q[angle].im);
+        clipped_q4[angle].re <= clip(deviation_q3[angle].re);
+        clipped_q4[angle].im <= clip(deviation_q3[angle].im);
       end
     end
   end
@@ -194,10 +194,10 @@ module fd_carrier_search_lane
   // Stage 5: squared distances
   always_ff @(posedge clk) begin
     if (stage_valid[4]) begin
-      out_level <= level_4_q;
+      out_level <= level_q4;
       for (int angle = 0; angle < TEST_ANGLES; angle++) begin
-        out_metric[angle] <= METRIC_W'(clipped_4_q[angle].re) * METRIC_W'(clipped_4_q[angle].re)
-            + METRIC_W'(clipped_4_q[angle].im) * METRIC_W'(clipped_4_q[angle].im);
+        out_metric[angle] <= METRIC_W'(clipped_q4[angle].re) * METRIC_W'(clipped_q4[angle].re)
+            + METRIC_W'(clipped_q4[angle].im) * METRIC_W'(clipped_q4[angle].im);
       end
     end
   end

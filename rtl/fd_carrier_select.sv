@@ -28,7 +28,7 @@ module fd_carrier_select
   candidate_t [TEST_ANGLES-1:0] candidate;
   candidate_t [TEST_ANGLES/2-1:0] level_0;
   candidate_t [TEST_ANGLES/4-1:0] level_1;
-  candidate_t [TEST_ANGLES/4-1:0] level_1_q;
+  candidate_t [TEST_ANGLES/4-1:0] level_q1;
   candidate_t [TEST_ANGLES/8-1:0] level_2;
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the index of the winner leaves
@@ -54,14 +54,14 @@ module fd_carrier_select
 
   always_ff @(posedge clk) begin
     if (stage_valid[0]) begin
-      level_1_q <= level_1;
+      level_q1 <= level_1;
     end
   end
 
   // Stage 2: levels 2 and 3
   always_comb begin
     for (int pair = 0; pair < TEST_ANGLES / 8; pair++) begin
-      level_2[pair] = better(level_1_q[2*pair], level_1_q[2*pair+1]);
+      level_2[pair] = better(level_q1[2*pair], level_q1[2*pair+1]);
     end
     best = better(level_2[0], level_2[1]);
   end

@@ -119,13 +119,13 @@ module fd_carrier_unwrap
   // Stage 1: folded offsets, steps and anchors
   fold_t last_fold_q;
   logic [POSITION_W-1:0] position_q;
-  fold_t [LANES-1:0] fold_1_q;
-  logic [LANES-1:0][1:0] step_1_q;
-  logic [LANES-1:0] anchor_1_q;
-  logic [LANES-1:0] header_1_q;
-  logic [1:0] header_count_1_q;
-  logic [LANES-1:0] check_1_q;
-  logic [POSITION_W-1:0] position_1_q;
+  fold_t [LANES-1:0] fold_q1;
+  logic [LANES-1:0][1:0] step_q1;
+  logic [LANES-1:0] anchor_q1;
+  logic [LANES-1:0] header_q1;
+  logic [1:0] header_count_q1;
+  logic [LANES-1:0] check_q1;
+  logic [POSITION_W-1:0] position_q1;
   fold_t [LANES-1:0] fold;
   logic [LANES-1:0][1:0] step;
   logic [LANES-1:0] anchor;
@@ -171,13 +171,13 @@ module fd_carrier_unwrap
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      fold_1_q <= fold;
-      step_1_q <= step;
-      anchor_1_q <= anchor;
-      header_1_q <= in_anchor;
-      header_count_1_q <= header_turns[PHASE_W-1-:2];
-      check_1_q <= in_reference & ~in_start;
-      position_1_q <= position_q;
+      fold_q1 <= fold;
+      step_q1 <= step;
+      anchor_q1 <= anchor;
+      header_q1 <= in_anchor;
+      header_count_q1 <= header_turns[PHASE_W-1-:2];
+      check_q1 <= in_reference & ~in_start;
+      position_q1 <= position_q;
     end
   end
 
@@ -196,16 +196,16 @@ module fd_carrier_unwrap
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       count_scan_q[0][lane] = '{
-          anchor: anchor_1_q[lane],
-          sum: header_1_q[lane] ? header_count_1_q : (anchor_1_q[lane] ? 2'd0 : step_1_q[lane])
+          anchor: anchor_q1[lane],
+          sum: header_q1[lane] ? header_count_q1 : (anchor_q1[lane] ? 2'd0 : step_q1[lane])
       };
     end
     count_side_q[0] = '{
-        fold: fold_1_q,
-        step: step_1_q,
-        anchor: anchor_1_q,
-        check: check_1_q,
-        position: position_1_q
+        fold: fold_q1,
+        step: step_q1,
+        anchor: anchor_q1,
+        check: check_q1,
+        position: position_q1
     };
   end
 

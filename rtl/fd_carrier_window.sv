@@ -64,8 +64,8 @@ module fd_carrier_window
   logic [PREFIX_STAGES*2+2:0] valid_q;
   lane_value_t [HISTORY-1:0] history_q;
   shape_t [HALO-1:0] shape_history_q;
-  ext_t ext_0_q;
-  shape_t [LANES-1:0] shape_0_q;
+  ext_t ext_q0;
+  shape_t [LANES-1:0] shape_q0;
   shape_t [LANES+HALO-1:0] shape_ext;
   shape_t [LANES-1:0] shape_in;
   ext_t ext_in;
@@ -97,8 +97,8 @@ module fd_carrier_window
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      ext_0_q <= ext_in;
-      shape_0_q <= shape_ext[LANES-1:0];
+      ext_q0 <= ext_in;
+      shape_q0 <= shape_ext[LANES-1:0];
     end
   end
 
@@ -106,8 +106,8 @@ module fd_carrier_window
   ext_t prefix_q[PREFIX_STAGES+1];
   shape_t [LANES-1:0] shape_p_q[PREFIX_STAGES+1];
 
-  assign prefix_q[0] = ext_0_q;
-  assign shape_p_q[0] = shape_0_q;
+  assign prefix_q[0] = ext_q0;
+  assign shape_p_q[0] = shape_q0;
 
   for (genvar stage = 0; stage < PREFIX_STAGES; stage++) begin : g_prefix
     always_ff @(posedge clk) begin

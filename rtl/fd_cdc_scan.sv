@@ -234,7 +234,7 @@ module fd_cdc_scan
   logic signed [SCAN_BETA_W-1:0] candidate_q;
   logic signed [SCAN_WIDE_W-1:0] next_coarse_q;
   logic signed [SCAN_WIDE_W-1:0] fine_raw_q;
-  logic signed [SCAN_WIDE_W-1:0] fine_next;
+  logic signed [SCAN_WIDE_W-1:0] fine_d;
   logic signed [SCAN_WIDE_W-1:0] low_wide;
   logic signed [SCAN_WIDE_W-1:0] high_wide;
   logic signed [SCAN_BETA_W-1:0] fine_clamped;
@@ -249,7 +249,7 @@ module fd_cdc_scan
   assign high_wide = SCAN_WIDE_W'(range_q.high);
   assign fine_clamped = (fine_raw_q < low_wide) ? range_q.low
       : (fine_raw_q > high_wide) ? range_q.high : SCAN_BETA_W'(fine_raw_q);
-  assign fine_next = fine_raw_q + SCAN_WIDE_W'({1'b0, range_q.fine});
+  assign fine_d = fine_raw_q + SCAN_WIDE_W'({1'b0, range_q.fine});
   assign coarse_last = (coarse_index_q == COARSE_LAST) || (next_coarse_q > high_wide);
   assign candidate_last = (state_q == ENGINE_COARSE) ? coarse_last : (fine_index_q == FINE_LAST);
   assign result_ready = (state_q == ENGINE_FINE_WAIT) && pass_done;
@@ -353,7 +353,7 @@ module fd_cdc_scan
     end
     if ((state_q == ENGINE_FINE_SETUP) || ((state_q == ENGINE_FINE) && (beat_q == 2'd3))) begin
       candidate_q <= fine_clamped;
-      fine_raw_q  <= fine_next;
+      fine_raw_q  <= fine_d;
     end
   end
 

@@ -59,8 +59,8 @@ module fd_compact #(
   // Stage 1: prefix count and move distances
   logic [ITEMS-1:0][COUNT_W-1:0] prefix;
   item_t [ITEMS-1:0] items_1;
-  item_t [ITEMS-1:0] items_1_q;
-  logic [COUNT_W-1:0] count_1_q;
+  item_t [ITEMS-1:0] items_q1;
+  logic [COUNT_W-1:0] count_q1;
 
   always_comb begin
     for (int position = 0; position < ITEMS; position++) begin
@@ -81,18 +81,18 @@ module fd_compact #(
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      items_1_q <= items_1;
-      count_1_q <= prefix[ITEMS-1];
+      items_q1 <= items_1;
+      count_q1 <= prefix[ITEMS-1];
     end
   end
 
   // Stage 2: low levels
   item_t [  ITEMS-1:0] items_2;
-  item_t [  ITEMS-1:0] items_2_q;
-  logic  [COUNT_W-1:0] count_2_q;
+  item_t [  ITEMS-1:0] items_q2;
+  logic  [COUNT_W-1:0] count_q2;
 
   always_comb begin
-    items_2 = items_1_q;
+    items_2 = items_q1;
     for (int level = 0; level < FIRST_LEVELS; level++) begin
       items_2 = network_level(items_2, level);
     end
@@ -100,8 +100,8 @@ module fd_compact #(
 
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
-      items_2_q <= items_2;
-      count_2_q <= count_1_q;
+      items_q2 <= items_2;
+      count_q2 <= count_q1;
     end
   end
 
@@ -109,7 +109,7 @@ module fd_compact #(
   item_t [ITEMS-1:0] items_3;
 
   always_comb begin
-    items_3 = items_2_q;
+    items_3 = items_q2;
     for (int level = FIRST_LEVELS; level < LEVELS; level++) begin
       items_3 = network_level(items_3, level);
     end
@@ -117,7 +117,7 @@ module fd_compact #(
 
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
-      out_count <= count_2_q;
+      out_count <= count_q2;
       for (int position = 0; position < OUT_ITEMS; position++) begin
         out_keep[position] <= items_3[position].keep;
         out_data[position] <= items_3[position].data;

@@ -46,7 +46,7 @@ module fd_cordic
 
   logic [STAGES:0] valid_q;
   vector_t [STAGES:0] vector_q;
-  vector_t [STAGES-1:0] vector_next;
+  vector_t [STAGES-1:0] vector_d;
 
   // Pre-rotation
   always_ff @(posedge clk or negedge rst_n) begin
@@ -91,15 +91,15 @@ module fd_cordic
         middle.phase = vector_q[stage].phase - ANGLE[FIRST];
       end
 
-      vector_next[stage] = middle;
+      vector_d[stage] = middle;
       if (middle.y >= 0) begin
-        vector_next[stage].x = middle.x + (middle.y >>> SECOND);
-        vector_next[stage].y = middle.y - (middle.x >>> SECOND);
-        vector_next[stage].phase = middle.phase + ANGLE[SECOND];
+        vector_d[stage].x = middle.x + (middle.y >>> SECOND);
+        vector_d[stage].y = middle.y - (middle.x >>> SECOND);
+        vector_d[stage].phase = middle.phase + ANGLE[SECOND];
       end else begin
-        vector_next[stage].x = middle.x - (middle.y >>> SECOND);
-        vector_next[stage].y = middle.y + (middle.x >>> SECOND);
-        vector_next[stage].phase = middle.phase - ANGLE[SECOND];
+        vector_d[stage].x = middle.x - (middle.y >>> SECOND);
+        vector_d[stage].y = middle.y + (middle.x >>> SECOND);
+        vector_d[stage].phase = middle.phase - ANGLE[SECOND];
       end
     end
 
@@ -113,7 +113,7 @@ module fd_cordic
 
     always_ff @(posedge clk) begin
       if (valid_q[stage]) begin
-        vector_q[stage+1] <= vector_next[stage];
+        vector_q[stage+1] <= vector_d[stage];
       end
     end
   end

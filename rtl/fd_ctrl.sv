@@ -77,7 +77,7 @@ module fd_ctrl
   logic cfg_regs_read_hit;
   cfg_set_t cfg_active;
   logic regs_commit_go;
-  logic regs_commit_soft_reset_next;
+  logic regs_commit_soft_reset_d;
   irq_vec_t regs_irq_enable;
   irq_vec_t regs_irq_clear;
   logic [LOS_THRESHOLD_W-1:0] regs_los_threshold;
@@ -264,7 +264,7 @@ module fd_ctrl
       .status_regs_slip_count_x        (slip_count_x_q),
       .status_regs_slip_count_y        (slip_count_y_q),
       .regs_commit_go                  (regs_commit_go),
-      .regs_commit_soft_reset_next     (regs_commit_soft_reset_next),
+      .regs_commit_soft_reset_d        (regs_commit_soft_reset_d),
       .regs_ctrl_soft_reset            (ctrl_soft_reset),
       .regs_irq_enable                 (regs_irq_enable),
       .regs_irq_clear                  (regs_irq_clear),
@@ -274,58 +274,58 @@ module fd_ctrl
 
   // Commit sequencer
   fd_ctrl_commit u_commit (
-      .clk                        (clk),
-      .rst_n                      (rst_n),
-      .regs_commit_go             (regs_commit_go),
-      .regs_commit_soft_reset_next(regs_commit_soft_reset_next),
-      .cdc_commit_bank_ready      (cdc_status_q.bank_ready),
-      .fe_commit_marked           (fe_marked_q),
-      .dm_commit_done             (dm_commit_done_q),
-      .fs_commit_same_header      (fs_status_q.same_header),
-      .cdc_commit_scan_done       (cdc_status_q.scan_done),
-      .acq_commit_request         (acq_commit_request),
-      .commit_cfg_copy            (commit_cfg_copy),
-      .commit_cfg_finish          (commit_cfg_finish),
-      .commit_cfg_reload          (commit_cfg_reload),
-      .commit_cfg_scan            (commit_cfg_scan),
-      .commit_state               (commit_state),
-      .commit_regs_busy           (commit_regs_busy),
-      .commit_regs_pending        (commit_regs_pending),
-      .commit_regs_reload_pending (commit_regs_reload_pending),
-      .commit_regs_scan_pending   (commit_regs_scan_pending),
-      .ctrl_cdc_prepare           (ctrl_cdc_prepare),
-      .ctrl_fe_commit             (ctrl_fe_commit)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .regs_commit_go            (regs_commit_go),
+      .regs_commit_soft_reset_d  (regs_commit_soft_reset_d),
+      .cdc_commit_bank_ready     (cdc_status_q.bank_ready),
+      .fe_commit_marked          (fe_marked_q),
+      .dm_commit_done            (dm_commit_done_q),
+      .fs_commit_same_header     (fs_status_q.same_header),
+      .cdc_commit_scan_done      (cdc_status_q.scan_done),
+      .acq_commit_request        (acq_commit_request),
+      .commit_cfg_copy           (commit_cfg_copy),
+      .commit_cfg_finish         (commit_cfg_finish),
+      .commit_cfg_reload         (commit_cfg_reload),
+      .commit_cfg_scan           (commit_cfg_scan),
+      .commit_state              (commit_state),
+      .commit_regs_busy          (commit_regs_busy),
+      .commit_regs_pending       (commit_regs_pending),
+      .commit_regs_reload_pending(commit_regs_reload_pending),
+      .commit_regs_scan_pending  (commit_regs_scan_pending),
+      .ctrl_cdc_prepare          (ctrl_cdc_prepare),
+      .ctrl_fe_commit            (ctrl_fe_commit)
   );
 
   // Acquisition sequencer
   fd_ctrl_acq u_acq (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .apb_acq_write           (apb_regs_write),
-      .apb_acq_addr            (apb_regs_addr),
-      .apb_acq_wdata           (apb_regs_wdata),
-      .apb_acq_wstrb           (apb_regs_wstrb),
-      .acq_regs_read_word      (acq_regs_read_word),
-      .acq_regs_read_hit       (acq_regs_read_hit),
-      .acq_regs_read_only      (acq_regs_read_only),
-      .regs_acq_soft_reset_next(regs_commit_soft_reset_next),
-      .los_acq_los             (los_regs_los),
-      .los_acq_set             (los_irq_set),
-      .fe_acq_block            (fe_status_q.valid),
-      .fs_acq_lock             (fs_status_q.lock),
-      .fs_acq_header           (fs_status_q.header_found),
-      .fs_acq_swap             (fs_status_q.swap),
-      .fs_acq_distance         (fs_status_q.lane_distance),
-      .foe_acq_search_done     (foe_status_q.search_done),
-      .commit_acq_copy         (commit_cfg_copy),
-      .commit_acq_finish       (commit_cfg_finish),
-      .commit_acq_scan         (commit_cfg_scan),
-      .acq_cfg_write           (acq_cfg_write),
-      .acq_cfg_fields          (acq_cfg_fields),
-      .acq_commit_request      (acq_commit_request),
-      .acq_regs_step           (acq_regs_step),
-      .acq_irq_done            (acq_irq_done),
-      .acq_irq_timeout         (acq_irq_timeout)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .apb_acq_write        (apb_regs_write),
+      .apb_acq_addr         (apb_regs_addr),
+      .apb_acq_wdata        (apb_regs_wdata),
+      .apb_acq_wstrb        (apb_regs_wstrb),
+      .acq_regs_read_word   (acq_regs_read_word),
+      .acq_regs_read_hit    (acq_regs_read_hit),
+      .acq_regs_read_only   (acq_regs_read_only),
+      .regs_acq_soft_reset_d(regs_commit_soft_reset_d),
+      .los_acq_los          (los_regs_los),
+      .los_acq_set          (los_irq_set),
+      .fe_acq_block         (fe_status_q.valid),
+      .fs_acq_lock          (fs_status_q.lock),
+      .fs_acq_header        (fs_status_q.header_found),
+      .fs_acq_swap          (fs_status_q.swap),
+      .fs_acq_distance      (fs_status_q.lane_distance),
+      .foe_acq_search_done  (foe_status_q.search_done),
+      .commit_acq_copy      (commit_cfg_copy),
+      .commit_acq_finish    (commit_cfg_finish),
+      .commit_acq_scan      (commit_cfg_scan),
+      .acq_cfg_write        (acq_cfg_write),
+      .acq_cfg_fields       (acq_cfg_fields),
+      .acq_commit_request   (acq_commit_request),
+      .acq_regs_step        (acq_regs_step),
+      .acq_irq_done         (acq_irq_done),
+      .acq_irq_timeout      (acq_irq_timeout)
   );
 
   // Loss of signal

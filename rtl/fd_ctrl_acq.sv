@@ -17,7 +17,7 @@ module fd_ctrl_acq
     output reg_word_t              acq_regs_read_word,
     output logic                   acq_regs_read_hit,
     output logic                   acq_regs_read_only,
-    input  logic                   regs_acq_soft_reset_next,
+    input  logic                   regs_acq_soft_reset_d,
     input  logic                   los_acq_los,
     input  logic                   los_acq_set,
     input  logic                   fe_acq_block,
@@ -162,11 +162,11 @@ module fd_ctrl_acq
     if (!rst_n) begin
       soft_reset_q <= 1'b0;
     end else begin
-      soft_reset_q <= regs_acq_soft_reset_next;
+      soft_reset_q <= regs_acq_soft_reset_d;
     end
   end
 
-  assign soft_reset_held = regs_acq_soft_reset_next || soft_reset_q;
+  assign soft_reset_held = regs_acq_soft_reset_d || soft_reset_q;
 
   // Step order, highest priority first
   always_comb begin

@@ -29,7 +29,7 @@ module fd_ctrl_apb
 
   logic pready_q;
   logic access_complete;
-  logic access_next;
+  logic access_d;
   logic transfer_error;
   reg_word_t prdata_d;
   reg_word_t prdata_q;
@@ -40,12 +40,12 @@ module fd_ctrl_apb
 
   // The next cycle completes an access. Normally this is the setup phase, but an
   // access phase that starts straight out of rst_n gets one wait state here.
-  assign access_next = apb_psel & ~access_complete;
+  assign access_d = apb_psel & ~access_complete;
 
   assign transfer_error = apb_pwrite ? regs_apb_write_error : regs_apb_read_error;
 
   always_comb begin
-    if (access_next & ~apb_pwrite & ~regs_apb_read_error) begin
+    if (access_d & ~apb_pwrite & ~regs_apb_read_error) begin
       prdata_d = regs_apb_read_data;
     end else begin
       prdata_d = '0;
@@ -58,9 +58,9 @@ module fd_ctrl_apb
       prdata_q  <= '0;
       pslverr_q <= 1'b0;
     end else begin
-      pready_q  <= access_next;
+      pready_q  <= access_d;
       prdata_q  <= prdata_d;
-      pslverr_q <= access_next & transfer_error;
+      pslverr_q <= access_d & transfer_error;
     end
   end
 

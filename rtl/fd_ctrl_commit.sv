@@ -13,7 +13,7 @@ module fd_ctrl_commit
     input  logic          clk,
     input  logic          rst_n,
     input  logic          regs_commit_go,
-    input  logic          regs_commit_soft_reset_next,
+    input  logic          regs_commit_soft_reset_d,
     input  logic          cdc_commit_bank_ready,
     input  logic          fe_commit_marked,
     input  logic          dm_commit_done,
@@ -58,7 +58,7 @@ module fd_ctrl_commit
     fe_commit_d = 1'b0;
 
     // Soft reset ends any commit and keeps a pending request
-    if (regs_commit_soft_reset_next) begin
+    if (regs_commit_soft_reset_d) begin
       state_d = COMMIT_HOLD;
       count_d = '0;
     end else begin
@@ -127,13 +127,12 @@ module fd_ctrl_commit
 
   // Same-header reload request
   assign commit_cfg_reload = start & reload_q;
-  assign reload_d = ~regs_commit_soft_reset_next
+  assign reload_d = ~regs_commit_soft_reset_d
                     & ((reload_q & ~commit_cfg_reload) | fs_commit_same_header);
 
   // Dispersion scan result
   assign commit_cfg_scan = start & scan_q;
-  assign scan_d = ~regs_commit_soft_reset_next
-                  & ((scan_q & ~commit_cfg_scan) | cdc_commit_scan_done);
+  assign scan_d = ~regs_commit_soft_reset_d & ((scan_q & ~commit_cfg_scan) | cdc_commit_scan_done);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -45,7 +45,7 @@ module fd_ctrl_regs
     input  event_count_t                       status_regs_slip_count_x,
     input  event_count_t                       status_regs_slip_count_y,
     output logic                               regs_commit_go,
-    output logic                               regs_commit_soft_reset_next,
+    output logic                               regs_commit_soft_reset_d,
     output logic                               regs_ctrl_soft_reset,
     output irq_vec_t                           regs_irq_enable,
     output irq_vec_t                           regs_irq_clear,
@@ -156,7 +156,7 @@ module fd_ctrl_regs
     end
   end
 
-  assign regs_commit_soft_reset_next = soft_reset_d;
+  assign regs_commit_soft_reset_d = soft_reset_d;
   assign regs_ctrl_soft_reset = soft_reset_q;
   assign regs_irq_enable = irq_enable_q;
   assign regs_los_threshold = los_threshold_q;

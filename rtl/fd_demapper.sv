@@ -54,11 +54,11 @@ module fd_demapper
   typedef logic [CONTROL_ADDR_W-1:0] control_addr_t;
   typedef logic [LINE_ADDR_W-1:0] line_addr_t;
 
-  function automatic control_addr_t control_next(control_addr_t address);
+  function automatic control_addr_t control_d(control_addr_t address);
     return (address == control_addr_t'(CONTROL_DEPTH - 1)) ? '0 : address + control_addr_t'(1);
   endfunction
 
-  function automatic line_addr_t line_next(line_addr_t address);
+  function automatic line_addr_t line_d(line_addr_t address);
     return (address == line_addr_t'(LINE_DEPTH - 1)) ? '0 : address + line_addr_t'(1);
   endfunction
 
@@ -86,7 +86,7 @@ module fd_demapper
   logic armed_epoch_q;
   logic [LANES-1:0] lane_damaged;
   logic [LANES-1:0] lane_start;
-  logic damaged_next;
+  logic damaged_d;
   logic flush;
   logic commit_here;
   logic armed;
@@ -98,20 +98,20 @@ module fd_demapper
 
     // A frame index 0 on lane 0 starts a clean frame before the drop applies
     frame_damaged = ((cpr_dm_frame.index == '0) ? 1'b0 : damaged_q) || cpr_dm_tag.drop;
-    damaged_next = frame_damaged;
+    damaged_d = frame_damaged;
     lane_damaged = '0;
     lane_start = '0;
     for (int lane = 0; lane < LANES; lane++) begin
       frame_index = {1'b0, cpr_dm_frame.index} + (INDEX_W + 1)'(lane);
       if (frame_index[INDEX_W]) begin
-        damaged_next = 1'b0;
+        damaged_d = 1'b0;
       end else begin
         lane_damaged[lane] = frame_damaged;
       end
       lane_start[lane] = frame_index[INDEX_W-1:0] == INDEX_W'(PAYLOAD_START);
     end
     if (!cpr_dm_frame.lock) begin
-      damaged_next = 1'b0;
+      damaged_d = 1'b0;
       lane_damaged = '0;
     end
 
@@ -130,7 +130,7 @@ module fd_demapper
       armed_epoch_q <= 1'b0;
     end else if (cpr_dm_valid) begin
       lock_previous_q <= cpr_dm_frame.lock;
-      damaged_q <= damaged_next;
+      damaged_q <= damaged_d;
       armed_q <= armed && !commit_here;
       armed_epoch_q <= armed_epoch;
     end
@@ -438,10 +438,10 @@ module fd_demapper
       control_read_addr_q  <= '0;
     end else begin
       if (aligned_valid) begin
-        control_write_addr_q <= control_next(control_write_addr_q);
+        control_write_addr_q <= control_d(control_write_addr_q);
       end
       if (control_read) begin
-        control_read_addr_q <= control_next(control_read_addr_q);
+        control_read_addr_q <= control_d(control_read_addr_q);
       end
     end
   end
@@ -541,10 +541,10 @@ module fd_demapper
       read_addr_q  <= '0;
     end else begin
       if (aligned_valid) begin
-        write_addr_q <= line_next(write_addr_q);
+        write_addr_q <= line_d(write_addr_q);
       end
       if (line_read) begin
-        read_addr_q <= line_next(read_addr_q);
+        read_addr_q <= line_d(read_addr_q);
       end
     end
   end

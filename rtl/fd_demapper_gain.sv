@@ -79,52 +79,52 @@ module fd_demapper_gain
   end
 
   // Stage 1: table rows by the low mantissa bits, exponent
-  value_t [COPIES-1:0][ROWS-1:0] row_1_q;
-  logic [2:0] row_select_1_q;
-  shift_t [COPIES-1:0] shift_1_q;
+  value_t [COPIES-1:0][ROWS-1:0] row_q1;
+  logic [2:0] row_select_q1;
+  shift_t [COPIES-1:0] shift_q1;
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
       for (int copy = 0; copy < COPIES; copy++) begin
         for (int row = 0; row < ROWS; row++) begin
           unique case (in_copy[copy].format)
-            FMT_16QAM: row_1_q[copy][row] <= VALUE_TABLE[FMT_16QAM][row][in_mantissa[3:0]];
-            FMT_64QAM: row_1_q[copy][row] <= VALUE_TABLE[FMT_64QAM][row][in_mantissa[3:0]];
-            default:   row_1_q[copy][row] <= VALUE_TABLE[FMT_QPSK][row][in_mantissa[3:0]];
+            FMT_16QAM: row_q1[copy][row] <= VALUE_TABLE[FMT_16QAM][row][in_mantissa[3:0]];
+            FMT_64QAM: row_q1[copy][row] <= VALUE_TABLE[FMT_64QAM][row][in_mantissa[3:0]];
+            default:   row_q1[copy][row] <= VALUE_TABLE[FMT_QPSK][row][in_mantissa[3:0]];
           endcase
         end
-        shift_1_q[copy] <= SHIFT_W'(in_position) - SHIFT_W'(MANTISSA_W - 1)
+        shift_q1[copy] <= SHIFT_W'(in_position) - SHIFT_W'(MANTISSA_W - 1)
             - SHIFT_W'(in_copy[copy].llr_shift);
       end
-      row_select_1_q <= in_mantissa[6:4];
+      row_select_q1 <= in_mantissa[6:4];
     end
   end
 
   // Stage 2: value, and the shift ahead of the rounding bit
-  value_t [COPIES-1:0] value_2_q;
-  logic [COPIES-1:0][STEP_W-1:0] step_2_q;
-  logic [COPIES-1:0] clamp_2_q;
+  value_t [COPIES-1:0] value_q2;
+  logic [COPIES-1:0][STEP_W-1:0] step_q2;
+  logic [COPIES-1:0] clamp_q2;
 
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
       for (int copy = 0; copy < COPIES; copy++) begin
-        value_2_q[copy] <= row_1_q[copy][row_select_1_q];
-        step_2_q[copy]  <= STEP_W'(shift_1_q[copy] - shift_t'(1));
+        value_q2[copy] <= row_q1[copy][row_select_q1];
+        step_q2[copy]  <= STEP_W'(shift_q1[copy] - shift_t'(1));
         // The value is at least 4 * 112 * 257, so no left shift fits the gain
-        clamp_2_q[copy] <= shift_1_q[copy] <= 0;
+        clamp_q2[copy] <= shift_q1[copy] <= 0;
       end
     end
   end
 
   // Stage 3: value shifted right by s - 1, s is at most 16
-  value_t [COPIES-1:0] step_3_q;
-  logic   [COPIES-1:0] clamp_3_q;
+  value_t [COPIES-1:0] step_q3;
+  logic   [COPIES-1:0] clamp_q3;
 
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
       for (int copy = 0; copy < COPIES; copy++) begin
-        step_3_q[copy]  <= value_2_q[copy] >> step_2_q[copy];
-        clamp_3_q[copy] <= clamp_2_q[copy];
+        step_q3[copy]  <= value_q2[copy] >> step_q2[copy];
+        clamp_q3[copy] <= clamp_q2[copy];
       end
     end
   end
@@ -133,10 +133,10 @@ module fd_demapper_gain
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
       for (int copy = 0; copy < COPIES; copy++) begin
-        if (clamp_3_q[copy] || (step_3_q[copy] >= STEP_LIMIT)) begin
+        if (clamp_q3[copy] || (step_q3[copy] >= STEP_LIMIT)) begin
           gain[copy] <= '1;
         end else begin
-          gain[copy] <= GAIN_W'((step_3_q[copy] + value_t'(1)) >> 1);
+          gain[copy] <= GAIN_W'((step_q3[copy] + value_t'(1)) >> 1);
         end
       end
     end

@@ -47,9 +47,9 @@ module fd_demapper_lane
   endfunction
 
   // Stage 1: one product per coordinate, components ordered x.re, x.im, y.re, y.im
-  coordinate_t [COMPONENTS-1:0] coordinate_1_q;
-  logic [1:0] format_1_q;
-  logic copy_1_q;
+  coordinate_t [COMPONENTS-1:0] coordinate_q1;
+  logic [1:0] format_q1;
+  logic copy_q1;
   comp_t [COMPONENTS-1:0] component;
   logic [1:0] format;
 
@@ -59,39 +59,39 @@ module fd_demapper_lane
   always_ff @(posedge clk) begin
     if (stage_valid[0]) begin
       for (int index = 0; index < COMPONENTS; index++) begin
-        coordinate_1_q[index].scaled <= PRODUCT_W'(component[index]) * $signed(
+        coordinate_q1[index].scaled <= PRODUCT_W'(component[index]) * $signed(
             {1'b0, in_gain[index/2][in_copy]}
         );
-        coordinate_1_q[index].negative <= component[index][DATA_W-1];
+        coordinate_q1[index].negative <= component[index][DATA_W-1];
         unique case (format)
           FMT_16QAM: begin
-            coordinate_1_q[index].region <= {
+            coordinate_q1[index].region <= {
               1'b0, outside(component[index], DATA_W'(THRESHOLD_16QAM))
             };
           end
           FMT_64QAM: begin
             if (outside(component[index], DATA_W'(6 * UNIT_64QAM))) begin
-              coordinate_1_q[index].region <= 2'd3;
+              coordinate_q1[index].region <= 2'd3;
             end else if (outside(component[index], DATA_W'(4 * UNIT_64QAM))) begin
-              coordinate_1_q[index].region <= 2'd2;
+              coordinate_q1[index].region <= 2'd2;
             end else if (outside(component[index], DATA_W'(2 * UNIT_64QAM))) begin
-              coordinate_1_q[index].region <= 2'd1;
+              coordinate_q1[index].region <= 2'd1;
             end else begin
-              coordinate_1_q[index].region <= 2'd0;
+              coordinate_q1[index].region <= 2'd0;
             end
           end
-          default: coordinate_1_q[index].region <= 2'd0;
+          default: coordinate_q1[index].region <= 2'd0;
         endcase
       end
-      format_1_q <= format;
-      copy_1_q   <= in_copy;
+      format_q1 <= format;
+      copy_q1   <= in_copy;
     end
   end
 
   // Stage 2: terms with the rounding half added, kept above the gain fraction.
   // Each is at most a three-input sum, or a sum and a folded magnitude (bit 1).
-  scaled_t [COMPONENTS-1:0][TERMS-1:0] term_2_q;
-  logic [1:0] format_2_q;
+  scaled_t [COMPONENTS-1:0][TERMS-1:0] term_q2;
+  logic [1:0] format_q2;
   term_t [COMPONENTS-1:0][TERMS-1:0] term;
 
   always_comb begin
@@ -106,12 +106,12 @@ module fd_demapper_lane
       term_t outer_product;
       logic negative;
 
-      levels   = in_level[index/2][copy_1_q];
-      scaled   = TERM_W'(coordinate_1_q[index].scaled);
-      negative = coordinate_1_q[index].negative;
+      levels   = in_level[index/2][copy_q1];
+      scaled   = TERM_W'(coordinate_q1[index].scaled);
+      negative = coordinate_q1[index].negative;
 
       // Sign: (r + 1)·P and r·(r + 1)·u·G
-      unique case (coordinate_1_q[index].region)
+      unique case (coordinate_q1[index].region)
         2'd1: begin
           sign_product = 2 * scaled;
           sign_level   = TERM_W'(levels[LEVEL_2]);
@@ -132,9 +132,9 @@ module fd_demapper_lane
       term[index][0] = sign_product + (negative ? sign_level : -sign_level) + ROUND_HALF;
 
       // Magnitude bit 1: sgn(y)·(|y| − h) with h = 2u in 16QAM and 4u in 64QAM
-      half_level = (format_1_q == FMT_64QAM) ? TERM_W'(levels[LEVEL_4]) : TERM_W'(levels[LEVEL_2]);
+      half_level = (format_q1 == FMT_64QAM) ? TERM_W'(levels[LEVEL_4]) : TERM_W'(levels[LEVEL_2]);
       folded = scaled + (negative ? half_level : -half_level);
-      if (format_1_q == FMT_64QAM) begin
+      if (format_q1 == FMT_64QAM) begin
         term[index][1] = (folded[TERM_W-1] ? -folded : folded) - TERM_W'(levels[LEVEL_2])
             + ROUND_HALF;
       end else begin
@@ -142,7 +142,7 @@ module fd_demapper_lane
       end
 
       // Magnitude bit 2 of 64QAM: c·u·G − k·|y|·G by region
-      unique case (coordinate_1_q[index].region)
+      unique case (coordinate_q1[index].region)
         2'd0: begin
           outer_level   = TERM_W'(levels[LEVEL_6]);
           outer_product = 2 * scaled;
@@ -164,10 +164,10 @@ module fd_demapper_lane
     if (stage_valid[1]) begin
       for (int index = 0; index < COMPONENTS; index++) begin
         for (int field = 0; field < TERMS; field++) begin
-          term_2_q[index][field] <= SCALED_W'(term[index][field] >>> GAIN_FRAC);
+          term_q2[index][field] <= SCALED_W'(term[index][field] >>> GAIN_FRAC);
         end
       end
-      format_2_q <= format_1_q;
+      format_q2 <= format_q1;
     end
   end
 
@@ -176,28 +176,28 @@ module fd_demapper_lane
     if (stage_valid[2]) begin
       out_llr_x <= '0;
       out_llr_y <= '0;
-      unique case (format_2_q)
+      unique case (format_q2)
         FMT_64QAM: begin
           for (int field = 0; field < TERMS; field++) begin
-            out_llr_x[field] <= saturate(term_2_q[0][field]);
-            out_llr_x[TERMS+field] <= saturate(term_2_q[1][field]);
-            out_llr_y[field] <= saturate(term_2_q[2][field]);
-            out_llr_y[TERMS+field] <= saturate(term_2_q[3][field]);
+            out_llr_x[field] <= saturate(term_q2[0][field]);
+            out_llr_x[TERMS+field] <= saturate(term_q2[1][field]);
+            out_llr_y[field] <= saturate(term_q2[2][field]);
+            out_llr_y[TERMS+field] <= saturate(term_q2[3][field]);
           end
         end
         FMT_16QAM: begin
           for (int field = 0; field < 2; field++) begin
-            out_llr_x[field]   <= saturate(term_2_q[0][field]);
-            out_llr_x[2+field] <= saturate(term_2_q[1][field]);
-            out_llr_y[field]   <= saturate(term_2_q[2][field]);
-            out_llr_y[2+field] <= saturate(term_2_q[3][field]);
+            out_llr_x[field]   <= saturate(term_q2[0][field]);
+            out_llr_x[2+field] <= saturate(term_q2[1][field]);
+            out_llr_y[field]   <= saturate(term_q2[2][field]);
+            out_llr_y[2+field] <= saturate(term_q2[3][field]);
           end
         end
         default: begin
-          out_llr_x[0] <= saturate(term_2_q[0][0]);
-          out_llr_x[1] <= saturate(term_2_q[1][0]);
-          out_llr_y[0] <= saturate(term_2_q[2][0]);
-          out_llr_y[1] <= saturate(term_2_q[3][0]);
+          out_llr_x[0] <= saturate(term_q2[0][0]);
+          out_llr_x[1] <= saturate(term_q2[1][0]);
+          out_llr_y[0] <= saturate(term_q2[2][0]);
+          out_llr_y[1] <= saturate(term_q2[3][0]);
         end
       endcase
     end

@@ -57,21 +57,21 @@ module fd_demapper_noise
   assign out_valid = valid_q[NOISE_LAT-1];
 
   // Stage 1: pilot errors
-  pilot_error_t [LANES-1:0] error_re_1_q;
-  pilot_error_t [LANES-1:0] error_im_1_q;
+  pilot_error_t [LANES-1:0] error_re_q1;
+  pilot_error_t [LANES-1:0] error_im_q1;
   logic [3:0] shift_q[SHIFT_STAGES];
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
       for (int lane = 0; lane < LANES; lane++) begin
         if (in_pilot[lane]) begin
-          error_re_1_q[lane] <= PILOT_ERROR_W'(in_symbol[lane].re)
+          error_re_q1[lane] <= PILOT_ERROR_W'(in_symbol[lane].re)
               - (in_bit_re[lane] ? -PILOT_ERROR_W'(UNIT_QPSK) : PILOT_ERROR_W'(UNIT_QPSK));
-          error_im_1_q[lane] <= PILOT_ERROR_W'(in_symbol[lane].im)
+          error_im_q1[lane] <= PILOT_ERROR_W'(in_symbol[lane].im)
               - (in_bit_im[lane] ? -PILOT_ERROR_W'(UNIT_QPSK) : PILOT_ERROR_W'(UNIT_QPSK));
         end else begin
-          error_re_1_q[lane] <= '0;
-          error_im_1_q[lane] <= '0;
+          error_re_q1[lane] <= '0;
+          error_im_q1[lane] <= '0;
         end
       end
       shift_q[0] <= in_noise_shift;
@@ -141,8 +141,8 @@ module fd_demapper_noise
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        energy_q[0][2*lane] <= ENERGY_W'(LANE_ENERGY_W'(error_re_1_q[lane] * error_re_1_q[lane]));
-        energy_q[0][2*lane+1] <= ENERGY_W'(LANE_ENERGY_W'(error_im_1_q[lane] * error_im_1_q[lane]));
+        energy_q[0][2*lane]   <= ENERGY_W'(LANE_ENERGY_W'(error_re_q1[lane] * error_re_q1[lane]));
+        energy_q[0][2*lane+1] <= ENERGY_W'(LANE_ENERGY_W'(error_im_q1[lane] * error_im_q1[lane]));
       end
     end
   end
@@ -171,9 +171,9 @@ module fd_demapper_noise
   end
 
   // Stage 7: block mean
-  logic [NOISE_W-1:0] mean_7_q;
+  logic [NOISE_W-1:0] mean_q7;
   logic [MEAN_PRODUCT_W-1:0] mean_product;
-  logic has_pilot_7_q;
+  logic has_pilot_q7;
 
   assign mean_product = MEAN_PRODUCT_W'(energy_q[TREE_STAGES][0]) * MEAN_PRODUCT_W'(recip_q[1])
       + MEAN_PRODUCT_W'(1 << 15);
@@ -182,29 +182,29 @@ module fd_demapper_noise
     if (valid_q[5]) begin
       /* verilator lint_off WIDTHTRUNC */
       // The mean of at most 2 * 2560^2 per pilot fits 24 bits
-      mean_7_q <= NOISE_W'(mean_product >> 16);
+      mean_q7 <= NOISE_W'(mean_product >> 16);
       /* verilator lint_on WIDTHTRUNC */
-      has_pilot_7_q <= has_pilot_q[1];
+      has_pilot_q7 <= has_pilot_q[1];
     end
   end
 
   // Stage 8: mean split at the noise shift
-  logic [NOISE_W-1:0] mean_high_8_q;
-  logic [NOISE_W-1:0] mean_low_8_q;
-  logic [NOISE_W-1:0] low_mask_8_q;
-  logic [3:0] shift_8_q;
-  logic has_pilot_8_q;
+  logic [NOISE_W-1:0] mean_high_q8;
+  logic [NOISE_W-1:0] mean_low_q8;
+  logic [NOISE_W-1:0] low_mask_q8;
+  logic [3:0] shift_q8;
+  logic has_pilot_q8;
   logic [NOISE_W-1:0] low_mask;
 
   assign low_mask = ~(NOISE_W'('1) << shift_q[SHIFT_STAGES-1]);
 
   always_ff @(posedge clk) begin
     if (valid_q[6]) begin
-      mean_high_8_q <= mean_7_q >> shift_q[SHIFT_STAGES-1];
-      mean_low_8_q <= mean_7_q & low_mask;
-      low_mask_8_q <= low_mask;
-      shift_8_q <= shift_q[SHIFT_STAGES-1];
-      has_pilot_8_q <= has_pilot_7_q;
+      mean_high_q8 <= mean_q7 >> shift_q[SHIFT_STAGES-1];
+      mean_low_q8 <= mean_q7 & low_mask;
+      low_mask_q8 <= low_mask;
+      shift_q8 <= shift_q[SHIFT_STAGES-1];
+      has_pilot_q8 <= has_pilot_q7;
     end
   end
 
@@ -215,13 +215,13 @@ module fd_demapper_noise
   logic [NOISE_W-1:0] noise_q;
   logic borrow;
 
-  assign borrow = mean_low_8_q < (noise_q & low_mask_8_q);
+  assign borrow = mean_low_q8 < (noise_q & low_mask_q8);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       noise_q <= NOISE_RESET;
-    end else if (valid_q[7] && has_pilot_8_q) begin
-      noise_q <= noise_q - (noise_q >> shift_8_q) + mean_high_8_q - NOISE_W'(borrow);
+    end else if (valid_q[7] && has_pilot_q8) begin
+      noise_q <= noise_q - (noise_q >> shift_q8) + mean_high_q8 - NOISE_W'(borrow);
     end
   end
 
@@ -230,8 +230,8 @@ module fd_demapper_noise
   logic [BYTES-1:1] byte_any;
   logic [1:0] byte_high;
   logic [NOISE_W+7:0] extended;
-  logic [1:0] byte_10_q;
-  logic [WINDOW_W-1:0] window_10_q;
+  logic [1:0] byte_q10;
+  logic [WINDOW_W-1:0] window_q10;
 
   assign clamped  = (noise_q == '0) ? NOISE_W'(1) : noise_q;
   assign extended = {clamped, 8'h00};
@@ -245,8 +245,8 @@ module fd_demapper_noise
 
   always_ff @(posedge clk) begin
     if (valid_q[8]) begin
-      byte_10_q   <= byte_high;
-      window_10_q <= extended[8*byte_high+:WINDOW_W];
+      byte_q10   <= byte_high;
+      window_q10 <= extended[8*byte_high+:WINDOW_W];
     end
   end
 
@@ -260,17 +260,17 @@ module fd_demapper_noise
   always_comb begin
     bit_high = '0;
     for (int index = 0; index < 8; index++) begin
-      if (window_10_q[8+index]) begin
+      if (window_q10[8+index]) begin
         bit_high = 3'(index);
       end
     end
   end
 
-  assign normalized = window_10_q << (3'd7 - bit_high);
+  assign normalized = window_q10 << (3'd7 - bit_high);
 
   always_ff @(posedge clk) begin
     if (valid_q[9]) begin
-      out_position <= {byte_10_q, bit_high};
+      out_position <= {byte_q10, bit_high};
       out_mantissa <= normalized[WINDOW_W-1-:MANTISSA_W];
     end
   end

@@ -61,13 +61,13 @@ module fd_demapper_pack
   logic [LANE_W-1:0] offset_q;
   logic [MOVE_W-1:0] back_q;
   item_t [SPAN-1:0] items_1;
-  item_t [SPAN-1:0] items_1_q;
-  logic [LANE_W-1:0] offset_1_q;
-  logic [COUNT_W-1:0] count_1_q;
-  logic flush_1_q;
-  logic drop_1_q;
-  logic unlocked_1_q;
-  logic [LANE_W-1:0] offset_next;
+  item_t [SPAN-1:0] items_q1;
+  logic [LANE_W-1:0] offset_q1;
+  logic [COUNT_W-1:0] count_q1;
+  logic flush_q1;
+  logic drop_q1;
+  logic unlocked_q1;
+  logic [LANE_W-1:0] offset_d;
   /* verilator lint_off UNUSEDSIGNAL */
   // A full word leaves, so the offset wraps modulo LANES
   logic [COUNT_W-1:0] filled;
@@ -87,7 +87,7 @@ module fd_demapper_pack
   end
 
   assign filled = COUNT_W'(offset_q) + in_count;
-  assign offset_next = in_flush ? '0 : filled[LANE_W-1:0];
+  assign offset_d = in_flush ? '0 : filled[LANE_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -97,45 +97,45 @@ module fd_demapper_pack
     end else begin
       valid_q <= {valid_q[1:0], in_valid};
       if (in_valid) begin
-        offset_q <= offset_next;
-        back_q   <= MOVE_W'(LANES) - MOVE_W'(offset_next);
+        offset_q <= offset_d;
+        back_q   <= MOVE_W'(LANES) - MOVE_W'(offset_d);
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      items_1_q  <= items_1;
-      offset_1_q <= offset_q;
-      count_1_q  <= in_count;
-      flush_1_q  <= in_flush;
-      drop_1_q   <= in_drop;
-      unlocked_1_q <= in_unlocked;
+      items_q1  <= items_1;
+      offset_q1 <= offset_q;
+      count_q1  <= in_count;
+      flush_q1  <= in_flush;
+      drop_q1   <= in_drop;
+      unlocked_q1 <= in_unlocked;
     end
   end
 
   // Stages 2 and 3: network
   item_t [SPAN-1:0] items_2;
-  item_t [SPAN-1:0] items_2_q;
+  item_t [SPAN-1:0] items_q2;
   item_t [SPAN-1:0] items_3;
-  item_t [SPAN-1:0] items_3_q;
-  logic [LANE_W-1:0] offset_3_q;
-  logic [LANE_W-1:0] offset_2_q;
-  logic [COUNT_W-1:0] count_2_q;
-  logic [COUNT_W-1:0] count_3_q;
-  logic flush_2_q;
-  logic flush_3_q;
-  logic drop_2_q;
-  logic drop_3_q;
-  logic unlocked_2_q;
-  logic unlocked_3_q;
+  item_t [SPAN-1:0] items_q3;
+  logic [LANE_W-1:0] offset_q3;
+  logic [LANE_W-1:0] offset_q2;
+  logic [COUNT_W-1:0] count_q2;
+  logic [COUNT_W-1:0] count_q3;
+  logic flush_q2;
+  logic flush_q3;
+  logic drop_q2;
+  logic drop_q3;
+  logic unlocked_q2;
+  logic unlocked_q3;
 
   always_comb begin
-    items_2 = items_1_q;
+    items_2 = items_q1;
     for (int level = 0; level < FIRST_LEVELS; level++) begin
       items_2 = network_level(items_2, level);
     end
-    items_3 = items_2_q;
+    items_3 = items_q2;
     for (int level = FIRST_LEVELS; level < LEVELS; level++) begin
       items_3 = network_level(items_3, level);
     end
@@ -143,20 +143,20 @@ module fd_demapper_pack
 
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
-      items_2_q  <= items_2;
-      offset_2_q <= offset_1_q;
-      count_2_q  <= count_1_q;
-      flush_2_q  <= flush_1_q;
-      drop_2_q   <= drop_1_q;
-      unlocked_2_q <= unlocked_1_q;
+      items_q2  <= items_2;
+      offset_q2 <= offset_q1;
+      count_q2  <= count_q1;
+      flush_q2  <= flush_q1;
+      drop_q2   <= drop_q1;
+      unlocked_q2 <= unlocked_q1;
     end
     if (valid_q[1]) begin
-      items_3_q  <= items_3;
-      offset_3_q <= offset_2_q;
-      count_3_q  <= count_2_q;
-      flush_3_q  <= flush_2_q;
-      drop_3_q   <= drop_2_q;
-      unlocked_3_q <= unlocked_2_q;
+      items_q3  <= items_3;
+      offset_q3 <= offset_q2;
+      count_q3  <= count_q2;
+      flush_q3  <= flush_q2;
+      drop_q3   <= drop_q2;
+      unlocked_q3 <= unlocked_q2;
     end
   end
 
@@ -173,20 +173,20 @@ module fd_demapper_pack
 
   always_comb begin
     for (int position = 0; position < SPAN; position++) begin
-      merged[position] = items_3_q[position].payload;
+      merged[position] = items_q3[position].payload;
       if (position < LANES) begin
-        if (LANE_W'(position) < offset_3_q) begin
+        if (LANE_W'(position) < offset_q3) begin
           merged[position] = buffer_q[position];
-          merged[position].damaged = buffer_q[position].damaged || drop_3_q;
+          merged[position].damaged = buffer_q[position].damaged || drop_q3;
         end
       end
     end
 
-    full = (COUNT_W'(offset_3_q) + count_3_q) >= COUNT_W'(LANES);
-    send = full || (flush_3_q && (offset_3_q != '0));
+    full = (COUNT_W'(offset_q3) + count_q3) >= COUNT_W'(LANES);
+    send = full || (flush_q3 && (offset_q3 != '0));
     word = merged[LANES-1:0];
     for (int lane = 0; lane < LANES; lane++) begin
-      word_mask[lane] = full || (LANE_W'(lane) < offset_3_q);
+      word_mask[lane] = full || (LANE_W'(lane) < offset_q3);
     end
 
     word_start = 1'b0;
@@ -258,7 +258,7 @@ module fd_demapper_pack
     if (!rst_n) begin
       last_q <= {FIXED_REFERENCE, FIXED_REFERENCE};
     end else if (valid_q[2]) begin
-      if (unlocked_3_q) begin
+      if (unlocked_q3) begin
         last_q <= {FIXED_REFERENCE, FIXED_REFERENCE};
       end else if (full) begin
         last_q <= {word[LANES-1].differential_y, word[LANES-1].differential_x};

@@ -45,43 +45,43 @@ module fd_eq_centroid
   } tag_t;
 
   // Squares of every component, X row then Y row
-  logic [TAPS-1:0][ROWS-1:0][COMPONENTS-1:0][SQUARE_W-1:0] square_s1;
-  logic valid_s1;
-  tag_t tag_s1;
+  logic [TAPS-1:0][ROWS-1:0][COMPONENTS-1:0][SQUARE_W-1:0] square_q1;
+  logic valid_q1;
+  tag_t tag_q1;
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
       for (int tap = 0; tap < TAPS; tap++) begin
         for (int row = 0; row < ROWS; row++) begin
-          square_s1[tap][row][0] <= SQUARE_W'(in_coef[2*row][tap].re)
+          square_q1[tap][row][0] <= SQUARE_W'(in_coef[2*row][tap].re)
               * SQUARE_W'(in_coef[2*row][tap].re);
-          square_s1[tap][row][1] <= SQUARE_W'(in_coef[2*row][tap].im)
+          square_q1[tap][row][1] <= SQUARE_W'(in_coef[2*row][tap].im)
               * SQUARE_W'(in_coef[2*row][tap].im);
-          square_s1[tap][row][2] <= SQUARE_W'(in_coef[2*row+1][tap].re)
+          square_q1[tap][row][2] <= SQUARE_W'(in_coef[2*row+1][tap].re)
               * SQUARE_W'(in_coef[2*row+1][tap].re);
-          square_s1[tap][row][3] <= SQUARE_W'(in_coef[2*row+1][tap].im)
+          square_q1[tap][row][3] <= SQUARE_W'(in_coef[2*row+1][tap].im)
               * SQUARE_W'(in_coef[2*row+1][tap].im);
         end
       end
-      tag_s1 <= '{seq: in_seq, enable: in_enable};
+      tag_q1 <= '{seq: in_seq, enable: in_enable};
     end
   end
 
   // Tap energy per row
-  logic [TAPS-1:0][ROWS-1:0][ENERGY_W-1:0] energy_s2;
-  logic valid_s2;
-  tag_t tag_s2;
+  logic [TAPS-1:0][ROWS-1:0][ENERGY_W-1:0] energy_q2;
+  logic valid_q2;
+  tag_t tag_q2;
 
   always_ff @(posedge clk) begin
-    if (valid_s1) begin
+    if (valid_q1) begin
       for (int tap = 0; tap < TAPS; tap++) begin
         for (int row = 0; row < ROWS; row++) begin
-          energy_s2[tap][row] <= ENERGY_W'(square_s1[tap][row][0])
-              + ENERGY_W'(square_s1[tap][row][1]) + ENERGY_W'(square_s1[tap][row][2])
-              + ENERGY_W'(square_s1[tap][row][3]);
+          energy_q2[tap][row] <= ENERGY_W'(square_q1[tap][row][0])
+              + ENERGY_W'(square_q1[tap][row][1]) + ENERGY_W'(square_q1[tap][row][2])
+              + ENERGY_W'(square_q1[tap][row][3]);
         end
       end
-      tag_s2 <= tag_s1;
+      tag_q2 <= tag_q1;
     end
   end
 
@@ -92,21 +92,21 @@ module fd_eq_centroid
   localparam int COLUMN_MOMENT_Y = 3;
   localparam int COLUMNS = 4;
 
-  logic [COLUMNS-1:0][TAPS-1:0][WEIGHT_W-1:0] weight_s3;
-  logic valid_s3;
-  tag_t tag_s3;
+  logic [COLUMNS-1:0][TAPS-1:0][WEIGHT_W-1:0] weight_q3;
+  logic valid_q3;
+  tag_t tag_q3;
 
   always_ff @(posedge clk) begin
-    if (valid_s2) begin
+    if (valid_q2) begin
       for (int tap = 0; tap < TAPS; tap++) begin
         for (int row = 0; row < ROWS; row++) begin
-          weight_s3[2*row][tap] <= WEIGHT_W'(energy_s2[tap][row]);
-          weight_s3[2*row+1][tap] <= WEIGHT_W'($signed(
-              {1'b0, energy_s2[tap][row]}
+          weight_q3[2*row][tap] <= WEIGHT_W'(energy_q2[tap][row]);
+          weight_q3[2*row+1][tap] <= WEIGHT_W'($signed(
+              {1'b0, energy_q2[tap][row]}
           )) * WEIGHT_W'(tap - CENTER_TAP);
         end
       end
-      tag_s3 <= tag_s2;
+      tag_q3 <= tag_q2;
     end
   end
 
@@ -121,8 +121,8 @@ module fd_eq_centroid
   ) u_tree (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (valid_s3),
-      .in_data  (weight_s3),
+      .in_valid (valid_q3),
+      .in_data  (weight_q3),
       .out_valid(sum_valid),
       .out_sum  (sum)
   );
@@ -132,8 +132,8 @@ module fd_eq_centroid
   tag_t [TREE_LATENCY-1:0] tree_tag_q;
 
   always_ff @(posedge clk) begin
-    if (valid_s3) begin
-      tree_tag_q[0] <= tag_s3;
+    if (valid_q3) begin
+      tree_tag_q[0] <= tag_q3;
     end
     for (int stage = 1; stage < TREE_LATENCY; stage++) begin
       if (tree_valid_q[stage-1]) begin
@@ -255,17 +255,17 @@ module fd_eq_centroid
   // Valid pipeline
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s1 <= 1'b0;
-      valid_s2 <= 1'b0;
-      valid_s3 <= 1'b0;
+      valid_q1 <= 1'b0;
+      valid_q2 <= 1'b0;
+      valid_q3 <= 1'b0;
       tree_valid_q <= '0;
       step_valid_q <= '0;
       out_valid_q <= 1'b0;
     end else begin
-      valid_s1 <= in_valid;
-      valid_s2 <= valid_s1;
-      valid_s3 <= valid_s2;
-      tree_valid_q <= {tree_valid_q[TREE_LATENCY-2:0], valid_s3};
+      valid_q1 <= in_valid;
+      valid_q2 <= valid_q1;
+      valid_q3 <= valid_q2;
+      tree_valid_q <= {tree_valid_q[TREE_LATENCY-2:0], valid_q3};
       step_valid_q <= {step_valid_q[QUOTIENT_W-1:0], sum_valid};
       out_valid_q <= step_valid_q[QUOTIENT_W];
     end

@@ -42,41 +42,41 @@ module fd_eq_error
     24'd1078784, 24'd827904, 24'd677376, 24'd526848, 24'd376320, 24'd275968, 24'd175616, 24'd75264
   };
 
-  logic valid_s1;
-  logic valid_s2;
-  logic valid_s3;
-  logic valid_s4;
-  logic valid_s5;
+  logic valid_q1;
+  logic valid_q2;
+  logic valid_q3;
+  logic valid_q4;
+  logic valid_q5;
 
   // Squares
-  logic [2*DATA_W-1:0] square_re_s1;
-  logic [2*DATA_W-1:0] square_im_s1;
-  cplx_t symbol_s1;
-  eq_mode_e mode_s1;
-  format_e format_s1;
+  logic [2*DATA_W-1:0] square_re_q1;
+  logic [2*DATA_W-1:0] square_im_q1;
+  cplx_t symbol_q1;
+  eq_mode_e mode_q1;
+  format_e format_q1;
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      square_re_s1 <= (2 * DATA_W)'(in_symbol.re) * (2 * DATA_W)'(in_symbol.re);
-      square_im_s1 <= (2 * DATA_W)'(in_symbol.im) * (2 * DATA_W)'(in_symbol.im);
-      symbol_s1 <= in_symbol;
-      mode_s1 <= in_mode;
-      format_s1 <= in_format;
+      square_re_q1 <= (2 * DATA_W)'(in_symbol.re) * (2 * DATA_W)'(in_symbol.re);
+      square_im_q1 <= (2 * DATA_W)'(in_symbol.im) * (2 * DATA_W)'(in_symbol.im);
+      symbol_q1 <= in_symbol;
+      mode_q1 <= in_mode;
+      format_q1 <= in_format;
     end
   end
 
   // Power
-  logic [POWER_SQ_W-1:0] power_s2;
-  cplx_t symbol_s2;
-  eq_mode_e mode_s2;
-  format_e format_s2;
+  logic [POWER_SQ_W-1:0] power_q2;
+  cplx_t symbol_q2;
+  eq_mode_e mode_q2;
+  format_e format_q2;
 
   always_ff @(posedge clk) begin
-    if (valid_s1) begin
-      power_s2  <= square_re_s1 + square_im_s1;
-      symbol_s2 <= symbol_s1;
-      mode_s2   <= mode_s1;
-      format_s2 <= format_s1;
+    if (valid_q1) begin
+      power_q2  <= square_re_q1 + square_im_q1;
+      symbol_q2 <= symbol_q1;
+      mode_q2   <= mode_q1;
+      format_q2 <= format_q1;
     end
   end
 
@@ -85,12 +85,12 @@ module fd_eq_error
   logic [POWER_SQ_W-1:0] radius_16qam;
   logic [POWER_SQ_W-1:0] radius_64qam;
   logic [POWER_SQ_W-1:0] radius_rde;
-  logic [POWER_SQ_W-1:0] radius_s3;
-  logic [POWER_SQ_W-1:0] power_s3;
-  cplx_t symbol_s3;
+  logic [POWER_SQ_W-1:0] radius_q3;
+  logic [POWER_SQ_W-1:0] power_q3;
+  cplx_t symbol_q3;
 
   always_comb begin
-    case (format_s2)
+    case (format_q2)
       FMT_16QAM: radius_cma = CMA_16QAM;
       FMT_64QAM: radius_cma = CMA_64QAM;
       default:   radius_cma = CMA_QPSK;
@@ -98,19 +98,19 @@ module fd_eq_error
 
     radius_16qam = RING_16QAM[RINGS_16QAM-1];
     for (int ring = RINGS_16QAM - 2; ring >= 0; ring--) begin
-      if (power_s2 <= THRESHOLD_16QAM[ring]) begin
+      if (power_q2 <= THRESHOLD_16QAM[ring]) begin
         radius_16qam = RING_16QAM[ring];
       end
     end
 
     radius_64qam = RING_64QAM[RINGS_64QAM-1];
     for (int ring = RINGS_64QAM - 2; ring >= 0; ring--) begin
-      if (power_s2 <= THRESHOLD_64QAM[ring]) begin
+      if (power_q2 <= THRESHOLD_64QAM[ring]) begin
         radius_64qam = RING_64QAM[ring];
       end
     end
 
-    case (format_s2)
+    case (format_q2)
       FMT_16QAM: radius_rde = radius_16qam;
       FMT_64QAM: radius_rde = radius_64qam;
       default:   radius_rde = CMA_QPSK;
@@ -118,32 +118,32 @@ module fd_eq_error
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s2) begin
-      radius_s3 <= (mode_s2 == EQ_RDE) ? radius_rde : radius_cma;
-      power_s3  <= power_s2;
-      symbol_s3 <= symbol_s2;
+    if (valid_q2) begin
+      radius_q3 <= (mode_q2 == EQ_RDE) ? radius_rde : radius_cma;
+      power_q3  <= power_q2;
+      symbol_q3 <= symbol_q2;
     end
   end
 
   // Distance from the radius
-  logic signed [RADIUS_W-1:0] distance_s4;
-  cplx_t symbol_s4;
+  logic signed [RADIUS_W-1:0] distance_q4;
+  cplx_t symbol_q4;
 
   always_ff @(posedge clk) begin
-    if (valid_s3) begin
-      distance_s4 <= $signed({1'b0, radius_s3}) - $signed({1'b0, power_s3});
-      symbol_s4   <= symbol_s3;
+    if (valid_q3) begin
+      distance_q4 <= $signed({1'b0, radius_q3}) - $signed({1'b0, power_q3});
+      symbol_q4   <= symbol_q3;
     end
   end
 
   // Error products
-  logic signed [PRODUCT_W-1:0] product_re_s5;
-  logic signed [PRODUCT_W-1:0] product_im_s5;
+  logic signed [PRODUCT_W-1:0] product_re_q5;
+  logic signed [PRODUCT_W-1:0] product_im_q5;
 
   always_ff @(posedge clk) begin
-    if (valid_s4) begin
-      product_re_s5 <= PRODUCT_W'(symbol_s4.re) * PRODUCT_W'(distance_s4);
-      product_im_s5 <= PRODUCT_W'(symbol_s4.im) * PRODUCT_W'(distance_s4);
+    if (valid_q4) begin
+      product_re_q5 <= PRODUCT_W'(symbol_q4.re) * PRODUCT_W'(distance_q4);
+      product_im_q5 <= PRODUCT_W'(symbol_q4.im) * PRODUCT_W'(distance_q4);
     end
   end
 
@@ -160,26 +160,26 @@ module fd_eq_error
   endfunction
 
   always_ff @(posedge clk) begin
-    if (valid_s5) begin
-      out_error.re <= round_saturate(product_re_s5);
-      out_error.im <= round_saturate(product_im_s5);
+    if (valid_q5) begin
+      out_error.re <= round_saturate(product_re_q5);
+      out_error.im <= round_saturate(product_im_q5);
     end
   end
 
   // Valid pipeline
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s1 <= 1'b0;
-      valid_s2 <= 1'b0;
-      valid_s3 <= 1'b0;
-      valid_s4 <= 1'b0;
-      valid_s5 <= 1'b0;
+      valid_q1 <= 1'b0;
+      valid_q2 <= 1'b0;
+      valid_q3 <= 1'b0;
+      valid_q4 <= 1'b0;
+      valid_q5 <= 1'b0;
     end else begin
-      valid_s1 <= in_valid;
-      valid_s2 <= valid_s1;
-      valid_s3 <= valid_s2;
-      valid_s4 <= valid_s3;
-      valid_s5 <= valid_s4;
+      valid_q1 <= in_valid;
+      valid_q2 <= valid_q1;
+      valid_q3 <= valid_q2;
+      valid_q4 <= valid_q3;
+      valid_q5 <= valid_q4;
     end
   end
 

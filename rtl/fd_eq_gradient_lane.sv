@@ -30,20 +30,20 @@ module fd_eq_gradient_lane
   assign sample[FILTER_YY] = in_samples_y;
 
   // Real products
-  product_t [FILTERS-1:0][TAPS-1:0] product_rr_s1;
-  product_t [FILTERS-1:0][TAPS-1:0] product_ii_s1;
-  product_t [FILTERS-1:0][TAPS-1:0] product_ir_s1;
-  product_t [FILTERS-1:0][TAPS-1:0] product_ri_s1;
-  logic valid_s1;
+  product_t [FILTERS-1:0][TAPS-1:0] product_rr_q1;
+  product_t [FILTERS-1:0][TAPS-1:0] product_ii_q1;
+  product_t [FILTERS-1:0][TAPS-1:0] product_ir_q1;
+  product_t [FILTERS-1:0][TAPS-1:0] product_ri_q1;
+  logic valid_q1;
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
       for (int filter = 0; filter < FILTERS; filter++) begin
         for (int tap = 0; tap < TAPS; tap++) begin
-          product_rr_s1[filter][tap] <= PROD_W'(error[filter].re) * PROD_W'(sample[filter][tap].re);
-          product_ii_s1[filter][tap] <= PROD_W'(error[filter].im) * PROD_W'(sample[filter][tap].im);
-          product_ir_s1[filter][tap] <= PROD_W'(error[filter].im) * PROD_W'(sample[filter][tap].re);
-          product_ri_s1[filter][tap] <= PROD_W'(error[filter].re) * PROD_W'(sample[filter][tap].im);
+          product_rr_q1[filter][tap] <= PROD_W'(error[filter].re) * PROD_W'(sample[filter][tap].re);
+          product_ii_q1[filter][tap] <= PROD_W'(error[filter].im) * PROD_W'(sample[filter][tap].im);
+          product_ir_q1[filter][tap] <= PROD_W'(error[filter].im) * PROD_W'(sample[filter][tap].re);
+          product_ri_q1[filter][tap] <= PROD_W'(error[filter].re) * PROD_W'(sample[filter][tap].im);
         end
       end
     end
@@ -51,24 +51,24 @@ module fd_eq_gradient_lane
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s1 <= 1'b0;
+      valid_q1 <= 1'b0;
     end else begin
-      valid_s1 <= in_valid;
+      valid_q1 <= in_valid;
     end
   end
 
   // Complex add with the conjugate sample
-  logic [FILTERS-1:0][TAPS-1:0][GRAD_TERM_W-1:0] term_re_s2;
-  logic [FILTERS-1:0][TAPS-1:0][GRAD_TERM_W-1:0] term_im_s2;
+  logic [FILTERS-1:0][TAPS-1:0][GRAD_TERM_W-1:0] term_re_q2;
+  logic [FILTERS-1:0][TAPS-1:0][GRAD_TERM_W-1:0] term_im_q2;
 
   always_ff @(posedge clk) begin
-    if (valid_s1) begin
+    if (valid_q1) begin
       for (int filter = 0; filter < FILTERS; filter++) begin
         for (int tap = 0; tap < TAPS; tap++) begin
-          term_re_s2[filter][tap] <= GRAD_TERM_W'(product_rr_s1[filter][tap])
-              + GRAD_TERM_W'(product_ii_s1[filter][tap]);
-          term_im_s2[filter][tap] <= GRAD_TERM_W'(product_ir_s1[filter][tap])
-              - GRAD_TERM_W'(product_ri_s1[filter][tap]);
+          term_re_q2[filter][tap] <= GRAD_TERM_W'(product_rr_q1[filter][tap])
+              + GRAD_TERM_W'(product_ii_q1[filter][tap]);
+          term_im_q2[filter][tap] <= GRAD_TERM_W'(product_ir_q1[filter][tap])
+              - GRAD_TERM_W'(product_ri_q1[filter][tap]);
         end
       end
     end
@@ -77,8 +77,8 @@ module fd_eq_gradient_lane
   // Real part then imaginary part of each filter and tap
   for (genvar filter = 0; filter < FILTERS; filter++) begin : g_filter
     for (genvar tap = 0; tap < TAPS; tap++) begin : g_tap
-      assign out_term[2*(filter*TAPS+tap)]   = term_re_s2[filter][tap];
-      assign out_term[2*(filter*TAPS+tap)+1] = term_im_s2[filter][tap];
+      assign out_term[2*(filter*TAPS+tap)]   = term_re_q2[filter][tap];
+      assign out_term[2*(filter*TAPS+tap)+1] = term_im_q2[filter][tap];
     end
   end
 

@@ -49,10 +49,10 @@ module fd_eq_guard
   red_t [2*GUARD_LAG-1:0] history_y_q;
   red_t [EXTENDED-1:0] extended_x;
   red_t [EXTENDED-1:0] extended_y;
-  red_t [EXTENDED-1:0] extended_x_s1;
-  red_t [EXTENDED-1:0] extended_y_s1;
-  logic valid_s1;
-  tag_t tag_s1;
+  red_t [EXTENDED-1:0] extended_x_q1;
+  red_t [EXTENDED-1:0] extended_y_q1;
+  logic valid_q1;
+  tag_t tag_q1;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -76,9 +76,9 @@ module fd_eq_guard
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      extended_x_s1 <= extended_x;
-      extended_y_s1 <= extended_y;
-      tag_s1 <= '{slot: in_slot, enable: in_enable, threshold: in_threshold, blocks: in_blocks};
+      extended_x_q1 <= extended_x;
+      extended_y_q1 <= extended_y;
+      tag_q1 <= '{slot: in_slot, enable: in_enable, threshold: in_threshold, blocks: in_blocks};
     end
   end
 
@@ -90,9 +90,9 @@ module fd_eq_guard
     fd_eq_guard_lane u_lane (
         .clk     (clk),
         .rst_n   (rst_n),
-        .in_valid(valid_s1),
-        .in_x    (extended_x_s1[lane+GUARD_LAG]),
-        .in_y    (extended_y_s1[lane+:GUARD_LAGS]),
+        .in_valid(valid_q1),
+        .in_x    (extended_x_q1[lane+GUARD_LAG]),
+        .in_y    (extended_y_q1[lane+:GUARD_LAGS]),
         .out_term(lane_term[lane])
     );
 
@@ -109,13 +109,13 @@ module fd_eq_guard
     if (!rst_n) begin
       tag_valid_q <= '0;
     end else begin
-      tag_valid_q <= {tag_valid_q[TAG_LATENCY-2:0], valid_s1};
+      tag_valid_q <= {tag_valid_q[TAG_LATENCY-2:0], valid_q1};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s1) begin
-      tag_q[0] <= tag_s1;
+    if (valid_q1) begin
+      tag_q[0] <= tag_q1;
     end
     for (int stage = 1; stage < TAG_LATENCY; stage++) begin
       if (tag_valid_q[stage-1]) begin
@@ -148,80 +148,80 @@ module fd_eq_guard
   endfunction
 
   // Squared magnitudes and the power product
-  logic [GUARD_LAGS-1:0][1:0][MAGNITUDE_W-1:0] component_square_s4;
-  logic [PRODUCT_W-1:0] power_product_s4;
-  logic valid_s4;
-  tag_t tag_s4;
+  logic [GUARD_LAGS-1:0][1:0][MAGNITUDE_W-1:0] component_square_q4;
+  logic [PRODUCT_W-1:0] power_product_q4;
+  logic valid_q4;
+  tag_t tag_q4;
 
   always_ff @(posedge clk) begin
     if (&sum_valid) begin
       for (int lag = 0; lag < GUARD_LAGS; lag++) begin
-        component_square_s4[lag][0] <= square($signed(sum[2*lag]));
-        component_square_s4[lag][1] <= square($signed(sum[2*lag+1]));
+        component_square_q4[lag][0] <= square($signed(sum[2*lag]));
+        component_square_q4[lag][1] <= square($signed(sum[2*lag+1]));
       end
-      power_product_s4 <= PRODUCT_W'(sum[GUARD_POWER_X]) * PRODUCT_W'(sum[GUARD_POWER_Y]);
-      tag_s4 <= tag_q[TAG_LATENCY-1];
+      power_product_q4 <= PRODUCT_W'(sum[GUARD_POWER_X]) * PRODUCT_W'(sum[GUARD_POWER_Y]);
+      tag_q4 <= tag_q[TAG_LATENCY-1];
     end
   end
 
   // Correlation against the scaled threshold
-  logic [GUARD_LAGS-1:0][COMPARE_W-1:0] correlation_s5;
-  logic [COMPARE_W-1:0] limit_s5;
-  logic valid_s5;
-  decision_tag_t tag_s5;
+  logic [GUARD_LAGS-1:0][COMPARE_W-1:0] correlation_q5;
+  logic [COMPARE_W-1:0] limit_q5;
+  logic valid_q5;
+  decision_tag_t tag_q5;
 
   always_ff @(posedge clk) begin
-    if (valid_s4) begin
+    if (valid_q4) begin
       for (int lag = 0; lag < GUARD_LAGS; lag++) begin
-        correlation_s5[lag] <= (COMPARE_W'(component_square_s4[lag][0])
-            + COMPARE_W'(component_square_s4[lag][1])) << 16;
+        correlation_q5[lag] <= (COMPARE_W'(component_square_q4[lag][0])
+            + COMPARE_W'(component_square_q4[lag][1])) << 16;
       end
-      limit_s5 <= COMPARE_W'(power_product_s4) * COMPARE_W'(tag_s4.threshold);
-      tag_s5   <= '{slot: tag_s4.slot, enable: tag_s4.enable, blocks: tag_s4.blocks};
+      limit_q5 <= COMPARE_W'(power_product_q4) * COMPARE_W'(tag_q4.threshold);
+      tag_q5   <= '{slot: tag_q4.slot, enable: tag_q4.enable, blocks: tag_q4.blocks};
     end
   end
 
-  logic hit_s6;
-  logic valid_s6;
-  decision_tag_t tag_s6;
+  logic hit_q6;
+  logic valid_q6;
+  decision_tag_t tag_q6;
 
   always_ff @(posedge clk) begin
-    if (valid_s5) begin
-      hit_s6 <= 1'b0;
+    if (valid_q5) begin
+      hit_q6 <= 1'b0;
       for (int lag = 0; lag < GUARD_LAGS; lag++) begin
-        if (correlation_s5[lag] > limit_s5) begin
-          hit_s6 <= 1'b1;
+        if (correlation_q5[lag] > limit_q5) begin
+          hit_q6 <= 1'b1;
         end
       end
-      tag_s6 <= tag_s5;
+      tag_q6 <= tag_q5;
     end
   end
 
   // Run of consecutive hits
   logic [RUN_W-1:0] run_q;
-  logic [RUN_W:0] run_next;
+  logic [RUN_W:0] run_d;
   logic [RUN_W:0] run_needed;
   logic trigger;
 
-  assign run_next = {1'b0, run_q} + 1'b1;
-  assign run_needed = (tag_s6.blocks == '0) ? (RUN_W + 1)'(1) : {1'b0, tag_s6.blocks};
-  assign trigger = tag_s6.enable && hit_s6 && run_next >= run_needed;
+  assign run_d = {1'b0, run_q} + 1'b1;
+  assign run_needed = (tag_q6.blocks == '0) ? (RUN_W + 1)'(1) : {1'b0, tag_q6.blocks};
+  assign trigger = tag_q6.enable && hit_q6 && run_d >= run_needed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_q <= '0;
-    end else if (valid_s6) begin
-      if (!tag_s6.enable || !hit_s6 || trigger) begin
+    end else if (valid_q6) begin
+      if (!tag_q6.enable || !hit_q6 || trigger) begin
         run_q <= '0;
       end else begin
-        run_q <= run_next[RUN_W-1:0];
+        run_q <= run_d[RUN_W-1:0];
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s6) begin
-      out_slot <= tag_s6.slot;
+    if (valid_q6) begin
+      out_slot <= tag_q6.slot;
       out_trigger <= trigger;
     end
   end
@@ -229,17 +229,17 @@ module fd_eq_guard
   // Valid pipeline
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s1  <= 1'b0;
-      valid_s4  <= 1'b0;
-      valid_s5  <= 1'b0;
-      valid_s6  <= 1'b0;
+      valid_q1  <= 1'b0;
+      valid_q4  <= 1'b0;
+      valid_q5  <= 1'b0;
+      valid_q6  <= 1'b0;
       out_valid <= 1'b0;
     end else begin
-      valid_s1  <= in_valid;
-      valid_s4  <= &sum_valid;
-      valid_s5  <= valid_s4;
-      valid_s6  <= valid_s5;
-      out_valid <= valid_s6;
+      valid_q1  <= in_valid;
+      valid_q4  <= &sum_valid;
+      valid_q5  <= valid_q4;
+      valid_q6  <= valid_q5;
+      out_valid <= valid_q6;
     end
   end
 

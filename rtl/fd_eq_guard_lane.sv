@@ -16,45 +16,45 @@ module fd_eq_guard_lane
   typedef logic signed [PROD_W-1:0] product_t;
 
   // Real products and squares
-  product_t [GUARD_LAGS-1:0] product_rr_s1;
-  product_t [GUARD_LAGS-1:0] product_ii_s1;
-  product_t [GUARD_LAGS-1:0] product_ir_s1;
-  product_t [GUARD_LAGS-1:0] product_ri_s1;
-  product_t [3:0] square_s1;
-  logic valid_s1;
+  product_t [GUARD_LAGS-1:0] product_rr_q1;
+  product_t [GUARD_LAGS-1:0] product_ii_q1;
+  product_t [GUARD_LAGS-1:0] product_ir_q1;
+  product_t [GUARD_LAGS-1:0] product_ri_q1;
+  product_t [3:0] square_q1;
+  logic valid_q1;
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
       for (int lag = 0; lag < GUARD_LAGS; lag++) begin
-        product_rr_s1[lag] <= PROD_W'(in_x.re) * PROD_W'(in_y[lag].re);
-        product_ii_s1[lag] <= PROD_W'(in_x.im) * PROD_W'(in_y[lag].im);
-        product_ir_s1[lag] <= PROD_W'(in_x.im) * PROD_W'(in_y[lag].re);
-        product_ri_s1[lag] <= PROD_W'(in_x.re) * PROD_W'(in_y[lag].im);
+        product_rr_q1[lag] <= PROD_W'(in_x.re) * PROD_W'(in_y[lag].re);
+        product_ii_q1[lag] <= PROD_W'(in_x.im) * PROD_W'(in_y[lag].im);
+        product_ir_q1[lag] <= PROD_W'(in_x.im) * PROD_W'(in_y[lag].re);
+        product_ri_q1[lag] <= PROD_W'(in_x.re) * PROD_W'(in_y[lag].im);
       end
-      square_s1[0] <= PROD_W'(in_x.re) * PROD_W'(in_x.re);
-      square_s1[1] <= PROD_W'(in_x.im) * PROD_W'(in_x.im);
-      square_s1[2] <= PROD_W'(in_y[GUARD_LAG].re) * PROD_W'(in_y[GUARD_LAG].re);
-      square_s1[3] <= PROD_W'(in_y[GUARD_LAG].im) * PROD_W'(in_y[GUARD_LAG].im);
+      square_q1[0] <= PROD_W'(in_x.re) * PROD_W'(in_x.re);
+      square_q1[1] <= PROD_W'(in_x.im) * PROD_W'(in_x.im);
+      square_q1[2] <= PROD_W'(in_y[GUARD_LAG].re) * PROD_W'(in_y[GUARD_LAG].re);
+      square_q1[3] <= PROD_W'(in_y[GUARD_LAG].im) * PROD_W'(in_y[GUARD_LAG].im);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s1 <= 1'b0;
+      valid_q1 <= 1'b0;
     end else begin
-      valid_s1 <= in_valid;
+      valid_q1 <= in_valid;
     end
   end
 
   // Complex add with the conjugate Y, then the powers
   always_ff @(posedge clk) begin
-    if (valid_s1) begin
+    if (valid_q1) begin
       for (int lag = 0; lag < GUARD_LAGS; lag++) begin
-        out_term[2*lag]   <= GUARD_TERM_W'(product_rr_s1[lag]) + GUARD_TERM_W'(product_ii_s1[lag]);
-        out_term[2*lag+1] <= GUARD_TERM_W'(product_ir_s1[lag]) - GUARD_TERM_W'(product_ri_s1[lag]);
+        out_term[2*lag]   <= GUARD_TERM_W'(product_rr_q1[lag]) + GUARD_TERM_W'(product_ii_q1[lag]);
+        out_term[2*lag+1] <= GUARD_TERM_W'(product_ir_q1[lag]) - GUARD_TERM_W'(product_ri_q1[lag]);
       end
-      out_term[GUARD_POWER_X] <= GUARD_TERM_W'(square_s1[0]) + GUARD_TERM_W'(square_s1[1]);
-      out_term[GUARD_POWER_Y] <= GUARD_TERM_W'(square_s1[2]) + GUARD_TERM_W'(square_s1[3]);
+      out_term[GUARD_POWER_X] <= GUARD_TERM_W'(square_q1[0]) + GUARD_TERM_W'(square_q1[1]);
+      out_term[GUARD_POWER_Y] <= GUARD_TERM_W'(square_q1[2]) + GUARD_TERM_W'(square_q1[3]);
     end
   end
 

@@ -37,11 +37,11 @@ module fd_eq_lane
   endfunction
 
   // Real products
-  product_t [FILTERS-1:0][TAPS-1:0] product_rr_s1;
-  product_t [FILTERS-1:0][TAPS-1:0] product_ii_s1;
-  product_t [FILTERS-1:0][TAPS-1:0] product_ri_s1;
-  product_t [FILTERS-1:0][TAPS-1:0] product_ir_s1;
-  logic valid_s1;
+  product_t [FILTERS-1:0][TAPS-1:0] product_rr_q1;
+  product_t [FILTERS-1:0][TAPS-1:0] product_ii_q1;
+  product_t [FILTERS-1:0][TAPS-1:0] product_ri_q1;
+  product_t [FILTERS-1:0][TAPS-1:0] product_ir_q1;
+  logic valid_q1;
 
   cplx_t [FILTERS-1:0][TAPS-1:0] sample;
 
@@ -58,13 +58,13 @@ module fd_eq_lane
     if (in_valid) begin
       for (int filter = 0; filter < FILTERS; filter++) begin
         for (int tap = 0; tap < TAPS; tap++) begin
-          product_rr_s1[filter][tap] <= PROD_W'(in_coef[filter][tap].re)
+          product_rr_q1[filter][tap] <= PROD_W'(in_coef[filter][tap].re)
               * PROD_W'(sample[filter][tap].re);
-          product_ii_s1[filter][tap] <= PROD_W'(in_coef[filter][tap].im)
+          product_ii_q1[filter][tap] <= PROD_W'(in_coef[filter][tap].im)
               * PROD_W'(sample[filter][tap].im);
-          product_ri_s1[filter][tap] <= PROD_W'(in_coef[filter][tap].re)
+          product_ri_q1[filter][tap] <= PROD_W'(in_coef[filter][tap].re)
               * PROD_W'(sample[filter][tap].im);
-          product_ir_s1[filter][tap] <= PROD_W'(in_coef[filter][tap].im)
+          product_ir_q1[filter][tap] <= PROD_W'(in_coef[filter][tap].im)
               * PROD_W'(sample[filter][tap].re);
         end
       end
@@ -72,18 +72,18 @@ module fd_eq_lane
   end
 
   // Complex add
-  logic [FILTERS-1:0][TAPS-1:0][TERM_W-1:0] term_re_s2;
-  logic [FILTERS-1:0][TAPS-1:0][TERM_W-1:0] term_im_s2;
-  logic valid_s2;
+  logic [FILTERS-1:0][TAPS-1:0][TERM_W-1:0] term_re_q2;
+  logic [FILTERS-1:0][TAPS-1:0][TERM_W-1:0] term_im_q2;
+  logic valid_q2;
 
   always_ff @(posedge clk) begin
-    if (valid_s1) begin
+    if (valid_q1) begin
       for (int filter = 0; filter < FILTERS; filter++) begin
         for (int tap = 0; tap < TAPS; tap++) begin
-          term_re_s2[filter][tap] <= TERM_W'(product_rr_s1[filter][tap])
-              - TERM_W'(product_ii_s1[filter][tap]);
-          term_im_s2[filter][tap] <= TERM_W'(product_ri_s1[filter][tap])
-              + TERM_W'(product_ir_s1[filter][tap]);
+          term_re_q2[filter][tap] <= TERM_W'(product_rr_q1[filter][tap])
+              - TERM_W'(product_ii_q1[filter][tap]);
+          term_im_q2[filter][tap] <= TERM_W'(product_ri_q1[filter][tap])
+              + TERM_W'(product_ir_q1[filter][tap]);
         end
       end
     end
@@ -91,11 +91,11 @@ module fd_eq_lane
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s1 <= 1'b0;
-      valid_s2 <= 1'b0;
+      valid_q1 <= 1'b0;
+      valid_q2 <= 1'b0;
     end else begin
-      valid_s1 <= in_valid;
-      valid_s2 <= valid_s1;
+      valid_q1 <= in_valid;
+      valid_q2 <= valid_q1;
     end
   end
 
@@ -116,16 +116,16 @@ module fd_eq_lane
   ) u_tree (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(valid_s2),
+      .in_valid(valid_q2),
       .in_data({
-        term_im_s2[FILTER_YY],
-        term_im_s2[FILTER_YX],
-        term_re_s2[FILTER_YY],
-        term_re_s2[FILTER_YX],
-        term_im_s2[FILTER_XY],
-        term_im_s2[FILTER_XX],
-        term_re_s2[FILTER_XY],
-        term_re_s2[FILTER_XX]
+        term_im_q2[FILTER_YY],
+        term_im_q2[FILTER_YX],
+        term_re_q2[FILTER_YY],
+        term_re_q2[FILTER_YX],
+        term_im_q2[FILTER_XY],
+        term_im_q2[FILTER_XX],
+        term_re_q2[FILTER_XY],
+        term_re_q2[FILTER_XX]
       }),
       .out_valid(sum_valid),
       .out_sum(sum)

@@ -68,48 +68,48 @@ module fd_eq_taps
   endfunction
 
   // Steps
-  step_set_t short_step_s1;
-  step_set_t long_step_s1;
-  logic valid_s1;
-  logic tap_init_s1;
-  logic row_exchange_s1;
-  logic freeze_s1;
-  logic signed [3:0] y_shift_s1;
-  logic reload_s1;
-  logic [MIRROR_W-1:0] mirror_s1;
+  step_set_t short_step_q1;
+  step_set_t long_step_q1;
+  logic valid_q1;
+  logic tap_init_q1;
+  logic row_exchange_q1;
+  logic freeze_q1;
+  logic signed [3:0] y_shift_q1;
+  logic reload_q1;
+  logic [MIRROR_W-1:0] mirror_q1;
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
       for (int filter = 0; filter < FILTERS; filter++) begin
         for (int tap = 0; tap < TAPS; tap++) begin
-          short_step_s1[filter][tap][0] <= in_short_use ? scale_gradient(
+          short_step_q1[filter][tap][0] <= in_short_use ? scale_gradient(
               in_short_gradient[filter][tap].re, in_short_mu
           ) : '0;
-          short_step_s1[filter][tap][1] <= in_short_use ? scale_gradient(
+          short_step_q1[filter][tap][1] <= in_short_use ? scale_gradient(
               in_short_gradient[filter][tap].im, in_short_mu
           ) : '0;
-          long_step_s1[filter][tap][0] <= in_long_use ? scale_gradient(
+          long_step_q1[filter][tap][0] <= in_long_use ? scale_gradient(
               in_long_gradient[filter][tap].re, in_long_mu
           ) : '0;
-          long_step_s1[filter][tap][1] <= in_long_use ? scale_gradient(
+          long_step_q1[filter][tap][1] <= in_long_use ? scale_gradient(
               in_long_gradient[filter][tap].im, in_long_mu
           ) : '0;
         end
       end
-      tap_init_s1 <= in_tap_init;
-      row_exchange_s1 <= in_row_exchange;
-      freeze_s1 <= in_freeze;
-      y_shift_s1 <= in_y_shift;
-      reload_s1 <= in_reload;
-      mirror_s1 <= in_mirror;
+      tap_init_q1 <= in_tap_init;
+      row_exchange_q1 <= in_row_exchange;
+      freeze_q1 <= in_freeze;
+      y_shift_q1 <= in_y_shift;
+      reload_q1 <= in_reload;
+      mirror_q1 <= in_mirror;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s1 <= 1'b0;
+      valid_q1 <= 1'b0;
     end else begin
-      valid_s1 <= in_valid;
+      valid_q1 <= in_valid;
     end
   end
 
@@ -129,14 +129,14 @@ module fd_eq_taps
   acc_set_t stepped;
   logic command;
 
-  assign command = tap_init_s1 || row_exchange_s1 || (y_shift_s1 != '0) || reload_s1;
+  assign command = tap_init_q1 || row_exchange_q1 || (y_shift_q1 != '0) || reload_q1;
 
   always_comb begin
-    initialized = tap_init_s1 ? SPIKE : taps_q;
+    initialized = tap_init_q1 ? SPIKE : taps_q;
     mirrored = '0;
 
     exchanged = initialized;
-    if (row_exchange_s1) begin
+    if (row_exchange_q1) begin
       exchanged[FILTER_XX] = initialized[FILTER_YX];
       exchanged[FILTER_XY] = initialized[FILTER_YY];
       exchanged[FILTER_YX] = initialized[FILTER_XX];
@@ -146,7 +146,7 @@ module fd_eq_taps
     shifted = exchanged;
     for (int tap = 0; tap < TAPS; tap++) begin
       int source;
-      source = tap - 2 * int'(y_shift_s1);
+      source = tap - 2 * int'(y_shift_q1);
       if (source >= 0 && source < TAPS) begin
         shifted[FILTER_YX][tap] = exchanged[FILTER_YX][source];
         shifted[FILTER_YY][tap] = exchanged[FILTER_YY][source];
@@ -158,7 +158,7 @@ module fd_eq_taps
 
     for (int tap = 0; tap < TAPS; tap++) begin
       int source;
-      source = int'(mirror_s1) - tap;
+      source = int'(mirror_q1) - tap;
       if (source >= 0 && source < TAPS) begin
         mirrored[FILTER_YX][tap].re = negate_saturate(shifted[FILTER_XY][source].re);
         mirrored[FILTER_YX][tap].im = shifted[FILTER_XY][source].im;
@@ -171,7 +171,7 @@ module fd_eq_taps
     end
 
     reloaded = shifted;
-    if (reload_s1) begin
+    if (reload_q1) begin
       reloaded[FILTER_YX] = mirrored[FILTER_YX];
       reloaded[FILTER_YY] = mirrored[FILTER_YY];
     end
@@ -180,13 +180,13 @@ module fd_eq_taps
   // Steps, skipped while frozen
   always_comb begin
     stepped = taps_q;
-    if (!freeze_s1) begin
+    if (!freeze_q1) begin
       for (int filter = 0; filter < FILTERS; filter++) begin
         for (int tap = 0; tap < TAPS; tap++) begin
           stepped[filter][tap].re = add_saturate(
-              taps_q[filter][tap].re, short_step_s1[filter][tap][0], long_step_s1[filter][tap][0]);
+              taps_q[filter][tap].re, short_step_q1[filter][tap][0], long_step_q1[filter][tap][0]);
           stepped[filter][tap].im = add_saturate(
-              taps_q[filter][tap].im, short_step_s1[filter][tap][1], long_step_s1[filter][tap][1]);
+              taps_q[filter][tap].im, short_step_q1[filter][tap][1], long_step_q1[filter][tap][1]);
         end
       end
     end
@@ -195,7 +195,7 @@ module fd_eq_taps
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       taps_q <= SPIKE;
-    end else if (valid_s1) begin
+    end else if (valid_q1) begin
       taps_q <= command ? reloaded : stepped;
     end
   end

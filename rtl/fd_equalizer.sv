@@ -163,22 +163,22 @@ module fd_equalizer
   // Input window and block controls
   cplx_t [HISTORY-1:0] history_x_q;
   cplx_t [HISTORY-1:0] history_y_q;
-  window_block_t window_r1;
-  block_ctl_t ctl_r1;
-  logic valid_r1;
-  logic center_enable_r1;
-  logic tap_init_r1;
-  logic row_exchange_r1;
-  logic freeze_r1;
-  logic signed [3:0] y_shift_r1;
-  logic reload_r1;
-  logic [MIRROR_W-1:0] mirror_r1;
-  logic [MU_W-1:0] mu_cma_r1;
-  logic [MU_W-1:0] mu_rde_r1;
-  logic [MU_W-1:0] mu_dd_r1;
-  logic short_use_r1;
-  logic short_rde_r1;
-  logic long_use_r1;
+  window_block_t window_q1;
+  block_ctl_t ctl_q1;
+  logic valid_q1;
+  logic center_enable_q1;
+  logic tap_init_q1;
+  logic row_exchange_q1;
+  logic freeze_q1;
+  logic signed [3:0] y_shift_q1;
+  logic reload_q1;
+  logic [MIRROR_W-1:0] mirror_q1;
+  logic [MU_W-1:0] mu_cma_q1;
+  logic [MU_W-1:0] mu_rde_q1;
+  logic [MU_W-1:0] mu_dd_q1;
+  logic short_use_q1;
+  logic short_rde_q1;
+  logic long_use_q1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -192,9 +192,9 @@ module fd_equalizer
 
   always_ff @(posedge clk) begin
     if (tr_eq_valid) begin
-      window_r1.x <= {tr_eq_block.x, history_x_q};
-      window_r1.y <= {tr_eq_block.y, history_y_q};
-      ctl_r1 <= '{
+      window_q1.x <= {tr_eq_block.x, history_x_q};
+      window_q1.y <= {tr_eq_block.y, history_y_q};
+      ctl_q1 <= '{
           tag: tr_eq_tag,
           mode: block_cfg.mode,
           format: block_cfg.format,
@@ -202,48 +202,48 @@ module fd_equalizer
           guard_threshold: block_cfg.guard_threshold,
           guard_blocks: block_cfg.guard_blocks
       };
-      center_enable_r1 <= block_cfg.center_enable;
-      tap_init_r1 <= in_marked && block_cfg.tap_init;
-      row_exchange_r1 <= in_marked && block_cfg.row_exchange;
-      freeze_r1 <= block_cfg.freeze;
-      y_shift_r1 <= in_marked ? block_cfg.y_shift : '0;
-      reload_r1 <= reload_q[short_read_addr];
-      mirror_r1 <= mirror_q[short_read_addr];
-      mu_cma_r1 <= block_cfg.mu_shift_cma;
-      mu_rde_r1 <= block_cfg.mu_shift_rde;
-      mu_dd_r1 <= block_cfg.mu_shift_dd;
-      short_use_r1 <= short_flag_q[short_read_addr];
-      short_rde_r1 <= short_rde_q[short_read_addr];
-      long_use_r1 <= long_flag_q[long_read_addr];
+      center_enable_q1 <= block_cfg.center_enable;
+      tap_init_q1 <= in_marked && block_cfg.tap_init;
+      row_exchange_q1 <= in_marked && block_cfg.row_exchange;
+      freeze_q1 <= block_cfg.freeze;
+      y_shift_q1 <= in_marked ? block_cfg.y_shift : '0;
+      reload_q1 <= reload_q[short_read_addr];
+      mirror_q1 <= mirror_q[short_read_addr];
+      mu_cma_q1 <= block_cfg.mu_shift_cma;
+      mu_rde_q1 <= block_cfg.mu_shift_rde;
+      mu_dd_q1 <= block_cfg.mu_shift_dd;
+      short_use_q1 <= short_flag_q[short_read_addr];
+      short_rde_q1 <= short_rde_q[short_read_addr];
+      long_use_q1 <= long_flag_q[long_read_addr];
     end
   end
 
   // Reduced window
-  window_block_t window_r2;
-  red_block_t red_r2;
-  stage_ctl_t ctl_r2;
-  logic valid_r2;
+  window_block_t window_q2;
+  red_block_t red_q2;
+  stage_ctl_t ctl_q2;
+  logic valid_q2;
 
   always_ff @(posedge clk) begin
-    if (valid_r1) begin
-      window_r2 <= window_r1;
+    if (valid_q1) begin
+      window_q2 <= window_q1;
       for (int i = 0; i < WINDOW; i++) begin
-        red_r2.x[i] <= reduce_sample(window_r1.x[i]);
-        red_r2.y[i] <= reduce_sample(window_r1.y[i]);
+        red_q2.x[i] <= reduce_sample(window_q1.x[i]);
+        red_q2.y[i] <= reduce_sample(window_q1.y[i]);
       end
-      ctl_r2 <= '{seq: ctl_r1.tag.seq, mode: ctl_r1.mode, center_enable: center_enable_r1};
+      ctl_q2 <= '{seq: ctl_q1.tag.seq, mode: ctl_q1.mode, center_enable: center_enable_q1};
     end
   end
 
   // Filter input
-  window_block_t window_r3;
-  filter_ctl_t ctl_r3;
-  logic valid_r3;
+  window_block_t window_q3;
+  filter_ctl_t ctl_q3;
+  logic valid_q3;
 
   always_ff @(posedge clk) begin
-    if (valid_r2) begin
-      window_r3 <= window_r2;
-      ctl_r3 <= '{seq: ctl_r2.seq, center_enable: ctl_r2.center_enable};
+    if (valid_q2) begin
+      window_q3 <= window_q2;
+      ctl_q3 <= '{seq: ctl_q2.seq, center_enable: ctl_q2.center_enable};
     end
   end
 
@@ -281,18 +281,18 @@ module fd_equalizer
   fd_eq_taps u_taps (
       .clk              (clk),
       .rst_n            (rst_n),
-      .in_valid         (valid_r1),
-      .in_tap_init      (tap_init_r1),
-      .in_row_exchange  (row_exchange_r1),
-      .in_freeze        (freeze_r1),
-      .in_y_shift       (y_shift_r1),
-      .in_reload        (reload_r1),
-      .in_mirror        (mirror_r1),
-      .in_short_use     (short_use_r1),
-      .in_short_mu      (short_rde_r1 ? mu_rde_r1 : mu_cma_r1),
+      .in_valid         (valid_q1),
+      .in_tap_init      (tap_init_q1),
+      .in_row_exchange  (row_exchange_q1),
+      .in_freeze        (freeze_q1),
+      .in_y_shift       (y_shift_q1),
+      .in_reload        (reload_q1),
+      .in_mirror        (mirror_q1),
+      .in_short_use     (short_use_q1),
+      .in_short_mu      (short_rde_q1 ? mu_rde_q1 : mu_cma_q1),
       .in_short_gradient(short_read_gradient),
-      .in_long_use      (long_use_r1),
-      .in_long_mu       (mu_dd_r1),
+      .in_long_use      (long_use_q1),
+      .in_long_mu       (mu_dd_q1),
       .in_long_gradient (long_read_gradient),
       .out_coef         (coef)
   );
@@ -302,9 +302,9 @@ module fd_equalizer
     fd_eq_lane u_lane (
         .clk     (clk),
         .rst_n   (rst_n),
-        .in_valid(valid_r3),
-        .in_x    (window_r3.x[2*lane+:TAPS]),
-        .in_y    (window_r3.y[2*lane+:TAPS]),
+        .in_valid(valid_q3),
+        .in_x    (window_q3.x[2*lane+:TAPS]),
+        .in_y    (window_q3.y[2*lane+:TAPS]),
         .in_coef (coef),
         .out_x   (eq_foe_block.x[lane]),
         .out_y   (eq_foe_block.y[lane])
@@ -321,9 +321,9 @@ module fd_equalizer
       .DEPTH(WINDOW_DELAY_DEPTH)
   ) u_sideband_delay (
       .clk         (clk),
-      .write_enable(valid_r1),
+      .write_enable(valid_q1),
       .write_addr  (cycle_q),
-      .write_data  (ctl_r1),
+      .write_data  (ctl_q1),
       .read_enable (1'b1),
       .read_addr   (cycle_q - WINDOW_DELAY_ADDR_W'(SIDEBAND_DELAY)),
       .read_data   (out_ctl)
@@ -364,11 +364,11 @@ module fd_equalizer
 
   assign window_delay_write = '{
           tag: '{
-              seq: ctl_r2.seq,
-              apply: (ctl_r2.mode == EQ_CMA) || (ctl_r2.mode == EQ_RDE),
-              rde: ctl_r2.mode == EQ_RDE
+              seq: ctl_q2.seq,
+              apply: (ctl_q2.mode == EQ_CMA) || (ctl_q2.mode == EQ_RDE),
+              rde: ctl_q2.mode == EQ_RDE
           },
-          samples: red_r2
+          samples: red_q2
       };
 
   fd_ram_1r1w #(
@@ -376,7 +376,7 @@ module fd_equalizer
       .DEPTH(WINDOW_DELAY_DEPTH)
   ) u_window_delay (
       .clk         (clk),
-      .write_enable(valid_r2),
+      .write_enable(valid_q2),
       .write_addr  (cycle_q),
       .write_data  (window_delay_write),
       .read_enable (1'b1),
@@ -413,9 +413,9 @@ module fd_equalizer
       .DEPTH(LONG_DEPTH)
   ) u_delay_line (
       .clk         (clk),
-      .write_enable(valid_r2),
-      .write_addr  (ctl_r2.seq[LONG_ADDR_W-1:0]),
-      .write_data  ({ctl_r2.mode == EQ_DD, red_r2}),
+      .write_enable(valid_q2),
+      .write_addr  (ctl_q2.seq[LONG_ADDR_W-1:0]),
+      .write_data  ({ctl_q2.mode == EQ_DD, red_q2}),
       .read_enable (cpr_eq_error.valid),
       .read_addr   (cpr_eq_error.seq[LONG_ADDR_W-1:0]),
       .read_data   (delay_line_read)
@@ -471,9 +471,9 @@ module fd_equalizer
   fd_eq_centroid u_centroid (
       .clk         (clk),
       .rst_n       (rst_n),
-      .in_valid    (valid_r3),
-      .in_seq      (ctl_r3.seq),
-      .in_enable   (ctl_r3.center_enable),
+      .in_valid    (valid_q3),
+      .in_seq      (ctl_q3.seq),
+      .in_enable   (ctl_q3.center_enable),
       .in_coef     (coef),
       .out_centroid(centroid),
       .out_mirror  (centroid_mirror)
@@ -518,9 +518,9 @@ module fd_equalizer
   // Valid pipeline and counters
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_r1 <= 1'b0;
-      valid_r2 <= 1'b0;
-      valid_r3 <= 1'b0;
+      valid_q1 <= 1'b0;
+      valid_q2 <= 1'b0;
+      valid_q3 <= 1'b0;
       out_valid_q <= '0;
       error_valid_q <= '0;
       dd_valid_q <= 1'b0;
@@ -528,10 +528,10 @@ module fd_equalizer
       last_seq_q <= '0;
       seen_block_q <= 1'b0;
     end else begin
-      valid_r1 <= tr_eq_valid;
-      valid_r2 <= valid_r1;
-      valid_r3 <= valid_r2;
-      out_valid_q <= {out_valid_q[LANE_LATENCY-2:0], valid_r3};
+      valid_q1 <= tr_eq_valid;
+      valid_q2 <= valid_q1;
+      valid_q3 <= valid_q2;
+      out_valid_q <= {out_valid_q[LANE_LATENCY-2:0], valid_q3};
       error_valid_q <= {error_valid_q[ERROR_LATENCY-2:0], eq_foe_valid};
       dd_valid_q <= cpr_eq_error.valid;
       cycle_q <= cycle_q + 1'b1;

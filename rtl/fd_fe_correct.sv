@@ -35,8 +35,8 @@ module fd_fe_correct
   logic signed [FREE_W-1:0] dc_used_q;
   logic [GAIN_W-1:0] gain_i_q;
   logic [GAIN_W-1:0] gain_q_q;
-  logic [GAIN_W-1:0] gain_q_r6_q;
-  logic [GAIN_W-1:0] gain_q_r7_q;
+  logic [GAIN_W-1:0] gain_q_q6;
+  logic [GAIN_W-1:0] gain_q_q7;
   logic signed [RHO_W-1:0] rho_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -58,10 +58,10 @@ module fd_fe_correct
       rho_q    <= rho;
     end
     if (valid_q[0]) begin
-      gain_q_r6_q <= gain_q_q;
+      gain_q_q6 <= gain_q_q;
     end
     if (valid_q[1]) begin
-      gain_q_r7_q <= gain_q_r6_q;
+      gain_q_q7 <= gain_q_q6;
     end
   end
 
@@ -75,7 +75,7 @@ module fd_fe_correct
         .dc_i       (dc_used_i),
         .dc_q       (dc_used_q),
         .gain_i     (gain_i_q),
-        .gain_q     (gain_q_r7_q),
+        .gain_q     (gain_q_q7),
         .rho        (rho_q),
         .free_i     (free_i[n]),
         .free_q     (free_q[n]),

@@ -52,10 +52,10 @@ module fd_fe_correct_sample
   free_t free_q_q;
   gain_product_t i_product_q;
   rho_product_t rho_product_q;
-  free_t b_r6_q;
-  comp_t i_r7_q;
+  free_t b_q6;
+  comp_t i_q7;
   proj_t proj_q;
-  comp_t i_r8_q;
+  comp_t i_q8;
   q_product_t q_product_q;
   cplx_t out_q;
 
@@ -72,7 +72,7 @@ module fd_fe_correct_sample
     if (stage_valid[1]) begin
       i_product_q <= gain_product_t'(free_i_q) * gain_product_t'($signed({1'b0, gain_i}));
       rho_product_q <= rho_product_t'(free_i_q) * rho_product_t'(rho);
-      b_r6_q <= free_q_q;
+      b_q6 <= free_q_q;
     end
   end
 
@@ -85,8 +85,8 @@ module fd_fe_correct_sample
 
   always_ff @(posedge clk) begin
     if (stage_valid[2]) begin
-      i_r7_q <= saturate(q_product_t'(i_rounded));
-      proj_q <= proj_t'(b_r6_q) - proj_t'((rho_product_q + rho_product_t'(RHO_HALF)) >>> RHO_FRAC);
+      i_q7   <= saturate(q_product_t'(i_rounded));
+      proj_q <= proj_t'(b_q6) - proj_t'((rho_product_q + rho_product_t'(RHO_HALF)) >>> RHO_FRAC);
     end
   end
 
@@ -94,14 +94,14 @@ module fd_fe_correct_sample
   always_ff @(posedge clk) begin
     if (stage_valid[3]) begin
       q_product_q <= q_product_t'(proj_q) * q_product_t'($signed({1'b0, gain_q}));
-      i_r8_q <= i_r7_q;
+      i_q8 <= i_q7;
     end
   end
 
   // Q rounding and output register
   always_ff @(posedge clk) begin
     if (stage_valid[4]) begin
-      out_q.re <= i_r8_q;
+      out_q.re <= i_q8;
       out_q.im <= saturate(q_rounded);
     end
   end

@@ -246,8 +246,8 @@ module fd_fe_loops
   end
 
   logic second_valid_q;
-  dc_delta_t [TRIBUTARIES-1:0] dc_delta_r2_q;
-  rho_delta_t [POLS-1:0] rho_delta_r2_q;
+  dc_delta_t [TRIBUTARIES-1:0] dc_delta_q2;
+  rho_delta_t [POLS-1:0] rho_delta_q2;
   error_t [TRIBUTARIES-1:0] power_error_q;
   logic [TARGET_W-1:0] power_target_q;
 
@@ -261,9 +261,9 @@ module fd_fe_loops
 
   always_ff @(posedge clk) begin
     if (first_valid) begin
-      dc_delta_r2_q  <= dc_delta;
-      rho_delta_r2_q <= rho_delta;
-      power_error_q  <= power_error;
+      dc_delta_q2 <= dc_delta;
+      rho_delta_q2 <= rho_delta;
+      power_error_q <= power_error;
       power_target_q <= first_power_target;
     end
   end
@@ -322,8 +322,8 @@ module fd_fe_loops
       dc_enable_q       <= second_dc_enable;
       gain_enable_q     <= second_gain_enable;
       orth_enable_q     <= second_orth_enable;
-      dc_delta_q        <= dc_delta_r2_q;
-      rho_delta_q       <= rho_delta_r2_q;
+      dc_delta_q        <= dc_delta_q2;
+      rho_delta_q       <= rho_delta_q2;
       gain_hold_q       <= gain_hold;
       gain_down_q       <= gain_down;
       gain_step_shift_q <= gain_step_shift;
@@ -334,23 +334,23 @@ module fd_fe_loops
   dc_t [TRIBUTARIES-1:0] dc_q;
   logic [TRIBUTARIES-1:0][GAIN_W-1:0] gain_q;
   rho_t [POLS-1:0] rho_q;
-  dc_next_t [TRIBUTARIES-1:0] dc_next;
+  dc_next_t [TRIBUTARIES-1:0] dc_d;
   logic [TRIBUTARIES-1:0][GAIN_W:0] gain_step;
-  gain_next_t [TRIBUTARIES-1:0] gain_next;
-  rho_next_t [POLS-1:0] rho_next;
+  gain_next_t [TRIBUTARIES-1:0] gain_d;
+  rho_next_t [POLS-1:0] rho_d;
 
   always_comb begin
     for (int t = 0; t < TRIBUTARIES; t++) begin
-      dc_next[t]   = (DC_DELTA_W + 1)'(dc_q[t]) + (DC_DELTA_W + 1)'(dc_delta_q[t]);
+      dc_d[t] = (DC_DELTA_W + 1)'(dc_q[t]) + (DC_DELTA_W + 1)'(dc_delta_q[t]);
       gain_step[t] = (GAIN_W + 1)'(gain_q[t] >> gain_step_shift_q[t]) + 1'b1;
       if (gain_down_q[t]) begin
-        gain_next[t] = $signed({2'b00, gain_q[t]}) - $signed({1'b0, gain_step[t]});
+        gain_d[t] = $signed({2'b00, gain_q[t]}) - $signed({1'b0, gain_step[t]});
       end else begin
-        gain_next[t] = $signed({2'b00, gain_q[t]}) + $signed({1'b0, gain_step[t]});
+        gain_d[t] = $signed({2'b00, gain_q[t]}) + $signed({1'b0, gain_step[t]});
       end
     end
     for (int p = 0; p < POLS; p++) begin
-      rho_next[p] = (RHO_DELTA_W + 1)'(rho_q[p]) + (RHO_DELTA_W + 1)'(rho_delta_q[p]);
+      rho_d[p] = (RHO_DELTA_W + 1)'(rho_q[p]) + (RHO_DELTA_W + 1)'(rho_delta_q[p]);
     end
   end
 
@@ -362,32 +362,32 @@ module fd_fe_loops
     end else if (step_valid_q && step_warm_q) begin
       for (int t = 0; t < TRIBUTARIES; t++) begin
         if (dc_enable_q) begin
-          if (dc_next[t] > (DC_DELTA_W + 1)'(DC_MAX)) begin
+          if (dc_d[t] > (DC_DELTA_W + 1)'(DC_MAX)) begin
             dc_q[t] <= DC_W'(DC_MAX);
-          end else if (dc_next[t] < (DC_DELTA_W + 1)'(DC_MIN)) begin
+          end else if (dc_d[t] < (DC_DELTA_W + 1)'(DC_MIN)) begin
             dc_q[t] <= DC_W'(DC_MIN);
           end else begin
-            dc_q[t] <= DC_W'(dc_next[t]);
+            dc_q[t] <= DC_W'(dc_d[t]);
           end
         end
         if (gain_enable_q && !gain_hold_q[t]) begin
-          if (gain_next[t] < 0) begin
+          if (gain_d[t] < 0) begin
             gain_q[t] <= '0;
-          end else if (gain_next[t] > (GAIN_W + 2)'(GAIN_MAX)) begin
+          end else if (gain_d[t] > (GAIN_W + 2)'(GAIN_MAX)) begin
             gain_q[t] <= GAIN_W'(GAIN_MAX);
           end else begin
-            gain_q[t] <= GAIN_W'(gain_next[t]);
+            gain_q[t] <= GAIN_W'(gain_d[t]);
           end
         end
       end
       if (orth_enable_q) begin
         for (int p = 0; p < POLS; p++) begin
-          if (rho_next[p] > (RHO_DELTA_W + 1)'(RHO_MAX)) begin
+          if (rho_d[p] > (RHO_DELTA_W + 1)'(RHO_MAX)) begin
             rho_q[p] <= RHO_W'(RHO_MAX);
-          end else if (rho_next[p] < (RHO_DELTA_W + 1)'(RHO_MIN)) begin
+          end else if (rho_d[p] < (RHO_DELTA_W + 1)'(RHO_MIN)) begin
             rho_q[p] <= RHO_W'(RHO_MIN);
           end else begin
-            rho_q[p] <= RHO_W'(rho_next[p]);
+            rho_q[p] <= RHO_W'(rho_d[p]);
           end
         end
       end

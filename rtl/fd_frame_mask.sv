@@ -45,43 +45,43 @@ module fd_frame_mask
   assign out_valid = valid_q[STAGES-1];
 
   // Stage 1: spacing limits
-  logic [INDEX_W-1:0] index_1_q;
-  logic [LANES-1:0] epoch_1_q;
-  position_t [COPIES-1:0] spacing_1_q;
+  logic [INDEX_W-1:0] index_q1;
+  logic [LANES-1:0] epoch_q1;
+  position_t [COPIES-1:0] spacing_q1;
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      index_1_q <= in_index;
-      epoch_1_q <= in_epoch;
+      index_q1 <= in_index;
+      epoch_q1 <= in_epoch;
       for (int copy = 0; copy < COPIES; copy++) begin
         if (in_spacing[copy] < SPACING_W'(SPACING_MIN)) begin
-          spacing_1_q[copy] <= POS_W'(SPACING_MIN);
+          spacing_q1[copy] <= POS_W'(SPACING_MIN);
         end else if (in_spacing[copy] > SPACING_W'(SPACING_MAX)) begin
-          spacing_1_q[copy] <= POS_W'(SPACING_MAX);
+          spacing_q1[copy] <= POS_W'(SPACING_MAX);
         end else begin
-          spacing_1_q[copy] <= POS_W'(in_spacing[copy]);
+          spacing_q1[copy] <= POS_W'(in_spacing[copy]);
         end
       end
     end
   end
 
   // Stage 2: upper ladder steps
-  logic [INDEX_W-1:0] index_2_q;
-  logic [LANES-1:0] epoch_2_q;
-  position_t [COPIES-1:0] spacing_2_q;
-  position_t [COPIES-1:0] remainder_2_q;
+  logic [INDEX_W-1:0] index_q2;
+  logic [LANES-1:0] epoch_q2;
+  position_t [COPIES-1:0] spacing_q2;
+  position_t [COPIES-1:0] remainder_q2;
   position_t [COPIES-1:0] remainder_2;
 
   always_comb begin
     for (int copy = 0; copy < COPIES; copy++) begin
-      if (index_1_q > INDEX_W'(HEADER_LEN)) begin
-        remainder_2[copy] = POS_W'(index_1_q) - POS_W'(HEADER_LEN);
+      if (index_q1 > INDEX_W'(HEADER_LEN)) begin
+        remainder_2[copy] = POS_W'(index_q1) - POS_W'(HEADER_LEN);
       end else begin
         remainder_2[copy] = '0;
       end
       for (int step = LADDER_STEPS - 1; step >= LADDER_SPLIT; step--) begin
-        if (LADDER_W'(remainder_2[copy]) >= (LADDER_W'(spacing_1_q[copy]) << step)) begin
-          remainder_2[copy] = remainder_2[copy] - POS_W'(LADDER_W'(spacing_1_q[copy]) << step);
+        if (LADDER_W'(remainder_2[copy]) >= (LADDER_W'(spacing_q1[copy]) << step)) begin
+          remainder_2[copy] = remainder_2[copy] - POS_W'(LADDER_W'(spacing_q1[copy]) << step);
         end
       end
     end
@@ -89,27 +89,27 @@ module fd_frame_mask
 
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
-      index_2_q <= index_1_q;
-      epoch_2_q <= epoch_1_q;
-      spacing_2_q <= spacing_1_q;
-      remainder_2_q <= remainder_2;
+      index_q2 <= index_q1;
+      epoch_q2 <= epoch_q1;
+      spacing_q2 <= spacing_q1;
+      remainder_q2 <= remainder_2;
     end
   end
 
   // Stage 3: lower ladder steps and pilot offsets
-  logic [INDEX_W-1:0] index_3_q;
-  logic [LANES-1:0] epoch_3_q;
-  position_t [COPIES-1:0] spacing_3_q;
-  position_t [COPIES-1:0] remainder_3_q;
-  position_t [COPIES-1:0][PILOTS-1:0] offset_3_q;
+  logic [INDEX_W-1:0] index_q3;
+  logic [LANES-1:0] epoch_q3;
+  position_t [COPIES-1:0] spacing_q3;
+  position_t [COPIES-1:0] remainder_q3;
+  position_t [COPIES-1:0][PILOTS-1:0] offset_q3;
   position_t [COPIES-1:0] remainder_3;
 
   always_comb begin
     for (int copy = 0; copy < COPIES; copy++) begin
-      remainder_3[copy] = remainder_2_q[copy];
+      remainder_3[copy] = remainder_q2[copy];
       for (int step = LADDER_SPLIT - 1; step >= 0; step--) begin
-        if (LADDER_W'(remainder_3[copy]) >= (LADDER_W'(spacing_2_q[copy]) << step)) begin
-          remainder_3[copy] = remainder_3[copy] - POS_W'(LADDER_W'(spacing_2_q[copy]) << step);
+        if (LADDER_W'(remainder_3[copy]) >= (LADDER_W'(spacing_q2[copy]) << step)) begin
+          remainder_3[copy] = remainder_3[copy] - POS_W'(LADDER_W'(spacing_q2[copy]) << step);
         end
       end
     end
@@ -117,46 +117,46 @@ module fd_frame_mask
 
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
-      index_3_q <= index_2_q;
-      epoch_3_q <= epoch_2_q;
-      spacing_3_q <= spacing_2_q;
-      remainder_3_q <= remainder_3;
+      index_q3 <= index_q2;
+      epoch_q3 <= epoch_q2;
+      spacing_q3 <= spacing_q2;
+      remainder_q3 <= remainder_3;
       for (int copy = 0; copy < COPIES; copy++) begin
         for (int pilot = 0; pilot < PILOTS; pilot++) begin
-          offset_3_q[copy][pilot] <= POS_W'(pilot) * spacing_2_q[copy];
+          offset_q3[copy][pilot] <= POS_W'(pilot) * spacing_q2[copy];
         end
       end
     end
   end
 
   // Stage 4: pilot lanes of the current frame (part 0) and the next (part 1)
-  logic [INDEX_W-1:0] index_4_q;
-  logic [LANES-1:0] epoch_4_q;
-  position_t [PARTS-1:0][COPIES-1:0][PILOTS-1:0] pilot_lane_4_q;
+  logic [INDEX_W-1:0] index_q4;
+  logic [LANES-1:0] epoch_q4;
+  position_t [PARTS-1:0][COPIES-1:0][PILOTS-1:0] pilot_lane_q4;
   position_t [COPIES-1:0] first_current;
-  position_t first_next;
+  position_t first_d;
 
   always_comb begin
-    first_next = POS_W'(FRAME_LEN) - POS_W'(index_3_q) + POS_W'(HEADER_LEN);
+    first_d = POS_W'(FRAME_LEN) - POS_W'(index_q3) + POS_W'(HEADER_LEN);
     for (int copy = 0; copy < COPIES; copy++) begin
-      if (index_3_q <= INDEX_W'(HEADER_LEN)) begin
-        first_current[copy] = POS_W'(HEADER_LEN) - POS_W'(index_3_q);
-      end else if (remainder_3_q[copy] == '0) begin
+      if (index_q3 <= INDEX_W'(HEADER_LEN)) begin
+        first_current[copy] = POS_W'(HEADER_LEN) - POS_W'(index_q3);
+      end else if (remainder_q3[copy] == '0) begin
         first_current[copy] = '0;
       end else begin
-        first_current[copy] = spacing_3_q[copy] - remainder_3_q[copy];
+        first_current[copy] = spacing_q3[copy] - remainder_q3[copy];
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
-      index_4_q <= index_3_q;
-      epoch_4_q <= epoch_3_q;
+      index_q4 <= index_q3;
+      epoch_q4 <= epoch_q3;
       for (int copy = 0; copy < COPIES; copy++) begin
         for (int pilot = 0; pilot < PILOTS; pilot++) begin
-          pilot_lane_4_q[0][copy][pilot] <= first_current[copy] + offset_3_q[copy][pilot];
-          pilot_lane_4_q[1][copy][pilot] <= first_next + offset_3_q[copy][pilot];
+          pilot_lane_q4[0][copy][pilot] <= first_current[copy] + offset_q3[copy][pilot];
+          pilot_lane_q4[1][copy][pilot] <= first_d + offset_q3[copy][pilot];
         end
       end
     end
@@ -170,7 +170,7 @@ module fd_frame_mask
     logic group_end;
     logic pilot;
 
-    assign frame_index = {1'b0, index_4_q} + (INDEX_W + 1)'(lane);
+    assign frame_index = {1'b0, index_q4} + (INDEX_W + 1)'(lane);
     assign next_frame = frame_index[INDEX_W];
     assign header = frame_index[INDEX_W-1:0] < INDEX_W'(HEADER_LEN);
     assign group_end = header && (frame_index[3:0] == 4'(GROUP_LEN - 1));
@@ -178,7 +178,7 @@ module fd_frame_mask
     always_comb begin
       pilot = 1'b0;
       for (int slot = 0; slot < PILOTS; slot++) begin
-        if (pilot_lane_4_q[next_frame][epoch_4_q[lane]][slot] == POS_W'(lane)) begin
+        if (pilot_lane_q4[next_frame][epoch_q4[lane]][slot] == POS_W'(lane)) begin
           pilot = 1'b1;
         end
       end

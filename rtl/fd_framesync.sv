@@ -51,9 +51,9 @@ module fd_framesync
   // Window
   logic [FILL_W-1:0] fill_q;
   logic window_full;
-  reduced_t [WINDOW_LANES-1:0] window_x_s1;
-  reduced_t [WINDOW_LANES-1:0] window_y_s1;
-  flags_t [WINDOW-1:0] window_flags_s1;
+  reduced_t [WINDOW_LANES-1:0] window_x_q1;
+  reduced_t [WINDOW_LANES-1:0] window_y_q1;
+  flags_t [WINDOW-1:0] window_flags_q1;
   reduced_t [LANES-1:0] reduced_x;
   reduced_t [LANES-1:0] reduced_y;
 
@@ -63,40 +63,40 @@ module fd_framesync
   delay_entry_t read_entry;
 
   // Pipeline, suffix is the cycle the value is used in
-  logic valid_s1;
-  logic valid_s2;
-  logic valid_s3;
-  logic valid_s4;
-  logic valid_s5;
-  logic valid_s6;
-  logic valid_s7;
-  logic valid_s8;
-  logic valid_s9;
-  delay_addr_t read_addr_s1;
-  delay_addr_t read_addr_s2;
-  delay_addr_t read_addr_s3;
-  delay_addr_t read_addr_s4;
-  delay_addr_t read_addr_s5;
-  delay_addr_t read_addr_s6;
-  delay_addr_t read_addr_s7;
-  delay_addr_t read_addr_s8;
-  settings_t settings_s2;
-  settings_t settings_s3;
-  settings_t settings_s4;
-  settings_t settings_s5;
-  logic [COUNT_W-1:0] lock_hits_s6;
-  logic [COUNT_W-1:0] lock_hits_s7;
-  logic [COUNT_W-1:0] unlock_misses_s6;
-  logic [COUNT_W-1:0] unlock_misses_s7;
-  flags_t flags_s2;
-  flags_t flags_s3;
-  flags_t flags_s4;
-  flags_t flags_s5;
-  flags_t flags_s6;
-  flags_t flags_s7;
-  offset_result_t [LANES-1:0] result_s7;
-  frame_tag_t frame_s9;
-  fs_status_t status_s9;
+  logic valid_q1;
+  logic valid_q2;
+  logic valid_q3;
+  logic valid_q4;
+  logic valid_q5;
+  logic valid_q6;
+  logic valid_q7;
+  logic valid_q8;
+  logic valid_q9;
+  delay_addr_t read_addr_q1;
+  delay_addr_t read_addr_q2;
+  delay_addr_t read_addr_q3;
+  delay_addr_t read_addr_q4;
+  delay_addr_t read_addr_q5;
+  delay_addr_t read_addr_q6;
+  delay_addr_t read_addr_q7;
+  delay_addr_t read_addr_q8;
+  settings_t settings_q2;
+  settings_t settings_q3;
+  settings_t settings_q4;
+  settings_t settings_q5;
+  logic [COUNT_W-1:0] lock_hits_q6;
+  logic [COUNT_W-1:0] lock_hits_q7;
+  logic [COUNT_W-1:0] unlock_misses_q6;
+  logic [COUNT_W-1:0] unlock_misses_q7;
+  flags_t flags_q2;
+  flags_t flags_q3;
+  flags_t flags_q4;
+  flags_t flags_q5;
+  flags_t flags_q6;
+  flags_t flags_q7;
+  offset_result_t [LANES-1:0] result_q7;
+  frame_tag_t frame_q9;
+  fs_status_t status_q9;
 
   // Settings and references load on the marked block and throughout reset
   assign settings_load = !rst_n || (foe_fs_valid && foe_fs_tag.commit);
@@ -132,9 +132,9 @@ module fd_framesync
 
   always_ff @(posedge clk) begin
     if (foe_fs_valid) begin
-      window_x_s1 <= {reduced_x, window_x_s1[WINDOW_LANES-1:LANES]};
-      window_y_s1 <= {reduced_y, window_y_s1[WINDOW_LANES-1:LANES]};
-      window_flags_s1 <= {{foe_fs_tag.drop, foe_fs_tag.commit}, window_flags_s1[WINDOW-1:1]};
+      window_x_q1 <= {reduced_x, window_x_q1[WINDOW_LANES-1:LANES]};
+      window_y_q1 <= {reduced_y, window_y_q1[WINDOW_LANES-1:LANES]};
+      window_flags_q1 <= {{foe_fs_tag.drop, foe_fs_tag.commit}, window_flags_q1[WINDOW-1:1]};
     end
   end
 
@@ -159,77 +159,77 @@ module fd_framesync
       .write_enable(foe_fs_valid),
       .write_addr  (write_addr_q),
       .write_data  (write_entry),
-      .read_enable (valid_s8),
-      .read_addr   (read_addr_s8),
+      .read_enable (valid_q8),
+      .read_addr   (read_addr_q8),
       .read_data   (read_entry)
   );
 
   // Valids
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s1 <= 1'b0;
-      valid_s2 <= 1'b0;
-      valid_s3 <= 1'b0;
-      valid_s4 <= 1'b0;
-      valid_s5 <= 1'b0;
-      valid_s6 <= 1'b0;
-      valid_s7 <= 1'b0;
-      valid_s8 <= 1'b0;
-      valid_s9 <= 1'b0;
+      valid_q1 <= 1'b0;
+      valid_q2 <= 1'b0;
+      valid_q3 <= 1'b0;
+      valid_q4 <= 1'b0;
+      valid_q5 <= 1'b0;
+      valid_q6 <= 1'b0;
+      valid_q7 <= 1'b0;
+      valid_q8 <= 1'b0;
+      valid_q9 <= 1'b0;
       fs_cpr_valid <= 1'b0;
     end else begin
-      valid_s1 <= foe_fs_valid && window_full;
-      valid_s2 <= valid_s1;
-      valid_s3 <= valid_s2;
-      valid_s4 <= valid_s3;
-      valid_s5 <= valid_s4;
-      valid_s6 <= valid_s5;
-      valid_s7 <= valid_s6;
-      valid_s8 <= valid_s7;
-      valid_s9 <= valid_s8;
-      fs_cpr_valid <= valid_s9;
+      valid_q1 <= foe_fs_valid && window_full;
+      valid_q2 <= valid_q1;
+      valid_q3 <= valid_q2;
+      valid_q4 <= valid_q3;
+      valid_q5 <= valid_q4;
+      valid_q6 <= valid_q5;
+      valid_q7 <= valid_q6;
+      valid_q8 <= valid_q7;
+      valid_q9 <= valid_q8;
+      fs_cpr_valid <= valid_q9;
     end
   end
 
   // Per-block values that travel with the correlation
   always_ff @(posedge clk) begin
     if (foe_fs_valid) begin
-      read_addr_s1 <= write_addr_q - delay_addr_t'(WINDOW - 1);
+      read_addr_q1 <= write_addr_q - delay_addr_t'(WINDOW - 1);
     end
-    if (valid_s1) begin
-      read_addr_s2 <= read_addr_s1;
-      settings_s2 <= settings_q;
-      flags_s2 <= window_flags_s1[0];
+    if (valid_q1) begin
+      read_addr_q2 <= read_addr_q1;
+      settings_q2 <= settings_q;
+      flags_q2 <= window_flags_q1[0];
     end
-    if (valid_s2) begin
-      read_addr_s3 <= read_addr_s2;
-      settings_s3 <= settings_s2;
-      flags_s3 <= flags_s2;
+    if (valid_q2) begin
+      read_addr_q3 <= read_addr_q2;
+      settings_q3 <= settings_q2;
+      flags_q3 <= flags_q2;
     end
-    if (valid_s3) begin
-      read_addr_s4 <= read_addr_s3;
-      settings_s4 <= settings_s3;
-      flags_s4 <= flags_s3;
+    if (valid_q3) begin
+      read_addr_q4 <= read_addr_q3;
+      settings_q4 <= settings_q3;
+      flags_q4 <= flags_q3;
     end
-    if (valid_s4) begin
-      read_addr_s5 <= read_addr_s4;
-      settings_s5 <= settings_s4;
-      flags_s5 <= flags_s4;
+    if (valid_q4) begin
+      read_addr_q5 <= read_addr_q4;
+      settings_q5 <= settings_q4;
+      flags_q5 <= flags_q4;
     end
-    if (valid_s5) begin
-      read_addr_s6 <= read_addr_s5;
-      lock_hits_s6 <= settings_s5.lock_hits;
-      unlock_misses_s6 <= settings_s5.unlock_misses;
-      flags_s6 <= flags_s5;
+    if (valid_q5) begin
+      read_addr_q6 <= read_addr_q5;
+      lock_hits_q6 <= settings_q5.lock_hits;
+      unlock_misses_q6 <= settings_q5.unlock_misses;
+      flags_q6 <= flags_q5;
     end
-    if (valid_s6) begin
-      read_addr_s7 <= read_addr_s6;
-      lock_hits_s7 <= lock_hits_s6;
-      unlock_misses_s7 <= unlock_misses_s6;
-      flags_s7 <= flags_s6;
+    if (valid_q6) begin
+      read_addr_q7 <= read_addr_q6;
+      lock_hits_q7 <= lock_hits_q6;
+      unlock_misses_q7 <= unlock_misses_q6;
+      flags_q7 <= flags_q6;
     end
-    if (valid_s7) begin
-      read_addr_s8 <= read_addr_s7;
+    if (valid_q7) begin
+      read_addr_q8 <= read_addr_q7;
     end
   end
 
@@ -238,13 +238,13 @@ module fd_framesync
     fd_framesync_offset u_offset (
         .clk      (clk),
         .rst_n    (rst_n),
-        .in_valid (valid_s1),
-        .window_x (window_x_s1[offset+:HEADER_LEN]),
-        .window_y (window_y_s1[offset+:HEADER_LEN]),
+        .in_valid (valid_q1),
+        .window_x (window_x_q1[offset+:HEADER_LEN]),
+        .window_y (window_y_q1[offset+:HEADER_LEN]),
         .header_x (header_x_q),
         .header_y (header_y_q),
-        .threshold(settings_s5.threshold),
-        .result   (result_s7[offset])
+        .threshold(settings_q5.threshold),
+        .result   (result_q7[offset])
     );
   end
 
@@ -252,30 +252,30 @@ module fd_framesync
   fd_framesync_flywheel u_flywheel (
       .clk             (clk),
       .rst_n           (rst_n),
-      .in_valid        (valid_s7),
-      .in_result       (result_s7),
-      .in_flags        (flags_s7),
-      .in_lock_hits    (lock_hits_s7),
-      .in_unlock_misses(unlock_misses_s7),
-      .frame           (frame_s9),
-      .status          (status_s9)
+      .in_valid        (valid_q7),
+      .in_result       (result_q7),
+      .in_flags        (flags_q7),
+      .in_lock_hits    (lock_hits_q7),
+      .in_unlock_misses(unlock_misses_q7),
+      .frame           (frame_q9),
+      .status          (status_q9)
   );
 
   // Output registers
   always_ff @(posedge clk) begin
-    if (valid_s9) begin
+    if (valid_q9) begin
       fs_cpr_block <= read_entry.block;
       fs_cpr_tag   <= read_entry.tag;
       fs_cpr_nco   <= read_entry.nco;
-      fs_cpr_frame <= frame_s9;
+      fs_cpr_frame <= frame_q9;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fs_ctrl_status <= '0;
-    end else if (valid_s9) begin
-      fs_ctrl_status <= status_s9;
+    end else if (valid_q9) begin
+      fs_ctrl_status <= status_q9;
     end else begin
       fs_ctrl_status.locked_event   <= 1'b0;
       fs_ctrl_status.unlocked_event <= 1'b0;

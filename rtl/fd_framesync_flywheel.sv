@@ -80,14 +80,14 @@ module fd_framesync_flywheel
   lane_t expected_lane;
   header_hit_t [KINDS-1:0] header_hit;
 
-  logic valid_s8;
-  header_hit_t [KINDS-1:0] header_hit_s8;
-  logic aligned_found_s8;
-  lane_t aligned_lane_s8;
-  logic expected_aligned_s8;
-  flags_t flags_s8;
-  logic [COUNT_W-1:0] lock_hits_s8;
-  logic [COUNT_W-1:0] unlock_misses_s8;
+  logic valid_q8;
+  header_hit_t [KINDS-1:0] header_hit_q8;
+  logic aligned_found_q8;
+  lane_t aligned_lane_q8;
+  logic expected_aligned_q8;
+  flags_t flags_q8;
+  logic [COUNT_W-1:0] lock_hits_q8;
+  logic [COUNT_W-1:0] unlock_misses_q8;
 
   logic lock_q;
   logic [COUNT_W-1:0] hit_count_q;
@@ -98,22 +98,22 @@ module fd_framesync_flywheel
   header_hit_t [ORIENTATIONS-1:0] memory_a_q;
   header_hit_t [ORIENTATIONS-1:0] memory_b_q;
 
-  logic lock_next;
-  logic [COUNT_W-1:0] hit_count_next;
-  logic [COUNT_W-1:0] miss_count_next;
+  logic lock_d;
+  logic [COUNT_W-1:0] hit_count_d;
+  logic [COUNT_W-1:0] miss_count_d;
   index_t index;
   logic locked_event;
   logic unlocked_event;
   logic realign;
   logic frame_start;
   lane_t start_lane;
-  logic newest_next;
-  logic epoch_next;
+  logic newest_d;
+  logic epoch_d;
   logic [LANES-1:0] lane_epoch;
   pair_t [ORIENTATIONS-1:0] pair;
   logic same_header;
-  header_hit_t [ORIENTATIONS-1:0] memory_a_next;
-  header_hit_t [ORIENTATIONS-1:0] memory_b_next;
+  header_hit_t [ORIENTATIONS-1:0] memory_a_d;
+  header_hit_t [ORIENTATIONS-1:0] memory_b_d;
 
   // Hit vectors per pair
   always_comb begin
@@ -147,21 +147,21 @@ module fd_framesync_flywheel
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s8 <= 1'b0;
+      valid_q8 <= 1'b0;
     end else begin
-      valid_s8 <= in_valid;
+      valid_q8 <= in_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      header_hit_s8 <= header_hit;
-      aligned_found_s8 <= |aligned;
-      aligned_lane_s8 <= encode(lowest_one_hot(aligned));
-      expected_aligned_s8 <= aligned[expected_lane];
-      flags_s8 <= in_flags;
-      lock_hits_s8 <= in_lock_hits;
-      unlock_misses_s8 <= in_unlock_misses;
+      header_hit_q8 <= header_hit;
+      aligned_found_q8 <= |aligned;
+      aligned_lane_q8 <= encode(lowest_one_hot(aligned));
+      expected_aligned_q8 <= aligned[expected_lane];
+      flags_q8 <= in_flags;
+      lock_hits_q8 <= in_lock_hits;
+      unlock_misses_q8 <= in_unlock_misses;
     end
   end
 
@@ -174,17 +174,17 @@ module fd_framesync_flywheel
     logic expected_hit;
     logic search;
 
-    lock_hits = (lock_hits_s8 == '0) ? COUNT_W'(1) : lock_hits_s8;
-    unlock_misses = (unlock_misses_s8 == '0) ? COUNT_W'(1) : unlock_misses_s8;
+    lock_hits = (lock_hits_q8 == '0) ? COUNT_W'(1) : lock_hits_q8;
+    unlock_misses = (unlock_misses_q8 == '0) ? COUNT_W'(1) : unlock_misses_q8;
 
-    index = next_index_q + (flags_s8.drop ? index_t'(LANES) : '0);
+    index = next_index_q + (flags_q8.drop ? index_t'(LANES) : '0);
     expected = -index;
     expected_here = expected[INDEX_W-1-:FRAME_BLOCKS_W] == '0;
-    expected_hit = expected_here && expected_aligned_s8;
+    expected_hit = expected_here && expected_aligned_q8;
 
-    lock_next = lock_q;
-    hit_count_next = hit_count_q;
-    miss_count_next = miss_count_q;
+    lock_d = lock_q;
+    hit_count_d = hit_count_q;
+    miss_count_d = miss_count_q;
     locked_event = 1'b0;
     unlocked_event = 1'b0;
     search = 1'b0;
@@ -193,12 +193,12 @@ module fd_framesync_flywheel
     if (lock_q) begin
       if (expected_here) begin
         if (expected_hit) begin
-          miss_count_next = '0;
+          miss_count_d = '0;
         end else begin
-          miss_count_next = miss_count_q + 1'b1;
-          if (miss_count_next >= unlock_misses) begin
-            lock_next = 1'b0;
-            miss_count_next = '0;
+          miss_count_d = miss_count_q + 1'b1;
+          if (miss_count_d >= unlock_misses) begin
+            lock_d = 1'b0;
+            miss_count_d = '0;
             unlocked_event = 1'b1;
           end
         end
@@ -208,48 +208,48 @@ module fd_framesync_flywheel
         search = 1'b1;
       end else if (expected_here) begin
         if (expected_hit) begin
-          hit_count_next = hit_count_q + 1'b1;
-          if (hit_count_next >= lock_hits) begin
-            lock_next = 1'b1;
-            hit_count_next = '0;
+          hit_count_d = hit_count_q + 1'b1;
+          if (hit_count_d >= lock_hits) begin
+            lock_d = 1'b1;
+            hit_count_d = '0;
             locked_event = 1'b1;
           end
         end else begin
-          hit_count_next = '0;
+          hit_count_d = '0;
           search = 1'b1;
         end
       end
 
-      if (search && aligned_found_s8) begin
+      if (search && aligned_found_q8) begin
         realign = 1'b1;
-        index = -index_t'(aligned_lane_s8);
-        hit_count_next = COUNT_W'(1);
+        index = -index_t'(aligned_lane_q8);
+        hit_count_d = COUNT_W'(1);
         if (lock_hits == COUNT_W'(1)) begin
-          lock_next = 1'b1;
-          hit_count_next = '0;
+          lock_d = 1'b1;
+          hit_count_d = '0;
           locked_event = 1'b1;
         end
       end
     end
 
     frame_start = realign || expected_here;
-    start_lane  = realign ? aligned_lane_s8 : expected[LANE_W-1:0];
+    start_lane  = realign ? aligned_lane_q8 : expected[LANE_W-1:0];
   end
 
   // Epoch per lane
   always_comb begin
-    newest_next = flags_s8.commit ? ~newest_q : newest_q;
-    epoch_next  = epoch_q;
+    newest_d = flags_q8.commit ? ~newest_q : newest_q;
+    epoch_d  = epoch_q;
     lane_epoch  = {LANES{epoch_q}};
-    if (epoch_q != newest_next) begin
-      if (!lock_next) begin
-        lane_epoch = {LANES{newest_next}};
-        epoch_next = newest_next;
+    if (epoch_q != newest_d) begin
+      if (!lock_d) begin
+        lane_epoch = {LANES{newest_d}};
+        epoch_d = newest_d;
       end else if (frame_start) begin
         for (int lane = 0; lane < LANES; lane++) begin
-          lane_epoch[lane] = (lane_t'(lane) >= start_lane) ? newest_next : epoch_q;
+          lane_epoch[lane] = (lane_t'(lane) >= start_lane) ? newest_d : epoch_q;
         end
-        epoch_next = newest_next;
+        epoch_d = newest_d;
       end
     end
   end
@@ -267,8 +267,8 @@ module fd_framesync_flywheel
       logic pair_both;
       logic pair_memory_b;
       logic pair_memory_a;
-      hit_a = header_hit_s8[KIND_A[orientation]];
-      hit_b = header_hit_s8[KIND_B[orientation]];
+      hit_a = header_hit_q8[KIND_A[orientation]];
+      hit_b = header_hit_q8[KIND_B[orientation]];
       memory_a = memory_a_q[orientation];
       memory_b = memory_b_q[orientation];
 
@@ -302,18 +302,18 @@ module fd_framesync_flywheel
       end
 
       if (pair[orientation].found) begin
-        memory_a_next[orientation] = '0;
-        memory_b_next[orientation] = '0;
+        memory_a_d[orientation] = '0;
+        memory_b_d[orientation] = '0;
       end else begin
-        memory_a_next[orientation] = hit_a.found ? hit_a : '0;
-        memory_b_next[orientation] = hit_b.found ? hit_b : '0;
+        memory_a_d[orientation] = hit_a.found ? hit_a : '0;
+        memory_b_d[orientation] = hit_b.found ? hit_b : '0;
       end
     end
   end
 
   // A block that also pairs both references, or is locked, never asks for a reload
   assign same_header = (pair[SAME_X].found || pair[SAME_Y].found)
-      && !pair[STRAIGHT].found && !pair[SWAPPED].found && !lock_next;
+      && !pair[STRAIGHT].found && !pair[SWAPPED].found && !lock_d;
 
   // State
   always_ff @(posedge clk or negedge rst_n) begin
@@ -326,22 +326,22 @@ module fd_framesync_flywheel
       newest_q <= 1'b0;
       memory_a_q <= '0;
       memory_b_q <= '0;
-    end else if (valid_s8) begin
-      lock_q <= lock_next;
-      hit_count_q <= hit_count_next;
-      miss_count_q <= miss_count_next;
+    end else if (valid_q8) begin
+      lock_q <= lock_d;
+      hit_count_q <= hit_count_d;
+      miss_count_q <= miss_count_d;
       next_index_q <= index + index_t'(LANES);
-      epoch_q <= epoch_next;
-      newest_q <= newest_next;
-      memory_a_q <= memory_a_next;
-      memory_b_q <= memory_b_next;
+      epoch_q <= epoch_d;
+      newest_q <= newest_d;
+      memory_a_q <= memory_a_d;
+      memory_b_q <= memory_b_d;
     end
   end
 
   // Sideband of the block
   always_ff @(posedge clk) begin
-    if (valid_s8) begin
-      frame.lock <= lock_next;
+    if (valid_q8) begin
+      frame.lock <= lock_d;
       frame.index <= index;
       frame.epoch <= lane_epoch;
       frame.cfg_epoch <= ~newest_q;
@@ -352,9 +352,9 @@ module fd_framesync_flywheel
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       status <= '0;
-    end else if (valid_s8) begin
+    end else if (valid_q8) begin
       status.same_header <= same_header;
-      status.lock <= lock_next;
+      status.lock <= lock_d;
       status.locked_event <= locked_event;
       status.unlocked_event <= unlocked_event;
       status.header_found <= pair[STRAIGHT].found || pair[SWAPPED].found;

@@ -74,19 +74,19 @@ module fd_framesync_offset
   logic [KINDS-1:0][QUADRANT_W-1:0] quadrant;
   logic [KINDS-1:0] hit;
 
-  logic valid_s2;
-  logic valid_s3;
-  logic valid_s4;
-  logic valid_s5;
-  logic valid_s6;
-  logic [VECTORS-1:0][GROUPS1-1:0][COUNT1_W-1:0] count_s2;
-  logic [VECTORS-1:0][GROUPS2-1:0][COUNT2_W-1:0] count_s3;
-  logic [VECTORS-1:0][COUNT3_W-1:0] count_s4;
-  total_t [KINDS-1:0][COMPONENTS-1:0] half_s5;
-  logic [POLS-1:0][ENERGY_W-1:0] energy_s5;
-  logic [KINDS-1:0][COMPONENTS-1:0][SQUARE_W-1:0] square_s6;
-  logic [POLS-1:0][PRODUCT_W-1:0] limit_s6;
-  logic [KINDS-1:0][QUADRANT_W-1:0] quadrant_s6;
+  logic valid_q2;
+  logic valid_q3;
+  logic valid_q4;
+  logic valid_q5;
+  logic valid_q6;
+  logic [VECTORS-1:0][GROUPS1-1:0][COUNT1_W-1:0] count_q2;
+  logic [VECTORS-1:0][GROUPS2-1:0][COUNT2_W-1:0] count_q3;
+  logic [VECTORS-1:0][COUNT3_W-1:0] count_q4;
+  total_t [KINDS-1:0][COMPONENTS-1:0] half_q5;
+  logic [POLS-1:0][ENERGY_W-1:0] energy_q5;
+  logic [KINDS-1:0][COMPONENTS-1:0][SQUARE_W-1:0] square_q6;
+  logic [POLS-1:0][PRODUCT_W-1:0] limit_q6;
+  logic [KINDS-1:0][QUADRANT_W-1:0] quadrant_q6;
 
   assign window[0] = window_x;
   assign window[1] = window_y;
@@ -128,17 +128,17 @@ module fd_framesync_offset
   // Stage valids
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s2 <= 1'b0;
-      valid_s3 <= 1'b0;
-      valid_s4 <= 1'b0;
-      valid_s5 <= 1'b0;
-      valid_s6 <= 1'b0;
+      valid_q2 <= 1'b0;
+      valid_q3 <= 1'b0;
+      valid_q4 <= 1'b0;
+      valid_q5 <= 1'b0;
+      valid_q6 <= 1'b0;
     end else begin
-      valid_s2 <= in_valid;
-      valid_s3 <= valid_s2;
-      valid_s4 <= valid_s3;
-      valid_s5 <= valid_s4;
-      valid_s6 <= valid_s5;
+      valid_q2 <= in_valid;
+      valid_q3 <= valid_q2;
+      valid_q4 <= valid_q3;
+      valid_q5 <= valid_q4;
+      valid_q6 <= valid_q5;
     end
   end
 
@@ -159,7 +159,7 @@ module fd_framesync_offset
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      count_s2 <= count1;
+      count_q2 <= count1;
     end
   end
 
@@ -173,14 +173,14 @@ module fd_framesync_offset
       count2[vector_index][group] = '0;
       for (int term = 0; term < RANK2; term++) begin
         count2[vector_index][group] = count2[vector_index][group]
-            + COUNT2_W'(count_s2[vector_index][RANK2*group+term]);
+            + COUNT2_W'(count_q2[vector_index][RANK2*group+term]);
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s2) begin
-      count_s3 <= count2;
+    if (valid_q2) begin
+      count_q3 <= count2;
     end
   end
 
@@ -189,26 +189,26 @@ module fd_framesync_offset
     for (int vector_index = 0; vector_index < VECTORS; vector_index++) begin
       count3[vector_index] = '0;
       for (int term = 0; term < RANK3; term++) begin
-        count3[vector_index] = count3[vector_index] + COUNT3_W'(count_s3[vector_index][term]);
+        count3[vector_index] = count3[vector_index] + COUNT3_W'(count_q3[vector_index][term]);
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s3) begin
-      count_s4 <= count3;
+    if (valid_q3) begin
+      count_q4 <= count3;
     end
   end
 
   // Half correlation 64 + low count - 2 * sign count, and energy term
   always_ff @(posedge clk) begin
-    if (valid_s4) begin
+    if (valid_q4) begin
       for (int tree = 0; tree < TREES; tree++) begin
-        half_s5[tree>>1][tree&1] <= TOTAL_W'(HALF_OFFSET)
-            + TOTAL_W'(count_s4[PLANES*tree]) - (TOTAL_W'(count_s4[PLANES*tree+1]) << 1);
+        half_q5[tree>>1][tree&1] <= TOTAL_W'(HALF_OFFSET)
+            + TOTAL_W'(count_q4[PLANES*tree]) - (TOTAL_W'(count_q4[PLANES*tree+1]) << 1);
       end
       for (int pol = 0; pol < POLS; pol++) begin
-        energy_s5[pol] <= ENERGY_W'(ENERGY_OFFSET) + count_s4[ENERGY_VECTOR+pol];
+        energy_q5[pol] <= ENERGY_W'(ENERGY_OFFSET) + count_q4[ENERGY_VECTOR+pol];
       end
     end
   end
@@ -218,25 +218,25 @@ module fd_framesync_offset
     for (int kind = 0; kind < KINDS; kind++) begin
       logic signed [TOTAL_W:0] difference;
       logic signed [TOTAL_W:0] sum;
-      difference = (TOTAL_W + 1)'(half_s5[kind][RE]) - (TOTAL_W + 1)'(half_s5[kind][IM]);
-      sum = (TOTAL_W + 1)'(half_s5[kind][RE]) + (TOTAL_W + 1)'(half_s5[kind][IM]);
+      difference = (TOTAL_W + 1)'(half_q5[kind][RE]) - (TOTAL_W + 1)'(half_q5[kind][IM]);
+      sum = (TOTAL_W + 1)'(half_q5[kind][RE]) + (TOTAL_W + 1)'(half_q5[kind][IM]);
       quadrant[kind] = {sum[TOTAL_W], difference[TOTAL_W] ^ sum[TOTAL_W]};
     end
   end
 
   // Squares and threshold times energy
   always_ff @(posedge clk) begin
-    if (valid_s5) begin
+    if (valid_q5) begin
       for (int kind = 0; kind < KINDS; kind++) begin
         for (int component = 0; component < COMPONENTS; component++) begin
-          square_s6[kind][component] <= SQUARE_W'(
-              half_s5[kind][component] * half_s5[kind][component]);
+          square_q6[kind][component] <= SQUARE_W'(
+              half_q5[kind][component] * half_q5[kind][component]);
         end
       end
       for (int pol = 0; pol < POLS; pol++) begin
-        limit_s6[pol] <= threshold * energy_s5[pol];
+        limit_q6[pol] <= threshold * energy_q5[pol];
       end
-      quadrant_s6 <= quadrant;
+      quadrant_q6 <= quadrant;
     end
   end
 
@@ -244,15 +244,15 @@ module fd_framesync_offset
   always_comb begin
     for (int kind = 0; kind < KINDS; kind++) begin
       logic [SQUARE_W:0] magnitude;
-      magnitude = (SQUARE_W + 1)'(square_s6[kind][RE]) + (SQUARE_W + 1)'(square_s6[kind][IM]);
-      hit[kind] = magnitude > (SQUARE_W + 1)'(limit_s6[KIND_POL[kind]]);
+      magnitude = (SQUARE_W + 1)'(square_q6[kind][RE]) + (SQUARE_W + 1)'(square_q6[kind][IM]);
+      hit[kind] = magnitude > (SQUARE_W + 1)'(limit_q6[KIND_POL[kind]]);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s6) begin
+    if (valid_q6) begin
       result.hit <= hit;
-      result.quadrant <= quadrant_s6;
+      result.quadrant <= quadrant_q6;
     end
   end
 

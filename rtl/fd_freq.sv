@@ -82,61 +82,61 @@ module fd_freq
   logic signed [NCO_W-1:0] search_result;
 
   // Stage registers, suffix is the cycle the value is used in
-  logic valid_s1;
-  logic valid_s2;
-  logic valid_s3;
-  logic valid_s4;
-  logic valid_s5;
-  logic valid_s6;
-  logic valid_s7;
-  logic valid_s8;
+  logic valid_q1;
+  logic valid_q2;
+  logic valid_q3;
+  logic valid_q4;
+  logic valid_q5;
+  logic valid_q6;
+  logic valid_q7;
+  logic valid_q8;
 
-  symbol_block_t block_s1;
-  symbol_block_t block_s2;
-  symbol_block_t block_s3;
-  symbol_block_t block_s4;
-  symbol_block_t block_s5;
-  symbol_block_t block_s6;
+  symbol_block_t block_q1;
+  symbol_block_t block_q2;
+  symbol_block_t block_q3;
+  symbol_block_t block_q4;
+  symbol_block_t block_q5;
+  symbol_block_t block_q6;
 
-  block_tag_t tag_s1;
-  block_tag_t tag_s2;
-  block_tag_t tag_s3;
-  block_tag_t tag_s4;
-  block_tag_t tag_s5;
-  block_tag_t tag_s6;
-  block_tag_t tag_s7;
-  block_tag_t tag_s8;
+  block_tag_t tag_q1;
+  block_tag_t tag_q2;
+  block_tag_t tag_q3;
+  block_tag_t tag_q4;
+  block_tag_t tag_q5;
+  block_tag_t tag_q6;
+  block_tag_t tag_q7;
+  block_tag_t tag_q8;
 
-  logic land_s1;
-  logic land_s2;
-  logic land_s3;
-  logic land_s4;
-  logic land_s5;
-  logic land_s6;
-  logic land_s7;
-  logic land_s8;
+  logic land_q1;
+  logic land_q2;
+  logic land_q3;
+  logic land_q4;
+  logic land_q5;
+  logic land_q6;
+  logic land_q7;
+  logic land_q8;
 
-  word_t gain_s2;
-  logic track_s2;
-  word_t base_s2;
+  word_t gain_q2;
+  logic track_q2;
+  word_t base_q2;
   word_t integrator_q;
-  word_t integrator_next;
+  word_t integrator_d;
   logic signed [NCO_W:0] integrator_sum;
   word_t word_exact;
   word_t word_at_limit;
-  word_t freq_next;
-  word_t freq_s3;
+  word_t freq_d;
+  word_t freq_q3;
   word_t accumulator_q;
-  word_t start_phase_s4;
-  word_t freq_s4;
-  word_t [LANES-1:0] lane_offset_s5;
-  word_t start_phase_s5;
-  nco_tag_t nco_s5;
+  word_t start_phase_q4;
+  word_t freq_q4;
+  word_t [LANES-1:0] lane_offset_q5;
+  word_t start_phase_q5;
+  nco_tag_t nco_q5;
   word_t [LANES-1:0] lane_sum;
-  logic [LANES-1:0][PHASE_W-1:0] lane_phase_s6;
-  nco_tag_t nco_s6;
-  nco_tag_t nco_s7;
-  nco_tag_t nco_s8;
+  logic [LANES-1:0][PHASE_W-1:0] lane_phase_q6;
+  nco_tag_t nco_q6;
+  nco_tag_t nco_q7;
+  nco_tag_t nco_q8;
 
   // Configuration copy, loaded by the marked block and throughout reset
   assign settings_load = !rst_n || (eq_foe_valid && eq_foe_tag.commit);
@@ -183,84 +183,84 @@ module fd_freq
   // Valids
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s1 <= 1'b0;
-      valid_s2 <= 1'b0;
-      valid_s3 <= 1'b0;
-      valid_s4 <= 1'b0;
-      valid_s5 <= 1'b0;
-      valid_s6 <= 1'b0;
-      valid_s7 <= 1'b0;
-      valid_s8 <= 1'b0;
+      valid_q1 <= 1'b0;
+      valid_q2 <= 1'b0;
+      valid_q3 <= 1'b0;
+      valid_q4 <= 1'b0;
+      valid_q5 <= 1'b0;
+      valid_q6 <= 1'b0;
+      valid_q7 <= 1'b0;
+      valid_q8 <= 1'b0;
       foe_fs_valid <= 1'b0;
-      land_s1 <= 1'b0;
-      land_s2 <= 1'b0;
-      land_s3 <= 1'b0;
-      land_s4 <= 1'b0;
-      land_s5 <= 1'b0;
-      land_s6 <= 1'b0;
-      land_s7 <= 1'b0;
-      land_s8 <= 1'b0;
+      land_q1 <= 1'b0;
+      land_q2 <= 1'b0;
+      land_q3 <= 1'b0;
+      land_q4 <= 1'b0;
+      land_q5 <= 1'b0;
+      land_q6 <= 1'b0;
+      land_q7 <= 1'b0;
+      land_q8 <= 1'b0;
     end else begin
-      valid_s1 <= eq_foe_valid;
-      valid_s2 <= valid_s1;
-      valid_s3 <= valid_s2;
-      valid_s4 <= valid_s3;
-      valid_s5 <= valid_s4;
-      valid_s6 <= valid_s5;
-      valid_s7 <= valid_s6;
-      valid_s8 <= valid_s7;
-      foe_fs_valid <= valid_s8;
-      land_s1 <= search_land;
-      land_s2 <= land_s1;
-      land_s3 <= land_s2;
-      land_s4 <= land_s3;
-      land_s5 <= land_s4;
-      land_s6 <= land_s5;
-      land_s7 <= land_s6;
-      land_s8 <= land_s7;
+      valid_q1 <= eq_foe_valid;
+      valid_q2 <= valid_q1;
+      valid_q3 <= valid_q2;
+      valid_q4 <= valid_q3;
+      valid_q5 <= valid_q4;
+      valid_q6 <= valid_q5;
+      valid_q7 <= valid_q6;
+      valid_q8 <= valid_q7;
+      foe_fs_valid <= valid_q8;
+      land_q1 <= search_land;
+      land_q2 <= land_q1;
+      land_q3 <= land_q2;
+      land_q4 <= land_q3;
+      land_q5 <= land_q4;
+      land_q6 <= land_q5;
+      land_q7 <= land_q6;
+      land_q8 <= land_q7;
     end
   end
 
   // Symbols wait for their phases
   always_ff @(posedge clk) begin
     if (eq_foe_valid) begin
-      block_s1 <= eq_foe_block;
-      tag_s1   <= eq_foe_tag;
+      block_q1 <= eq_foe_block;
+      tag_q1   <= eq_foe_tag;
     end
-    if (valid_s1) begin
-      block_s2 <= block_s1;
-      tag_s2   <= tag_s1;
+    if (valid_q1) begin
+      block_q2 <= block_q1;
+      tag_q2   <= tag_q1;
     end
-    if (valid_s2) begin
-      block_s3 <= block_s2;
-      tag_s3   <= tag_s2;
+    if (valid_q2) begin
+      block_q3 <= block_q2;
+      tag_q3   <= tag_q2;
     end
-    if (valid_s3) begin
-      block_s4 <= block_s3;
-      tag_s4   <= tag_s3;
+    if (valid_q3) begin
+      block_q4 <= block_q3;
+      tag_q4   <= tag_q3;
     end
-    if (valid_s4) begin
-      block_s5 <= block_s4;
-      tag_s5   <= tag_s4;
+    if (valid_q4) begin
+      block_q5 <= block_q4;
+      tag_q5   <= tag_q4;
     end
-    if (valid_s5) begin
-      block_s6 <= block_s5;
-      tag_s6   <= tag_s5;
+    if (valid_q5) begin
+      block_q6 <= block_q5;
+      tag_q6   <= tag_q5;
     end
-    if (valid_s6) begin
-      tag_s7 <= tag_s6;
+    if (valid_q6) begin
+      tag_q7 <= tag_q6;
     end
-    if (valid_s7) begin
-      tag_s8 <= tag_s7;
+    if (valid_q7) begin
+      tag_q8 <= tag_q7;
     end
   end
 
   // Loop gain
   always_ff @(posedge clk) begin
-    if (valid_s1) begin
-      gain_s2  <= round_error(buffer_freq_error, settings_q.ki_shift);
-      track_s2 <= settings_q.track_enable;
-      base_s2  <= settings_q.freq_base;
+    if (valid_q1) begin
+      gain_q2  <= round_error(buffer_freq_error, settings_q.ki_shift);
+      track_q2 <= settings_q.track_enable;
+      base_q2  <= settings_q.freq_base;
     end
   end
 
@@ -270,32 +270,32 @@ module fd_freq
   // the stage holds one carry chain instead of two in series.
   always_comb begin
     integrator_sum = $signed({integrator_q[NCO_W-1], integrator_q}) +
-        $signed({gain_s2[NCO_W-1], gain_s2});
-    integrator_next = add_saturate(integrator_q, gain_s2);
-    word_exact = clamp_wide(widen(base_s2) + widen(integrator_q) + widen(gain_s2));
-    word_at_limit = integrator_sum[NCO_W] ? clamp_wide(widen(base_s2) + widen(WORD_MIN)) :
-        clamp_wide(widen(base_s2) + widen(WORD_MAX));
-    if (!track_s2 || land_s2) begin
-      integrator_next = '0;
-      freq_next = base_s2;
+        $signed({gain_q2[NCO_W-1], gain_q2});
+    integrator_d = add_saturate(integrator_q, gain_q2);
+    word_exact = clamp_wide(widen(base_q2) + widen(integrator_q) + widen(gain_q2));
+    word_at_limit = integrator_sum[NCO_W] ? clamp_wide(widen(base_q2) + widen(WORD_MIN)) :
+        clamp_wide(widen(base_q2) + widen(WORD_MAX));
+    if (!track_q2 || land_q2) begin
+      integrator_d = '0;
+      freq_d = base_q2;
     end else if (integrator_sum[NCO_W] != integrator_sum[NCO_W-1]) begin
-      freq_next = word_at_limit;
+      freq_d = word_at_limit;
     end else begin
-      freq_next = word_exact;
+      freq_d = word_exact;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       integrator_q <= '0;
-    end else if (valid_s2) begin
-      integrator_q <= integrator_next;
+    end else if (valid_q2) begin
+      integrator_q <= integrator_d;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s2) begin
-      freq_s3 <= freq_next;
+    if (valid_q2) begin
+      freq_q3 <= freq_d;
     end
   end
 
@@ -303,43 +303,43 @@ module fd_freq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       accumulator_q <= '0;
-    end else if (valid_s3) begin
-      accumulator_q <= accumulator_q + (freq_s3 << LANE_W);
+    end else if (valid_q3) begin
+      accumulator_q <= accumulator_q + (freq_q3 << LANE_W);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s3) begin
-      start_phase_s4 <= accumulator_q;
-      freq_s4 <= freq_s3;
+    if (valid_q3) begin
+      start_phase_q4 <= accumulator_q;
+      freq_q4 <= freq_q3;
     end
   end
 
   // Lane offsets
   always_ff @(posedge clk) begin
-    if (valid_s4) begin
+    if (valid_q4) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        lane_offset_s5[lane] <= word_t'(lane) * freq_s4;
+        lane_offset_q5[lane] <= word_t'(lane) * freq_q4;
       end
-      start_phase_s5 <= start_phase_s4;
-      nco_s5.phase <= start_phase_s4[NCO_W-1-:PHASE_W];
-      nco_s5.freq <= freq_s4;
+      start_phase_q5 <= start_phase_q4;
+      nco_q5.phase <= start_phase_q4[NCO_W-1-:PHASE_W];
+      nco_q5.freq <= freq_q4;
     end
   end
 
   // Lane phases
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      lane_sum[lane] = start_phase_s5 + lane_offset_s5[lane];
+      lane_sum[lane] = start_phase_q5 + lane_offset_q5[lane];
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s5) begin
+    if (valid_q5) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        lane_phase_s6[lane] <= lane_sum[lane][NCO_W-1-:PHASE_W];
+        lane_phase_q6[lane] <= lane_sum[lane][NCO_W-1-:PHASE_W];
       end
-      nco_s6 <= nco_s5;
+      nco_q6 <= nco_q5;
     end
   end
 
@@ -348,10 +348,10 @@ module fd_freq
     fd_freq_lane u_lane (
         .clk     (clk),
         .rst_n   (rst_n),
-        .in_valid(valid_s6),
-        .in_phase(lane_phase_s6[lane]),
-        .in_x    (block_s6.x[lane]),
-        .in_y    (block_s6.y[lane]),
+        .in_valid(valid_q6),
+        .in_phase(lane_phase_q6[lane]),
+        .in_x    (block_q6.x[lane]),
+        .in_y    (block_q6.y[lane]),
         .out_x   (foe_fs_block.x[lane]),
         .out_y   (foe_fs_block.y[lane])
     );
@@ -359,15 +359,15 @@ module fd_freq
 
   // Sideband and status
   always_ff @(posedge clk) begin
-    if (valid_s6) begin
-      nco_s7 <= nco_s6;
+    if (valid_q6) begin
+      nco_q7 <= nco_q6;
     end
-    if (valid_s7) begin
-      nco_s8 <= nco_s7;
+    if (valid_q7) begin
+      nco_q8 <= nco_q7;
     end
-    if (valid_s8) begin
-      foe_fs_tag <= tag_s8;
-      foe_fs_nco <= nco_s8;
+    if (valid_q8) begin
+      foe_fs_tag <= tag_q8;
+      foe_fs_nco <= nco_q8;
     end
   end
 
@@ -375,10 +375,10 @@ module fd_freq
     if (!rst_n) begin
       foe_ctrl_status <= '0;
     end else begin
-      if (valid_s8) begin
-        foe_ctrl_status.freq <= nco_s8.freq;
+      if (valid_q8) begin
+        foe_ctrl_status.freq <= nco_q8.freq;
       end
-      foe_ctrl_status.search_done <= valid_s8 && land_s8;
+      foe_ctrl_status.search_done <= valid_q8 && land_q8;
     end
   end
 

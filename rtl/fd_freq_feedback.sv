@@ -29,10 +29,10 @@ module fd_freq_feedback
   logic [DEPTH-1:0] pending_q;
   logic bypass;
 
-  logic pending_s1;
-  logic bypass_s1;
-  logic signed [ERROR_W-1:0] bypass_error_s1;
-  logic [SEQ_W-1:0] seq_s1;
+  logic pending_q1;
+  logic bypass_q1;
+  logic signed [ERROR_W-1:0] bypass_error_q1;
+  logic [SEQ_W-1:0] seq_q1;
 
   // Write and read addresses
   assign write_target = cpr_foe_freq.seq + SEQ_W'(DELAY_FREQ);
@@ -75,26 +75,26 @@ module fd_freq_feedback
   // Read side
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending_s1 <= 1'b0;
-      bypass_s1  <= 1'b0;
+      pending_q1 <= 1'b0;
+      bypass_q1  <= 1'b0;
     end else if (block_valid) begin
-      pending_s1 <= pending_q[read_addr];
-      bypass_s1  <= bypass;
+      pending_q1 <= pending_q[read_addr];
+      bypass_q1  <= bypass;
     end
   end
 
   always_ff @(posedge clk) begin
     if (block_valid) begin
-      bypass_error_s1 <= cpr_foe_freq.error;
-      seq_s1 <= block_seq;
+      bypass_error_q1 <= cpr_foe_freq.error;
+      seq_q1 <= block_seq;
     end
   end
 
   // Applied error
   always_comb begin
-    if (bypass_s1) begin
-      buffer_freq_error = bypass_error_s1;
-    end else if (pending_s1 && (read_entry.target == seq_s1)) begin
+    if (bypass_q1) begin
+      buffer_freq_error = bypass_error_q1;
+    end else if (pending_q1 && (read_entry.target == seq_q1)) begin
       buffer_freq_error = read_entry.error;
     end else begin
       buffer_freq_error = '0;

@@ -61,14 +61,14 @@ module fd_freq_lane
   logic signed [TRIG_W-1:0] table_cosine;
   logic signed [TRIG_W-1:0] table_sine;
 
-  logic valid_s7;
-  logic valid_s8;
-  logic signed [TRIG_W-1:0] cosine_s7;
-  logic signed [TRIG_W-1:0] sine_s7;
-  cplx_t x_s7;
-  cplx_t y_s7;
-  products_t x_products_s8;
-  products_t y_products_s8;
+  logic valid_q7;
+  logic valid_q8;
+  logic signed [TRIG_W-1:0] cosine_q7;
+  logic signed [TRIG_W-1:0] sine_q7;
+  cplx_t x_q7;
+  cplx_t y_q7;
+  products_t x_products_q8;
+  products_t y_products_q8;
 
   fd_trig u_trig (
       .phase (in_phase),
@@ -79,37 +79,37 @@ module fd_freq_lane
   // Stage valids
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s7 <= 1'b0;
-      valid_s8 <= 1'b0;
+      valid_q7 <= 1'b0;
+      valid_q8 <= 1'b0;
     end else begin
-      valid_s7 <= in_valid;
-      valid_s8 <= valid_s7;
+      valid_q7 <= in_valid;
+      valid_q8 <= valid_q7;
     end
   end
 
   // Table lookup
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      cosine_s7 <= table_cosine;
-      sine_s7 <= table_sine;
-      x_s7 <= in_x;
-      y_s7 <= in_y;
+      cosine_q7 <= table_cosine;
+      sine_q7 <= table_sine;
+      x_q7 <= in_x;
+      y_q7 <= in_y;
     end
   end
 
   // Products
   always_ff @(posedge clk) begin
-    if (valid_s7) begin
-      x_products_s8 <= multiply(x_s7, cosine_s7, sine_s7);
-      y_products_s8 <= multiply(y_s7, cosine_s7, sine_s7);
+    if (valid_q7) begin
+      x_products_q8 <= multiply(x_q7, cosine_q7, sine_q7);
+      y_products_q8 <= multiply(y_q7, cosine_q7, sine_q7);
     end
   end
 
   // Sums, rounding and saturation
   always_ff @(posedge clk) begin
-    if (valid_s8) begin
-      out_x <= derotate(x_products_s8);
-      out_y <= derotate(y_products_s8);
+    if (valid_q8) begin
+      out_x <= derotate(x_products_q8);
+      out_y <= derotate(y_products_q8);
     end
   end
 

@@ -79,10 +79,10 @@ module fd_frontend
   logic [SEQ_STAGES-1:0][SEQ_W-1:0] seq_q;
   logic [SEQ_W-1:0] next_seq_q;
   logic [WARM_W-1:0] accepted_q;
-  logic warm_r1_q;
-  logic warm_r2_q;
+  logic warm_q1;
+  logic warm_q2;
   adc_vec_t [TRIBUTARIES-1:0] samples_q;
-  loop_cfg_t cfg_r2_q;
+  loop_cfg_t cfg_q2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -107,14 +107,14 @@ module fd_frontend
       samples_q[2] <= adc_fe_yi;
       samples_q[3] <= adc_fe_yq;
       seq_q[0]     <= next_seq_q;
-      warm_r1_q    <= accepted_q == WARM_W'(WARM_BLOCKS);
+      warm_q1      <= accepted_q == WARM_W'(WARM_BLOCKS);
     end
     if (valid_q[0]) begin
-      warm_r2_q            <= warm_r1_q;
-      cfg_r2_q.dc_enable   <= cfg_q.dc_enable;
-      cfg_r2_q.gain_enable <= cfg_q.gain_enable;
-      cfg_r2_q.orth_enable <= cfg_q.orth_enable;
-      cfg_r2_q.gain_shift  <= cfg_q.gain_shift;
+      warm_q2            <= warm_q1;
+      cfg_q2.dc_enable   <= cfg_q.dc_enable;
+      cfg_q2.gain_enable <= cfg_q.gain_enable;
+      cfg_q2.orth_enable <= cfg_q.orth_enable;
+      cfg_q2.gain_shift  <= cfg_q.gain_shift;
     end
     for (int stage = 1; stage < SEQ_STAGES; stage++) begin
       if (valid_q[stage-1]) begin
@@ -180,11 +180,11 @@ module fd_frontend
       .first_dc_shift    (cfg_q.dc_shift),
       .first_orth_shift  (cfg_q.orth_shift),
       .first_power_target(cfg_q.power_target),
-      .second_warm       (warm_r2_q),
-      .second_dc_enable  (cfg_r2_q.dc_enable),
-      .second_gain_enable(cfg_r2_q.gain_enable),
-      .second_orth_enable(cfg_r2_q.orth_enable),
-      .second_gain_shift (cfg_r2_q.gain_shift),
+      .second_warm       (warm_q2),
+      .second_dc_enable  (cfg_q2.dc_enable),
+      .second_gain_enable(cfg_q2.gain_enable),
+      .second_orth_enable(cfg_q2.orth_enable),
+      .second_gain_shift (cfg_q2.gain_shift),
       .free_valid        (free_valid[0]),
       .free_seq          (seq_q[4]),
       .free_samples      (free_samples),

@@ -79,7 +79,7 @@ module fd_tr_farrow
   logic [MU_W-GROUP_W-1:0] group_q;
   tap_set_t taps_q;
   comp_t [COMPONENTS-1:0][WINDOW-1:0] window_q;
-  comp_t [COMPONENTS-1:0][WINDOW-1:0] window_r2_q;
+  comp_t [COMPONENTS-1:0][WINDOW-1:0] window_q2;
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
@@ -98,8 +98,8 @@ module fd_tr_farrow
 
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
-      taps_q      <= candidate_q[group_q];
-      window_r2_q <= window_q;
+      taps_q    <= candidate_q[group_q];
+      window_q2 <= window_q;
     end
   end
 
@@ -110,7 +110,7 @@ module fd_tr_farrow
 
     always_comb begin
       for (int c = 0; c < COMPONENTS; c++) begin
-        window[c] = window_r2_q[c][i+:TAPS];
+        window[c] = window_q2[c][i+:TAPS];
       end
     end
 

@@ -131,12 +131,12 @@ module fd_tr_loop
   // Stream position and drops of block n - 16
   logic position_write;
   logic [POSITION_W-1:0] position_q;
-  logic [POSITION_W-1:0] position_next;
+  logic [POSITION_W-1:0] position_d;
   logic [SEQ_W-1:0] position_read;
   logic [DROP_DEPTH-1:0] drop_bits_q;
   logic drop_bit_q;
   logic [SEQ_W-1:0] drops_q;
-  logic [SEQ_W-1:0] drops_next;
+  logic [SEQ_W-1:0] drops_d;
   logic [SEQ_W-1:0] output_count_q;
 
   fd_ram_1r1w #(
@@ -146,7 +146,7 @@ module fd_tr_loop
       .clk         (clk),
       .write_enable(position_write),
       .write_addr  (count_q[STAGES-1][HISTORY_ADDR_W-1:0]),
-      .write_data  (position_next[POSITION_W-1:SPB_LOG]),
+      .write_data  (position_d[POSITION_W-1:SPB_LOG]),
       .read_enable (in_valid),
       .read_addr   (next_count_q[HISTORY_ADDR_W-1:0]),
       .read_data   (position_read)
@@ -166,19 +166,19 @@ module fd_tr_loop
     end
   end
 
-  assign drops_next = drops_q + SEQ_W'(drop_bit_q);
+  assign drops_d = drops_q + SEQ_W'(drop_bit_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drops_q <= '0;
     end else if (valid_q[0] && history_warm_q[0]) begin
-      drops_q <= drops_next;
+      drops_q <= drops_d;
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
-      output_count_q <= position_read - drops_next;
+      output_count_q <= position_read - drops_d;
     end
   end
 
@@ -189,7 +189,7 @@ module fd_tr_loop
   logic warm_q;
   logic warm_now;
   logic centroid_use_q;
-  logic [SEQ_W-1:0] centroid_expected_seq_r2_q;
+  logic [SEQ_W-1:0] centroid_expected_seq_q2;
 
   fd_ram_1r1w #(
       .WIDTH($bits(centroid_word_t)),
@@ -218,8 +218,8 @@ module fd_tr_loop
 
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
-      centroid_use_q             <= warm_now && cfg_q[1].centroid_enable;
-      centroid_expected_seq_r2_q <= output_count_q - SEQ_W'(DELAY_CENTROID);
+      centroid_use_q           <= warm_now && cfg_q[1].centroid_enable;
+      centroid_expected_seq_q2 <= output_count_q - SEQ_W'(DELAY_CENTROID);
     end
   end
 
@@ -230,26 +230,26 @@ module fd_tr_loop
   // Centering step and offset, carried with the block to the accumulator and its reference
   logic signed [CENTRE_STEP_W-1:0] centre_step;
   logic [TONE_ERROR_W-1:0] centre_q;
-  logic [TONE_ERROR_W-1:0] centre_next;
+  logic [TONE_ERROR_W-1:0] centre_d;
   logic signed [STAGES-2:3][CENTRE_STEP_W-1:0] centre_step_q;
   logic [STAGES-1:3][TONE_ERROR_W-1:0] centre_stage_q;
 
   assign centre_step = (centroid_use_q && cfg_q[2].loop_enable)
       ? -(CENTRE_STEP_W'(centroid_read.offset) <<< CENTRE_GAIN_SHIFT) : '0;
-  assign centre_next = centre_q + TONE_ERROR_W'(centre_step);
+  assign centre_d = centre_q + TONE_ERROR_W'(centre_step);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       centre_q <= '0;
     end else if (valid_q[2]) begin
-      centre_q <= centre_next;
+      centre_q <= centre_d;
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
       centre_step_q[3]  <= centre_step;
-      centre_stage_q[3] <= centre_next;
+      centre_stage_q[3] <= centre_d;
     end
     for (int stage = 4; stage < STAGES; stage++) begin
       if (valid_q[stage-1]) begin
@@ -267,7 +267,7 @@ module fd_tr_loop
     if (valid_q[2]) begin
       centroid_check_q        <= centroid_use_q;
       centroid_stored_seq_q   <= centroid_read.seq;
-      centroid_expected_seq_q <= centroid_expected_seq_r2_q;
+      centroid_expected_seq_q <= centroid_expected_seq_q2;
     end
   end
 
@@ -399,7 +399,7 @@ module fd_tr_loop
   // The step is -1, 0 or 1, so the low two bits of the whole part are enough
   assign whole_step = accumulator_q[SYMBOL_FRAC+1:SYMBOL_FRAC] - last_whole_q;
   assign position_write = valid_q[STAGES-1];
-  assign position_next = position_q + POSITION_W'(SPB) + POSITION_W'($signed(whole_step) * 2);
+  assign position_d = position_q + POSITION_W'(SPB) + POSITION_W'($signed(whole_step) * 2);
   assign reference_write = valid_q[STAGES-1];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -408,7 +408,7 @@ module fd_tr_loop
       position_q   <= '0;
     end else if (valid_q[STAGES-1]) begin
       last_whole_q <= accumulator_q[SYMBOL_FRAC+1:SYMBOL_FRAC];
-      position_q   <= position_next;
+      position_q   <= position_d;
     end
   end
 

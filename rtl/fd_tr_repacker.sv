@@ -61,8 +61,8 @@ module fd_tr_repacker
   logic marker;
   occupancy_t marker_position;
   logic commit_out;
-  logic marker_next;
-  occupancy_t marker_position_next;
+  logic marker_d;
+  occupancy_t marker_position_d;
 
   always_comb begin
     fill = occupancy_q;
@@ -80,21 +80,21 @@ module fd_tr_repacker
       marker_position = occupancy_q;
     end
     commit_out = 1'b0;
-    marker_next = marker;
-    marker_position_next = marker_position;
+    marker_d = marker;
+    marker_position_d = marker_position;
     if (emit && marker) begin
       if (marker_position < occupancy_t'(SPB)) begin
-        commit_out  = 1'b1;
-        marker_next = 1'b0;
+        commit_out = 1'b1;
+        marker_d   = 1'b0;
       end else begin
-        marker_position_next = marker_position - occupancy_t'(SPB);
+        marker_position_d = marker_position - occupancy_t'(SPB);
       end
     end
-    if (drop && marker_next) begin
-      if (marker_position_next < occupancy_t'(SPB)) begin
-        marker_position_next = '0;
+    if (drop && marker_d) begin
+      if (marker_position_d < occupancy_t'(SPB)) begin
+        marker_position_d = '0;
       end else begin
-        marker_position_next = marker_position_next - occupancy_t'(SPB);
+        marker_position_d = marker_position_d - occupancy_t'(SPB);
       end
     end
   end
@@ -108,8 +108,8 @@ module fd_tr_repacker
       drop_pending_q    <= 1'b0;
     end else begin
       occupancy_q       <= drop ? after_emit - occupancy_t'(SPB) : after_emit;
-      marker_q          <= marker_next;
-      marker_position_q <= marker_position_next;
+      marker_q          <= marker_d;
+      marker_position_q <= marker_position_d;
       if (emit) begin
         seq_q <= seq_q + 1'b1;
       end

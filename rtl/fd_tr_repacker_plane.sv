@@ -55,8 +55,8 @@ module fd_tr_repacker_plane
   // Barrel shift to the offset, low pair bits then high pair bits
   comp_t [ SHIFTED-1:0] low_q;
   comp_t [CAPACITY-1:0] placed_q;
-  comp_t [ SHIFTED-1:0] low_next;
-  comp_t [CAPACITY-1:0] placed_next;
+  comp_t [ SHIFTED-1:0] low_d;
+  comp_t [CAPACITY-1:0] placed_d;
 
   always_comb begin
     for (int p = 0; p < SHIFTED; p++) begin
@@ -64,7 +64,7 @@ module fd_tr_repacker_plane
       for (int s = 0; s < LOW_COUNT; s++) begin
         candidate[s] = (p - 2 * s >= 0 && p - 2 * s < INPUTS) ? trimmed_q[p-2*s] : '0;
       end
-      low_next[p] = candidate[low_shift];
+      low_d[p] = candidate[low_shift];
     end
   end
 
@@ -75,16 +75,16 @@ module fd_tr_repacker_plane
         candidate[s] = (p - HIGH_STEP * s >= 0 && p - HIGH_STEP * s < SHIFTED) ?
             low_q[p-HIGH_STEP*s] : '0;
       end
-      placed_next[p] = (int'(high_shift) < HIGH_COUNT) ? candidate[high_shift] : '0;
+      placed_d[p] = (int'(high_shift) < HIGH_COUNT) ? candidate[high_shift] : '0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (low_enable) begin
-      low_q <= low_next;
+      low_q <= low_d;
     end
     if (high_enable) begin
-      placed_q <= placed_next;
+      placed_q <= placed_d;
     end
   end
 

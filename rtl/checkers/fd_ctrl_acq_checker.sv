@@ -10,7 +10,7 @@ module fd_ctrl_acq_checker
     input reg_addr_t                      apb_acq_addr,
     input logic                           apb_acq_hold_data,
     input logic                           apb_acq_hold_strobe,
-    input logic                           regs_acq_soft_reset_next,
+    input logic                           regs_acq_soft_reset_d,
     input logic                           los_acq_set,
     input logic                           fe_acq_block,
     input logic                           commit_acq_copy,
@@ -31,7 +31,7 @@ module fd_ctrl_acq_checker
   logic checking_q;
 
   logic hold_write;
-  logic hold_next;
+  logic hold_d;
   logic los_event;
   logic entered;
   logic writing_step;
@@ -56,8 +56,8 @@ module fd_ctrl_acq_checker
 
   // Independent view of the hold write and the restart events
   assign hold_write = apb_acq_write && (apb_acq_addr == ADDR_ACQ_CONTROL) && apb_acq_hold_strobe;
-  assign hold_next = hold_write ? apb_acq_hold_data : hold_q;
-  assign soft_reset_held = regs_acq_soft_reset_next || soft_reset_q;
+  assign hold_d = hold_write ? apb_acq_hold_data : hold_q;
+  assign soft_reset_held = regs_acq_soft_reset_d || soft_reset_q;
   assign los_event = los_acq_set && (step_q != ACQ_OFF) && (step_q != ACQ_DETECT);
   assign entered = step_q != step_past_q;
   assign writing_step = (step_q == ACQ_SCAN) || (step_q == ACQ_TIMING) || (step_q == ACQ_CMA)
@@ -82,8 +82,8 @@ module fd_ctrl_acq_checker
       los_count_past_q <= '0;
     end else begin
       checking_q <= 1'b1;
-      hold_next_q <= hold_next;
-      soft_reset_q <= regs_acq_soft_reset_next;
+      hold_next_q <= hold_d;
+      soft_reset_q <= regs_acq_soft_reset_d;
       soft_reset_held_q <= soft_reset_held;
       los_event_q <= los_event;
       timeout_q <= acq_irq_timeout;
@@ -153,7 +153,7 @@ module fd_ctrl_acq_checker
 
   request_on_entry :
   assert property (@(posedge clk) !checking_q || !entered || !writing_step
-                   || acq_commit_request == !(hold_next || soft_reset_held || los_event));
+                   || acq_commit_request == !(hold_d || soft_reset_held || los_event));
 
   request_only_on_entry_or_frame :
   assert property (@(posedge clk) !checking_q || !acq_commit_request
@@ -168,8 +168,7 @@ module fd_ctrl_acq_checker
                    || (!wait_copy_q && !wait_finish_q));
 
   no_write_while_held :
-  assert property (@(posedge clk) !checking_q || !acq_cfg_write
-                   || (!hold_next && !soft_reset_held));
+  assert property (@(posedge clk) !checking_q || !acq_cfg_write || (!hold_d && !soft_reset_held));
 
   // Block count
   count_zero_on_entry :
@@ -184,7 +183,7 @@ module fd_ctrl_acq_checker
   // Restarts and their counters
   timeout_at_limit :
   assert property (@(posedge clk) !checking_q || !acq_irq_timeout
-                   || (timeout_step && limit != '0 && count_q == limit && !hold_next
+                   || (timeout_step && limit != '0 && count_q == limit && !hold_d
                        && !soft_reset_held && !los_event));
 
   timeout_restarts_detect :
@@ -207,25 +206,25 @@ module fd_ctrl_acq_checker
 endmodule
 
 bind fd_ctrl_acq fd_ctrl_acq_checker u_acq_checker (
-    .clk                     (clk),
-    .rst_n                   (rst_n),
-    .apb_acq_write           (apb_acq_write),
-    .apb_acq_addr            (apb_acq_addr),
-    .apb_acq_hold_data       (apb_acq_wdata[0]),
-    .apb_acq_hold_strobe     (apb_acq_wstrb[0]),
-    .regs_acq_soft_reset_next(regs_acq_soft_reset_next),
-    .los_acq_set             (los_acq_set),
-    .fe_acq_block            (fe_acq_block),
-    .commit_acq_copy         (commit_acq_copy),
-    .commit_acq_finish       (commit_acq_finish),
-    .acq_cfg_write           (acq_cfg_write),
-    .acq_commit_request      (acq_commit_request),
-    .acq_irq_done            (acq_irq_done),
-    .acq_irq_timeout         (acq_irq_timeout),
-    .hold_q                  (hold_q),
-    .step_q                  (step_q),
-    .count_q                 (count_q),
-    .limit                   (limit),
-    .timeout_count_q         (timeout_count_q),
-    .los_count_q             (los_count_q)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .apb_acq_write        (apb_acq_write),
+    .apb_acq_addr         (apb_acq_addr),
+    .apb_acq_hold_data    (apb_acq_wdata[0]),
+    .apb_acq_hold_strobe  (apb_acq_wstrb[0]),
+    .regs_acq_soft_reset_d(regs_acq_soft_reset_d),
+    .los_acq_set          (los_acq_set),
+    .fe_acq_block         (fe_acq_block),
+    .commit_acq_copy      (commit_acq_copy),
+    .commit_acq_finish    (commit_acq_finish),
+    .acq_cfg_write        (acq_cfg_write),
+    .acq_commit_request   (acq_commit_request),
+    .acq_irq_done         (acq_irq_done),
+    .acq_irq_timeout      (acq_irq_timeout),
+    .hold_q               (hold_q),
+    .step_q               (step_q),
+    .count_q              (count_q),
+    .limit                (limit),
+    .timeout_count_q      (timeout_count_q),
+    .los_count_q          (los_count_q)
 );

@@ -24,7 +24,7 @@ module fd_ctrl_checker
     input logic          search_load,
     input logic [31:0]   search_freq,
     input logic          search_busy_q,
-    input logic          regs_commit_soft_reset_next,
+    input logic          regs_commit_soft_reset_d,
     input irq_vec_t      event_irq_set,
     input irq_vec_t      irq_regs_status,
     input irq_vec_t      regs_irq_enable,
@@ -79,10 +79,10 @@ module fd_ctrl_checker
       checking_q <= 1'b1;
       prepare_q <= ctrl_cdc_prepare;
       fe_commit_q <= ctrl_fe_commit;
-      prepared_q <= ~regs_commit_soft_reset_next & ~ctrl_fe_commit
+      prepared_q <= ~regs_commit_soft_reset_d & ~ctrl_fe_commit
                     & (prepared_q | ctrl_cdc_prepare);
       issued_q <= ~ctrl_cdc_prepare & (issued_q | ctrl_fe_commit);
-      in_flight_q <= ~regs_commit_soft_reset_next & ~commit_cfg_finish
+      in_flight_q <= ~regs_commit_soft_reset_d & ~commit_cfg_finish
                      & (in_flight_q | ctrl_fe_commit);
       bank_ready_seen_q <= cdc_bank_ready_q;
       if (ctrl_cdc_prepare) begin
@@ -140,7 +140,7 @@ module fd_ctrl_checker
 
   pending_starts_when_idle :
   assert property (@(posedge clk) !checking_q || !commit_regs_pending
-                   || commit_state != COMMIT_IDLE || regs_commit_soft_reset_next
+                   || commit_state != COMMIT_IDLE || regs_commit_soft_reset_d
                    || commit_cfg_copy);
 
   // Same-header reload
@@ -150,7 +150,7 @@ module fd_ctrl_checker
 
   reload_request_starts_when_idle :
   assert property (@(posedge clk) !checking_q || !commit_regs_reload_pending
-                   || commit_state != COMMIT_IDLE || regs_commit_soft_reset_next
+                   || commit_state != COMMIT_IDLE || regs_commit_soft_reset_d
                    || commit_cfg_reload);
 
   reload_request_clear_in_soft_reset :
@@ -166,7 +166,7 @@ module fd_ctrl_checker
 
   scan_request_starts_when_idle :
   assert property (@(posedge clk) !checking_q || !commit_regs_scan_pending
-                   || commit_state != COMMIT_IDLE || regs_commit_soft_reset_next
+                   || commit_state != COMMIT_IDLE || regs_commit_soft_reset_d
                    || commit_cfg_scan);
 
   scan_request_clear_in_soft_reset :
@@ -241,7 +241,7 @@ bind fd_ctrl fd_ctrl_checker u_ctrl_checker (
     .search_load                (foe_status_q.search_done),
     .search_freq                (foe_status_q.freq),
     .search_busy_q              (search_busy_q),
-    .regs_commit_soft_reset_next(regs_commit_soft_reset_next),
+    .regs_commit_soft_reset_d(regs_commit_soft_reset_d),
     .event_irq_set              (event_irq_set),
     .irq_regs_status            (irq_regs_status),
     .regs_irq_enable            (regs_irq_enable),

@@ -140,7 +140,7 @@ bind fd_frontend fd_frontend_checker u_frontend_checker (
     .correct_valid     (correct_valid),
     .write_valid       (loop_write_valid),
     .write_offset_valid(loop_write_offset_valid),
-    .read_check        (valid_q[0] && warm_r1_q),
+    .read_check        (valid_q[0] && warm_q1),
     .read_seq          (seq_q[0]),
     .read_stored_seq   (loop_read_stored_seq),
     .free_seq          (seq_q[4]),
