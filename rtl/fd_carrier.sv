@@ -52,7 +52,7 @@ module fd_carrier
 
   typedef logic [LINE_ADDR_W-1:0] line_addr_t;
 
-  function automatic line_addr_t line_d(line_addr_t address);
+  function automatic line_addr_t next_line(line_addr_t address);
     return (address == line_addr_t'(LINE_DEPTH - 1)) ? '0 : address + line_addr_t'(1);
   endfunction
 
@@ -300,7 +300,7 @@ module fd_carrier
       write_addr_q <= '0;
       previous_lock_q <= 1'b0;
     end else if (aligned_valid) begin
-      write_addr_q <= line_d(write_addr_q);
+      write_addr_q <= next_line(write_addr_q);
       previous_lock_q <= aligned_lock;
     end
   end
@@ -321,7 +321,7 @@ module fd_carrier
         pushed_blocks_q <= pushed_blocks_q + LOOKAHEAD_W'(1);
       end
       if (control_read) begin
-        read_addr_q <= line_d(read_addr_q);
+        read_addr_q <= next_line(read_addr_q);
       end
     end
   end
@@ -757,7 +757,7 @@ module fd_carrier
 
   typedef logic [TAG_ADDR_W-1:0] tag_addr_t;
 
-  function automatic tag_addr_t tag_d(tag_addr_t address);
+  function automatic tag_addr_t next_tag(tag_addr_t address);
     return (address == tag_addr_t'(TAG_DEPTH - 1)) ? '0 : address + tag_addr_t'(1);
   endfunction
 
@@ -777,10 +777,10 @@ module fd_carrier
       tag_valid_q <= '0;
     end else begin
       if (aligned_valid) begin
-        tag_write_addr_q <= tag_d(tag_write_addr_q);
+        tag_write_addr_q <= next_tag(tag_write_addr_q);
       end
       if (back_read) begin
-        tag_read_addr_q <= tag_d(tag_read_addr_q);
+        tag_read_addr_q <= next_tag(tag_read_addr_q);
       end
       tag_valid_q <= {tag_valid_q[BACK_LAT-2:0], back_read};
     end

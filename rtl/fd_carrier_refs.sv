@@ -423,7 +423,7 @@ module fd_carrier_refs
 
   typedef logic [SIDE_ADDR_W-1:0] side_addr_t;
 
-  function automatic side_addr_t side_d(side_addr_t address);
+  function automatic side_addr_t next_side(side_addr_t address);
     return (address == side_addr_t'(SIDE_DEPTH - 1)) ? '0 : address + side_addr_t'(1);
   endfunction
 
@@ -452,10 +452,10 @@ module fd_carrier_refs
     end else begin
       side_pending_q <= {side_pending_q[CORDIC_LAT-2:0], valid_q8};
       if (valid_q8) begin
-        side_write_addr_q <= side_d(side_write_addr_q);
+        side_write_addr_q <= next_side(side_write_addr_q);
       end
       if (side_read) begin
-        side_read_addr_q <= side_d(side_read_addr_q);
+        side_read_addr_q <= next_side(side_read_addr_q);
       end
     end
   end

@@ -54,11 +54,11 @@ module fd_demapper
   typedef logic [CONTROL_ADDR_W-1:0] control_addr_t;
   typedef logic [LINE_ADDR_W-1:0] line_addr_t;
 
-  function automatic control_addr_t control_d(control_addr_t address);
+  function automatic control_addr_t next_control(control_addr_t address);
     return (address == control_addr_t'(CONTROL_DEPTH - 1)) ? '0 : address + control_addr_t'(1);
   endfunction
 
-  function automatic line_addr_t line_d(line_addr_t address);
+  function automatic line_addr_t next_line(line_addr_t address);
     return (address == line_addr_t'(LINE_DEPTH - 1)) ? '0 : address + line_addr_t'(1);
   endfunction
 
@@ -438,10 +438,10 @@ module fd_demapper
       control_read_addr_q  <= '0;
     end else begin
       if (aligned_valid) begin
-        control_write_addr_q <= control_d(control_write_addr_q);
+        control_write_addr_q <= next_control(control_write_addr_q);
       end
       if (control_read) begin
-        control_read_addr_q <= control_d(control_read_addr_q);
+        control_read_addr_q <= next_control(control_read_addr_q);
       end
     end
   end
@@ -541,10 +541,10 @@ module fd_demapper
       read_addr_q  <= '0;
     end else begin
       if (aligned_valid) begin
-        write_addr_q <= line_d(write_addr_q);
+        write_addr_q <= next_line(write_addr_q);
       end
       if (line_read) begin
-        read_addr_q <= line_d(read_addr_q);
+        read_addr_q <= next_line(read_addr_q);
       end
     end
   end

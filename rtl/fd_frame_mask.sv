@@ -134,10 +134,10 @@ module fd_frame_mask
   logic [LANES-1:0] epoch_q4;
   position_t [PARTS-1:0][COPIES-1:0][PILOTS-1:0] pilot_lane_q4;
   position_t [COPIES-1:0] first_current;
-  position_t first_d;
+  position_t first_following;
 
   always_comb begin
-    first_d = POS_W'(FRAME_LEN) - POS_W'(index_q3) + POS_W'(HEADER_LEN);
+    first_following = POS_W'(FRAME_LEN) - POS_W'(index_q3) + POS_W'(HEADER_LEN);
     for (int copy = 0; copy < COPIES; copy++) begin
       if (index_q3 <= INDEX_W'(HEADER_LEN)) begin
         first_current[copy] = POS_W'(HEADER_LEN) - POS_W'(index_q3);
@@ -156,7 +156,7 @@ module fd_frame_mask
       for (int copy = 0; copy < COPIES; copy++) begin
         for (int pilot = 0; pilot < PILOTS; pilot++) begin
           pilot_lane_q4[0][copy][pilot] <= first_current[copy] + offset_q3[copy][pilot];
-          pilot_lane_q4[1][copy][pilot] <= first_d + offset_q3[copy][pilot];
+          pilot_lane_q4[1][copy][pilot] <= first_following + offset_q3[copy][pilot];
         end
       end
     end
