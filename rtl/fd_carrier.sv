@@ -1,10 +1,9 @@
-// Carrier phase recovery. Each valid block goes into a delay line and through
-// the reference path, which pushes the block's reference phases into a queue.
-// When block m has pushed, block m - K_f comes out of the delay line, takes its
-// pilot phases from the queue head and runs through the phase search, the ML
-// stages and the unwrapping. The finished blocks wait in the back for the
-// reference after each symbol to be checked, and block m - K leaves with its
-// slips corrected.
+// Carrier phase recovery. Each block goes into a delay line and through the
+// reference path, which pushes its reference phases into a queue. Once block m
+// has pushed, block m - K_f leaves the delay line with its pilot phases and
+// runs through the phase search, the ML stages and the unwrapping. Finished
+// blocks wait in the back until the reference after each symbol has been
+// checked, and block m - K leaves with its slips corrected.
 module fd_carrier
   import fd_pkg::*;
   import fd_carrier_pkg::*;
@@ -36,13 +35,14 @@ module fd_carrier
   localparam int FREQ_STAGE = 5;
   localparam int FINAL_STAGE = FRONT_STAGE + FRONT_LAT;
   localparam int FINISHED_STAGE = FINAL_STAGE + OUTPUT_LAT + 1;
-  // A block is written MASK_LAT after entry and its symbols are read REFS_LAT +
-  // SYMBOL_READ_STAGE cycles after block m + K_f is written, plus one spare entry
+  // A block is written MASK_LAT after entry, and its symbols are read
+  // REFS_LAT + SYMBOL_READ_STAGE cycles after block m + K_f is written. We add
+  // one spare entry.
   localparam int LINE_DEPTH = CPR_FRONT_BLOCKS + REFS_LAT + SYMBOL_READ_STAGE + 1;
   localparam int LINE_ADDR_W = $clog2(LINE_DEPTH);
   // Tags are read when the block is finished, K blocks and the pipeline later.
-  // A tag written in the cycle of a read needs an entry of its own, since the
-  // read frees its entry only at the end of that cycle.
+  // A tag written in the cycle of a read needs its own entry, because the read
+  // frees its entry only at the end of that cycle.
   localparam int TAG_DEPTH = CPR_LOOKAHEAD_BLOCKS + REFS_LAT + FINISHED_STAGE + 2;
   localparam int TAG_ADDR_W = $clog2(TAG_DEPTH);
   localparam int LOOKAHEAD_W = $clog2(CPR_FRONT_BLOCKS + 1);
@@ -59,7 +59,7 @@ module fd_carrier
   // Configuration copies
   frame_cfg_t [COPIES-1:0] copy_q;
 
-  // Both copies follow the active configuration while reset is held
+  // Both copies follow the active configuration while reset is held.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       copy_q <= {COPIES{ctrl_cpr_frame_cfg}};
@@ -213,7 +213,7 @@ module fd_carrier
     end
   end
 
-  // Known lanes and references of a locked block
+  // Locked block known lanes
   logic aligned_valid;
   aligned_t aligned;
   logic aligned_lock;
@@ -229,7 +229,8 @@ module fd_carrier
   assign aligned_lock = aligned.frame.lock;
   assign known = {LANES{aligned_lock}} & (header | pilot);
 
-  // Blind lanes give no reference, and the first header symbol anchors the count
+  // Blind lanes give no reference, and the first header symbol anchors the
+  // count.
   assign known_group_end = {LANES{aligned_lock}} & group_end & ~aligned.blind;
   assign known_pilot = {LANES{aligned_lock}} & pilot & ~aligned.blind;
 
@@ -266,7 +267,7 @@ module fd_carrier
       .out_entry   (refs_entry)
   );
 
-  // Delay line, written alongside the reference path
+  // Delay line
   line_addr_t write_addr_q;
   control_word_t control_write;
   symbol_word_t symbol_write;
@@ -278,7 +279,7 @@ module fd_carrier
           ref_mask: known_group_end | known_pilot,
           blind: |aligned.blind
       };
-  // A lock interval starts at a locked block after an unlocked one or reset
+  // Lock interval start
   logic previous_lock_q;
 
   assign symbol_write = '{
@@ -305,7 +306,7 @@ module fd_carrier
     end
   end
 
-  // Block m - K_f enters the front when block m has pushed its phases
+  // Front entry after each push
   logic [LOOKAHEAD_W-1:0] pushed_blocks_q;
   logic control_read;
   line_addr_t read_addr_q;
@@ -357,9 +358,9 @@ module fd_carrier
       .read_data   (symbol_read_data)
   );
 
-  // Symbol path sideband, stage s holds the block s cycles after the control read.
-  // The tag and frame tag come back with the symbols, so only the early fields
-  // travel in flops.
+  // Symbol path sideband. Stage s holds the block s cycles after the control
+  // read. The tag and frame tag come back with the symbols, so only the early
+  // fields travel in flops.
   typedef struct packed {
     logic [SEQ_W-1:0]   seq;
     nco_tag_t           nco;
@@ -491,7 +492,7 @@ module fd_carrier
     logic [INDEX_W-1:0] lane_index;
     logic [PHASE_W-1:0] nco_offset_q;
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the top bits of the lane offset reach the 16-bit phase
+    // Only the top bits of the lane offset reach the 16-bit phase.
     logic [  NCO_W-1:0] nco_offset;
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -522,14 +523,14 @@ module fd_carrier
     );
   end
 
-  // Front: search, ML stages and unwrapping
+  // Search, ML and unwrapping
   lane_info_t [LANES-1:0] front_info;
   final_lane_t [LANES-1:0] final_lane;
   late_t front_side;
 
   assign front_side = late_q[FRONT_STAGE];
 
-  // A blind known lane takes the QPSK grid decision for its error
+  // A blind known lane takes the QPSK grid decision for its error.
   logic [LANES-1:0] blind_known;
 
   assign blind_known = front_side.known & front_side.blind;
@@ -578,11 +579,11 @@ module fd_carrier
       .out_lane_y  (unwrap_y)
   );
 
-  // Final lanes into the frame of the unwrapped offsets
+  // Final lanes in offset frame
   final_lane_t [LANES-1:0] final_shifted;
   final_lane_t [LANES-1:0] final_aligned;
   /* verilator lint_off UNUSEDSIGNAL */
-  // The final lanes meet the front's output on the front's valid
+  // Final lanes on front valid
   logic final_shift_valid;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -608,7 +609,7 @@ module fd_carrier
       .out_data(final_aligned)
   );
 
-  // Output lanes, the decision error is taken before slip correction
+  // Output lanes. The decision error is taken before the slip correction.
   logic [OUTPUT_LAT:1] output_valid_q;
   logic [OUTPUT_LAT:0] output_valid;
   logic [POSITION_W-1:0] output_position;
@@ -679,7 +680,7 @@ module fd_carrier
     assign output_lane[lane].slip_y = slip_y_delayed[lane];
   end
 
-  // Finished blocks, realigned to the input blocks
+  // Finished blocks
   logic finished_valid;
   back_lane_t [LANES-1:0] finished_lane;
   logic [POSITION_W-1:0] finished_position_q;
@@ -706,7 +707,8 @@ module fd_carrier
     end
   end
 
-  // The first CPR_HALO_BLOCKS finished blocks lie before the first input block
+  // The first CPR_HALO_BLOCKS finished blocks lie before the first input block,
+  // so they are not written.
   assign finished_write = finished_valid && (halo_count_q == HALO_COUNT_W'(CPR_HALO_BLOCKS));
   assign back_read = finished_write && (back_count_q == BACK_COUNT_W'(CPR_BACK_BLOCKS));
 
@@ -749,7 +751,7 @@ module fd_carrier
       .out_slip_y  (back_slip_y)
   );
 
-  // Tags of the output block, read with the finished block
+  // Output block tags
   typedef struct packed {
     block_tag_t tag;
     frame_tag_t frame;
@@ -810,7 +812,7 @@ module fd_carrier
     end
   end
 
-  // Outputs
+  // Output registers
   tag_word_t out_tag;
   logic out_lock;
 
@@ -834,7 +836,8 @@ module fd_carrier
   assign cpr_ctrl_status.slip_y = back_valid && out_lock && back_slip_y;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Valids of the parallel mask, PRBS and segment pipelines match aligned_valid
+  // The mask, PRBS and segment valids equal aligned_valid, so they are not
+  // used.
   logic unused_valids;
   assign unused_valids = mask_valid ^ prbs_x_valid ^ prbs_y_valid ^ segment_valid
       ^ tag_valid_q[BACK_LAT-1];

@@ -1,16 +1,16 @@
-// Slip correction of carrier recovery. Each finished block waits in the
-// correction line for CPR_BACK_BLOCKS blocks, by which time the reference
-// after every one of its symbols has been checked. The slips found meanwhile
-// are kept as records (reference position, crossing point, quarter turns) in
-// a short window, and a lane between a record's crossing point and its
-// reference leaves turned back by the record's quarter turns.
+// Slip correction of carrier recovery. Each finished block waits
+// CPR_BACK_BLOCKS blocks in the correction line, by which time the reference
+// after each of its symbols has been checked. Slips found meanwhile are kept in
+// a short window of records (reference position, crossing point, quarter
+// turns). A lane between a record's crossing point and its reference leaves
+// turned back by the record's quarter turns.
 module fd_carrier_back
   import fd_pkg::*;
   import fd_carrier_pkg::*;
 (
     input  logic                              clk,
     input  logic                              rst_n,
-    // A finished block, the one CPR_BACK_BLOCKS earlier is read in the same cycle
+    // Block CPR_BACK_BLOCKS earlier is read in the same cycle
     input  logic                              in_valid,
     input  logic                              in_read,
     input  logic         [POSITION_W-1:0]     in_position,
@@ -53,14 +53,14 @@ module fd_carrier_back
     return (address == addr_t'(DEPTH - 1)) ? '0 : address + addr_t'(1);
   endfunction
 
-  // Position a at or after position b, modulo the position counter
+  // Position a not before b
   function automatic logic not_before(logic [POSITION_W-1:0] a, logic [POSITION_W-1:0] b);
     logic [POSITION_W-1:0] distance;
     distance = a - b;
     return distance < POSITION_W'(HALF);
   endfunction
 
-  // One quarter turn back per count, (re, im) to (-im, re) with saturation
+  // Saturating quarter turns back
   function automatic cplx_t quarter_turns(cplx_t value, logic [1:0] turns);
     cplx_t result;
     result = value;
@@ -111,7 +111,7 @@ module fd_carrier_back
       .read_data   (read_word)
   );
 
-  // Slip records of the written block, compacted to the reference slots
+  // Slip records of written block
   logic [1:0][LANES-1:0] slip;
   record_t [1:0][LANES-1:0] lane_record;
   logic [1:0] compact_valid;
@@ -149,9 +149,9 @@ module fd_carrier_back
     );
   end
 
-  // Record window, the newest records at the top. A record ages by one per
-  // written block and leaves once no block still to be read can reach it, so a
-  // position that wraps around never meets an old record.
+  // Record window, newest at the top. A record ages by one per written block
+  // and leaves once no block still to be read can reach it, so a wrapped
+  // position never meets an old record.
   record_slot_t [1:0][RECORDS-1:0] window_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -176,7 +176,7 @@ module fd_carrier_back
                 record: record_t'(compact_data[pol][slot])
             };
           end
-          // Kept slots come first, so shifting by the count drops the oldest
+          // Kept slots first
           for (int count = 0; count <= REFS; count++) begin
             if (compact_count[pol] == COUNT_W'(count)) begin
               window_q[pol] <= joined[count+:RECORDS];
@@ -187,7 +187,7 @@ module fd_carrier_back
     end
   end
 
-  // Read word, aligned with the records of the block written with it
+  // Read word aligned with records
   localparam int ALIGN = COMPACT_LAT;
 
   logic [ALIGN:0] read_valid_q;
@@ -212,8 +212,8 @@ module fd_carrier_back
     end
   end
 
-  // Lane corrections in two stages. The records are first made relative to
-  // the block, so that each lane compares them with its own constant offset.
+  // Lane corrections in two stages. The records are first made relative to the
+  // block, so that each lane compares them with a constant offset.
   typedef struct packed {
     logic valid;
     logic [POSITION_W-1:0] crossing;
@@ -225,7 +225,7 @@ module fd_carrier_back
   logic check_valid_q;
   line_word_t relative_word_q;
   /* verilator lint_off UNUSEDSIGNAL */
-  // The block position has served the record checks
+  // Block position no longer needed
   line_word_t check_word_q;
   /* verilator lint_on UNUSEDSIGNAL */
   relative_t [1:0][RECORDS-1:0] relative_q;
@@ -280,7 +280,7 @@ module fd_carrier_back
     end
   end
 
-  // Output
+  // Output register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid <= 1'b0;

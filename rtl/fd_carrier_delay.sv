@@ -1,6 +1,6 @@
-// Fixed delay of CYCLES clock cycles, in flops up to eight cycles and in a
-// RAM delay line beyond. The RAM is written every cycle and read one address
-// ahead of the write, so a read never meets the write of the same cycle.
+// Fixed delay of CYCLES cycles, in flops up to eight cycles and in a RAM delay
+// line beyond. The RAM is written every cycle and read one address ahead of the
+// write, so a read never meets a write to the same address.
 module fd_carrier_delay #(
     parameter int WIDTH  = 8,
     parameter int CYCLES = 1
@@ -25,7 +25,7 @@ module fd_carrier_delay #(
 
     assign out_data = stage_q[CYCLES-1];
 
-    // The reset is not needed by the flops
+    // Flops need no reset
     logic unused_reset;
     assign unused_reset = rst_n;
   end else begin : g_ram

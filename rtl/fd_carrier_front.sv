@@ -1,12 +1,9 @@
 // Phase search, ML stages and unwrapping of carrier recovery for both
-// polarizations. The pilot-derotated blocks go through three window steps,
-// the search and the two ML stages, and each step leaves its lanes
-// WINDOW_N_MAX lanes later in the stream, so the lane information is shifted
-// alongside it into the same frame. The first ML stage turns its products by
-// the quarter count of the search offsets, so that a window across the fold
-// is summed in one quadrant. The unwrapping then works on blocks that lag the
-// input by HALO_MAX lanes. Every stage runs at a fixed latency, and longer
-// side delays sit in RAM delay lines.
+// polarizations. Each window step leaves its lanes WINDOW_N_MAX lanes later in
+// the stream, so the lane information is shifted alongside into the same frame.
+// The first ML stage turns its products by the quarter count of the search
+// offsets, so that a window across the fold is summed in one quadrant. Every
+// stage has a fixed latency, and the longer side delays are RAM delay lines.
 module fd_carrier_front
   import fd_pkg::*;
   import fd_carrier_pkg::*;
@@ -25,7 +22,7 @@ module fd_carrier_front
   localparam int INFO_W = $bits(lane_info_t);
   localparam int LEVELS_W = $bits(level_pair_t) * TEST_ANGLES;
 
-  // Times of each step after the input, in cycles
+  // Step times after input
   localparam int T_METRIC = SEARCH_LAT;
   localparam int T_SEARCH = T_METRIC + WINDOW_LAT;
   localparam int T_SELECT = T_SEARCH + SELECT_LAT;
@@ -61,12 +58,12 @@ module fd_carrier_front
 
   assign valid = {valid_q, in_valid};
 
-  // Test angle j as a 16-bit offset
+  // Test angle as 16-bit offset
   function automatic logic [PHASE_W-1:0] test_angle(logic [TEST_ANGLE_W-1:0] angle);
     return {angle[TEST_ANGLE_W-1], angle[TEST_ANGLE_W-1], angle, 10'd0};
   endfunction
 
-  // ML product as window input, turned by j^turns, exact because |p| <= 28672
+  // ML product turned by j^turns. This is exact because |p| <= 28672.
   function automatic logic [1:0][ML_SUM_W-1:0] quarter_turns(ml_product_t product,
                                                              logic [1:0] turns);
     logic signed [ML_SUM_W-1:0] re;
@@ -92,7 +89,7 @@ module fd_carrier_front
   lane_info_t [LANES-1:0] info_1_product;
   lane_info_t [LANES-1:0] info_2_product;
   /* verilator lint_off UNUSEDSIGNAL */
-  // The shifters run on the frame valids, which the valid chain already holds
+  // The shifters use the frame valids, which the valid chain already holds.
   logic shift_1_valid;
   logic shift_2_valid;
   logic shift_3_valid;
@@ -198,7 +195,7 @@ module fd_carrier_front
       .out_data(info_2_product)
   );
 
-  // Lock interval starts for the search count
+  // Search count interval starts
   logic [LANES-1:0] start_1;
   logic [LANES-1:0] start_1_select;
 
@@ -266,7 +263,7 @@ module fd_carrier_front
     logic [LANES-1:0][TEST_ANGLES-1:0][METRIC_SUM_W-1:0] metric_in;
     logic [LANES-1:0][TEST_ANGLES-1:0][METRIC_SUM_W-1:0] metric_sum;
     /* verilator lint_off UNUSEDSIGNAL */
-    // Every window and CORDIC runs on the valid chain
+    // Windows and CORDICs on valid chain
     logic search_window_valid;
     logic first_window_valid;
     logic second_window_valid;
@@ -306,7 +303,7 @@ module fd_carrier_front
         .out_sum      (metric_sum)
     );
 
-    // Levels of every angle into the frame of the sums
+    // Angle levels in sum frame
     levels_t [LANES-1:0] level_flat;
     levels_t [LANES-1:0] level_1;
     levels_t [LANES-1:0] level_1_select;
@@ -343,7 +340,7 @@ module fd_carrier_front
         .out_data(level_1_select)
     );
 
-    // Least sum, then its levels once the search count is under way
+    // Least sum and its levels
     for (genvar lane = 0; lane < LANES; lane++) begin : g_select
       fd_carrier_select u_select (
           .clk        (clk),
@@ -371,7 +368,7 @@ module fd_carrier_front
         .out_data(angle_level)
     );
 
-    // Quarter count of the search offsets
+    // Search offset quarter count
     logic [LANES-1:0][1:0] search_count;
 
     fd_carrier_search_count u_search_count (
@@ -501,8 +498,8 @@ module fd_carrier_front
     );
   end
 
-  // Search and first-stage offsets into the last frame. The offset of a
-  // lane with fewer than two stages is chosen on the way.
+  // Search and first-stage offsets in the last frame. The offset of a lane with
+  // fewer than two stages is chosen on the way.
   offsets_t [LANES-1:0] offsets_1;
   offsets_t [LANES-1:0] offsets_2_41;
   offsets_t [LANES-1:0] offsets_2_early;
@@ -561,7 +558,7 @@ module fd_carrier_front
       .out_data(offsets_3_66)
   );
 
-  // Offset of the lane's last stage, selected in the first unwrapping stage
+  // Offset of last stage
   for (genvar lane = 0; lane < LANES; lane++) begin : g_last_offset
     logic second;
 
@@ -570,7 +567,7 @@ module fd_carrier_front
     assign unwrap_offset[1][lane] = second ? second_offset[1][lane] : offsets_3_66[lane].y;
   end
 
-  // Header anchor angle. At most one lane of a block is the first header
+  // Header anchor angle. At most one lane of a block holds the first header
   // symbol, so its symbol and known bits are selected before the product.
   localparam int ANCHOR_W = ANCHOR_PRODUCT_W;
   localparam int T_ANCHOR = T_ML1 + 3 + CORDIC_LAT;
@@ -618,12 +615,12 @@ module fd_carrier_front
     end
   end
 
-  // Symbol times the conjugate known sign pair, adds only
+  // Product with conjugate sign pair
   for (genvar pol = 0; pol < 2; pol++) begin : g_anchor
     anchor_value_t symbol_re;
     anchor_value_t symbol_im;
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the angle of the product is used
+    // Only the angle is used
     logic cordic_valid;
     logic [ANCHOR_W+1:0] cordic_magnitude;
     /* verilator lint_on UNUSEDSIGNAL */
@@ -664,7 +661,7 @@ module fd_carrier_front
       .out_data(anchor_angle_3)
   );
 
-  // Unwrapping
+  // Quarter-turn unwrapping
   logic [LANES-1:0] reference_3;
   logic [LANES-1:0] start_3;
   logic [LANES-1:0] anchor_3;
@@ -718,7 +715,7 @@ module fd_carrier_front
   assign out_lane_y = unwrap_lane[1];
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // The second unwrapper runs in step with the first
+  // Second unwrapper in step
   logic unused_unwrap;
   assign unused_unwrap = unwrap_valid[1] ^ (^unwrap_position[1]) ^ (^valid[T_OUT]);
   /* verilator lint_on UNUSEDSIGNAL */

@@ -1,17 +1,17 @@
 // One lane of the carrier recovery pilot stage. It interpolates the lane's
-// phase inside its segment and derotates both polarizations by it, which
-// gives the input of the phase search. The phases leave with the symbols.
+// phase inside its segment and derotates both polarizations by it for the phase
+// search.
 module fd_carrier_lane
   import fd_pkg::*;
   import fd_carrier_pkg::*;
 (
     input  logic                      clk,
-    // Valid of the block in each stage from the segment stage on
+    // Block valid per stage
     input  logic        [        6:0] stage_valid,
     input  segment_t                  in_segment,
     input  logic        [INDEX_W-1:0] in_lane_index,
     input  logic        [PHASE_W-1:0] in_nco_phase,
-    // Lane offset of the NCO phase, one stage after the segment
+    // NCO phase lane offset
     input  logic        [PHASE_W-1:0] in_nco_offset,
     input  cplx_t                     in_symbol_x,
     input  cplx_t                     in_symbol_y,
@@ -19,7 +19,7 @@ module fd_carrier_lane
     output cplx_t                     out_symbol_y,
     output logic        [PHASE_W-1:0] out_phase_x,
     output logic        [PHASE_W-1:0] out_phase_y,
-    // Phase of the way back into the equalizer's frame, pilot phase plus NCO phase
+    // Return phase into equalizer frame
     output logic        [PHASE_W-1:0] out_return_x,
     output logic        [PHASE_W-1:0] out_return_y
 );
@@ -52,7 +52,7 @@ module fd_carrier_lane
     return DATA_W'(rounded);
   endfunction
 
-  // Stage 4: distance into the segment
+  // Stage 4 segment distance
   logic [GAP_W-1:0] distance_q4;
   logic [RECIP_W-1:0] recip_q4;
   logic signed [PHASE_W-1:0] delta_x_q4;
@@ -76,7 +76,7 @@ module fd_carrier_lane
     end
   end
 
-  // Stage 5: weight, lane NCO phase
+  // Stage 5 weight, NCO phase
   logic [WEIGHT_W-1:0] weight_q5;
   logic signed [PHASE_W-1:0] delta_x_q5;
   logic signed [PHASE_W-1:0] delta_y_q5;
@@ -84,7 +84,7 @@ module fd_carrier_lane
   logic [PHASE_W-1:0] base_y_q5;
   logic [PHASE_W-1:0] nco_q5;
   /* verilator lint_off UNUSEDSIGNAL */
-  // The distance never exceeds the gap, so the weight stays within 17 bits
+  // The distance never exceeds the gap, so the weight fits in 17 bits.
   logic [GAP_W+RECIP_W-1:0] weight;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -101,7 +101,7 @@ module fd_carrier_lane
     end
   end
 
-  // Stage 6: phase step times weight
+  // Stage 6 step times weight
   logic signed [DW_W-1:0] step_x_q6;
   logic signed [DW_W-1:0] step_y_q6;
   logic [PHASE_W-1:0] base_x_q6;
@@ -123,7 +123,7 @@ module fd_carrier_lane
   logic [PHASE_W-1:0] phase_y_q7;
   logic [PHASE_W-1:0] nco_q7;
   /* verilator lint_off UNUSEDSIGNAL */
-  // The phase is modulo one turn
+  // Phase modulo one turn
   logic signed [DW_W-1:0] rounded_x;
   logic signed [DW_W-1:0] rounded_y;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -139,7 +139,7 @@ module fd_carrier_lane
     end
   end
 
-  // Stage 8: sine and cosine of the carrier phases
+  // Stage 8 sine, cosine
   trig_t derotate_x;
   trig_t derotate_y;
   trig_t derotate_x_q8;
@@ -170,7 +170,7 @@ module fd_carrier_lane
     end
   end
 
-  // Stage 9: derotation products, the symbols arrive from the delay line
+  // Stage 9 derotation products
   rotate_product_t product_x_q9;
   rotate_product_t product_y_q9;
   logic [PHASE_W-1:0] phase_x_q9;

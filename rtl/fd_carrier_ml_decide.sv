@@ -1,6 +1,6 @@
-// Decision of one lane and polarization for the second ML stage. The
-// pilot-derotated symbol is turned back by the first stage's offset and
-// decided on the full-scale grid of the lane, giving the level indices.
+// Decision of one lane and polarization for the second ML stage. The symbol is
+// turned back by the first stage's offset and decided on the lane's full-scale
+// grid.
 module fd_carrier_ml_decide
   import fd_pkg::*;
   import fd_carrier_pkg::*;
@@ -32,7 +32,7 @@ module fd_carrier_ml_decide
     return DATA_W'(rounded);
   endfunction
 
-  // Level index of the grid, a tie goes up
+  // Grid level index, ties up
   function automatic logic signed [LEVEL_W-1:0] level_index(logic signed [DATA_W-1:0] value,
                                                             logic [1:0] grid);
     int unit;

@@ -1,5 +1,5 @@
-// ML term of one lane and polarization, the pilot-derotated symbol times the
-// conjugate of its decision in odd levels, z' conj(alpha + j beta).
+// ML term of one lane and polarization, z' conj(alpha + j beta), with the
+// decision in odd levels.
 module fd_carrier_ml_product
   import fd_pkg::*;
   import fd_carrier_pkg::*;
@@ -20,7 +20,7 @@ module fd_carrier_ml_product
     return (ODD_W'(level) <<< 1) + ODD_W'(1);
   endfunction
 
-  // Stage 1: the four partial products
+  // Stage 1 partial products
   term_t re_alpha_q1;
   term_t im_beta_q1;
   term_t im_alpha_q1;
@@ -35,7 +35,7 @@ module fd_carrier_ml_product
     end
   end
 
-  // Stage 2: sums, exact in 16 bits
+  // Stage 2 exact sums
   always_ff @(posedge clk) begin
     if (stage_valid[1]) begin
       out_product.re <= ML_PRODUCT_W'(re_alpha_q1 + im_beta_q1);

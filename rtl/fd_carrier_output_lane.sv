@@ -1,9 +1,8 @@
-// Output lane of carrier recovery. Each polarization is derotated by its
-// pilot phase plus its unwrapped offset, decided, and its decision error is
-// turned back through the same phase and the NCO phase into the equalizer's
-// frame. A known lane is decided against its known symbol turned back by the
-// lane's quarter count, so a slip that is still to be corrected gives the same
-// error as the corrected symbol. An unlocked lane passes unchanged.
+// Output lane of carrier recovery. Each polarization is derotated by its pilot
+// phase plus its unwrapped offset and decided, and its decision error is turned
+// back into the equalizer's frame. A known lane is decided against its known
+// symbol turned back by the lane's quarter count, so an uncorrected slip gives
+// the same error as the corrected symbol. An unlocked lane passes unchanged.
 module fd_carrier_output_lane
   import fd_pkg::*;
   import fd_carrier_pkg::*;
@@ -72,7 +71,7 @@ module fd_carrier_output_lane
     return DATA_W'(rounded);
   endfunction
 
-  // Nearest level of the lane's grid, a tie goes up
+  // Nearest grid level, ties up
   function automatic logic signed [ERROR_W-1:0] decide(logic signed [DATA_W-1:0] value,
                                                        logic [1:0] format);
     int unit;
@@ -101,7 +100,7 @@ module fd_carrier_output_lane
     return ERROR_W'((2 * level + 1) * unit);
   endfunction
 
-  // Known symbol turned back by the quarter count, j^(-c) (a + jb)
+  // Known symbol, j^(-c) (a + jb)
   function automatic error_t known_decision(known_bits_t bits, logic [1:0] count);
     logic signed [ERROR_W-1:0] a;
     logic signed [ERROR_W-1:0] b;
@@ -127,7 +126,7 @@ module fd_carrier_output_lane
     widen.im = ERROR_W'(value.im);
   endfunction
 
-  // Stage 1: output phases and the phases of the way back
+  // Stage 1 phases
   polarization_t pol_x_q1;
   polarization_t pol_y_q1;
   logic lock_q1;
@@ -215,7 +214,7 @@ module fd_carrier_output_lane
   trig_t return_x_q3;
   trig_t return_y_q3;
   /* verilator lint_off UNUSEDSIGNAL */
-  // The phases have served the lookups
+  // Phases no longer needed
   polarization_t pol_x_q3;
   polarization_t pol_y_q3;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -237,7 +236,7 @@ module fd_carrier_output_lane
     end
   end
 
-  // Stage 4: derotated symbols, an unlocked lane passes unchanged
+  // Stage 4 derotated symbols
   function automatic cplx_t derotated(product_t product);
     derotated.re = round_saturate(ROUND_W'(product.re_cos) + ROUND_W'(product.im_sin));
     derotated.im = round_saturate(ROUND_W'(product.im_cos) - ROUND_W'(product.re_sin));
@@ -316,7 +315,7 @@ module fd_carrier_output_lane
     end
   end
 
-  // Stage 7: errors in the equalizer's frame
+  // Stage 7 equalizer frame errors
   function automatic cplx_t returned(product_t product);
     returned.re = round_saturate(ROUND_W'(product.re_cos) - ROUND_W'(product.im_sin));
     returned.im = round_saturate(ROUND_W'(product.re_sin) + ROUND_W'(product.im_cos));

@@ -1,8 +1,7 @@
-// Symbol path front of carrier recovery. The reference mask of the delayed
-// block gives each lane the number of references at or before it, the head
-// of the phase queue gives the references themselves, and each lane gets the
-// segment between the reference before it and the one after it. The phase
-// steps between the block's references also make the frequency error.
+// Symbol path front of carrier recovery. Each lane counts the references at or
+// before it in the delayed block's reference mask and gets the segment between
+// the reference before it and the one after it from the phase queue head. The
+// phase steps between the block's references also give the frequency error.
 module fd_carrier_phase
   import fd_pkg::*;
   import fd_carrier_pkg::*;
@@ -47,7 +46,7 @@ module fd_carrier_phase
 
   localparam recip_table_t RECIP = recip_table();
 
-  // Stage 1: references at or before each lane
+  // Stage 1 references before lane
   logic valid_q1;
   logic lock_q1;
   logic [LANES-1:0][REF_COUNT_W-1:0] before_q1;
@@ -83,7 +82,7 @@ module fd_carrier_phase
     end
   end
 
-  // Stage 2: segments from the previous reference and the queue head
+  // Stage 2 segments
   logic previous_valid_q;
   phase_entry_t previous_q;
   logic previous_lock_q;
@@ -98,7 +97,7 @@ module fd_carrier_phase
   always_comb begin
     for (int index = 0; index < SEGMENTS; index++) begin
       /* verilator lint_off UNUSEDSIGNAL */
-      // A segment never starts on an end marker
+      // A segment never starts on an end marker.
       phase_entry_t start;
       /* verilator lint_on UNUSEDSIGNAL */
       phase_entry_t stop;
@@ -130,7 +129,7 @@ module fd_carrier_phase
         segment[index].base_y = stop.phase_y;
       end
 
-      // A pair ends on a reference of this block
+      // Pair ends in this block
       pair[index] = '0;
       if (lock_q1 && start_exists && (REF_COUNT_W'(index) < total_q1)) begin
         pair[index] = PAIR_W'(segment[index].delta_x) + PAIR_W'(segment[index].delta_y);
@@ -138,7 +137,7 @@ module fd_carrier_phase
     end
   end
 
-  // One end marker leaves with the first unlocked block after an interval
+  // One end marker leaves with the first unlocked block after an interval.
   assign pop_valid = valid_q1;
   assign pop_count = lock_q1 ? total_q1 : REF_COUNT_W'(previous_lock_q);
 
@@ -179,7 +178,7 @@ module fd_carrier_phase
     end
   end
 
-  // Stage 3: per-lane segment and the spacing reciprocal
+  // Stage 3 segment and reciprocal
   logic valid_q3;
   logic lock_q3;
   group_t [GROUPS-1:0] group_q3;
@@ -229,7 +228,7 @@ module fd_carrier_phase
 
   assign out_valid = valid_q3;
 
-  // Stages 4 and 5: frequency error
+  // Frequency error stages
   logic valid_q4;
   logic lock_q4;
   logic signed [TOTAL_W-1:0] total;

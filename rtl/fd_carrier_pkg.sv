@@ -4,7 +4,7 @@
 package fd_carrier_pkg;
   import fd_pkg::*;
 
-  // Widths
+  // Datapath widths
   localparam int PRODUCT_W = 14;
   localparam int REF_W = 18;
   localparam int AVG_W = 20;
@@ -14,17 +14,17 @@ package fd_carrier_pkg;
   localparam int HISTORY_LANES = 15;
   localparam int REF_HISTORY = 2 * AVG_M_MAX;
 
-  // Latencies of the reference path and the modules it instantiates
+  // Reference path latencies
   localparam int MASK_LAT = 5;
   localparam int COMPACT_LAT = 3;
   localparam int REFS_LAT = 3 + COMPACT_LAT + 3 + CORDIC_LAT + 1;
   localparam int SIDE_DEPTH = CORDIC_LAT + 2;
   localparam int SIDE_ADDR_W = $clog2(SIDE_DEPTH);
 
-  // Frequency error scale, the same at every build size
+  // Frequency error scale
   localparam int FREQ_SHIFT = 8;
 
-  // Windows, the prefix stages of the largest build at every size
+  // Window prefix stages
   localparam int WINDOW_N_W = 4;
   localparam int WINDOW_PREFIX_STAGES = ($clog2(128 + 2 * WINDOW_N_MAX) + 1) / 2;
   localparam int WINDOW_LAT = 2 * WINDOW_PREFIX_STAGES + 3;
@@ -40,7 +40,7 @@ package fd_carrier_pkg;
   localparam int SELECT_LAT = 2;
   localparam int TEST_ANGLE_W = $clog2(TEST_ANGLES);
 
-  // Grid units of the search, UNIT_* / 8 rounded
+  // Search grid units, UNIT_* / 8
   localparam int REDUCED_UNIT_QPSK = 64;
   localparam int REDUCED_UNIT_16QAM = 29;
   localparam int REDUCED_UNIT_64QAM = 14;
@@ -50,12 +50,12 @@ package fd_carrier_pkg;
   localparam int ML_SUM_W = 24;
   localparam int ML_PRODUCT_LAT = 2;
   localparam int ML_DECIDE_LAT = 4;
-  // Search count: the step and one scan level, then two levels per stage
+  // Search count latency
   localparam int SEARCH_COUNT_LAT = 1 + $clog2(128) / 2;
 
-  // Unwrapping, scan stages of the largest build at every size
+  // Unwrapping scan stages
   localparam int POSITION_W = 16;
-  // Header anchor product, a sum of two symbol components
+  // Header anchor product
   localparam int ANCHOR_PRODUCT_W = 14;
   localparam int UNWRAP_SCAN_STAGES = ($clog2(128) + 1) / 2;
   localparam int UNWRAP_LAT = 2 * UNWRAP_SCAN_STAGES + 3;
@@ -66,12 +66,12 @@ package fd_carrier_pkg;
   localparam int SLIP_AGE_W = $clog2(CPR_BACK_BLOCKS + 2);
   localparam int BACK_LAT = COMPACT_LAT + 4;
 
-  // Front, from the pilot-derotated block to the unwrapped offsets
+  // Front latency
   localparam int FRONT_LAT = SEARCH_LAT + WINDOW_LAT + SELECT_LAT + SEARCH_COUNT_LAT
       + WINDOW_LAT + CORDIC_LAT + ML_DECIDE_LAT + ML_PRODUCT_LAT + WINDOW_LAT + CORDIC_LAT
       + UNWRAP_LAT;
 
-  // Reference slots per block and phase queue size
+  // Reference slots and queue
   localparam int REFS = CPR_REFS_MAX;
   localparam int REF_COUNT_W = $clog2(REFS + 2);
   localparam int QUEUE_DEPTH = ((CPR_LOOKAHEAD_BLOCKS + 3) * LANES + 15) / 16 + 4;
@@ -100,7 +100,7 @@ package fd_carrier_pkg;
     logic [1:0] avg_m;
   } ref_slot_t;
 
-  // Phase queue entry, last marks the end of a lock interval
+  // Phase queue entry
   typedef struct packed {
     logic last;
     logic [PHASE_W-1:0] phase_x;
@@ -108,7 +108,7 @@ package fd_carrier_pkg;
     logic [INDEX_W-1:0] position;
   } phase_entry_t;
 
-  // Interpolation segment as seen by one lane
+  // Segment seen by lane
   typedef struct packed {
     logic [PHASE_W-1:0] base_x;
     logic [PHASE_W-1:0] base_y;
@@ -127,7 +127,7 @@ package fd_carrier_pkg;
     logic signed [TEST_W-1:0] im;
   } test_symbol_t;
 
-  // Level indices k of one symbol, the level is (2k + 1) units
+  // Level indices k
   typedef struct packed {
     logic signed [LEVEL_W-1:0] re;
     logic signed [LEVEL_W-1:0] im;
@@ -143,7 +143,7 @@ package fd_carrier_pkg;
     logic signed [ML_SUM_W-1:0] im;
   } ml_sum_t;
 
-  // Window and stage settings of one lane, from the lane's configuration copy
+  // Lane window and stage settings
   typedef struct packed {
     logic [WINDOW_N_W-1:0] window_n;
     logic triangular;
@@ -151,13 +151,13 @@ package fd_carrier_pkg;
     logic [1:0] stages;
   } lane_shape_t;
 
-  // Known symbol bits of one lane, bit 0 is +UNIT_QPSK
+  // Known symbol bits
   typedef struct packed {
     logic re;
     logic im;
   } known_bits_t;
 
-  // One lane entering the phase search, grid is QPSK on a known lane
+  // Lane into phase search
   typedef struct packed {
     cplx_t symbol_x;
     cplx_t symbol_y;
@@ -171,7 +171,7 @@ package fd_carrier_pkg;
     known_bits_t known_y;
   } lane_info_t;
 
-  // One lane and polarization after unwrapping, before slip correction
+  // Lane after unwrapping
   typedef struct packed {
     logic [PHASE_W-1:0] offset;
     logic [1:0] count;
@@ -180,14 +180,14 @@ package fd_carrier_pkg;
     logic [POSITION_W-1:0] crossing;
   } unwrap_lane_t;
 
-  // Slip found at a reference lane
+  // Slip at reference lane
   typedef struct packed {
     logic slip;
     logic [1:0] turns;
     logic [POSITION_W-1:0] crossing;
   } slip_lane_t;
 
-  // One lane of a finished block waiting for slip correction
+  // Lane awaiting slip correction
   typedef struct packed {
     cplx_t symbol_x;
     cplx_t symbol_y;
@@ -220,7 +220,7 @@ package fd_carrier_pkg;
     logic start;
   } symbol_word_t;
 
-  // Lane of the final derotation, shifted into the frame of the unwrapped offsets
+  // Final derotation lane
   typedef struct packed {
     cplx_t symbol_x;
     cplx_t symbol_y;
@@ -235,7 +235,7 @@ package fd_carrier_pkg;
     logic lock;
   } final_lane_t;
 
-  // 65536 / g rounded half up, 0 for g = 0
+  // 65536 / g, 0 for g = 0
   function automatic logic [RECIP_W-1:0] spacing_recip(int gap);
     if (gap == 0) return '0;
     return RECIP_W'((131072 + gap) / (2 * gap));

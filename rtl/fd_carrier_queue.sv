@@ -1,7 +1,6 @@
-// Phase queue of carrier recovery, a shift register in flops with its head
-// at entry 0. One push list and one pop count arrive per cycle. The pop
-// shifts the entries down and the push list lands right behind the last
-// entry that stays.
+// Phase queue of carrier recovery, a shift register with its head at entry 0.
+// Each cycle the pop count shifts the entries down and the push list lands
+// right behind the last entry that stays.
 module fd_carrier_queue
   import fd_pkg::*;
   import fd_carrier_pkg::*;
@@ -37,7 +36,7 @@ module fd_carrier_queue
     end
   end
 
-  // Shift down, then fill behind the kept entries
+  // Shift down, then fill
   for (genvar position = 0; position < QUEUE_DEPTH; position++) begin : g_entry
     logic [OFFSET_W-1:0] push_offset;
     logic load;

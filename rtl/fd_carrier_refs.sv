@@ -1,10 +1,10 @@
 // Reference path of carrier recovery. Known lanes give the symbol times the
-// conjugate known sign pair, header groups of 16 are summed by a sliding
-// window over the lane stream, and the references of a block are compacted
-// to CPR_REFS_MAX slots. Each reference is averaged with up to two neighbours on
-// either side, weighted by its own M, once the second reference after it has
-// arrived or its lock interval has ended, and a CORDIC per slot gives its
-// phase. The block's finished phases leave as one ordered push list.
+// conjugate known sign pair, and a sliding window sums header groups of 16
+// which are compacted to CPR_REFS_MAX slots per block. Each reference is
+// averaged with up to two neighbours on either side, weighted by its own M,
+// once the second reference after it has arrived or its lock interval has
+// ended. A CORDIC per slot gives the phase, and the block's phases leave as one
+// ordered push list.
 module fd_carrier_refs
   import fd_pkg::*;
   import fd_carrier_pkg::*;
@@ -44,7 +44,7 @@ module fd_carrier_refs
     ref_slot_t slot;
   } stream_entry_t;
 
-  // Symbol times conjugate sign pair, adds only
+  // Product with conjugate sign pair
   function automatic product_t known_product(cplx_t symbol, known_bits_t bits);
     logic signed [PRODUCT_W-1:0] re;
     logic signed [PRODUCT_W-1:0] im;
@@ -59,7 +59,7 @@ module fd_carrier_refs
     widen_product.im = REF_W'(value.im);
   endfunction
 
-  // Stage 1: products and lane history
+  // Stage 1 products and history
   logic valid_q1;
   logic lock_q1;
   logic [INDEX_W-1:0] index_q1;
@@ -72,7 +72,7 @@ module fd_carrier_refs
   product_t [HISTORY_LANES-1:0] history_x_q1;
   product_t [HISTORY_LANES-1:0] history_y_q1;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Only the newest lanes of the stream stay in the history
+  // Newest lanes only
   product_t [EXT-1:0] stream_x;
   product_t [EXT-1:0] stream_y;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -89,7 +89,7 @@ module fd_carrier_refs
     ) : '0;
   end
 
-  // Index 0 of the stream is the oldest lane
+  // Index 0 is the oldest lane
   assign stream_x = {product_x, history_x_q};
   assign stream_y = {product_y, history_y_q};
 
@@ -121,7 +121,7 @@ module fd_carrier_refs
     end
   end
 
-  // Stage 2: window sums over two and four lanes
+  // Stage 2 window sums
   logic valid_q2;
   logic lock_q2;
   logic [INDEX_W-1:0] index_q2;
@@ -184,7 +184,7 @@ module fd_carrier_refs
     end
   end
 
-  // Stage 3: group sums and reference values
+  // Stage 3 group sums
   logic valid_q3;
   logic lock_q3;
   logic [LANES-1:0] ref_q3;
@@ -234,7 +234,7 @@ module fd_carrier_refs
     end
   end
 
-  // Stages 4 to 6: compaction to the reference slots
+  // Stages 4 to 6 compaction
   logic compact_valid;
   logic [LANE_COUNT_W-1:0] compact_count;
   logic [REFS-1:0] compact_keep;
@@ -257,7 +257,7 @@ module fd_carrier_refs
       .out_data (compact_data)
   );
 
-  // The lock moves with the compaction, which advances every cycle
+  // The lock moves with the compaction, which advances every cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lock_compact_q <= '0;
@@ -266,7 +266,7 @@ module fd_carrier_refs
     end
   end
 
-  // Stage 7: reference stream, the history holds the last four references
+  // Stage 7 reference stream
   logic valid_q7;
   logic last_q7;
   logic [REF_COUNT_W-1:0] complete_q7;
@@ -292,7 +292,7 @@ module fd_carrier_refs
       end
     end
 
-    // An interval end completes the last two references against zeros
+    // An interval end completes the last two references against zeros.
     if (block_lock) begin
       complete = REF_COUNT_W'(compact_count);
     end else if (block_last) begin
@@ -333,7 +333,7 @@ module fd_carrier_refs
     end
   end
 
-  // Stage 8: neighbour pairs by M of the centre
+  // Stage 8 neighbour pairs
   logic valid_q8;
   logic last_q8;
   logic [REF_COUNT_W-1:0] complete_q8;
@@ -427,8 +427,8 @@ module fd_carrier_refs
     return (address == side_addr_t'(SIDE_DEPTH - 1)) ? '0 : address + side_addr_t'(1);
   endfunction
 
-  // The sideband waits out the CORDIC in a RAM delay line. It is read one
-  // cycle ahead, so the word is ready in the cycle the phases are.
+  // The sideband waits out the CORDIC in a RAM delay line. It is read one cycle
+  // ahead, so the word is ready in the same cycle as the phases.
   logic [CORDIC_LAT-1:0] side_pending_q;
   side_addr_t side_write_addr_q;
   side_addr_t side_read_addr_q;
@@ -475,7 +475,7 @@ module fd_carrier_refs
 
   // Stages 10 to 17: phases
   /* verilator lint_off UNUSEDSIGNAL */
-  // Every CORDIC runs on the same valid, so one of them stands for all
+  // One CORDIC valid for all
   logic [REFS-1:0] cordic_valid_x;
   logic [REFS-1:0] cordic_valid_y;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -484,7 +484,7 @@ module fd_carrier_refs
 
   for (genvar slot = 0; slot < REFS; slot++) begin : g_cordic
     /* verilator lint_off UNUSEDSIGNAL */
-    // The reference magnitude is not used by the pilot stage
+    // Magnitude unused
     logic [AVG_W+1:0] magnitude_x;
     logic [AVG_W+1:0] magnitude_y;
     /* verilator lint_on UNUSEDSIGNAL */
@@ -516,7 +516,7 @@ module fd_carrier_refs
     );
   end
 
-  // Stage 18: push list, leading empty slots removed and the end marker added
+  // Stage 18 push list
   logic cordic_valid;
   slot_side_t side;
   logic [REF_COUNT_W-1:0] finished;
@@ -526,7 +526,7 @@ module fd_carrier_refs
   assign cordic_valid = cordic_valid_x[0];
   assign side = side_read_data;
 
-  // The finished slots are a contiguous run that ends at the complete count
+  // The finished slots are a contiguous run that ends at the complete count.
   always_comb begin
     finished = '0;
     for (int slot = 0; slot < REFS; slot++) begin

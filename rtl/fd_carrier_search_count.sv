@@ -1,8 +1,8 @@
 // Quarter count of the search offsets of one polarization, which turns the
 // products of the first ML stage. It follows the steps between neighbouring
 // test angles along the lane stream and restarts only at the start of a lock
-// interval. The count comes from a segmented prefix scan over the block, and
-// the previous block's last count is added in the final stage.
+// interval. We take it from a segmented prefix scan over the block and add the
+// previous block's last count in the final stage.
 module fd_carrier_search_count
   import fd_pkg::*;
   import fd_carrier_pkg::*;
@@ -12,14 +12,14 @@ module fd_carrier_search_count
     input  logic        [SEARCH_COUNT_LAT:0]        stage_valid,
     input  logic        [LANES-1:0]                 in_start,
     input  logic        [LANES-1:0][TEST_ANGLE_W-1:0] in_angle,
-    // Combinational, in the cycle of stage_valid[SEARCH_COUNT_LAT]
+    // Combinational, at stage_valid[SEARCH_COUNT_LAT]
     output logic        [LANES-1:0][1:0]            out_count
 );
 
   localparam int LEVELS = LANE_W;
   localparam int STAGES = SEARCH_COUNT_LAT;
   localparam int STEP_W = TEST_ANGLE_W + 1;
-  // A step of half a quarter turn or more is 8 test angle indices
+  // Half quarter turn, 8 indices
   localparam int HALF_QUARTER = TEST_ANGLES / 2;
 
   typedef struct packed {
@@ -50,7 +50,7 @@ module fd_carrier_search_count
     return result;
   endfunction
 
-  // Stage 1: steps between test angle indices and the first scan level
+  // Stage 1 steps, level 0
   logic [TEST_ANGLE_W-1:0] last_angle_q;
   count_scan_t leaf;
 
@@ -79,7 +79,7 @@ module fd_carrier_search_count
     end
   end
 
-  // Stages 2 to STAGES: two scan levels each
+  // Two scan levels per stage
   count_scan_t scan_q[1:STAGES];
 
   always_ff @(posedge clk) begin
@@ -96,7 +96,7 @@ module fd_carrier_search_count
     end
   end
 
-  // Count stage: the carry of the previous block closes the scan
+  // Previous block carry
   logic [1:0] carry_q;
 
   always_comb begin

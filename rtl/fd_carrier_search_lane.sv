@@ -1,17 +1,16 @@
-// Phase search metrics of one lane and polarization. The pilot-derotated
-// symbol is reduced to 9 bits and turned by all 16 test angles with constant
-// multipliers, each result is decided on the lane's grid in reduced units,
-// and the clipped error gives a squared distance per angle. The levels are
-// kept for the first ML stage.
+// Phase search metrics of one lane and polarization. The symbol is reduced to 9
+// bits and turned by all 16 test angles with constant multipliers. Each result
+// is decided on the lane's grid in reduced units, and the clipped error gives a
+// squared distance per angle.
 module fd_carrier_search_lane
   import fd_pkg::*;
   import fd_carrier_pkg::*;
 (
     input  logic                                clk,
-    // Valid of the symbol in each of the module's stages
+    // Symbol valid per stage
     input  logic            [SEARCH_LAT-1:0]    stage_valid,
     input  cplx_t                               in_symbol,
-    // Grid of the symbol, QPSK for a known lane
+    // Grid, QPSK on known lane
     input  logic            [           1:0]    in_format,
     output metric_t         [  TEST_ANGLES-1:0] out_metric,
     output level_pair_t     [  TEST_ANGLES-1:0] out_level
@@ -39,7 +38,7 @@ module fd_carrier_search_lane
     logic [CLIP_W-1:0] im;
   } clipped_t;
 
-  // round(256 cos(a pi/32)) and round(256 sin(a pi/32)) for a = 0 to 8
+  // round(256 cos(a pi/32)), round(256 sin(a pi/32))
   typedef int coeff_table_t[COEFFS];
   localparam coeff_table_t COSINE = '{256, 255, 251, 245, 237, 226, 213, 198, 181};
   localparam coeff_table_t SINE = '{0, 25, 50, 74, 98, 121, 142, 162, 181};
@@ -52,7 +51,7 @@ module fd_carrier_search_lane
     return (value < 0) ? -value : value;
   endfunction
 
-  // Level index k and deviation y - (2k + 1)u' on the reduced grid, a tie goes up
+  // Reduced level and deviation, ties up
   function automatic logic signed [LEVEL_W-1:0] reduced_level(logic signed [TEST_W-1:0] value,
                                                               logic [1:0] format);
     int unit;
@@ -99,7 +98,7 @@ module fd_carrier_search_lane
     return (magnitude > DEVIATION_W'(CLIP)) ? CLIP_W'(CLIP) : magnitude[CLIP_W-1:0];
   endfunction
 
-  // Stage 1: reduced symbol times every constant
+  // Stage 1 constant products
   product_t [COEFFS-1:0] re_cos_q1;
   product_t [COEFFS-1:0] im_cos_q1;
   product_t [COEFFS-1:0] re_sin_q1;
@@ -123,7 +122,7 @@ module fd_carrier_search_lane
     end
   end
 
-  // Stage 2: test rotations, y = v exp(-j theta) rounded to 10 bits
+  // Stage 2 test rotations
   test_symbol_t [TEST_ANGLES-1:0] test_q2;
   logic [1:0] format_q2;
 
@@ -141,7 +140,7 @@ module fd_carrier_search_lane
       sum_re = SUM_W'(re_cos[abs_int(step)]) - SUM_W'(im_sin[abs_int(step)]);
       sum_im = SUM_W'(im_cos[abs_int(step)]) + SUM_W'(re_sin[abs_int(step)]);
     end
-    // The rotated value stays within 10 bits, so the top bits are only sign
+    // The rotated value stays within 10 bits, so the top bits are only sign.
     test_rotation.re = TEST_W'((sum_re + SUM_W'(1 << (ROUND_SHIFT - 1))) >>> ROUND_SHIFT);
     test_rotation.im = TEST_W'((sum_im + SUM_W'(1 << (ROUND_SHIFT - 1))) >>> ROUND_SHIFT);
   endfunction

@@ -1,6 +1,6 @@
 // Least window sum of the phase search for one lane. A tree of pairwise
-// comparisons keeps the lower index on a tie, two tree levels per stage. With
-// 8 test angles only the even indices take part.
+// comparisons keeps the lower index on a tie, two levels per stage. With 8 test
+// angles only the even indices take part.
 module fd_carrier_select
   import fd_pkg::*;
   import fd_carrier_pkg::*;
@@ -18,7 +18,7 @@ module fd_carrier_select
     logic [TEST_ANGLE_W-1:0] angle;
   } candidate_t;
 
-  // The right candidate wins only with a strictly lower sum
+  // Strictly lower sum wins
   function automatic candidate_t better(candidate_t left, candidate_t right);
     if (!left.enable) return right;
     if (right.enable && (right.sum < left.sum)) return right;
@@ -31,11 +31,11 @@ module fd_carrier_select
   candidate_t [TEST_ANGLES/4-1:0] level_q1;
   candidate_t [TEST_ANGLES/8-1:0] level_2;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Only the index of the winner leaves
+  // Winner index only
   candidate_t best;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Stage 1: levels 0 and 1
+  // Stage 1 levels 0, 1
   always_comb begin
     for (int angle = 0; angle < TEST_ANGLES; angle++) begin
       candidate[angle] = '{
@@ -58,7 +58,7 @@ module fd_carrier_select
     end
   end
 
-  // Stage 2: levels 2 and 3
+  // Stage 2 levels 2, 3
   always_comb begin
     for (int pair = 0; pair < TEST_ANGLES / 8; pair++) begin
       level_2[pair] = better(level_q1[2*pair], level_q1[2*pair+1]);

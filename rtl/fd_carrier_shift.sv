@@ -1,7 +1,5 @@
-// Lane shift of a block stream. Each output block holds the lanes that came
-// SHIFT lanes earlier in the stream, so it straddles the previous blocks and
-// the current one. The history is reset because lanes before the first block
-// carry no symbol.
+// Lane shift of a block stream by SHIFT lanes. The history is reset because
+// lanes before the first block carry no symbol.
 module fd_carrier_shift
   import fd_pkg::*;
 #(

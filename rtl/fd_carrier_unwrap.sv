@@ -1,10 +1,9 @@
-// Quarter-turn unwrapping of one polarization. The offset of each lane is
-// folded into a quarter turn, and the count of quarter turns follows the
-// steps between neighbouring lanes, restarting at every reference and at the
-// start of a lock interval. In blind mode the first header symbol restarts it
-// at the quarter turn of its anchor angle instead. Both the count and the crossing point of a slip
-// come from segmented prefix scans over the block, with the state of the
-// previous block carried in at the end.
+// Quarter-turn unwrapping of one polarization. Each lane's offset is folded
+// into a quarter turn, and the count of quarter turns follows the steps between
+// neighbouring lanes, restarting at every reference, at the start of a lock
+// interval and, in blind mode, at the first header symbol's anchor angle. The
+// count and the crossing point of a slip come from segmented prefix scans, with
+// the previous block's state carried in at the end.
 module fd_carrier_unwrap
   import fd_pkg::*;
   import fd_carrier_pkg::*;
@@ -12,16 +11,16 @@ module fd_carrier_unwrap
     input  logic                                  clk,
     input  logic                                  rst_n,
     input  logic                                  in_valid,
-    // First lane of a lock interval
+    // Lock interval first lane
     input  logic        [LANES-1:0]               in_start,
     input  logic        [LANES-1:0]               in_reference,
-    // Blind header anchor and its angle against the known symbol
+    // Blind anchor and its angle
     input  logic        [LANES-1:0]               in_anchor,
     input  logic        [PHASE_W-1:0]             in_anchor_angle,
     input  logic        [LANES-1:0][PHASE_W-1:0]  in_offset,
     output logic                                  out_valid,
     output logic        [POSITION_W-1:0]          out_position,
-    // Offset with its quarter turns before correction, 16384 c + r
+    // Offset, 16384 c + r
     output logic        [LANES-1:0][PHASE_W-1:0]  out_offset,
     output logic        [LANES-1:0][1:0]          out_count,
     output logic        [LANES-1:0]               out_slip,
@@ -69,7 +68,7 @@ module fd_carrier_unwrap
     last_combine.lane = right.found ? right.lane : left.lane;
   endfunction
 
-  // Two scan levels per stage, levels past the build size are plain delays
+  // Two scan levels per stage. Levels past the build size are plain delays.
   function automatic count_scan_t count_levels(count_scan_t value, int first_level);
     count_scan_t result;
     result = value;
@@ -116,7 +115,7 @@ module fd_carrier_unwrap
 
   assign out_valid = valid_q[LAST_STAGE];
 
-  // Stage 1: folded offsets, steps and anchors
+  // Stage 1 folds, steps, anchors
   fold_t last_fold_q;
   logic [POSITION_W-1:0] position_q;
   fold_t [LANES-1:0] fold_q1;
@@ -131,7 +130,7 @@ module fd_carrier_unwrap
   logic [LANES-1:0] anchor;
   fold_t header_fold;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Only the quarter turns of the anchor angle count
+  // Anchor quarter turns only
   logic [PHASE_W-1:0] header_turns;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -181,7 +180,7 @@ module fd_carrier_unwrap
     end
   end
 
-  // Stages 2 to 1 + SCAN_STAGES: counts since the last anchor
+  // Counts since last anchor
   typedef struct packed {
     fold_t [LANES-1:0] fold;
     logic [LANES-1:0][1:0] step;
@@ -218,7 +217,7 @@ module fd_carrier_unwrap
     end
   end
 
-  // Count stage: the carry of the previous block closes the scan
+  // Previous block carry
   logic [1:0] carry_count_q;
   logic [LANES-1:0][1:0] count;
   logic [LANES-1:0][1:0] turns;
@@ -233,7 +232,7 @@ module fd_carrier_unwrap
         count[lane] = carry_count_q + count_scan_q[SCAN_STAGES][lane].sum;
       end
     end
-    // A reference is first counted as if it were no anchor
+    // A reference is first counted as if it were no anchor.
     for (int lane = 0; lane < LANES; lane++) begin
       turns[lane] = ((lane == 0) ? carry_count_q : count[(lane==0)?0 : lane-1]) + side.step[lane];
     end
@@ -291,11 +290,11 @@ module fd_carrier_unwrap
     end
   end
 
-  // Output stage: crossing points, with the previous block's last lanes carried in
+  // Crossing points with carry
   last_t [VALUES-1:0] carry_last_q;
   last_t [VALUES-1:0][LANES-1:0] last;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Steps and anchors have done their work in the scans
+  // Steps and anchors unused here
   count_side_t side_o;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -334,7 +333,8 @@ module fd_carrier_unwrap
         logic [1:0] lane_turns;
         logic [1:0] lane_count;
         /* verilator lint_off UNUSEDSIGNAL */
-        // The anchor differs from every non-zero count, so a slip always finds its change
+        // The anchor differs from every non-zero count, so a slip always finds
+        // its change.
         last_t previous_change;
         /* verilator lint_on UNUSEDSIGNAL */
         lane_turns = turns_l_q[SCAN_STAGES][lane];
@@ -344,7 +344,8 @@ module fd_carrier_unwrap
             previous_change = (lane == 0) ? carry_last_q[item] : last[item][(lane==0)?0 : lane-1];
           end
         end
-        // A reference keeps its running count here, the restart applies to the next lane only
+        // A reference keeps its running count here, and the restart applies
+        // only to the next lane.
         lane_count = side_o.check[lane] ? lane_turns : count_l_q[SCAN_STAGES][lane];
         out_offset[lane] <= {lane_count, {FOLD_W{1'b0}}} + PHASE_W'(side_o.fold[lane]);
         out_count[lane] <= lane_count;

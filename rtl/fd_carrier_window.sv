@@ -1,8 +1,7 @@
 // Window sums over the lane stream of one polarization. Each block is joined
-// with the last 2 * WINDOW_N_MAX lanes before it, and every output lane is
-// the window centred WINDOW_N_MAX lanes before the same input lane, so the
-// halo on either side is at hand whatever N is. Rectangular sums come from
-// one prefix sum P and triangular sums from its prefix PP:
+// with the last 2 * WINDOW_N_MAX lanes before it, so the halo of every window
+// is at hand for any N. Rectangular sums come from one prefix sum P and
+// triangular sums from its prefix PP:
 //   rect = P[c + N] - P[c - N - 1]
 //   tri  = PP[c + N] - 2 PP[c - 1] + PP[c - N - 2]
 // All sums wrap at WIDTH bits, which is exact because every result fits.
@@ -16,7 +15,7 @@ module fd_carrier_window
     input  logic                                      clk,
     input  logic                                      rst_n,
     input  logic                                      in_valid,
-    // Lanes of unlocked blocks come in as zero
+    // Unlocked lanes enter as zero
     input  logic [LANES-1:0][VALUES-1:0][  WIDTH-1:0] in_value,
     input  logic [LANES-1:0][WINDOW_N_W-1:0]              in_window_n,
     input  logic [LANES-1:0]                          in_triangular,
@@ -28,7 +27,7 @@ module fd_carrier_window
   localparam int HISTORY = 2 * HALO;
   localparam int EXT = LANES + HISTORY;
   localparam int LEVELS = $clog2(EXT);
-  // The stage count of the largest build keeps the latency the same at every size
+  // The stage count of the largest build keeps the latency equal at every size.
   localparam int PREFIX_STAGES = WINDOW_PREFIX_STAGES;
   localparam int SPAN = WINDOW_N_MAX + 1;
 
@@ -40,7 +39,7 @@ module fd_carrier_window
     logic triangular;
   } shape_t;
 
-  // Two levels of a Kogge-Stone prefix sum
+  // Two Kogge-Stone levels
   function automatic ext_t prefix_levels(ext_t value, int first_level);
     ext_t result;
     result = value;
@@ -59,8 +58,8 @@ module fd_carrier_window
     return result;
   endfunction
 
-  // Stage 0: join the history, index 0 is the oldest lane. The history is
-  // reset because lanes before the first block count as zero.
+  // Stage 0 history join. The history is reset because lanes before the first
+  // block count as zero.
   logic [PREFIX_STAGES*2+2:0] valid_q;
   lane_value_t [HISTORY-1:0] history_q;
   shape_t [HALO-1:0] shape_history_q;
@@ -102,7 +101,7 @@ module fd_carrier_window
     end
   end
 
-  // Prefix sum P, two levels per stage
+  // Prefix sum P
   ext_t prefix_q[PREFIX_STAGES+1];
   shape_t [LANES-1:0] shape_p_q[PREFIX_STAGES+1];
 
@@ -118,7 +117,7 @@ module fd_carrier_window
     end
   end
 
-  // Rectangular sums from P while PP is formed, selected, then subtracted
+  // Rectangular sums from P
   localparam int RECT_STAGE = PREFIX_STAGES;
 
   lane_value_t [LANES-1:0] rect_high_q;
@@ -126,7 +125,7 @@ module fd_carrier_window
   lane_value_t [LANES-1:0] rect;
   lane_value_t [LANES-1:0] rect_q[2:PREFIX_STAGES];
 
-  // One selection per lane keeps the processes small for synthesis
+  // One selection per lane keeps the processes small for synthesis.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_rect_select
     lane_value_t [SPAN-1:0] high_choice;
     lane_value_t [SPAN-1:0] low_choice;
@@ -186,7 +185,7 @@ module fd_carrier_window
     end
   end
 
-  // Selection of the three PP terms, 16:1 each
+  // PP term selection, 16:1
   localparam int SELECT_STAGE = 2 * PREFIX_STAGES;
 
   lane_value_t [LANES-1:0] high_s_q;

@@ -1,8 +1,7 @@
-// Coefficient generator of the dispersion compensator. On a prepare pulse it
-// fills the idle bank with exp(j·2π·φ(k)) from the sine table, four bins per
-// cycle. Each lane runs the quadratic phase of its bins as a second-order
-// recursion in modulo 2^32 arithmetic, so no multiply is needed after the
-// set-up cycle.
+// Coefficient generator of the dispersion compensator. A prepare pulse fills
+// the idle bank with exp(j·2π·φ(k)) from the sine table, four bins per cycle.
+// Each lane runs the quadratic phase of its bins as a second-order recursion
+// modulo 2^32, so no multiply is needed after the set-up cycle.
 module fd_cdc_coeff_gen
   import fd_pkg::*;
 #(
@@ -32,7 +31,7 @@ module fd_cdc_coeff_gen
     GEN_RUN
   } gen_state_e;
 
-  // Start values for lane r at bin k = r - FFT_SIZE/2, modulo 2^32
+  // Lane start values, modulo 2^32
   function automatic logic [ACCUMULATOR_W-1:0] square_of_lane(input int lane);
     longint bin = longint'(lane) - longint'(FFT_SIZE) / 2;
     return ACCUMULATOR_W'(bin * bin);
@@ -43,7 +42,7 @@ module fd_cdc_coeff_gen
     return ACCUMULATOR_W'(8 * (bin + 2));
   endfunction
 
-  // Quarter turn per bin, for the LANES-sample delay
+  // Quarter turn per bin
   function automatic logic [ACCUMULATOR_W-1:0] delay_of_lane(input int lane);
     return ACCUMULATOR_W'(-longint'(lane) <<< 30);
   endfunction
@@ -63,7 +62,7 @@ module fd_cdc_coeff_gen
   logic signed [GENERATOR_LANES-1:0][TRIG_W-1:0] cosine;
   logic signed [GENERATOR_LANES-1:0][TRIG_W-1:0] sine;
 
-  // Sequencing
+  // Fill sequencing
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= GEN_IDLE;

@@ -1,9 +1,9 @@
 // Dispersion scan of the compensator. A marked block with scan_start begins a
 // scan, and the band-edge tone products of its first N blocks are summed in
 // four rotating rows of flops. The engine then scores every candidate
-// dispersion against that one sum, one row per beat and coarse before fine,
-// and the winner is reported SCAN_WAIT blocks after the last summed block, so
-// the result lands on a block that a model can name.
+// dispersion against that sum, one row per beat and coarse before fine. The
+// winner is reported SCAN_WAIT blocks after the last summed block, so the
+// result lands on a block that the model can name.
 module fd_cdc_scan
   import fd_pkg::*;
   import fd_cdc_scan_pkg::*;
@@ -14,7 +14,7 @@ module fd_cdc_scan
     input  logic                                rst_n,
     input  logic                                in_valid,
     input  logic                                in_commit,
-    // beta belongs to the coefficient generator
+    // beta belongs to coefficient generator
     /* verilator lint_off UNUSEDSIGNAL */
     input  cdc_cfg_t                            ctrl_cdc_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -42,7 +42,8 @@ module fd_cdc_scan
   localparam int RESULT_LAT = INPUT_LAT + 3 + SCAN_BEATS * (SCAN_COARSE_MAX + SCAN_FINE_COUNT)
       + 2 * (ISSUE_STAGES + SCORE_LAT) + 2;
 
-  // Blocks come at most one per cycle, so the result must be ready within SCAN_WAIT cycles
+  // Blocks come at most one per cycle, so the result must be ready within
+  // SCAN_WAIT cycles.
   if (RESULT_LAT > SCAN_WAIT) begin : g_wait_check
     $error("scan engine is slower than SCAN_WAIT");
   end
@@ -77,7 +78,7 @@ module fd_cdc_scan
     return result;
   endfunction
 
-  // Magnitude bits of every component, -v - 1 for negative v
+  // Ones' complement magnitude bits
   function automatic logic [ORED_W-1:0] magnitude_bits(input scan_acc_set_t value);
     logic [7:0][SCAN_ACC_W-1:0] view;
     logic [ORED_W-1:0] bits;
@@ -100,7 +101,7 @@ module fd_cdc_scan
     return shift;
   endfunction
 
-  // Input side: start, block count and report
+  // Start, block count, report
   logic running_q;
   logic [SCAN_COUNT_W-1:0] count_q;
   logic [SCAN_COUNT_W-1:0] last_index_q;
@@ -109,7 +110,7 @@ module fd_cdc_scan
   logic report_now;
   logic start_now;
   logic [SCAN_COUNT_W-1:0] start_last_index;
-  // Scan waiting for its result, read only by the bound checker
+  // Read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic pending_q;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -167,7 +168,8 @@ module fd_cdc_scan
     end
   end
 
-  // Range kept from scan block 0, with the top raised to the bottom if below it
+  // Range from scan block 0. The top is raised to the bottom if it lies below
+  // it.
   always_ff @(posedge clk) begin
     if (start_now) begin
       range_q.low <= ctrl_cdc_cfg.scan_min;
@@ -181,7 +183,7 @@ module fd_cdc_scan
   assign scan_done = scan_done_q;
   assign scan_beta = scan_beta_q;
 
-  // Marks aligned with the window products
+  // Marks aligned with products
   logic flags_valid_q;
   scan_flags_t [1:0] flags_q;
 
@@ -202,7 +204,7 @@ module fd_cdc_scan
     end
   end
 
-  // Accumulation rows, rotated by one row per issued beat
+  // Rotating accumulation rows
   row_t [ROWS-1:0] rows_q;
   logic accumulate_now;
   logic issue;
@@ -326,7 +328,7 @@ module fd_cdc_scan
     end
   end
 
-  // Normalizing shift, candidates and the next candidate of each pass
+  // Shift and next candidates
   always_ff @(posedge clk) begin
     if (state_q == ENGINE_GATHER) begin
       for (int row = 0; row < ROWS; row++) begin
@@ -357,7 +359,7 @@ module fd_cdc_scan
     end
   end
 
-  // Ramp base of the beat, beta · beat · SCAN_PATHS
+  // Beat ramp base
   logic [SCAN_BETA_W-1:0] beat_multiple;
   logic [SCAN_BETA_W-1:0] beat_base_q1;
   logic [ISSUE_STAGES-1:0] issue_valid_q;
@@ -376,7 +378,7 @@ module fd_cdc_scan
     end
   end
 
-  // Issue valids, beats and candidates along the paths and the tree
+  // Issue valids and candidates
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issue_valid_q <= '0;
@@ -415,7 +417,7 @@ module fd_cdc_scan
     );
   end
 
-  // Adder tree over the paths, registered after every second level and after the last
+  // Adder tree over paths
   for (genvar level = 0; level <= TREE_LEVELS; level++) begin : g_level
     localparam int COUNT = SCAN_PATHS >> level;
     scan_sum_set_t [COUNT-1:0] value;

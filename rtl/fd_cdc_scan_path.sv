@@ -1,5 +1,5 @@
 // One bin path of the dispersion scan engine. Per beat it takes one bin of the
-// head row, normalizes its four products to 16 bits in two shift stages, and
+// head row, normalizes its four products to 16 bits in two shift stages and
 // turns them by the candidate's ramp phase for its bin.
 module fd_cdc_scan_path
   import fd_pkg::*;
@@ -38,7 +38,7 @@ module fd_cdc_scan_path
   logic signed [COMPONENTS-1:0][SCAN_VALUE_W-1:0] value_q2;
   logic signed [COMPONENTS-1:0][SCAN_VALUE_W-1:0] value_q3;
   logic [PHASE_W-1:0] phase_q2;
-  // The low phase bits are truncated, as in fd_trig
+  // The low phase bits are truncated, as in fd_trig.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [SCAN_BETA_W-1:0] ramp;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -51,7 +51,7 @@ module fd_cdc_scan_path
 
   assign head_view = head;
 
-  // Coarse shift by 0, 16 or 32 bits, and this path's share of the ramp
+  // Coarse shift and ramp share
   always_ff @(posedge clk) begin
     if (load[0]) begin
       for (int component = 0; component < COMPONENTS; component++) begin
@@ -61,7 +61,7 @@ module fd_cdc_scan_path
     end
   end
 
-  // Fine shift, and the ramp phase of bin beat·SCAN_PATHS + PATH
+  // Fine shift and bin ramp
   assign ramp = (beat_base + offset_q1) << FFT_SHIFT;
 
   always_ff @(posedge clk) begin
@@ -88,7 +88,7 @@ module fd_cdc_scan_path
     end
   end
 
-  // Products, real and imaginary parts of each pair
+  // Pair products
   always_ff @(posedge clk) begin
     if (load[3]) begin
       for (int pair = 0; pair < PRODUCTS; pair++) begin

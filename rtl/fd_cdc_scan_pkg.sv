@@ -3,14 +3,14 @@
 package fd_cdc_scan_pkg;
   import fd_pkg::*;
 
-  // Window of band-edge bin pairs and the engine's split of it
+  // Band-edge window and split
   localparam int SCAN_BINS = LANES / 2;
   localparam int SCAN_FIRST_BIN = 3 * LANES / 4;
   localparam int SCAN_BEATS = 4;
   localparam int SCAN_PATHS = SCAN_BINS / SCAN_BEATS;
   localparam int SCAN_BIN_W = $clog2(SCAN_BINS);
 
-  // Candidates
+  // Candidate ranges
   localparam int SCAN_COARSE_MAX = 64;
   localparam int SCAN_FINE_HALF = 4;
   localparam int SCAN_FINE_COUNT = 2 * SCAN_FINE_HALF + 1;
@@ -18,11 +18,11 @@ package fd_cdc_scan_pkg;
   localparam int SCAN_BETA_W = 32;
   localparam int SCAN_WIDE_W = SCAN_BETA_W + 2;
 
-  // Blocks from the last accumulated block to the reporting block
+  // Result wait in blocks
   localparam int SCAN_WAIT = 384;
   localparam int SCAN_COUNT_W = 17;
 
-  // Widths
+  // Scan widths
   localparam int SCAN_PRODUCT_W = 32;
   localparam int SCAN_ACC_W = 48;
   localparam int SCAN_VALUE_W = 16;
@@ -77,20 +77,20 @@ package fd_cdc_scan_pkg;
     scan_sum_t yy;
   } scan_sum_set_t;
 
-  // Candidate that travels with its beats and score
+  // Candidate with its beats
   typedef struct packed {
     logic signed [SCAN_BETA_W-1:0] beta;
     logic last;
   } scan_candidate_t;
 
-  // Block marks from the input to the accumulation
+  // Block marks to accumulation
   typedef struct packed {
     logic first;
     logic accumulate;
     logic last;
   } scan_flags_t;
 
-  // Settings kept from scan block 0
+  // Settings from scan block 0
   typedef struct packed {
     logic signed [SCAN_BETA_W-1:0] low;
     logic signed [SCAN_BETA_W-1:0] high;

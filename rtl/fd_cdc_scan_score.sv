@@ -1,7 +1,7 @@
 // Score and ranking of the dispersion scan. The four beats of a candidate are
-// summed into its tone matrix, which is reduced to 17 bits, and the squared
-// magnitude of its determinant is the score. The greatest score of a pass
-// wins, the earlier candidate on ties, and the last candidate closes the pass.
+// summed into its tone matrix, reduced to 17 bits, and the squared magnitude of
+// its determinant is the score. The greatest score of a pass wins, the earlier
+// candidate on a tie, and the last candidate closes the pass.
 module fd_cdc_scan_score
   import fd_pkg::*;
   import fd_cdc_scan_pkg::*;
@@ -63,7 +63,8 @@ module fd_cdc_scan_score
     return partial;
   endfunction
 
-  // The square splits its operand at bit HALF_W so each product stays near 18 bits
+  // The square splits its operand at bit HALF_W, so each product stays near 18
+  // bits.
   function automatic square_partial_t square_partial(input logic signed [SCAN_DET_W-1:0] value);
     square_partial_t partial;
     logic signed [HALF_W-1:0] high;
@@ -107,7 +108,7 @@ module fd_cdc_scan_score
   reduced_t reduced_yx;
   reduced_t reduced_yy;
 
-  // Candidate valids, raised by the fourth beat
+  // Candidate valids
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
@@ -141,7 +142,7 @@ module fd_cdc_scan_score
     end
   end
 
-  // Determinant products of the reduced tone matrix
+  // Determinant products
   assign reduced_xx = reduce(beat_sum_q.xx);
   assign reduced_xy = reduce(beat_sum_q.xy);
   assign reduced_yx = reduce(beat_sum_q.yx);
@@ -154,7 +155,7 @@ module fd_cdc_scan_score
     end
   end
 
-  // Determinant
+  // Determinant stage
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
       det_re_q3 <= (SCAN_DET_W'(det_xxyy_q2.rr) - SCAN_DET_W'(det_xxyy_q2.ii))
@@ -164,7 +165,7 @@ module fd_cdc_scan_score
     end
   end
 
-  // Squares in partial products, then their sums
+  // Partial squares and sums
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
       square_re_q4 <= square_partial(det_re_q3);
@@ -185,7 +186,7 @@ module fd_cdc_scan_score
     end
   end
 
-  // Ranking
+  // Pass ranking
   assign take = !pass_open_q || (score_q6 > best_score_q);
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -1,6 +1,6 @@
 // Clock tone sums over the filtered bins of both polarizations. Each bin pair
-// gives its four products, and a pipelined adder tree with two levels per
-// rank sums them into one tone_fb_t per valid block.
+// gives four products, and a pipelined adder tree sums them into one tone_fb_t
+// per block.
 module fd_cdc_tone
   import fd_pkg::*;
   import fd_cdc_scan_pkg::*;
@@ -79,7 +79,7 @@ module fd_cdc_tone
     );
   end
 
-  // Adder tree, registered after every second level and after the last
+  // Adder tree
   for (genvar level = 0; level <= LEVELS; level++) begin : g_level
     localparam int COUNT = PAIRS >> level;
     sums_t [COUNT-1:0] value;

@@ -1,6 +1,5 @@
 // Clock tone products of one bin pair, k and k + FFT_N/2, for the four
-// polarization pairs. Products take the first rank and the complex sums the
-// second, in 32-bit arithmetic that the bin bounds keep from wrapping.
+// polarization pairs. The 32-bit sums cannot wrap within the bin bounds.
 module fd_cdc_tone_bin
   import fd_pkg::*;
 #(
@@ -33,7 +32,7 @@ module fd_cdc_tone_bin
     logic signed [SUM_W-1:0] ri;
   } products_t;
 
-  // a times the conjugate of b
+  // a times conj(b)
   function automatic products_t conjugate_products(input value_t low, input value_t high);
     products_t products;
     products.rr = SUM_W'(low.re) * SUM_W'(high.re);
@@ -51,7 +50,7 @@ module fd_cdc_tone_bin
   assign low  = {x_low, x_low, y_low, y_low};
   assign high = {x_high, y_high, x_high, y_high};
 
-  // Products
+  // Pair products
   always_ff @(posedge clk) begin
     if (load[0]) begin
       for (int pair = 0; pair < PAIRS; pair++) begin

@@ -1,7 +1,7 @@
 // Log-depth compaction. Each kept item moves down by the number of dropped
-// items before it, one binary digit of that distance per network level,
-// lowest digit first, which keeps the items in order and never lets two of
-// them meet. The first stage counts, the next two run the network.
+// items before it, one binary digit of that distance per network level and
+// lowest digit first, which keeps the items in order and never lets two of them
+// meet.
 module fd_compact #(
     parameter int ITEMS = 8,
     parameter int OUT_ITEMS = ITEMS,
@@ -29,7 +29,7 @@ module fd_compact #(
     logic [WIDTH-1:0] data;
   } item_t;
 
-  // One network level, a move of 2^level
+  // Network level, move 2^level
   function automatic item_t [ITEMS-1:0] network_level(item_t [ITEMS-1:0] items, int level);
     item_t [ITEMS-1:0] moved;
     for (int position = 0; position < ITEMS; position++) begin
@@ -56,7 +56,7 @@ module fd_compact #(
 
   assign out_valid = valid_q[2];
 
-  // Stage 1: prefix count and move distances
+  // Stage 1 counts and distances
   logic [ITEMS-1:0][COUNT_W-1:0] prefix;
   item_t [ITEMS-1:0] items_1;
   item_t [ITEMS-1:0] items_q1;

@@ -1,5 +1,5 @@
-// Vectoring CORDIC. One pre-rotation stage folds the left half plane onto the
-// right, then each stage runs two iterations, so the latency is CORDIC_LAT.
+// Vectoring CORDIC. A pre-rotation stage folds the left half plane onto the
+// right, and each later stage runs two iterations.
 module fd_cordic
   import fd_pkg::*;
 #(
@@ -48,7 +48,7 @@ module fd_cordic
   vector_t [STAGES:0] vector_q;
   vector_t [STAGES-1:0] vector_d;
 
-  // Pre-rotation
+  // Left half plane fold
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q[0] <= 1'b0;
@@ -119,7 +119,7 @@ module fd_cordic
   end
 
   assign out_valid = valid_q[STAGES];
-  // The iterations drift on a zero input, so its angle is forced to 0
+  // The iterations drift on a zero input, so its angle is forced to 0.
   assign out_phase = vector_q[STAGES].zero ? '0 : vector_q[STAGES].phase;
   assign out_magnitude = vector_q[STAGES].x;
 

@@ -1,21 +1,21 @@
-// Demapper. Each valid block goes through the frame masks, the noise
-// estimate and gains of both polarizations, and the per-lane LLRs, and its
-// payload symbols are then compacted and packed into full FEC words. The
-// block also carries its damaged bits, its frame start, its flush request
-// and the commit-done mark down the pipeline.
+// Demapper. Each block goes through the frame masks, the noise estimate and
+// gains of both polarizations and the per-lane LLRs, and its payload symbols
+// are then compacted and packed into full FEC words. The damaged bits, frame
+// start, flush request and commit-done mark travel down the pipeline with the
+// block.
 module fd_demapper
   import fd_pkg::*;
   import fd_demapper_pkg::*;
 (
     input  logic                       clk,
-    // The synchronized reset also loads the configuration copies as data
+    // The synchronized reset also loads the configuration copies as data.
     /* verilator lint_off SYNCASYNCNET */
     input  logic                       rst_n,
     /* verilator lint_on SYNCASYNCNET */
     input  logic                       cpr_dm_valid,
     input  symbol_block_t              cpr_dm_block,
     /* verilator lint_off UNUSEDSIGNAL */
-    // The demapper does not need the sequence number
+    // Sequence number unused
     input  block_tag_t                 cpr_dm_tag,
     /* verilator lint_on UNUSEDSIGNAL */
     input  frame_tag_t                 cpr_dm_frame,
@@ -31,7 +31,7 @@ module fd_demapper
 
   localparam int COPIES = 2;
   localparam int MASK_LAT = 5;
-  // Stage numbers counted from the input registers
+  // Stages from input registers
   localparam int ALIGN_STAGE = 1 + MASK_LAT;
   localparam int CONTROL_STAGE = ALIGN_STAGE + NOISE_LAT;
   localparam int SYMBOL_STAGE = CONTROL_STAGE + GAIN_LAT;
@@ -46,7 +46,7 @@ module fd_demapper
   localparam int GROUP_LANES = 2;
   localparam int GROUPS = LANES / GROUP_LANES;
 
-  // Elaboration stops if the pipeline outgrows its budget
+  // Pipeline latency budget
   if (LLR_STAGE + PACK_LAT > LAT_DM) begin : g_over_budget
     $error("demapper pipeline of %0d cycles exceeds LAT_DM", LLR_STAGE + PACK_LAT);
   end
@@ -62,7 +62,7 @@ module fd_demapper
     return (address == line_addr_t'(LINE_DEPTH - 1)) ? '0 : address + line_addr_t'(1);
   endfunction
 
-  // Index of a stage in the valid pipeline behind the aligned stage
+  // Valid pipeline index
   function automatic int pipe_index(int stage);
     return stage - ALIGN_STAGE - 1;
   endfunction
@@ -70,7 +70,7 @@ module fd_demapper
   // Configuration copies
   frame_cfg_t [COPIES-1:0] copy_q;
 
-  // Both copies follow the active configuration while reset is held
+  // Both copies follow the active configuration while reset is held.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       copy_q <= {COPIES{ctrl_dm_frame_cfg}};
@@ -79,7 +79,7 @@ module fd_demapper
     end
   end
 
-  // Block state: lock history, damaged frame, commit arming
+  // Lock, damage and commit state
   logic lock_previous_q;
   logic damaged_q;
   logic armed_q;
@@ -96,7 +96,7 @@ module fd_demapper
     logic frame_damaged;
     logic [INDEX_W:0] frame_index;
 
-    // A frame index 0 on lane 0 starts a clean frame before the drop applies
+    // A frame index 0 on lane 0 starts a clean frame before the drop applies.
     frame_damaged = ((cpr_dm_frame.index == '0) ? 1'b0 : damaged_q) || cpr_dm_tag.drop;
     damaged_d = frame_damaged;
     lane_damaged = '0;
@@ -175,7 +175,8 @@ module fd_demapper
     end
   end
 
-  // The copies are read one cycle later, after a marked block has loaded its copy
+  // The copies are read one cycle later, after a marked block has loaded its
+  // copy.
   always_ff @(posedge clk) begin
     if (cpr_dm_valid) begin
       in_q.block <= cpr_dm_block;
@@ -217,7 +218,7 @@ module fd_demapper
   logic [LANES-1:0] bit_y_im;
 
   /* verilator lint_off PINCONNECTEMPTY */
-  // The demapper needs no header groups
+  // No header groups needed
   fd_frame_mask u_mask (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -286,9 +287,9 @@ module fd_demapper
     end
   end
 
-  // Each lane group carries its own copy of the valid pipeline, so one flop
-  // enables about a hundred block register bits instead of the whole block.
-  // The synthesis flow keeps every *_replica_q flop apart.
+  // Each lane group has its own copy of the valid pipeline, so one flop enables
+  // about a hundred block register bits instead of the whole block. The
+  // synthesis flow keeps every *_replica_q flop apart.
   logic [GROUPS-1:0][MASK_LAT-1:0] align_group_valid;
   align_lane_t [LANES-1:0] aligned_lane;
 
@@ -351,7 +352,7 @@ module fd_demapper
   assign known_pilot = {LANES{aligned.lock}} & pilot;
   assign payload = {LANES{aligned.lock}} & ~header & ~pilot;
 
-  // A blind pilot is measured against its own QPSK decision
+  // A blind pilot is measured against its own QPSK decision.
   logic [LANES-1:0] noise_x_re;
   logic [LANES-1:0] noise_x_im;
   logic [LANES-1:0] noise_y_re;
@@ -373,7 +374,7 @@ module fd_demapper
     end
   end
 
-  // Valid of each stage behind the aligned one
+  // Stage valids after alignment
   logic [PIPE_STAGES-1:0] pipe_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -417,7 +418,7 @@ module fd_demapper
       .out_mantissa  (noise_mantissa[1])
   );
 
-  // Control line: the copy fields and payload mask meet the noise power
+  // Control line to noise power
   typedef struct packed {
     copy_fields_t [COPIES-1:0] copy;
     logic [LANES-1:0] payload;
@@ -459,7 +460,7 @@ module fd_demapper
       .read_data   (control_data)
   );
 
-  // Gains and level products per polarization
+  // Gains and level products
   logic [COPIES-1:0][COPIES-1:0][GAIN_W-1:0] gain;
   level_set_t [COPIES-1:0][COPIES-1:0] level;
 
@@ -489,7 +490,7 @@ module fd_demapper
       .out_count(rank_count)
   );
 
-  // Symbol line: the symbols and their sideband up to the LLR stage
+  // Symbol line to LLR stage
   typedef struct packed {
     logic [LANES-1:0] epoch;
     logic drop;
@@ -595,7 +596,7 @@ module fd_demapper
     end
   end
 
-  // Lane sideband and LLR stage enables, one valid copy per lane group
+  // Lane sideband and LLR enables
   logic [GROUPS-1:0][SIDE_STAGES-1:0] side_group_valid;
   side_lane_t [LANES-1:0] llr_lane;
 
@@ -650,7 +651,7 @@ module fd_demapper
     assign llr_lane[group*GROUP_LANES+:GROUP_LANES] = lane_q[SIDE_STAGES];
   end
 
-  // LLRs
+  // Lane LLRs
   llr_vec_t llr_x;
   llr_vec_t llr_y;
   logic [COPIES-1:0][1:0] copy_format;
@@ -676,7 +677,8 @@ module fd_demapper
     );
   end
 
-  // Commit done when the first new-copy block leaves the LLR stage
+  // Commit done is raised when the first block of the new copy leaves the LLR
+  // stage.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dm_ctrl_status.commit_done <= 1'b0;
@@ -695,7 +697,7 @@ module fd_demapper
   assign llr_valid = pipe_valid_q[pipe_index(LLR_STAGE)];
 
   // Blind symbols in quadrants 1 and 3 carry the magnitude levels of re on im
-  // and the other way round
+  // and the other way round.
   function automatic llr_symbol_t turn_back(llr_symbol_t fields, logic [1:0] format,
                                             logic odd);
     turn_back = fields;
@@ -770,7 +772,8 @@ module fd_demapper
   );
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // The mask, PRBS and noise pipelines run in step with the block, which the checker confirms
+  // The mask, PRBS and noise pipelines run in step with the block, which the
+  // checker asserts.
   logic unused_valids;
   assign unused_valids = mask_valid ^ prbs_x_valid ^ prbs_y_valid ^ noise_valid[0] ^ noise_valid[1];
   /* verilator lint_on UNUSEDSIGNAL */

@@ -1,6 +1,6 @@
 // LLR gains of both configuration copies for one polarization, and the level
 // products c·u·G that the lanes add to their coordinate products. The mantissa
-// reciprocal times 4u comes from a constant table per format, read in two
+// reciprocal times 4u comes from a constant table per format read in two
 // selections, and the rounding shift is split into a selection and an add.
 module fd_demapper_gain
   import fd_pkg::*;
@@ -11,7 +11,7 @@ module fd_demapper_gain
     input  logic                                      in_valid,
     input  logic         [POSITION_W-1:0]             in_position,
     /* verilator lint_off UNUSEDSIGNAL */
-    // The top bit of a normalized mantissa is always set
+    // The top bit of a normalized mantissa is always set.
     input  logic         [MANTISSA_W-1:0]             in_mantissa,
     /* verilator lint_on UNUSEDSIGNAL */
     input  copy_fields_t [           1:0]             in_copy,
@@ -32,7 +32,7 @@ module fd_demapper_gain
   typedef logic signed [SHIFT_W-1:0] shift_t;
   typedef value_t [FORMATS-1:0][ROWS-1:0][COLUMNS-1:0] value_table_t;
 
-  // 4u · RP[n] for n = 128 … 255, by format and the bits 6:4 and 3:0 of n
+  // 4u · RP[n] table, n = 128 … 255
   function automatic value_table_t value_table();
     value_table_t table_value;
     for (int format = 0; format < FORMATS; format++) begin
@@ -46,7 +46,7 @@ module fd_demapper_gain
 
   localparam value_table_t VALUE_TABLE = value_table();
 
-  // Level products per format, in units of G
+  // Level products per G
   function automatic int level_factor(logic [1:0] format, int index);
     int factor[LEVEL_PRODUCTS] = '{2, 4, 6, 10, 12};
     if (format == FMT_16QAM) return (index == LEVEL_2) ? 2 * UNIT_16QAM : 0;
@@ -78,7 +78,7 @@ module fd_demapper_gain
     end
   end
 
-  // Stage 1: table rows by the low mantissa bits, exponent
+  // Stage 1 rows and exponent
   value_t [COPIES-1:0][ROWS-1:0] row_q1;
   logic [2:0] row_select_q1;
   shift_t [COPIES-1:0] shift_q1;
@@ -100,7 +100,7 @@ module fd_demapper_gain
     end
   end
 
-  // Stage 2: value, and the shift ahead of the rounding bit
+  // Stage 2 value and shift
   value_t [COPIES-1:0] value_q2;
   logic [COPIES-1:0][STEP_W-1:0] step_q2;
   logic [COPIES-1:0] clamp_q2;
@@ -110,13 +110,13 @@ module fd_demapper_gain
       for (int copy = 0; copy < COPIES; copy++) begin
         value_q2[copy] <= row_q1[copy][row_select_q1];
         step_q2[copy]  <= STEP_W'(shift_q1[copy] - shift_t'(1));
-        // The value is at least 4 * 112 * 257, so no left shift fits the gain
+        // The value is at least 4 * 112 * 257, so no left shift fits the gain.
         clamp_q2[copy] <= shift_q1[copy] <= 0;
       end
     end
   end
 
-  // Stage 3: value shifted right by s - 1, s is at most 16
+  // Stage 3 right shift
   value_t [COPIES-1:0] step_q3;
   logic   [COPIES-1:0] clamp_q3;
 
@@ -129,7 +129,7 @@ module fd_demapper_gain
     end
   end
 
-  // Stage 4: round by the last bit, gains at or above 2^16 clamp
+  // Stage 4 round and clamp
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
       for (int copy = 0; copy < COPIES; copy++) begin
@@ -142,7 +142,7 @@ module fd_demapper_gain
     end
   end
 
-  // Stage 5: level products, one constant multiply each
+  // Stage 5 level products
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
       for (int copy = 0; copy < COPIES; copy++) begin

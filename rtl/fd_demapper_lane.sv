@@ -1,8 +1,7 @@
 // Max-log LLRs of one lane for both polarizations. Each coordinate is
-// multiplied once by the gain of the lane's copy and its region is found
-// alongside. Every term is then that product times a small factor plus level
-// products c·u·G from the gain stage, and the last stage saturates and places
-// the fields of the format.
+// multiplied once by the gain of the lane's copy, and every term is that
+// product times a small factor plus level products c·u·G from the gain stage.
+// The last stage saturates and places the fields of the format.
 module fd_demapper_lane
   import fd_pkg::*;
   import fd_demapper_pkg::*;
@@ -46,7 +45,7 @@ module fd_demapper_lane
     return LLR_W'(value);
   endfunction
 
-  // Stage 1: one product per coordinate, components ordered x.re, x.im, y.re, y.im
+  // Stage 1 coordinate products
   coordinate_t [COMPONENTS-1:0] coordinate_q1;
   logic [1:0] format_q1;
   logic copy_q1;
@@ -88,7 +87,8 @@ module fd_demapper_lane
     end
   end
 
-  // Stage 2: terms with the rounding half added, kept above the gain fraction.
+  // Stage 2 terms
+  // The rounding half is added and the terms are kept above the gain fraction.
   // Each is at most a three-input sum, or a sum and a folded magnitude (bit 1).
   scaled_t [COMPONENTS-1:0][TERMS-1:0] term_q2;
   logic [1:0] format_q2;
@@ -110,7 +110,7 @@ module fd_demapper_lane
       scaled   = TERM_W'(coordinate_q1[index].scaled);
       negative = coordinate_q1[index].negative;
 
-      // Sign: (r + 1)·P and r·(r + 1)·u·G
+      // Sign, (r + 1)·P and r·(r + 1)·u·G
       unique case (coordinate_q1[index].region)
         2'd1: begin
           sign_product = 2 * scaled;
@@ -131,7 +131,7 @@ module fd_demapper_lane
       endcase
       term[index][0] = sign_product + (negative ? sign_level : -sign_level) + ROUND_HALF;
 
-      // Magnitude bit 1: sgn(y)·(|y| − h) with h = 2u in 16QAM and 4u in 64QAM
+      // Magnitude bit 1, h = 2u or 4u
       half_level = (format_q1 == FMT_64QAM) ? TERM_W'(levels[LEVEL_4]) : TERM_W'(levels[LEVEL_2]);
       folded = scaled + (negative ? half_level : -half_level);
       if (format_q1 == FMT_64QAM) begin
@@ -141,7 +141,7 @@ module fd_demapper_lane
         term[index][1] = (negative ? folded : -folded) + ROUND_HALF;
       end
 
-      // Magnitude bit 2 of 64QAM: c·u·G − k·|y|·G by region
+      // 64QAM magnitude bit 2
       unique case (coordinate_q1[index].region)
         2'd0: begin
           outer_level   = TERM_W'(levels[LEVEL_6]);
@@ -171,7 +171,7 @@ module fd_demapper_lane
     end
   end
 
-  // Stage 3: saturation, field j is label bit j with the in-phase half first
+  // Stage 3 saturation and fields
   always_ff @(posedge clk) begin
     if (stage_valid[2]) begin
       out_llr_x <= '0;

@@ -1,7 +1,6 @@
-// Noise power of one polarization from the pilot errors of each block, brought
-// to a leading-one position and an 8-bit mantissa for the gain tables. The
-// block energy and the pilot count are summed in log-depth trees, and the mean
-// uses a reciprocal table of the count, so no divider is needed. The power
+// Noise power of one polarization from the pilot errors of each block, as a
+// leading-one position and an 8-bit mantissa for the gain tables. The mean uses
+// a reciprocal table of the pilot count, so no divider is needed. The power
 // update is a one-cycle loop, written as the sum of the shifted halves so that
 // only one selection and one carry chain sit in it.
 module fd_demapper_noise
@@ -86,7 +85,7 @@ module fd_demapper_noise
     end
   end
 
-  // Stages 1 to 4: pilot count, two adder levels per stage
+  // Pilot count tree
   count_t [LANES-1:0] count_q[TREE_STAGES];
 
   for (genvar stage = 0; stage < TREE_STAGES; stage++) begin : g_count
@@ -117,7 +116,7 @@ module fd_demapper_noise
     end
   end
 
-  // Stage 5: count reciprocal, carried through stage 6
+  // Stage 5 count reciprocal
   count_t pilot_count;
   logic [1:0][RECIP_W-1:0] recip_q;
   logic [1:0] has_pilot_q;
@@ -135,7 +134,7 @@ module fd_demapper_noise
     end
   end
 
-  // Stage 2: squares, re and im of lane l at positions 2l and 2l + 1
+  // Stage 2 squares
   logic [SPAN-1:0][ENERGY_W-1:0] energy_q[TREE_STAGES+1];
 
   always_ff @(posedge clk) begin
@@ -147,7 +146,7 @@ module fd_demapper_noise
     end
   end
 
-  // Stages 3 to 6: block energy, two adder levels per stage
+  // Block energy tree
   for (genvar stage = 0; stage < TREE_STAGES; stage++) begin : g_tree
     localparam int FIRST_LEVEL = LEVELS_PER_STAGE * stage;
     logic [SPAN-1:0][ENERGY_W-1:0] summed;
@@ -181,14 +180,14 @@ module fd_demapper_noise
   always_ff @(posedge clk) begin
     if (valid_q[5]) begin
       /* verilator lint_off WIDTHTRUNC */
-      // The mean of at most 2 * 2560^2 per pilot fits 24 bits
+      // The mean of at most 2 * 2560^2 per pilot fits 24 bits.
       mean_q7 <= NOISE_W'(mean_product >> 16);
       /* verilator lint_on WIDTHTRUNC */
       has_pilot_q7 <= has_pilot_q[1];
     end
   end
 
-  // Stage 8: mean split at the noise shift
+  // Stage 8 mean split
   logic [NOISE_W-1:0] mean_high_q8;
   logic [NOISE_W-1:0] mean_low_q8;
   logic [NOISE_W-1:0] low_mask_q8;
@@ -208,10 +207,11 @@ module fd_demapper_noise
     end
   end
 
-  // Stage 9: noise power update, the block reads the power after its own update.
-  // P + rshift(m - P, k) is formed as P - (P >> k) + (m >> k) - borrow, where the
-  // borrow compares the low k bits, because the whole difference would put a
-  // second carry chain ahead of the shift inside the loop.
+  // Stage 9 noise power update
+  // The block reads the power after its own update. P + rshift(m - P, k) is
+  // formed as P - (P >> k) + (m >> k) - borrow, where the borrow compares the
+  // low k bits, because the whole difference would put a second carry chain
+  // ahead of the shift inside the loop.
   logic [NOISE_W-1:0] noise_q;
   logic borrow;
 
@@ -225,7 +225,7 @@ module fd_demapper_noise
     end
   end
 
-  // Stage 10: coarse normalization to the byte that holds the leading one
+  // Stage 10 coarse normalization
   logic [NOISE_W-1:0] clamped;
   logic [BYTES-1:1] byte_any;
   logic [1:0] byte_high;
@@ -250,10 +250,10 @@ module fd_demapper_noise
     end
   end
 
-  // Stage 11: leading one within the byte and the mantissa
+  // Stage 11 leading one, mantissa
   logic [2:0] bit_high;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Only the top eight bits of the shifted window form the mantissa
+  // Top eight bits as mantissa
   logic [WINDOW_W-1:0] normalized;
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -1,11 +1,10 @@
 // Payload compaction and packing. The payload symbols of a block move in one
 // log-depth network from the upper half of a double-width vector down to the
-// packing offset, which compacts them and places them behind the symbols the
-// buffer already holds. The ranks come in with the block, so the first stage
-// only adds the offset. The merge stage then sends a full word, or a partial
-// one on a flush, and keeps the rest. Consecutive payload symbols are
-// neighbours in the packed stream, so the merge stage also decodes the blind
-// quadrant of each symbol against the lane before it.
+// packing offset, behind the symbols the buffer already holds. The merge stage
+// then sends a full word, or a partial one on a flush, and keeps the rest.
+// Consecutive payload symbols are neighbours in the packed stream, so the merge
+// stage also decodes the blind quadrant of each symbol against the lane before
+// it.
 module fd_demapper_pack
   import fd_pkg::*;
   import fd_demapper_pkg::*;
@@ -55,8 +54,9 @@ module fd_demapper_pack
     return moved;
   endfunction
 
-  // Stage 1: packing offset and move distances. Lane l starts at LANES + l and
-  // moves down by LANES - offset plus the non-payload lanes before it.
+  // Stage 1 offset and distances
+  // Lane l starts at LANES + l and moves down by LANES - offset plus the
+  // non-payload lanes before it.
   logic [2:0] valid_q;
   logic [LANE_W-1:0] offset_q;
   logic [MOVE_W-1:0] back_q;
@@ -69,7 +69,7 @@ module fd_demapper_pack
   logic unlocked_q1;
   logic [LANE_W-1:0] offset_d;
   /* verilator lint_off UNUSEDSIGNAL */
-  // A full word leaves, so the offset wraps modulo LANES
+  // Offset wraps modulo LANES
   logic [COUNT_W-1:0] filled;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -160,7 +160,7 @@ module fd_demapper_pack
     end
   end
 
-  // Stage 4: merge with the buffer
+  // Stage 4 buffer merge
   payload_t [LANES-1:0] buffer_q;
   payload_t [SPAN-1:0] merged;
   logic full;
@@ -207,8 +207,8 @@ module fd_demapper_pack
     end
   end
 
-  // Differential decoding. The first payload symbol of a frame, and the first
-  // after an unlocked block or reset, is decoded against the fixed reference.
+  // Differential decoding. The first payload symbol of a frame, or after an
+  // unlocked block or reset, is decoded against the fixed reference.
   localparam differential_t FIXED_REFERENCE = '{quadrant: 2'd0, magnitude: MAGNITUDE_W'(MAGNITUDE_MAX)};
 
   function automatic llr_symbol_t decode(llr_symbol_t fields, logic [1:0] format,

@@ -2,7 +2,7 @@
 package fd_demapper_pkg;
   import fd_pkg::*;
 
-  // Widths
+  // Demapper widths
   localparam int PILOT_ERROR_W = DATA_W + 1;
   localparam int LANE_ENERGY_W = 2 * PILOT_ERROR_W - 2;
   localparam int ENERGY_W = 27;
@@ -18,7 +18,7 @@ package fd_demapper_pkg;
   localparam int PILOT_COUNT_W = $clog2(PILOTS_MAX + 1);
   localparam int RANK_W = LANE_W + 1;
   localparam logic [NOISE_W-1:0] NOISE_RESET = NOISE_W'(16384);
-  // Differential decoding: largest sign field magnitude
+  // Largest sign field magnitude
   localparam int MAGNITUDE_W = LLR_W - 1;
   localparam int MAGNITUDE_MAX = 2 ** MAGNITUDE_W - 1;
 
@@ -29,7 +29,7 @@ package fd_demapper_pkg;
   localparam int LANE_LAT = 3;
   localparam int PACK_LAT = 4;
 
-  // Level products u·G, in units of u: 2, 4, 6, 10 and 12
+  // Level products per u
   localparam int LEVEL_PRODUCTS = 5;
   localparam int LEVEL_2 = 0;
   localparam int LEVEL_4 = 1;
@@ -39,8 +39,7 @@ package fd_demapper_pkg;
 
   typedef logic [LEVEL_PRODUCTS-1:0][LEVEL_W-1:0] level_set_t;
 
-  // Quadrant of one polarization of a blind symbol and the least magnitude of
-  // its two sign fields
+  // Blind symbol quadrant and magnitude
   typedef struct packed {
     logic [1:0] quadrant;
     logic [MAGNITUDE_W-1:0] magnitude;
@@ -58,34 +57,34 @@ package fd_demapper_pkg;
     differential_t differential_y;
   } payload_t;
 
-  // Per-block copy of the configuration fields the demapper uses
+  // Per-block configuration copy
   typedef struct packed {
     logic [1:0] format;
     logic [3:0] llr_shift;
     logic blind;
   } copy_fields_t;
 
-  // value / divisor rounded half up, for constant tables
+  // value / divisor, half up
   function automatic logic [RECIP_W-1:0] recip_rounded(int divisor);
     if (divisor == 0) return '0;
     return RECIP_W'((131072 + divisor) / (2 * divisor));
   endfunction
 
-  // Grid unit of a format, code 3 counts as QPSK
+  // Format grid unit, code 3 as QPSK
   function automatic int grid_unit(logic [1:0] format);
     if (format == FMT_16QAM) return UNIT_16QAM;
     if (format == FMT_64QAM) return UNIT_64QAM;
     return UNIT_QPSK;
   endfunction
 
-  // Field of the im sign bit in a format's label
+  // im sign field
   function automatic int sign_im_field(logic [1:0] format);
     if (format == FMT_16QAM) return 2;
     if (format == FMT_64QAM) return 3;
     return 1;
   endfunction
 
-  // Quadrant of a point from its signs, one more for every quarter turn
+  // Quadrant from signs and turns
   function automatic logic [1:0] quadrant_of(logic negative_re, logic negative_im);
     return {negative_im, negative_re ^ negative_im};
   endfunction

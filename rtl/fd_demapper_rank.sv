@@ -1,7 +1,6 @@
-// Payload ranks of a block: for each lane the number of non-payload lanes
-// before it, and the payload count. The prefix sum runs in log depth with a
-// register after every two adder levels, so the count is ready four cycles
-// after the mask at every build size.
+// Payload ranks of a block, the number of non-payload lanes before each lane,
+// and the payload count. The prefix sum has a register after every two adder
+// levels, so the count is ready four cycles after the mask at every build size.
 module fd_demapper_rank
   import fd_pkg::*;
   import fd_demapper_pkg::*;
@@ -28,7 +27,7 @@ module fd_demapper_rank
     end
   end
 
-  // Inclusive count of the lanes that are not kept
+  // Inclusive dropped counts
   prefix_t prefix_q[RANK_LAT-1];
 
   for (genvar stage = 0; stage < RANK_LAT; stage++) begin : g_stage
@@ -59,7 +58,7 @@ module fd_demapper_rank
         end
       end
     end else begin : g_output
-      // Exclusive counts are the inclusive ones one lane down
+      // Exclusive counts, one lane down
       always_ff @(posedge clk) begin
         if (valid_q[RANK_LAT-2]) begin
           out_skip[0] <= '0;

@@ -1,6 +1,6 @@
-// DC removal, gain and Gram-Schmidt projection of one polarization. The loop
-// state of the block is sampled with the deskewed samples and travels with
-// them, so a state update for the next block never reaches this one.
+// DC removal, gain and Gram-Schmidt projection of one polarization. The block's
+// loop state is sampled with the deskewed samples and travels with them, so a
+// state update for the next block never reaches this one.
 module fd_fe_correct
   import fd_pkg::*;
 #(

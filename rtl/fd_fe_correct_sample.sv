@@ -1,5 +1,4 @@
-// DC removal, gain and Gram-Schmidt projection of one sample. The parent
-// holds the block's loop state and the stage valids.
+// DC removal, gain and projection of one sample
 module fd_fe_correct_sample
   import fd_pkg::*;
 #(

@@ -1,6 +1,5 @@
-// One output sample of the deskew filter: four tap products, then their
-// rounded sum. The window is ordered oldest first, so tap j takes window
-// sample 3 - j.
+// One deskew filter output, four tap products and their rounded sum. The window
+// is ordered oldest first, so tap j takes window sample 3 - j.
 module fd_fe_deskew_tap
   import fd_pkg::*;
 #(

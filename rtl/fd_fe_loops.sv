@@ -1,6 +1,6 @@
-// DC, gain and projection loops of the front end. The sums of every block
-// are written to a small buffer addressed by seq, and block m reads the sums
-// of block m - FE_LOOP_DELAY to step its state, one update per valid block.
+// DC, gain and projection loops of the front end. The sums of every block are
+// written to a small buffer addressed by seq, and block m reads the sums of
+// block m - FE_LOOP_DELAY to step its state once.
 module fd_fe_loops
   import fd_pkg::*;
 #(
@@ -12,32 +12,32 @@ module fd_fe_loops
 ) (
     input  logic                                               clk,
     input  logic                                               rst_n,
-    // Buffer read, in the cycle the block is accepted
+    // Buffer read at acceptance
     input  logic                                               read_valid,
     input  logic          [ADDR_W-1:0]                         read_addr,
-    // Configuration of the block in the input register
+    // Input register configuration
     input  logic                                               first_valid,
     input  logic          [       3:0]                         first_dc_shift,
     input  logic          [       3:0]                         first_orth_shift,
     input  logic          [      23:0]                         first_power_target,
-    // Configuration of the block in the second register
+    // Second register configuration
     input  logic                                               second_warm,
     input  logic                                               second_dc_enable,
     input  logic                                               second_gain_enable,
     input  logic                                               second_orth_enable,
     input  logic          [       3:0]                         second_gain_shift,
-    // DC-free samples, tributaries XI, XQ, YI, YQ
+    // DC-free samples
     input  logic                                               free_valid,
     input  logic          [ SEQ_W-1:0]                         free_seq,
     input  logic          [       3:0][   SPB-1:0][FREE_W-1:0] free_samples,
     // Output samples
     input  logic                                               out_valid,
     input  sample_block_t                                      out_block,
-    // State of the block in the deskew sum register
+    // State in deskew sum register
     output logic          [       3:0][  DC_W-1:0]             dc,
     output logic          [       3:0][GAIN_W-1:0]             gain,
     output logic          [       1:0][ RHO_W-1:0]             rho,
-    // Buffer write and read tags, for the checker
+    // Buffer tags for checker
     output logic                                               write_valid,
     output logic                                               write_offset_valid,
     output logic          [ SEQ_W-1:0]                         read_stored_seq,
@@ -56,7 +56,7 @@ module fd_fe_loops
   localparam int FREE_SUM_W = FREE_W + SPB_LOG;
   localparam int POWER_SUM_W = SQUARE_W + SPB_LOG;
   localparam int FREE_STAGES = fe_sum_latency(SPB);
-  // The free sums are ready this many cycles before the power sums
+  // The free sums are ready this many cycles before the power sums.
   localparam int ALIGN = 5;
   localparam int SCALED_W = FREE_SUM_W + DC_FRAC + 1;
   localparam int DC_DELTA_W = SCALED_W;
@@ -115,7 +115,7 @@ module fd_fe_loops
     end
   end
 
-  // Hold the offset sums until the power sums of the same block are ready
+  // Offset sums wait for power sums
   logic [ALIGN-1:0] align_valid_q;
   logic [ALIGN-1:0][SEQ_W-1:0] align_seq_q;
   free_sum_t [ALIGN-1:0][TRIBUTARIES-1:0] align_sum_q;
@@ -143,7 +143,7 @@ module fd_fe_loops
     end
   end
 
-  // Squares and correlation products of the output
+  // Output squares and correlations
   logic square_valid_q;
   logic [5:0][SPB-1:0][SQUARE_W-1:0] square_q;
   logic power_sum_valid;
@@ -217,8 +217,8 @@ module fd_fe_loops
   assign free_sum_check     = free_sum_valid;
   assign free_sum_seq       = free_seq_q[FREE_STAGES-1];
 
-  // Steps from the sums of the earlier block, first register: DC and
-  // projection steps and the power error
+  // Steps from the earlier block's sums. The first register holds the DC and
+  // projection steps and the power error.
   typedef logic signed [ERROR_W-1:0] error_t;
 
   dc_delta_t [TRIBUTARIES-1:0] dc_delta;
@@ -268,7 +268,7 @@ module fd_fe_loops
     end
   end
 
-  // Second register: gain class from the relative power error
+  // Gain class from power error
   logic [TRIBUTARIES-1:0] gain_hold;
   logic [TRIBUTARIES-1:0] gain_down;
   logic [TRIBUTARIES-1:0][SHIFT_W-1:0] gain_step_shift;
@@ -330,7 +330,7 @@ module fd_fe_loops
     end
   end
 
-  // State update, one per valid block
+  // State update per block
   dc_t [TRIBUTARIES-1:0] dc_q;
   logic [TRIBUTARIES-1:0][GAIN_W-1:0] gain_q;
   rho_t [POLS-1:0] rho_q;

@@ -1,6 +1,6 @@
-// Fully unrolled streaming FFT, one transform per cycle. The stages are
-// radix-2 decimation in frequency, so the last stage leaves the bins in
-// bit-reversed positions, and the output is rewired to natural bin order.
+// Fully unrolled streaming FFT, one transform per cycle. The radix-2
+// decimation-in-frequency stages leave the bins in bit-reversed positions, so
+// the output is rewired to natural order.
 module fd_fft #(
     parameter int FFT_SIZE = 64,
     parameter bit INVERSE = 1'b0,
@@ -31,7 +31,7 @@ module fd_fft #(
   assign stage_valid[0] = in_valid;
   assign stage_data[0]  = in_data;
 
-  // Stages
+  // FFT stages
   for (genvar stage = 0; stage < STAGES; stage++) begin : g_stage
     fd_fft_stage #(
         .FFT_SIZE(FFT_SIZE),

@@ -1,7 +1,6 @@
-// One radix-2 decimation-in-frequency stage of a fully unrolled FFT. Stage
-// STAGE pairs the positions FFT_SIZE >> (STAGE + 1) apart and runs all
-// FFT_SIZE/2 butterflies in parallel. The last two stages only use the
-// twiddles 1 and -j (or +j), so they take one cycle and the others three.
+// One radix-2 decimation-in-frequency stage of the unrolled FFT, with all
+// FFT_SIZE/2 butterflies in parallel. The last two stages only use the twiddles
+// 1 and -j (or +j), so they take one cycle and the others three.
 module fd_fft_stage #(
     parameter int FFT_SIZE = 64,
     parameter int STAGE = 0,
@@ -44,7 +43,7 @@ module fd_fft_stage #(
 
   assign out_valid = valid_q[RANKS-1];
 
-  // Butterflies
+  // Butterfly array
   for (genvar index = 0; index < BUTTERFLIES; index++) begin : g_butterfly
     localparam int GROUP = index / SPAN;
     localparam int OFFSET = index % SPAN;

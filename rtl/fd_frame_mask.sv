@@ -1,9 +1,9 @@
-// Header, header group and pilot masks of every lane of a block, taken from
-// the frame index of lane 0 and the pilot spacing of each lane's copy. A block
-// can hold the end of one frame and the start of the next, so we find the
-// first pilot lane for both parts and both copies, and each lane picks its
-// own. The pilot phase (index - 64) mod S comes from a pipelined
-// compare-and-subtract ladder, so no divider is needed.
+// Header, header group and pilot masks of every lane of a block, from the frame
+// index of lane 0 and the pilot spacing of each lane's copy. A block can hold
+// the end of one frame and the start of the next, so we find the first pilot
+// lane for both parts and both copies and let each lane pick its own. The pilot
+// phase (index - 64) mod S comes from a pipelined compare-and-subtract ladder,
+// so no divider is needed.
 module fd_frame_mask
   import fd_pkg::*;
 (
@@ -31,7 +31,7 @@ module fd_frame_mask
 
   typedef logic [POS_W-1:0] position_t;
 
-  // Valids
+  // Stage valids
   logic [STAGES-1:0] valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -96,7 +96,7 @@ module fd_frame_mask
     end
   end
 
-  // Stage 3: lower ladder steps and pilot offsets
+  // Stage 3 ladder and offsets
   logic [INDEX_W-1:0] index_q3;
   logic [LANES-1:0] epoch_q3;
   position_t [COPIES-1:0] spacing_q3;
@@ -129,7 +129,7 @@ module fd_frame_mask
     end
   end
 
-  // Stage 4: pilot lanes of the current frame (part 0) and the next (part 1)
+  // Stage 4 pilot lanes
   logic [INDEX_W-1:0] index_q4;
   logic [LANES-1:0] epoch_q4;
   position_t [PARTS-1:0][COPIES-1:0][PILOTS-1:0] pilot_lane_q4;

@@ -1,14 +1,14 @@
 // Frame synchronizer. Reduced-precision copies of the last FS_WINDOW_BLOCKS
-// blocks form the correlation window, one correlator per lane offset tests
-// every header start in the oldest block against both references, and the
-// flywheel turns the hits into lock, frame index and epoch. The full blocks
-// wait in a RAM delay line until their sideband is ready.
+// blocks form the correlation window, and one correlator per lane offset tests
+// every header start in the oldest block against both references. The flywheel
+// turns the hits into lock, frame index and epoch, while the full blocks wait
+// in a RAM delay line until their sideband is ready.
 module fd_framesync
   import fd_pkg::*;
   import fd_framesync_pkg::*;
 (
     input  logic          clk,
-    // The synchronized reset also loads the settings and references as data
+    // The synchronized reset also loads the settings and references as data.
     /* verilator lint_off SYNCASYNCNET */
     input  logic          rst_n,
     /* verilator lint_on SYNCASYNCNET */
@@ -17,7 +17,7 @@ module fd_framesync
     input  block_tag_t    foe_fs_tag,
     input  nco_tag_t      foe_fs_nco,
     input  fs_cfg_t       ctrl_fs_cfg,
-    // Only the seeds of the frame configuration are used here
+    // Frame seeds only
     /* verilator lint_off UNUSEDSIGNAL */
     input  frame_cfg_t    ctrl_fs_frame_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -48,7 +48,7 @@ module fd_framesync
   header_t header_x_q;
   header_t header_y_q;
 
-  // Window
+  // Correlation window
   logic [FILL_W-1:0] fill_q;
   logic window_full;
   reduced_t [WINDOW_LANES-1:0] window_x_q1;
@@ -62,7 +62,7 @@ module fd_framesync
   delay_entry_t write_entry;
   delay_entry_t read_entry;
 
-  // Pipeline, suffix is the cycle the value is used in
+  // Stage registers
   logic valid_q1;
   logic valid_q2;
   logic valid_q3;
@@ -98,7 +98,7 @@ module fd_framesync
   frame_tag_t frame_q9;
   fs_status_t status_q9;
 
-  // Settings and references load on the marked block and throughout reset
+  // Settings and reference load
   assign settings_load = !rst_n || (foe_fs_valid && foe_fs_tag.commit);
 
   always_ff @(posedge clk) begin
@@ -122,7 +122,7 @@ module fd_framesync
     end
   end
 
-  // Window shift, the oldest block at index 0
+  // Window shift, oldest first
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       reduced_x[lane] = reduce(foe_fs_block.x[lane]);
@@ -138,7 +138,7 @@ module fd_framesync
     end
   end
 
-  // Delay line, written on arrival and read when the sideband is ready
+  // Block delay line
   assign write_entry.block = foe_fs_block;
   assign write_entry.tag   = foe_fs_tag;
   assign write_entry.nco   = foe_fs_nco;
@@ -164,7 +164,7 @@ module fd_framesync
       .read_data   (read_entry)
   );
 
-  // Valids
+  // Stage valids
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q1 <= 1'b0;
@@ -191,7 +191,7 @@ module fd_framesync
     end
   end
 
-  // Per-block values that travel with the correlation
+  // Per-block side values
   always_ff @(posedge clk) begin
     if (foe_fs_valid) begin
       read_addr_q1 <= write_addr_q - delay_addr_t'(WINDOW - 1);
@@ -248,7 +248,7 @@ module fd_framesync
     );
   end
 
-  // Flywheel
+  // Frame flywheel
   fd_framesync_flywheel u_flywheel (
       .clk             (clk),
       .rst_n           (rst_n),

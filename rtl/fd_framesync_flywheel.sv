@@ -1,7 +1,6 @@
-// Frame flywheel and sideband. It takes the hit vectors of one block, finds
-// the lowest hit lane of each pair, counts hits and misses at the expected
-// header to lock and unlock, and forms the frame index, the per-lane epoch,
-// the header report and the same-header report for the block.
+// Frame flywheel and sideband. It finds the lowest hit lane of each pair,
+// counts hits and misses at the expected header to lock and unlock, and forms
+// the frame index, the per-lane epoch and the two header reports of the block.
 module fd_framesync_flywheel
   import fd_pkg::*;
   import fd_framesync_pkg::*;
@@ -26,8 +25,8 @@ module fd_framesync_flywheel
   localparam int SAME_Y = 3;
 
   // Kinds paired per orientation. The header report pairs the X reference (A)
-  // with the Y reference (B), the same-header report the X output (A) with the
-  // Y output (B).
+  // with the Y reference (B), and the same-header report the X output (A) with
+  // the Y output (B).
   localparam int KIND_A[ORIENTATIONS] = '{KIND_X_ON_X, KIND_X_ON_Y, KIND_X_ON_X, KIND_Y_ON_X};
   localparam int KIND_B[ORIENTATIONS] = '{KIND_Y_ON_Y, KIND_Y_ON_X, KIND_X_ON_Y, KIND_Y_ON_Y};
   localparam bit LAG_LIMITED[ORIENTATIONS] = '{1'b0, 1'b0, 1'b1, 1'b1};
@@ -126,12 +125,12 @@ module fd_framesync_flywheel
 
   assign aligned = hit[KIND_X_ON_X] & hit[KIND_Y_ON_Y];
 
-  // The expected lane only moves on a search, and the block after a search
-  // can never hold the next header, so the lane from the state of one block
-  // earlier is safe to use here.
+  // The expected lane only moves on a search, and the block after a search can
+  // never hold the next header, so the lane from one block earlier is safe to
+  // use here.
   assign expected_lane = lane_t'(-next_index_q);
 
-  // Lowest hit lane and its quadrant per pair
+  // Lowest hit lane per pair
   always_comb begin
     for (int kind = 0; kind < KINDS; kind++) begin
       logic [LANES-1:0] one_hot;
@@ -165,7 +164,7 @@ module fd_framesync_flywheel
     end
   end
 
-  // Flywheel
+  // Lock and frame state
   always_comb begin
     logic [COUNT_W-1:0] lock_hits;
     logic [COUNT_W-1:0] unlock_misses;
@@ -311,11 +310,12 @@ module fd_framesync_flywheel
     end
   end
 
-  // A block that also pairs both references, or is locked, never asks for a reload
+  // A block that also pairs both references, or is locked, never asks for a
+  // reload.
   assign same_header = (pair[SAME_X].found || pair[SAME_Y].found)
       && !pair[STRAIGHT].found && !pair[SWAPPED].found && !lock_d;
 
-  // State
+  // State registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lock_q <= 1'b0;
@@ -348,7 +348,7 @@ module fd_framesync_flywheel
     end
   end
 
-  // Header report, the straight pair first
+  // Header report, straight pair first
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       status <= '0;

@@ -1,8 +1,8 @@
-// Header correlator for one lane offset. The 64 reduced symbols of both
-// outputs are correlated against both references. A reference sign only
-// inverts a two-bit level, so each correlation component is the population
-// count of its low bits minus twice that of its sign bits, and the squared
-// magnitudes are compared with the threshold times the window energy.
+// Header correlator for one lane offset. The 64 reduced symbols of both outputs
+// are correlated against both references. A reference sign only inverts a
+// two-bit level, so each correlation component is the population count of its
+// low bits minus twice that of its sign bits. The squared magnitudes are
+// compared with the threshold times the window energy.
 module fd_framesync_offset
   import fd_pkg::*;
   import fd_framesync_pkg::*;
@@ -14,7 +14,7 @@ module fd_framesync_offset
     input  reduced_t       [ HEADER_LEN-1:0] window_y,
     input  header_t                          header_x,
     input  header_t                          header_y,
-    // Threshold of the block that is in the compare stage, four cycles later
+    // Threshold four cycles later
     input  logic           [THRESHOLD_W-1:0] threshold,
     output offset_result_t                   result
 );
@@ -27,12 +27,11 @@ module fd_framesync_offset
   localparam int TREES = KINDS * COMPONENTS;
   localparam int PLANES = REDUCED_W;
 
-  // Counted vectors, one per tree and bit plane, then the large-level flags
-  // of each polarization
+  // Counted vectors per tree and plane, then large-level flags
   localparam int VECTORS = TREES * PLANES + POLS;
   localparam int ENERGY_VECTOR = TREES * PLANES;
 
-  // Population count in three ranks of 8, 4 and 4 inputs
+  // Population count ranks 8, 4, 4
   localparam int RANK1 = 8;
   localparam int RANK2 = 4;
   localparam int RANK3 = TERMS / (RANK1 * RANK2);
@@ -49,16 +48,16 @@ module fd_framesync_offset
   localparam int SQUARE_W = 2 * (TOTAL_W - 1);
   localparam int PRODUCT_W = THRESHOLD_W + ENERGY_W;
 
-  // Received output and reference of each kind, bit k for kind k, 1 for Y
+  // Kind polarizations, 1 for Y
   localparam logic [KINDS-1:0] KIND_POL = 4'b0110;
   localparam logic [KINDS-1:0] KIND_REF = 4'b1010;
 
   // Each level v stands for 2v + 1, so c / 2 is the level sum plus 64 and E / 8
-  // is the count of large levels plus 16
+  // is the count of large levels plus 16.
   localparam int HALF_OFFSET = TERMS / 2;
   localparam int ENERGY_OFFSET = TERMS / 8;
 
-  // Odd terms of the quadrature component
+  // Quadrature term mask
   localparam logic [TERMS-1:0] QUADRATURE_MASK = {HEADER_LEN{2'b10}};
 
   typedef logic signed [TOTAL_W-1:0] total_t;
@@ -93,8 +92,8 @@ module fd_framesync_offset
   assign header[0] = header_x;
   assign header[1] = header_y;
 
-  // Bit planes of the terms, in-phase first (terms 2j and 2j + 1 are the
-  // in-phase and quadrature parts of symbol j) or quadrature first
+  // Term planes, I or Q first
+  // Terms 2j and 2j + 1 are the in-phase and quadrature parts of symbol j.
   always_comb begin
     for (int pol = 0; pol < POLS; pol++) begin
       for (int plane = 0; plane < PLANES; plane++) begin
@@ -108,9 +107,9 @@ module fd_framesync_offset
     end
   end
 
-  // Signed terms. Tree 2k + c is component c of kind k, and inverting a level
-  // v negates 2v + 1. The quadrature component takes the reference's
-  // quadrature sign inverted.
+  // Signed terms. Tree 2k + c is component c of kind k, and inverting a level v
+  // negates 2v + 1. The quadrature component takes the reference's quadrature
+  // sign inverted.
   always_comb begin
     for (int kind = 0; kind < KINDS; kind++) begin
       for (int plane = 0; plane < PLANES; plane++) begin
@@ -200,7 +199,7 @@ module fd_framesync_offset
     end
   end
 
-  // Half correlation 64 + low count - 2 * sign count, and energy term
+  // Half correlation and energy
   always_ff @(posedge clk) begin
     if (valid_q4) begin
       for (int tree = 0; tree < TREES; tree++) begin
@@ -213,7 +212,7 @@ module fd_framesync_offset
     end
   end
 
-  // Quadrant from the signs of c.re - c.im and c.re + c.im
+  // Quadrant from c.re -/+ c.im
   always_comb begin
     for (int kind = 0; kind < KINDS; kind++) begin
       logic signed [TOTAL_W:0] difference;
@@ -240,7 +239,7 @@ module fd_framesync_offset
     end
   end
 
-  // Hit when 2|c|^2 > threshold * E, both sides divided by 8
+  // Hit if 2|c|^2 > threshold * E
   always_comb begin
     for (int kind = 0; kind < KINDS; kind++) begin
       logic [SQUARE_W:0] magnitude;

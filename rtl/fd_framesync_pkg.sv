@@ -1,8 +1,8 @@
-// Frame synchronizer types shared by its modules
+// Frame synchronizer types
 package fd_framesync_pkg;
   import fd_pkg::*;
 
-  // Reduced symbols keep the top two bits of each component
+  // Two-bit reduced symbols
   localparam int REDUCED_W = 2;
   localparam int HEADER_BITS = 2 * HEADER_LEN;
   localparam int WINDOW_LANES = FS_WINDOW_BLOCKS * LANES;
@@ -10,7 +10,7 @@ package fd_framesync_pkg;
   localparam int COUNT_W = 4;
   localparam int THRESHOLD_W = 8;
 
-  // Largest lag between the outputs that the equalizer taps can produce
+  // Largest equalizer output lag
   localparam int SAME_HEADER_LAG = 7;
 
   typedef struct packed {
@@ -20,7 +20,7 @@ package fd_framesync_pkg;
 
   typedef logic [HEADER_BITS-1:0] header_t;
 
-  // Correlation pairs, reference on received output
+  // Correlation kinds
   localparam int KINDS = 4;
   localparam int KIND_X_ON_X = 0;
   localparam int KIND_Y_ON_Y = 1;

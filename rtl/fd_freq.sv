@@ -1,14 +1,13 @@
 // Frequency offset estimator. A 32-bit NCO steps by one frequency word per
-// symbol, so each block gets LANES phases from its start phase and the word,
-// and the lane modules derotate both polarizations with them. The word is
-// the configured base plus an integrator driven by the pilot frequency error
-// that carrier recovery returns DELAY_FREQ blocks later, or the result of
-// the frequency search once it lands.
+// symbol, and the lane modules derotate both polarizations by the LANES phases
+// of each block. The word is the configured base plus an integrator of the
+// pilot frequency error that carrier recovery returns DELAY_FREQ blocks later,
+// or the result of the frequency search once it lands.
 module fd_freq
   import fd_pkg::*;
 (
     input  logic          clk,
-    // The synchronized reset also loads the configuration copy as data
+    // The synchronized reset also loads the configuration copy as data.
     /* verilator lint_off SYNCASYNCNET */
     input  logic          rst_n,
     /* verilator lint_on SYNCASYNCNET */
@@ -42,7 +41,7 @@ module fd_freq
   localparam word_t WORD_MAX = {1'b0, {(NCO_W - 1) {1'b1}}};
   localparam word_t WORD_MIN = {1'b1, {(NCO_W - 1) {1'b0}}};
 
-  // Signed sum clamped to the word range
+  // Saturating word sum
   function automatic word_t add_saturate(input word_t left, input word_t right);
     logic signed [NCO_W:0] sum;
     sum = $signed({left[NCO_W-1], left}) + $signed({right[NCO_W-1], right});
@@ -52,7 +51,7 @@ module fd_freq
     return sum[NCO_W-1:0];
   endfunction
 
-  // A wide sum clamped to the word range
+  // Wide sum to word
   function automatic word_t clamp_wide(input wide_t sum);
     if (sum[WIDE_W-1:NCO_W-1] != '0 && sum[WIDE_W-1:NCO_W-1] != '1) begin
       return sum[WIDE_W-1] ? WORD_MIN : WORD_MAX;
@@ -64,7 +63,7 @@ module fd_freq
     return wide_t'($signed(word));
   endfunction
 
-  // round(error, shift) on the exact error, sign extended to the word
+  // Rounded error, sign extended
   function automatic word_t round_error(input logic signed [ERROR_W-1:0] error,
                                         input logic [SHIFT_W-1:0] shift);
     logic signed [ROUND_W-1:0] biased;
@@ -81,7 +80,7 @@ module fd_freq
   logic search_land;
   logic signed [NCO_W-1:0] search_result;
 
-  // Stage registers, suffix is the cycle the value is used in
+  // Stage registers
   logic valid_q1;
   logic valid_q2;
   logic valid_q3;
@@ -138,10 +137,10 @@ module fd_freq
   nco_tag_t nco_q7;
   nco_tag_t nco_q8;
 
-  // Configuration copy, loaded by the marked block and throughout reset
+  // Configuration copy load
   assign settings_load = !rst_n || (eq_foe_valid && eq_foe_tag.commit);
 
-  // A search result landing on a marked block replaces its base
+  // A search result landing on a marked block replaces the base.
   always_ff @(posedge clk) begin
     if (search_land) begin
       settings_q.freq_base <= search_result;
@@ -170,7 +169,7 @@ module fd_freq
       .search_result(search_result)
   );
 
-  // Pilot frequency error of each block
+  // Pilot frequency error
   fd_freq_feedback u_feedback (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -180,7 +179,7 @@ module fd_freq
       .buffer_freq_error(buffer_freq_error)
   );
 
-  // Valids
+  // Stage valids
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q1 <= 1'b0;
@@ -264,10 +263,11 @@ module fd_freq
     end
   end
 
-  // Integrator and frequency word, cleared by a landing search result.
-  // sat(base + sat(I + gain)) is taken as a three-input sum, with the base
-  // plus the integrator limit chosen when the integrator itself clamps, so
-  // the stage holds one carry chain instead of two in series.
+  // Integrator and frequency word
+  // A landing search result clears the integrator. sat(base + sat(I + gain))
+  // is taken as one three-input sum, with base plus the integrator limit
+  // chosen when the integrator itself clamps. This keeps one carry chain in the
+  // stage instead of two in series.
   always_comb begin
     integrator_sum = $signed({integrator_q[NCO_W-1], integrator_q}) +
         $signed({gain_q2[NCO_W-1], gain_q2});
@@ -343,7 +343,7 @@ module fd_freq
     end
   end
 
-  // Derotation
+  // Lane derotation
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     fd_freq_lane u_lane (
         .clk     (clk),

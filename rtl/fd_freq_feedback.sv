@@ -1,6 +1,6 @@
 // Early-result buffer for the pilot frequency error. Each result is written
-// under its target sequence number and read by the input block with that
-// sequence, which clears the entry's pending flag.
+// under its target sequence number and read by the block with that sequence,
+// which clears the pending flag.
 module fd_freq_feedback
   import fd_pkg::*;
 (
@@ -41,7 +41,7 @@ module fd_freq_feedback
   assign write_entry.target = write_target;
   assign write_entry.error = cpr_foe_freq.error;
 
-  // A result that arrives together with its own block skips the RAM
+  // A result that arrives with its own block bypasses the RAM.
   assign bypass = block_valid & cpr_foe_freq.valid & (write_target == block_seq);
 
   fd_ram_1r1w #(

@@ -1,7 +1,6 @@
-// Derotation of one lane of both polarizations by the lane's NCO phase. The
-// phase picks cosine and sine from the shared table, each polarization gets
-// its four products in their own stage, and the sums are rounded and
-// saturated into the output registers.
+// Derotation of one lane of both polarizations by its NCO phase. Each
+// polarization forms its four products in their own stage, and the sums are
+// rounded and saturated into the output registers.
 module fd_freq_lane
   import fd_pkg::*;
 (
@@ -97,7 +96,7 @@ module fd_freq_lane
     end
   end
 
-  // Products
+  // Lane products
   always_ff @(posedge clk) begin
     if (valid_q7) begin
       x_products_q8 <= multiply(x_q7, cosine_q7, sine_q7);

@@ -1,8 +1,8 @@
-// Front end: per-tributary deskew, DC removal and gain, and per-polarization
-// Gram-Schmidt orthogonalization, with one block per cycle and a fixed
-// latency. The three corrections are slow loops that step once per valid
-// block from the sums of an earlier block. The unit also numbers the blocks
-// it accepts, marks the commit block and reports the raw input power.
+// Front end with per-tributary deskew, DC removal and gain, and
+// per-polarization Gram-Schmidt orthogonalization, at one block per cycle and a
+// fixed latency. The three corrections are slow loops that step once per valid
+// block from the sums of an earlier block. The unit also numbers the blocks it
+// accepts, marks the commit block and reports the raw input power.
 module fd_frontend
   import fd_pkg::*;
 (
@@ -24,7 +24,7 @@ module fd_frontend
 
   localparam int TRIBUTARIES = 4;
   localparam int LATENCY = 9;
-  // The sequence number travels to the DC subtraction register only
+  // Sequence number depth
   localparam int SEQ_STAGES = 5;
   localparam int DESKEW_W = 13;
   localparam int FREE_W = 14;
@@ -37,7 +37,7 @@ module fd_frontend
   localparam int POWER_N = TRIBUTARIES * SPB;
   localparam int POWER_SUM_W = SQUARE_W + $clog2(POWER_N);
   localparam int POWER_STAGES = ($clog2(POWER_N) + 1) / 2;
-  // Cycles from the power tree output to the output register
+  // Power tree to output
   localparam int POWER_PAD = LATENCY - 2 - POWER_STAGES;
 
   typedef struct packed {
@@ -61,12 +61,12 @@ module fd_frontend
     end
   end
 
-  // Configuration copy, also loaded on every cycle in reset
+  // Configuration copy
   fe_cfg_t cfg_q;
 
   /* verilator lint_off SYNCASYNCNET */
-  // The copy follows the active configuration while the unit is in reset,
-  // so rst_n is also a load enable here.
+  // The copy follows the active configuration while the unit is in reset, so
+  // rst_n is also a load enable here.
   always_ff @(posedge clk) begin
     if (!rst_n || accept_marked) begin
       cfg_q <= ctrl_fe_cfg;
@@ -74,7 +74,7 @@ module fd_frontend
   end
   /* verilator lint_on SYNCASYNCNET */
 
-  // Input register, block number and warm-up count
+  // Input register and counters
   logic [LATENCY-1:0] valid_q;
   logic [SEQ_STAGES-1:0][SEQ_W-1:0] seq_q;
   logic [SEQ_W-1:0] next_seq_q;
@@ -131,8 +131,8 @@ module fd_frontend
     end
   end
 
-  // Deskew
-  // Only tributary 0 drives the pipeline valid, the others feed the checker
+  // Deskew filters
+  // Only tributary 0 drives the pipeline valid. The others feed the checker.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [TRIBUTARIES-1:0] deskew_valid;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -151,7 +151,7 @@ module fd_frontend
     );
   end
 
-  // Loops
+  // Correction loops
   logic [TRIBUTARIES-1:0][DC_W-1:0] loop_dc;
   logic [TRIBUTARIES-1:0][GAIN_W-1:0] loop_gain;
   logic [1:0][RHO_W-1:0] loop_rho;
@@ -259,7 +259,7 @@ module fd_frontend
       .out_sum  (power_sum)
   );
 
-  // Power delay to the output cycle, the last stage is the status register
+  // Power delay to output
   always_ff @(posedge clk) begin
     if (power_sum_valid) begin
       power_delay_q[0] <= power_sum[0];
@@ -271,9 +271,9 @@ module fd_frontend
     end
   end
 
-  // Output numbering and marker. Blocks leave in order after a fixed
-  // latency, so a count of blocks entering the output register equals the
-  // input number, and the marked block is found by its number.
+  // Output numbering and marker. Blocks leave in order after a fixed latency,
+  // so the count of blocks entering the output register equals the input number
+  // and the marked block is found by its number.
   logic [SEQ_W-1:0] out_count_q;
   logic marker_pending_q;
   logic [SEQ_W-1:0] marker_seq_q;
@@ -308,7 +308,7 @@ module fd_frontend
     end
   end
 
-  // Outputs, registered in the correction and here
+  // Registered outputs
   assign fe_cdc_valid         = valid_q[LATENCY-1];
   assign fe_cdc_block         = correct_block;
   assign fe_cdc_tag.seq       = tag_seq_q;

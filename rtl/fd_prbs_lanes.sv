@@ -1,9 +1,8 @@
 // Known-symbol PRBS bits of every lane of a block for one polarization. The
 // generator state at frame index i is A^(2i) applied to the seed, so we reach
-// lane 0 with a jump of fourteen conditional constant-matrix steps, one per
-// index bit, and each lane then applies its own constant matrix A^(2l). A
-// lane past a frame start uses the seed moved back by one step, because the
-// period is 2^15 - 1 and A^(-32768) = A^(-1).
+// lane 0 with fourteen conditional constant-matrix steps and each lane then
+// applies its own A^(2l). A lane past a frame start uses the seed moved back by
+// one step, because the period is 2^15 - 1 and A^(-32768) = A^(-1).
 module fd_prbs_lanes
   import fd_pkg::*;
 (
@@ -26,7 +25,7 @@ module fd_prbs_lanes
   localparam int JUMP_SPLIT_2 = 10;
 
   typedef logic [PRBS_W-1:0] state_t;
-  // Row r holds the taps of output bit r
+  // Row r taps output bit r
   typedef logic [PRBS_W-1:0][PRBS_W-1:0] matrix_t;
 
   function automatic matrix_t matrix_step();
@@ -81,7 +80,7 @@ module fd_prbs_lanes
     return result;
   endfunction
 
-  // Valids
+  // Stage valids
   logic [STAGES-1:0] valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -94,7 +93,7 @@ module fd_prbs_lanes
 
   assign out_valid = valid_q[STAGES-1];
 
-  // Stage 1: start states, index (part * COPIES + copy)
+  // Stage 1 start states
   logic   [INDEX_W-1:0] index_q[STAGES-1];
   logic   [  LANES-1:0] epoch_q[STAGES-1];
   state_t [ STARTS-1:0] start_q[STAGES-1];
@@ -112,7 +111,7 @@ module fd_prbs_lanes
     end
   end
 
-  // Stages 2 to 4: jump by 2 * index
+  // Stages 2 to 4 jumps
   for (genvar stage = 1; stage < STAGES - 1; stage++) begin : g_jump_stage
     localparam int FIRST_BIT = (stage == 1) ? 0 : (stage == 2) ? JUMP_SPLIT_1 : JUMP_SPLIT_2;
     localparam int LAST_BIT = (stage == 1) ? JUMP_SPLIT_1 : (stage == 2) ? JUMP_SPLIT_2 : INDEX_W;

@@ -1,8 +1,8 @@
-// Phase to cosine and sine from the quarter-wave table
+// Phase to cosine and sine
 module fd_trig
   import fd_pkg::*;
 (
-    // The low phase bits are truncated, because the table holds bin centres
+    // The low phase bits are truncated, because the table holds bin centres.
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic        [PHASE_W-1:0] phase,
     /* verilator lint_on UNUSEDSIGNAL */

@@ -1,5 +1,5 @@
-// APB4 protocol checks on the control slave. Each property is one expression so
-// that the formal flow can take it as it stands.
+// APB4 protocol checks on the control slave. Each property is one expression,
+// so that the formal flow can take it as it stands.
 module fd_apb_checker (
     input logic        clk,
     input logic        rst_n,
@@ -14,7 +14,7 @@ module fd_apb_checker (
     input logic        apb_pslverr
 );
 
-  // Low during rst_n, so the properties need no reset term of their own
+  // Low during rst_n, so the properties need no reset term of their own.
   logic checking_q;
   logic transfer_open_q;
   logic setup_q;
@@ -65,7 +65,7 @@ module fd_apb_checker (
   penable_drops_after_completion :
   assert property (@(posedge clk) !checking_q || !complete_q || !apb_penable);
 
-  // Requester stability through the access phase
+  // Stable request during access
   stable_through_access :
   assert property (@(posedge clk) !checking_q || !transfer_open_q
                    || (apb_paddr == paddr_q && apb_pwrite == pwrite_q

@@ -72,7 +72,7 @@ module fd_carrier_checker
   assign next_count = SUM_W'(queue_count) - SUM_W'(pop_valid ? pop_count : '0)
       + SUM_W'(push_valid ? push_count : '0);
 
-  // Phase queue never overflows or underflows
+  // Phase queue bounds
   a_queue_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(push_valid || pop_valid) || (next_count <= SUM_W'(QUEUE_DEPTH)));
@@ -95,17 +95,17 @@ module fd_carrier_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       !(pop_valid && pop_lock && !pop_blind_q) || (SUM_W'(queue_count) > SUM_W'(pop_count)));
 
-  // An unlocked block only ever removes an end marker
+  // Unlocked block pops end marker
   a_end_marker :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(pop_valid && !pop_lock && (pop_count != '0)) || head_last);
 
-  // At most CPR_REFS_MAX references per block
+  // References per block
   a_reference_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       !compact_valid || (compact_count <= (LANE_W + 1)'(REFS)));
 
-  // The lane weight d * RS[g] with d <= g fits its 17 bits
+  // The lane weight d * RS[g] with d <= g fits its 17 bits.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     a_weight_width :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -113,7 +113,7 @@ module fd_carrier_checker
         || ((WIDE_W'(segment[lane].gap) * WIDE_W'(segment[lane].recip)) < WIDE_W'(1 << WEIGHT_W)));
   end
 
-  // Parallel pipelines beside the reference path keep their fixed latencies
+  // Side pipeline latencies
   a_mask_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
       (mask_valid == aligned_valid) && (prbs_x_valid == aligned_valid)
@@ -190,7 +190,7 @@ module fd_carrier_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       !side_read || side_unread_q[side_read_addr]);
 
-  // The tag line and the correction line hold every block until it is read
+  // Tag and correction line hold
   logic [TAG_DEPTH-1:0] tag_unread_q;
   logic [BACK_DEPTH-1:0] back_unread_q;
 
@@ -224,11 +224,11 @@ module fd_carrier_checker
 
   // Every symbol's next reference has been checked when the back end reads its
   // block. A lane is labelled with its stream position plus HALO_MAX, as the
-  // back end labels it. For every block entering the front we keep the label
-  // of the last boundary so far (a reference lane or an unlocked lane, after
-  // which no symbol of an earlier lock interval waits for a reference). A read
-  // looks up the entry of the block it reads and that of the finished block
-  // written with it, counting both from reset.
+  // back end labels it. For each block entering the front we keep the label of
+  // the last boundary so far (a reference lane or an unlocked lane, after which
+  // no symbol of an earlier lock interval waits for a reference), and a read
+  // looks up the entries of the block it reads and of the finished block
+  // written with it.
   localparam int HISTORY_DEPTH = 1 << $clog2(CPR_HALO_BLOCKS + CPR_BACK_BLOCKS + FRONT_LAT
                                              + OUTPUT_LAT + 8);
   localparam int HISTORY_ADDR_W = $clog2(HISTORY_DEPTH);
@@ -320,7 +320,7 @@ module fd_carrier_checker
       cpr_foe_freq
   ));
 
-  // A slip is reported only with a locked output block
+  // Slip with locked block only
   a_slip_with_block :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(cpr_ctrl_status.slip_x || cpr_ctrl_status.slip_y) || (cpr_dm_valid && cpr_dm_frame.lock));

@@ -1,4 +1,4 @@
-// Assertions of the dispersion compensator, bound into fd_cdc
+// Dispersion compensator assertions
 module fd_cdc_checker
   import fd_pkg::*;
 (
@@ -66,12 +66,12 @@ module fd_cdc_checker
     tag_history_q <= {tag_history_q[UNIT_LAT-2:0], fe_cdc_tag};
   end
 
-  // Control marks a block only when the idle bank is full
+  // Mark only with full bank
   a_marked_during_fill :
   assert property (@(posedge clk) disable iff (!checking_q)
       !(fe_cdc_valid && fe_cdc_tag.commit && !cdc_ctrl_status.bank_ready));
 
-  // No fill while earlier blocks may still read the bank it writes
+  // No fill under pending reads
   a_prepare_after_mark :
   assert property (@(posedge clk) disable iff (!checking_q)
       !(ctrl_cdc_prepare && (marked_age_q <= COUNT_W'(FORWARD_LAT))));
@@ -87,7 +87,7 @@ module fd_cdc_checker
   assert property (@(posedge clk) disable iff (!checking_q)
       !(prepare_q && cdc_ctrl_status.bank_ready));
 
-  // One output block and one tone per input block, at fixed latencies
+  // Output and tone latencies
   a_output_valid :
   assert property (@(posedge clk) disable iff (!checking_q)
       cdc_tr_valid == valid_history_q[UNIT_LAT-1]);
@@ -118,11 +118,11 @@ module fd_cdc_checker
       cdc_tr_tone
   ));
 
-  // The engine has its result before the reporting block arrives
+  // Scan result in time
   a_scan_result_in_time :
   assert property (@(posedge clk) disable iff (!checking_q) !(scan_report && scan_pending));
 
-  // Accumulation and scoring share the rows, so they never overlap
+  // Rows shared, never overlapping
   a_scan_rows_shared :
   assert property (@(posedge clk) disable iff (!checking_q) !(scan_accumulate && scan_issue));
 

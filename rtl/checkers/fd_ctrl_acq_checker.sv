@@ -1,4 +1,4 @@
-// Step order, commit, restart and hold invariants of the acquisition sequencer.
+// Acquisition sequencer invariants
 module fd_ctrl_acq_checker
   import fd_pkg::*;
   import fd_ctrl_pkg::*;
@@ -27,7 +27,7 @@ module fd_ctrl_acq_checker
     input event_count_t                   los_count_q
 );
 
-  // Low during rst_n, so the properties need no reset term of their own
+  // Low during rst_n, so the properties need no reset term of their own.
   logic checking_q;
 
   logic hold_write;
@@ -54,7 +54,7 @@ module fd_ctrl_acq_checker
   logic wait_finish_q;
   logic leave_ready_q;
 
-  // Independent view of the hold write and the restart events
+  // Own hold write and restarts
   assign hold_write = apb_acq_write && (apb_acq_addr == ADDR_ACQ_CONTROL) && apb_acq_hold_strobe;
   assign hold_d = hold_write ? apb_acq_hold_data : hold_q;
   assign soft_reset_held = regs_acq_soft_reset_d || soft_reset_q;
@@ -95,7 +95,7 @@ module fd_ctrl_acq_checker
     end
   end
 
-  // Own commit of the current step, from the request to its finish
+  // Own commit of current step
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       requested_q   <= 1'b0;
@@ -135,7 +135,7 @@ module fd_ctrl_acq_checker
   assert property (@(posedge clk) !checking_q || !advance || step_past_q == ACQ_DETECT
                    || leave_ready_q);
 
-  // Precedence: hold, soft reset, loss of signal, exit, timeout
+  // Restart event precedence
   hold_comes_first :
   assert property (@(posedge clk) !checking_q || !hold_next_q || step_q == ACQ_OFF);
 

@@ -35,7 +35,7 @@ module fd_ctrl_checker
   localparam int SINCE_W = 4;
   localparam int FE_COMMIT_GAP = PREPARE_GUARD_CYCLES + 1;
 
-  // Low during rst_n, so the properties need no reset term of their own
+  // Low during rst_n, so the properties need no reset term of their own.
   logic checking_q;
   logic prepare_q;
   logic fe_commit_q;
@@ -195,7 +195,7 @@ module fd_ctrl_checker
   soft_reset_holds_sequencer :
   assert property (@(posedge clk) !checking_q || ctrl_soft_reset == (commit_state == COMMIT_HOLD));
 
-  // Interrupts
+  // Interrupt checks
   irq_follows_status :
   assert property (@(posedge clk) !checking_q || irq == irq_expected_q);
 

@@ -31,44 +31,45 @@ module fd_demapper_checker
     input dm_status_t                                       dm_ctrl_status
 );
 
-  // Every lane group's valid copies follow the valid pipeline
+  // Lane group valid copies
   a_align_copies :
   assert property (@(posedge clk) disable iff (!rst_n) align_group_valid == {GROUPS{align_valid}});
 
   a_side_copies :
   assert property (@(posedge clk) disable iff (!rst_n) side_group_valid == {GROUPS{side_valid}});
 
-  // A word is full, or a flush that fills the low lanes
+  // Full word or flush
   a_word_mask :
   assert property (@(posedge clk) disable iff (!rst_n)
       !dm_fec_valid || ((dm_fec_lane_mask != '0)
       && ((dm_fec_lane_mask & (dm_fec_lane_mask + LANES'(1))) == '0)));
 
-  // The frame start lies inside the word
+  // Frame start inside word
   a_start_in_word :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(dm_fec_valid && dm_fec_frame_start) || dm_fec_lane_mask[dm_fec_start_lane]);
 
-  // The frame-out pulse marks the frame start word
+  // Frame-out on start word
   a_frame_out :
   assert property (@(posedge clk) disable iff (!rst_n)
       dm_ctrl_status.frame_out == (dm_fec_valid && dm_fec_frame_start));
 
-  // Commit done is a single-cycle pulse
+  // Single-cycle commit done
   a_commit_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) !(dm_ctrl_status.commit_done && $past(
       dm_ctrl_status.commit_done
   )));
 
-  // The pilot count stays within the count table
+  // Pilot count within table
   /* verilator lint_off CMPCONST */
-  // At some sizes the count width holds nothing larger
+  // At some sizes the count width holds nothing larger, so the compare is
+  // constant.
   a_pilot_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       !pilot_valid || (pilot_count <= PILOT_COUNT_W'(PILOTS_MAX)));
   /* verilator lint_on CMPCONST */
 
-  // Blocks held by each delay line, which must never reach its depth
+  // Delay line fill, below depth
   localparam int FILL_W = 8;
   logic [FILL_W-1:0] control_fill_q;
   logic [FILL_W-1:0] line_fill_q;
@@ -89,7 +90,7 @@ module fd_demapper_checker
   a_symbol_line_room :
   assert property (@(posedge clk) disable iff (!rst_n) line_fill_q < line_depth);
 
-  // Both noise pipelines deliver in step with the control line
+  // Noise pipelines in step
   a_noise_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) noise_valid == {2{control_valid}});
 

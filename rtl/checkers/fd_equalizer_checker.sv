@@ -45,7 +45,7 @@ module fd_equalizer_checker
   logic [SEQ_W-1:0] short_target_distance;
   assign short_target_distance = short_gradient_seq + SEQ_W'(DELAY_EQ_SHORT) - newest_seq;
 
-  // Fixed output latency with the tag unchanged
+  // Output latency and tag
   a_output_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
       settled_q < 5'(OUT_LATENCY) || eq_foe_valid == $past(
@@ -63,7 +63,7 @@ module fd_equalizer_checker
       {eq_foe_block, eq_foe_tag}
   ));
 
-  // One centroid per block, a fixed time after the output block
+  // One centroid per block
   a_centroid_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
       settled_q < 5'(CENTROID_LATENCY)
@@ -83,7 +83,7 @@ module fd_equalizer_checker
       eq_tr_centroid.offset
   ) && eq_tr_centroid.offset <= 8'sd112 && eq_tr_centroid.offset >= -8'sd112);
 
-  // The delayed window meets the errors of its own block
+  // Window meets own errors
   a_window_delay_seq :
   assert property (@(posedge clk) disable iff (!rst_n)
       !error_valid_q_last || settled_q < 5'(OUT_LATENCY + ERROR_LATENCY)
@@ -91,12 +91,12 @@ module fd_equalizer_checker
       eq_foe_tag.seq, ERROR_LATENCY
   ));
 
-  // A short gradient is queued before its update block enters
+  // Short gradient in time
   a_short_in_time :
   assert property (@(posedge clk) disable iff (!rst_n)
       !short_write || short_target_distance != '0 && !short_target_distance[SEQ_W-1]);
 
-  // No queued gradient is overwritten before its update block reads it
+  // No queued gradient overwritten
   a_short_no_overwrite :
   assert property (@(posedge clk) disable iff (!rst_n)
       !short_write || !short_flag_q[short_write_addr]);
@@ -105,7 +105,7 @@ module fd_equalizer_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       !long_write || !long_flag_q[long_write_addr]);
 
-  // Carrier recovery returned an error too late for its update block
+  // Long error in time
   a_long_in_time :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(long_gradient_valid && long_gradient_apply) || !long_late);

@@ -23,7 +23,7 @@ module fd_framesync_checker
   logic [INDEX_W-1:0] index_step;
   logic [LANES-2:0] epoch_edges;
 
-  // A block leaves once the window behind it has arrived
+  // Window arrived before leaving
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill_q <= '0;
@@ -50,18 +50,18 @@ module fd_framesync_checker
   a_latency :
   assert property (@(posedge clk) disable iff (!rst_n) fs_cpr_valid == valid_delay_q[LATENCY-1]);
 
-  // The index steps by LANES per locked block, twice that after a drop
+  // Continuous frame index
   a_index_continuous :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(fs_cpr_valid && fs_cpr_frame.lock && previous_lock_q)
       || (fs_cpr_frame.index == previous_index_q + index_step));
 
-  // An unlocked block switches all its lanes at once
+  // Unlocked epoch switch uniform
   a_epoch_unlocked_uniform :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(fs_cpr_valid && !fs_cpr_frame.lock) || (epoch_edges == '0));
 
-  // A locked block switches at most once, at its frame start
+  // Single locked epoch switch
   a_epoch_single_switch :
   assert property (@(posedge clk) disable iff (!rst_n) !fs_cpr_valid || ($countones(
       epoch_edges
@@ -77,7 +77,7 @@ module fd_framesync_checker
       epoch_edges
   ) != 1));
 
-  // Events come with an output block and agree with the lock level
+  // Events with output block
   a_events_with_block :
   assert property (@(posedge clk) disable iff (!rst_n)
       fs_cpr_valid || !(fs_ctrl_status.locked_event || fs_ctrl_status.unlocked_event

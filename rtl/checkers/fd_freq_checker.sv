@@ -1,4 +1,4 @@
-// Assertions of the frequency offset estimator
+// Frequency offset estimator assertions
 module fd_freq_checker
   import fd_pkg::*;
 (
@@ -52,22 +52,22 @@ module fd_freq_checker
     end
   end
 
-  // Newest input block, this cycle included
+  // Newest input block
   assign seen = seen_q | eq_foe_valid;
   assign last_seq = eq_foe_valid ? eq_foe_seq : last_seq_q;
   assign result_age = last_seq - feedback_seq;
 
-  // Fixed latency, one output block per input block
+  // Fixed latency
   a_latency :
   assert property (@(posedge clk) disable iff (!rst_n) foe_fs_valid == valid_delay_q[LATENCY-1]);
 
-  // A feedback result never arrives after its target block has been read
+  // Feedback before its read
   a_feedback_in_time :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(feedback_valid && seen) || (result_age < SEQ_W'(DELAY_FREQ))
       || ((result_age == SEQ_W'(DELAY_FREQ)) && eq_foe_valid));
 
-  // Known outputs on every valid block
+  // Known outputs on valid
   a_block_known :
   assert property (@(posedge clk) disable iff (!rst_n) !foe_fs_valid || !$isunknown(
       {foe_fs_block, foe_fs_tag, foe_fs_nco}
@@ -76,12 +76,12 @@ module fd_freq_checker
   a_status_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(foe_ctrl_status));
 
-  // Search done only with the landing block's output
+  // Search done on landing block
   a_search_done_on_block :
   assert property (@(posedge clk) disable iff (!rst_n)
       !foe_ctrl_status.search_done || (foe_fs_valid && (foe_ctrl_status.freq == foe_fs_nco.freq)));
 
-  // Own view of the search, a start is taken when none runs or one lands
+  // Own view of the search. A start is taken when none runs or one lands.
   assign begin_search = eq_foe_valid && search_start && (!running_q || search_land);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -110,7 +110,7 @@ module fd_freq_checker
     end
   end
 
-  // Capture count, every block of the capture and no more
+  // Capture count
   a_capture_start :
   assert property (@(posedge clk) disable iff (!rst_n) !begin_search || capture_shift);
 
@@ -122,18 +122,18 @@ module fd_freq_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       !search_land || (captured_q == CAPTURE_COUNT_W'(CAPTURE_BLOCKS)));
 
-  // The capture holds still while the engine reads it
+  // Capture stable while read
   a_capture_stable :
   assert property (@(posedge clk) disable iff (!rst_n) !(capture_shift && rotate));
 
-  // No result and no trial without a start
+  // No result without start
   a_no_land_without_start :
   assert property (@(posedge clk) disable iff (!rst_n) !search_land || started_q);
 
   a_no_issue_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) !issue_valid || running_q);
 
-  // One result per search, ready when its block lands
+  // One result per search
   a_one_result :
   assert property (@(posedge clk) disable iff (!rst_n)
       !result_write || (running_q && (results_q == '0)));
@@ -141,11 +141,11 @@ module fd_freq_checker
   a_result_at_land :
   assert property (@(posedge clk) disable iff (!rst_n) !search_land || (results_q == 2'd1));
 
-  // Control's busy bit follows the engine's own running flag
+  // Busy follows running flag
   a_busy_is_running :
   assert property (@(posedge clk) disable iff (!rst_n) search_busy == running_q);
 
-  // Four test angles in a coarse trial and 32 in a fine one, never more
+  // Legal trial angle count
   a_angle_last_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
       !issue_valid || (angle_last == FOE_ANGLE_W'(FOE_COARSE_ANGLES - 1))

@@ -1,4 +1,4 @@
-// Assertions of the front end, bound into fd_frontend
+// Front end assertions
 module fd_frontend_checker
   import fd_pkg::*;
 (
@@ -31,7 +31,7 @@ module fd_frontend_checker
   localparam int AGE_W = 4;
   localparam logic [AGE_W-1:0] AGE_MAX = '1;
 
-  // Cycles since reset, saturating, and the expected output sequence number
+  // Age and expected sequence
   logic [AGE_W-1:0] age_q;
   logic [SEQ_W-1:0] seq_expected_q;
 
@@ -100,11 +100,11 @@ module fd_frontend_checker
       {fe_cdc_block, fe_cdc_tag, fe_ctrl_status}
   ));
 
-  // Offset and power sums of one block are written together
+  // Sums written together
   a_loop_sums_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) write_valid == write_offset_valid);
 
-  // The seq shift beside the offset sums assumes the adder tree's latency
+  // The seq shift beside the offset sums assumes the adder tree's latency.
   a_free_sum_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
     (age_q < AGE_W'(FREE_SUM_LATENCY)) || (free_sum_check == $past(
@@ -117,7 +117,7 @@ module fd_frontend_checker
       free_seq, FREE_SUM_LATENCY
   )));
 
-  // The loop buffer word read for block m holds the sums of block m - 16
+  // Loop buffer holds block m - 16
   a_loop_buffer :
   assert property (@(posedge clk) disable iff (!rst_n)
     !read_check || (read_stored_seq == read_seq - SEQ_W'(LOOP_DELAY)));

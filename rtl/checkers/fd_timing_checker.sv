@@ -1,4 +1,4 @@
-// Assertions of timing recovery, bound into fd_timing
+// Timing recovery assertions
 module fd_timing_checker
   import fd_pkg::*;
 #(
@@ -28,7 +28,7 @@ module fd_timing_checker
     input logic          [      SEQ_W-1:0] centroid_expected_seq
 );
 
-  // Expected output sequence number and a drop waiting for its flag
+  // Expected sequence and drop
   logic [SEQ_W-1:0] seq_expected_q;
   logic drop_waiting_q;
 
@@ -48,14 +48,14 @@ module fd_timing_checker
     end
   end
 
-  // Repacker occupancy stays even and below three blocks
+  // Even repacker occupancy
   a_occupancy_even :
   assert property (@(posedge clk) disable iff (!rst_n) !occupancy[0]);
 
   a_occupancy_bound :
   assert property (@(posedge clk) disable iff (!rst_n) occupancy <= OCCUPANCY_W'(2 * SPB - 2));
 
-  // Loop, interpolator and sideband stay aligned with the data
+  // Loop and sideband aligned
   a_loop_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) loop_valid == data_valid);
 
@@ -65,7 +65,7 @@ module fd_timing_checker
   a_whole_step :
   assert property (@(posedge clk) disable iff (!rst_n) !loop_valid || (loop_step != -2'sd2));
 
-  // Buffered feedback belongs to the block that reads it
+  // Feedback for its reader
   a_tone_in_time :
   assert property (@(posedge clk) disable iff (!rst_n)
     !tone_check || (tone_stored_seq == tone_expected_seq));
@@ -74,7 +74,7 @@ module fd_timing_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     !centroid_check || (centroid_stored_seq == centroid_expected_seq));
 
-  // One marker at a time, in the pipeline and in the repacker
+  // Single marker
   a_single_marker_pipeline :
   assert property (@(posedge clk) disable iff (!rst_n) !(input_marked && input_marker_pending));
 
@@ -82,7 +82,7 @@ module fd_timing_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     !(side_valid && append_commit && marker_pending));
 
-  // Output numbering, drop flag and overflow pulse
+  // Numbering, drop and overflow
   a_sequence :
   assert property (@(posedge clk) disable iff (!rst_n)
     !tr_eq_valid || (tr_eq_tag.seq == seq_expected_q));
