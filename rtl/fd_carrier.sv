@@ -50,6 +50,7 @@ module fd_carrier
   localparam int HALO_COUNT_W = $clog2(CPR_HALO_BLOCKS + 1);
   localparam int BACK_COUNT_W = $clog2(CPR_BACK_BLOCKS + 1);
 
+  // Delay line addressing
   typedef logic [LINE_ADDR_W-1:0] line_addr_t;
 
   function automatic line_addr_t next_line(line_addr_t address);
@@ -75,6 +76,7 @@ module fd_carrier
   nco_tag_t in_nco_q;
   frame_tag_t in_frame_q;
 
+  // Input register valid
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_valid_q <= 1'b0;
@@ -83,6 +85,7 @@ module fd_carrier
     end
   end
 
+  // Input register
   always_ff @(posedge clk) begin
     if (fs_cpr_valid) begin
       in_block_q <= fs_cpr_block;
@@ -133,6 +136,7 @@ module fd_carrier
   logic [LANES-1:0] bit_y_re;
   logic [LANES-1:0] bit_y_im;
 
+  // Frame masks
   fd_frame_mask u_mask (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -146,6 +150,7 @@ module fd_carrier
       .out_pilot    (pilot)
   );
 
+  // Known symbol PRBS
   fd_prbs_lanes u_prbs_x (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -182,6 +187,7 @@ module fd_carrier
     lane_shape_t [LANES-1:0] shape;
   } aligned_t;
 
+  // Alignment with masks
   logic [MASK_LAT-1:0] align_valid_q;
   aligned_t align_q[MASK_LAT];
 
@@ -224,6 +230,7 @@ module fd_carrier
   known_bits_t [LANES-1:0] known_x;
   known_bits_t [LANES-1:0] known_y;
 
+  // Aligned block
   assign aligned_valid = align_valid_q[MASK_LAT-1];
   assign aligned = align_q[MASK_LAT-1];
   assign aligned_lock = aligned.frame.lock;
@@ -234,11 +241,13 @@ module fd_carrier
   assign known_group_end = {LANES{aligned_lock}} & group_end & ~aligned.blind;
   assign known_pilot = {LANES{aligned_lock}} & pilot & ~aligned.blind;
 
+  // Blind header anchors
   for (genvar lane = 0; lane < LANES; lane++) begin : g_anchor
     assign header_anchor[lane] = aligned_lock && aligned.blind[lane]
         && (aligned.frame.index == INDEX_W'(-lane));
   end
 
+  // Known symbol pairs
   for (genvar lane = 0; lane < LANES; lane++) begin : g_known
     assign known_x[lane] = '{re: bit_x_re[lane], im: bit_x_im[lane]};
     assign known_y[lane] = '{re: bit_y_re[lane], im: bit_y_im[lane]};
@@ -249,6 +258,7 @@ module fd_carrier
   logic [REF_COUNT_W-1:0] refs_count;
   phase_entry_t [REFS:0] refs_entry;
 
+  // Reference path
   fd_carrier_refs u_refs (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -272,6 +282,7 @@ module fd_carrier
   control_word_t control_write;
   symbol_word_t symbol_write;
 
+  // Delay line words
   assign control_write = '{
           tag: aligned.tag,
           nco: aligned.nco,
@@ -296,6 +307,7 @@ module fd_carrier
           start: aligned_lock && !previous_lock_q
       };
 
+  // Delay line write address
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_addr_q <= '0;
@@ -313,6 +325,7 @@ module fd_carrier
 
   assign control_read = refs_valid && (pushed_blocks_q == LOOKAHEAD_W'(CPR_FRONT_BLOCKS));
 
+  // Pushed block count
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pushed_blocks_q <= '0;
@@ -332,6 +345,7 @@ module fd_carrier
   logic symbol_read;
   line_addr_t symbol_read_addr;
 
+  // Control word line
   fd_ram_1r1w #(
       .WIDTH($bits(control_word_t)),
       .DEPTH(LINE_DEPTH)
@@ -345,6 +359,7 @@ module fd_carrier
       .read_data   (control_read_data)
   );
 
+  // Symbol word line
   fd_ram_1r1w #(
       .WIDTH($bits(symbol_word_t)),
       .DEPTH(LINE_DEPTH)
@@ -382,6 +397,7 @@ module fd_carrier
     symbol_block_t block;
   } late_t;
 
+  // Symbol path side stages
   logic [FRONT_STAGE:0] side_valid_q;
   early_t early_q[SYMBOL_READ_STAGE];
   late_t late_q[SYMBOL_READ_STAGE:FRONT_STAGE];
@@ -395,12 +411,14 @@ module fd_carrier
     end
   end
 
+  // Delay line read address
   always_ff @(posedge clk) begin
     if (control_read) begin
       read_addr_q0 <= read_addr_q;
     end
   end
 
+  // Early side fields
   always_comb begin
     early_q[0] = '{
         seq: control_read_data.tag.seq,
@@ -423,6 +441,7 @@ module fd_carrier
     };
   end
 
+  // Early side pipeline
   for (genvar stage = 1; stage < SYMBOL_READ_STAGE; stage++) begin : g_early
     always_ff @(posedge clk) begin
       if (side_valid_q[stage-1]) begin
@@ -431,6 +450,7 @@ module fd_carrier
     end
   end
 
+  // Late side pipeline
   for (genvar stage = SYMBOL_READ_STAGE + 1; stage <= FRONT_STAGE; stage++) begin : g_late
     always_ff @(posedge clk) begin
       if (side_valid_q[stage-1]) begin
@@ -439,6 +459,7 @@ module fd_carrier
     end
   end
 
+  // Symbol word read
   assign symbol_read = side_valid_q[SYMBOL_READ_STAGE-1];
   assign symbol_read_addr = early_q[SYMBOL_READ_STAGE-1].address;
 
@@ -452,6 +473,7 @@ module fd_carrier
   logic freq_valid;
   logic signed [23:0] freq_error;
 
+  // Phase queue
   fd_carrier_queue u_queue (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -464,6 +486,7 @@ module fd_carrier
       .head      (queue_head)
   );
 
+  // Segments and frequency error
   fd_carrier_phase u_phase (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -488,6 +511,7 @@ module fd_carrier
   logic [LANES-1:0][PHASE_W-1:0] return_x;
   logic [LANES-1:0][PHASE_W-1:0] return_y;
 
+  // Pilot stage lanes
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     logic [INDEX_W-1:0] lane_index;
     logic [PHASE_W-1:0] nco_offset_q;
@@ -535,6 +559,7 @@ module fd_carrier
 
   assign blind_known = front_side.known & front_side.blind;
 
+  // Front lane information
   for (genvar lane = 0; lane < LANES; lane++) begin : g_front_lane
     assign front_info[lane] = '{
             symbol_x: derotated_x[lane],
@@ -568,6 +593,7 @@ module fd_carrier
   unwrap_lane_t [LANES-1:0] unwrap_x;
   unwrap_lane_t [LANES-1:0] unwrap_y;
 
+  // Phase search and unwrapping
   fd_carrier_front u_front (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -587,6 +613,7 @@ module fd_carrier
   logic final_shift_valid;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Final lane shift
   fd_carrier_shift #(
       .WIDTH($bits(final_lane_t)),
       .SHIFT(HALO_MAX)
@@ -599,6 +626,7 @@ module fd_carrier
       .out_data (final_shifted)
   );
 
+  // Final lane delay
   fd_carrier_delay #(
       .WIDTH (LANES * $bits(final_lane_t)),
       .CYCLES(FRONT_LAT - 1)
@@ -615,6 +643,7 @@ module fd_carrier
   logic [POSITION_W-1:0] output_position;
   back_lane_t [LANES-1:0] output_lane;
 
+  // Output stage valids
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       output_valid_q <= '0;
@@ -625,11 +654,13 @@ module fd_carrier
 
   assign output_valid = {output_valid_q, front_valid};
 
+  // Slip lanes to output
   slip_lane_t [LANES-1:0] slip_x_lanes;
   slip_lane_t [LANES-1:0] slip_y_lanes;
   slip_lane_t [LANES-1:0] slip_x_delayed;
   slip_lane_t [LANES-1:0] slip_y_delayed;
 
+  // Slip lane delay
   fd_carrier_delay #(
       .WIDTH (POSITION_W + 2 * LANES * $bits(slip_lane_t)),
       .CYCLES(OUTPUT_LAT)
@@ -652,6 +683,7 @@ module fd_carrier
             crossing: unwrap_y[lane].crossing
         };
 
+    // Output lane
     fd_carrier_output_lane u_output (
         .clk         (clk),
         .stage_valid (output_valid[OUTPUT_LAT-1:0]),
@@ -689,6 +721,7 @@ module fd_carrier
   logic finished_write;
   logic back_read;
 
+  // Realignment to input blocks
   fd_carrier_shift #(
       .WIDTH($bits(back_lane_t)),
       .SHIFT(REALIGN)
@@ -701,6 +734,7 @@ module fd_carrier
       .out_data (finished_lane)
   );
 
+  // Finished block position
   always_ff @(posedge clk) begin
     if (output_valid[OUTPUT_LAT]) begin
       finished_position_q <= output_position - POSITION_W'(REALIGN);
@@ -712,6 +746,7 @@ module fd_carrier
   assign finished_write = finished_valid && (halo_count_q == HALO_COUNT_W'(CPR_HALO_BLOCKS));
   assign back_read = finished_write && (back_count_q == BACK_COUNT_W'(CPR_BACK_BLOCKS));
 
+  // Halo count
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       halo_count_q <= '0;
@@ -735,6 +770,7 @@ module fd_carrier
   logic back_slip_x;
   logic back_slip_y;
 
+  // Slip correction
   fd_carrier_back u_back (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -757,6 +793,7 @@ module fd_carrier
     frame_tag_t frame;
   } tag_word_t;
 
+  // Tag line addressing
   typedef logic [TAG_ADDR_W-1:0] tag_addr_t;
 
   function automatic tag_addr_t next_tag(tag_addr_t address);
@@ -772,6 +809,7 @@ module fd_carrier
   tag_word_t tag_q[1:BACK_LAT-1];
   logic [BACK_LAT-1:0] tag_valid_q;
 
+  // Tag line addresses
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_write_addr_q <= '0;
@@ -788,6 +826,7 @@ module fd_carrier
     end
   end
 
+  // Tag line RAM
   fd_ram_1r1w #(
       .WIDTH($bits(tag_word_t)),
       .DEPTH(TAG_DEPTH)
@@ -801,6 +840,7 @@ module fd_carrier
       .read_data   (tag_read_data)
   );
 
+  // Tag pipeline
   always_ff @(posedge clk) begin
     if (tag_valid_q[0]) begin
       tag_q[1] <= tag_read_data;
@@ -819,19 +859,23 @@ module fd_carrier
   assign out_tag = tag_q[BACK_LAT-1];
   assign out_lock = out_tag.frame.lock;
 
+  // Output block
   assign cpr_dm_valid = back_valid;
   assign cpr_dm_block = '{x: back_symbol_x, y: back_symbol_y};
   assign cpr_dm_tag = out_tag.tag;
   assign cpr_dm_frame = out_tag.frame;
 
+  // Equalizer error feedback
   assign cpr_eq_error.valid = back_valid && out_lock;
   assign cpr_eq_error.seq = out_tag.tag.seq;
   assign cpr_eq_error.error = '{x: back_error_x, y: back_error_y};
 
+  // Frequency error feedback
   assign cpr_foe_freq.valid = freq_valid;
   assign cpr_foe_freq.seq = early_q[FREQ_STAGE].seq;
   assign cpr_foe_freq.error = freq_error;
 
+  // Status
   assign cpr_ctrl_status.slip_x = back_valid && out_lock && back_slip_x;
   assign cpr_ctrl_status.slip_y = back_valid && out_lock && back_slip_y;
 

@@ -24,12 +24,14 @@ module fd_carrier_back
     output logic                              out_slip_y
 );
 
+  // Correction line sizes
   localparam int DEPTH = CPR_BACK_BLOCKS + 2;
   localparam int ADDR_W = $clog2(DEPTH);
   localparam int RECORDS = SLIP_RECORDS;
   localparam int COUNT_W = $clog2(LANES + 1);
   localparam int HALF = 1 << (POSITION_W - 1);
 
+  // Line and record types
   typedef logic [ADDR_W-1:0] addr_t;
 
   typedef struct packed {
@@ -49,6 +51,7 @@ module fd_carrier_back
     record_t record;
   } record_slot_t;
 
+  // Address wrap
   function automatic addr_t next_addr(addr_t address);
     return (address == addr_t'(DEPTH - 1)) ? '0 : address + addr_t'(1);
   endfunction
@@ -84,6 +87,7 @@ module fd_carrier_back
 
   assign write_word = '{position: in_position, lane: in_lane};
 
+  // Correction line write address
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_addr_q <= '0;
@@ -98,6 +102,7 @@ module fd_carrier_back
     end
   end
 
+  // Correction line RAM
   fd_ram_1r1w #(
       .WIDTH($bits(line_word_t)),
       .DEPTH(DEPTH)
@@ -119,6 +124,7 @@ module fd_carrier_back
   logic [1:0][REFS-1:0] compact_keep;
   logic [1:0][REFS-1:0][$bits(record_t)-1:0] compact_data;
 
+  // Slip records per lane
   for (genvar pol = 0; pol < 2; pol++) begin : g_records
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
       slip_lane_t found;
@@ -132,6 +138,7 @@ module fd_carrier_back
           };
     end
 
+    // Record compaction
     fd_compact #(
         .ITEMS    (LANES),
         .OUT_ITEMS(REFS),
@@ -154,6 +161,7 @@ module fd_carrier_back
   // position never meets an old record.
   record_slot_t [1:0][RECORDS-1:0] window_q;
 
+  // Record window update
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_q <= '0;
@@ -190,6 +198,7 @@ module fd_carrier_back
   // Read word aligned with records
   localparam int ALIGN = COMPACT_LAT;
 
+  // Read alignment
   logic [ALIGN:0] read_valid_q;
   line_word_t read_word_q[1:ALIGN];
 
@@ -221,6 +230,7 @@ module fd_carrier_back
     logic [1:0] turns;
   } relative_t;
 
+  // Correction stages
   logic relative_valid_q;
   logic check_valid_q;
   line_word_t relative_word_q;
@@ -234,6 +244,7 @@ module fd_carrier_back
 
   assign aligned_word = read_word_q[ALIGN];
 
+  // Correction stage valids
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       relative_valid_q <= 1'b0;
@@ -244,6 +255,7 @@ module fd_carrier_back
     end
   end
 
+  // Relative records
   always_ff @(posedge clk) begin
     if (read_valid_q[ALIGN]) begin
       relative_word_q <= aligned_word;
@@ -260,6 +272,7 @@ module fd_carrier_back
     end
   end
 
+  // Record checks per lane
   always_ff @(posedge clk) begin
     if (relative_valid_q) begin
       check_word_q <= relative_word_q;
@@ -289,6 +302,7 @@ module fd_carrier_back
     end
   end
 
+  // Corrected symbols
   always_ff @(posedge clk) begin
     if (check_valid_q) begin
       for (int lane = 0; lane < LANES; lane++) begin

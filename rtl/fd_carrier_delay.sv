@@ -13,6 +13,7 @@ module fd_carrier_delay #(
 
   localparam int FLOP_LIMIT = 8;
 
+  // Flop delay
   if (CYCLES <= FLOP_LIMIT) begin : g_flops
     logic [CYCLES-1:0][WIDTH-1:0] stage_q;
 
@@ -31,6 +32,7 @@ module fd_carrier_delay #(
   end else begin : g_ram
     localparam int ADDR_W = $clog2(CYCLES);
 
+    // RAM delay line
     typedef logic [ADDR_W-1:0] addr_t;
 
     function automatic addr_t next_addr(addr_t address);
@@ -39,6 +41,7 @@ module fd_carrier_delay #(
 
     addr_t write_addr_q;
 
+    // Write address
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         write_addr_q <= '0;
@@ -47,6 +50,7 @@ module fd_carrier_delay #(
       end
     end
 
+    // Delay line RAM
     fd_ram_1r1w #(
         .WIDTH(WIDTH),
         .DEPTH(CYCLES)

@@ -18,6 +18,7 @@ module fd_carrier_front
     output unwrap_lane_t [LANES-1:0]                  out_lane_y
 );
 
+  // Sizes and step times
   localparam int HALO = WINDOW_N_MAX;
   localparam int INFO_W = $bits(lane_info_t);
   localparam int LEVELS_W = $bits(level_pair_t) * TEST_ANGLES;
@@ -48,6 +49,7 @@ module fd_carrier_front
   logic [T_OUT:0] valid;
   logic [T_OUT:1] valid_q;
 
+  // Valid chain
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
@@ -98,6 +100,7 @@ module fd_carrier_front
   logic shift_bps_valid;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Lane info to window step 1
   fd_carrier_shift #(
       .WIDTH(INFO_W),
       .SHIFT(HALO)
@@ -132,6 +135,7 @@ module fd_carrier_front
       .out_data (info_2)
   );
 
+  // Lane info to window step 2
   fd_carrier_delay #(
       .WIDTH (LANES * INFO_W),
       .CYCLES(T_ML1 - T_ML1_IN - 1)
@@ -154,6 +158,7 @@ module fd_carrier_front
       .out_data (info_3)
   );
 
+  // Lane info to window step 3
   fd_carrier_delay #(
       .WIDTH (LANES * INFO_W),
       .CYCLES(T_ML2 - T_ML1 - 1)
@@ -175,6 +180,7 @@ module fd_carrier_front
       .out_data(info_0_metric)
   );
 
+  // Lane info to ML products
   fd_carrier_delay #(
       .WIDTH (LANES * INFO_W),
       .CYCLES(ML_PRODUCT_LAT)
@@ -199,6 +205,7 @@ module fd_carrier_front
   logic [LANES-1:0] start_1;
   logic [LANES-1:0] start_1_select;
 
+  // Interval starts
   for (genvar lane = 0; lane < LANES; lane++) begin : g_start
     assign start_1[lane] = info_1[lane].start;
   end
@@ -223,6 +230,7 @@ module fd_carrier_front
   logic [LANES-1:0] bps_16_1;
   logic [LANES-1:0] bps_16_1_select;
 
+  // Window shape per lane
   for (genvar lane = 0; lane < LANES; lane++) begin : g_shape
     assign window_n_0[lane] = info_0_metric[lane].shape.window_n;
     assign triangular_0[lane] = info_0_metric[lane].shape.triangular;
@@ -247,6 +255,7 @@ module fd_carrier_front
   typedef logic [LANES-1:0][TEST_ANGLES-1:0][METRIC_SUM_W-1:0] metric_block_t;
   typedef logic [LANES-1:0][1:0][ML_SUM_W-1:0] ml_block_t;
 
+  // Offsets
   logic [1:0][LANES-1:0][PHASE_W-1:0] search_offset_q;
   logic [1:0][LANES-1:0][PHASE_W-1:0] first_offset;
   logic [1:0][LANES-1:0][PHASE_W-1:0] second_offset;
@@ -273,6 +282,7 @@ module fd_carrier_front
     logic [LANES-1:0][ML_SUM_W+1:0] second_magnitude;
     /* verilator lint_on UNUSEDSIGNAL */
 
+    // Search metrics per lane
     for (genvar lane = 0; lane < LANES; lane++) begin : g_search
       fd_carrier_search_lane u_search (
           .clk        (clk),
@@ -289,6 +299,7 @@ module fd_carrier_front
       end
     end
 
+    // Search windows
     fd_carrier_window #(
         .VALUES(TEST_ANGLES),
         .WIDTH (METRIC_SUM_W)
@@ -314,6 +325,7 @@ module fd_carrier_front
     logic level_shift_valid;
     /* verilator lint_on UNUSEDSIGNAL */
 
+    // Levels to sum frame
     for (genvar lane = 0; lane < LANES; lane++) begin : g_level
       assign level_flat[lane] = level[lane];
     end
@@ -350,6 +362,7 @@ module fd_carrier_front
           .out_angle  (angle[lane])
       );
 
+      // Best levels
       always_ff @(posedge clk) begin
         if (valid[T_LEVEL]) begin
           best_level_q[lane] <= level_pair_t'(level_1_select[lane][angle_level[lane]]);
@@ -358,6 +371,7 @@ module fd_carrier_front
       end
     end
 
+    // Best angle
     fd_carrier_delay #(
         .WIDTH (LANES * TEST_ANGLE_W),
         .CYCLES(T_LEVEL - T_SELECT)
@@ -371,6 +385,7 @@ module fd_carrier_front
     // Search offset quarter count
     logic [LANES-1:0][1:0] search_count;
 
+    // Quarter count
     fd_carrier_search_count u_search_count (
         .clk        (clk),
         .rst_n      (rst_n),
@@ -385,6 +400,7 @@ module fd_carrier_front
     logic [LANES-1:0][1:0][ML_SUM_W-1:0] first_in;
     logic [LANES-1:0][1:0][ML_SUM_W-1:0] first_sum;
 
+    // First ML stage
     for (genvar lane = 0; lane < LANES; lane++) begin : g_first
       fd_carrier_ml_product u_product (
           .clk        (clk),
@@ -397,6 +413,7 @@ module fd_carrier_front
       assign first_in[lane] = info_1_product[lane].lock ?
           quarter_turns(first_product[lane], search_count[lane]) : '0;
 
+      // First stage angles
       fd_cordic #(
           .IN_W(ML_SUM_W)
       ) u_cordic (
@@ -411,6 +428,7 @@ module fd_carrier_front
       );
     end
 
+    // First stage windows
     fd_carrier_window #(
         .VALUES(2),
         .WIDTH (ML_SUM_W)
@@ -433,6 +451,7 @@ module fd_carrier_front
     cplx_t [LANES-1:0] second_symbol;
     cplx_t [LANES-1:0] second_symbol_in;
 
+    // Symbols to second stage
     fd_carrier_delay #(
         .WIDTH (LANES * $bits(cplx_t)),
         .CYCLES(ML_DECIDE_LAT)
@@ -443,6 +462,7 @@ module fd_carrier_front
         .out_data(second_symbol)
     );
 
+    // Second ML stage
     for (genvar lane = 0; lane < LANES; lane++) begin : g_second
       assign second_symbol_in[lane] = (pol == 0) ? info_2_41[lane].symbol_x
                                                  : info_2_41[lane].symbol_y;
@@ -469,6 +489,7 @@ module fd_carrier_front
       assign second_in[lane][1] = info_2_product[lane].lock ?
           ML_SUM_W'(second_product[lane].im) : '0;
 
+      // Second stage angles
       fd_cordic #(
           .IN_W(ML_SUM_W)
       ) u_cordic (
@@ -483,6 +504,7 @@ module fd_carrier_front
       );
     end
 
+    // Second stage windows
     fd_carrier_window #(
         .VALUES(2),
         .WIDTH (ML_SUM_W)
@@ -505,6 +527,7 @@ module fd_carrier_front
   offsets_t [LANES-1:0] offsets_2_early;
   logic [1:0][LANES-1:0][PHASE_W-1:0] unwrap_offset;
 
+  // Offsets to last frame
   for (genvar lane = 0; lane < LANES; lane++) begin : g_offsets
     assign offsets_1[lane] = '{x: search_offset_q[0][lane], y: search_offset_q[1][lane]};
   end
@@ -531,6 +554,7 @@ module fd_carrier_front
       .out_data(offsets_2_41)
   );
 
+  // Early second offsets
   for (genvar lane = 0; lane < LANES; lane++) begin : g_offsets_early
     assign offsets_2_early[lane] = (info_2_41[lane].shape.stages == 2'd0) ?
         offsets_2_41[lane] : '{x: first_offset[0][lane], y: first_offset[1][lane]};
@@ -562,6 +586,7 @@ module fd_carrier_front
   for (genvar lane = 0; lane < LANES; lane++) begin : g_last_offset
     logic second;
 
+    // Unwrap input offset
     assign second = info_3_66[lane].shape.stages[1];
     assign unwrap_offset[0][lane] = second ? second_offset[0][lane] : offsets_3_66[lane].x;
     assign unwrap_offset[1][lane] = second ? second_offset[1][lane] : offsets_3_66[lane].y;
@@ -574,6 +599,7 @@ module fd_carrier_front
 
   typedef logic signed [ANCHOR_W-1:0] anchor_value_t;
 
+  // Anchor registers
   logic anchor_select_valid_q;
   logic anchor_product_valid_q;
   cplx_t [1:0] anchor_symbol_q;
@@ -585,6 +611,7 @@ module fd_carrier_front
   logic [1:0][PHASE_W-1:0] anchor_angle;
   logic [1:0][PHASE_W-1:0] anchor_angle_3;
 
+  // Anchor symbol select
   always_comb begin
     anchor_symbol = '0;
     anchor_bits = '0;
@@ -598,6 +625,7 @@ module fd_carrier_front
     end
   end
 
+  // Anchor valids
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       anchor_select_valid_q <= 1'b0;
@@ -608,6 +636,7 @@ module fd_carrier_front
     end
   end
 
+  // Anchor symbol register
   always_ff @(posedge clk) begin
     if (valid[T_ML1+1]) begin
       anchor_symbol_q <= anchor_symbol;
@@ -628,6 +657,7 @@ module fd_carrier_front
     assign symbol_re = ANCHOR_W'(anchor_symbol_q[pol].re);
     assign symbol_im = ANCHOR_W'(anchor_symbol_q[pol].im);
 
+    // Anchor product
     always_ff @(posedge clk) begin
       if (anchor_select_valid_q) begin
         anchor_re_q[pol] <= (anchor_bits_q[pol].re ? -symbol_re : symbol_re)
@@ -637,6 +667,7 @@ module fd_carrier_front
       end
     end
 
+    // Anchor angle
     fd_cordic #(
         .IN_W(ANCHOR_W)
     ) u_cordic (
@@ -651,6 +682,7 @@ module fd_carrier_front
     );
   end
 
+  // Anchor angle delay
   fd_carrier_delay #(
       .WIDTH (2 * PHASE_W),
       .CYCLES(T_ML2 - T_ANCHOR)
@@ -667,12 +699,14 @@ module fd_carrier_front
   logic [LANES-1:0] anchor_3;
   unwrap_lane_t [1:0][LANES-1:0] unwrap_lane;
 
+  // Reference lanes
   for (genvar lane = 0; lane < LANES; lane++) begin : g_unwrap_lane
     assign reference_3[lane] = info_3_66[lane].ref_lane;
     assign start_3[lane] = info_3_66[lane].start;
     assign anchor_3[lane] = info_3_66[lane].anchor;
   end
 
+  // Unwrapping per polarization
   for (genvar pol = 0; pol < 2; pol++) begin : g_unwrap
     logic [LANES-1:0][PHASE_W-1:0] offset;
     logic [LANES-1:0][1:0] count;
@@ -709,6 +743,7 @@ module fd_carrier_front
     end
   end
 
+  // Outputs
   assign out_valid = unwrap_valid[0];
   assign out_position = unwrap_position[0];
   assign out_lane_x = unwrap_lane[0];

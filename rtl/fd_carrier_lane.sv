@@ -24,11 +24,13 @@ module fd_carrier_lane
     output logic        [PHASE_W-1:0] out_return_y
 );
 
+  // Widths
   localparam int DISTANCE_W = INDEX_W;
   localparam int DW_W = PHASE_W + WEIGHT_W + 1;
   localparam int ROTATE_W = DATA_W + TRIG_W;
   localparam int ROUND_W = ROTATE_W + 1;
 
+  // Lookup and product types
   typedef struct packed {
     logic signed [TRIG_W-1:0] cosine;
     logic signed [TRIG_W-1:0] sine;
@@ -41,6 +43,7 @@ module fd_carrier_lane
     logic signed [ROTATE_W-1:0] re_sin;
   } rotate_product_t;
 
+  // Round and saturate
   function automatic logic signed [DATA_W-1:0] round_saturate(logic signed [ROUND_W-1:0] value);
     logic signed [ROUND_W-1:0] rounded;
     rounded = (value + ROUND_W'(1 << (TRIG_FRAC - 1))) >>> TRIG_FRAC;
@@ -64,6 +67,7 @@ module fd_carrier_lane
 
   assign distance = in_lane_index - in_segment.position;
 
+  // Segment distance register
   always_ff @(posedge clk) begin
     if (stage_valid[0]) begin
       distance_q4 <= (distance > DISTANCE_W'(in_segment.gap)) ? in_segment.gap : GAP_W'(distance);
@@ -90,6 +94,7 @@ module fd_carrier_lane
 
   assign weight = (GAP_W + RECIP_W)'(distance_q4) * (GAP_W + RECIP_W)'(recip_q4);
 
+  // Weight register
   always_ff @(posedge clk) begin
     if (stage_valid[1]) begin
       weight_q5 <= weight[WEIGHT_W-1:0];
@@ -108,6 +113,7 @@ module fd_carrier_lane
   logic [PHASE_W-1:0] base_y_q6;
   logic [PHASE_W-1:0] nco_q6;
 
+  // Step register
   always_ff @(posedge clk) begin
     if (stage_valid[2]) begin
       step_x_q6 <= DW_W'(delta_x_q5) * $signed({1'b0, weight_q5});
@@ -131,6 +137,7 @@ module fd_carrier_lane
   assign rounded_x = (step_x_q6 + DW_W'(1 << (PHASE_W - 1))) >>> PHASE_W;
   assign rounded_y = (step_y_q6 + DW_W'(1 << (PHASE_W - 1))) >>> PHASE_W;
 
+  // Phase register
   always_ff @(posedge clk) begin
     if (stage_valid[3]) begin
       phase_x_q7 <= base_x_q6 + rounded_x[PHASE_W-1:0];
@@ -148,6 +155,7 @@ module fd_carrier_lane
   logic [PHASE_W-1:0] phase_y_q8;
   logic [PHASE_W-1:0] nco_q8;
 
+  // Derotation lookups
   fd_trig u_trig_derotate_x (
       .phase (phase_x_q7),
       .cosine(derotate_x.cosine),
@@ -160,6 +168,7 @@ module fd_carrier_lane
       .sine  (derotate_y.sine)
   );
 
+  // Lookup register
   always_ff @(posedge clk) begin
     if (stage_valid[4]) begin
       derotate_x_q8 <= derotate_x;
@@ -184,6 +193,7 @@ module fd_carrier_lane
     rotate_products.re_sin = ROTATE_W'(symbol.re) * ROTATE_W'(trig.sine);
   endfunction
 
+  // Product register
   always_ff @(posedge clk) begin
     if (stage_valid[5]) begin
       product_x_q9 <= rotate_products(in_symbol_x, derotate_x_q8);
@@ -200,6 +210,7 @@ module fd_carrier_lane
     derotated.im = round_saturate((ROUND_W)'(product.im_cos) - (ROUND_W)'(product.re_sin));
   endfunction
 
+  // Output register
   always_ff @(posedge clk) begin
     if (stage_valid[6]) begin
       out_symbol_x <= derotated(product_x_q9);

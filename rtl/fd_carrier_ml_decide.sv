@@ -13,6 +13,7 @@ module fd_carrier_ml_decide
     output level_pair_t                      out_level
 );
 
+  // Widths
   localparam int ROTATE_W = DATA_W + TRIG_W;
   localparam int ROUND_W = ROTATE_W + 1;
 
@@ -21,6 +22,7 @@ module fd_carrier_ml_decide
     logic signed [TRIG_W-1:0] sine;
   } trig_t;
 
+  // Round and saturate
   function automatic logic signed [DATA_W-1:0] round_saturate(logic signed [ROUND_W-1:0] value);
     logic signed [ROUND_W-1:0] rounded;
     rounded = (value + ROUND_W'(1 << (TRIG_FRAC - 1))) >>> TRIG_FRAC;
@@ -67,12 +69,14 @@ module fd_carrier_ml_decide
   cplx_t symbol_q1;
   logic [1:0] grid_q1;
 
+  // Offset lookup
   fd_trig u_trig (
       .phase (in_offset),
       .cosine(trig.cosine),
       .sine  (trig.sine)
   );
 
+  // Stage 1 lookup register
   always_ff @(posedge clk) begin
     if (stage_valid[0]) begin
       trig_q1 <= trig;
@@ -88,6 +92,7 @@ module fd_carrier_ml_decide
   logic signed [ROTATE_W-1:0] re_sin_q2;
   logic [1:0] grid_q2;
 
+  // Stage 2 products
   always_ff @(posedge clk) begin
     if (stage_valid[1]) begin
       re_cos_q2 <= ROTATE_W'(symbol_q1.re) * ROTATE_W'(trig_q1.cosine);
@@ -102,6 +107,7 @@ module fd_carrier_ml_decide
   cplx_t turned_q3;
   logic [1:0] grid_q3;
 
+  // Stage 3 turned symbol
   always_ff @(posedge clk) begin
     if (stage_valid[2]) begin
       turned_q3.re <= round_saturate(ROUND_W'(re_cos_q2) + ROUND_W'(im_sin_q2));

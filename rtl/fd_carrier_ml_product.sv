@@ -11,11 +11,13 @@ module fd_carrier_ml_product
     output ml_product_t                  out_product
 );
 
+  // Widths
   localparam int ODD_W = LEVEL_W + 1;
   localparam int TERM_W = DATA_W + ODD_W;
 
   typedef logic signed [TERM_W-1:0] term_t;
 
+  // Odd level value
   function automatic logic signed [ODD_W-1:0] odd_level(logic signed [LEVEL_W-1:0] level);
     return (ODD_W'(level) <<< 1) + ODD_W'(1);
   endfunction
@@ -26,6 +28,7 @@ module fd_carrier_ml_product
   term_t im_alpha_q1;
   term_t re_beta_q1;
 
+  // Partial products
   always_ff @(posedge clk) begin
     if (stage_valid[0]) begin
       re_alpha_q1 <= TERM_W'(in_symbol.re) * TERM_W'(odd_level(in_level.re));

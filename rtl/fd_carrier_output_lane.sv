@@ -31,10 +31,12 @@ module fd_carrier_output_lane
     output cplx_t                     out_error_y
 );
 
+  // Widths
   localparam int ERROR_W = DATA_W + 1;
   localparam int ERROR_PRODUCT_W = ERROR_W + TRIG_W;
   localparam int ROUND_W = ERROR_PRODUCT_W + 1;
 
+  // Stage types
   typedef struct packed {
     logic signed [TRIG_W-1:0] cosine;
     logic signed [TRIG_W-1:0] sine;
@@ -60,6 +62,7 @@ module fd_carrier_output_lane
     known_bits_t known;
   } polarization_t;
 
+  // Round and saturate
   function automatic logic signed [DATA_W-1:0] round_saturate(logic signed [ROUND_W-1:0] value);
     logic signed [ROUND_W-1:0] rounded;
     rounded = (value + ROUND_W'(1 << (TRIG_FRAC - 1))) >>> TRIG_FRAC;
@@ -114,6 +117,7 @@ module fd_carrier_output_lane
     endcase
   endfunction
 
+  // Lookup products
   function automatic product_t products(error_t value, trig_t trig);
     products.re_cos = ERROR_PRODUCT_W'(value.re) * ERROR_PRODUCT_W'(trig.cosine);
     products.im_sin = ERROR_PRODUCT_W'(value.im) * ERROR_PRODUCT_W'(trig.sine);
@@ -133,6 +137,7 @@ module fd_carrier_output_lane
   logic [1:0] format_q1;
   logic known_q1;
 
+  // Phase register
   always_ff @(posedge clk) begin
     if (stage_valid[0]) begin
       pol_x_q1 <= '{
@@ -170,6 +175,7 @@ module fd_carrier_output_lane
   logic [1:0] format_q2;
   logic known_q2;
 
+  // Phase lookups
   fd_trig u_trig_derotate_x (
       .phase (pol_x_q1.phase),
       .cosine(derotate_x.cosine),
@@ -194,6 +200,7 @@ module fd_carrier_output_lane
       .sine  (return_y.sine)
   );
 
+  // Lookup register
   always_ff @(posedge clk) begin
     if (stage_valid[1]) begin
       derotate_x_q2 <= derotate_x;
@@ -222,6 +229,7 @@ module fd_carrier_output_lane
   logic [1:0] format_q3;
   logic known_q3;
 
+  // Product register
   always_ff @(posedge clk) begin
     if (stage_valid[2]) begin
       product_x_q3 <= products(widen(pol_x_q2.symbol), derotate_x_q2);
@@ -253,6 +261,7 @@ module fd_carrier_output_lane
   logic [1:0] format_q4;
   logic known_q4;
 
+  // Derotated symbol register
   always_ff @(posedge clk) begin
     if (stage_valid[3]) begin
       symbol_x_q4 <= lock_q3 ? derotated(product_x_q3) : pol_x_q3.symbol;
@@ -289,6 +298,7 @@ module fd_carrier_output_lane
   cplx_t symbol_x_q5;
   cplx_t symbol_y_q5;
 
+  // Error register
   always_ff @(posedge clk) begin
     if (stage_valid[4]) begin
       error_x_q5 <= decision_error(symbol_x_q4, format_q4, known_q4, known_x_q4, count_x_q4);
@@ -306,6 +316,7 @@ module fd_carrier_output_lane
   cplx_t symbol_x_q6;
   cplx_t symbol_y_q6;
 
+  // Error products
   always_ff @(posedge clk) begin
     if (stage_valid[5]) begin
       error_product_x_q6 <= products(error_x_q5, return_x_q5);
@@ -321,6 +332,7 @@ module fd_carrier_output_lane
     returned.im = round_saturate(ROUND_W'(product.re_sin) + ROUND_W'(product.im_cos));
   endfunction
 
+  // Output register
   always_ff @(posedge clk) begin
     if (stage_valid[6]) begin
       out_error_x  <= returned(error_product_x_q6);

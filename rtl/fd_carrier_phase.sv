@@ -21,6 +21,7 @@ module fd_carrier_phase
     output logic signed  [             23:0] freq_error
 );
 
+  // Sizes
   localparam int SEGMENTS = REFS + 1;
   localparam int LANE_COUNT_W = $clog2(LANES + 1);
   localparam int LEVELS = $clog2(LANES);
@@ -32,6 +33,7 @@ module fd_carrier_phase
   localparam int SCALED_W = TOTAL_W + FREQ_SHIFT;
   localparam int TABLE_SIZE = 1 << GAP_W;
 
+  // Spacing reciprocal table
   typedef logic [TABLE_SIZE-1:0][RECIP_W-1:0] recip_table_t;
   typedef logic signed [PAIR_W-1:0] pair_t;
   typedef logic signed [GROUP_W-1:0] group_t;
@@ -53,6 +55,7 @@ module fd_carrier_phase
   logic [REF_COUNT_W-1:0] total_q1;
   logic [LANES-1:0][LANE_COUNT_W-1:0] prefix;
 
+  // Reference counts per lane
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       prefix[lane] = LANE_COUNT_W'(in_ref_mask[lane]);
@@ -64,6 +67,7 @@ module fd_carrier_phase
     end
   end
 
+  // Stage 1 valid
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q1 <= 1'b0;
@@ -72,6 +76,7 @@ module fd_carrier_phase
     end
   end
 
+  // Stage 1 registers
   always_ff @(posedge clk) begin
     if (in_valid) begin
       lock_q1  <= in_lock;
@@ -94,6 +99,7 @@ module fd_carrier_phase
   segment_t [SEGMENTS-1:0] segment;
   pair_t [SEGMENTS-1:0] pair;
 
+  // Segment candidates
   always_comb begin
     for (int index = 0; index < SEGMENTS; index++) begin
       /* verilator lint_off UNUSEDSIGNAL */
@@ -141,6 +147,7 @@ module fd_carrier_phase
   assign pop_valid = valid_q1;
   assign pop_count = lock_q1 ? total_q1 : REF_COUNT_W'(previous_lock_q);
 
+  // Stage 2 valid
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q2 <= 1'b0;
@@ -159,6 +166,7 @@ module fd_carrier_phase
     end
   end
 
+  // Previous reference
   always_ff @(posedge clk) begin
     if (valid_q1 && lock_q1) begin
       for (int count = 1; count <= REFS; count++) begin
@@ -169,6 +177,7 @@ module fd_carrier_phase
     end
   end
 
+  // Stage 2 registers
   always_ff @(posedge clk) begin
     if (valid_q1) begin
       lock_q2 <= lock_q1;
@@ -185,6 +194,7 @@ module fd_carrier_phase
   segment_t [SEGMENTS-1:0] segment_recip;
   group_t [GROUPS-1:0] group_sum;
 
+  // Segment per lane group
   always_comb begin
     for (int group = 0; group < GROUPS; group++) begin
       group_sum[group] = '0;
@@ -196,6 +206,7 @@ module fd_carrier_phase
     end
   end
 
+  // Reciprocal lookup
   always_comb begin
     segment_recip = segment_q2;
     for (int index = 0; index < SEGMENTS; index++) begin
@@ -203,6 +214,7 @@ module fd_carrier_phase
     end
   end
 
+  // Stage 3 valid
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q3 <= 1'b0;
@@ -211,6 +223,7 @@ module fd_carrier_phase
     end
   end
 
+  // Stage 3 registers
   always_ff @(posedge clk) begin
     if (valid_q2) begin
       lock_q3 <= lock_q2;
@@ -235,6 +248,7 @@ module fd_carrier_phase
   logic signed [TOTAL_W-1:0] total_q4;
   logic signed [SCALED_W-1:0] scaled;
 
+  // Stage 4 valid
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q4   <= 1'b0;
@@ -245,6 +259,7 @@ module fd_carrier_phase
     end
   end
 
+  // Phase step total
   always_comb begin
     total = '0;
     for (int group = 0; group < GROUPS; group++) begin
@@ -252,6 +267,7 @@ module fd_carrier_phase
     end
   end
 
+  // Stage 4 registers
   always_ff @(posedge clk) begin
     if (valid_q3) begin
       lock_q4  <= lock_q3;
@@ -261,6 +277,7 @@ module fd_carrier_phase
 
   assign scaled = SCALED_W'(total_q4) <<< FREQ_SHIFT;
 
+  // Frequency error register
   always_ff @(posedge clk) begin
     if (valid_q4) begin
       if (scaled > SCALED_W'(2 ** (FREQ_W - 1) - 1)) begin

@@ -77,6 +77,7 @@ package fd_carrier_pkg;
   localparam int QUEUE_DEPTH = ((CPR_LOOKAHEAD_BLOCKS + 3) * LANES + 15) / 16 + 4;
   localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
 
+  // Products and averages
   typedef struct packed {
     logic signed [PRODUCT_W-1:0] re;
     logic signed [PRODUCT_W-1:0] im;
@@ -119,9 +120,11 @@ package fd_carrier_pkg;
     logic [RECIP_W-1:0] recip;
   } segment_t;
 
+  // Search metrics
   typedef logic [METRIC_W-1:0] metric_t;
   typedef logic [METRIC_SUM_W-1:0] metric_sum_t;
 
+  // Search symbol
   typedef struct packed {
     logic signed [TEST_W-1:0] re;
     logic signed [TEST_W-1:0] im;
@@ -133,6 +136,7 @@ package fd_carrier_pkg;
     logic signed [LEVEL_W-1:0] im;
   } level_pair_t;
 
+  // ML products and sums
   typedef struct packed {
     logic signed [ML_PRODUCT_W-1:0] re;
     logic signed [ML_PRODUCT_W-1:0] im;
@@ -206,6 +210,7 @@ package fd_carrier_pkg;
     logic blind;
   } control_word_t;
 
+  // Back end word
   typedef struct packed {
     frame_tag_t frame;
     symbol_block_t block;

@@ -18,6 +18,7 @@ module fd_carrier_queue
 
   localparam int OFFSET_W = QUEUE_COUNT_W + 1;
 
+  // Queue entries and count
   phase_entry_t [QUEUE_DEPTH-1:0] entry_q;
   logic [QUEUE_COUNT_W-1:0] count_q;
   logic [REF_COUNT_W-1:0] popped;
@@ -28,6 +29,7 @@ module fd_carrier_queue
   assign pushed = push_valid ? push_count : '0;
   assign kept   = count_q - QUEUE_COUNT_W'(popped);
 
+  // Count register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q <= '0;
@@ -42,6 +44,7 @@ module fd_carrier_queue
     logic load;
     phase_entry_t next;
 
+    // Push placement
     assign push_offset = OFFSET_W'(position) - OFFSET_W'(kept);
 
     always_comb begin
@@ -64,6 +67,7 @@ module fd_carrier_queue
       end
     end
 
+    // Entry registers
     always_ff @(posedge clk) begin
       if (load) begin
         entry_q[position] <= next;
@@ -71,6 +75,7 @@ module fd_carrier_queue
     end
   end
 
+  // Outputs
   assign count = count_q;
   assign head  = entry_q[REFS:0];
 

@@ -26,6 +26,7 @@ module fd_carrier_refs
     output phase_entry_t  [         REFS:0]      out_entry
 );
 
+  // Sizes
   localparam int EXT = HISTORY_LANES + LANES;
   localparam int SUM2_W = PRODUCT_W + 1;
   localparam int SUM4_W = PRODUCT_W + 2;
@@ -34,6 +35,7 @@ module fd_carrier_refs
   localparam int LANE_COUNT_W = $clog2(LANES + 1);
   localparam int SLOT_W = $bits(ref_slot_t);
 
+  // Sum types
   typedef struct packed {
     logic signed [SUM4_W-1:0] re;
     logic signed [SUM4_W-1:0] im;
@@ -54,6 +56,7 @@ module fd_carrier_refs
     known_product.im = (bits.re ? -im : im) - (bits.im ? -re : re);
   endfunction
 
+  // Widening
   function automatic ref_value_t widen_product(product_t value);
     widen_product.re = REF_W'(value.re);
     widen_product.im = REF_W'(value.im);
@@ -80,6 +83,7 @@ module fd_carrier_refs
   logic [LANES-1:0] pilot_q1;
   logic [LANES-1:0][1:0] avg_m_q1;
 
+  // Known products per lane
   for (genvar lane = 0; lane < LANES; lane++) begin : g_product
     assign product_x[lane] = in_known[lane] ? known_product(
         in_block.x[lane], in_known_x[lane]
@@ -93,6 +97,7 @@ module fd_carrier_refs
   assign stream_x = {product_x, history_x_q};
   assign stream_y = {product_y, history_y_q};
 
+  // Stage 1 valid
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q1   <= 1'b0;
@@ -107,6 +112,7 @@ module fd_carrier_refs
     end
   end
 
+  // Stage 1 registers
   always_ff @(posedge clk) begin
     if (in_valid) begin
       lock_q1 <= in_lock;
@@ -137,9 +143,11 @@ module fd_carrier_refs
   logic [LANES-1:0] pilot_q2;
   logic [LANES-1:0][1:0] avg_m_q2;
 
+  // Extended streams
   assign ext_x = {product_x_q1, history_x_q1};
   assign ext_y = {product_y_q1, history_y_q1};
 
+  // Four-lane window
   function automatic sum4_t window4(product_t [EXT-1:0] ext, int position);
     logic signed [SUM2_W-1:0] pair_re[2];
     logic signed [SUM2_W-1:0] pair_im[2];
@@ -162,6 +170,7 @@ module fd_carrier_refs
     assign sum4_y[position] = window4(ext_y, position);
   end
 
+  // Stage 2 valid
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q2 <= 1'b0;
@@ -170,6 +179,7 @@ module fd_carrier_refs
     end
   end
 
+  // Stage 2 registers
   always_ff @(posedge clk) begin
     if (valid_q1) begin
       lock_q2 <= lock_q1;
@@ -191,6 +201,7 @@ module fd_carrier_refs
   ref_slot_t [LANES-1:0] slot_3;
   ref_slot_t [LANES-1:0] slot_q3;
 
+  // Sixteen-lane window
   function automatic ref_value_t window16(sum4_t [EXT-1:0] sum4, int position);
     logic signed [SUM8_W-1:0] high_re;
     logic signed [SUM8_W-1:0] high_im;
@@ -204,6 +215,7 @@ module fd_carrier_refs
     window16.im = REF_W'(high_im) + REF_W'(low_im);
   endfunction
 
+  // Reference values per lane
   for (genvar lane = 0; lane < LANES; lane++) begin : g_reference
     always_comb begin
       if (group_end_q2[lane]) begin
@@ -218,6 +230,7 @@ module fd_carrier_refs
     end
   end
 
+  // Stage 3 valid
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q3 <= 1'b0;
@@ -226,6 +239,7 @@ module fd_carrier_refs
     end
   end
 
+  // Stage 3 registers
   always_ff @(posedge clk) begin
     if (valid_q2) begin
       lock_q3 <= lock_q2;
@@ -241,6 +255,7 @@ module fd_carrier_refs
   logic [REFS-1:0][SLOT_W-1:0] compact_data;
   logic [COMPACT_LAT-1:0] lock_compact_q;
 
+  // Reference compaction
   fd_compact #(
       .ITEMS    (LANES),
       .OUT_ITEMS(REFS),
@@ -279,9 +294,11 @@ module fd_carrier_refs
   stream_entry_t [ENTRIES-1:0] entry;
   stream_entry_t [REF_HISTORY-1:0] history_d;
 
+  // Block lock and interval end
   assign block_lock = lock_compact_q[COMPACT_LAT-1];
   assign block_last = !block_lock && lock_previous_q;
 
+  // Reference stream entries
   always_comb begin
     entry[REF_HISTORY-1:0] = history_q;
     for (int slot = 0; slot < REFS; slot++) begin
@@ -311,6 +328,7 @@ module fd_carrier_refs
     end
   end
 
+  // Stage 7 valid
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q7 <= 1'b0;
@@ -325,6 +343,7 @@ module fd_carrier_refs
     end
   end
 
+  // Stage 7 registers
   always_ff @(posedge clk) begin
     if (compact_valid) begin
       last_q7 <= block_last;
@@ -346,6 +365,7 @@ module fd_carrier_refs
   average_t [REFS-1:0] far_x_q8;
   average_t [REFS-1:0] far_y_q8;
 
+  // Neighbour sums
   function automatic average_t widen_ref(ref_value_t value);
     widen_ref.re = AVG_W'(value.re);
     widen_ref.im = AVG_W'(value.im);
@@ -356,6 +376,7 @@ module fd_carrier_refs
     add_refs.im = enable ? AVG_W'(left.im) + AVG_W'(right.im) : '0;
   endfunction
 
+  // Stage 8 valid
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q8 <= 1'b0;
@@ -364,6 +385,7 @@ module fd_carrier_refs
     end
   end
 
+  // Stage 8 registers
   always_ff @(posedge clk) begin
     if (valid_q7) begin
       last_q8 <= last_q7;
@@ -394,6 +416,7 @@ module fd_carrier_refs
   average_t [REFS-1:0] average_x_q9;
   average_t [REFS-1:0] average_y_q9;
 
+  // Stage 9 valid
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q9 <= 1'b0;
@@ -402,6 +425,7 @@ module fd_carrier_refs
     end
   end
 
+  // Stage 9 averages
   always_ff @(posedge clk) begin
     if (valid_q8) begin
       for (int slot = 0; slot < REFS; slot++) begin
@@ -421,6 +445,7 @@ module fd_carrier_refs
     logic [REFS-1:0][INDEX_W-1:0] position;
   } slot_side_t;
 
+  // Side line addressing
   typedef logic [SIDE_ADDR_W-1:0] side_addr_t;
 
   function automatic side_addr_t next_side(side_addr_t address);
@@ -444,6 +469,7 @@ module fd_carrier_refs
           position: position_q8
       };
 
+  // Side line pending and addresses
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       side_pending_q <= '0;
@@ -460,6 +486,7 @@ module fd_carrier_refs
     end
   end
 
+  // Side line RAM
   fd_ram_1r1w #(
       .WIDTH($bits(slot_side_t)),
       .DEPTH(SIDE_DEPTH)
@@ -482,6 +509,7 @@ module fd_carrier_refs
   logic [REFS-1:0][PHASE_W-1:0] phase_x;
   logic [REFS-1:0][PHASE_W-1:0] phase_y;
 
+  // Phase CORDICs
   for (genvar slot = 0; slot < REFS; slot++) begin : g_cordic
     /* verilator lint_off UNUSEDSIGNAL */
     // Magnitude unused
@@ -523,6 +551,7 @@ module fd_carrier_refs
   logic [REF_COUNT_W-1:0] skipped;
   phase_entry_t [REFS:0] push_entry;
 
+  // CORDIC outputs
   assign cordic_valid = cordic_valid_x[0];
   assign side = side_read_data;
 
@@ -551,6 +580,7 @@ module fd_carrier_refs
     end
   end
 
+  // Output valid
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid <= 1'b0;
@@ -559,6 +589,7 @@ module fd_carrier_refs
     end
   end
 
+  // Push list register
   always_ff @(posedge clk) begin
     if (cordic_valid) begin
       out_count <= finished + REF_COUNT_W'(side.last);

@@ -16,12 +16,14 @@ module fd_carrier_search_count
     output logic        [LANES-1:0][1:0]            out_count
 );
 
+  // Sizes
   localparam int LEVELS = LANE_W;
   localparam int STAGES = SEARCH_COUNT_LAT;
   localparam int STEP_W = TEST_ANGLE_W + 1;
   // Half quarter turn, 8 indices
   localparam int HALF_QUARTER = TEST_ANGLES / 2;
 
+  // Scan item
   typedef struct packed {
     logic anchor;
     logic [1:0] sum;
@@ -29,6 +31,7 @@ module fd_carrier_search_count
 
   typedef count_item_t [LANES-1:0] count_scan_t;
 
+  // Scan operator
   function automatic count_item_t count_combine(count_item_t left, count_item_t right);
     count_combine.anchor = left.anchor || right.anchor;
     count_combine.sum = right.anchor ? right.sum : left.sum + right.sum;
@@ -54,6 +57,7 @@ module fd_carrier_search_count
   logic [TEST_ANGLE_W-1:0] last_angle_q;
   count_scan_t leaf;
 
+  // Steps per lane
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       logic signed [STEP_W-1:0] delta;
@@ -71,6 +75,7 @@ module fd_carrier_search_count
     end
   end
 
+  // Last angle of previous block
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_angle_q <= '0;
@@ -82,12 +87,14 @@ module fd_carrier_search_count
   // Two scan levels per stage
   count_scan_t scan_q[1:STAGES];
 
+  // Stage 1 scan register
   always_ff @(posedge clk) begin
     if (stage_valid[0]) begin
       scan_q[1] <= count_levels(leaf, 0, 0);
     end
   end
 
+  // Scan stages
   for (genvar stage = 2; stage <= STAGES; stage++) begin : g_scan
     always_ff @(posedge clk) begin
       if (stage_valid[stage-1]) begin
@@ -99,6 +106,7 @@ module fd_carrier_search_count
   // Previous block carry
   logic [1:0] carry_q;
 
+  // Carry into final stage
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       out_count[lane] = scan_q[STAGES][lane].anchor ? scan_q[STAGES][lane].sum
@@ -106,6 +114,7 @@ module fd_carrier_search_count
     end
   end
 
+  // Carry register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       carry_q <= '0;

@@ -16,6 +16,7 @@ module fd_carrier_search_lane
     output level_pair_t     [  TEST_ANGLES-1:0] out_level
 );
 
+  // Sizes
   localparam int REDUCE_SHIFT = 3;
   localparam int COEFF_W = 10;
   localparam int TURN_W = REDUCED_W + COEFF_W;
@@ -26,6 +27,7 @@ module fd_carrier_search_lane
   localparam int CLIP_W = 6;
   localparam int COEFFS = TEST_ANGLES / 2 + 1;
 
+  // Product and level types
   typedef logic signed [TURN_W-1:0] product_t;
 
   typedef struct packed {
@@ -43,6 +45,7 @@ module fd_carrier_search_lane
   localparam coeff_table_t COSINE = '{256, 255, 251, 245, 237, 226, 213, 198, 181};
   localparam coeff_table_t SINE = '{0, 25, 50, 74, 98, 121, 142, 162, 181};
 
+  // Angle helpers
   function automatic int angle_step(int angle);
     return (angle < TEST_ANGLES / 2) ? angle : angle - TEST_ANGLES;
   endfunction
@@ -80,6 +83,7 @@ module fd_carrier_search_lane
     return level;
   endfunction
 
+  // Deviation and clipping
   function automatic logic signed [DEVIATION_W-1:0] deviation(logic signed [TEST_W-1:0] value,
                                                               logic signed [LEVEL_W-1:0] level,
                                                               logic [1:0] format);
@@ -107,9 +111,11 @@ module fd_carrier_search_lane
   logic signed [REDUCED_W-1:0] reduced_re;
   logic signed [REDUCED_W-1:0] reduced_im;
 
+  // Reduced symbol
   assign reduced_re = REDUCED_W'(in_symbol.re >>> REDUCE_SHIFT);
   assign reduced_im = REDUCED_W'(in_symbol.im >>> REDUCE_SHIFT);
 
+  // Constant products register
   always_ff @(posedge clk) begin
     if (stage_valid[0]) begin
       for (int coeff = 0; coeff < COEFFS; coeff++) begin
@@ -126,6 +132,7 @@ module fd_carrier_search_lane
   test_symbol_t [TEST_ANGLES-1:0] test_q2;
   logic [1:0] format_q2;
 
+  // Test rotation
   function automatic test_symbol_t test_rotation(
       product_t [COEFFS-1:0] re_cos, product_t [COEFFS-1:0] im_cos,
       product_t [COEFFS-1:0] re_sin, product_t [COEFFS-1:0] im_sin, int angle);
@@ -145,6 +152,7 @@ module fd_carrier_search_lane
     test_rotation.im = TEST_W'((sum_im + SUM_W'(1 << (ROUND_SHIFT - 1))) >>> ROUND_SHIFT);
   endfunction
 
+  // Rotation register
   always_ff @(posedge clk) begin
     if (stage_valid[1]) begin
       for (int angle = 0; angle < TEST_ANGLES; angle++) begin
@@ -159,6 +167,7 @@ module fd_carrier_search_lane
   deviation_t [TEST_ANGLES-1:0] deviation_q3;
   level_pair_t [TEST_ANGLES-1:0] level;
 
+  // Decisions per angle
   always_comb begin
     for (int angle = 0; angle < TEST_ANGLES; angle++) begin
       level[angle].re = reduced_level(test_q2[angle].re, format_q2);
@@ -166,6 +175,7 @@ module fd_carrier_search_lane
     end
   end
 
+  // Level and distance register
   always_ff @(posedge clk) begin
     if (stage_valid[2]) begin
       level_q3 <= level;
@@ -180,6 +190,7 @@ module fd_carrier_search_lane
   level_pair_t [TEST_ANGLES-1:0] level_q4;
   clipped_t [TEST_ANGLES-1:0] clipped_q4;
 
+  // Output register
   always_ff @(posedge clk) begin
     if (stage_valid[3]) begin
       level_q4 <= level_q3;

@@ -12,6 +12,7 @@ module fd_carrier_select
     output logic        [TEST_ANGLE_W-1:0]          out_angle
 );
 
+  // Candidate type
   typedef struct packed {
     logic enable;
     metric_sum_t sum;
@@ -25,6 +26,7 @@ module fd_carrier_select
     return left;
   endfunction
 
+  // Tree levels
   candidate_t [TEST_ANGLES-1:0] candidate;
   candidate_t [TEST_ANGLES/2-1:0] level_0;
   candidate_t [TEST_ANGLES/4-1:0] level_1;
@@ -52,6 +54,7 @@ module fd_carrier_select
     end
   end
 
+  // Stage 1 register
   always_ff @(posedge clk) begin
     if (stage_valid[0]) begin
       level_q1 <= level_1;
@@ -66,6 +69,7 @@ module fd_carrier_select
     best = better(level_2[0], level_2[1]);
   end
 
+  // Output register
   always_ff @(posedge clk) begin
     if (stage_valid[1]) begin
       out_angle <= best.angle;

@@ -16,12 +16,14 @@ module fd_carrier_shift
 
   localparam int EXT = LANES + SHIFT;
 
+  // History and stream
   logic [SHIFT-1:0][WIDTH-1:0] history_q;
   logic [EXT-1:0][WIDTH-1:0] stream;
 
   // Index 0 is the oldest lane
   assign stream = {in_data, history_q};
 
+  // Output valid
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid <= 1'b0;
@@ -36,6 +38,7 @@ module fd_carrier_shift
     end
   end
 
+  // History and output registers
   always_ff @(posedge clk) begin
     if (in_valid) begin
       out_data <= stream[LANES-1:0];

@@ -28,6 +28,7 @@ module fd_carrier_unwrap
     output logic        [LANES-1:0][POSITION_W-1:0] out_crossing
 );
 
+  // Widths
   localparam int FOLD_W = PHASE_W - 2;
   localparam int STEP_W = FOLD_W + 1;
   localparam int LEVELS = LANE_W;
@@ -36,6 +37,7 @@ module fd_carrier_unwrap
   localparam int LAST_STAGE = UNWRAP_LAT;
   localparam int VALUES = 3;
 
+  // Scan types
   typedef logic signed [FOLD_W-1:0] fold_t;
 
   typedef struct packed {
@@ -57,6 +59,7 @@ module fd_carrier_unwrap
     logic [POSITION_W-1:0] position;
   } last_t;
 
+  // Scan operators
   function automatic count_item_t count_combine(count_item_t left, count_item_t right);
     count_combine.anchor = left.anchor || right.anchor;
     count_combine.sum = right.anchor ? right.sum : left.sum + right.sum;
@@ -105,6 +108,7 @@ module fd_carrier_unwrap
   // Valid of each stage
   logic [LAST_STAGE:1] valid_q;
 
+  // Stage valids
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
@@ -134,6 +138,7 @@ module fd_carrier_unwrap
   logic [PHASE_W-1:0] header_turns;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Header anchor fold
   always_comb begin
     header_fold = '0;
     for (int lane = 0; lane < LANES; lane++) begin
@@ -142,6 +147,7 @@ module fd_carrier_unwrap
     header_turns = in_anchor_angle - PHASE_W'(header_fold) + PHASE_W'(1 << (FOLD_W - 1));
   end
 
+  // Folds and steps per lane
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       logic signed [STEP_W-1:0] delta;
@@ -158,6 +164,7 @@ module fd_carrier_unwrap
     end
   end
 
+  // Last fold of previous block
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_fold_q <= '0;
@@ -168,6 +175,7 @@ module fd_carrier_unwrap
     end
   end
 
+  // Stage 1 registers
   always_ff @(posedge clk) begin
     if (in_valid) begin
       fold_q1 <= fold;
@@ -189,9 +197,11 @@ module fd_carrier_unwrap
     logic [POSITION_W-1:0] position;
   } count_side_t;
 
+  // Count scan registers
   count_scan_t count_scan_q[SCAN_STAGES+1];
   count_side_t count_side_q[SCAN_STAGES+1];
 
+  // Count scan input
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       count_scan_q[0][lane] = '{
@@ -208,6 +218,7 @@ module fd_carrier_unwrap
     };
   end
 
+  // Count scan stages
   for (genvar stage = 0; stage < SCAN_STAGES; stage++) begin : g_count
     always_ff @(posedge clk) begin
       if (valid_q[stage+1]) begin
@@ -225,6 +236,7 @@ module fd_carrier_unwrap
 
   assign side = count_side_q[SCAN_STAGES];
 
+  // Counts with carry
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       count[lane] = count_scan_q[SCAN_STAGES][lane].sum;
@@ -238,6 +250,7 @@ module fd_carrier_unwrap
     end
   end
 
+  // Count carry register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       carry_count_q <= '0;
@@ -246,6 +259,7 @@ module fd_carrier_unwrap
     end
   end
 
+  // Count stage registers
   logic [LANES-1:0][1:0] count_c_q;
   logic [LANES-1:0][1:0] turns_c_q;
   count_side_t side_c_q;
@@ -264,6 +278,7 @@ module fd_carrier_unwrap
   logic [LANES-1:0][1:0] turns_l_q[SCAN_STAGES+1];
   count_side_t side_l_q[SCAN_STAGES+1];
 
+  // Crossing scan input
   always_comb begin
     for (int item = 0; item < VALUES; item++) begin
       for (int lane = 0; lane < LANES; lane++) begin
@@ -279,6 +294,7 @@ module fd_carrier_unwrap
     side_l_q[0] = side_c_q;
   end
 
+  // Crossing scan stages
   for (genvar stage = 0; stage < SCAN_STAGES; stage++) begin : g_last
     always_ff @(posedge clk) begin
       if (valid_q[COUNT_STAGE+1+stage]) begin
@@ -300,6 +316,7 @@ module fd_carrier_unwrap
 
   assign side_o = side_l_q[SCAN_STAGES];
 
+  // Crossing points with carry
   always_comb begin
     for (int item = 0; item < VALUES; item++) begin
       for (int lane = 0; lane < LANES; lane++) begin
@@ -316,6 +333,7 @@ module fd_carrier_unwrap
     end
   end
 
+  // Crossing carry register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       carry_last_q <= '0;
@@ -326,6 +344,7 @@ module fd_carrier_unwrap
     end
   end
 
+  // Output register
   always_ff @(posedge clk) begin
     if (valid_q[LAST_STAGE-1]) begin
       out_position <= side_o.position;

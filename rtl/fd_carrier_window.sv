@@ -23,6 +23,7 @@ module fd_carrier_window
     output logic [LANES-1:0][VALUES-1:0][  WIDTH-1:0] out_sum
 );
 
+  // Sizes
   localparam int HALO = WINDOW_N_MAX;
   localparam int HISTORY = 2 * HALO;
   localparam int EXT = LANES + HISTORY;
@@ -31,6 +32,7 @@ module fd_carrier_window
   localparam int PREFIX_STAGES = WINDOW_PREFIX_STAGES;
   localparam int SPAN = WINDOW_N_MAX + 1;
 
+  // Lane types
   typedef logic [VALUES-1:0][WIDTH-1:0] lane_value_t;
   typedef lane_value_t [EXT-1:0] ext_t;
 
@@ -69,6 +71,7 @@ module fd_carrier_window
   shape_t [LANES-1:0] shape_in;
   ext_t ext_in;
 
+  // Window shape input
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       shape_in[lane] = '{window_n: in_window_n[lane], triangular: in_triangular[lane]};
@@ -78,6 +81,7 @@ module fd_carrier_window
   assign ext_in = {in_value, history_q};
   assign shape_ext = {shape_in, shape_history_q};
 
+  // Stage valids
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
@@ -94,6 +98,7 @@ module fd_carrier_window
     end
   end
 
+  // Stage 0 register
   always_ff @(posedge clk) begin
     if (in_valid) begin
       ext_q0 <= ext_in;
@@ -108,6 +113,7 @@ module fd_carrier_window
   assign prefix_q[0] = ext_q0;
   assign shape_p_q[0] = shape_q0;
 
+  // Prefix stages
   for (genvar stage = 0; stage < PREFIX_STAGES; stage++) begin : g_prefix
     always_ff @(posedge clk) begin
       if (valid_q[stage]) begin
@@ -120,6 +126,7 @@ module fd_carrier_window
   // Rectangular sums from P
   localparam int RECT_STAGE = PREFIX_STAGES;
 
+  // Rectangular selection registers
   lane_value_t [LANES-1:0] rect_high_q;
   lane_value_t [LANES-1:0] rect_low_q;
   lane_value_t [LANES-1:0] rect;
@@ -139,6 +146,7 @@ module fd_carrier_window
       end
     end
 
+    // Rectangular selection
     always_ff @(posedge clk) begin
       if (valid_q[RECT_STAGE]) begin
         rect_high_q[lane] <= high_choice[shape_p_q[RECT_STAGE][lane].window_n];
@@ -147,6 +155,7 @@ module fd_carrier_window
     end
   end
 
+  // Rectangular difference
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       for (int item = 0; item < VALUES; item++) begin
@@ -161,6 +170,7 @@ module fd_carrier_window
     end
   end
 
+  // Rectangular sum delay
   for (genvar stage = 3; stage <= PREFIX_STAGES; stage++) begin : g_rect
     always_ff @(posedge clk) begin
       if (valid_q[RECT_STAGE+stage-1]) begin
@@ -176,6 +186,7 @@ module fd_carrier_window
   assign double_q[0] = prefix_q[PREFIX_STAGES];
   assign shape_pp_q[0] = shape_p_q[PREFIX_STAGES];
 
+  // Second prefix stages
   for (genvar stage = 0; stage < PREFIX_STAGES; stage++) begin : g_double
     always_ff @(posedge clk) begin
       if (valid_q[PREFIX_STAGES+stage]) begin
@@ -188,12 +199,14 @@ module fd_carrier_window
   // PP term selection, 16:1
   localparam int SELECT_STAGE = 2 * PREFIX_STAGES;
 
+  // Triangular selection registers
   lane_value_t [LANES-1:0] high_s_q;
   lane_value_t [LANES-1:0] middle_s_q;
   lane_value_t [LANES-1:0] low_s_q;
   lane_value_t [LANES-1:0] rect_s_q;
   logic [LANES-1:0] triangular_s_q;
 
+  // Triangular selection per lane
   for (genvar lane = 0; lane < LANES; lane++) begin : g_double_select
     lane_value_t [SPAN-1:0] high_choice;
     lane_value_t [SPAN-1:0] low_choice;
@@ -207,6 +220,7 @@ module fd_carrier_window
       end
     end
 
+    // Triangular selection register
     always_ff @(posedge clk) begin
       if (valid_q[SELECT_STAGE]) begin
         middle_s_q[lane] <= double_q[PREFIX_STAGES][lane+HALO-1];
@@ -217,6 +231,7 @@ module fd_carrier_window
     end
   end
 
+  // Triangular sum
   always_ff @(posedge clk) begin
     if (valid_q[SELECT_STAGE]) begin
       rect_s_q <= rect_q[PREFIX_STAGES];
@@ -236,6 +251,7 @@ module fd_carrier_window
     end
   end
 
+  // Outputs
   assign out_valid = valid_q[SELECT_STAGE+2];
 
 endmodule

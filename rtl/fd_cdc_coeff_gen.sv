@@ -18,6 +18,7 @@ module fd_cdc_coeff_gen
     output logic                                       bank_ready
 );
 
+  // Sizes
   localparam int GENERATOR_LANES = 4;
   localparam int ROWS = FFT_SIZE / GENERATOR_LANES;
   localparam int ROW_W = $clog2(ROWS);
@@ -25,6 +26,7 @@ module fd_cdc_coeff_gen
   localparam logic [ROW_W-1:0] FIRST_ROW = ROW_W'(ROWS / 2);
   localparam logic [ROW_W-1:0] LAST_COUNT = ROW_W'(ROWS - 1);
 
+  // Generator states
   typedef enum logic [1:0] {
     GEN_IDLE,
     GEN_SETUP,
@@ -47,6 +49,7 @@ module fd_cdc_coeff_gen
     return ACCUMULATOR_W'(-longint'(lane) <<< 30);
   endfunction
 
+  // Generator registers
   gen_state_e state_q;
   logic [ACCUMULATOR_W-1:0] beta_q;
   logic [ACCUMULATOR_W-1:0] step_q;
@@ -135,6 +138,7 @@ module fd_cdc_coeff_gen
     );
   end
 
+  // Bank write outputs
   assign write_row   = write_row_q;
   assign write_bank  = write_bank_q;
   assign write_coeff = write_coeff_q;

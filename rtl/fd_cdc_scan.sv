@@ -27,6 +27,7 @@ module fd_cdc_scan
     output logic signed       [SCAN_BETA_W-1:0] scan_beta
 );
 
+  // Sizes
   localparam int ROWS = SCAN_BEATS;
   localparam int TREE_LEVELS = $clog2(SCAN_PATHS);
   localparam int TREE_RANKS = (TREE_LEVELS + 1) / 2;
@@ -48,6 +49,7 @@ module fd_cdc_scan
     $error("scan engine is slower than SCAN_WAIT");
   end
 
+  // Engine states
   typedef enum logic [2:0] {
     ENGINE_IDLE,
     ENGINE_GATHER,
@@ -61,6 +63,7 @@ module fd_cdc_scan
 
   typedef scan_acc_set_t [SCAN_PATHS-1:0] row_t;
 
+  // Accumulation helpers
   function automatic scan_acc_t widen_add(input scan_acc_t sum, input tone_t product);
     scan_acc_t result;
     result.re = sum.re + SCAN_ACC_W'(product.re);
@@ -90,6 +93,7 @@ module fd_cdc_scan
     return bits;
   endfunction
 
+  // Normalizing shift
   function automatic logic [SCAN_SHIFT_W-1:0] normalizing_shift(input logic [ORED_W-1:0] bits);
     logic [SCAN_SHIFT_W-1:0] shift;
     shift = '0;
@@ -119,11 +123,13 @@ module fd_cdc_scan
   logic signed [SCAN_BETA_W-1:0] result_q;
   logic result_ready;
 
+  // Start and report events
   assign report_now = in_valid && running_q && (count_q == report_index_q);
   assign start_now = in_valid && in_commit && ctrl_cdc_cfg.scan_start && (!running_q || report_now);
   assign start_last_index = (ctrl_cdc_cfg.scan_blocks == '0) ? '0
       : SCAN_COUNT_W'(ctrl_cdc_cfg.scan_blocks) - 1'b1;
 
+  // Input flags
   always_comb begin
     in_flags = '0;
     if (start_now) begin
@@ -136,6 +142,7 @@ module fd_cdc_scan
     end
   end
 
+  // Input side registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       running_q <= 1'b0;
@@ -187,6 +194,7 @@ module fd_cdc_scan
   logic flags_valid_q;
   scan_flags_t [1:0] flags_q;
 
+  // Flag pipeline valid
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flags_valid_q <= 1'b0;
@@ -195,6 +203,7 @@ module fd_cdc_scan
     end
   end
 
+  // Flag pipeline
   always_ff @(posedge clk) begin
     if (forward_valid) begin
       flags_q[0] <= forward_flags;
@@ -211,6 +220,7 @@ module fd_cdc_scan
 
   assign accumulate_now = window_valid && flags_q[1].accumulate;
 
+  // Row accumulation
   always_ff @(posedge clk) begin
     if (accumulate_now) begin
       for (int row = 0; row < ROWS; row++) begin
@@ -246,6 +256,7 @@ module fd_cdc_scan
   logic signed [SCAN_BETA_W-1:0] pass_beta;
   logic [ORED_W-1:0] all_bits;
 
+  // Engine control
   assign issue = (state_q == ENGINE_COARSE) || (state_q == ENGINE_FINE);
   assign low_wide = SCAN_WIDE_W'(range_q.low);
   assign high_wide = SCAN_WIDE_W'(range_q.high);
@@ -263,6 +274,7 @@ module fd_cdc_scan
     end
   end
 
+  // Engine state machine
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= ENGINE_IDLE;
@@ -372,6 +384,7 @@ module fd_cdc_scan
   assign issue_candidate.beta = candidate_q;
   assign issue_candidate.last = candidate_last;
 
+  // Beat ramp base register
   always_ff @(posedge clk) begin
     if (issue) begin
       beat_base_q1 <= beat_multiple << PATH_SHIFT;
@@ -387,6 +400,7 @@ module fd_cdc_scan
     end
   end
 
+  // Issue pipeline
   always_ff @(posedge clk) begin
     if (issue) begin
       issue_beat_q[0] <= beat_q;
@@ -403,6 +417,7 @@ module fd_cdc_scan
   // Bin paths
   scan_term_set_t [SCAN_PATHS-1:0] terms;
 
+  // Bin paths
   for (genvar path = 0; path < SCAN_PATHS; path++) begin : g_path
     fd_cdc_scan_path #(
         .PATH(path)
@@ -422,6 +437,7 @@ module fd_cdc_scan
     localparam int COUNT = SCAN_PATHS >> level;
     scan_sum_set_t [COUNT-1:0] value;
 
+    // Tree leaves
     if (level == 0) begin : g_leaf
       for (genvar node = 0; node < COUNT; node++) begin : g_node
         assign value[node].xx.re = SCAN_SUM_W'(terms[node].xx.re);
@@ -446,6 +462,7 @@ module fd_cdc_scan
         assign sum[node].yy.im = g_level[level-1].value[2*node].yy.im + g_level[level-1].value[2*node+1].yy.im;
       end
 
+      // Tree register levels
       if ((level % 2 == 0) || (level == TREE_LEVELS)) begin : g_register
         localparam int RANK = PATH_STAGES + (level + 1) / 2;
         scan_sum_set_t [COUNT-1:0] sum_q;

@@ -16,12 +16,14 @@ module fd_cdc_scan_path
     output scan_term_set_t                    term
 );
 
+  // Sizes
   localparam int PRODUCTS = 4;
   localparam int COMPONENTS = 2 * PRODUCTS;
   localparam int COARSE_W = 32;
   localparam int FFT_SHIFT = $clog2(FFT_N);
   localparam int MULT_W = SCAN_VALUE_W + TRIG_W;
 
+  // Views and products
   typedef logic signed [COMPONENTS-1:0][SCAN_ACC_W-1:0] acc_view_t;
   typedef logic signed [COMPONENTS-1:0][SCAN_TERM_W-1:0] term_view_t;
 
@@ -64,6 +66,7 @@ module fd_cdc_scan_path
   // Fine shift and bin ramp
   assign ramp = (beat_base + offset_q1) << FFT_SHIFT;
 
+  // Fine shift register
   always_ff @(posedge clk) begin
     if (load[1]) begin
       for (int component = 0; component < COMPONENTS; component++) begin
@@ -80,6 +83,7 @@ module fd_cdc_scan_path
       .sine  (sine)
   );
 
+  // Product operands register
   always_ff @(posedge clk) begin
     if (load[2]) begin
       value_q3  <= value_q2;
@@ -110,6 +114,7 @@ module fd_cdc_scan_path
     end
   end
 
+  // Output term
   assign term = term_q5;
 
 endmodule

@@ -34,6 +34,7 @@ package fd_cdc_scan_pkg;
   localparam int SCAN_DET_W = 36;
   localparam int SCAN_SCORE_W = 70;
 
+  // Accumulator types
   typedef struct packed {
     logic signed [SCAN_ACC_W-1:0] re;
     logic signed [SCAN_ACC_W-1:0] im;
@@ -46,6 +47,7 @@ package fd_cdc_scan_pkg;
     scan_acc_t yy;
   } scan_acc_set_t;
 
+  // Tone matrix
   typedef struct packed {
     tone_t xx;
     tone_t xy;
@@ -53,6 +55,7 @@ package fd_cdc_scan_pkg;
     tone_t yy;
   } scan_product_set_t;
 
+  // Term types
   typedef struct packed {
     logic signed [SCAN_TERM_W-1:0] re;
     logic signed [SCAN_TERM_W-1:0] im;
@@ -65,6 +68,7 @@ package fd_cdc_scan_pkg;
     scan_term_t yy;
   } scan_term_set_t;
 
+  // Sum types
   typedef struct packed {
     logic signed [SCAN_SUM_W-1:0] re;
     logic signed [SCAN_SUM_W-1:0] im;

@@ -16,12 +16,14 @@ module fd_cdc_scan_score
     output logic signed     [SCAN_BETA_W-1:0] pass_beta
 );
 
+  // Sizes
   localparam int STAGES = 6;
   localparam int DET_PRODUCT_W = 2 * SCAN_REDUCED_W;
   localparam int HALF_W = SCAN_DET_W / 2;
   localparam int SQUARE_W = SCAN_SCORE_W - 1;
   localparam int HIGH_SQUARE_W = SQUARE_W - 2 * HALF_W;
 
+  // Reduced and partial types
   typedef struct packed {
     logic signed [SCAN_REDUCED_W-1:0] re;
     logic signed [SCAN_REDUCED_W-1:0] im;
@@ -40,6 +42,7 @@ module fd_cdc_scan_score
     logic [2*HALF_W-1:0] low_low;
   } square_partial_t;
 
+  // Sum and reduction
   function automatic scan_sum_t add_sum(input scan_sum_t left, input scan_sum_t right);
     scan_sum_t sum;
     sum.re = left.re + right.re;
@@ -54,6 +57,7 @@ module fd_cdc_scan_score
     return reduced;
   endfunction
 
+  // Determinant partials
   function automatic det_partial_t complex_partial(input reduced_t left, input reduced_t right);
     det_partial_t partial;
     partial.rr = DET_PRODUCT_W'(left.re) * DET_PRODUCT_W'(right.re);
@@ -77,6 +81,7 @@ module fd_cdc_scan_score
     return partial;
   endfunction
 
+  // Square assembly
   function automatic logic [SQUARE_W-1:0] square_sum(input square_partial_t partial);
     logic [SQUARE_W-1:0] joined;
     logic signed [SQUARE_W-1:0] middle;
@@ -85,6 +90,7 @@ module fd_cdc_scan_score
     return joined + middle;
   endfunction
 
+  // Stage registers
   logic [STAGES-1:0] valid_q;
   scan_candidate_t [STAGES-1:0] candidate_q;
   scan_sum_set_t beat_sum_q;
@@ -117,6 +123,7 @@ module fd_cdc_scan_score
     end
   end
 
+  // Beat sums
   always_ff @(posedge clk) begin
     if (in_valid) begin
       candidate_q[0] <= in_candidate;
@@ -148,6 +155,7 @@ module fd_cdc_scan_score
   assign reduced_yx = reduce(beat_sum_q.yx);
   assign reduced_yy = reduce(beat_sum_q.yy);
 
+  // Determinant product register
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
       det_xxyy_q2 <= complex_partial(reduced_xx, reduced_yy);
@@ -173,6 +181,7 @@ module fd_cdc_scan_score
     end
   end
 
+  // Square sums register
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
       square_re_q5 <= square_sum(square_re_q4);
@@ -180,6 +189,7 @@ module fd_cdc_scan_score
     end
   end
 
+  // Score register
   always_ff @(posedge clk) begin
     if (valid_q[4]) begin
       score_q6 <= SCAN_SCORE_W'(square_re_q5) + SCAN_SCORE_W'(square_im_q5);
@@ -189,6 +199,7 @@ module fd_cdc_scan_score
   // Pass ranking
   assign take = !pass_open_q || (score_q6 > best_score_q);
 
+  // Pass control
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pass_open_q <= 1'b0;
@@ -201,6 +212,7 @@ module fd_cdc_scan_score
     end
   end
 
+  // Best candidate
   always_ff @(posedge clk) begin
     if (valid_q[5]) begin
       if (take) begin
@@ -211,6 +223,7 @@ module fd_cdc_scan_score
     end
   end
 
+  // Outputs
   assign pass_done = pass_done_q;
   assign pass_beta = pass_beta_q;
 

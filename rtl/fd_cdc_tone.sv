@@ -17,11 +17,13 @@ module fd_cdc_tone
     output tone_fb_t                               tone
 );
 
+  // Sizes
   localparam int PAIRS = FFT_SIZE / 2;
   localparam int LEVELS = $clog2(PAIRS);
   localparam int TREE_RANKS = (LEVELS + 1) / 2;
   localparam int RANKS = 2 + TREE_RANKS;
 
+  // Sum type and adder
   typedef scan_product_set_t sums_t;
 
   function automatic sums_t add(input sums_t left, input sums_t right);
@@ -37,6 +39,7 @@ module fd_cdc_tone
     return sum;
   endfunction
 
+  // Valid and sequence pipeline
   logic [RANKS-1:0] valid_q;
   logic [RANKS-1:0][SEQ_W-1:0] seq_q;
   sums_t [PAIRS-1:0] leaf;
@@ -50,6 +53,7 @@ module fd_cdc_tone
     end
   end
 
+  // Sequence pipeline
   always_ff @(posedge clk) begin
     if (in_valid) begin
       seq_q[0] <= in_seq;
@@ -84,6 +88,7 @@ module fd_cdc_tone
     localparam int COUNT = PAIRS >> level;
     sums_t [COUNT-1:0] value;
 
+    // Tree leaves
     if (level == 0) begin : g_leaf
       assign value = leaf;
     end else begin : g_add
@@ -92,6 +97,7 @@ module fd_cdc_tone
         assign sum[node] = add(g_level[level-1].value[2*node], g_level[level-1].value[2*node+1]);
       end
 
+      // Tree register levels
       if ((level % 2 == 0) || (level == LEVELS)) begin : g_register
         localparam int RANK = 1 + (level + 1) / 2;
         sums_t [COUNT-1:0] sum_q;
@@ -107,6 +113,7 @@ module fd_cdc_tone
     end
   end
 
+  // Tone output
   assign tone.valid = valid_q[RANKS-1];
   assign tone.seq = seq_q[RANKS-1];
   assign tone.xx = g_level[LEVELS].value[0].xx;

@@ -17,9 +17,11 @@ module fd_cdc_tone_bin
     output tone_t                 yy
 );
 
+  // Sizes
   localparam int PAIRS = 4;
   localparam int SUM_W = 32;
 
+  // Value and product types
   typedef struct packed {
     logic signed [VALUE_W-1:0] re;
     logic signed [VALUE_W-1:0] im;
@@ -42,6 +44,7 @@ module fd_cdc_tone_bin
     return products;
   endfunction
 
+  // Bin pair operands
   value_t [PAIRS-1:0] low;
   value_t [PAIRS-1:0] high;
   products_t [PAIRS-1:0] products_q1;
@@ -69,6 +72,7 @@ module fd_cdc_tone_bin
     end
   end
 
+  // Tone matrix outputs
   assign xx = tone_q2[3];
   assign xy = tone_q2[2];
   assign yx = tone_q2[1];

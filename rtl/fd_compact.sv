@@ -19,10 +19,12 @@ module fd_compact #(
     output logic [OUT_ITEMS-1:0][WIDTH-1:0] out_data
 );
 
+  // Sizes
   localparam int LEVELS = $clog2(ITEMS);
   localparam int DISTANCE_W = (LEVELS > 0) ? LEVELS : 1;
   localparam int FIRST_LEVELS = (LEVELS + 1) / 2;
 
+  // Item type
   typedef struct packed {
     logic keep;
     logic [DISTANCE_W-1:0] distance;
@@ -46,6 +48,7 @@ module fd_compact #(
 
   logic [2:0] valid_q;
 
+  // Stage valids
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
@@ -62,6 +65,7 @@ module fd_compact #(
   item_t [ITEMS-1:0] items_q1;
   logic [COUNT_W-1:0] count_q1;
 
+  // Prefix counts
   always_comb begin
     for (int position = 0; position < ITEMS; position++) begin
       prefix[position] = COUNT_W'(in_keep[position]);
@@ -79,6 +83,7 @@ module fd_compact #(
     end
   end
 
+  // Stage 1 register
   always_ff @(posedge clk) begin
     if (in_valid) begin
       items_q1 <= items_1;
@@ -91,6 +96,7 @@ module fd_compact #(
   item_t [  ITEMS-1:0] items_q2;
   logic  [COUNT_W-1:0] count_q2;
 
+  // Network levels, first half
   always_comb begin
     items_2 = items_q1;
     for (int level = 0; level < FIRST_LEVELS; level++) begin
@@ -98,6 +104,7 @@ module fd_compact #(
     end
   end
 
+  // Stage 2 register
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
       items_q2 <= items_2;
@@ -108,6 +115,7 @@ module fd_compact #(
   // Stage 3: high levels
   item_t [ITEMS-1:0] items_3;
 
+  // Network levels, second half
   always_comb begin
     items_3 = items_q2;
     for (int level = FIRST_LEVELS; level < LEVELS; level++) begin
@@ -115,6 +123,7 @@ module fd_compact #(
     end
   end
 
+  // Output register
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
       out_count <= count_q2;

@@ -16,6 +16,7 @@ module fd_cordic
     output logic        [ WORK_W-1:0] out_magnitude
 );
 
+  // Sizes and angle table
   localparam int STAGES = CORDIC_ITER / 2;
   localparam logic [PHASE_W-1:0] HALF_TURN = 16'h8000;
 
@@ -37,6 +38,7 @@ module fd_cordic
       16'd1
   };
 
+  // Vector type
   typedef struct packed {
     logic zero;
     logic signed [WORK_W-1:0] x;
@@ -44,6 +46,7 @@ module fd_cordic
     logic [PHASE_W-1:0] phase;
   } vector_t;
 
+  // Stage registers
   logic [STAGES:0] valid_q;
   vector_t [STAGES:0] vector_q;
   vector_t [STAGES-1:0] vector_d;
@@ -57,6 +60,7 @@ module fd_cordic
     end
   end
 
+  // Pre-rotation register
   always_ff @(posedge clk) begin
     if (in_valid) begin
       vector_q[0].zero <= (in_x == '0) && (in_y == '0);
@@ -79,6 +83,7 @@ module fd_cordic
 
     vector_t middle;
 
+    // Two iterations per stage
     always_comb begin
       middle = vector_q[stage];
       if (vector_q[stage].y >= 0) begin
@@ -103,6 +108,7 @@ module fd_cordic
       end
     end
 
+    // Stage valids
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         valid_q[stage+1] <= 1'b0;
@@ -111,6 +117,7 @@ module fd_cordic
       end
     end
 
+    // Stage vector register
     always_ff @(posedge clk) begin
       if (valid_q[stage]) begin
         vector_q[stage+1] <= vector_d[stage];

@@ -29,6 +29,7 @@ module fd_demapper
     output dm_status_t                 dm_ctrl_status
 );
 
+  // Sizes
   localparam int COPIES = 2;
   localparam int MASK_LAT = 5;
   // Stages from input registers
@@ -51,6 +52,7 @@ module fd_demapper
     $error("demapper pipeline of %0d cycles exceeds LAT_DM", LLR_STAGE + PACK_LAT);
   end
 
+  // Line addressing
   typedef logic [CONTROL_ADDR_W-1:0] control_addr_t;
   typedef logic [LINE_ADDR_W-1:0] line_addr_t;
 
@@ -92,6 +94,7 @@ module fd_demapper
   logic armed;
   logic armed_epoch;
 
+  // Frame damage and flush
   always_comb begin
     logic frame_damaged;
     logic [INDEX_W:0] frame_index;
@@ -122,6 +125,7 @@ module fd_demapper
     commit_here = armed && (cpr_dm_frame.epoch[0] == armed_epoch);
   end
 
+  // Block state registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lock_previous_q <= 1'b0;
@@ -147,6 +151,7 @@ module fd_demapper
     logic [LANES-1:0] start;
   } input_t;
 
+  // Input register types
   typedef struct packed {
     logic lock;
     logic drop;
@@ -167,6 +172,7 @@ module fd_demapper
   logic   in_valid_q;
   input_t in_q;
 
+  // Input register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_valid_q <= 1'b0;
@@ -195,6 +201,7 @@ module fd_demapper
   logic [COPIES-1:0][PRBS_W-1:0] copy_seed_x;
   logic [COPIES-1:0][PRBS_W-1:0] copy_seed_y;
 
+  // Copy selection
   always_comb begin
     for (int copy = 0; copy < COPIES; copy++) begin
       copy_fields[copy].format = copy_q[copy].format;
@@ -233,6 +240,7 @@ module fd_demapper
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  // Known symbol PRBS
   fd_prbs_lanes u_prbs_x (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -261,6 +269,7 @@ module fd_demapper
   logic [MASK_LAT-1:0] align_valid_q;
   align_shared_t align_shared_q[MASK_LAT];
 
+  // Alignment valid
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       align_valid_q <= '0;
@@ -269,6 +278,7 @@ module fd_demapper
     end
   end
 
+  // Shared alignment registers
   always_ff @(posedge clk) begin
     if (in_valid_q) begin
       align_shared_q[0] <= '{
@@ -293,6 +303,7 @@ module fd_demapper
   logic [GROUPS-1:0][MASK_LAT-1:0] align_group_valid;
   align_lane_t [LANES-1:0] aligned_lane;
 
+  // Lane alignment per group
   for (genvar group = 0; group < GROUPS; group++) begin : g_align
     logic [MASK_LAT-1:0] valid_replica_q;
     align_lane_t [GROUP_LANES-1:0] lane_q[MASK_LAT];
@@ -328,6 +339,7 @@ module fd_demapper
     assign aligned_lane[group*GROUP_LANES+:GROUP_LANES] = lane_q[MASK_LAT-1];
   end
 
+  // Aligned block
   logic aligned_valid;
   align_shared_t aligned;
   symbol_block_t aligned_block;
@@ -337,6 +349,7 @@ module fd_demapper
   logic [LANES-1:0] known_pilot;
   logic [LANES-1:0] payload;
 
+  // Pilot errors
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       aligned_block.x[lane] = aligned_lane[lane].x;
@@ -358,6 +371,7 @@ module fd_demapper
   logic [LANES-1:0] noise_y_re;
   logic [LANES-1:0] noise_y_im;
 
+  // Blind pilot decisions
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       if (aligned.copy[aligned_epoch[lane]].blind) begin
@@ -377,6 +391,7 @@ module fd_demapper
   // Stage valids after alignment
   logic [PIPE_STAGES-1:0] pipe_valid_q;
 
+  // Pipeline valids
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pipe_valid_q <= '0;
@@ -390,6 +405,7 @@ module fd_demapper
   logic [1:0][POSITION_W-1:0] noise_position;
   logic [1:0][MANTISSA_W-1:0] noise_mantissa;
 
+  // Noise estimates
   fd_demapper_noise u_noise_x (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -424,6 +440,7 @@ module fd_demapper
     logic [LANES-1:0] payload;
   } control_word_t;
 
+  // Control line
   logic control_valid;
   logic control_read;
   control_addr_t control_write_addr_q;
@@ -433,6 +450,7 @@ module fd_demapper
   assign control_valid = pipe_valid_q[pipe_index(CONTROL_STAGE)];
   assign control_read  = pipe_valid_q[pipe_index(CONTROL_STAGE-1)];
 
+  // Control line addresses
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       control_write_addr_q <= '0;
@@ -447,6 +465,7 @@ module fd_demapper
     end
   end
 
+  // Control line RAM
   fd_ram_1r1w #(
       .WIDTH($bits(control_word_t)),
       .DEPTH(CONTROL_DEPTH)
@@ -464,6 +483,7 @@ module fd_demapper
   logic [COPIES-1:0][COPIES-1:0][GAIN_W-1:0] gain;
   level_set_t [COPIES-1:0][COPIES-1:0] level;
 
+  // LLR gains
   for (genvar polarization = 0; polarization < 2; polarization++) begin : g_gain
     fd_demapper_gain u_gain (
         .clk        (clk),
@@ -481,6 +501,7 @@ module fd_demapper
   logic [LANES-1:0][RANK_W-1:0] rank_skip;
   logic [RANK_W-1:0] rank_count;
 
+  // Payload ranks
   fd_demapper_rank u_rank (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -503,6 +524,7 @@ module fd_demapper
     copy_fields_t [COPIES-1:0] copy;
   } side_t;
 
+  // Symbol line words
   typedef struct packed {
     symbol_block_t block;
     side_t side;
@@ -527,6 +549,7 @@ module fd_demapper
     logic [RANK_W-1:0] skip;
   } side_lane_t;
 
+  // Symbol line
   localparam int SIDE_STAGES = LLR_STAGE - SYMBOL_STAGE;
 
   logic line_read;
@@ -536,6 +559,7 @@ module fd_demapper
   line_word_t line_data;
   side_shared_t side_shared_q[SIDE_STAGES+1];
 
+  // Symbol line addresses
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_addr_q <= '0;
@@ -552,6 +576,7 @@ module fd_demapper
 
   assign line_read = pipe_valid_q[pipe_index(SYMBOL_STAGE-1)];
 
+  // Symbol line write word
   assign line_write = '{
           block: aligned_block,
           side: '{
@@ -567,6 +592,7 @@ module fd_demapper
           }
       };
 
+  // Symbol line RAM
   fd_ram_1r1w #(
       .WIDTH($bits(line_word_t)),
       .DEPTH(LINE_DEPTH)
@@ -580,6 +606,7 @@ module fd_demapper
       .read_data   (line_data)
   );
 
+  // Shared side pipeline
   assign side_shared_q[0] = '{
           drop: line_data.side.drop,
           flush: line_data.side.flush,
@@ -600,6 +627,7 @@ module fd_demapper
   logic [GROUPS-1:0][SIDE_STAGES-1:0] side_group_valid;
   side_lane_t [LANES-1:0] llr_lane;
 
+  // Lane side per group
   for (genvar group = 0; group < GROUPS; group++) begin : g_side
     logic [SIDE_STAGES-1:0] valid_replica_q;
     side_lane_t [GROUP_LANES-1:0] lane_in;
@@ -656,12 +684,14 @@ module fd_demapper
   llr_vec_t llr_y;
   logic [COPIES-1:0][1:0] copy_format;
 
+  // Gain selection
   always_comb begin
     for (int copy = 0; copy < COPIES; copy++) begin
       copy_format[copy] = line_data.side.copy[copy].format;
     end
   end
 
+  // LLR lanes
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     fd_demapper_lane u_lane (
         .clk        (clk),
@@ -694,6 +724,7 @@ module fd_demapper
   logic [LANES-1:0][RANK_W-1:0] llr_skip;
   logic llr_valid;
 
+  // LLR stage valid
   assign llr_valid = pipe_valid_q[pipe_index(LLR_STAGE)];
 
   // Blind symbols in quadrants 1 and 3 carry the magnitude levels of re on im
@@ -712,6 +743,7 @@ module fd_demapper
     end
   endfunction
 
+  // Differential decoding helpers
   function automatic logic [MAGNITUDE_W-1:0] field_magnitude(llr_t field);
     logic [LLR_W-1:0] magnitude;
     magnitude = (field < 0) ? LLR_W'(-field) : LLR_W'(field);
@@ -729,6 +761,7 @@ module fd_demapper
     differential.magnitude = (re < im) ? re : im;
   endfunction
 
+  // Packer inputs per lane
   for (genvar lane = 0; lane < LANES; lane++) begin : g_payload
     logic blind;
 
@@ -751,6 +784,7 @@ module fd_demapper
     assign llr_skip[lane] = llr_lane[lane].skip;
   end
 
+  // Compaction and packing
   fd_demapper_pack u_pack (
       .clk            (clk),
       .rst_n          (rst_n),

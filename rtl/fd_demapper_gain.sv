@@ -19,6 +19,7 @@ module fd_demapper_gain
     output level_set_t   [           1:0]             level
 );
 
+  // Sizes
   localparam int COPIES = 2;
   localparam int FORMATS = 3;
   localparam int ROWS = 8;
@@ -28,6 +29,7 @@ module fd_demapper_gain
   localparam int FIELDS_STAGES = GAIN_LAT;
   localparam logic [VALUE_W-1:0] STEP_LIMIT = VALUE_W'((1 << (GAIN_W + 1)) - 1);
 
+  // Value types
   typedef logic [VALUE_W-1:0] value_t;
   typedef logic signed [SHIFT_W-1:0] shift_t;
   typedef value_t [FORMATS-1:0][ROWS-1:0][COLUMNS-1:0] value_table_t;
@@ -54,6 +56,7 @@ module fd_demapper_gain
     return 0;
   endfunction
 
+  // Stage valids
   logic [GAIN_LAT-1:0] valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -67,6 +70,7 @@ module fd_demapper_gain
   // Copy fields alongside
   copy_fields_t [COPIES-1:0] fields_q[FIELDS_STAGES];
 
+  // Field pipeline
   always_ff @(posedge clk) begin
     if (in_valid) begin
       fields_q[0] <= in_copy;
@@ -83,6 +87,7 @@ module fd_demapper_gain
   logic [2:0] row_select_q1;
   shift_t [COPIES-1:0] shift_q1;
 
+  // Row selection register
   always_ff @(posedge clk) begin
     if (in_valid) begin
       for (int copy = 0; copy < COPIES; copy++) begin
@@ -105,6 +110,7 @@ module fd_demapper_gain
   logic [COPIES-1:0][STEP_W-1:0] step_q2;
   logic [COPIES-1:0] clamp_q2;
 
+  // Value register
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
       for (int copy = 0; copy < COPIES; copy++) begin
@@ -120,6 +126,7 @@ module fd_demapper_gain
   value_t [COPIES-1:0] step_q3;
   logic   [COPIES-1:0] clamp_q3;
 
+  // Shift register
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
       for (int copy = 0; copy < COPIES; copy++) begin

@@ -18,6 +18,7 @@ module fd_demapper_lane
     output llr_symbol_t                                 out_llr_y
 );
 
+  // Sizes
   localparam int COMPONENTS = 4;
   localparam int TERMS = 3;
   localparam int PRODUCT_W = DATA_W + GAIN_W + 1;
@@ -26,6 +27,7 @@ module fd_demapper_lane
   localparam int THRESHOLD_16QAM = 2 * UNIT_16QAM;
   localparam logic signed [TERM_W-1:0] ROUND_HALF = TERM_W'(1 << (GAIN_FRAC - 1));
 
+  // Term types
   typedef logic signed [TERM_W-1:0] term_t;
   typedef logic signed [SCALED_W-1:0] scaled_t;
 
@@ -35,6 +37,7 @@ module fd_demapper_lane
     logic negative;
   } coordinate_t;
 
+  // Region and saturation
   function automatic logic outside(comp_t value, comp_t threshold);
     return (value > threshold) || (value < -threshold);
   endfunction
@@ -52,9 +55,11 @@ module fd_demapper_lane
   comp_t [COMPONENTS-1:0] component;
   logic [1:0] format;
 
+  // Coordinates
   assign component = {in_symbol_y.im, in_symbol_y.re, in_symbol_x.im, in_symbol_x.re};
   assign format = in_format[in_copy];
 
+  // Coordinate register
   always_ff @(posedge clk) begin
     if (stage_valid[0]) begin
       for (int index = 0; index < COMPONENTS; index++) begin
@@ -94,6 +99,7 @@ module fd_demapper_lane
   logic [1:0] format_q2;
   term_t [COMPONENTS-1:0][TERMS-1:0] term;
 
+  // Terms per component
   always_comb begin
     for (int index = 0; index < COMPONENTS; index++) begin
       level_set_t levels;
@@ -160,6 +166,7 @@ module fd_demapper_lane
     end
   end
 
+  // Term register
   always_ff @(posedge clk) begin
     if (stage_valid[1]) begin
       for (int index = 0; index < COMPONENTS; index++) begin

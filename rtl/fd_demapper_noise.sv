@@ -20,6 +20,7 @@ module fd_demapper_noise
     output logic  [MANTISSA_W-1:0] out_mantissa
 );
 
+  // Sizes
   localparam int SPAN = 2 * LANES;
   localparam int SPAN_LEVELS = LANE_W + 1;
   localparam int TREE_STAGES = 4;
@@ -29,10 +30,12 @@ module fd_demapper_noise
   localparam int BYTES = NOISE_W / 8;
   localparam int WINDOW_W = 16;
 
+  // Error and count types
   typedef logic signed [PILOT_ERROR_W-1:0] pilot_error_t;
   typedef logic [PILOT_COUNT_W-1:0] count_t;
   typedef logic [PILOTS_MAX:0][RECIP_W-1:0] count_table_t;
 
+  // Count reciprocal table
   function automatic count_table_t count_table();
     count_table_t table_value;
     for (int count = 0; count <= PILOTS_MAX; count++) begin
@@ -45,6 +48,7 @@ module fd_demapper_noise
 
   logic [NOISE_LAT-1:0] valid_q;
 
+  // Stage valids
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
@@ -60,6 +64,7 @@ module fd_demapper_noise
   pilot_error_t [LANES-1:0] error_im_q1;
   logic [3:0] shift_q[SHIFT_STAGES];
 
+  // Pilot error register
   always_ff @(posedge clk) begin
     if (in_valid) begin
       for (int lane = 0; lane < LANES; lane++) begin
@@ -77,6 +82,7 @@ module fd_demapper_noise
     end
   end
 
+  // Shift pipeline
   for (genvar stage = 1; stage < SHIFT_STAGES; stage++) begin : g_shift
     always_ff @(posedge clk) begin
       if (valid_q[stage-1]) begin
@@ -88,6 +94,7 @@ module fd_demapper_noise
   // Pilot count tree
   count_t [LANES-1:0] count_q[TREE_STAGES];
 
+  // Pilot count stages
   for (genvar stage = 0; stage < TREE_STAGES; stage++) begin : g_count
     localparam int FIRST_LEVEL = LEVELS_PER_STAGE * stage;
     count_t [LANES-1:0] summed;
@@ -123,6 +130,7 @@ module fd_demapper_noise
 
   assign pilot_count = count_q[TREE_STAGES-1][0];
 
+  // Reciprocal register
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
       recip_q[0] <= COUNT_RECIP[pilot_count];
@@ -137,6 +145,7 @@ module fd_demapper_noise
   // Stage 2 squares
   logic [SPAN-1:0][ENERGY_W-1:0] energy_q[TREE_STAGES+1];
 
+  // Square register
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
       for (int lane = 0; lane < LANES; lane++) begin
@@ -151,6 +160,7 @@ module fd_demapper_noise
     localparam int FIRST_LEVEL = LEVELS_PER_STAGE * stage;
     logic [SPAN-1:0][ENERGY_W-1:0] summed;
 
+    // Energy stages
     always_comb begin
       summed = energy_q[stage];
       for (int level = FIRST_LEVEL; level < FIRST_LEVEL + LEVELS_PER_STAGE; level++) begin
@@ -174,6 +184,7 @@ module fd_demapper_noise
   logic [MEAN_PRODUCT_W-1:0] mean_product;
   logic has_pilot_q7;
 
+  // Mean product
   assign mean_product = MEAN_PRODUCT_W'(energy_q[TREE_STAGES][0]) * MEAN_PRODUCT_W'(recip_q[1])
       + MEAN_PRODUCT_W'(1 << 15);
 
@@ -195,6 +206,7 @@ module fd_demapper_noise
   logic has_pilot_q8;
   logic [NOISE_W-1:0] low_mask;
 
+  // Mean split
   assign low_mask = ~(NOISE_W'('1) << shift_q[SHIFT_STAGES-1]);
 
   always_ff @(posedge clk) begin
@@ -217,6 +229,7 @@ module fd_demapper_noise
 
   assign borrow = mean_low_q8 < (noise_q & low_mask_q8);
 
+  // Noise power register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       noise_q <= NOISE_RESET;
@@ -233,9 +246,11 @@ module fd_demapper_noise
   logic [1:0] byte_q10;
   logic [WINDOW_W-1:0] window_q10;
 
+  // Clamp and extend
   assign clamped  = (noise_q == '0) ? NOISE_W'(1) : noise_q;
   assign extended = {clamped, 8'h00};
 
+  // Leading byte
   always_comb begin
     for (int index = 1; index < BYTES; index++) begin
       byte_any[index] = |clamped[8*index+:8];
@@ -243,6 +258,7 @@ module fd_demapper_noise
     byte_high = byte_any[2] ? 2'd2 : (byte_any[1] ? 2'd1 : 2'd0);
   end
 
+  // Byte register
   always_ff @(posedge clk) begin
     if (valid_q[8]) begin
       byte_q10   <= byte_high;
@@ -257,6 +273,7 @@ module fd_demapper_noise
   logic [WINDOW_W-1:0] normalized;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Leading bit
   always_comb begin
     bit_high = '0;
     for (int index = 0; index < 8; index++) begin
@@ -268,6 +285,7 @@ module fd_demapper_noise
 
   assign normalized = window_q10 << (3'd7 - bit_high);
 
+  // Output register
   always_ff @(posedge clk) begin
     if (valid_q[9]) begin
       out_position <= {byte_q10, bit_high};

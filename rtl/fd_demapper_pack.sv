@@ -28,18 +28,21 @@ module fd_demapper_pack
     output logic                                out_frame_pulse
 );
 
+  // Sizes
   localparam int SPAN = 2 * LANES;
   localparam int LEVELS = LANE_W + 1;
   localparam int FIRST_LEVELS = (LEVELS + 1) / 2;
   localparam int COUNT_W = RANK_W;
   localparam int MOVE_W = LANE_W + 1;
 
+  // Item type
   typedef struct packed {
     logic keep;
     logic [MOVE_W-1:0] move;
     payload_t payload;
   } item_t;
 
+  // Network level
   function automatic item_t [SPAN-1:0] network_level(item_t [SPAN-1:0] items, int level);
     item_t [SPAN-1:0] moved;
     for (int position = 0; position < SPAN; position++) begin
@@ -73,6 +76,7 @@ module fd_demapper_pack
   logic [COUNT_W-1:0] filled;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Move distances
   always_comb begin
     for (int position = 0; position < LANES; position++) begin
       items_1[position].keep = 1'b0;
@@ -86,9 +90,11 @@ module fd_demapper_pack
     end
   end
 
+  // Packing offset
   assign filled = COUNT_W'(offset_q) + in_count;
   assign offset_d = in_flush ? '0 : filled[LANE_W-1:0];
 
+  // Stage valids and offset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q  <= '0;
@@ -103,6 +109,7 @@ module fd_demapper_pack
     end
   end
 
+  // Stage 1 register
   always_ff @(posedge clk) begin
     if (in_valid) begin
       items_q1  <= items_1;
@@ -130,6 +137,7 @@ module fd_demapper_pack
   logic unlocked_q2;
   logic unlocked_q3;
 
+  // Network levels
   always_comb begin
     items_2 = items_q1;
     for (int level = 0; level < FIRST_LEVELS; level++) begin
@@ -141,6 +149,7 @@ module fd_demapper_pack
     end
   end
 
+  // Stage 2 register
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
       items_q2  <= items_2;
@@ -171,6 +180,7 @@ module fd_demapper_pack
   logic [LANE_W-1:0] word_start_lane;
   logic word_damaged;
 
+  // Merge with buffer
   always_comb begin
     for (int position = 0; position < SPAN; position++) begin
       merged[position] = items_q3[position].payload;
@@ -201,6 +211,7 @@ module fd_demapper_pack
     end
   end
 
+  // Buffer register
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
       buffer_q <= full ? merged[SPAN-1:LANES] : merged[LANES-1:0];
@@ -211,6 +222,7 @@ module fd_demapper_pack
   // unlocked block or reset, is decoded against the fixed reference.
   localparam differential_t FIXED_REFERENCE = '{quadrant: 2'd0, magnitude: MAGNITUDE_W'(MAGNITUDE_MAX)};
 
+  // Differential decoder
   function automatic llr_symbol_t decode(llr_symbol_t fields, logic [1:0] format,
                                          differential_t symbol, differential_t reference);
     logic [1:0] difference;
@@ -225,6 +237,7 @@ module fd_demapper_pack
     decode[sign_im_field(format)] = difference[1] ? -positive : positive;
   endfunction
 
+  // Decoded symbols
   differential_t [1:0] last_q;
   llr_symbol_t [LANES-1:0] decoded_x;
   llr_symbol_t [LANES-1:0] decoded_y;
@@ -254,6 +267,7 @@ module fd_demapper_pack
     end
   end
 
+  // Last reference register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_q <= {FIXED_REFERENCE, FIXED_REFERENCE};
@@ -266,6 +280,7 @@ module fd_demapper_pack
     end
   end
 
+  // Output valid
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid <= 1'b0;
@@ -276,6 +291,7 @@ module fd_demapper_pack
     end
   end
 
+  // Output word
   always_ff @(posedge clk) begin
     if (valid_q[2] && send) begin
       for (int lane = 0; lane < LANES; lane++) begin

@@ -15,10 +15,12 @@ module fd_demapper_rank
 
   localparam int LEVELS_PER_STAGE = 2;
 
+  // Prefix type
   typedef logic [LANES-1:0][RANK_W-1:0] prefix_t;
 
   logic [RANK_LAT-2:0] valid_q;
 
+  // Stage valids
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
@@ -30,6 +32,7 @@ module fd_demapper_rank
   // Inclusive dropped counts
   prefix_t prefix_q[RANK_LAT-1];
 
+  // Prefix stages
   for (genvar stage = 0; stage < RANK_LAT; stage++) begin : g_stage
     localparam int FIRST_LEVEL = LEVELS_PER_STAGE * stage;
     prefix_t summed;

@@ -27,9 +27,11 @@ module fd_fe_correct
     output sample_vec_t                          out_samples
 );
 
+  // Sizes
   localparam int DC_FRAC = 8;
   localparam int DC_HALF = 1 << (DC_FRAC - 1);
 
+  // Stage registers
   logic [4:0] valid_q;
   logic signed [FREE_W-1:0] dc_used_i;
   logic signed [FREE_W-1:0] dc_used_q;
@@ -39,6 +41,7 @@ module fd_fe_correct
   logic [GAIN_W-1:0] gain_q_q7;
   logic signed [RHO_W-1:0] rho_q;
 
+  // Stage valids
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
@@ -51,6 +54,7 @@ module fd_fe_correct
   assign dc_used_i = FREE_W'(((DC_W + 1)'(dc_i) + (DC_W + 1)'(DC_HALF)) >>> DC_FRAC);
   assign dc_used_q = FREE_W'(((DC_W + 1)'(dc_q) + (DC_W + 1)'(DC_HALF)) >>> DC_FRAC);
 
+  // Loop state register
   always_ff @(posedge clk) begin
     if (in_valid) begin
       gain_i_q <= gain_i;
@@ -83,6 +87,7 @@ module fd_fe_correct
     );
   end
 
+  // Outputs
   assign free_valid = valid_q[0];
   assign out_valid  = valid_q[4];
 

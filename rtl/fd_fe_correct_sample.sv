@@ -21,6 +21,7 @@ module fd_fe_correct_sample
     output cplx_t                    out_sample
 );
 
+  // Sizes
   localparam int GAIN_FRAC = 12;
   localparam int GAIN_HALF = 1 << (GAIN_FRAC - 1);
   localparam int RHO_FRAC = 14;
@@ -32,12 +33,14 @@ module fd_fe_correct_sample
   localparam int DATA_MAX = (1 << (DATA_W - 1)) - 1;
   localparam int DATA_MIN = -(1 << (DATA_W - 1));
 
+  // Value types
   typedef logic signed [FREE_W-1:0] free_t;
   typedef logic signed [PROJ_W-1:0] proj_t;
   typedef logic signed [GAIN_PRODUCT_W-1:0] gain_product_t;
   typedef logic signed [RHO_PRODUCT_W-1:0] rho_product_t;
   typedef logic signed [Q_PRODUCT_W-1:0] q_product_t;
 
+  // Saturation
   function automatic comp_t saturate(q_product_t value);
     if (value > q_product_t'(DATA_MAX)) begin
       return comp_t'(DATA_MAX);
@@ -47,6 +50,7 @@ module fd_fe_correct_sample
     return comp_t'(value);
   endfunction
 
+  // Stage registers
   free_t free_i_q;
   free_t free_q_q;
   gain_product_t i_product_q;
@@ -79,9 +83,11 @@ module fd_fe_correct_sample
   gain_product_t i_rounded;
   q_product_t q_rounded;
 
+  // Stage 7 rounding
   assign i_rounded = (i_product_q + gain_product_t'(GAIN_HALF)) >>> GAIN_FRAC;
   assign q_rounded = (q_product_q + q_product_t'(GAIN_HALF)) >>> GAIN_FRAC;
 
+  // Output stage register
   always_ff @(posedge clk) begin
     if (stage_valid[2]) begin
       i_q7   <= saturate(q_product_t'(i_rounded));
@@ -105,6 +111,7 @@ module fd_fe_correct_sample
     end
   end
 
+  // Free sample outputs
   assign free_i = free_i_q;
   assign free_q = free_q_q;
   assign out_sample = out_q;

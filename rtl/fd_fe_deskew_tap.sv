@@ -14,6 +14,7 @@ module fd_fe_deskew_tap
     output logic        [SAMPLE_W-1:0]            out_sample
 );
 
+  // Widths
   localparam int PRODUCT_W = ADC_W + TAP_W;
   localparam int SUM_W = PRODUCT_W + 2;
   localparam int ROUND_SHIFT = 8;
@@ -21,6 +22,7 @@ module fd_fe_deskew_tap
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [SUM_W-1:0] sum_t;
 
+  // Tap product register
   product_t [TAPS-1:0] product_q;
 
   // Tap products

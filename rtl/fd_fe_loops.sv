@@ -45,6 +45,7 @@ module fd_fe_loops
     output logic          [ SEQ_W-1:0]                         free_sum_seq
 );
 
+  // Sizes
   localparam int TRIBUTARIES = 4;
   localparam int POLS = 2;
   localparam int SPB_LOG = $clog2(SPB);
@@ -71,6 +72,7 @@ module fd_fe_loops
   localparam int RHO_MAX = (1 << (RHO_W - 1)) - 1;
   localparam int RHO_MIN = -(1 << (RHO_W - 1));
 
+  // Sum and state types
   typedef logic signed [FREE_SUM_W-1:0] free_sum_t;
   typedef logic signed [DC_W-1:0] dc_t;
   typedef logic signed [RHO_W-1:0] rho_t;
@@ -81,6 +83,7 @@ module fd_fe_loops
   typedef logic signed [RHO_DELTA_W:0] rho_next_t;
   typedef logic signed [POWER_SUM_W-1:0] power_sum_t;
 
+  // Buffer word
   typedef struct packed {
     logic [SEQ_W-1:0] seq;
     free_sum_t [TRIBUTARIES-1:0] offset;
@@ -93,6 +96,7 @@ module fd_fe_loops
   logic [TRIBUTARIES-1:0][FREE_SUM_W-1:0] free_sum;
   logic [FREE_STAGES-1:0][SEQ_W-1:0] free_seq_q;
 
+  // Offset sum tree
   fd_fe_sum #(
       .COLUMNS(TRIBUTARIES),
       .N      (SPB),
@@ -106,6 +110,7 @@ module fd_fe_loops
       .out_sum  (free_sum)
   );
 
+  // Sequence beside offset sums
   always_ff @(posedge clk) begin
     if (free_valid) begin
       free_seq_q[0] <= free_seq;
@@ -120,6 +125,7 @@ module fd_fe_loops
   logic [ALIGN-1:0][SEQ_W-1:0] align_seq_q;
   free_sum_t [ALIGN-1:0][TRIBUTARIES-1:0] align_sum_q;
 
+  // Offset sum alignment valid
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       align_valid_q <= '0;
@@ -128,6 +134,7 @@ module fd_fe_loops
     end
   end
 
+  // Offset sum alignment
   always_ff @(posedge clk) begin
     if (free_sum_valid) begin
       align_seq_q[0] <= free_seq_q[FREE_STAGES-1];
@@ -149,6 +156,7 @@ module fd_fe_loops
   logic power_sum_valid;
   logic [5:0][POWER_SUM_W-1:0] power_sum;
 
+  // Output square valid
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       square_valid_q <= 1'b0;
@@ -157,6 +165,7 @@ module fd_fe_loops
     end
   end
 
+  // Output squares
   always_ff @(posedge clk) begin
     if (out_valid) begin
       for (int n = 0; n < SPB; n++) begin
@@ -170,6 +179,7 @@ module fd_fe_loops
     end
   end
 
+  // Power sum tree
   fd_fe_sum #(
       .COLUMNS(6),
       .N      (SPB),
@@ -187,6 +197,7 @@ module fd_fe_loops
   sums_t write_data;
   sums_t read_data;
 
+  // Buffer write word
   always_comb begin
     write_data.seq = align_seq_q[ALIGN-1];
     write_data.offset = align_sum_q[ALIGN-1];
@@ -198,6 +209,7 @@ module fd_fe_loops
     write_data.correlation[1] = power_sum_t'(power_sum[5]);
   end
 
+  // Loop sum buffer
   fd_ram_1r1w #(
       .WIDTH($bits(sums_t)),
       .DEPTH(DEPTH)
@@ -211,6 +223,7 @@ module fd_fe_loops
       .read_data   (read_data)
   );
 
+  // Buffer tags
   assign write_valid        = power_sum_valid;
   assign write_offset_valid = align_valid_q[ALIGN-1];
   assign read_stored_seq    = read_data.seq;
@@ -221,10 +234,12 @@ module fd_fe_loops
   // projection steps and the power error.
   typedef logic signed [ERROR_W-1:0] error_t;
 
+  // First step values
   dc_delta_t [TRIBUTARIES-1:0] dc_delta;
   rho_delta_t [POLS-1:0] rho_delta;
   error_t [TRIBUTARIES-1:0] power_error;
 
+  // DC and projection steps
   always_comb begin
     int dc_shift;
     int rho_shift;
@@ -245,12 +260,14 @@ module fd_fe_loops
     end
   end
 
+  // Second register
   logic second_valid_q;
   dc_delta_t [TRIBUTARIES-1:0] dc_delta_q2;
   rho_delta_t [POLS-1:0] rho_delta_q2;
   error_t [TRIBUTARIES-1:0] power_error_q;
   logic [TARGET_W-1:0] power_target_q;
 
+  // Second register valid
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       second_valid_q <= 1'b0;
@@ -259,6 +276,7 @@ module fd_fe_loops
     end
   end
 
+  // Second register data
   always_ff @(posedge clk) begin
     if (first_valid) begin
       dc_delta_q2 <= dc_delta;
@@ -273,6 +291,7 @@ module fd_fe_loops
   logic [TRIBUTARIES-1:0] gain_down;
   logic [TRIBUTARIES-1:0][SHIFT_W-1:0] gain_step_shift;
 
+  // Power error class
   always_comb begin
     error_t magnitude;
     error_t target;
@@ -297,6 +316,7 @@ module fd_fe_loops
     end
   end
 
+  // Step register
   logic step_valid_q;
   logic step_warm_q;
   logic dc_enable_q;
@@ -308,6 +328,7 @@ module fd_fe_loops
   logic [TRIBUTARIES-1:0] gain_down_q;
   logic [TRIBUTARIES-1:0][SHIFT_W-1:0] gain_step_shift_q;
 
+  // Step register valid
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       step_valid_q <= 1'b0;
@@ -316,6 +337,7 @@ module fd_fe_loops
     end
   end
 
+  // Step register data
   always_ff @(posedge clk) begin
     if (second_valid_q) begin
       step_warm_q       <= second_warm;
@@ -339,6 +361,7 @@ module fd_fe_loops
   gain_next_t [TRIBUTARIES-1:0] gain_d;
   rho_next_t [POLS-1:0] rho_d;
 
+  // Gain steps
   always_comb begin
     for (int t = 0; t < TRIBUTARIES; t++) begin
       dc_d[t] = (DC_DELTA_W + 1)'(dc_q[t]) + (DC_DELTA_W + 1)'(dc_delta_q[t]);
@@ -354,6 +377,7 @@ module fd_fe_loops
     end
   end
 
+  // State registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dc_q   <= '0;
@@ -394,6 +418,7 @@ module fd_fe_loops
     end
   end
 
+  // State outputs
   assign dc   = dc_q;
   assign gain = gain_q;
   assign rho  = rho_q;

@@ -15,8 +15,10 @@ module fd_fft #(
     output logic [FFT_SIZE-1:0][2*DATA_W-1:0] out_data
 );
 
+  // Sizes
   localparam int STAGES = $clog2(FFT_SIZE);
 
+  // Bit reversal
   function automatic int bit_reverse(input int value);
     int reversed = 0;
     for (int position = 0; position < STAGES; position++) begin
@@ -25,6 +27,7 @@ module fd_fft #(
     return reversed;
   endfunction
 
+  // Stage connections
   logic [STAGES:0] stage_valid;
   logic [STAGES:0][FFT_SIZE-1:0][2*DATA_W-1:0] stage_data;
 
@@ -54,6 +57,7 @@ module fd_fft #(
     assign out_data[bin] = stage_data[STAGES][bit_reverse(bin)];
   end
 
+  // Natural order output
   assign out_valid = stage_valid[STAGES];
 
 endmodule

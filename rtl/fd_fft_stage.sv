@@ -18,11 +18,13 @@ module fd_fft_stage #(
 
   import fd_twiddle_rom::*;
 
+  // Sizes
   localparam int SPAN = FFT_SIZE >> (STAGE + 1);
   localparam int BUTTERFLIES = FFT_SIZE / 2;
   localparam int STAGES = $clog2(FFT_SIZE);
   localparam int RANKS = (STAGE >= STAGES - 2) ? 1 : 3;
 
+  // Rank valids and loads
   logic [RANKS-1:0] valid_q;
   logic [RANKS-1:0] load;
 
@@ -35,6 +37,7 @@ module fd_fft_stage #(
     end
   end
 
+  // Single rank stage
   if (RANKS == 1) begin : g_single
     assign load = in_valid;
   end else begin : g_chain
@@ -52,6 +55,7 @@ module fd_fft_stage #(
     localparam twiddle_t TWIDDLE = twiddle(FFT_SIZE, OFFSET << STAGE);
     localparam logic signed [TWIDDLE_W-1:0] TWIDDLE_IM = INVERSE ? TWIDDLE.sine : -TWIDDLE.sine;
 
+    // Butterfly
     fd_fft_butterfly #(
         .DATA_W      (DATA_W),
         .TWIDDLE_W   (TWIDDLE_W),

@@ -19,6 +19,7 @@ module fd_frame_mask
     output logic [  LANES-1:0]                out_pilot
 );
 
+  // Sizes
   localparam int STAGES = 5;
   localparam int LADDER_STEPS = 10;
   localparam int LADDER_SPLIT = 5;
@@ -34,6 +35,7 @@ module fd_frame_mask
   // Stage valids
   logic [STAGES-1:0] valid_q;
 
+  // Stage valids
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
@@ -49,6 +51,7 @@ module fd_frame_mask
   logic [LANES-1:0] epoch_q1;
   position_t [COPIES-1:0] spacing_q1;
 
+  // Stage 1 register
   always_ff @(posedge clk) begin
     if (in_valid) begin
       index_q1 <= in_index;
@@ -72,6 +75,7 @@ module fd_frame_mask
   position_t [COPIES-1:0] remainder_q2;
   position_t [COPIES-1:0] remainder_2;
 
+  // Ladder, first steps
   always_comb begin
     for (int copy = 0; copy < COPIES; copy++) begin
       if (index_q1 > INDEX_W'(HEADER_LEN)) begin
@@ -87,6 +91,7 @@ module fd_frame_mask
     end
   end
 
+  // Stage 2 register
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
       index_q2 <= index_q1;
@@ -104,6 +109,7 @@ module fd_frame_mask
   position_t [COPIES-1:0][PILOTS-1:0] offset_q3;
   position_t [COPIES-1:0] remainder_3;
 
+  // Ladder, last steps
   always_comb begin
     for (int copy = 0; copy < COPIES; copy++) begin
       remainder_3[copy] = remainder_q2[copy];
@@ -115,6 +121,7 @@ module fd_frame_mask
     end
   end
 
+  // Stage 3 register
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
       index_q3 <= index_q2;
@@ -136,6 +143,7 @@ module fd_frame_mask
   position_t [COPIES-1:0] first_current;
   position_t first_following;
 
+  // First pilot lanes
   always_comb begin
     first_following = POS_W'(FRAME_LEN) - POS_W'(index_q3) + POS_W'(HEADER_LEN);
     for (int copy = 0; copy < COPIES; copy++) begin
@@ -149,6 +157,7 @@ module fd_frame_mask
     end
   end
 
+  // Stage 4 register
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
       index_q4 <= index_q3;
@@ -170,11 +179,13 @@ module fd_frame_mask
     logic group_end;
     logic pilot;
 
+    // Frame index per lane
     assign frame_index = {1'b0, index_q4} + (INDEX_W + 1)'(lane);
     assign next_frame = frame_index[INDEX_W];
     assign header = frame_index[INDEX_W-1:0] < INDEX_W'(HEADER_LEN);
     assign group_end = header && (frame_index[3:0] == 4'(GROUP_LEN - 1));
 
+    // Lane masks
     always_comb begin
       pilot = 1'b0;
       for (int slot = 0; slot < PILOTS; slot++) begin
@@ -184,6 +195,7 @@ module fd_frame_mask
       end
     end
 
+    // Output register
     always_ff @(posedge clk) begin
       if (valid_q[3]) begin
         out_header[lane] <= header;

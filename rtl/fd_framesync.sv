@@ -29,11 +29,13 @@ module fd_framesync
     output fs_status_t    fs_ctrl_status
 );
 
+  // Sizes
   localparam int WINDOW = FS_WINDOW_BLOCKS;
   localparam int DELAY_DEPTH = 2 ** $clog2(WINDOW + 9);
   localparam int DELAY_ADDR_W = $clog2(DELAY_DEPTH);
   localparam int FILL_W = $clog2(WINDOW);
 
+  // Delay line types
   typedef logic [DELAY_ADDR_W-1:0] delay_addr_t;
 
   typedef struct packed {
@@ -101,6 +103,7 @@ module fd_framesync
   // Settings and reference load
   assign settings_load = !rst_n || (foe_fs_valid && foe_fs_tag.commit);
 
+  // Settings and references
   always_ff @(posedge clk) begin
     if (settings_load) begin
       settings_q.threshold <= ctrl_fs_cfg.threshold;
@@ -114,6 +117,7 @@ module fd_framesync
   // Window fill after reset
   assign window_full = fill_q == FILL_W'(WINDOW - 1);
 
+  // Window fill
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill_q <= '0;
@@ -130,6 +134,7 @@ module fd_framesync
     end
   end
 
+  // Window registers
   always_ff @(posedge clk) begin
     if (foe_fs_valid) begin
       window_x_q1 <= {reduced_x, window_x_q1[WINDOW_LANES-1:LANES]};
@@ -143,6 +148,7 @@ module fd_framesync
   assign write_entry.tag   = foe_fs_tag;
   assign write_entry.nco   = foe_fs_nco;
 
+  // Delay line addresses
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_addr_q <= '0;
@@ -151,6 +157,7 @@ module fd_framesync
     end
   end
 
+  // Block delay line RAM
   fd_ram_1r1w #(
       .WIDTH($bits(delay_entry_t)),
       .DEPTH(DELAY_DEPTH)
@@ -271,6 +278,7 @@ module fd_framesync
     end
   end
 
+  // Status register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fs_ctrl_status <= '0;

@@ -16,6 +16,7 @@ module fd_framesync_flywheel
     output fs_status_t                   status
 );
 
+  // Sizes
   localparam int FRAME_BLOCKS_W = INDEX_W - LANE_W;
   localparam int DISTANCE_W = LANE_W + 1;
   localparam int ORIENTATIONS = 4;
@@ -31,6 +32,7 @@ module fd_framesync_flywheel
   localparam int KIND_B[ORIENTATIONS] = '{KIND_Y_ON_Y, KIND_Y_ON_X, KIND_X_ON_Y, KIND_Y_ON_Y};
   localparam bit LAG_LIMITED[ORIENTATIONS] = '{1'b0, 1'b0, 1'b1, 1'b1};
 
+  // Lane and hit types
   typedef logic [INDEX_W-1:0] index_t;
   typedef logic [LANE_W-1:0] lane_t;
   typedef logic signed [DISTANCE_W-1:0] distance_t;
@@ -48,6 +50,7 @@ module fd_framesync_flywheel
     logic [QUADRANT_W-1:0] quadrant_b;
   } pair_t;
 
+  // Lane helpers
   function automatic logic [LANES-1:0] lowest_one_hot(input logic [LANES-1:0] bits);
     logic [LANES-1:0] below;
     below = bits;
@@ -74,11 +77,13 @@ module fd_framesync_flywheel
     return (value >= -distance_t'(SAME_HEADER_LAG)) && (value <= distance_t'(SAME_HEADER_LAG));
   endfunction
 
+  // Hit vectors
   logic [KINDS-1:0][LANES-1:0] hit;
   logic [LANES-1:0] aligned;
   lane_t expected_lane;
   header_hit_t [KINDS-1:0] header_hit;
 
+  // Stage 8 registers
   logic valid_q8;
   header_hit_t [KINDS-1:0] header_hit_q8;
   logic aligned_found_q8;
@@ -88,6 +93,7 @@ module fd_framesync_flywheel
   logic [COUNT_W-1:0] lock_hits_q8;
   logic [COUNT_W-1:0] unlock_misses_q8;
 
+  // State registers
   logic lock_q;
   logic [COUNT_W-1:0] hit_count_q;
   logic [COUNT_W-1:0] miss_count_q;
@@ -97,6 +103,7 @@ module fd_framesync_flywheel
   header_hit_t [ORIENTATIONS-1:0] memory_a_q;
   header_hit_t [ORIENTATIONS-1:0] memory_b_q;
 
+  // Next state
   logic lock_d;
   logic [COUNT_W-1:0] hit_count_d;
   logic [COUNT_W-1:0] miss_count_d;
@@ -123,6 +130,7 @@ module fd_framesync_flywheel
     end
   end
 
+  // Aligned hits
   assign aligned = hit[KIND_X_ON_X] & hit[KIND_Y_ON_Y];
 
   // The expected lane only moves on a search, and the block after a search can
@@ -144,6 +152,7 @@ module fd_framesync_flywheel
     end
   end
 
+  // Stage 8 valid
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q8 <= 1'b0;
@@ -152,6 +161,7 @@ module fd_framesync_flywheel
     end
   end
 
+  // Stage 8 hit registers
   always_ff @(posedge clk) begin
     if (in_valid) begin
       header_hit_q8 <= header_hit;
@@ -173,14 +183,17 @@ module fd_framesync_flywheel
     logic expected_hit;
     logic search;
 
+    // Lock thresholds
     lock_hits = (lock_hits_q8 == '0) ? COUNT_W'(1) : lock_hits_q8;
     unlock_misses = (unlock_misses_q8 == '0) ? COUNT_W'(1) : unlock_misses_q8;
 
+    // Expected header lane
     index = next_index_q + (flags_q8.drop ? index_t'(LANES) : '0);
     expected = -index;
     expected_here = expected[INDEX_W-1-:FRAME_BLOCKS_W] == '0;
     expected_hit = expected_here && expected_aligned_q8;
 
+    // Hold by default
     lock_d = lock_q;
     hit_count_d = hit_count_q;
     miss_count_d = miss_count_q;
@@ -189,6 +202,7 @@ module fd_framesync_flywheel
     search = 1'b0;
     realign = 1'b0;
 
+    // Lock and unlock counts
     if (lock_q) begin
       if (expected_here) begin
         if (expected_hit) begin
@@ -219,6 +233,7 @@ module fd_framesync_flywheel
         end
       end
 
+      // Realignment on search
       if (search && aligned_found_q8) begin
         realign = 1'b1;
         index = -index_t'(aligned_lane_q8);
@@ -231,6 +246,7 @@ module fd_framesync_flywheel
       end
     end
 
+    // Frame start
     frame_start = realign || expected_here;
     start_lane  = realign ? aligned_lane_q8 : expected[LANE_W-1:0];
   end
@@ -271,6 +287,7 @@ module fd_framesync_flywheel
       memory_a = memory_a_q[orientation];
       memory_b = memory_b_q[orientation];
 
+      // Pair distances
       distance_both = distance(hit_a.lane, hit_b.lane);
       distance_memory_b = distance(hit_a.lane, memory_b.lane) - distance_t'(LANES);
       distance_memory_a = distance(memory_a.lane, hit_b.lane) + distance_t'(LANES);
@@ -282,6 +299,7 @@ module fd_framesync_flywheel
       pair_memory_a = hit_b.found && memory_a.found && (memory_a.lane > hit_b.lane)
           && (!LAG_LIMITED[orientation] || within_lag(distance_memory_a));
 
+      // Pair selection
       pair[orientation] = '0;
       if (pair_both) begin
         pair[orientation].found = 1'b1;
@@ -300,6 +318,7 @@ module fd_framesync_flywheel
         pair[orientation].quadrant_b = hit_b.quadrant;
       end
 
+      // Pair memories
       if (pair[orientation].found) begin
         memory_a_d[orientation] = '0;
         memory_b_d[orientation] = '0;

@@ -19,6 +19,7 @@ module fd_framesync_offset
     output offset_result_t                   result
 );
 
+  // Sizes
   localparam int TERMS = 2 * HEADER_LEN;
   localparam int POLS = 2;
   localparam int COMPONENTS = 2;
@@ -43,6 +44,7 @@ module fd_framesync_offset
   localparam int GROUPS1_W = $clog2(GROUPS1);
   localparam int GROUPS2_W = $clog2(GROUPS2);
 
+  // Total widths
   localparam int TOTAL_W = COUNT3_W + 1;
   localparam int ENERGY_W = COUNT3_W;
   localparam int SQUARE_W = 2 * (TOTAL_W - 1);
@@ -60,8 +62,10 @@ module fd_framesync_offset
   // Quadrature term mask
   localparam logic [TERMS-1:0] QUADRATURE_MASK = {HEADER_LEN{2'b10}};
 
+  // Total type
   typedef logic signed [TOTAL_W-1:0] total_t;
 
+  // Window and references
   reduced_t [POLS-1:0][HEADER_LEN-1:0] window;
   header_t [POLS-1:0] header;
   logic [POLS-1:0][PLANES-1:0][TERMS-1:0] in_phase_first;
@@ -73,6 +77,7 @@ module fd_framesync_offset
   logic [KINDS-1:0][QUADRANT_W-1:0] quadrant;
   logic [KINDS-1:0] hit;
 
+  // Stage registers
   logic valid_q2;
   logic valid_q3;
   logic valid_q4;
@@ -87,6 +92,7 @@ module fd_framesync_offset
   logic [POLS-1:0][PRODUCT_W-1:0] limit_q6;
   logic [KINDS-1:0][QUADRANT_W-1:0] quadrant_q6;
 
+  // Polarization views
   assign window[0] = window_x;
   assign window[1] = window_y;
   assign header[0] = header_x;
@@ -156,6 +162,7 @@ module fd_framesync_offset
     end
   end
 
+  // Rank 1 register
   always_ff @(posedge clk) begin
     if (in_valid) begin
       count_q2 <= count1;
@@ -177,6 +184,7 @@ module fd_framesync_offset
     end
   end
 
+  // Rank 2 register
   always_ff @(posedge clk) begin
     if (valid_q2) begin
       count_q3 <= count2;
@@ -193,6 +201,7 @@ module fd_framesync_offset
     end
   end
 
+  // Rank 3 register
   always_ff @(posedge clk) begin
     if (valid_q3) begin
       count_q4 <= count3;
@@ -248,6 +257,7 @@ module fd_framesync_offset
     end
   end
 
+  // Result register
   always_ff @(posedge clk) begin
     if (valid_q6) begin
       result.hit <= hit;

@@ -13,11 +13,13 @@ package fd_framesync_pkg;
   // Largest equalizer output lag
   localparam int SAME_HEADER_LAG = 7;
 
+  // Reduced symbol
   typedef struct packed {
     logic signed [REDUCED_W-1:0] re;
     logic signed [REDUCED_W-1:0] im;
   } reduced_t;
 
+  // Header bits
   typedef logic [HEADER_BITS-1:0] header_t;
 
   // Correlation kinds
@@ -27,22 +29,26 @@ package fd_framesync_pkg;
   localparam int KIND_X_ON_Y = 2;
   localparam int KIND_Y_ON_X = 3;
 
+  // Hit set
   typedef struct packed {
     logic [KINDS-1:0] hit;
     logic [KINDS-1:0][QUADRANT_W-1:0] quadrant;
   } offset_result_t;
 
+  // Settings
   typedef struct packed {
     logic [THRESHOLD_W-1:0] threshold;
     logic [COUNT_W-1:0] lock_hits;
     logic [COUNT_W-1:0] unlock_misses;
   } settings_t;
 
+  // Sideband
   typedef struct packed {
     logic drop;
     logic commit;
   } flags_t;
 
+  // Symbol reduction
   function automatic reduced_t reduce(input cplx_t symbol);
     reduced_t reduced;
     reduced.re = symbol.re[DATA_W-1-:REDUCED_W];

@@ -24,20 +24,24 @@ module fd_freq
     output logic          foe_ctrl_search_busy
 );
 
+  // Sizes
   localparam int ERROR_W = 24;
   localparam int SHIFT_W = 5;
   localparam int ROUND_W = NCO_W + 1;
   localparam int WIDE_W = NCO_W + 2;
 
+  // Settings type
   typedef struct packed {
     logic signed [NCO_W-1:0] freq_base;
     logic track_enable;
     logic [SHIFT_W-1:0] ki_shift;
   } settings_t;
 
+  // Word types
   typedef logic [NCO_W-1:0] word_t;
   typedef logic signed [WIDE_W-1:0] wide_t;
 
+  // Word limits
   localparam word_t WORD_MAX = {1'b0, {(NCO_W - 1) {1'b1}}};
   localparam word_t WORD_MIN = {1'b1, {(NCO_W - 1) {1'b0}}};
 
@@ -59,6 +63,7 @@ module fd_freq
     return sum[NCO_W-1:0];
   endfunction
 
+  // Word widening
   function automatic wide_t widen(input word_t word);
     return wide_t'($signed(word));
   endfunction
@@ -73,6 +78,7 @@ module fd_freq
     return word_t'(biased >>> shift);
   endfunction
 
+  // Settings copy
   settings_t settings_q;
   logic settings_load;
   logic signed [ERROR_W-1:0] buffer_freq_error;
@@ -90,6 +96,7 @@ module fd_freq
   logic valid_q7;
   logic valid_q8;
 
+  // Block pipeline
   symbol_block_t block_q1;
   symbol_block_t block_q2;
   symbol_block_t block_q3;
@@ -97,6 +104,7 @@ module fd_freq
   symbol_block_t block_q5;
   symbol_block_t block_q6;
 
+  // Tag pipeline
   block_tag_t tag_q1;
   block_tag_t tag_q2;
   block_tag_t tag_q3;
@@ -106,6 +114,7 @@ module fd_freq
   block_tag_t tag_q7;
   block_tag_t tag_q8;
 
+  // Landing pipeline
   logic land_q1;
   logic land_q2;
   logic land_q3;
@@ -115,6 +124,7 @@ module fd_freq
   logic land_q7;
   logic land_q8;
 
+  // Word stages
   word_t gain_q2;
   logic track_q2;
   word_t base_q2;
@@ -156,6 +166,7 @@ module fd_freq
   // Frequency search
   assign search_start = eq_foe_valid && eq_foe_tag.commit && ctrl_foe_cfg.search_start;
 
+  // Frequency search
   fd_freq_search u_search (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -285,6 +296,7 @@ module fd_freq
     end
   end
 
+  // Integrator register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       integrator_q <= '0;
@@ -293,6 +305,7 @@ module fd_freq
     end
   end
 
+  // Frequency word register
   always_ff @(posedge clk) begin
     if (valid_q2) begin
       freq_q3 <= freq_d;
@@ -308,6 +321,7 @@ module fd_freq
     end
   end
 
+  // Start phase register
   always_ff @(posedge clk) begin
     if (valid_q3) begin
       start_phase_q4 <= accumulator_q;
@@ -334,6 +348,7 @@ module fd_freq
     end
   end
 
+  // Lane phase register
   always_ff @(posedge clk) begin
     if (valid_q5) begin
       for (int lane = 0; lane < LANES; lane++) begin
@@ -371,6 +386,7 @@ module fd_freq
     end
   end
 
+  // Status register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       foe_ctrl_status <= '0;

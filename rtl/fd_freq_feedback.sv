@@ -12,15 +12,18 @@ module fd_freq_feedback
     output logic signed [     23:0] buffer_freq_error
 );
 
+  // Sizes
   localparam int ERROR_W = 24;
   localparam int DEPTH = 2 ** $clog2(DELAY_FREQ + 1);
   localparam int ADDR_W = $clog2(DEPTH);
 
+  // Buffer entry
   typedef struct packed {
     logic [SEQ_W-1:0] target;
     logic signed [ERROR_W-1:0] error;
   } entry_t;
 
+  // Buffer addressing
   logic [SEQ_W-1:0] write_target;
   logic [ADDR_W-1:0] write_addr;
   logic [ADDR_W-1:0] read_addr;
@@ -29,6 +32,7 @@ module fd_freq_feedback
   logic [DEPTH-1:0] pending_q;
   logic bypass;
 
+  // Stage 1 registers
   logic pending_q1;
   logic bypass_q1;
   logic signed [ERROR_W-1:0] bypass_error_q1;
@@ -44,6 +48,7 @@ module fd_freq_feedback
   // A result that arrives with its own block bypasses the RAM.
   assign bypass = block_valid & cpr_foe_freq.valid & (write_target == block_seq);
 
+  // Early result RAM
   fd_ram_1r1w #(
       .WIDTH($bits(entry_t)),
       .DEPTH(DEPTH)
@@ -83,6 +88,7 @@ module fd_freq_feedback
     end
   end
 
+  // Bypass register
   always_ff @(posedge clk) begin
     if (block_valid) begin
       bypass_error_q1 <= cpr_foe_freq.error;

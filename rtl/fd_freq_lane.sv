@@ -14,9 +14,11 @@ module fd_freq_lane
     output cplx_t               out_y
 );
 
+  // Widths
   localparam int PRODUCT_W = DATA_W + TRIG_W;
   localparam int SUM_W = PRODUCT_W + 1;
 
+  // Product type
   typedef struct packed {
     logic signed [PRODUCT_W-1:0] re_cos;
     logic signed [PRODUCT_W-1:0] im_sin;
@@ -24,6 +26,7 @@ module fd_freq_lane
     logic signed [PRODUCT_W-1:0] re_sin;
   } products_t;
 
+  // Complex products
   function automatic products_t multiply(input cplx_t z, input logic signed [TRIG_W-1:0] cosine,
                                          input logic signed [TRIG_W-1:0] sine);
     products_t products;
@@ -34,6 +37,7 @@ module fd_freq_lane
     return products;
   endfunction
 
+  // Round and saturate
   function automatic comp_t round_saturate(input logic signed [SUM_W-1:0] sum);
     localparam int ROUNDED_W = SUM_W - TRIG_FRAC;
     localparam logic signed [ROUNDED_W-1:0] MAX = ROUNDED_W'((1 <<< (DATA_W - 1)) - 1);
@@ -50,6 +54,7 @@ module fd_freq_lane
     return rounded[DATA_W-1:0];
   endfunction
 
+  // Derotation sums
   function automatic cplx_t derotate(input products_t products);
     cplx_t z;
     z.re = round_saturate(SUM_W'(products.re_cos) + SUM_W'(products.im_sin));
@@ -57,9 +62,11 @@ module fd_freq_lane
     return z;
   endfunction
 
+  // Table outputs
   logic signed [TRIG_W-1:0] table_cosine;
   logic signed [TRIG_W-1:0] table_sine;
 
+  // Stage registers
   logic valid_q7;
   logic valid_q8;
   logic signed [TRIG_W-1:0] cosine_q7;
@@ -69,6 +76,7 @@ module fd_freq_lane
   products_t x_products_q8;
   products_t y_products_q8;
 
+  // Phase lookup
   fd_trig u_trig (
       .phase (in_phase),
       .cosine(table_cosine),

@@ -22,6 +22,7 @@ module fd_frontend
     output logic          fe_ctrl_marked
 );
 
+  // Sizes
   localparam int TRIBUTARIES = 4;
   localparam int LATENCY = 9;
   // Sequence number depth
@@ -40,6 +41,7 @@ module fd_frontend
   // Power tree to output
   localparam int POWER_PAD = LATENCY - 2 - POWER_STAGES;
 
+  // Settings type
   typedef struct packed {
     logic dc_enable;
     logic gain_enable;
@@ -53,6 +55,7 @@ module fd_frontend
 
   assign accept_marked = adc_fe_valid && armed_q;
 
+  // Commit arming
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       armed_q <= 1'b0;
@@ -84,6 +87,7 @@ module fd_frontend
   adc_vec_t [TRIBUTARIES-1:0] samples_q;
   loop_cfg_t cfg_q2;
 
+  // Input register valids
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q    <= '0;
@@ -100,6 +104,7 @@ module fd_frontend
     end
   end
 
+  // Input register
   always_ff @(posedge clk) begin
     if (adc_fe_valid) begin
       samples_q[0] <= adc_fe_xi;
@@ -123,6 +128,7 @@ module fd_frontend
     end
   end
 
+  // Marker pulse
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fe_ctrl_marked <= 1'b0;
@@ -138,6 +144,7 @@ module fd_frontend
   /* verilator lint_on UNUSEDSIGNAL */
   logic [TRIBUTARIES-1:0][SPB-1:0][DESKEW_W-1:0] deskew_samples;
 
+  // Deskew per tributary
   for (genvar t = 0; t < TRIBUTARIES; t++) begin : g_deskew
     fd_fe_deskew u_deskew (
         .clk         (clk),
@@ -168,9 +175,11 @@ module fd_frontend
   sample_vec_t [1:0] correct_samples;
   sample_block_t correct_block;
 
+  // Corrected block
   assign correct_block.x = correct_samples[0];
   assign correct_block.y = correct_samples[1];
 
+  // Correction loops
   fd_fe_loops u_loops (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -228,6 +237,7 @@ module fd_frontend
   logic [0:0][POWER_SUM_W-1:0] power_sum;
   logic [POWER_PAD-1:0][POWER_SUM_W-1:0] power_delay_q;
 
+  // Power square valid
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       square_valid_q <= 1'b0;
@@ -236,6 +246,7 @@ module fd_frontend
     end
   end
 
+  // Power squares
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
       for (int t = 0; t < TRIBUTARIES; t++) begin
@@ -246,6 +257,7 @@ module fd_frontend
     end
   end
 
+  // Power sum tree
   fd_fe_sum #(
       .COLUMNS(1),
       .N      (POWER_N),
@@ -283,6 +295,7 @@ module fd_frontend
 
   assign marker_match = marker_pending_q && (marker_seq_q == out_count_q);
 
+  // Output numbering
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_count_q      <= '0;
@@ -301,6 +314,7 @@ module fd_frontend
     end
   end
 
+  // Output sideband
   always_ff @(posedge clk) begin
     if (valid_q[LATENCY-2]) begin
       tag_seq_q    <= out_count_q;

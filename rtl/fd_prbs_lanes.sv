@@ -17,6 +17,7 @@ module fd_prbs_lanes
     output logic [  LANES-1:0]             out_bit_im
 );
 
+  // Sizes
   localparam int STAGES = 5;
   localparam int COPIES = 2;
   localparam int PARTS = 2;
@@ -28,6 +29,7 @@ module fd_prbs_lanes
   // Row r taps output bit r
   typedef logic [PRBS_W-1:0][PRBS_W-1:0] matrix_t;
 
+  // Generator step matrix
   function automatic matrix_t matrix_step();
     matrix_t step_matrix;
     step_matrix = '0;
@@ -39,6 +41,7 @@ module fd_prbs_lanes
     return step_matrix;
   endfunction
 
+  // Matrix helpers
   function automatic matrix_t matrix_product(matrix_t left, matrix_t right);
     matrix_t product;
     product = '0;
@@ -83,6 +86,7 @@ module fd_prbs_lanes
   // Stage valids
   logic [STAGES-1:0] valid_q;
 
+  // Stage valids
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
@@ -98,6 +102,7 @@ module fd_prbs_lanes
   logic   [  LANES-1:0] epoch_q[STAGES-1];
   state_t [ STARTS-1:0] start_q[STAGES-1];
 
+  // Stage 1 register
   always_ff @(posedge clk) begin
     if (in_valid) begin
       index_q[0] <= in_index;
@@ -116,6 +121,7 @@ module fd_prbs_lanes
     localparam int FIRST_BIT = (stage == 1) ? 0 : (stage == 2) ? JUMP_SPLIT_1 : JUMP_SPLIT_2;
     localparam int LAST_BIT = (stage == 1) ? JUMP_SPLIT_1 : (stage == 2) ? JUMP_SPLIT_2 : INDEX_W;
 
+    // Jump network
     state_t [LAST_BIT-FIRST_BIT:0][STARTS-1:0] jumped;
 
     assign jumped[0] = start_q[stage-1];
@@ -130,6 +136,7 @@ module fd_prbs_lanes
       end
     end
 
+    // Jump stage register
     always_ff @(posedge clk) begin
       if (valid_q[stage-1]) begin
         index_q[stage] <= index_q[stage-1];
@@ -145,6 +152,7 @@ module fd_prbs_lanes
     localparam state_t TAPS_RE = LANE_MATRIX[PRBS_W-1] ^ LANE_MATRIX[PRBS_W-2];
     localparam state_t TAPS_IM = LANE_MATRIX[PRBS_W-2] ^ LANE_MATRIX[PRBS_W-3];
 
+    // Lane frames
     logic [INDEX_W:0] frame_index;
     logic next_frame;
     state_t state;
@@ -153,6 +161,7 @@ module fd_prbs_lanes
     assign next_frame = frame_index[INDEX_W];
     assign state = start_q[STAGES-2][{next_frame, epoch_q[STAGES-2][lane]}];
 
+    // Output register
     always_ff @(posedge clk) begin
       if (valid_q[STAGES-2]) begin
         out_bit_re[lane] <= ^(TAPS_RE & state);

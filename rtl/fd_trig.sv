@@ -10,8 +10,10 @@ module fd_trig
     output logic signed [ TRIG_W-1:0] sine
 );
 
+  // Table index width
   localparam int TABLE_INDEX_W = 10;
 
+  // Quadrant fold
   logic [TABLE_INDEX_W-1:0] index;
   logic [1:0] quadrant;
   logic [7:0] address;
@@ -22,11 +24,13 @@ module fd_trig
   assign quadrant = index[TABLE_INDEX_W-1-:2];
   assign address = index[7:0];
 
+  // Sine table
   fd_trig_rom u_sine_rom (
       .addr (address),
       .value(table_sine)
   );
 
+  // Cosine table
   fd_trig_rom u_cosine_rom (
       .addr (~address),
       .value(table_cosine)

@@ -25,6 +25,7 @@ module fd_apb_checker (
   logic [31:0] pwdata_q;
   logic [3:0] pstrb_q;
 
+  // Assertion enable
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       checking_q <= 1'b0;
@@ -92,6 +93,7 @@ module fd_apb_checker (
 
 endmodule
 
+// Checker binding
 bind fd_ctrl fd_apb_checker u_apb_checker (
     .clk        (clk),
     .rst_n      (rst_n),

@@ -67,6 +67,7 @@ module fd_carrier_checker
   localparam int SUM_W = QUEUE_COUNT_W + 2;
   localparam int WIDE_W = GAP_W + RECIP_W;
 
+  // Queue count after update
   logic [SUM_W-1:0] next_count;
 
   assign next_count = SUM_W'(queue_count) - SUM_W'(pop_valid ? pop_count : '0)
@@ -85,6 +86,7 @@ module fd_carrier_checker
   // queue. A blind block has no reference to wait for.
   logic pop_blind_q;
 
+  // Blind pop flag
   always_ff @(posedge clk) begin
     if (control_valid) begin
       pop_blind_q <= control_blind;
@@ -123,6 +125,7 @@ module fd_carrier_checker
   logic [CORDIC_LAT-1:0] stage_9_history_q;
   logic [REFS_LAT-1:0] aligned_history_q;
 
+  // Side pipeline histories
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_3_history_q <= '0;
@@ -153,6 +156,7 @@ module fd_carrier_checker
   logic [LINE_DEPTH-1:0] symbol_unread_q;
   logic [SIDE_DEPTH-1:0] side_unread_q;
 
+  // Line entry tracking
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       control_unread_q <= '0;
@@ -194,6 +198,7 @@ module fd_carrier_checker
   logic [TAG_DEPTH-1:0] tag_unread_q;
   logic [BACK_DEPTH-1:0] back_unread_q;
 
+  // Tag entry tracking
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_unread_q <= '0;
@@ -240,6 +245,7 @@ module fd_carrier_checker
     logic [POSITION_W-1:0] boundary;
   } front_entry_t;
 
+  // Front boundary history
   front_entry_t front_history_q[HISTORY_DEPTH];
   logic [HISTORY_ADDR_W-1:0] front_count_q;
   logic [HISTORY_ADDR_W-1:0] written_count_q;
@@ -260,6 +266,7 @@ module fd_carrier_checker
     end
   end
 
+  // History write and count
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       front_count_q <= '0;
@@ -287,6 +294,7 @@ module fd_carrier_checker
     end
   end
 
+  // Read side lookups
   logic read_lock;
   logic written_boundary_seen;
   logic [POSITION_W-1:0] written_boundary;
@@ -327,6 +335,7 @@ module fd_carrier_checker
 
 endmodule
 
+// Checker binding
 bind fd_carrier fd_carrier_checker #(
     .LINE_DEPTH(LINE_DEPTH),
     .TAG_DEPTH (TAG_DEPTH)

@@ -44,6 +44,7 @@ module fd_cdc_checker
   logic [UNIT_LAT-1:0] valid_history_q;
   block_tag_t [UNIT_LAT-1:0] tag_history_q;
 
+  // Assertion enable and ages
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       checking_q <= 1'b0;
@@ -62,6 +63,7 @@ module fd_cdc_checker
     end
   end
 
+  // Tag history
   always_ff @(posedge clk) begin
     tag_history_q <= {tag_history_q[UNIT_LAT-2:0], fe_cdc_tag};
   end
@@ -148,6 +150,7 @@ module fd_cdc_checker
 
 endmodule
 
+// Checker binding
 bind fd_cdc fd_cdc_checker u_cdc_checker (
     .clk              (clk),
     .rst_n            (rst_n),

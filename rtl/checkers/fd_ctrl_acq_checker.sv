@@ -30,6 +30,7 @@ module fd_ctrl_acq_checker
   // Low during rst_n, so the properties need no reset term of their own.
   logic checking_q;
 
+  // Own model signals
   logic hold_write;
   logic hold_d;
   logic los_event;
@@ -67,6 +68,7 @@ module fd_ctrl_acq_checker
       || (step_q == ACQ_SEARCH) || (step_q == ACQ_FRAME);
   assign advance = (step_past_q != ACQ_OFF) && (step_q == acq_step_e'(step_past_q + 1'b1));
 
+  // Assertion enable and model
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       checking_q <= 1'b0;
@@ -205,6 +207,7 @@ module fd_ctrl_acq_checker
 
 endmodule
 
+// Checker binding
 bind fd_ctrl_acq fd_ctrl_acq_checker u_acq_checker (
     .clk                  (clk),
     .rst_n                (rst_n),

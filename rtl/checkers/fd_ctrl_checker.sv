@@ -55,6 +55,7 @@ module fd_ctrl_checker
   logic search_load_q;
   logic [31:0] search_freq_past_q;
 
+  // Assertion enable and history
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       checking_q <= 1'b0;
@@ -220,6 +221,7 @@ module fd_ctrl_checker
 
 endmodule
 
+// Checker binding
 bind fd_ctrl fd_ctrl_checker u_ctrl_checker (
     .clk                        (clk),
     .rst_n                      (rst_n),

@@ -74,6 +74,7 @@ module fd_demapper_checker
   logic [FILL_W-1:0] control_fill_q;
   logic [FILL_W-1:0] line_fill_q;
 
+  // Delay line fill counts
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       control_fill_q <= '0;
@@ -108,6 +109,7 @@ module fd_demapper_checker
 
 endmodule
 
+// Checker binding
 bind fd_demapper fd_demapper_checker #(
     .GROUPS      (GROUPS),
     .ALIGN_STAGES(MASK_LAT),

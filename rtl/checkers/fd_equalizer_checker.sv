@@ -34,6 +34,7 @@ module fd_equalizer_checker
   // Cycles since reset, saturating
   logic [4:0] settled_q;
 
+  // Settling and history
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       settled_q <= '0;
@@ -117,6 +118,7 @@ module fd_equalizer_checker
 
 endmodule
 
+// Checker binding
 bind fd_equalizer fd_equalizer_checker u_equalizer_checker (
     .clk                (clk),
     .rst_n              (rst_n),

@@ -44,6 +44,7 @@ module fd_framesync_checker
     end
   end
 
+  // Index step and epoch edges
   assign index_step  = INDEX_W'(LANES) << fs_cpr_tag.drop;
   assign epoch_edges = fs_cpr_frame.epoch[LANES-1:1] ^ fs_cpr_frame.epoch[LANES-2:0];
 
@@ -105,6 +106,7 @@ module fd_framesync_checker
 
 endmodule
 
+// Checker binding
 bind fd_framesync fd_framesync_checker u_fd_framesync_checker (
     .clk           (clk),
     .rst_n         (rst_n),

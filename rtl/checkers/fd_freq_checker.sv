@@ -40,6 +40,7 @@ module fd_freq_checker
   logic [1:0] results_q;
   logic begin_search;
 
+  // Latency and seen tracking
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_delay_q <= '0;
@@ -84,6 +85,7 @@ module fd_freq_checker
   // Own view of the search. A start is taken when none runs or one lands.
   assign begin_search = eq_foe_valid && search_start && (!running_q || search_land);
 
+  // Own search model
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       started_q <= 1'b0;
@@ -156,6 +158,7 @@ module fd_freq_checker
 
 endmodule
 
+// Checker binding
 bind fd_freq fd_freq_checker u_fd_freq_checker (
     .clk            (clk),
     .rst_n          (rst_n),

@@ -35,6 +35,7 @@ module fd_frontend_checker
   logic [AGE_W-1:0] age_q;
   logic [SEQ_W-1:0] seq_expected_q;
 
+  // Age and marker tracking
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       age_q          <= '0;
@@ -124,6 +125,7 @@ module fd_frontend_checker
 
 endmodule
 
+// Checker binding
 bind fd_frontend fd_frontend_checker u_frontend_checker (
     .clk               (clk),
     .rst_n             (rst_n),

@@ -32,6 +32,7 @@ module fd_timing_checker
   logic [SEQ_W-1:0] seq_expected_q;
   logic drop_waiting_q;
 
+  // Sequence and drop tracking
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_expected_q <= '0;
@@ -101,6 +102,7 @@ module fd_timing_checker
 
 endmodule
 
+// Checker binding
 bind fd_timing fd_timing_checker u_timing_checker (
     .clk                  (clk),
     .rst_n                (rst_n),
