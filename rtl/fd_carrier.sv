@@ -258,7 +258,6 @@ module fd_carrier
   logic [REF_COUNT_W-1:0] refs_count;
   phase_entry_t [REFS:0] refs_entry;
 
-  // Reference path
   fd_carrier_refs u_refs (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -511,7 +510,6 @@ module fd_carrier
   logic [LANES-1:0][PHASE_W-1:0] return_x;
   logic [LANES-1:0][PHASE_W-1:0] return_y;
 
-  // Pilot stage lanes
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     logic [INDEX_W-1:0] lane_index;
     logic [PHASE_W-1:0] nco_offset_q;
@@ -770,7 +768,6 @@ module fd_carrier
   logic back_slip_x;
   logic back_slip_y;
 
-  // Slip correction
   fd_carrier_back u_back (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -875,7 +872,7 @@ module fd_carrier
   assign cpr_foe_freq.seq = early_q[FREQ_STAGE].seq;
   assign cpr_foe_freq.error = freq_error;
 
-  // Status
+  // Status outputs
   assign cpr_ctrl_status.slip_x = back_valid && out_lock && back_slip_x;
   assign cpr_ctrl_status.slip_y = back_valid && out_lock && back_slip_y;
 

@@ -255,7 +255,7 @@ module fd_carrier_front
   typedef logic [LANES-1:0][TEST_ANGLES-1:0][METRIC_SUM_W-1:0] metric_block_t;
   typedef logic [LANES-1:0][1:0][ML_SUM_W-1:0] ml_block_t;
 
-  // Offsets
+  // Search and first offsets
   logic [1:0][LANES-1:0][PHASE_W-1:0] search_offset_q;
   logic [1:0][LANES-1:0][PHASE_W-1:0] first_offset;
   logic [1:0][LANES-1:0][PHASE_W-1:0] second_offset;
@@ -400,7 +400,6 @@ module fd_carrier_front
     logic [LANES-1:0][1:0][ML_SUM_W-1:0] first_in;
     logic [LANES-1:0][1:0][ML_SUM_W-1:0] first_sum;
 
-    // First ML stage
     for (genvar lane = 0; lane < LANES; lane++) begin : g_first
       fd_carrier_ml_product u_product (
           .clk        (clk),
@@ -743,7 +742,7 @@ module fd_carrier_front
     end
   end
 
-  // Outputs
+  // Output assignments
   assign out_valid = unwrap_valid[0];
   assign out_position = unwrap_position[0];
   assign out_lane_x = unwrap_lane[0];

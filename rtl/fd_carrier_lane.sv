@@ -24,7 +24,7 @@ module fd_carrier_lane
     output logic        [PHASE_W-1:0] out_return_y
 );
 
-  // Widths
+  // Local widths
   localparam int DISTANCE_W = INDEX_W;
   localparam int DW_W = PHASE_W + WEIGHT_W + 1;
   localparam int ROTATE_W = DATA_W + TRIG_W;

@@ -13,7 +13,7 @@ module fd_carrier_ml_decide
     output level_pair_t                      out_level
 );
 
-  // Widths
+  // Local widths
   localparam int ROTATE_W = DATA_W + TRIG_W;
   localparam int ROUND_W = ROTATE_W + 1;
 

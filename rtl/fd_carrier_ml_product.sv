@@ -11,7 +11,7 @@ module fd_carrier_ml_product
     output ml_product_t                  out_product
 );
 
-  // Widths
+  // Local widths
   localparam int ODD_W = LEVEL_W + 1;
   localparam int TERM_W = DATA_W + ODD_W;
 

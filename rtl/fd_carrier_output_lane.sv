@@ -31,7 +31,7 @@ module fd_carrier_output_lane
     output cplx_t                     out_error_y
 );
 
-  // Widths
+  // Local widths
   localparam int ERROR_W = DATA_W + 1;
   localparam int ERROR_PRODUCT_W = ERROR_W + TRIG_W;
   localparam int ROUND_W = ERROR_PRODUCT_W + 1;

@@ -21,7 +21,7 @@ module fd_carrier_phase
     output logic signed  [             23:0] freq_error
 );
 
-  // Sizes
+  // Local sizes
   localparam int SEGMENTS = REFS + 1;
   localparam int LANE_COUNT_W = $clog2(LANES + 1);
   localparam int LEVELS = $clog2(LANES);

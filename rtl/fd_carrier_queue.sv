@@ -75,7 +75,7 @@ module fd_carrier_queue
     end
   end
 
-  // Outputs
+  // Output assignments
   assign count = count_q;
   assign head  = entry_q[REFS:0];
 

@@ -26,7 +26,7 @@ module fd_carrier_refs
     output phase_entry_t  [         REFS:0]      out_entry
 );
 
-  // Sizes
+  // Local sizes
   localparam int EXT = HISTORY_LANES + LANES;
   localparam int SUM2_W = PRODUCT_W + 1;
   localparam int SUM4_W = PRODUCT_W + 2;
@@ -56,7 +56,7 @@ module fd_carrier_refs
     known_product.im = (bits.re ? -im : im) - (bits.im ? -re : re);
   endfunction
 
-  // Widening
+  // Reference widening
   function automatic ref_value_t widen_product(product_t value);
     widen_product.re = REF_W'(value.re);
     widen_product.im = REF_W'(value.im);

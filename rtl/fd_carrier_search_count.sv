@@ -16,7 +16,7 @@ module fd_carrier_search_count
     output logic        [LANES-1:0][1:0]            out_count
 );
 
-  // Sizes
+  // Local sizes
   localparam int LEVELS = LANE_W;
   localparam int STAGES = SEARCH_COUNT_LAT;
   localparam int STEP_W = TEST_ANGLE_W + 1;

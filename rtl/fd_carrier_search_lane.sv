@@ -16,7 +16,7 @@ module fd_carrier_search_lane
     output level_pair_t     [  TEST_ANGLES-1:0] out_level
 );
 
-  // Sizes
+  // Local sizes
   localparam int REDUCE_SHIFT = 3;
   localparam int COEFF_W = 10;
   localparam int TURN_W = REDUCED_W + COEFF_W;

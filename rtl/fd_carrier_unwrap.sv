@@ -28,7 +28,7 @@ module fd_carrier_unwrap
     output logic        [LANES-1:0][POSITION_W-1:0] out_crossing
 );
 
-  // Widths
+  // Local widths
   localparam int FOLD_W = PHASE_W - 2;
   localparam int STEP_W = FOLD_W + 1;
   localparam int LEVELS = LANE_W;

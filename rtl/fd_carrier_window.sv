@@ -23,7 +23,7 @@ module fd_carrier_window
     output logic [LANES-1:0][VALUES-1:0][  WIDTH-1:0] out_sum
 );
 
-  // Sizes
+  // Local sizes
   localparam int HALO = WINDOW_N_MAX;
   localparam int HISTORY = 2 * HALO;
   localparam int EXT = LANES + HISTORY;
@@ -251,7 +251,7 @@ module fd_carrier_window
     end
   end
 
-  // Outputs
+  // Output assignments
   assign out_valid = valid_q[SELECT_STAGE+2];
 
 endmodule

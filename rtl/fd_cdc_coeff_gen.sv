@@ -18,7 +18,7 @@ module fd_cdc_coeff_gen
     output logic                                       bank_ready
 );
 
-  // Sizes
+  // Local sizes
   localparam int GENERATOR_LANES = 4;
   localparam int ROWS = FFT_SIZE / GENERATOR_LANES;
   localparam int ROW_W = $clog2(ROWS);

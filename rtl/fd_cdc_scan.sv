@@ -27,7 +27,7 @@ module fd_cdc_scan
     output logic signed       [SCAN_BETA_W-1:0] scan_beta
 );
 
-  // Sizes
+  // Local sizes
   localparam int ROWS = SCAN_BEATS;
   localparam int TREE_LEVELS = $clog2(SCAN_PATHS);
   localparam int TREE_RANKS = (TREE_LEVELS + 1) / 2;
@@ -417,7 +417,6 @@ module fd_cdc_scan
   // Bin paths
   scan_term_set_t [SCAN_PATHS-1:0] terms;
 
-  // Bin paths
   for (genvar path = 0; path < SCAN_PATHS; path++) begin : g_path
     fd_cdc_scan_path #(
         .PATH(path)

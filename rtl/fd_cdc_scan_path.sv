@@ -16,7 +16,7 @@ module fd_cdc_scan_path
     output scan_term_set_t                    term
 );
 
-  // Sizes
+  // Local sizes
   localparam int PRODUCTS = 4;
   localparam int COMPONENTS = 2 * PRODUCTS;
   localparam int COARSE_W = 32;

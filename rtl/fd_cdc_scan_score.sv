@@ -16,7 +16,7 @@ module fd_cdc_scan_score
     output logic signed     [SCAN_BETA_W-1:0] pass_beta
 );
 
-  // Sizes
+  // Local sizes
   localparam int STAGES = 6;
   localparam int DET_PRODUCT_W = 2 * SCAN_REDUCED_W;
   localparam int HALF_W = SCAN_DET_W / 2;
@@ -223,7 +223,7 @@ module fd_cdc_scan_score
     end
   end
 
-  // Outputs
+  // Output assignments
   assign pass_done = pass_done_q;
   assign pass_beta = pass_beta_q;
 

@@ -17,7 +17,7 @@ module fd_cdc_tone
     output tone_fb_t                               tone
 );
 
-  // Sizes
+  // Local sizes
   localparam int PAIRS = FFT_SIZE / 2;
   localparam int LEVELS = $clog2(PAIRS);
   localparam int TREE_RANKS = (LEVELS + 1) / 2;

@@ -17,7 +17,7 @@ module fd_cdc_tone_bin
     output tone_t                 yy
 );
 
-  // Sizes
+  // Local sizes
   localparam int PAIRS = 4;
   localparam int SUM_W = 32;
 

@@ -19,7 +19,7 @@ module fd_compact #(
     output logic [OUT_ITEMS-1:0][WIDTH-1:0] out_data
 );
 
-  // Sizes
+  // Local sizes
   localparam int LEVELS = $clog2(ITEMS);
   localparam int DISTANCE_W = (LEVELS > 0) ? LEVELS : 1;
   localparam int FIRST_LEVELS = (LEVELS + 1) / 2;

@@ -83,7 +83,6 @@ module fd_cordic
 
     vector_t middle;
 
-    // Two iterations per stage
     always_comb begin
       middle = vector_q[stage];
       if (vector_q[stage].y >= 0) begin

@@ -29,7 +29,7 @@ module fd_demapper
     output dm_status_t                 dm_ctrl_status
 );
 
-  // Sizes
+  // Local sizes
   localparam int COPIES = 2;
   localparam int MASK_LAT = 5;
   // Stages from input registers
@@ -501,7 +501,6 @@ module fd_demapper
   logic [LANES-1:0][RANK_W-1:0] rank_skip;
   logic [RANK_W-1:0] rank_count;
 
-  // Payload ranks
   fd_demapper_rank u_rank (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -19,7 +19,7 @@ module fd_demapper_gain
     output level_set_t   [           1:0]             level
 );
 
-  // Sizes
+  // Local sizes
   localparam int COPIES = 2;
   localparam int FORMATS = 3;
   localparam int ROWS = 8;

@@ -18,7 +18,7 @@ module fd_demapper_lane
     output llr_symbol_t                                 out_llr_y
 );
 
-  // Sizes
+  // Local sizes
   localparam int COMPONENTS = 4;
   localparam int TERMS = 3;
   localparam int PRODUCT_W = DATA_W + GAIN_W + 1;
@@ -55,7 +55,7 @@ module fd_demapper_lane
   comp_t [COMPONENTS-1:0] component;
   logic [1:0] format;
 
-  // Coordinates
+  // Coordinate components
   assign component = {in_symbol_y.im, in_symbol_y.re, in_symbol_x.im, in_symbol_x.re};
   assign format = in_format[in_copy];
 

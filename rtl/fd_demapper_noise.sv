@@ -20,7 +20,7 @@ module fd_demapper_noise
     output logic  [MANTISSA_W-1:0] out_mantissa
 );
 
-  // Sizes
+  // Local sizes
   localparam int SPAN = 2 * LANES;
   localparam int SPAN_LEVELS = LANE_W + 1;
   localparam int TREE_STAGES = 4;

@@ -28,7 +28,7 @@ module fd_demapper_pack
     output logic                                out_frame_pulse
 );
 
-  // Sizes
+  // Local sizes
   localparam int SPAN = 2 * LANES;
   localparam int LEVELS = LANE_W + 1;
   localparam int FIRST_LEVELS = (LEVELS + 1) / 2;

@@ -27,7 +27,7 @@ module fd_fe_correct
     output sample_vec_t                          out_samples
 );
 
-  // Sizes
+  // Local sizes
   localparam int DC_FRAC = 8;
   localparam int DC_HALF = 1 << (DC_FRAC - 1);
 
@@ -87,7 +87,7 @@ module fd_fe_correct
     );
   end
 
-  // Outputs
+  // Output assignments
   assign free_valid = valid_q[0];
   assign out_valid  = valid_q[4];
 

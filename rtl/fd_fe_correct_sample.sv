@@ -21,7 +21,7 @@ module fd_fe_correct_sample
     output cplx_t                    out_sample
 );
 
-  // Sizes
+  // Local sizes
   localparam int GAIN_FRAC = 12;
   localparam int GAIN_HALF = 1 << (GAIN_FRAC - 1);
   localparam int RHO_FRAC = 14;
@@ -40,7 +40,7 @@ module fd_fe_correct_sample
   typedef logic signed [RHO_PRODUCT_W-1:0] rho_product_t;
   typedef logic signed [Q_PRODUCT_W-1:0] q_product_t;
 
-  // Saturation
+  // Output saturation
   function automatic comp_t saturate(q_product_t value);
     if (value > q_product_t'(DATA_MAX)) begin
       return comp_t'(DATA_MAX);

@@ -14,7 +14,7 @@ module fd_fe_deskew_tap
     output logic        [SAMPLE_W-1:0]            out_sample
 );
 
-  // Widths
+  // Local widths
   localparam int PRODUCT_W = ADC_W + TAP_W;
   localparam int SUM_W = PRODUCT_W + 2;
   localparam int ROUND_SHIFT = 8;

@@ -45,7 +45,7 @@ module fd_fe_loops
     output logic          [ SEQ_W-1:0]                         free_sum_seq
 );
 
-  // Sizes
+  // Local sizes
   localparam int TRIBUTARIES = 4;
   localparam int POLS = 2;
   localparam int SPB_LOG = $clog2(SPB);

@@ -15,7 +15,7 @@ module fd_fft #(
     output logic [FFT_SIZE-1:0][2*DATA_W-1:0] out_data
 );
 
-  // Sizes
+  // Local sizes
   localparam int STAGES = $clog2(FFT_SIZE);
 
   // Bit reversal

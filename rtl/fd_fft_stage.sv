@@ -18,7 +18,7 @@ module fd_fft_stage #(
 
   import fd_twiddle_rom::*;
 
-  // Sizes
+  // Local sizes
   localparam int SPAN = FFT_SIZE >> (STAGE + 1);
   localparam int BUTTERFLIES = FFT_SIZE / 2;
   localparam int STAGES = $clog2(FFT_SIZE);
@@ -55,7 +55,7 @@ module fd_fft_stage #(
     localparam twiddle_t TWIDDLE = twiddle(FFT_SIZE, OFFSET << STAGE);
     localparam logic signed [TWIDDLE_W-1:0] TWIDDLE_IM = INVERSE ? TWIDDLE.sine : -TWIDDLE.sine;
 
-    // Butterfly
+    // Butterfly instance
     fd_fft_butterfly #(
         .DATA_W      (DATA_W),
         .TWIDDLE_W   (TWIDDLE_W),

@@ -19,7 +19,7 @@ module fd_frame_mask
     output logic [  LANES-1:0]                out_pilot
 );
 
-  // Sizes
+  // Local sizes
   localparam int STAGES = 5;
   localparam int LADDER_STEPS = 10;
   localparam int LADDER_SPLIT = 5;
@@ -35,7 +35,6 @@ module fd_frame_mask
   // Stage valids
   logic [STAGES-1:0] valid_q;
 
-  // Stage valids
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;

@@ -29,7 +29,7 @@ module fd_framesync
     output fs_status_t    fs_ctrl_status
 );
 
-  // Sizes
+  // Local sizes
   localparam int WINDOW = FS_WINDOW_BLOCKS;
   localparam int DELAY_DEPTH = 2 ** $clog2(WINDOW + 9);
   localparam int DELAY_ADDR_W = $clog2(DELAY_DEPTH);

@@ -16,7 +16,7 @@ module fd_framesync_flywheel
     output fs_status_t                   status
 );
 
-  // Sizes
+  // Local sizes
   localparam int FRAME_BLOCKS_W = INDEX_W - LANE_W;
   localparam int DISTANCE_W = LANE_W + 1;
   localparam int ORIENTATIONS = 4;

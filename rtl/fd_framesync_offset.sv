@@ -19,7 +19,7 @@ module fd_framesync_offset
     output offset_result_t                   result
 );
 
-  // Sizes
+  // Local sizes
   localparam int TERMS = 2 * HEADER_LEN;
   localparam int POLS = 2;
   localparam int COMPONENTS = 2;

@@ -35,14 +35,14 @@ package fd_framesync_pkg;
     logic [KINDS-1:0][QUADRANT_W-1:0] quadrant;
   } offset_result_t;
 
-  // Settings
+  // Settings type
   typedef struct packed {
     logic [THRESHOLD_W-1:0] threshold;
     logic [COUNT_W-1:0] lock_hits;
     logic [COUNT_W-1:0] unlock_misses;
   } settings_t;
 
-  // Sideband
+  // Sideband type
   typedef struct packed {
     logic drop;
     logic commit;

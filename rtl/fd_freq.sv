@@ -24,7 +24,7 @@ module fd_freq
     output logic          foe_ctrl_search_busy
 );
 
-  // Sizes
+  // Local sizes
   localparam int ERROR_W = 24;
   localparam int SHIFT_W = 5;
   localparam int ROUND_W = NCO_W + 1;
@@ -166,7 +166,6 @@ module fd_freq
   // Frequency search
   assign search_start = eq_foe_valid && eq_foe_tag.commit && ctrl_foe_cfg.search_start;
 
-  // Frequency search
   fd_freq_search u_search (
       .clk          (clk),
       .rst_n        (rst_n),

@@ -12,7 +12,7 @@ module fd_freq_feedback
     output logic signed [     23:0] buffer_freq_error
 );
 
-  // Sizes
+  // Local sizes
   localparam int ERROR_W = 24;
   localparam int DEPTH = 2 ** $clog2(DELAY_FREQ + 1);
   localparam int ADDR_W = $clog2(DEPTH);

@@ -14,7 +14,7 @@ module fd_freq_lane
     output cplx_t               out_y
 );
 
-  // Widths
+  // Local widths
   localparam int PRODUCT_W = DATA_W + TRIG_W;
   localparam int SUM_W = PRODUCT_W + 1;
 

@@ -22,7 +22,7 @@ module fd_frontend
     output logic          fe_ctrl_marked
 );
 
-  // Sizes
+  // Local sizes
   localparam int TRIBUTARIES = 4;
   localparam int LATENCY = 9;
   // Sequence number depth

@@ -17,7 +17,7 @@ module fd_prbs_lanes
     output logic [  LANES-1:0]             out_bit_im
 );
 
-  // Sizes
+  // Local sizes
   localparam int STAGES = 5;
   localparam int COPIES = 2;
   localparam int PARTS = 2;
@@ -86,7 +86,6 @@ module fd_prbs_lanes
   // Stage valids
   logic [STAGES-1:0] valid_q;
 
-  // Stage valids
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
