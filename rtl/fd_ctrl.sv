@@ -1,10 +1,10 @@
-// Slice control. An APB4 slave reaches the register file, whose configuration
-// shadows are copied into the active set by the commit sequencer and then follow
-// a marker down the datapath. Unit status is registered once on entry and feeds
-// the readbacks, the interrupt status and loss-of-signal detection. The
-// acquisition sequencer writes the shadows and requests commits like software
-// does. The soft reset bit holds the datapath in reset while all of this keeps
-// running.
+// Slice control. The APB4 slave reaches the register file, whose configuration
+// shadows the commit sequencer copies into the active set, and the active set
+// then follows a marker down the datapath. Unit status is registered once on
+// entry and feeds the readbacks, the interrupt status and loss-of-signal
+// detection. The acquisition sequencer writes the shadows and requests commits
+// as software does, and the soft reset bit holds the datapath in reset while
+// control keeps running.
 module fd_ctrl
   import fd_pkg::*;
   import fd_ctrl_pkg::*;
@@ -19,7 +19,7 @@ module fd_ctrl
     input  logic        [31:0] apb_pwdata,
     input  logic        [ 3:0] apb_pstrb,
     /* verilator lint_off UNUSED */
-    // Protection attributes carry no meaning for this slave
+    // Protection unused
     input  logic        [ 2:0] apb_pprot,
     /* verilator lint_on UNUSED */
     output logic               apb_pready,
@@ -46,7 +46,8 @@ module fd_ctrl
     input  fs_status_t         fs_ctrl_status,
     input  cpr_status_t        cpr_ctrl_status,
     /* verilator lint_off UNUSED */
-    // The frame output flag is for the performance monitor, not for control
+    // The frame output flag is for the performance monitor, so control leaves
+    // it unused.
     input  dm_status_t         dm_ctrl_status
     /* verilator lint_on UNUSED */
 );
@@ -104,7 +105,7 @@ module fd_ctrl
   logic acq_irq_timeout;
   logic search_busy_q;
   /* verilator lint_off UNUSED */
-  // Only the bound checker reads the sequencer state
+  // Read by the bound checker only
   commit_state_e commit_state;
   /* verilator lint_on UNUSED */
   logic commit_regs_busy;
@@ -120,6 +121,7 @@ module fd_ctrl
   event_count_t slip_count_x_q;
   event_count_t slip_count_y_q;
 
+  // Unit status registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fe_status_q <= '0;
@@ -146,6 +148,7 @@ module fd_ctrl
     end
   end
 
+  // Input power register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fe_power_q <= '0;
@@ -154,7 +157,8 @@ module fd_ctrl
     end
   end
 
-  // A pair report is a pulse, so the readback keeps it until the next reset of either kind
+  // A pair report is a pulse, so the readback keeps it until the next reset of
+  // either kind.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       header_found_q <= 1'b0;
@@ -163,7 +167,7 @@ module fd_ctrl
     end
   end
 
-  // Scan result waiting for its commit
+  // Scan result awaiting commit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scan_request_beta_q <= '0;
@@ -172,8 +176,8 @@ module fd_ctrl
     end
   end
 
-  // The busy bit holds until the result has reached FOE_FREQ_BASE, which is
-  // several cycles after the estimator's own running flag falls
+  // The busy bit holds until the result has reached FOE_FREQ_BASE, several
+  // cycles after the estimator's own running flag falls.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       search_busy_q <= 1'b0;
@@ -358,6 +362,7 @@ module fd_ctrl
     event_irq_set[IRQ_EQ_HEADER] = commit_cfg_reload;
   end
 
+  // Interrupt status
   fd_ctrl_irq u_irq (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -377,6 +382,7 @@ module fd_ctrl
     end
   end
 
+  // Singularity event count
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       eq_singularity_count_q <= '0;
@@ -385,6 +391,7 @@ module fd_ctrl
     end
   end
 
+  // Header event count
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       eq_header_count_q <= '0;
@@ -393,6 +400,7 @@ module fd_ctrl
     end
   end
 
+  // Slip count X
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slip_count_x_q <= '0;
@@ -401,6 +409,7 @@ module fd_ctrl
     end
   end
 
+  // Slip count Y
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slip_count_y_q <= '0;

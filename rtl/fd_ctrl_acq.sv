@@ -1,8 +1,7 @@
 // Acquisition sequencer. It steps from signal detect to decision-directed
-// tracking, writing each step's fields into the shadows and asking for a
-// commit, and it leaves a step on the step's event or after its dwell once
-// that commit has finished. Timeouts and loss of signal send it back to
-// signal detect. It also holds its own registers.
+// tracking, writes each step's fields into the shadows and asks for a commit.
+// It leaves a step on the step's event, or after its dwell once that commit has
+// finished, and timeouts and loss of signal send it back to signal detect.
 module fd_ctrl_acq
   import fd_pkg::*;
   import fd_ctrl_pkg::*;
@@ -37,12 +36,13 @@ module fd_ctrl_acq
     output logic                   acq_irq_timeout
 );
 
+  // Local sizes
   localparam int LIMIT_INDEX_W = $clog2(ACQ_LIMITS);
   localparam int COUNT_W = ACQ_LIMIT_W;
   localparam logic signed [LANE_W:0] SHIFT_MAX = (LANE_W + 1)'(7);
   localparam logic signed [LANE_W:0] SHIFT_MIN = -(LANE_W + 1)'(7);
 
-  // Registers
+  // Sequencer registers
   logic hold_q;
   logic hold_d;
   acq_limit_t [ACQ_LIMITS-1:0] limit_q;
@@ -52,11 +52,11 @@ module fd_ctrl_acq
   logic [LIMIT_INDEX_W-1:0] limit_write_index;
   reg_word_t write_mask;
 
-  // Soft reset, held through the cycle of the write that clears it
+  // Soft reset, held through the cycle of the write that clears it.
   logic soft_reset_q;
   logic soft_reset_held;
 
-  // Sequencer
+  // Step state
   acq_step_e step_q;
   acq_step_e step_d;
   logic entry_q;
@@ -84,6 +84,7 @@ module fd_ctrl_acq
   assign limit_write_index = LIMIT_INDEX_W'((apb_acq_addr - ADDR_ACQ_LIMIT_FIRST) >> 2);
   assign write_mask = strobe_mask(apb_acq_wstrb);
 
+  // Register reads
   always_comb begin
     acq_regs_read_hit  = 1'b1;
     acq_regs_read_only = 1'b0;
@@ -108,7 +109,7 @@ module fd_ctrl_acq
     end
   end
 
-  // The step follows a HOLD write at the same edge
+  // The step follows a HOLD write at the same edge.
   always_comb begin
     hold_d = hold_q;
     if (apb_acq_write && (apb_acq_addr == ADDR_ACQ_CONTROL) && apb_acq_wstrb[0]) begin
@@ -116,6 +117,7 @@ module fd_ctrl_acq
     end
   end
 
+  // Hold register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_q <= 1'b0;
@@ -124,6 +126,7 @@ module fd_ctrl_acq
     end
   end
 
+  // Step limit registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       limit_q <= ACQ_LIMIT_RESET;
@@ -143,6 +146,7 @@ module fd_ctrl_acq
       && (step_q != ACQ_FRAME);
   assign commit_idle = !entry_request && !wait_copy_q && !wait_finish_q;
 
+  // Current step limit
   always_comb begin
     unique case (step_q)
       ACQ_DETECT: exit_ready = !los_acq_los;
@@ -158,6 +162,7 @@ module fd_ctrl_acq
   assign leave = exit_ready;
   assign timeout = timeout_step && !exit_ready && (limit != '0) && (count_q == limit);
 
+  // Soft reset register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       soft_reset_q <= 1'b0;
@@ -184,9 +189,10 @@ module fd_ctrl_acq
     end
   end
 
-  // A timeout in DETECT stays in DETECT but still starts the count again
+  // A timeout in DETECT stays in DETECT but restarts the count.
   assign step_change = (step_d != step_q) || acq_irq_timeout;
 
+  // Step state register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       step_q  <= ACQ_DETECT;
@@ -203,13 +209,14 @@ module fd_ctrl_acq
     end
   end
 
-  // Fields of each step, written in its entry cycle
+  // Step fields on entry
   assign correct = (step_q == ACQ_FRAME) && commit_idle && !fs_acq_lock && fs_acq_header
       && !hold_d && !soft_reset_held && !los_restart && !timeout;
   assign correction_write = correct && (fs_acq_swap
       || ((fs_acq_distance != '0) && (fs_acq_distance >= SHIFT_MIN)
           && (fs_acq_distance <= SHIFT_MAX)));
 
+  // Step shadow fields
   always_comb begin
     acq_cfg_fields = '0;
     acq_cfg_fields.mode = EQ_CMA;
@@ -253,13 +260,13 @@ module fd_ctrl_acq
     endcase
   end
 
-  // DETECT and FRAME write nothing on entry
+  // DETECT and FRAME write nothing on entry.
   assign acq_cfg_write = (entry_q && (step_q != ACQ_DETECT) && (step_q != ACQ_FRAME)
       && (step_q != ACQ_OFF) && !hold_d && !soft_reset_held && !los_restart)
       || correction_write;
   assign acq_commit_request = acq_cfg_write;
 
-  // Own commit, from the request to its finish
+  // Own commit tracking
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wait_copy_q   <= 1'b0;
@@ -295,7 +302,7 @@ module fd_ctrl_acq
     end
   end
 
-  // DD's own commit is its only one, so its finish is the done event
+  // DD's own commit is its only one, so its finish is the done event.
   assign acq_irq_done = (step_q == ACQ_DD) && wait_finish_q && commit_acq_finish;
   assign acq_irq_timeout = timeout && !hold_d && !soft_reset_held && !los_restart && !leave;
 
@@ -308,6 +315,7 @@ module fd_ctrl_acq
     end
   end
 
+  // Restart counters
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       los_count_q <= '0;
@@ -316,6 +324,7 @@ module fd_ctrl_acq
     end
   end
 
+  // Output assignments
   assign acq_regs_step = step_q;
 
 endmodule

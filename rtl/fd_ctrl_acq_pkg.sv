@@ -1,17 +1,20 @@
-// Acquisition sequencer registers, steps and shadow writes
+// Acquisition sequencer definitions
 package fd_ctrl_acq_pkg;
   import fd_pkg::*;
   import fd_ctrl_pkg::*;
 
+  // Register addresses
   localparam reg_addr_t ADDR_ACQ_CONTROL = 12'h080;
   localparam reg_addr_t ADDR_ACQ_STATUS = 12'h084;
   localparam reg_addr_t ADDR_ACQ_RESTARTS = 12'h088;
   localparam reg_addr_t ADDR_ACQ_LIMIT_FIRST = 12'h0A0;
 
+  // Limit sizes
   localparam int ACQ_LIMIT_W = 24;
   localparam int ACQ_LIMITS = 8;
   localparam int ACQ_STEP_W = 4;
 
+  // Sequencer steps
   typedef enum logic [ACQ_STEP_W-1:0] {
     ACQ_OFF    = 4'd0,
     ACQ_DETECT = 4'd1,
@@ -27,7 +30,7 @@ package fd_ctrl_acq_pkg;
 
   typedef logic [ACQ_LIMIT_W-1:0] acq_limit_t;
 
-  // Shadow fields the sequencer writes, each with its own enable
+  // Sequencer shadow writes
   typedef struct packed {
     logic scan_start;
     logic timing_loop;
@@ -46,7 +49,7 @@ package fd_ctrl_acq_pkg;
     logic signed [3:0] y_shift;
   } acq_write_t;
 
-  // Limits indexed by step - 1, OFF and DD have none
+  // Limits by step - 1, none for OFF and DD
   localparam acq_limit_t [ACQ_LIMITS-1:0] ACQ_LIMIT_RESET = '{
       ACQ_LIMIT_W'((1 << 16) / LANES),
       ACQ_LIMIT_W'((1 << 14) / LANES),

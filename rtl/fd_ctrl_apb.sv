@@ -1,6 +1,6 @@
-// APB4 slave with no wait states. Read data, the ready and the error response
-// are registered in the cycle before the access phase, so every output is a
-// flop. A write acts at the end of its access phase.
+// APB4 slave with no wait states. Read data, ready and the error response are
+// registered in the cycle before the access phase, so every output is a flop. A
+// write acts at the end of its access phase.
 module fd_ctrl_apb
   import fd_ctrl_pkg::*;
 (
@@ -10,7 +10,8 @@ module fd_ctrl_apb
     input  logic      apb_penable,
     input  logic      apb_pwrite,
     /* verilator lint_off UNUSED */
-    // Bits 1:0 of the byte address are ignored, so every access is word aligned
+    // Bits 1:0 of the byte address are ignored, so every access is word
+    // aligned.
     input  reg_addr_t apb_paddr,
     /* verilator lint_on UNUSED */
     input  reg_word_t apb_pwdata,
@@ -27,6 +28,7 @@ module fd_ctrl_apb
     output reg_strb_t apb_regs_wstrb
 );
 
+  // Response registers
   logic pready_q;
   logic access_complete;
   logic access_d;
@@ -35,15 +37,16 @@ module fd_ctrl_apb
   reg_word_t prdata_q;
   logic pslverr_q;
 
-  // Phases
+  // APB phases
   assign access_complete = apb_psel & apb_penable & pready_q;
 
-  // The next cycle completes an access. Normally this is the setup phase, but an
-  // access phase that starts straight out of rst_n gets one wait state here.
+  // The next cycle completes an access. Normally this is the setup phase, but
+  // an access phase that starts straight out of rst_n gets one wait state here.
   assign access_d = apb_psel & ~access_complete;
 
   assign transfer_error = apb_pwrite ? regs_apb_write_error : regs_apb_read_error;
 
+  // Read data
   always_comb begin
     if (access_d & ~apb_pwrite & ~regs_apb_read_error) begin
       prdata_d = regs_apb_read_data;
@@ -52,6 +55,7 @@ module fd_ctrl_apb
     end
   end
 
+  // Response register update
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pready_q  <= 1'b0;
@@ -64,6 +68,7 @@ module fd_ctrl_apb
     end
   end
 
+  // APB outputs
   assign apb_pready = pready_q;
   assign apb_prdata = prdata_q;
   assign apb_pslverr = pslverr_q;

@@ -1,7 +1,7 @@
 // Shadow and active configuration registers. APB writes land in the shadows,
 // and a commit copies every shadow into the active set in one cycle. One-shot
 // command fields clear in the shadow when they are copied and in the active set
-// when the commit finishes. Range-limited fields are clamped on write.
+// when the commit finishes, and range-limited fields are clamped on write.
 module fd_ctrl_cfg
   import fd_pkg::*;
   import fd_ctrl_pkg::*;
@@ -27,6 +27,7 @@ module fd_ctrl_cfg
     output logic       cfg_regs_read_hit
 );
 
+  // Shadow and active sets
   cfg_set_t shadow_q;
   cfg_set_t shadow_base;
   cfg_set_t shadow_d;
@@ -54,6 +55,7 @@ module fd_ctrl_cfg
     endcase
   endfunction
 
+  // Register readback
   function automatic reg_word_t cfg_word(reg_addr_t addr, cfg_set_t cfg);
     reg_word_t word;
     word = '0;
@@ -157,6 +159,7 @@ module fd_ctrl_cfg
     return (value == 2'd3) ? 2'd2 : value;
   endfunction
 
+  // Field clamps
   function automatic logic [3:0] clamp_count(logic [3:0] value);
     return (value < 4'(LOCK_COUNT_MIN)) ? 4'(LOCK_COUNT_MIN) : value;
   endfunction
@@ -177,6 +180,7 @@ module fd_ctrl_cfg
   assign word_addr = apb_cfg_addr;
   assign write_hit = apb_cfg_write & cfg_hit(word_addr);
 
+  // Shadow next state
   always_comb begin
     shadow_base = commit_cfg_copy ? clear_one_shots(shadow_q) : shadow_q;
     shadow_d = shadow_base;
@@ -255,7 +259,8 @@ module fd_ctrl_cfg
           shadow_d.fs.threshold = merged_word[23:16];
         end
         ADDR_FRAME_FORMAT: begin
-          // The equalizer's ring set follows the frame format, so both copies are written
+          // The equalizer's ring set follows the frame format, so both copies
+          // are written.
           shadow_d.frame.format = format_e'(clamp_two(merged_word[1:0]));
           shadow_d.eq.format = format_e'(clamp_two(merged_word[1:0]));
           shadow_d.frame.spacing = clamp_spacing(merged_word[15:8]);
@@ -278,7 +283,7 @@ module fd_ctrl_cfg
       endcase
     end
 
-    // Sequencer fields win over an APB write to the same register
+    // Sequencer fields win over an APB write to the same register.
     if (acq_cfg_write) begin
       if (acq_cfg_fields.scan_start) begin
         shadow_d.cdc.scan_start = 1'b1;
@@ -312,7 +317,7 @@ module fd_ctrl_cfg
       end
     end
 
-    // Results from the datapath win over a write in the same cycle
+    // Results from the datapath win over a write in the same cycle.
     if (commit_cfg_scan) begin
       shadow_d.cdc.beta = scan_cfg_beta;
     end
@@ -324,6 +329,7 @@ module fd_ctrl_cfg
   assign shadow_enable = write_hit | commit_cfg_copy | commit_cfg_scan | search_cfg_load
                          | acq_cfg_write;
 
+  // Shadow register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shadow_q <= CFG_RESET;
@@ -355,6 +361,7 @@ module fd_ctrl_cfg
   assign active_enable = commit_cfg_copy | commit_cfg_finish | commit_cfg_reload | commit_cfg_scan
                          | search_cfg_load;
 
+  // Active register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q <= CFG_RESET;

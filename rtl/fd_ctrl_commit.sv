@@ -1,11 +1,10 @@
-// Commit sequencer. A commit copies the shadows into the active set, asks the
-// dispersion compensator to fill its idle bank, and once the bank is ready asks
-// the front end to mark the next block it accepts. It stays busy until the
-// demapper reports that the marker has passed. A later request waits as one
-// pending flag, and after either reset the active set is committed once by itself.
-// A same-header report from the frame synchronizer and a dispersion scan result
-// each wait in their own flag and are served by the next commit that starts,
-// which sets the equalizer's reload or loads the scanned beta.
+// Commit sequencer. A commit copies the shadows into the active set, has the
+// dispersion compensator fill its idle bank, and then has the front end mark
+// the next block it accepts, and it stays busy until the demapper reports the
+// marker. A later request waits as one pending flag, and after either reset the
+// active set is committed once by itself. Same-header reports and scan results
+// wait in their own flags for the next commit, which sets the equalizer's
+// reload or loads the scanned beta.
 
 module fd_ctrl_commit
   import fd_ctrl_pkg::*;
@@ -33,6 +32,7 @@ module fd_ctrl_commit
     output logic          ctrl_fe_commit
 );
 
+  // Sequencer state
   commit_state_e state_q;
   commit_state_e state_d;
   logic [SEQUENCE_COUNT_W-1:0] count_q;
@@ -48,6 +48,7 @@ module fd_ctrl_commit
   logic fe_commit_d;
   logic fe_commit_q;
 
+  // Sequencer next state
   always_comb begin
     state_d = state_q;
     count_d = count_q;
@@ -57,7 +58,7 @@ module fd_ctrl_commit
     commit_cfg_finish = 1'b0;
     fe_commit_d = 1'b0;
 
-    // Soft reset ends any commit and keeps a pending request
+    // Soft reset ends any commit and keeps a pending request.
     if (regs_commit_soft_reset_d) begin
       state_d = COMMIT_HOLD;
       count_d = '0;
@@ -78,8 +79,8 @@ module fd_ctrl_commit
           end
         end
 
-        // A commit started by the request flags alone keeps the active set, like
-        // the automatic one
+        // A commit started by the request flags alone keeps the active set,
+        // like the automatic one.
         COMMIT_IDLE: begin
           if (regs_commit_go | pending_q | reload_q | scan_q) begin
             state_d = COMMIT_PREPARE;
@@ -90,8 +91,9 @@ module fd_ctrl_commit
           end
         end
 
-        // The bank-ready bit still shows the old bank for a few cycles after the
-        // prepare pulse, so it is ignored until the guard count has run out.
+        // The bank-ready bit still shows the old bank for a few cycles after
+        // the prepare pulse, so it is ignored until the guard count has run
+        // out.
         COMMIT_PREPARE: begin
           if (count_q != SEQUENCE_COUNT_W'(PREPARE_GUARD_CYCLES)) begin
             count_d = count_q + 1'b1;
@@ -121,7 +123,8 @@ module fd_ctrl_commit
       endcase
     end
 
-    // The sequencer writes the shadows at this edge, so its request can only wait
+    // The sequencer writes the shadows at this edge, so its request can only
+    // wait.
     pending_d = pending_d | acq_commit_request;
   end
 
@@ -134,6 +137,7 @@ module fd_ctrl_commit
   assign commit_cfg_scan = start & scan_q;
   assign scan_d = ~regs_commit_soft_reset_d & ((scan_q & ~commit_cfg_scan) | cdc_commit_scan_done);
 
+  // Sequencer registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= COMMIT_START;
@@ -154,6 +158,7 @@ module fd_ctrl_commit
     end
   end
 
+  // Output assignments
   assign commit_state = state_q;
   assign commit_regs_busy = (state_q == COMMIT_START) | (state_q == COMMIT_PREPARE)
                             | (state_q == COMMIT_ARMED) | (state_q == COMMIT_MARKED);

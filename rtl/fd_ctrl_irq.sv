@@ -1,4 +1,4 @@
-// Interrupt status, set by events and cleared by W1C writes, and the level irq
+// Interrupt status and level irq
 module fd_ctrl_irq
   import fd_ctrl_pkg::*;
 (
@@ -11,13 +11,15 @@ module fd_ctrl_irq
     output logic     irq
 );
 
+  // Status registers
   irq_vec_t status_q;
   irq_vec_t status_d;
   logic irq_q;
 
-  // A set in the same cycle as a clear wins
+  // A set in the same cycle as a clear wins.
   assign status_d = (status_q & ~regs_irq_clear) | event_irq_set;
 
+  // Status and irq update
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       status_q <= '0;
@@ -28,6 +30,7 @@ module fd_ctrl_irq
     end
   end
 
+  // Output assignments
   assign irq_regs_status = status_q;
   assign irq = irq_q;
 

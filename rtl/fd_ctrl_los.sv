@@ -1,6 +1,6 @@
 // Loss-of-signal detection on the front end's block power. LOS toggles after
-// LOS_COUNT consecutive blocks that disagree with it, weak blocks setting it and
-// strong blocks clearing it. A long stretch without any block counts as a weak
+// LOS_COUNT consecutive blocks that disagree with it, weak blocks setting it
+// and strong ones clearing it. A long stretch without blocks counts as a weak
 // block, so a stopped input also raises LOS.
 module fd_ctrl_los
   import fd_pkg::*;
@@ -16,6 +16,7 @@ module fd_ctrl_los
     output logic                             los_irq_clear
 );
 
+  // Idle and run counters
   logic [LOS_IDLE_W-1:0] idle_q;
   logic [LOS_IDLE_W-1:0] idle_d;
   logic idle_block;
@@ -31,6 +32,7 @@ module fd_ctrl_los
   // Idle stretch
   assign idle_block = ~fe_los_status.valid & (idle_q == LOS_IDLE_W'(LOS_IDLE_CYCLES - 1));
 
+  // Idle counter next state
   always_comb begin
     if (fe_los_status.valid | idle_block) begin
       idle_d = '0;
@@ -41,11 +43,13 @@ module fd_ctrl_los
 
   // Run count
   assign block = fe_los_status.valid | idle_block;
-  // The threshold is a mean square per ADC sample, and a block holds 8 * LANES samples
+  // The threshold is a mean square per ADC sample, and a block holds 8 * LANES
+  // samples.
   assign power_limit = (POWER_W + 1)'(regs_los_threshold) << LOS_SAMPLE_SHIFT;
   assign weak_block = ~fe_los_status.valid | ({1'b0, fe_los_status.power} < power_limit);
   assign run_plus = {1'b0, run_q} + 1'b1;
 
+  // Run and LOS next state
   always_comb begin
     run_d = run_q;
     los_d = los_q;
@@ -61,6 +65,7 @@ module fd_ctrl_los
     end
   end
 
+  // LOS registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       idle_q <= '0;
@@ -73,6 +78,7 @@ module fd_ctrl_los
     end
   end
 
+  // Output assignments
   assign los_regs_los  = los_q;
   assign los_irq_set   = los_d & ~los_q;
   assign los_irq_clear = ~los_d & los_q;

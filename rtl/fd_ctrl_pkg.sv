@@ -1,7 +1,8 @@
-// Control register map and sequencer definitions
+// Control register map
 package fd_ctrl_pkg;
   import fd_pkg::*;
 
+  // Register word
   localparam int ADDR_W = 12;
   localparam int REG_W = 32;
   localparam int STRB_W = REG_W / 8;
@@ -65,6 +66,7 @@ package fd_ctrl_pkg;
   localparam reg_addr_t ADDR_FS_STATUS = 12'h320;
   localparam reg_addr_t ADDR_CPR_SLIP_COUNT = 12'h324;
 
+  // Identification value
   localparam reg_word_t ID_VALUE = 32'h4644_0100;
 
   // STATUS bits
@@ -94,6 +96,7 @@ package fd_ctrl_pkg;
   localparam int IRQ_EQ_HEADER = 12;
   localparam int IRQ_W = 13;
 
+  // Interrupt vector
   typedef logic [IRQ_W-1:0] irq_vec_t;
 
   localparam irq_vec_t IRQ_IMPLEMENTED = 13'h1FFF;
@@ -117,6 +120,7 @@ package fd_ctrl_pkg;
   localparam int PREPARE_GUARD_CYCLES = 4;
   localparam int SEQUENCE_COUNT_W = 3;
 
+  // Commit sequencer states
   typedef enum logic [2:0] {
     COMMIT_START   = 3'd0,
     COMMIT_IDLE    = 3'd1,
@@ -126,7 +130,7 @@ package fd_ctrl_pkg;
     COMMIT_HOLD    = 3'd5
   } commit_state_e;
 
-  // Every unit's configuration in one bundle, used for the shadow and the active copy
+  // Configuration bundle of all units
   typedef struct packed {
     fe_cfg_t fe;
     cdc_cfg_t cdc;
@@ -155,7 +159,7 @@ package fd_ctrl_pkg;
       power_target: 24'h04_0000
   };
 
-  // The scan range scales with the FFT, because beta is per squared bin
+  // The scan range scales with the FFT, because beta is per squared bin.
   localparam cdc_cfg_t CDC_CFG_RESET = '{
       beta: '0,
       scan_blocks: 16'd16,
@@ -166,6 +170,7 @@ package fd_ctrl_pkg;
       scan_fine: SCAN_STEP_W'((1 << 22) / FFT_N)
   };
 
+  // Reset configuration
   localparam tr_cfg_t TR_CFG_RESET = '{
       loop_enable: 1'b1,
       track: 1'b0,
@@ -229,7 +234,7 @@ package fd_ctrl_pkg;
       frame: FRAME_CFG_RESET
   };
 
-  // One-shot fields act once, so they clear after the copy and after the commit
+  // One-shot fields clear after the copy and after the commit.
   function automatic cfg_set_t clear_one_shots(cfg_set_t cfg);
     cfg_set_t cleared;
     cleared = cfg;
@@ -242,7 +247,7 @@ package fd_ctrl_pkg;
     return cleared;
   endfunction
 
-  // Byte-strobe merge of a write into a register word
+  // Byte-strobe merge
   function automatic reg_word_t merge_bytes(reg_word_t old_word, reg_word_t new_word,
                                             reg_strb_t strobe);
     reg_word_t merged;
@@ -253,6 +258,7 @@ package fd_ctrl_pkg;
     return merged;
   endfunction
 
+  // Strobe mask
   function automatic reg_word_t strobe_mask(reg_strb_t strobe);
     reg_word_t mask;
     for (int byte_index = 0; byte_index < STRB_W; byte_index++) begin

@@ -1,7 +1,7 @@
-// Address decode, the registers that are not shadowed, and the read multiplexer.
-// It turns APB writes into the soft reset bit, the commit request, interrupt
-// enables and clears and the loss-of-signal limits, and it flags unmapped and
-// read-only addresses for the error response.
+// Address decode, the registers that are not shadowed, and the read
+// multiplexer. It turns APB writes into the soft reset bit, the commit request,
+// interrupt enables and clears and the loss-of-signal limits, and it flags
+// unmapped and read-only addresses for the error response.
 module fd_ctrl_regs
   import fd_pkg::*;
   import fd_ctrl_pkg::*;
@@ -31,7 +31,7 @@ module fd_ctrl_regs
     input  irq_vec_t                           irq_regs_status,
     input  logic         [        POWER_W-1:0] status_regs_fe_power,
     /* verilator lint_off UNUSED */
-    // The event bits of these structs go to the interrupt logic instead
+    // The event bits of these structs go to the interrupt logic instead.
     input  cdc_status_t                        status_regs_cdc,
     input  tr_status_t                         status_regs_tr,
     input  eq_status_t                         status_regs_eq,
@@ -55,6 +55,7 @@ module fd_ctrl_regs
 
   localparam int LANE_DISTANCE_W = 8;
 
+  // Decode results
   reg_addr_t word_addr;
   logic local_hit;
   logic local_read_only;
@@ -63,6 +64,7 @@ module fd_ctrl_regs
   reg_word_t status_word;
   logic [LANE_DISTANCE_W-1:0] lane_distance_word;
 
+  // Write strobes
   logic control_write;
   logic irq_enable_write;
   logic los_threshold_write;
@@ -73,9 +75,10 @@ module fd_ctrl_regs
   logic [LOS_THRESHOLD_W-1:0] los_threshold_q;
   logic [LOS_COUNT_W-1:0] los_count_q;
 
-  // Decode
+  // Address decode
   assign word_addr = apb_regs_addr;
 
+  // Local address hits
   always_comb begin
     local_hit = 1'b1;
     local_read_only = 1'b0;
@@ -94,20 +97,23 @@ module fd_ctrl_regs
     endcase
   end
 
+  // Error responses
   assign regs_apb_read_error = ~local_hit & ~cfg_regs_read_hit & ~acq_regs_read_hit;
   assign regs_apb_write_error = regs_apb_read_error | local_read_only
                                 | (acq_regs_read_hit & acq_regs_read_only);
 
-  // Writes
+  // Register writes
   assign write_mask = strobe_mask(apb_regs_wstrb);
   assign control_write = apb_regs_write & (word_addr == ADDR_CONTROL);
   assign irq_enable_write = apb_regs_write & (word_addr == ADDR_IRQ_ENABLE);
   assign los_threshold_write = apb_regs_write & (word_addr == ADDR_LOS_THRESHOLD);
   assign los_count_write = apb_regs_write & (word_addr == ADDR_LOS_COUNT);
 
+  // Commit request
   assign regs_commit_go = apb_regs_write & (word_addr == ADDR_COMMIT) & apb_regs_wstrb[0]
                           & apb_regs_wdata[0];
 
+  // Interrupt clears
   always_comb begin
     regs_irq_clear = '0;
     if (apb_regs_write & (word_addr == ADDR_IRQ_STATUS)) begin
@@ -115,6 +121,7 @@ module fd_ctrl_regs
     end
   end
 
+  // Soft reset bit
   always_comb begin
     soft_reset_d = soft_reset_q;
     if (control_write & apb_regs_wstrb[0]) begin
@@ -130,6 +137,7 @@ module fd_ctrl_regs
     end
   end
 
+  // Interrupt enable register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       irq_enable_q <= '0;
@@ -139,6 +147,7 @@ module fd_ctrl_regs
     end
   end
 
+  // LOS threshold register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       los_threshold_q <= LOS_THRESHOLD_RESET;
@@ -148,6 +157,7 @@ module fd_ctrl_regs
     end
   end
 
+  // LOS count register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       los_count_q <= LOS_COUNT_RESET;
@@ -156,13 +166,14 @@ module fd_ctrl_regs
     end
   end
 
+  // Output assignments
   assign regs_commit_soft_reset_d = soft_reset_d;
   assign regs_ctrl_soft_reset = soft_reset_q;
   assign regs_irq_enable = irq_enable_q;
   assign regs_los_threshold = los_threshold_q;
   assign regs_los_count = los_count_q;
 
-  // Reads
+  // Read multiplexer
   always_comb begin
     status_word = '0;
     status_word[STATUS_COMMIT_BUSY] = commit_regs_busy;
@@ -178,6 +189,7 @@ module fd_ctrl_regs
 
   assign lane_distance_word = LANE_DISTANCE_W'($signed(status_regs_fs.lane_distance));
 
+  // Local read words
   always_comb begin
     local_read_word = '0;
     unique case (word_addr)
@@ -216,6 +228,7 @@ module fd_ctrl_regs
     endcase
   end
 
+  // Read data select
   always_comb begin
     if (local_hit) begin
       regs_apb_read_data = local_read_word;

@@ -18,6 +18,7 @@ module fd_eq_centroid
     output logic         [MIRROR_W-1:0] out_mirror
 );
 
+  // Local widths
   localparam int SQUARE_W = 2 * COEF_W;
   localparam int ENERGY_W = SQUARE_W + 1;
   localparam int WEIGHT_W = ENERGY_W + 4;
@@ -34,21 +35,23 @@ module fd_eq_centroid
   localparam int ROWS = 2;
   localparam int COMPONENTS = 4;
 
-  // Quotient sets: both rows for timing recovery, the X row for the mirror index
+  // Quotient sets
   localparam int SET_JOINT = 0;
   localparam int SET_X = 1;
   localparam int SETS = 2;
 
+  // Sideband type
   typedef struct packed {
     logic [SEQ_W-1:0] seq;
     logic enable;
   } tag_t;
 
-  // Squares of every component, X row then Y row
+  // Stage 1 squares
   logic [TAPS-1:0][ROWS-1:0][COMPONENTS-1:0][SQUARE_W-1:0] square_q1;
   logic valid_q1;
   tag_t tag_q1;
 
+  // Squares register
   always_ff @(posedge clk) begin
     if (in_valid) begin
       for (int tap = 0; tap < TAPS; tap++) begin
@@ -72,6 +75,7 @@ module fd_eq_centroid
   logic valid_q2;
   tag_t tag_q2;
 
+  // Energy register
   always_ff @(posedge clk) begin
     if (valid_q1) begin
       for (int tap = 0; tap < TAPS; tap++) begin
@@ -85,7 +89,7 @@ module fd_eq_centroid
     end
   end
 
-  // Weight by the distance from the centre tap
+  // Distance weights
   localparam int COLUMN_ENERGY_X = 0;
   localparam int COLUMN_MOMENT_X = 1;
   localparam int COLUMN_ENERGY_Y = 2;
@@ -96,6 +100,7 @@ module fd_eq_centroid
   logic valid_q3;
   tag_t tag_q3;
 
+  // Weight register
   always_ff @(posedge clk) begin
     if (valid_q2) begin
       for (int tap = 0; tap < TAPS; tap++) begin
@@ -114,6 +119,7 @@ module fd_eq_centroid
   logic [COLUMNS-1:0][SUM_W-1:0] sum;
   logic sum_valid;
 
+  // Weighted sums
   fd_eq_adder_tree #(
       .COLUMNS(COLUMNS),
       .N      (TAPS),
@@ -131,6 +137,7 @@ module fd_eq_centroid
   logic [TREE_LATENCY-1:0] tree_valid_q;
   tag_t [TREE_LATENCY-1:0] tree_tag_q;
 
+  // Tag beside tree
   always_ff @(posedge clk) begin
     if (valid_q3) begin
       tree_tag_q[0] <= tag_q3;
@@ -142,7 +149,7 @@ module fd_eq_centroid
     end
   end
 
-  // Joint sums, then the magnitude of each moment scaled by 16
+  // Joint sums and moments
   logic signed [SETS-1:0][JOINT_W-1:0] moment;
   logic [SETS-1:0][JOINT_W-1:0] energy;
   logic [SETS-1:0][JOINT_W-1:0] moment_magnitude;
@@ -159,6 +166,7 @@ module fd_eq_centroid
     end
   end
 
+  // Divider stages
   logic [REMAINDER_W-1:0] remainder_q[QUOTIENT_W+1][SETS];
   logic [REMAINDER_W-1:0] divisor_q[QUOTIENT_W+1][SETS];
   logic [QUOTIENT_W-1:0] quotient_q[QUOTIENT_W+1][SETS];
@@ -166,6 +174,7 @@ module fd_eq_centroid
   logic [QUOTIENT_W:0] step_valid_q;
   tag_t step_tag_q[QUOTIENT_W+1];
 
+  // Divider load
   always_ff @(posedge clk) begin
     if (sum_valid) begin
       for (int set = 0; set < SETS; set++) begin
@@ -178,7 +187,7 @@ module fd_eq_centroid
     end
   end
 
-  // One quotient bit per stage, most significant first
+  // One quotient bit per stage
   for (genvar step = 1; step <= QUOTIENT_W; step++) begin : g_step
     localparam int BIT = QUOTIENT_W - step;
 
@@ -202,6 +211,7 @@ module fd_eq_centroid
       end
     end
 
+    // Divider tag pipeline
     always_ff @(posedge clk) begin
       if (step_valid_q[step-1]) begin
         step_tag_q[step] <= step_tag_q[step-1];
@@ -209,7 +219,7 @@ module fd_eq_centroid
     end
   end
 
-  // Signs, then the enable and the empty rows
+  // Signs, enable, empty rows
   logic [SETS-1:0][OFFSET_W-1:0] raw_offset;
   logic [OFFSET_W-1:0] offset;
   logic [OFFSET_W-1:0] rounded_offset;
@@ -228,7 +238,7 @@ module fd_eq_centroid
       offset = '0;
     end
 
-    // Mirror index for a Y-row reload, twice the X-row centroid rounded to a tap
+    // Mirror index for Y-row reload
     rounded_offset = $signed(raw_offset[SET_X] + OFFSET_W'(MIRROR_ROUND)) >>> MIRROR_SHIFT;
     mirror = MIRROR_W'(OFFSET_W'(2 * CENTER_TAP) + rounded_offset);
     if (divisor_q[QUOTIENT_W][SET_X] == '0) begin
@@ -236,6 +246,7 @@ module fd_eq_centroid
     end
   end
 
+  // Output registers
   logic out_valid_q;
   logic [SEQ_W-1:0] out_seq_q;
   logic [OFFSET_W-1:0] out_offset_q;

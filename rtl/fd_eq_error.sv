@@ -1,4 +1,4 @@
-// CMA or RDE error of one equalizer output symbol
+// Equalizer output error
 module fd_eq_error
   import fd_pkg::*;
   import fd_equalizer_pkg::*;
@@ -12,12 +12,13 @@ module fd_eq_error
     output err_t     out_error
 );
 
+  // Local widths
   localparam int PRODUCT_W = DATA_W + RADIUS_W;
   localparam logic signed [PRODUCT_W-1:0] ROUND_HALF = PRODUCT_W'(1) << (ERR_SHIFT - 1);
   localparam logic signed [PRODUCT_W-1:0] ERR_MAX = PRODUCT_W'((1 << (ERR_W - 1)) - 1);
   localparam logic signed [PRODUCT_W-1:0] ERR_MIN = -PRODUCT_W'(1 << (ERR_W - 1));
 
-  // Dispersion constants and rings, squared radius at 512 RMS per component
+  // Dispersion constants and rings
   localparam logic [POWER_SQ_W-1:0] CMA_QPSK = 24'd524288;
   localparam logic [POWER_SQ_W-1:0] CMA_16QAM = 24'd692221;
   localparam logic [POWER_SQ_W-1:0] CMA_64QAM = 24'd727552;
@@ -42,19 +43,21 @@ module fd_eq_error
     24'd1078784, 24'd827904, 24'd677376, 24'd526848, 24'd376320, 24'd275968, 24'd175616, 24'd75264
   };
 
+  // Stage registers
   logic valid_q1;
   logic valid_q2;
   logic valid_q3;
   logic valid_q4;
   logic valid_q5;
 
-  // Squares
+  // Stage 1 squares
   logic [2*DATA_W-1:0] square_re_q1;
   logic [2*DATA_W-1:0] square_im_q1;
   cplx_t symbol_q1;
   eq_mode_e mode_q1;
   format_e format_q1;
 
+  // Squares register
   always_ff @(posedge clk) begin
     if (in_valid) begin
       square_re_q1 <= (2 * DATA_W)'(in_symbol.re) * (2 * DATA_W)'(in_symbol.re);
@@ -65,12 +68,13 @@ module fd_eq_error
     end
   end
 
-  // Power
+  // Stage 2 power
   logic [POWER_SQ_W-1:0] power_q2;
   cplx_t symbol_q2;
   eq_mode_e mode_q2;
   format_e format_q2;
 
+  // Power register
   always_ff @(posedge clk) begin
     if (valid_q1) begin
       power_q2  <= square_re_q1 + square_im_q1;
@@ -89,6 +93,7 @@ module fd_eq_error
   logic [POWER_SQ_W-1:0] power_q3;
   cplx_t symbol_q3;
 
+  // Ring radius select
   always_comb begin
     case (format_q2)
       FMT_16QAM: radius_cma = CMA_16QAM;
@@ -117,6 +122,7 @@ module fd_eq_error
     endcase
   end
 
+  // Radius register
   always_ff @(posedge clk) begin
     if (valid_q2) begin
       radius_q3 <= (mode_q2 == EQ_RDE) ? radius_rde : radius_cma;
@@ -129,6 +135,7 @@ module fd_eq_error
   logic signed [RADIUS_W-1:0] distance_q4;
   cplx_t symbol_q4;
 
+  // Distance register
   always_ff @(posedge clk) begin
     if (valid_q3) begin
       distance_q4 <= $signed({1'b0, radius_q3}) - $signed({1'b0, power_q3});
@@ -140,6 +147,7 @@ module fd_eq_error
   logic signed [PRODUCT_W-1:0] product_re_q5;
   logic signed [PRODUCT_W-1:0] product_im_q5;
 
+  // Product register
   always_ff @(posedge clk) begin
     if (valid_q4) begin
       product_re_q5 <= PRODUCT_W'(symbol_q4.re) * PRODUCT_W'(distance_q4);
@@ -159,6 +167,7 @@ module fd_eq_error
     return ERR_W'(rounded);
   endfunction
 
+  // Output register
   always_ff @(posedge clk) begin
     if (valid_q5) begin
       out_error.re <= round_saturate(product_re_q5);

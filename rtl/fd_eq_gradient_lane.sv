@@ -1,5 +1,4 @@
-// Gradient products of one lane: the lane's error of each output times the
-// conjugate reduced samples under every tap, for all four filters
+// Gradient products of one lane
 module fd_eq_gradient_lane
   import fd_pkg::*;
   import fd_equalizer_pkg::*;
@@ -17,6 +16,7 @@ module fd_eq_gradient_lane
   localparam int PROD_W = ERR_W + RED_W;
   typedef logic signed [PROD_W-1:0] product_t;
 
+  // Errors and samples
   err_t [FILTERS-1:0] error;
   red_t [FILTERS-1:0][TAPS-1:0] sample;
 
@@ -36,6 +36,7 @@ module fd_eq_gradient_lane
   product_t [FILTERS-1:0][TAPS-1:0] product_ri_q1;
   logic valid_q1;
 
+  // Products register
   always_ff @(posedge clk) begin
     if (in_valid) begin
       for (int filter = 0; filter < FILTERS; filter++) begin
@@ -49,6 +50,7 @@ module fd_eq_gradient_lane
     end
   end
 
+  // Stage valids
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q1 <= 1'b0;
@@ -57,10 +59,11 @@ module fd_eq_gradient_lane
     end
   end
 
-  // Complex add with the conjugate sample
+  // Conjugate complex add
   logic [FILTERS-1:0][TAPS-1:0][GRAD_TERM_W-1:0] term_re_q2;
   logic [FILTERS-1:0][TAPS-1:0][GRAD_TERM_W-1:0] term_im_q2;
 
+  // Terms register
   always_ff @(posedge clk) begin
     if (valid_q1) begin
       for (int filter = 0; filter < FILTERS; filter++) begin
@@ -74,7 +77,7 @@ module fd_eq_gradient_lane
     end
   end
 
-  // Real part then imaginary part of each filter and tap
+  // Real then imaginary parts
   for (genvar filter = 0; filter < FILTERS; filter++) begin : g_filter
     for (genvar tap = 0; tap < TAPS; tap++) begin : g_tap
       assign out_term[2*(filter*TAPS+tap)]   = term_re_q2[filter][tap];

@@ -19,6 +19,7 @@ module fd_eq_guard
     output logic                             out_trigger
 );
 
+  // Local sizes
   localparam int EXTENDED = LANES + 2 * GUARD_LAG;
   localparam int SUM_W = GUARD_TERM_W + LANE_W;
   localparam int LANE_LATENCY = 2;
@@ -29,6 +30,7 @@ module fd_eq_guard
   localparam int COMPARE_W = PRODUCT_W + 16;
   localparam int RUN_W = 8;
 
+  // Tag types
   typedef struct packed {
     logic [SHORT_ADDR_W-1:0] slot;
     logic enable;
@@ -42,7 +44,7 @@ module fd_eq_guard
     logic [7:0] blocks;
   } decision_tag_t;
 
-  // Reduced outputs behind the last 2·GUARD_LAG of the previous blocks
+  // Reduced outputs with history
   red_t [LANES-1:0] reduced_x;
   red_t [LANES-1:0] reduced_y;
   red_t [2*GUARD_LAG-1:0] history_x_q;
@@ -54,6 +56,7 @@ module fd_eq_guard
   logic valid_q1;
   tag_t tag_q1;
 
+  // Reduced outputs
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       reduced_x[lane] = reduce_sample(in_block.x[lane]);
@@ -64,6 +67,7 @@ module fd_eq_guard
   assign extended_x = {reduced_x, history_x_q};
   assign extended_y = {reduced_y, history_y_q};
 
+  // History registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       history_x_q <= '0;
@@ -74,6 +78,7 @@ module fd_eq_guard
     end
   end
 
+  // Extended window register
   always_ff @(posedge clk) begin
     if (in_valid) begin
       extended_x_q1 <= extended_x;
@@ -86,6 +91,7 @@ module fd_eq_guard
   logic [LANES-1:0][GUARD_COLUMNS-1:0][GUARD_TERM_W-1:0] lane_term;
   logic [GUARD_COLUMNS-1:0][LANES-1:0][GUARD_TERM_W-1:0] column_term;
 
+  // Guard lanes
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     fd_eq_guard_lane u_lane (
         .clk     (clk),
@@ -101,10 +107,11 @@ module fd_eq_guard
     end
   end
 
-  // Tag beside the lanes and trees
+  // Tag pipeline
   logic [TAG_LATENCY-1:0] tag_valid_q;
   tag_t [TAG_LATENCY-1:0] tag_q;
 
+  // Tag valids
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_valid_q <= '0;
@@ -113,6 +120,7 @@ module fd_eq_guard
     end
   end
 
+  // Tag register
   always_ff @(posedge clk) begin
     if (valid_q1) begin
       tag_q[0] <= tag_q1;
@@ -124,7 +132,7 @@ module fd_eq_guard
     end
   end
 
-  // Block sums, one tree per correlation component and power
+  // Correlation and power sums
   logic [GUARD_COLUMNS-1:0][SUM_W-1:0] sum;
   logic [GUARD_COLUMNS-1:0] sum_valid;
 
@@ -143,16 +151,18 @@ module fd_eq_guard
     );
   end
 
+  // Squared magnitude
   function automatic logic [MAGNITUDE_W-1:0] square(logic signed [SUM_W-1:0] value);
     return MAGNITUDE_W'(value) * MAGNITUDE_W'(value);
   endfunction
 
-  // Squared magnitudes and the power product
+  // Squared magnitudes and power
   logic [GUARD_LAGS-1:0][1:0][MAGNITUDE_W-1:0] component_square_q4;
   logic [PRODUCT_W-1:0] power_product_q4;
   logic valid_q4;
   tag_t tag_q4;
 
+  // Squares register
   always_ff @(posedge clk) begin
     if (&sum_valid) begin
       for (int lag = 0; lag < GUARD_LAGS; lag++) begin
@@ -170,6 +180,7 @@ module fd_eq_guard
   logic valid_q5;
   decision_tag_t tag_q5;
 
+  // Correlation register
   always_ff @(posedge clk) begin
     if (valid_q4) begin
       for (int lag = 0; lag < GUARD_LAGS; lag++) begin
@@ -185,6 +196,7 @@ module fd_eq_guard
   logic valid_q6;
   decision_tag_t tag_q6;
 
+  // Hit register
   always_ff @(posedge clk) begin
     if (valid_q5) begin
       hit_q6 <= 1'b0;
@@ -203,10 +215,12 @@ module fd_eq_guard
   logic [RUN_W:0] run_needed;
   logic trigger;
 
+  // Hit run
   assign run_d = {1'b0, run_q} + 1'b1;
   assign run_needed = (tag_q6.blocks == '0) ? (RUN_W + 1)'(1) : {1'b0, tag_q6.blocks};
   assign trigger = tag_q6.enable && hit_q6 && run_d >= run_needed;
 
+  // Run register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_q <= '0;
@@ -219,6 +233,7 @@ module fd_eq_guard
     end
   end
 
+  // Output register
   always_ff @(posedge clk) begin
     if (valid_q6) begin
       out_slot <= tag_q6.slot;

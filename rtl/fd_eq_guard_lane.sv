@@ -1,5 +1,4 @@
-// Guard products of one lane: its reduced X output against the conjugate
-// reduced Y outputs at every lag, and the powers of both
+// Guard products of one lane
 module fd_eq_guard_lane
   import fd_pkg::*;
   import fd_equalizer_pkg::*;
@@ -12,6 +11,7 @@ module fd_eq_guard_lane
     output logic [GUARD_COLUMNS-1:0][GUARD_TERM_W-1:0] out_term
 );
 
+  // Local widths
   localparam int PROD_W = 2 * RED_W;
   typedef logic signed [PROD_W-1:0] product_t;
 
@@ -23,6 +23,7 @@ module fd_eq_guard_lane
   product_t [3:0] square_q1;
   logic valid_q1;
 
+  // Products register
   always_ff @(posedge clk) begin
     if (in_valid) begin
       for (int lag = 0; lag < GUARD_LAGS; lag++) begin
@@ -38,6 +39,7 @@ module fd_eq_guard_lane
     end
   end
 
+  // Stage valids
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q1 <= 1'b0;
@@ -46,7 +48,7 @@ module fd_eq_guard_lane
     end
   end
 
-  // Complex add with the conjugate Y, then the powers
+  // Conjugate add and powers
   always_ff @(posedge clk) begin
     if (valid_q1) begin
       for (int lag = 0; lag < GUARD_LAGS; lag++) begin

@@ -16,6 +16,7 @@ module fd_eq_lane
     output cplx_t                out_y
 );
 
+  // Local widths
   localparam int PROD_W = COEF_W + DATA_W;
   typedef logic signed [PROD_W-1:0] product_t;
   localparam int TERM_W = PROD_W + 1;
@@ -25,6 +26,7 @@ module fd_eq_lane
   localparam logic signed [SUM_W-1:0] DATA_MAX = SUM_W'((1 << (DATA_W - 1)) - 1);
   localparam logic signed [SUM_W-1:0] DATA_MIN = -SUM_W'(1 << (DATA_W - 1));
 
+  // Round and saturate
   function automatic comp_t round_saturate(logic signed [SUM_W-1:0] value);
     logic signed [SUM_W-1:0] rounded;
     rounded = (value + ROUND_HALF) >>> OUT_SHIFT;
@@ -43,6 +45,7 @@ module fd_eq_lane
   product_t [FILTERS-1:0][TAPS-1:0] product_ir_q1;
   logic valid_q1;
 
+  // Samples under taps
   cplx_t [FILTERS-1:0][TAPS-1:0] sample;
 
   always_comb begin
@@ -54,6 +57,7 @@ module fd_eq_lane
     end
   end
 
+  // Products register
   always_ff @(posedge clk) begin
     if (in_valid) begin
       for (int filter = 0; filter < FILTERS; filter++) begin
@@ -76,6 +80,7 @@ module fd_eq_lane
   logic [FILTERS-1:0][TAPS-1:0][TERM_W-1:0] term_im_q2;
   logic valid_q2;
 
+  // Terms register
   always_ff @(posedge clk) begin
     if (valid_q1) begin
       for (int filter = 0; filter < FILTERS; filter++) begin
@@ -89,6 +94,7 @@ module fd_eq_lane
     end
   end
 
+  // Stage valids
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q1 <= 1'b0;
@@ -99,7 +105,7 @@ module fd_eq_lane
     end
   end
 
-  // Adder trees, one column per output component
+  // Output adder trees
   localparam int COLUMN_X_RE = 0;
   localparam int COLUMN_X_IM = 1;
   localparam int COLUMN_Y_RE = 2;
@@ -109,6 +115,7 @@ module fd_eq_lane
   logic [COLUMNS-1:0][SUM_W-1:0] sum;
   logic sum_valid;
 
+  // Adder tree
   fd_eq_adder_tree #(
       .COLUMNS(COLUMNS),
       .N      (TERMS),

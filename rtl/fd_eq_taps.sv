@@ -24,6 +24,7 @@ module fd_eq_taps
     output coef_set_t                  out_coef
 );
 
+  // Local widths
   localparam int STEP_W = GRAD_W + STEP_UP;
   localparam int SCALED_W = 33;
   localparam int UPDATE_W = STEP_W + 2;
@@ -42,6 +43,7 @@ module fd_eq_taps
     return taps;
   endfunction
 
+  // Initial spike taps
   localparam acc_set_t SPIKE = spike_taps();
 
   typedef step_t [FILTERS-1:0][TAPS-1:0][1:0] step_set_t;
@@ -55,6 +57,7 @@ module fd_eq_taps
     return STEP_W'((scaled + bias) >>> mu);
   endfunction
 
+  // Saturating add
   function automatic logic signed [ACC_W-1:0] add_saturate(logic signed [ACC_W-1:0] tap,
                                                            step_t short_step, step_t long_step);
     logic signed [UPDATE_W-1:0] sum;
@@ -67,7 +70,7 @@ module fd_eq_taps
     return ACC_W'(sum);
   endfunction
 
-  // Steps
+  // Stage 1 steps
   step_set_t short_step_q1;
   step_set_t long_step_q1;
   logic valid_q1;
@@ -78,6 +81,7 @@ module fd_eq_taps
   logic reload_q1;
   logic [MIRROR_W-1:0] mirror_q1;
 
+  // Steps register
   always_ff @(posedge clk) begin
     if (in_valid) begin
       for (int filter = 0; filter < FILTERS; filter++) begin
@@ -105,6 +109,7 @@ module fd_eq_taps
     end
   end
 
+  // Stage valids
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q1 <= 1'b0;
@@ -113,13 +118,14 @@ module fd_eq_taps
     end
   end
 
+  // Saturating negate
   function automatic logic signed [ACC_W-1:0] negate_saturate(logic signed [ACC_W-1:0] value);
     logic signed [ACC_W-1:0] most_negative;
     most_negative = {1'b1, {(ACC_W - 1) {1'b0}}};
     return (value == most_negative) ? ~most_negative : -value;
   endfunction
 
-  // Commands: initialization, row exchange, Y-row shift, then reload
+  // Tap commands, then update
   acc_set_t taps_q;
   acc_set_t initialized;
   acc_set_t exchanged;
@@ -129,6 +135,7 @@ module fd_eq_taps
   acc_set_t stepped;
   logic command;
 
+  // Tap commands
   assign command = tap_init_q1 || row_exchange_q1 || (y_shift_q1 != '0) || reload_q1;
 
   always_comb begin
@@ -192,6 +199,7 @@ module fd_eq_taps
     end
   end
 
+  // Tap registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       taps_q <= SPIKE;

@@ -23,17 +23,19 @@ module fd_equalizer
     output eq_status_t    eq_ctrl_status
 );
 
-  // Cycles from the taps to the output, and from the output to the errors
+  // Lane and error latencies
   localparam int LANE_LATENCY = 6;
   localparam int ERROR_LATENCY = 6;
   localparam int WINDOW_DELAY = LANE_LATENCY + ERROR_LATENCY;
-  // Cycles from the first register to the output, less the RAM read
+  // Sideband delay
   localparam int SIDEBAND_DELAY = LANE_LATENCY + 1;
 
+  // Local widths
   localparam int RED_BLOCK_W = $bits(red_block_t);
   localparam int GRAD_SET_W = $bits(grad_set_t);
   localparam int GRAD_TAG_W = $bits(grad_tag_t);
 
+  // Sideband and queue words
   typedef struct packed {
     block_tag_t tag;
     eq_mode_e mode;
@@ -43,7 +45,7 @@ module fd_equalizer
     logic [7:0] guard_blocks;
   } block_ctl_t;
 
-  // The fields that the reduction and filter stages still need
+  // Fields for later stages
   typedef struct packed {
     logic [SEQ_W-1:0] seq;
     eq_mode_e mode;
@@ -65,6 +67,7 @@ module fd_equalizer
     red_block_t samples;
   } window_delay_word_t;
 
+  // Error reduction
   function automatic err_t reduce_error(cplx_t error);
     logic signed [DATA_W:0] rounded_re;
     logic signed [DATA_W:0] rounded_im;
@@ -114,6 +117,7 @@ module fd_equalizer
   logic centroid_valid;
   logic [MIRROR_W-1:0] centroid_mirror;
 
+  // Queue write signals
   logic [SHORT_ADDR_W-1:0] own_slot;
   logic short_write;
   grad_tag_t short_gradient_tag;
@@ -123,11 +127,12 @@ module fd_equalizer
   logic [LONG_ADDR_W-1:0] long_write_addr;
   grad_set_t long_write_gradient;
 
-  // Both depths divide the seq range, so the low seq bits address a slot
+  // Both depths divide the seq range, so the low seq bits address a slot.
   assign own_slot        = tr_eq_tag.seq[SHORT_ADDR_W-1:0];
   assign short_read_addr = tr_eq_tag.seq[SHORT_ADDR_W-1:0] - SHORT_ADDR_W'(DELAY_EQ_SHORT);
   assign long_read_addr  = tr_eq_tag.seq[LONG_ADDR_W-1:0] - LONG_ADDR_W'(DELAY_EQ_LONG);
 
+  // Queue flag registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       short_flag_q <= '0;
@@ -180,6 +185,7 @@ module fd_equalizer
   logic short_rde_q1;
   logic long_use_q1;
 
+  // Input history
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       history_x_q <= '0;
@@ -190,6 +196,7 @@ module fd_equalizer
     end
   end
 
+  // Stage 1 window
   always_ff @(posedge clk) begin
     if (tr_eq_valid) begin
       window_q1.x <= {tr_eq_block.x, history_x_q};
@@ -224,6 +231,7 @@ module fd_equalizer
   stage_ctl_t ctl_q2;
   logic valid_q2;
 
+  // Stage 2 window
   always_ff @(posedge clk) begin
     if (valid_q1) begin
       window_q2 <= window_q1;
@@ -240,6 +248,7 @@ module fd_equalizer
   filter_ctl_t ctl_q3;
   logic valid_q3;
 
+  // Stage 3 window
   always_ff @(posedge clk) begin
     if (valid_q2) begin
       window_q3 <= window_q2;
@@ -252,6 +261,7 @@ module fd_equalizer
   grad_set_t long_read_gradient;
   coef_set_t coef;
 
+  // Short gradient queue
   fd_ram_1r1w #(
       .WIDTH(GRAD_SET_W),
       .DEPTH(SHORT_DEPTH)
@@ -265,6 +275,7 @@ module fd_equalizer
       .read_data   (short_read_gradient)
   );
 
+  // Long gradient queue
   fd_ram_1r1w #(
       .WIDTH(GRAD_SET_W),
       .DEPTH(LONG_DEPTH)
@@ -278,6 +289,7 @@ module fd_equalizer
       .read_data   (long_read_gradient)
   );
 
+  // Tap accumulators
   fd_eq_taps u_taps (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -311,7 +323,7 @@ module fd_equalizer
     );
   end
 
-  // Output sideband beside the lanes, a fixed delay in a RAM addressed by cycle
+  // Output sideband RAM
   logic [LANE_LATENCY-1:0] out_valid_q;
   logic [WINDOW_DELAY_ADDR_W-1:0] cycle_q;
   block_ctl_t out_ctl;
@@ -329,6 +341,7 @@ module fd_equalizer
       .read_data   (out_ctl)
   );
 
+  // Output assignments
   assign eq_foe_valid = out_valid_q[LANE_LATENCY-1];
   assign eq_foe_tag   = out_ctl.tag;
 
@@ -336,6 +349,7 @@ module fd_equalizer
   err_block_t short_error;
   logic [ERROR_LATENCY-1:0] error_valid_q;
 
+  // Output errors
   for (genvar lane = 0; lane < LANES; lane++) begin : g_error
     fd_eq_error u_error_x (
         .clk      (clk),
@@ -358,10 +372,11 @@ module fd_equalizer
     );
   end
 
-  // Reduced window delayed to meet the errors
+  // Reduced window delay
   window_delay_word_t window_delay_write;
   window_delay_word_t window_delay_read;
 
+  // Window delay word
   assign window_delay_write = '{
           tag: '{
               seq: ctl_q2.seq,
@@ -399,10 +414,11 @@ module fd_equalizer
       .out_gradient(short_write_gradient)
   );
 
+  // Short queue write
   assign short_write      = short_gradient_valid;
   assign short_write_addr = short_gradient_tag.seq[SHORT_ADDR_W-1:0];
 
-  // Input delay line for DD gradients, addressed by seq
+  // DD input delay line
   delay_line_word_t delay_line_read;
   logic dd_valid_q;
   logic [SEQ_W-1:0] dd_seq_q;
@@ -421,6 +437,7 @@ module fd_equalizer
       .read_data   (delay_line_read)
   );
 
+  // DD error register
   always_ff @(posedge clk) begin
     if (cpr_eq_error.valid) begin
       dd_seq_q <= cpr_eq_error.seq;
@@ -433,11 +450,12 @@ module fd_equalizer
 
   // Long gradient
   logic long_gradient_valid;
-  // The RDE bit of the tag has no meaning on the DD path
+  // The RDE bit of the tag has no meaning on the DD path.
   /* verilator lint_off UNUSEDSIGNAL */
   grad_tag_t long_gradient_tag;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Long gradient
   fd_eq_gradient u_long_gradient (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -458,16 +476,19 @@ module fd_equalizer
   logic [SEQ_W-1:0] long_target_distance;
   logic long_late;
 
+  // Long gradient age
   assign newest_seq = tr_eq_valid ? tr_eq_tag.seq : last_seq_q;
   assign long_target_distance = long_gradient_tag.seq + SEQ_W'(DELAY_EQ_LONG) - newest_seq;
   assign long_late = (seen_block_q || tr_eq_valid)
       && (long_target_distance == '0 || long_target_distance[SEQ_W-1]);
 
+  // Long queue write
   assign long_write = long_gradient_valid && long_gradient_tag.apply && !long_late;
   assign long_write_addr = long_gradient_tag.seq[LONG_ADDR_W-1:0];
 
   // Centroid for timing recovery
 
+  // Tap centroids
   fd_eq_centroid u_centroid (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -479,6 +500,7 @@ module fd_equalizer
       .out_mirror  (centroid_mirror)
   );
 
+  // Centroid outputs
   assign eq_tr_centroid = centroid;
   assign centroid_valid = centroid.valid;
 
@@ -497,7 +519,7 @@ module fd_equalizer
       .out_trigger (guard_trigger)
   );
 
-  // Status
+  // Status registers
   logic status_singularity_q;
   logic signed [7:0] status_centroid_q;
 

@@ -1,4 +1,4 @@
-// Equalizer number formats and tap arrays
+// Equalizer formats and tap arrays
 package fd_equalizer_pkg;
 
   import fd_pkg::*;
@@ -13,7 +13,7 @@ package fd_equalizer_pkg;
   localparam int MIRROR_W = 5;
   localparam int WINDOW = SPB + HISTORY;
 
-  // Filter index, output polarization then input polarization
+  // Filter index, output then input
   localparam int FILTER_XX = 0;
   localparam int FILTER_XY = 1;
   localparam int FILTER_YX = 2;
@@ -36,7 +36,7 @@ package fd_equalizer_pkg;
   localparam int POWER_SQ_W = 2 * DATA_W;
   localparam int RADIUS_W = POWER_SQ_W + 1;
 
-  // Lane terms of the gradient and guard trees
+  // Gradient and guard tree terms
   localparam int GRAD_COLUMNS = 2 * FILTERS * TAPS;
   localparam int GRAD_TERM_W = ERR_W + RED_W + 1;
   localparam int GUARD_COLUMNS = 2 * GUARD_LAGS + 2;
@@ -44,7 +44,7 @@ package fd_equalizer_pkg;
   localparam int GUARD_POWER_Y = 2 * GUARD_LAGS + 1;
   localparam int GUARD_TERM_W = 2 * RED_W + 1;
 
-  // Memory depths, powers of two so that seq modulo depth is exact
+  // Memory depths are powers of two, so seq modulo depth is exact.
   localparam int SHORT_DEPTH = 1 << $clog2(DELAY_EQ_SHORT);
   localparam int LONG_DEPTH = 1 << $clog2(DELAY_EQ_LONG);
   localparam int SHORT_ADDR_W = $clog2(SHORT_DEPTH);
@@ -52,6 +52,7 @@ package fd_equalizer_pkg;
   localparam int WINDOW_DELAY_DEPTH = 16;
   localparam int WINDOW_DELAY_ADDR_W = $clog2(WINDOW_DELAY_DEPTH);
 
+  // Complex types
   typedef struct packed {
     logic signed [ACC_W-1:0] re;
     logic signed [ACC_W-1:0] im;
@@ -77,14 +78,17 @@ package fd_equalizer_pkg;
     logic signed [GRAD_W-1:0] im;
   } grad_t;
 
+  // Tap sets
   typedef acc_t [FILTERS-1:0][TAPS-1:0] acc_set_t;
   typedef coef_t [FILTERS-1:0][TAPS-1:0] coef_set_t;
   typedef grad_t [FILTERS-1:0][TAPS-1:0] grad_set_t;
 
+  // Window types
   typedef cplx_t [WINDOW-1:0] window_t;
   typedef red_t [WINDOW-1:0] red_window_t;
   typedef err_t [LANES-1:0] err_vec_t;
 
+  // Block windows
   typedef struct packed {
     window_t x;
     window_t y;
@@ -95,19 +99,20 @@ package fd_equalizer_pkg;
     red_window_t y;
   } red_block_t;
 
+  // Error vectors
   typedef struct packed {
     err_vec_t x;
     err_vec_t y;
   } err_block_t;
 
-  // Source of a gradient, carried beside it
+  // Gradient source
   typedef struct packed {
     logic [SEQ_W-1:0] seq;
     logic apply;
     logic rde;
   } grad_tag_t;
 
-  // Reduced sample, sat(round(value, RED_SHIFT), RED_W) per component
+  // sat(round(value, RED_SHIFT), RED_W)
   function automatic red_t reduce_sample(cplx_t sample);
     logic signed [DATA_W:0] rounded_re;
     logic signed [DATA_W:0] rounded_im;

@@ -26,7 +26,7 @@ package fd_pkg;
   localparam int CORDIC_LAT = 1 + CORDIC_ITER / 2;
   localparam int POWER_W = 32;
 
-  // Constellation grid unit per format, chosen for an RMS of 512 per component
+  // Grid units for RMS 512
   localparam int UNIT_QPSK = 512;
   localparam int UNIT_16QAM = 229;
   localparam int UNIT_64QAM = 112;
@@ -47,7 +47,7 @@ package fd_pkg;
   localparam int WINDOW_N_MAX = 15;
   localparam int ML_STAGES_MAX = 2;
   localparam int HALO_MAX = (1 + ML_STAGES_MAX) * WINDOW_N_MAX;
-  // The longest reference interval, at the end of a frame, is S + 15
+  // The longest reference interval, at the end of a frame, is S + 15.
   localparam int CPR_INTERVAL_MAX = SPACING_MAX + 15;
   localparam int CPR_FRONT_BLOCKS = ((AVG_M_MAX + 1) * SPACING_MAX + 15 + LANES - 1) / LANES;
   localparam int CPR_HALO_BLOCKS = (HALO_MAX + LANES - 1) / LANES;
@@ -58,7 +58,7 @@ package fd_pkg;
   // Frame synchronizer window
   localparam int FS_WINDOW_BLOCKS = (LANES + HEADER_LEN - 1 + LANES - 1) / LANES;
 
-  // Pipeline latency budgets in cycles, valid in to valid out
+  // Latency budgets, valid to valid
   localparam int LAT_FE = 12;
   localparam int LAT_CDC = 96;
   localparam int LAT_TR = 24;
@@ -68,12 +68,13 @@ package fd_pkg;
   localparam int LAT_CPR = 128;
   localparam int LAT_DM = 28;
 
-  // Cycles through fd_fe_sum, which registers every second adder level and the last
+  // Cycles through fd_fe_sum, which registers every second adder level and the
+  // last.
   function automatic int fe_sum_latency(int inputs);
     return ($clog2(inputs) + 1) / 2;
   endfunction
 
-  // Feedback delays in valid blocks of the path they close
+  // Feedback delays in blocks
   localparam int SEQ_W = 10;
   localparam int DELAY_TONE = 8;
   localparam int DELAY_CENTROID = LAT_TR + LAT_EQ + 16;
@@ -83,16 +84,18 @@ package fd_pkg;
   localparam int DELAY_EQ_LONG = LAT_EQ + DELAY_CPR_PATH + 16;
   localparam int DELAY_FREQ = DELAY_CPR_PATH + 8;
 
-  // Sample and symbol blocks, index 0 is the earliest
+  // Blocks, index 0 earliest
   typedef logic signed [ADC_W-1:0] adc_t;
   typedef adc_t [SPB-1:0] adc_vec_t;
   typedef logic signed [DATA_W-1:0] comp_t;
 
+  // Complex component
   typedef struct packed {
     comp_t re;
     comp_t im;
   } cplx_t;
 
+  // Vectors and blocks
   typedef cplx_t [SPB-1:0] sample_vec_t;
   typedef cplx_t [LANES-1:0] symbol_vec_t;
 
@@ -113,11 +116,13 @@ package fd_pkg;
     logic drop;
   } block_tag_t;
 
+  // NCO tag
   typedef struct packed {
     logic [PHASE_W-1:0] phase;
     logic [NCO_W-1:0] freq;
   } nco_tag_t;
 
+  // Block tag
   typedef struct packed {
     logic lock;
     logic [INDEX_W-1:0] index;
@@ -125,19 +130,21 @@ package fd_pkg;
     logic cfg_epoch;
   } frame_tag_t;
 
+  // Modulation formats
   typedef enum logic [1:0] {
     FMT_QPSK  = 2'd0,
     FMT_16QAM = 2'd1,
     FMT_64QAM = 2'd2
   } format_e;
 
+  // Equalizer modes
   typedef enum logic [1:0] {
     EQ_CMA = 2'd0,
     EQ_RDE = 2'd1,
     EQ_DD  = 2'd2
   } eq_mode_e;
 
-  // Unit configuration, one committed copy per unit
+  // Unit configuration copies
   typedef struct packed {
     logic [3:0][2:0] skew_int;
     logic [3:0][5:0] skew_frac;
@@ -150,6 +157,7 @@ package fd_pkg;
     logic [23:0] power_target;
   } fe_cfg_t;
 
+  // Dispersion compensator configuration
   typedef struct packed {
     logic signed [31:0] beta;
     logic [15:0] scan_blocks;
@@ -160,6 +168,7 @@ package fd_pkg;
     logic [23:0] scan_fine;
   } cdc_cfg_t;
 
+  // Timing recovery configuration
   typedef struct packed {
     logic loop_enable;
     logic track;
@@ -170,6 +179,7 @@ package fd_pkg;
     logic [4:0] ki_shift_trk;
   } tr_cfg_t;
 
+  // Equalizer configuration
   typedef struct packed {
     eq_mode_e mode;
     format_e format;
@@ -187,6 +197,7 @@ package fd_pkg;
     logic center_enable;
   } eq_cfg_t;
 
+  // Frequency estimator configuration
   typedef struct packed {
     logic signed [NCO_W-1:0] freq_base;
     logic track_enable;
@@ -212,13 +223,14 @@ package fd_pkg;
   localparam int FOE_METRIC_W = 30;
   localparam int FOE_STEP_W = 24;
 
+  // Frame synchronizer configuration
   typedef struct packed {
     logic [3:0] lock_hits;
     logic [3:0] unlock_misses;
     logic [7:0] threshold;
   } fs_cfg_t;
 
-  // Configuration that units from the frame synchronizer on select per lane by epoch
+  // Configuration selected by epoch from the frame synchronizer on
   typedef struct packed {
     format_e format;
     logic [SPACING_W-1:0] spacing;
@@ -240,6 +252,7 @@ package fd_pkg;
     logic [POWER_W-1:0] power;
   } fe_status_t;
 
+  // Unit status
   typedef struct packed {
     logic bank_ready;
     logic scan_done;
@@ -283,13 +296,13 @@ package fd_pkg;
     logic frame_out;
   } dm_status_t;
 
-  // Feedback between units, each tagged with the block it was measured on
+  // Feedback tagged with its block
   typedef struct packed {
     logic signed [31:0] re;
     logic signed [31:0] im;
   } tone_t;
 
-  // Clock tone products of the four polarization pairs, X(k)·X*(k + FFT_N/2) and so on
+  // Clock tone products, X(k)·X*(k + FFT_N/2)
   typedef struct packed {
     logic valid;
     logic [SEQ_W-1:0] seq;
@@ -299,6 +312,7 @@ package fd_pkg;
     tone_t yy;
   } tone_fb_t;
 
+  // Feedback records
   typedef struct packed {
     logic valid;
     logic [SEQ_W-1:0] seq;
@@ -322,6 +336,7 @@ package fd_pkg;
   typedef llr_t [LLR_FIELDS-1:0] llr_symbol_t;
   typedef llr_symbol_t [LANES-1:0] llr_vec_t;
 
+  // LLR block
   typedef struct packed {
     llr_vec_t x;
     llr_vec_t y;

@@ -11,6 +11,7 @@ module fd_reset_sync (
   logic [1:0] sync_q;
   /* verilator lint_on SYNCASYNCNET */
 
+  // Two-flop synchronizer
   always_ff @(posedge clk or negedge arst_n) begin
     if (!arst_n) begin
       sync_q <= '0;

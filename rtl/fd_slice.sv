@@ -14,7 +14,7 @@ module fd_slice
     input  adc_vec_t              adc_xq,
     input  adc_vec_t              adc_yi,
     input  adc_vec_t              adc_yq,
-    // APB4
+    // APB4 slave
     input  logic                  apb_psel,
     input  logic                  apb_penable,
     input  logic                  apb_pwrite,
@@ -35,12 +35,13 @@ module fd_slice
     output logic                  irq
 );
 
-  // Resets
+  // Reset synchronizers
   logic ctrl_rst_n;
   logic datapath_arst_n;
   logic datapath_rst_n;
   logic ctrl_soft_reset;
 
+  // Control reset
   fd_reset_sync u_ctrl_reset_sync (
       .clk   (clk),
       .arst_n(rst_n),
@@ -50,6 +51,7 @@ module fd_slice
   // The soft reset bit is a flop, so gating the pin with it cannot glitch.
   assign datapath_arst_n = rst_n & ~ctrl_soft_reset;
 
+  // Datapath reset
   fd_reset_sync u_datapath_reset_sync (
       .clk   (clk),
       .arst_n(datapath_arst_n),
@@ -67,6 +69,7 @@ module fd_slice
   logic ctrl_fe_commit;
   logic ctrl_cdc_prepare;
 
+  // Front end outputs
   fe_status_t fe_ctrl_status;
   logic fe_ctrl_marked;
   cdc_status_t cdc_ctrl_status;
@@ -83,31 +86,37 @@ module fd_slice
   sample_block_t fe_cdc_block;
   block_tag_t fe_cdc_tag;
 
+  // Compensator outputs
   logic cdc_tr_valid;
   sample_block_t cdc_tr_block;
   block_tag_t cdc_tr_tag;
   tone_fb_t cdc_tr_tone;
 
+  // Timing outputs
   logic tr_eq_valid;
   sample_block_t tr_eq_block;
   block_tag_t tr_eq_tag;
 
+  // Equalizer outputs
   logic eq_foe_valid;
   symbol_block_t eq_foe_block;
   block_tag_t eq_foe_tag;
   centroid_fb_t eq_tr_centroid;
 
+  // Estimator outputs
   logic foe_fs_valid;
   symbol_block_t foe_fs_block;
   block_tag_t foe_fs_tag;
   nco_tag_t foe_fs_nco;
 
+  // Frame synchronizer outputs
   logic fs_cpr_valid;
   symbol_block_t fs_cpr_block;
   block_tag_t fs_cpr_tag;
   nco_tag_t fs_cpr_nco;
   frame_tag_t fs_cpr_frame;
 
+  // Carrier outputs
   logic cpr_dm_valid;
   symbol_block_t cpr_dm_block;
   block_tag_t cpr_dm_tag;
@@ -115,7 +124,7 @@ module fd_slice
   error_fb_t cpr_eq_error;
   freq_fb_t cpr_foe_freq;
 
-  // Control
+  // Control unit
   fd_ctrl u_ctrl (
       .clk                 (clk),
       .rst_n               (ctrl_rst_n),
@@ -202,7 +211,7 @@ module fd_slice
       .tr_ctrl_status(tr_ctrl_status)
   );
 
-  // Equalizer
+  // Equalizer unit
   fd_equalizer u_equalizer (
       .clk           (clk),
       .rst_n         (datapath_rst_n),
@@ -272,7 +281,7 @@ module fd_slice
       .cpr_ctrl_status   (cpr_ctrl_status)
   );
 
-  // Demapper
+  // Demapper unit
   fd_demapper u_demapper (
       .clk                (clk),
       .rst_n              (datapath_rst_n),

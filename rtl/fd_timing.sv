@@ -10,7 +10,7 @@ module fd_timing
     input  logic          rst_n,
     input  logic          cdc_tr_valid,
     input  sample_block_t cdc_tr_block,
-    // Upstream units never drop, so the incoming drop flag is not used
+    // Upstream units never drop, so the incoming drop flag is not used.
     /* verilator lint_off UNUSEDSIGNAL */
     input  block_tag_t    cdc_tr_tag,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -23,18 +23,19 @@ module fd_timing
     output tr_status_t    tr_ctrl_status
 );
 
+  // Local sizes
   localparam int HISTORY = 6;
   localparam int EXTENDED = SPB + HISTORY;
   localparam int OUTPUTS = SPB + 2;
   localparam int SLOT_W = 5;
-  // Cycles from the input register to the loop's interpolator settings
+  // Input to loop settings
   localparam int LOOP_LAT = 7;
   localparam int FARROW_LAT = 5;
   // Tones are averaged over about 128 symbols, and the loop gains scale with
   // the block size so that the loop bandwidth in symbols is the same at every size
   localparam int TONE_AVERAGE_SHIFT = (LANES >= 128) ? 0 : 7 - $clog2(LANES);
 
-  // Configuration copy, also loaded on every cycle in reset
+  // Configuration copy
   tr_cfg_t cfg_q;
 
   /* verilator lint_off SYNCASYNCNET */
@@ -47,7 +48,7 @@ module fd_timing
   end
   /* verilator lint_on SYNCASYNCNET */
 
-  // Input register with the tail of the previous valid block
+  // Input register
   logic [LOOP_LAT:0] valid_q;
   cplx_t [LOOP_LAT:0][EXTENDED-1:0] x_q;
   cplx_t [LOOP_LAT:0][EXTENDED-1:0] y_q;
@@ -55,6 +56,7 @@ module fd_timing
   cplx_t [HISTORY-1:0] x_tail_q;
   cplx_t [HISTORY-1:0] y_tail_q;
 
+  // Input register valids
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q  <= '0;
@@ -69,6 +71,7 @@ module fd_timing
     end
   end
 
+  // Input register
   always_ff @(posedge clk) begin
     if (cdc_tr_valid) begin
       x_q[0] <= {cdc_tr_block.x, x_tail_q};
@@ -83,6 +86,7 @@ module fd_timing
     end
   end
 
+  // Interpolator outputs
   logic farrow_valid;
 
   // Marked block, found again at the repacker by its block number rather
@@ -95,6 +99,7 @@ module fd_timing
 
   assign append_commit = marker_pending_q && (marker_count_q == append_count_q);
 
+  // Block numbering and marker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_count_q       <= '0;
@@ -133,7 +138,7 @@ module fd_timing
       .phase      (phase)
   );
 
-  // Loop
+  // Timing loop
   logic loop_sample;
   logic [7:0] loop_mu;
   logic signed [1:0] loop_step;
@@ -141,7 +146,7 @@ module fd_timing
   logic drop_valid;
   logic [SLOT_W-1:0] drop_index;
   logic drop_flag;
-  // Signals read only by the bound checker
+  // Read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic loop_valid;
   logic tone_check;
@@ -182,7 +187,7 @@ module fd_timing
       .centroid_expected_seq(centroid_expected_seq)
   );
 
-  // Interpolator
+  // Farrow interpolator
   cplx_t [OUTPUTS-1:0] farrow_x;
   cplx_t [OUTPUTS-1:0] farrow_y;
 
@@ -204,6 +209,7 @@ module fd_timing
   typedef logic signed [1:0] step_t;
   step_t [FARROW_LAT-1:0] side_step_q;
 
+  // Side pipeline valids
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       side_valid_q <= '0;
@@ -212,6 +218,7 @@ module fd_timing
     end
   end
 
+  // Side pipeline
   always_ff @(posedge clk) begin
     if (valid_q[LOOP_LAT]) begin
       side_step_q[0] <= loop_step;
@@ -223,7 +230,7 @@ module fd_timing
     end
   end
 
-  // Repacker
+  // Sample repacker
   logic overflow;
 
   fd_tr_repacker u_repacker (
@@ -246,6 +253,7 @@ module fd_timing
       .marker_pending(marker_pending)
   );
 
+  // Status outputs
   assign tr_ctrl_status.overflow     = overflow;
   assign tr_ctrl_status.clock_offset = loop_clock_offset;
 

@@ -22,6 +22,7 @@ module fd_tr_farrow
     output cplx_t [ OUTPUTS-1:0] out_y
 );
 
+  // Local sizes
   localparam int TAPS = 4;
   localparam int TAP_W = 16;
   localparam int TAP_FRAC = 14;
@@ -32,6 +33,7 @@ module fd_tr_farrow
   localparam int WINDOW = SPB + 5;
   localparam int COMPONENTS = 4;
 
+  // Tap types
   typedef logic signed [TAP_W-1:0] tap_t;
   typedef tap_t [TAPS-1:0] tap_set_t;
   typedef tap_set_t [MUS-1:0] tap_table_t;
@@ -44,6 +46,7 @@ module fd_tr_farrow
     return (numerator < 0) ? -magnitude : magnitude;
   endfunction
 
+  // Tap table build
   function automatic tap_table_t build_taps();
     tap_table_t table_value;
     longint m;
@@ -64,6 +67,7 @@ module fd_tr_farrow
 
   localparam tap_table_t TAP_TABLE = build_taps();
 
+  // Stage valids
   logic [4:0] valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -74,13 +78,14 @@ module fd_tr_farrow
     end
   end
 
-  // Tap lookup in two 16:1 steps, window shift by the whole sample
+  // Tap lookup and window shift
   tap_set_t [GROUPS-1:0] candidate_q;
   logic [MU_W-GROUP_W-1:0] group_q;
   tap_set_t taps_q;
   comp_t [COMPONENTS-1:0][WINDOW-1:0] window_q;
   comp_t [COMPONENTS-1:0][WINDOW-1:0] window_q2;
 
+  // Candidate taps register
   always_ff @(posedge clk) begin
     if (in_valid) begin
       for (int group = 0; group < GROUPS; group++) begin
@@ -96,6 +101,7 @@ module fd_tr_farrow
     end
   end
 
+  // Selected taps register
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
       taps_q    <= candidate_q[group_q];
@@ -108,6 +114,7 @@ module fd_tr_farrow
     comp_t [COMPONENTS-1:0][TAPS-1:0] window;
     comp_t [COMPONENTS-1:0] result;
 
+    // Output sample filters
     always_comb begin
       for (int c = 0; c < COMPONENTS; c++) begin
         window[c] = window_q2[c][i+:TAPS];
@@ -128,6 +135,7 @@ module fd_tr_farrow
     assign out_y[i].im = result[3];
   end
 
+  // Output assignments
   assign out_valid = valid_q[4];
 
 endmodule

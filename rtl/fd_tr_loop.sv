@@ -24,11 +24,11 @@ module fd_tr_loop
     input  tr_cfg_t                    in_cfg,
     // Centroid feedback
     input  centroid_fb_t               eq_tr_centroid,
-    // Drops, reported by the repacker for every appended block
+    // Repacker drop reports
     input  logic                       drop_valid,
     input  logic         [ SLOT_W-1:0] drop_index,
     input  logic                       drop_flag,
-    // Interpolator settings of the block, seven cycles after the input register
+    // Settings, seven cycles after input
     output logic                       out_valid,
     output logic                       out_sample,
     output logic         [        7:0] out_mu,
@@ -43,6 +43,7 @@ module fd_tr_loop
     output logic         [  SEQ_W-1:0] centroid_expected_seq
 );
 
+  // Local sizes
   localparam int SPB_LOG = $clog2(SPB);
   localparam int STAGES = 7;
   localparam int TONE_DEPTH = 64;
@@ -66,6 +67,7 @@ module fd_tr_loop
   localparam int SCALED_W = ERROR_W + INTEGRATOR_SHIFT;
   localparam int SYMBOL_FRAC = 17;
 
+  // Loop types
   typedef logic signed [ERROR_W-1:0] error_t;
   typedef logic signed [SCALED_W-1:0] scaled_t;
   typedef logic signed [INTEGRATOR_W-1:0] integrator_t;
@@ -73,6 +75,7 @@ module fd_tr_loop
   typedef logic signed [INTEGRATOR_SUM_W-1:0] integrator_sum_t;
   typedef logic signed [PROPORTIONAL_W-1:0] proportional_t;
 
+  // Buffer words
   typedef struct packed {
     logic [SEQ_W-1:0] seq;
     logic [TONE_ERROR_W-1:0] phase;
@@ -83,7 +86,7 @@ module fd_tr_loop
     logic signed [7:0] offset;
   } centroid_word_t;
 
-  // Stage valids and the block's own fields
+  // Stage valids and fields
   logic [STAGES-1:0] valid_q;
   logic [STAGES-1:0][SEQ_W-1:0] seq_q;
   logic [STAGES-1:0][SEQ_W-1:0] count_q;
@@ -93,6 +96,7 @@ module fd_tr_loop
   logic [SEQ_W-1:0] next_count_q;
   logic [AGE_W-1:0] age_q;
 
+  // Stage valids
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q      <= '0;
@@ -109,6 +113,7 @@ module fd_tr_loop
     end
   end
 
+  // Block fields
   always_ff @(posedge clk) begin
     if (in_valid) begin
       seq_q[0]          <= in_seq;
@@ -128,7 +133,7 @@ module fd_tr_loop
     end
   end
 
-  // Stream position and drops of block n - 16
+  // Position and drops, n - 16
   logic position_write;
   logic [POSITION_W-1:0] position_q;
   logic [POSITION_W-1:0] position_d;
@@ -139,6 +144,7 @@ module fd_tr_loop
   logic [SEQ_W-1:0] drops_d;
   logic [SEQ_W-1:0] output_count_q;
 
+  // Position buffer
   fd_ram_1r1w #(
       .WIDTH(SEQ_W),
       .DEPTH(HISTORY_DEPTH)
@@ -152,6 +158,7 @@ module fd_tr_loop
       .read_data   (position_read)
   );
 
+  // Drop bits
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drop_bits_q <= '0;
@@ -168,6 +175,7 @@ module fd_tr_loop
 
   assign drops_d = drops_q + SEQ_W'(drop_bit_q);
 
+  // Drop count
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drops_q <= '0;
@@ -176,6 +184,7 @@ module fd_tr_loop
     end
   end
 
+  // Output count
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
       output_count_q <= position_read - drops_d;
@@ -191,6 +200,7 @@ module fd_tr_loop
   logic centroid_use_q;
   logic [SEQ_W-1:0] centroid_expected_seq_q2;
 
+  // Centroid buffer
   fd_ram_1r1w #(
       .WIDTH($bits(centroid_word_t)),
       .DEPTH(CENTROID_DEPTH)
@@ -208,6 +218,7 @@ module fd_tr_loop
       && output_count_q >= SEQ_W'(DELAY_CENTROID)
       && output_count_q < SEQ_W'(2 * DELAY_CENTROID));
 
+  // Warm-up flag
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       warm_q <= 1'b0;
@@ -216,6 +227,7 @@ module fd_tr_loop
     end
   end
 
+  // Centroid use
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
       centroid_use_q           <= warm_now && cfg_q[1].centroid_enable;
@@ -238,6 +250,7 @@ module fd_tr_loop
       ? -(CENTRE_STEP_W'(centroid_read.offset) <<< CENTRE_GAIN_SHIFT) : '0;
   assign centre_d = centre_q + TONE_ERROR_W'(centre_step);
 
+  // Centre register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       centre_q <= '0;
@@ -246,6 +259,7 @@ module fd_tr_loop
     end
   end
 
+  // Centering step register
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
       centre_step_q[3]  <= centre_step;
@@ -263,6 +277,7 @@ module fd_tr_loop
     end
   end
 
+  // Centroid check
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
       centroid_check_q        <= centroid_use_q;
@@ -277,6 +292,7 @@ module fd_tr_loop
   logic reference_write;
   logic [PHASE_ACC_W-1:0] accumulator_q;
 
+  // Tone buffer
   fd_ram_1r1w #(
       .WIDTH($bits(tone_word_t)),
       .DEPTH(TONE_DEPTH)
@@ -290,6 +306,7 @@ module fd_tr_loop
       .read_data   (tone_read)
   );
 
+  // Reference buffer
   fd_ram_1r1w #(
       .WIDTH(TONE_ERROR_W),
       .DEPTH(HISTORY_DEPTH)
@@ -303,7 +320,7 @@ module fd_tr_loop
       .read_data   (reference_read)
   );
 
-  // Error
+  // Phase error
   error_t error_q;
   logic tone_check_q;
   logic [SEQ_W-1:0] tone_stored_seq_q;
@@ -315,6 +332,7 @@ module fd_tr_loop
   // wraps at half a symbol too and the buffers keep only the low bits.
   assign tone_difference = tone_read.phase - reference_read;
 
+  // Error register
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
       if (tone_warm_q[3]) begin
@@ -328,7 +346,7 @@ module fd_tr_loop
     end
   end
 
-  // Gear-shifted loop gains, scaled with the block size
+  // Gear-shifted gains, scaled with block size
   localparam int GAIN_SHIFT_W = 6;
   logic [GAIN_SHIFT_W-1:0] kp_shift;
   logic [GAIN_SHIFT_W-1:0] ki_shift;
@@ -346,6 +364,7 @@ module fd_tr_loop
   assign integral_step = scaled_error >>> ki_shift;
   assign proportional_step = error_q >>> kp_shift;
 
+  // Increment registers
   always_ff @(posedge clk) begin
     if (valid_q[4]) begin
       if (integral_step > scaled_t'((1 <<< (INCREMENT_W - 1)) - 1)) begin
@@ -365,7 +384,7 @@ module fd_tr_loop
     end
   end
 
-  // Integrator and accumulator, one step per valid block
+  // Integrator and accumulator
   integrator_t integrator_q;
   integrator_sum_t integrator_sum;
 
@@ -373,6 +392,7 @@ module fd_tr_loop
   // reaches 2^25 + 2^23 and would wrap to the opposite rail in the increment width.
   assign integrator_sum = integrator_sum_t'(integrator_q) + integrator_sum_t'(integral_increment_q);
 
+  // Integrator and accumulator registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       integrator_q  <= '0;
@@ -396,12 +416,13 @@ module fd_tr_loop
   logic [1:0] last_whole_q;
   logic [1:0] whole_step;
 
-  // The step is -1, 0 or 1, so the low two bits of the whole part are enough
+  // The step is -1, 0 or 1, so the low two bits of the whole part are enough.
   assign whole_step = accumulator_q[SYMBOL_FRAC+1:SYMBOL_FRAC] - last_whole_q;
   assign position_write = valid_q[STAGES-1];
   assign position_d = position_q + POSITION_W'(SPB) + POSITION_W'($signed(whole_step) * 2);
   assign reference_write = valid_q[STAGES-1];
 
+  // Whole step register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_whole_q <= '0;
@@ -412,12 +433,14 @@ module fd_tr_loop
     end
   end
 
+  // Output assignments
   assign out_valid             = valid_q[STAGES-1];
   assign out_sample            = accumulator_q[SYMBOL_FRAC-1];
   assign out_mu                = accumulator_q[SYMBOL_FRAC-2-:8];
   assign out_step              = $signed(whole_step[1:0]);
   assign clock_offset          = 32'(integrator_q);
 
+  // Checker outputs
   assign tone_check            = valid_q[4] && tone_check_q;
   assign tone_stored_seq       = tone_stored_seq_q;
   assign tone_expected_seq     = tone_expected_seq_q;

@@ -23,7 +23,7 @@ module fd_tr_repacker
     output sample_block_t                   out_block,
     output block_tag_t                      out_tag,
     output logic                            overflow,
-    // Drop outcome of every appended block, for the loop
+    // Drop outcome per block
     output logic                            drop_valid,
     output logic          [     SLOT_W-1:0] drop_index,
     output logic                            drop_flag,
@@ -32,10 +32,12 @@ module fd_tr_repacker
     output logic                            marker_pending
 );
 
+  // Local sizes
   localparam int HELD = 2 * SPB;
   localparam int LOW_W = 4;
   localparam int PAIR_W = $clog2(SPB);
 
+  // Occupancy and operation types
   typedef logic [OCCUPANCY_W-1:0] occupancy_t;
 
   typedef struct packed {
@@ -64,6 +66,7 @@ module fd_tr_repacker
   logic marker_d;
   occupancy_t marker_position_d;
 
+  // Occupancy next state
   always_comb begin
     fill = occupancy_q;
     if (in_valid) begin
@@ -99,6 +102,7 @@ module fd_tr_repacker
     end
   end
 
+  // Occupancy registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       occupancy_q       <= '0;
@@ -145,9 +149,10 @@ module fd_tr_repacker
     end
   end
 
-  // Data path, one plane per sample component
+  // Data path planes
   localparam int COMPONENTS = 4;
 
+  // Shift amounts
   logic [LOW_W-1:0] low_shift;
   logic [PAIR_W-LOW_W:0] high_shift;
   logic [HELD-1:0] take_placed;
@@ -157,12 +162,14 @@ module fd_tr_repacker
   assign low_shift  = op_q[0].offset[LOW_W:1];
   assign high_shift = (PAIR_W - LOW_W + 1)'(op_q[1].offset >> (LOW_W + 1));
 
+  // Placed sample mask
   always_comb begin
     for (int p = 0; p < HELD; p++) begin
       take_placed[p] = op_q[2].append && occupancy_t'(p) >= op_q[2].offset;
     end
   end
 
+  // Input planes
   for (genvar i = 0; i < INPUTS; i++) begin : g_in
     assign in_planes[0][i] = in_x[i].re;
     assign in_planes[1][i] = in_x[i].im;
@@ -170,6 +177,7 @@ module fd_tr_repacker
     assign in_planes[3][i] = in_y[i].im;
   end
 
+  // Plane data paths
   for (genvar c = 0; c < COMPONENTS; c++) begin : g_plane
     fd_tr_repacker_plane u_plane (
         .clk          (clk),
@@ -189,6 +197,7 @@ module fd_tr_repacker
     );
   end
 
+  // Output planes
   for (genvar i = 0; i < SPB; i++) begin : g_out
     assign out_block.x[i].re = out_planes[0][i];
     assign out_block.x[i].im = out_planes[1][i];
@@ -196,6 +205,7 @@ module fd_tr_repacker
     assign out_block.y[i].im = out_planes[3][i];
   end
 
+  // Output valid
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid <= 1'b0;
@@ -206,6 +216,7 @@ module fd_tr_repacker
     end
   end
 
+  // Output tag
   always_ff @(posedge clk) begin
     if (op_q[2].emit) begin
       out_tag.seq    <= op_q[2].seq;

@@ -27,6 +27,7 @@ module fd_tr_repacker_plane
     output comp_t       [       SPB-1:0] out_data
 );
 
+  // Local sizes
   localparam int CAPACITY = 3 * SPB;
   localparam int HELD = 2 * SPB;
   localparam int LOW_COUNT = 1 << LOW_W;
@@ -38,6 +39,7 @@ module fd_tr_repacker_plane
   // Trim to the block's contribution
   comp_t [INPUTS-1:0] trimmed_q;
 
+  // Trim register
   always_ff @(posedge clk) begin
     if (in_valid) begin
       for (int i = 0; i < INPUTS; i++) begin
@@ -52,12 +54,13 @@ module fd_tr_repacker_plane
     end
   end
 
-  // Barrel shift to the offset, low pair bits then high pair bits
+  // Two-step barrel shift
   comp_t [ SHIFTED-1:0] low_q;
   comp_t [CAPACITY-1:0] placed_q;
   comp_t [ SHIFTED-1:0] low_d;
   comp_t [CAPACITY-1:0] placed_d;
 
+  // Low shift
   always_comb begin
     for (int p = 0; p < SHIFTED; p++) begin
       comp_t [LOW_COUNT-1:0] candidate;
@@ -68,6 +71,7 @@ module fd_tr_repacker_plane
     end
   end
 
+  // High shift and merge
   always_comb begin
     for (int p = 0; p < CAPACITY; p++) begin
       comp_t [HIGH_COUNT-1:0] candidate;
@@ -79,6 +83,7 @@ module fd_tr_repacker_plane
     end
   end
 
+  // Shift register
   always_ff @(posedge clk) begin
     if (low_enable) begin
       low_q <= low_d;
@@ -92,6 +97,7 @@ module fd_tr_repacker_plane
   comp_t [HELD-1:0] held_q;
   comp_t [CAPACITY-1:0] merged;
 
+  // Shift down
   always_comb begin
     for (int p = 0; p < CAPACITY; p++) begin
       if (p < HELD && !take_placed[p]) begin
@@ -102,6 +108,7 @@ module fd_tr_repacker_plane
     end
   end
 
+  // Held register
   always_ff @(posedge clk) begin
     if (held_enable) begin
       for (int p = 0; p < HELD; p++) begin
@@ -116,6 +123,7 @@ module fd_tr_repacker_plane
     end
   end
 
+  // Output register
   always_ff @(posedge clk) begin
     if (out_enable) begin
       out_data <= merged[SPB-1:0];

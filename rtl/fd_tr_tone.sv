@@ -16,6 +16,7 @@ module fd_tr_tone
     output logic     [PHASE_W-1:0] phase
 );
 
+  // Local widths
   localparam int TONE_W = 32;
   localparam int AVERAGE_W = TONE_W + AVERAGE_SHIFT;
   localparam int COMPONENTS = 8;
@@ -26,16 +27,19 @@ module fd_tr_tone
   localparam int CORDIC_W = DET_W - DET_SHIFT;
   localparam int LENGTH_W = $clog2(AVERAGE_W + 1);
 
+  // Tone types
   typedef logic signed [TONE_W-1:0] tone_value_t;
   typedef logic signed [AVERAGE_W-1:0] average_t;
   typedef logic signed [REDUCED_W-1:0] reduced_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [DET_W-1:0] det_t;
 
-  // Tone average, in the cycle of the tone so that the tone path keeps its latency
+  // Tone average, in the cycle of the tone so that the tone path keeps its
+  // latency.
   tone_value_t [COMPONENTS-1:0] component;
   average_t [COMPONENTS-1:0] average;
 
+  // Tone components
   assign component = {
     cdc_tr_tone.xx.re,
     cdc_tr_tone.xx.im,
@@ -47,6 +51,7 @@ module fd_tr_tone
     cdc_tr_tone.yy.im
   };
 
+  // Unaveraged tone
   if (AVERAGE_SHIFT == 0) begin : g_single
     always_comb begin
       for (int c = 0; c < COMPONENTS; c++) begin
@@ -56,12 +61,14 @@ module fd_tr_tone
   end else begin : g_average
     average_t [COMPONENTS-1:0] average_q;
 
+    // Running average
     always_comb begin
       for (int c = 0; c < COMPONENTS; c++) begin
         average[c] = average_q[c] - (average_q[c] >>> AVERAGE_SHIFT) + average_t'(component[c]);
       end
     end
 
+    // Average register
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         average_q <= '0;
@@ -77,6 +84,7 @@ module fd_tr_tone
   logic [LENGTH_W-1:0] shift;
   reduced_t [COMPONENTS-1:0] reduced;
 
+  // Block exponent
   always_comb begin
     magnitude_or = '0;
     for (int c = 0; c < COMPONENTS; c++) begin
@@ -94,6 +102,7 @@ module fd_tr_tone
     end
   end
 
+  // Stage registers
   logic [2:0] valid_q;
   logic [2:0][SEQ_W-1:0] seq_q;
   reduced_t [COMPONENTS-1:0] reduced_q;
@@ -101,6 +110,7 @@ module fd_tr_tone
   det_t det_re_q;
   det_t det_im_q;
 
+  // Stage valids
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
@@ -109,6 +119,7 @@ module fd_tr_tone
     end
   end
 
+  // Reduced register
   always_ff @(posedge clk) begin
     if (cdc_tr_tone.valid) begin
       reduced_q <= reduced;
@@ -122,7 +133,7 @@ module fd_tr_tone
     end
   end
 
-  // Products, xx·yy in 0 to 3 and xy·yx in 4 to 7
+  // Products xx·yy and xy·yx
   localparam int XX_RE = 7;
   localparam int XX_IM = 6;
   localparam int XY_RE = 5;
@@ -132,6 +143,7 @@ module fd_tr_tone
   localparam int YY_RE = 1;
   localparam int YY_IM = 0;
 
+  // Products register
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
       product_q[0] <= product_t'(reduced_q[XX_RE]) * product_t'(reduced_q[YY_RE]);
@@ -145,7 +157,7 @@ module fd_tr_tone
     end
   end
 
-  // Determinant
+  // Determinant register
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
       det_re_q <= (det_t'(product_q[0]) - det_t'(product_q[1]))
@@ -155,16 +167,17 @@ module fd_tr_tone
     end
   end
 
-  // Angle
+  // CORDIC angle
   logic cordic_valid;
   logic [PHASE_W-1:0] cordic_phase;
-  // The magnitude is not needed, only the angle
+  // Magnitude unused
   /* verilator lint_off UNUSEDSIGNAL */
   logic [CORDIC_W+1:0] cordic_magnitude;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [CORDIC_LAT-1:0][SEQ_W-1:0] cordic_seq_q;
   logic [CORDIC_LAT-1:0] cordic_valid_q;
 
+  // Determinant angle
   fd_cordic #(
       .IN_W(CORDIC_W)
   ) u_cordic (
@@ -178,6 +191,7 @@ module fd_tr_tone
       .out_magnitude(cordic_magnitude)
   );
 
+  // CORDIC side valids
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cordic_valid_q <= '0;
@@ -186,6 +200,7 @@ module fd_tr_tone
     end
   end
 
+  // CORDIC side sequence
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
       cordic_seq_q[0] <= seq_q[2];
@@ -197,6 +212,7 @@ module fd_tr_tone
     end
   end
 
+  // Output assignments
   assign phase_valid = cordic_valid;
   assign phase_seq   = cordic_seq_q[CORDIC_LAT-1];
   assign phase       = cordic_phase;
