@@ -198,7 +198,7 @@ module fd_carrier_refs
   logic valid_q3;
   logic lock_q3;
   logic [LANES-1:0] ref_q3;
-  ref_slot_t [LANES-1:0] slot_3;
+  ref_slot_t [LANES-1:0] slot_d3;
   ref_slot_t [LANES-1:0] slot_q3;
 
   // Sixteen-lane window
@@ -219,14 +219,14 @@ module fd_carrier_refs
   for (genvar lane = 0; lane < LANES; lane++) begin : g_reference
     always_comb begin
       if (group_end_q2[lane]) begin
-        slot_3[lane].x = window16(sum4_x_q2, HISTORY_LANES + lane);
-        slot_3[lane].y = window16(sum4_y_q2, HISTORY_LANES + lane);
+        slot_d3[lane].x = window16(sum4_x_q2, HISTORY_LANES + lane);
+        slot_d3[lane].y = window16(sum4_y_q2, HISTORY_LANES + lane);
       end else begin
-        slot_3[lane].x = widen_product(product_x_q2[lane]);
-        slot_3[lane].y = widen_product(product_y_q2[lane]);
+        slot_d3[lane].x = widen_product(product_x_q2[lane]);
+        slot_d3[lane].y = widen_product(product_y_q2[lane]);
       end
-      slot_3[lane].position = index_q2 + INDEX_W'(lane);
-      slot_3[lane].avg_m = (avg_m_q2[lane] > 2'(AVG_M_MAX)) ? 2'(AVG_M_MAX) : avg_m_q2[lane];
+      slot_d3[lane].position = index_q2 + INDEX_W'(lane);
+      slot_d3[lane].avg_m = (avg_m_q2[lane] > 2'(AVG_M_MAX)) ? 2'(AVG_M_MAX) : avg_m_q2[lane];
     end
   end
 
@@ -244,7 +244,7 @@ module fd_carrier_refs
     if (valid_q2) begin
       lock_q3 <= lock_q2;
       ref_q3  <= group_end_q2 | pilot_q2;
-      slot_q3 <= slot_3;
+      slot_q3 <= slot_d3;
     end
   end
 

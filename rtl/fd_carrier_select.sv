@@ -29,7 +29,7 @@ module fd_carrier_select
   // Tree levels
   candidate_t [TEST_ANGLES-1:0] candidate;
   candidate_t [TEST_ANGLES/2-1:0] level_0;
-  candidate_t [TEST_ANGLES/4-1:0] level_1;
+  candidate_t [TEST_ANGLES/4-1:0] level_d1;
   candidate_t [TEST_ANGLES/4-1:0] level_q1;
   candidate_t [TEST_ANGLES/8-1:0] level_2;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -50,14 +50,14 @@ module fd_carrier_select
       level_0[pair] = better(candidate[2*pair], candidate[2*pair+1]);
     end
     for (int pair = 0; pair < TEST_ANGLES / 4; pair++) begin
-      level_1[pair] = better(level_0[2*pair], level_0[2*pair+1]);
+      level_d1[pair] = better(level_0[2*pair], level_0[2*pair+1]);
     end
   end
 
   // Stage 1 register
   always_ff @(posedge clk) begin
     if (stage_valid[0]) begin
-      level_q1 <= level_1;
+      level_q1 <= level_d1;
     end
   end
 

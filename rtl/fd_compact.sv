@@ -61,7 +61,7 @@ module fd_compact #(
 
   // Stage 1 counts and distances
   logic [ITEMS-1:0][COUNT_W-1:0] prefix;
-  item_t [ITEMS-1:0] items_1;
+  item_t [ITEMS-1:0] items_d1;
   item_t [ITEMS-1:0] items_q1;
   logic [COUNT_W-1:0] count_q1;
 
@@ -76,38 +76,38 @@ module fd_compact #(
       end
     end
     for (int position = 0; position < ITEMS; position++) begin
-      items_1[position].keep = in_keep[position];
-      items_1[position].distance = DISTANCE_W'(COUNT_W'(position) + COUNT_W'(in_keep[position])
+      items_d1[position].keep = in_keep[position];
+      items_d1[position].distance = DISTANCE_W'(COUNT_W'(position) + COUNT_W'(in_keep[position])
                                                - prefix[position]);
-      items_1[position].data = in_data[position];
+      items_d1[position].data = in_data[position];
     end
   end
 
   // Stage 1 register
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      items_q1 <= items_1;
+      items_q1 <= items_d1;
       count_q1 <= prefix[ITEMS-1];
     end
   end
 
   // Stage 2: low levels
-  item_t [  ITEMS-1:0] items_2;
+  item_t [  ITEMS-1:0] items_d2;
   item_t [  ITEMS-1:0] items_q2;
   logic  [COUNT_W-1:0] count_q2;
 
   // Network levels, first half
   always_comb begin
-    items_2 = items_q1;
+    items_d2 = items_q1;
     for (int level = 0; level < FIRST_LEVELS; level++) begin
-      items_2 = network_level(items_2, level);
+      items_d2 = network_level(items_d2, level);
     end
   end
 
   // Stage 2 register
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
-      items_q2 <= items_2;
+      items_q2 <= items_d2;
       count_q2 <= count_q1;
     end
   end

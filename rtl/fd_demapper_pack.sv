@@ -63,7 +63,7 @@ module fd_demapper_pack
   logic [2:0] valid_q;
   logic [LANE_W-1:0] offset_q;
   logic [MOVE_W-1:0] back_q;
-  item_t [SPAN-1:0] items_1;
+  item_t [SPAN-1:0] items_d1;
   item_t [SPAN-1:0] items_q1;
   logic [LANE_W-1:0] offset_q1;
   logic [COUNT_W-1:0] count_q1;
@@ -79,14 +79,14 @@ module fd_demapper_pack
   // Move distances
   always_comb begin
     for (int position = 0; position < LANES; position++) begin
-      items_1[position].keep = 1'b0;
-      items_1[position].move = '0;
-      items_1[position].payload = '0;
+      items_d1[position].keep = 1'b0;
+      items_d1[position].move = '0;
+      items_d1[position].payload = '0;
     end
     for (int lane = 0; lane < LANES; lane++) begin
-      items_1[LANES+lane].keep = in_keep[lane];
-      items_1[LANES+lane].move = back_q + MOVE_W'(in_skip[lane]);
-      items_1[LANES+lane].payload = in_payload[lane];
+      items_d1[LANES+lane].keep = in_keep[lane];
+      items_d1[LANES+lane].move = back_q + MOVE_W'(in_skip[lane]);
+      items_d1[LANES+lane].payload = in_payload[lane];
     end
   end
 
@@ -112,7 +112,7 @@ module fd_demapper_pack
   // Stage 1 register
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      items_q1  <= items_1;
+      items_q1  <= items_d1;
       offset_q1 <= offset_q;
       count_q1  <= in_count;
       flush_q1  <= in_flush;
@@ -122,9 +122,9 @@ module fd_demapper_pack
   end
 
   // Stages 2 and 3: network
-  item_t [SPAN-1:0] items_2;
+  item_t [SPAN-1:0] items_d2;
   item_t [SPAN-1:0] items_q2;
-  item_t [SPAN-1:0] items_3;
+  item_t [SPAN-1:0] items_d3;
   item_t [SPAN-1:0] items_q3;
   logic [LANE_W-1:0] offset_q3;
   logic [LANE_W-1:0] offset_q2;
@@ -139,20 +139,20 @@ module fd_demapper_pack
 
   // Network levels
   always_comb begin
-    items_2 = items_q1;
+    items_d2 = items_q1;
     for (int level = 0; level < FIRST_LEVELS; level++) begin
-      items_2 = network_level(items_2, level);
+      items_d2 = network_level(items_d2, level);
     end
-    items_3 = items_q2;
+    items_d3 = items_q2;
     for (int level = FIRST_LEVELS; level < LEVELS; level++) begin
-      items_3 = network_level(items_3, level);
+      items_d3 = network_level(items_d3, level);
     end
   end
 
   // Stage 2 register
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
-      items_q2  <= items_2;
+      items_q2  <= items_d2;
       offset_q2 <= offset_q1;
       count_q2  <= count_q1;
       flush_q2  <= flush_q1;
@@ -160,7 +160,7 @@ module fd_demapper_pack
       unlocked_q2 <= unlocked_q1;
     end
     if (valid_q[1]) begin
-      items_q3  <= items_3;
+      items_q3  <= items_d3;
       offset_q3 <= offset_q2;
       count_q3  <= count_q2;
       flush_q3  <= flush_q2;

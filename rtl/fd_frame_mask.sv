@@ -72,19 +72,19 @@ module fd_frame_mask
   logic [LANES-1:0] epoch_q2;
   position_t [COPIES-1:0] spacing_q2;
   position_t [COPIES-1:0] remainder_q2;
-  position_t [COPIES-1:0] remainder_2;
+  position_t [COPIES-1:0] remainder_d2;
 
   // Ladder, first steps
   always_comb begin
     for (int copy = 0; copy < COPIES; copy++) begin
       if (index_q1 > INDEX_W'(HEADER_LEN)) begin
-        remainder_2[copy] = POS_W'(index_q1) - POS_W'(HEADER_LEN);
+        remainder_d2[copy] = POS_W'(index_q1) - POS_W'(HEADER_LEN);
       end else begin
-        remainder_2[copy] = '0;
+        remainder_d2[copy] = '0;
       end
       for (int step = LADDER_STEPS - 1; step >= LADDER_SPLIT; step--) begin
-        if (LADDER_W'(remainder_2[copy]) >= (LADDER_W'(spacing_q1[copy]) << step)) begin
-          remainder_2[copy] = remainder_2[copy] - POS_W'(LADDER_W'(spacing_q1[copy]) << step);
+        if (LADDER_W'(remainder_d2[copy]) >= (LADDER_W'(spacing_q1[copy]) << step)) begin
+          remainder_d2[copy] = remainder_d2[copy] - POS_W'(LADDER_W'(spacing_q1[copy]) << step);
         end
       end
     end
@@ -96,7 +96,7 @@ module fd_frame_mask
       index_q2 <= index_q1;
       epoch_q2 <= epoch_q1;
       spacing_q2 <= spacing_q1;
-      remainder_q2 <= remainder_2;
+      remainder_q2 <= remainder_d2;
     end
   end
 
@@ -106,15 +106,15 @@ module fd_frame_mask
   position_t [COPIES-1:0] spacing_q3;
   position_t [COPIES-1:0] remainder_q3;
   position_t [COPIES-1:0][PILOTS-1:0] offset_q3;
-  position_t [COPIES-1:0] remainder_3;
+  position_t [COPIES-1:0] remainder_d3;
 
   // Ladder, last steps
   always_comb begin
     for (int copy = 0; copy < COPIES; copy++) begin
-      remainder_3[copy] = remainder_q2[copy];
+      remainder_d3[copy] = remainder_q2[copy];
       for (int step = LADDER_SPLIT - 1; step >= 0; step--) begin
-        if (LADDER_W'(remainder_3[copy]) >= (LADDER_W'(spacing_q2[copy]) << step)) begin
-          remainder_3[copy] = remainder_3[copy] - POS_W'(LADDER_W'(spacing_q2[copy]) << step);
+        if (LADDER_W'(remainder_d3[copy]) >= (LADDER_W'(spacing_q2[copy]) << step)) begin
+          remainder_d3[copy] = remainder_d3[copy] - POS_W'(LADDER_W'(spacing_q2[copy]) << step);
         end
       end
     end
@@ -126,7 +126,7 @@ module fd_frame_mask
       index_q3 <= index_q2;
       epoch_q3 <= epoch_q2;
       spacing_q3 <= spacing_q2;
-      remainder_q3 <= remainder_3;
+      remainder_q3 <= remainder_d3;
       for (int copy = 0; copy < COPIES; copy++) begin
         for (int pilot = 0; pilot < PILOTS; pilot++) begin
           offset_q3[copy][pilot] <= POS_W'(pilot) * spacing_q2[copy];
