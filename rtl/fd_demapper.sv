@@ -201,7 +201,7 @@ module fd_demapper
   logic [COPIES-1:0][PRBS_W-1:0] copy_seed_x;
   logic [COPIES-1:0][PRBS_W-1:0] copy_seed_y;
 
-  // Copy selection
+  // Per-copy fields
   always_comb begin
     for (int copy = 0; copy < COPIES; copy++) begin
       copy_fields[copy].format = copy_q[copy].format;
@@ -349,7 +349,7 @@ module fd_demapper
   logic [LANES-1:0] known_pilot;
   logic [LANES-1:0] payload;
 
-  // Pilot errors
+  // Aligned lanes
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       aligned_block.x[lane] = aligned_lane[lane].x;
@@ -371,7 +371,7 @@ module fd_demapper
   logic [LANES-1:0] noise_y_re;
   logic [LANES-1:0] noise_y_im;
 
-  // Blind pilot decisions
+  // Noise reference bits
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       if (aligned.copy[aligned_epoch[lane]].blind) begin
@@ -683,7 +683,7 @@ module fd_demapper
   llr_vec_t llr_y;
   logic [COPIES-1:0][1:0] copy_format;
 
-  // Gain selection
+  // Copy formats from line
   always_comb begin
     for (int copy = 0; copy < COPIES; copy++) begin
       copy_format[copy] = line_data.side.copy[copy].format;
