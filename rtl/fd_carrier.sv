@@ -236,8 +236,7 @@ module fd_carrier
   assign aligned_lock = aligned.frame.lock;
   assign known = {LANES{aligned_lock}} & (header | pilot);
 
-  // Blind lanes give no reference, and the first header symbol anchors the
-  // count.
+  // Blind lanes give no reference, and the first header symbol anchors the count.
   assign known_group_end = {LANES{aligned_lock}} & group_end & ~aligned.blind;
   assign known_pilot = {LANES{aligned_lock}} & pilot & ~aligned.blind;
 
@@ -877,8 +876,7 @@ module fd_carrier
   assign cpr_ctrl_status.slip_y = back_valid && out_lock && back_slip_y;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // The mask, PRBS and segment valids equal aligned_valid, so they are not
-  // used.
+  // The mask, PRBS and segment valids equal aligned_valid, so they are not used.
   logic unused_valids;
   assign unused_valids = mask_valid ^ prbs_x_valid ^ prbs_y_valid ^ segment_valid
       ^ tag_valid_q[BACK_LAT-1];

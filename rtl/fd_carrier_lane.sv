@@ -1,6 +1,5 @@
 // One lane of the carrier recovery pilot stage. It interpolates the lane's
-// phase inside its segment and derotates both polarizations by it for the phase
-// search.
+// phase inside its segment and derotates both polarizations by it for the phase search.
 module fd_carrier_lane
   import fd_pkg::*;
   import fd_carrier_pkg::*;

@@ -1,6 +1,5 @@
 // Decision of one lane and polarization for the second ML stage. The symbol is
-// turned back by the first stage's offset and decided on the lane's full-scale
-// grid.
+// turned back by the first stage's offset and decided on the lane's full-scale grid.
 module fd_carrier_ml_decide
   import fd_pkg::*;
   import fd_carrier_pkg::*;

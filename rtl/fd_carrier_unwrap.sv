@@ -352,8 +352,7 @@ module fd_carrier_unwrap
         logic [1:0] lane_turns;
         logic [1:0] lane_count;
         /* verilator lint_off UNUSEDSIGNAL */
-        // The anchor differs from every non-zero count, so a slip always finds
-        // its change.
+        // The anchor differs from every non-zero count, so a slip always finds its change.
         last_t previous_change;
         /* verilator lint_on UNUSEDSIGNAL */
         lane_turns = turns_l_q[SCAN_STAGES][lane];

@@ -43,8 +43,7 @@ module fd_cdc_scan
   localparam int RESULT_LAT = INPUT_LAT + 3 + SCAN_BEATS * (SCAN_COARSE_MAX + SCAN_FINE_COUNT)
       + 2 * (ISSUE_STAGES + SCORE_LAT) + 2;
 
-  // Blocks come at most one per cycle, so the result must be ready within
-  // SCAN_WAIT cycles.
+  // Blocks come at most one per cycle, so the result must be ready within SCAN_WAIT cycles.
   if (RESULT_LAT > SCAN_WAIT) begin : g_wait_check
     $error("scan engine is slower than SCAN_WAIT");
   end
@@ -175,8 +174,7 @@ module fd_cdc_scan
     end
   end
 
-  // Range from scan block 0. The top is raised to the bottom if it lies below
-  // it.
+  // Range from scan block 0. The top is raised to the bottom if it lies below it.
   always_ff @(posedge clk) begin
     if (start_now) begin
       range_q.low <= ctrl_cdc_cfg.scan_min;

@@ -67,8 +67,7 @@ module fd_cdc_scan_score
     return partial;
   endfunction
 
-  // The square splits its operand at bit HALF_W, so each product stays near 18
-  // bits.
+  // The square splits its operand at bit HALF_W, so each product stays near 18 bits.
   function automatic square_partial_t square_partial(input logic signed [SCAN_DET_W-1:0] value);
     square_partial_t partial;
     logic signed [HALF_W-1:0] high;

@@ -1,6 +1,5 @@
 // Clock tone sums over the filtered bins of both polarizations. Each bin pair
-// gives four products, and a pipelined adder tree sums them into one tone_fb_t
-// per block.
+// gives four products, and a pipelined adder tree sums them into one tone_fb_t per block.
 module fd_cdc_tone
   import fd_pkg::*;
   import fd_cdc_scan_pkg::*;

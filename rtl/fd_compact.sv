@@ -1,7 +1,6 @@
 // Log-depth compaction. Each kept item moves down by the number of dropped
 // items before it, one binary digit of that distance per network level and
-// lowest digit first, which keeps the items in order and never lets two of them
-// meet.
+// lowest digit first, which keeps the items in order and never lets two of them meet.
 module fd_compact #(
     parameter int ITEMS = 8,
     parameter int OUT_ITEMS = ITEMS,

@@ -46,8 +46,7 @@ module fd_ctrl
     input  fs_status_t         fs_ctrl_status,
     input  cpr_status_t        cpr_ctrl_status,
     /* verilator lint_off UNUSED */
-    // The frame output flag is for the performance monitor, so control leaves
-    // it unused.
+    // The frame output flag is for the performance monitor, so control leaves it unused.
     input  dm_status_t         dm_ctrl_status
     /* verilator lint_on UNUSED */
 );
@@ -157,8 +156,7 @@ module fd_ctrl
     end
   end
 
-  // A pair report is a pulse, so the readback keeps it until the next reset of
-  // either kind.
+  // A pair report is a pulse, so the readback keeps it until the next reset of either kind.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       header_found_q <= 1'b0;

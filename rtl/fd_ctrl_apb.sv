@@ -10,8 +10,7 @@ module fd_ctrl_apb
     input  logic      apb_penable,
     input  logic      apb_pwrite,
     /* verilator lint_off UNUSED */
-    // Bits 1:0 of the byte address are ignored, so every access is word
-    // aligned.
+    // Bits 1:0 of the byte address are ignored, so every access is word aligned.
     input  reg_addr_t apb_paddr,
     /* verilator lint_on UNUSED */
     input  reg_word_t apb_pwdata,

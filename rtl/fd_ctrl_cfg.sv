@@ -259,8 +259,7 @@ module fd_ctrl_cfg
           shadow_d.fs.threshold = merged_word[23:16];
         end
         ADDR_FRAME_FORMAT: begin
-          // The equalizer's ring set follows the frame format, so both copies
-          // are written.
+          // The equalizer's ring set follows the frame format, so both copies are written.
           shadow_d.frame.format = format_e'(clamp_two(merged_word[1:0]));
           shadow_d.eq.format = format_e'(clamp_two(merged_word[1:0]));
           shadow_d.frame.spacing = clamp_spacing(merged_word[15:8]);

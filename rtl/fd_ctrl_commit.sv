@@ -92,8 +92,7 @@ module fd_ctrl_commit
         end
 
         // The bank-ready bit still shows the old bank for a few cycles after
-        // the prepare pulse, so it is ignored until the guard count has run
-        // out.
+        // the prepare pulse, so it is ignored until the guard count has run out.
         COMMIT_PREPARE: begin
           if (count_q != SEQUENCE_COUNT_W'(PREPARE_GUARD_CYCLES)) begin
             count_d = count_q + 1'b1;
@@ -123,8 +122,7 @@ module fd_ctrl_commit
       endcase
     end
 
-    // The sequencer writes the shadows at this edge, so its request can only
-    // wait.
+    // The sequencer writes the shadows at this edge, so its request can only wait.
     pending_d = pending_d | acq_commit_request;
   end
 

@@ -43,8 +43,7 @@ module fd_ctrl_los
 
   // Run count
   assign block = fe_los_status.valid | idle_block;
-  // The threshold is a mean square per ADC sample, and a block holds 8 * LANES
-  // samples.
+  // The threshold is a mean square per ADC sample, and a block holds 8 * LANES samples.
   assign power_limit = (POWER_W + 1)'(regs_los_threshold) << LOS_SAMPLE_SHIFT;
   assign weak_block = ~fe_los_status.valid | ({1'b0, fe_los_status.power} < power_limit);
   assign run_plus = {1'b0, run_q} + 1'b1;

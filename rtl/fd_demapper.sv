@@ -1,8 +1,7 @@
 // Demapper. Each block goes through the frame masks, the noise estimate and
 // gains of both polarizations and the per-lane LLRs, and its payload symbols
 // are then compacted and packed into full FEC words. The damaged bits, frame
-// start, flush request and commit-done mark travel down the pipeline with the
-// block.
+// start, flush request and commit-done mark travel down the pipeline with the block.
 module fd_demapper
   import fd_pkg::*;
   import fd_demapper_pkg::*;
@@ -181,8 +180,7 @@ module fd_demapper
     end
   end
 
-  // The copies are read one cycle later, after a marked block has loaded its
-  // copy.
+  // The copies are read one cycle later, after a marked block has loaded its copy.
   always_ff @(posedge clk) begin
     if (cpr_dm_valid) begin
       in_q.block <= cpr_dm_block;
@@ -706,8 +704,7 @@ module fd_demapper
     );
   end
 
-  // Commit done is raised when the first block of the new copy leaves the LLR
-  // stage.
+  // Commit done is raised when the first block of the new copy leaves the LLR stage.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dm_ctrl_status.commit_done <= 1'b0;
@@ -805,8 +802,7 @@ module fd_demapper
   );
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // The mask, PRBS and noise pipelines run in step with the block, which the
-  // checker asserts.
+  // The mask, PRBS and noise pipelines run in step with the block, which the checker asserts.
   logic unused_valids;
   assign unused_valids = mask_valid ^ prbs_x_valid ^ prbs_y_valid ^ noise_valid[0] ^ noise_valid[1];
   /* verilator lint_on UNUSEDSIGNAL */

@@ -3,8 +3,7 @@
 // packing offset, behind the symbols the buffer already holds. The merge stage
 // then sends a full word, or a partial one on a flush, and keeps the rest.
 // Consecutive payload symbols are neighbours in the packed stream, so the merge
-// stage also decodes the blind quadrant of each symbol against the lane before
-// it.
+// stage also decodes the blind quadrant of each symbol against the lane before it.
 module fd_demapper_pack
   import fd_pkg::*;
   import fd_demapper_pkg::*;

@@ -134,8 +134,7 @@ module fd_framesync_flywheel
   assign aligned = hit[KIND_X_ON_X] & hit[KIND_Y_ON_Y];
 
   // The expected lane only moves on a search, and the block after a search can
-  // never hold the next header, so the lane from one block earlier is safe to
-  // use here.
+  // never hold the next header, so the lane from one block earlier is safe to use here.
   assign expected_lane = lane_t'(-next_index_q);
 
   // Lowest hit lane per pair
@@ -329,8 +328,7 @@ module fd_framesync_flywheel
     end
   end
 
-  // A block that also pairs both references, or is locked, never asks for a
-  // reload.
+  // A block that also pairs both references, or is locked, never asks for a reload.
   assign same_header = (pair[SAME_X].found || pair[SAME_Y].found)
       && !pair[STRAIGHT].found && !pair[SWAPPED].found && !lock_d;
 

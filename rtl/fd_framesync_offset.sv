@@ -114,8 +114,7 @@ module fd_framesync_offset
   end
 
   // Signed terms. Tree 2k + c is component c of kind k, and inverting a level v
-  // negates 2v + 1. The quadrature component takes the reference's quadrature
-  // sign inverted.
+  // negates 2v + 1. The quadrature component takes the reference's quadrature sign inverted.
   always_comb begin
     for (int kind = 0; kind < KINDS; kind++) begin
       for (int plane = 0; plane < PLANES; plane++) begin

@@ -34,8 +34,7 @@ module fd_tr_tone
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [DET_W-1:0] det_t;
 
-  // Tone average, in the cycle of the tone so that the tone path keeps its
-  // latency.
+  // Tone average, in the cycle of the tone so that the tone path keeps its latency.
   tone_value_t [COMPONENTS-1:0] component;
   average_t [COMPONENTS-1:0] average;
 

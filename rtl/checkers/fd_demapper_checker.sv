@@ -62,8 +62,7 @@ module fd_demapper_checker
 
   // Pilot count within table
   /* verilator lint_off CMPCONST */
-  // At some sizes the count width holds nothing larger, so the compare is
-  // constant.
+  // At some sizes the count width holds nothing larger, so the compare is constant.
   a_pilot_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       !pilot_valid || (pilot_count <= PILOT_COUNT_W'(PILOTS_MAX)));
