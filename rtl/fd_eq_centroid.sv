@@ -120,7 +120,7 @@ module fd_eq_centroid
   logic sum_valid;
 
   // Weighted sums
-  fd_eq_adder_tree #(
+  fd_adder_tree #(
       .COLUMNS(COLUMNS),
       .N      (TAPS),
       .IN_W   (WEIGHT_W)

@@ -85,7 +85,7 @@ module fd_eq_gradient
   logic [GRAD_COLUMNS-1:0] sum_valid;
 
   for (genvar column = 0; column < GRAD_COLUMNS; column++) begin : g_tree
-    fd_eq_adder_tree #(
+    fd_adder_tree #(
         .COLUMNS(1),
         .N      (LANES),
         .IN_W   (GRAD_TERM_W)

@@ -137,7 +137,7 @@ module fd_eq_guard
   logic [GUARD_COLUMNS-1:0] sum_valid;
 
   for (genvar column = 0; column < GUARD_COLUMNS; column++) begin : g_tree
-    fd_eq_adder_tree #(
+    fd_adder_tree #(
         .COLUMNS(1),
         .N      (LANES),
         .IN_W   (GUARD_TERM_W)

@@ -116,7 +116,7 @@ module fd_eq_lane
   logic sum_valid;
 
   // Adder tree
-  fd_eq_adder_tree #(
+  fd_adder_tree #(
       .COLUMNS(COLUMNS),
       .N      (TERMS),
       .IN_W   (TERM_W)

@@ -1,5 +1,4 @@
 rtl/fd_equalizer_pkg.sv
-rtl/fd_eq_adder_tree.sv
 rtl/fd_eq_lane.sv
 rtl/fd_eq_error.sv
 rtl/fd_eq_gradient_lane.sv

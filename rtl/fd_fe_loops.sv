@@ -56,7 +56,7 @@ module fd_fe_loops
   localparam int SQUARE_W = 2 * DATA_W;
   localparam int FREE_SUM_W = FREE_W + SPB_LOG;
   localparam int POWER_SUM_W = SQUARE_W + SPB_LOG;
-  localparam int FREE_STAGES = fe_sum_latency(SPB);
+  localparam int FREE_STAGES = adder_tree_latency(SPB);
   // The free sums are ready this many cycles before the power sums.
   localparam int ALIGN = 5;
   localparam int SCALED_W = FREE_SUM_W + DC_FRAC + 1;
@@ -97,7 +97,7 @@ module fd_fe_loops
   logic [FREE_STAGES-1:0][SEQ_W-1:0] free_seq_q;
 
   // Offset sum tree
-  fd_fe_sum #(
+  fd_adder_tree #(
       .COLUMNS(TRIBUTARIES),
       .N      (SPB),
       .IN_W   (FREE_W)
@@ -180,7 +180,7 @@ module fd_fe_loops
   end
 
   // Power sum tree
-  fd_fe_sum #(
+  fd_adder_tree #(
       .COLUMNS(6),
       .N      (SPB),
       .IN_W   (SQUARE_W)

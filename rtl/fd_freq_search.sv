@@ -301,53 +301,20 @@ module fd_freq_search
     );
   end
 
-  // Adder tree over the paths, registered after every second level
-  for (genvar level = 0; level <= PATH_SHIFT; level++) begin : g_level
-    localparam int WIDTH = FOE_DIST_W + level;
-    localparam int NODES = PATHS >> level;
-
-    logic [NODES-1:0][WIDTH-1:0] node;
-    logic valid;
-
-    if (level == 0) begin : g_input
-      assign node  = distance_e8;
-      assign valid = valid_e8;
-    end else begin : g_add
-      logic [NODES-1:0][WIDTH-1:0] sum;
-
-      for (genvar i = 0; i < NODES; i++) begin : g_node
-        assign sum[i] = WIDTH'(g_level[level-1].node[2*i]) + WIDTH'(g_level[level-1].node[2*i+1]);
-      end
-
-      if (level % 2 == 0 || level == PATH_SHIFT) begin : g_register
-        logic [NODES-1:0][WIDTH-1:0] node_q;
-        logic valid_q;
-
-        always_ff @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
-            valid_q <= 1'b0;
-          end else begin
-            valid_q <= g_level[level-1].valid;
-          end
-        end
-
-        always_ff @(posedge clk) begin
-          if (g_level[level-1].valid) begin
-            node_q <= sum;
-          end
-        end
-
-        assign node  = node_q;
-        assign valid = valid_q;
-      end else begin : g_pass
-        assign node  = sum;
-        assign valid = g_level[level-1].valid;
-      end
-    end
-  end
-
-  assign tree_valid = g_level[PATH_SHIFT].valid;
-  assign tree_sum   = g_level[PATH_SHIFT].node[0];
+  // Adder tree over the paths
+  fd_adder_tree #(
+      .COLUMNS(1),
+      .N      (PATHS),
+      .IN_W   (FOE_DIST_W),
+      .SIGNED (1'b0)
+  ) u_tree (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (valid_e8),
+      .in_data  (distance_e8),
+      .out_valid(tree_valid),
+      .out_sum  (tree_sum)
+  );
 
   // Pass sums
   always_ff @(posedge clk or negedge rst_n) begin

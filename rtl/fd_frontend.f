@@ -1,4 +1,3 @@
-rtl/fd_fe_sum.sv
 rtl/fd_fe_deskew_tap.sv
 rtl/fd_fe_deskew.sv
 rtl/fd_fe_correct_sample.sv

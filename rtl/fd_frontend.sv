@@ -258,7 +258,7 @@ module fd_frontend
   end
 
   // Power sum tree
-  fd_fe_sum #(
+  fd_adder_tree #(
       .COLUMNS(1),
       .N      (POWER_N),
       .IN_W   (SQUARE_W)

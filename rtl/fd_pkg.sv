@@ -68,8 +68,8 @@ package fd_pkg;
   localparam int LAT_CPR = 128;
   localparam int LAT_DM = 28;
 
-  // Cycles through fd_fe_sum, which registers every second adder level and the last.
-  function automatic int fe_sum_latency(int inputs);
+  // Cycles through fd_adder_tree, which registers every second adder level and the last.
+  function automatic int adder_tree_latency(int inputs);
     return ($clog2(inputs) + 1) / 2;
   endfunction
 

@@ -27,7 +27,7 @@ module fd_frontend_checker
 
   localparam int LATENCY = 9;
   localparam int LOOP_DELAY = 16;
-  localparam int FREE_SUM_LATENCY = fe_sum_latency(SPB);
+  localparam int FREE_SUM_LATENCY = adder_tree_latency(SPB);
   localparam int AGE_W = 4;
   localparam logic [AGE_W-1:0] AGE_MAX = '1;
 

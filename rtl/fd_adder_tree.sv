@@ -1,9 +1,11 @@
-// Pipelined signed adder trees, registered after every second level and
-// after the last
-module fd_fe_sum #(
+// Pipelined adder trees, one per column, registered after every second level
+// and after the last. Every level widens its sums by one bit, with the sign or
+// a zero as SIGNED says, so the sum is exact.
+module fd_adder_tree #(
     parameter  int COLUMNS = 1,
     parameter  int N       = 16,
     parameter  int IN_W    = 16,
+    parameter  bit SIGNED  = 1'b1,
     localparam int LEVELS  = $clog2(N),
     localparam int OUT_W   = IN_W + LEVELS
 ) (
@@ -31,18 +33,21 @@ module fd_fe_sum #(
       assign valid = in_valid;
     end else begin : g_add
       localparam int PREV_C = node_count(level - 1);
+      logic [COLUMNS-1:0][PREV_C-1:0][W-1:0] extended;
       logic [COLUMNS-1:0][C-1:0][W-1:0] sum;
 
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
+        for (genvar i = 0; i < PREV_C; i++) begin : g_extend
+          assign extended[column][i] = {
+            SIGNED && g_level[level-1].node[column][i][W-2], g_level[level-1].node[column][i]
+          };
+        end
+
         for (genvar i = 0; i < C; i++) begin : g_node
           if (2 * i + 1 < PREV_C) begin : g_pair
-            assign sum[column][i] = W'($signed(
-                g_level[level-1].node[column][2*i]
-            )) + W'($signed(
-                g_level[level-1].node[column][2*i+1]
-            ));
+            assign sum[column][i] = extended[column][2*i] + extended[column][2*i+1];
           end else begin : g_single
-            assign sum[column][i] = W'($signed(g_level[level-1].node[column][2*i]));
+            assign sum[column][i] = extended[column][2*i];
           end
         end
       end
