@@ -64,14 +64,7 @@ module fd_carrier_output_lane
 
   // Round and saturate
   function automatic logic signed [DATA_W-1:0] round_saturate(logic signed [ROUND_W-1:0] value);
-    logic signed [ROUND_W-1:0] rounded;
-    rounded = (value + ROUND_W'(1 << (TRIG_FRAC - 1))) >>> TRIG_FRAC;
-    if (rounded > ROUND_W'(2 ** (DATA_W - 1) - 1)) begin
-      return DATA_W'(2 ** (DATA_W - 1) - 1);
-    end else if (rounded < -ROUND_W'(2 ** (DATA_W - 1))) begin
-      return DATA_W'(-(2 ** (DATA_W - 1)));
-    end
-    return DATA_W'(rounded);
+    return DATA_W'(fd_math_pkg::round_saturate(value, ROUND_W, DATA_W, TRIG_FRAC));
   endfunction
 
   // Nearest grid level, ties up

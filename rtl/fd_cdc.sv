@@ -33,9 +33,6 @@ module fd_cdc
   localparam int TAG_ADDR_W = $clog2(TAG_DEPTH);
   localparam int ROWS = FFT_N / 4;
   localparam int WIDE_W = FFT_W + 1;
-  localparam logic signed [WIDE_W-1:0] OUTPUT_HALF = WIDE_W'(1) <<< (OUTPUT_SHIFT - 1);
-  localparam logic signed [WIDE_W-1:0] DATA_MAX = (WIDE_W'(1) <<< (DATA_W - 1)) - 1;
-  localparam logic signed [WIDE_W-1:0] DATA_MIN = -(WIDE_W'(1) <<< (DATA_W - 1));
 
   // Table ends T[255] and T[0] of the sine table, which fd_trig returns at
   // quarter turns. They make the reset banks equal to the table for beta = 0.
@@ -80,18 +77,6 @@ module fd_cdc
     value.re = FFT_W'(source.re) <<< INPUT_SHIFT;
     value.im = FFT_W'(source.im) <<< INPUT_SHIFT;
     return value;
-  endfunction
-
-  function automatic comp_t narrow(input logic signed [FFT_W-1:0] component);
-    logic signed [WIDE_W-1:0] rounded;
-    rounded = (WIDE_W'(component) + OUTPUT_HALF) >>> OUTPUT_SHIFT;
-    if (rounded > DATA_MAX) begin
-      return DATA_MAX[DATA_W-1:0];
-    end
-    if (rounded < DATA_MIN) begin
-      return DATA_MIN[DATA_W-1:0];
-    end
-    return rounded[DATA_W-1:0];
   endfunction
 
   // Overlap history
@@ -388,10 +373,18 @@ module fd_cdc
   always_ff @(posedge clk) begin
     if (inverse_valid) begin
       for (int index = 0; index < SPB; index++) begin
-        output_block_q.x[index].re <= narrow(inverse_x[SPB+index].re);
-        output_block_q.x[index].im <= narrow(inverse_x[SPB+index].im);
-        output_block_q.y[index].re <= narrow(inverse_y[SPB+index].re);
-        output_block_q.y[index].im <= narrow(inverse_y[SPB+index].im);
+        output_block_q.x[index].re <= DATA_W'(fd_math_pkg::round_saturate(
+            inverse_x[SPB+index].re, WIDE_W, DATA_W, OUTPUT_SHIFT
+        ));
+        output_block_q.x[index].im <= DATA_W'(fd_math_pkg::round_saturate(
+            inverse_x[SPB+index].im, WIDE_W, DATA_W, OUTPUT_SHIFT
+        ));
+        output_block_q.y[index].re <= DATA_W'(fd_math_pkg::round_saturate(
+            inverse_y[SPB+index].re, WIDE_W, DATA_W, OUTPUT_SHIFT
+        ));
+        output_block_q.y[index].im <= DATA_W'(fd_math_pkg::round_saturate(
+            inverse_y[SPB+index].im, WIDE_W, DATA_W, OUTPUT_SHIFT
+        ));
       end
     end
   end

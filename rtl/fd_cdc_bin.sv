@@ -24,9 +24,6 @@ module fd_cdc_bin #(
   localparam int BANKS = 2;
   localparam int PRODUCT_W = DATA_W + COEFF_W;
   localparam int WIDE_W = PRODUCT_W + 1;
-  localparam logic signed [WIDE_W-1:0] HALF = WIDE_W'(1) <<< (COEFF_FRAC - 1);
-  localparam logic signed [WIDE_W-1:0] DATA_MAX = (WIDE_W'(1) <<< (DATA_W - 1)) - 1;
-  localparam logic signed [WIDE_W-1:0] DATA_MIN = -(WIDE_W'(1) <<< (DATA_W - 1));
 
   typedef struct packed {
     logic signed [DATA_W-1:0] re;
@@ -56,20 +53,14 @@ module fd_cdc_bin #(
     return products;
   endfunction
 
-  function automatic logic signed [DATA_W-1:0] saturate(input logic signed [WIDE_W-1:0] value);
-    if (value > DATA_MAX) begin
-      return DATA_MAX[DATA_W-1:0];
-    end
-    if (value < DATA_MIN) begin
-      return DATA_MIN[DATA_W-1:0];
-    end
-    return value[DATA_W-1:0];
-  endfunction
-
   function automatic value_t finish(input products_t products);
     value_t value;
-    value.re = saturate((WIDE_W'(products.rr) - WIDE_W'(products.ii) + HALF) >>> COEFF_FRAC);
-    value.im = saturate((WIDE_W'(products.ri) + WIDE_W'(products.ir) + HALF) >>> COEFF_FRAC);
+    value.re =
+        DATA_W'(fd_math_pkg::round_saturate(WIDE_W'(WIDE_W'(products.rr) - WIDE_W'(products.ii)),
+                                            WIDE_W, DATA_W, COEFF_FRAC));
+    value.im =
+        DATA_W'(fd_math_pkg::round_saturate(WIDE_W'(WIDE_W'(products.ri) + WIDE_W'(products.ir)),
+                                            WIDE_W, DATA_W, COEFF_FRAC));
     return value;
   endfunction
 

@@ -1,4 +1,5 @@
 rtl/fd_pkg.sv
+rtl/fd_math_pkg.sv
 rtl/fd_adder_tree.sv
 rtl/fd_trig_rom.sv
 rtl/fd_trig.sv

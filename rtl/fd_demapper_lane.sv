@@ -43,9 +43,7 @@ module fd_demapper_lane
   endfunction
 
   function automatic llr_t saturate(scaled_t value);
-    if (value > SCALED_W'(2 ** (LLR_W - 1) - 1)) return LLR_W'(2 ** (LLR_W - 1) - 1);
-    if (value < -SCALED_W'(2 ** (LLR_W - 1))) return LLR_W'(-(2 ** (LLR_W - 1)));
-    return LLR_W'(value);
+    return LLR_W'(fd_math_pkg::saturate(value, LLR_W));
   endfunction
 
   // Stage 1 coordinate products

@@ -14,9 +14,6 @@ module fd_eq_error
 
   // Local widths
   localparam int PRODUCT_W = DATA_W + RADIUS_W;
-  localparam logic signed [PRODUCT_W-1:0] ROUND_HALF = PRODUCT_W'(1) << (ERR_SHIFT - 1);
-  localparam logic signed [PRODUCT_W-1:0] ERR_MAX = PRODUCT_W'((1 << (ERR_W - 1)) - 1);
-  localparam logic signed [PRODUCT_W-1:0] ERR_MIN = -PRODUCT_W'(1 << (ERR_W - 1));
 
   // Dispersion constants and rings
   localparam logic [POWER_SQ_W-1:0] CMA_QPSK = 24'd524288;
@@ -157,14 +154,7 @@ module fd_eq_error
 
   // Rounding and saturation
   function automatic logic signed [ERR_W-1:0] round_saturate(logic signed [PRODUCT_W-1:0] value);
-    logic signed [PRODUCT_W-1:0] rounded;
-    rounded = (value + ROUND_HALF) >>> ERR_SHIFT;
-    if (rounded > ERR_MAX) begin
-      return ERR_W'(ERR_MAX);
-    end else if (rounded < ERR_MIN) begin
-      return ERR_W'(ERR_MIN);
-    end
-    return ERR_W'(rounded);
+    return ERR_W'(fd_math_pkg::round_saturate(value, PRODUCT_W, ERR_W, ERR_SHIFT));
   endfunction
 
   // Output register

@@ -21,21 +21,6 @@ module fd_eq_gradient
   localparam int LANE_LATENCY = 2;
   localparam int TREE_LATENCY = (LANE_W + 1) / 2;
   localparam int TAG_LATENCY = LANE_LATENCY + TREE_LATENCY;
-  localparam logic signed [SUM_W-1:0] ROUND_HALF = SUM_W'(1) << (LANE_W - 1);
-  localparam logic signed [SUM_W-1:0] GRAD_MAX = SUM_W'((1 << (GRAD_W - 1)) - 1);
-  localparam logic signed [SUM_W-1:0] GRAD_MIN = -SUM_W'(1 << (GRAD_W - 1));
-
-  function automatic logic signed [GRAD_W-1:0] round_saturate(logic signed [SUM_W-1:0] value);
-    logic signed [SUM_W-1:0] rounded;
-    rounded = (value + ROUND_HALF) >>> LANE_W;
-    if (rounded > GRAD_MAX) begin
-      return GRAD_W'(GRAD_MAX);
-    end else if (rounded < GRAD_MIN) begin
-      return GRAD_W'(GRAD_MIN);
-    end
-    return GRAD_W'(rounded);
-  endfunction
-
   // Lane products
   logic [LANES-1:0][GRAD_COLUMNS-1:0][GRAD_TERM_W-1:0] lane_term;
   logic [GRAD_COLUMNS-1:0][LANES-1:0][GRAD_TERM_W-1:0] column_term;
@@ -112,8 +97,12 @@ module fd_eq_gradient
     if (&sum_valid) begin
       for (int filter = 0; filter < FILTERS; filter++) begin
         for (int tap = 0; tap < TAPS; tap++) begin
-          out_gradient[filter][tap].re <= round_saturate($signed(sum[2*(filter*TAPS+tap)]));
-          out_gradient[filter][tap].im <= round_saturate($signed(sum[2*(filter*TAPS+tap)+1]));
+          out_gradient[filter][tap].re <= GRAD_W'(fd_math_pkg::round_saturate(
+              $signed(sum[2*(filter*TAPS+tap)]), SUM_W, GRAD_W, LANE_W
+          ));
+          out_gradient[filter][tap].im <= GRAD_W'(fd_math_pkg::round_saturate(
+              $signed(sum[2*(filter*TAPS+tap)+1]), SUM_W, GRAD_W, LANE_W
+          ));
         end
       end
       out_tag <= tag_q[TAG_LATENCY-1];

@@ -22,20 +22,10 @@ module fd_eq_lane
   localparam int TERM_W = PROD_W + 1;
   localparam int TERMS = 2 * TAPS;
   localparam int SUM_W = TERM_W + $clog2(TERMS);
-  localparam logic signed [SUM_W-1:0] ROUND_HALF = SUM_W'(1) << (OUT_SHIFT - 1);
-  localparam logic signed [SUM_W-1:0] DATA_MAX = SUM_W'((1 << (DATA_W - 1)) - 1);
-  localparam logic signed [SUM_W-1:0] DATA_MIN = -SUM_W'(1 << (DATA_W - 1));
 
   // Round and saturate
   function automatic comp_t round_saturate(logic signed [SUM_W-1:0] value);
-    logic signed [SUM_W-1:0] rounded;
-    rounded = (value + ROUND_HALF) >>> OUT_SHIFT;
-    if (rounded > DATA_MAX) begin
-      return comp_t'(DATA_MAX);
-    end else if (rounded < DATA_MIN) begin
-      return comp_t'(DATA_MIN);
-    end
-    return comp_t'(rounded);
+    return DATA_W'(fd_math_pkg::round_saturate(value, SUM_W, DATA_W, OUT_SHIFT));
   endfunction
 
   // Real products

@@ -30,8 +30,6 @@ module fd_fe_correct_sample
   localparam int GAIN_PRODUCT_W = FREE_W + GAIN_W + 1;
   localparam int RHO_PRODUCT_W = FREE_W + RHO_W;
   localparam int Q_PRODUCT_W = PROJ_W + GAIN_W + 1;
-  localparam int DATA_MAX = (1 << (DATA_W - 1)) - 1;
-  localparam int DATA_MIN = -(1 << (DATA_W - 1));
 
   // Value types
   typedef logic signed [FREE_W-1:0] free_t;
@@ -42,12 +40,7 @@ module fd_fe_correct_sample
 
   // Output saturation
   function automatic comp_t saturate(q_product_t value);
-    if (value > q_product_t'(DATA_MAX)) begin
-      return comp_t'(DATA_MAX);
-    end else if (value < q_product_t'(DATA_MIN)) begin
-      return comp_t'(DATA_MIN);
-    end
-    return comp_t'(value);
+    return DATA_W'(fd_math_pkg::saturate(value, DATA_W));
   endfunction
 
   // Stage registers

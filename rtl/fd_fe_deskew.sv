@@ -31,28 +31,13 @@ module fd_fe_deskew
   typedef tap_t [TAPS-1:0] tap_set_t;
   typedef tap_set_t [FRACS-1:0] tap_table_t;
 
-  // Lagrange taps for the points -1, 0, 1, 2 at f/64, rounded half away
-  function automatic longint round_ratio(longint numerator, longint denominator);
-    longint magnitude;
-    magnitude = (numerator < 0) ? -numerator : numerator;
-    magnitude = (2 * magnitude + denominator) / (2 * denominator);
-    return (numerator < 0) ? -magnitude : magnitude;
-  endfunction
-
+  // Lagrange taps at f/64
   function automatic tap_table_t build_taps();
     tap_table_t table_value;
-    longint m;
-    longint f;
-    longint scale;
-    m = longint'(FRACS);
-    scale = longint'(1) << TAP_FRAC;
     for (int frac = 0; frac < FRACS; frac++) begin
-      f = longint'(frac);
-      table_value[frac][0] = tap_t'(round_ratio(-scale * f * (f - m) * (f - 2 * m), 6 * m * m * m));
-      table_value[frac][1] =
-          tap_t'(round_ratio(scale * (f + m) * (f - m) * (f - 2 * m), 2 * m * m * m));
-      table_value[frac][2] = tap_t'(round_ratio(-scale * (f + m) * f * (f - 2 * m), 2 * m * m * m));
-      table_value[frac][3] = tap_t'(round_ratio(scale * (f + m) * f * (f - m), 6 * m * m * m));
+      for (int tap = 0; tap < TAPS; tap++) begin
+        table_value[frac][tap] = tap_t'(fd_math_pkg::lagrange_tap(tap, frac, FRACS, TAP_FRAC));
+      end
     end
     return table_value;
   endfunction

@@ -24,10 +24,7 @@ module fd_fft_butterfly #(
   localparam int PRODUCT_W = SUM_W + TWIDDLE_W;
   localparam int WIDE_W = PRODUCT_W + 2;
   localparam int PRODUCT_SHIFT = TWIDDLE_FRAC + SHIFT;
-  localparam logic signed [WIDE_W-1:0] SUM_HALF = (SHIFT > 0) ? WIDE_W'(1) <<< (SHIFT - 1) : '0;
   localparam logic signed [WIDE_W-1:0] PRODUCT_HALF = WIDE_W'(1) <<< (PRODUCT_SHIFT - 1);
-  localparam logic signed [WIDE_W-1:0] DATA_MAX = (WIDE_W'(1) <<< (DATA_W - 1)) - 1;
-  localparam logic signed [WIDE_W-1:0] DATA_MIN = -(WIDE_W'(1) <<< (DATA_W - 1));
   localparam logic signed [TWIDDLE_W-1:0] UNIT = TWIDDLE_W'(1) <<< TWIDDLE_FRAC;
   localparam bit TWIDDLE_ONE = (TWIDDLE_RE == UNIT) && (TWIDDLE_IM == 0);
   localparam bit TWIDDLE_MINUS_J = (TWIDDLE_RE == 0) && (TWIDDLE_IM == -UNIT);
@@ -37,20 +34,6 @@ module fd_fft_butterfly #(
     logic signed [DATA_W-1:0] re;
     logic signed [DATA_W-1:0] im;
   } value_t;
-
-  function automatic logic signed [DATA_W-1:0] saturate(input logic signed [WIDE_W-1:0] value);
-    if (value > DATA_MAX) begin
-      return DATA_MAX[DATA_W-1:0];
-    end
-    if (value < DATA_MIN) begin
-      return DATA_MIN[DATA_W-1:0];
-    end
-    return value[DATA_W-1:0];
-  endfunction
-
-  function automatic logic signed [DATA_W-1:0] scale(input logic signed [WIDE_W-1:0] value);
-    return saturate((value + SUM_HALF) >>> SHIFT);
-  endfunction
 
   value_t top;
   value_t bottom;
@@ -82,10 +65,14 @@ module fd_fft_butterfly #(
 
     always_ff @(posedge clk) begin
       if (load[0]) begin
-        top_q1.re <= scale(WIDE_W'(top.re) + WIDE_W'(bottom.re));
-        top_q1.im <= scale(WIDE_W'(top.im) + WIDE_W'(bottom.im));
-        bottom_q1.re <= scale(rotated_re);
-        bottom_q1.im <= scale(rotated_im);
+        top_q1.re <= DATA_W'(fd_math_pkg::round_saturate(
+            WIDE_W'(WIDE_W'(top.re) + WIDE_W'(bottom.re)), WIDE_W, DATA_W, SHIFT
+        ));
+        top_q1.im <= DATA_W'(fd_math_pkg::round_saturate(
+            WIDE_W'(WIDE_W'(top.im) + WIDE_W'(bottom.im)), WIDE_W, DATA_W, SHIFT
+        ));
+        bottom_q1.re <= DATA_W'(fd_math_pkg::round_saturate(rotated_re, WIDE_W, DATA_W, SHIFT));
+        bottom_q1.im <= DATA_W'(fd_math_pkg::round_saturate(rotated_im, WIDE_W, DATA_W, SHIFT));
       end
     end
 
@@ -143,10 +130,14 @@ module fd_fft_butterfly #(
 
     always_ff @(posedge clk) begin
       if (load[2]) begin
-        top_q3.re <= scale(WIDE_W'(sum_q2.re));
-        top_q3.im <= scale(WIDE_W'(sum_q2.im));
-        bottom_q3.re <= saturate(rotated_re);
-        bottom_q3.im <= saturate(rotated_im);
+        top_q3.re <= DATA_W'(fd_math_pkg::round_saturate(
+            WIDE_W'(sum_q2.re), WIDE_W, DATA_W, SHIFT
+        ));
+        top_q3.im <= DATA_W'(fd_math_pkg::round_saturate(
+            WIDE_W'(sum_q2.im), WIDE_W, DATA_W, SHIFT
+        ));
+        bottom_q3.re <= DATA_W'(fd_math_pkg::saturate(rotated_re, DATA_W));
+        bottom_q3.im <= DATA_W'(fd_math_pkg::saturate(rotated_im, DATA_W));
       end
     end
 

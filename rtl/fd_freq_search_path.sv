@@ -26,22 +26,6 @@ module fd_freq_search_path
     logic signed [PRODUCT_W-1:0] re_sin;
   } products_t;
 
-  function automatic comp_t round_saturate(input logic signed [SUM_W-1:0] sum);
-    localparam int ROUNDED_W = SUM_W - TRIG_FRAC;
-    localparam logic signed [ROUNDED_W-1:0] MAX = ROUNDED_W'((1 <<< (DATA_W - 1)) - 1);
-    localparam logic signed [ROUNDED_W-1:0] MIN = -ROUNDED_W'(1 <<< (DATA_W - 1));
-    logic signed [SUM_W:0] biased;
-    logic signed [ROUNDED_W-1:0] rounded;
-    biased  = SUM_W'(sum) + (SUM_W + 1)'(1 <<< (TRIG_FRAC - 1));
-    rounded = ROUNDED_W'(biased >>> TRIG_FRAC);
-    if (rounded > MAX) begin
-      return MAX[DATA_W-1:0];
-    end else if (rounded < MIN) begin
-      return MIN[DATA_W-1:0];
-    end
-    return rounded[DATA_W-1:0];
-  endfunction
-
   // |component| - UNIT_QPSK, exact in DATA_W + 1 bits
   function automatic logic signed [ERROR_W-1:0] grid_error(input comp_t component);
     logic signed [ERROR_W-1:0] magnitude;
@@ -121,12 +105,12 @@ module fd_freq_search_path
   // Sums, rounding and saturation
   always_ff @(posedge clk) begin
     if (valid_e4) begin
-      derotated_e5.re <= round_saturate(
-          SUM_W'(products_e4.re_cos) + SUM_W'(products_e4.im_sin)
-      );
-      derotated_e5.im <= round_saturate(
-          SUM_W'(products_e4.im_cos) - SUM_W'(products_e4.re_sin)
-      );
+      derotated_e5.re <= DATA_W'(fd_math_pkg::round_saturate(
+          SUM_W'(SUM_W'(products_e4.re_cos) + SUM_W'(products_e4.im_sin)), SUM_W, DATA_W, TRIG_FRAC
+      ));
+      derotated_e5.im <= DATA_W'(fd_math_pkg::round_saturate(
+          SUM_W'(SUM_W'(products_e4.im_cos) - SUM_W'(products_e4.re_sin)), SUM_W, DATA_W, TRIG_FRAC
+      ));
     end
   end
 

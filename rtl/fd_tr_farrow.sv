@@ -38,29 +38,13 @@ module fd_tr_farrow
   typedef tap_t [TAPS-1:0] tap_set_t;
   typedef tap_set_t [MUS-1:0] tap_table_t;
 
-  // Lagrange taps for the points -1, 0, 1, 2 at mu/256, rounded half away
-  function automatic longint round_ratio(longint numerator, longint denominator);
-    longint magnitude;
-    magnitude = (numerator < 0) ? -numerator : numerator;
-    magnitude = (2 * magnitude + denominator) / (2 * denominator);
-    return (numerator < 0) ? -magnitude : magnitude;
-  endfunction
-
-  // Tap table build
+  // Lagrange taps at mu/256
   function automatic tap_table_t build_taps();
     tap_table_t table_value;
-    longint m;
-    longint u;
-    longint scale;
-    m = longint'(MUS);
-    scale = longint'(1) << TAP_FRAC;
     for (int mu = 0; mu < MUS; mu++) begin
-      u = longint'(mu);
-      table_value[mu][0] = tap_t'(round_ratio(-scale * u * (u - m) * (u - 2 * m), 6 * m * m * m));
-      table_value[mu][1] =
-          tap_t'(round_ratio(scale * (u + m) * (u - m) * (u - 2 * m), 2 * m * m * m));
-      table_value[mu][2] = tap_t'(round_ratio(-scale * (u + m) * u * (u - 2 * m), 2 * m * m * m));
-      table_value[mu][3] = tap_t'(round_ratio(scale * (u + m) * u * (u - m), 6 * m * m * m));
+      for (int tap = 0; tap < TAPS; tap++) begin
+        table_value[mu][tap] = tap_t'(fd_math_pkg::lagrange_tap(tap, mu, MUS, TAP_FRAC));
+      end
     end
     return table_value;
   endfunction

@@ -20,22 +20,10 @@ module fd_tr_farrow_output
   localparam int PRODUCT_W = DATA_W + TAP_W;
   localparam int PAIR_W = PRODUCT_W + 1;
   localparam int SUM_W = PRODUCT_W + 2;
-  localparam int ROUND_HALF = 1 << (TAP_FRAC - 1);
-  localparam int DATA_MAX = (1 << (DATA_W - 1)) - 1;
-  localparam int DATA_MIN = -(1 << (DATA_W - 1));
 
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [PAIR_W-1:0] pair_t;
   typedef logic signed [SUM_W-1:0] sum_t;
-
-  function automatic comp_t saturate(sum_t value);
-    if (value > sum_t'(DATA_MAX)) begin
-      return comp_t'(DATA_MAX);
-    end else if (value < sum_t'(DATA_MIN)) begin
-      return comp_t'(DATA_MIN);
-    end
-    return comp_t'(value);
-  endfunction
 
   product_t [COMPONENTS-1:0][TAPS-1:0] product_q;
   pair_t [COMPONENTS-1:0][1:0] pair_q;
@@ -66,8 +54,9 @@ module fd_tr_farrow_output
   always_ff @(posedge clk) begin
     if (stage_valid[2]) begin
       for (int c = 0; c < COMPONENTS; c++) begin
-        result_q[c] <= saturate(
-            (sum_t'(pair_q[c][0]) + sum_t'(pair_q[c][1]) + sum_t'(ROUND_HALF)) >>> TAP_FRAC);
+        result_q[c] <=
+            DATA_W'(fd_math_pkg::round_saturate(sum_t'(sum_t'(pair_q[c][0]) + sum_t'(pair_q[c][1])),
+                                                SUM_W, DATA_W, TAP_FRAC));
       end
     end
   end

@@ -1,19 +1,29 @@
-// Equivalence of deliberate test bug M03: the round and saturate function of fd_eq_gradient as drawn (gold)
+// Equivalence of deliberate test bug M03: the shared round and saturate functions at the widths of fd_eq_gradient, as drawn (gold)
 module cone import fd_pkg::*; import fd_equalizer_pkg::*; (input logic signed [GRAD_TERM_W + LANE_W-1:0] value, output logic signed [GRAD_W-1:0] result);
   localparam int SUM_W = GRAD_TERM_W + LANE_W;
-  localparam logic signed [SUM_W-1:0] ROUND_HALF = SUM_W'(1) << (LANE_W - 1);
-  localparam logic signed [SUM_W-1:0] GRAD_MAX = SUM_W'((1 << (GRAD_W - 1)) - 1);
-  localparam logic signed [SUM_W-1:0] GRAD_MIN = -SUM_W'(1 << (GRAD_W - 1));
 
-  function automatic logic signed [GRAD_W-1:0] round_saturate(logic signed [SUM_W-1:0] value);
-    logic signed [SUM_W-1:0] rounded;
-    rounded = (value + ROUND_HALF) >>> LANE_W;
-    if (rounded > GRAD_MAX) begin
-      return GRAD_W'(GRAD_MAX);
-    end else if (rounded < GRAD_MIN) begin
-      return GRAD_W'(GRAD_MIN);
+  localparam int FIXED_W = 64;
+  typedef logic signed [FIXED_W-1:0] fixed_t;
+
+  function automatic fixed_t saturate(fixed_t value, int out_w);
+    fixed_t max;
+    fixed_t min;
+    max = (fixed_t'(1) <<< (out_w - 1)) - 1;
+    min = -(fixed_t'(1) <<< (out_w - 1));
+    if (value > max) begin
+      return max;
+    end else if (value < min) begin
+      return min;
     end
-    return GRAD_W'(rounded);
+    return value;
   endfunction
-  assign result = round_saturate(value);
+
+  function automatic fixed_t round_saturate(fixed_t value, int in_w, int out_w, int shift);
+    fixed_t rounded;
+    rounded = value + ((shift > 0) ? fixed_t'(1) <<< (shift - 1) : fixed_t'(0));
+    rounded = (rounded <<< (FIXED_W - in_w)) >>> (FIXED_W - in_w);
+    return saturate(rounded >>> shift, out_w);
+  endfunction
+
+  assign result = GRAD_W'(round_saturate(value, SUM_W, GRAD_W, LANE_W));
 endmodule

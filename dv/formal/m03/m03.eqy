@@ -1,5 +1,6 @@
-# Deliberate test bug M03 changes "rounded > GRAD_MAX" to ">=". At equality both
-# branches return GRAD_MAX, so the function is unchanged; this proves it.
+# Deliberate test bug M03 changes "value > max" to ">=" in the shared saturation.
+# At equality both branches return max, so the function is unchanged; this
+# proves it at the widths of the equalizer gradient.
 [gold]
 read_slang -DFD_LANES=16 ../../../rtl/fd_pkg.sv ../../../rtl/fd_equalizer_pkg.sv gold.sv --top cone
 prep -top cone
