@@ -4,6 +4,7 @@ rtl/fd_adder_tree.sv
 rtl/fd_trig_rom.sv
 rtl/fd_trig.sv
 rtl/fd_cordic.sv
+rtl/fd_ram_pkg.sv
 rtl/fd_ram_1r1w.sv
 rtl/fd_ram_1rw.sv
 rtl/fd_reset_sync.sv

@@ -16,32 +16,6 @@ module fd_ram_1r1w #(
     output logic [ WIDTH-1:0] read_data
 );
 
-  // Macro choice
-  localparam int MACRO_COUNT = 3;
-  localparam int MACRO_DEPTH[MACRO_COUNT] = '{128, 64, 32};
-  localparam int MACRO_WIDTH[MACRO_COUNT] = '{64, 64, 46};
-  // Macro areas in 0.001 um2, from the PDK's liberty files
-  localparam int MACRO_AREA[MACRO_COUNT] = '{275188, 229324, 82413};
-
-  function automatic int smallest_tiling();
-    longint best_area;
-    longint area;
-    int tiles;
-    int best;
-    best = 0;
-    best_area = 0;
-    for (int macro = 0; macro < MACRO_COUNT; macro++) begin
-      tiles = ((DEPTH + MACRO_DEPTH[macro] - 1) / MACRO_DEPTH[macro]) *
-          ((WIDTH + MACRO_WIDTH[macro] - 1) / MACRO_WIDTH[macro]);
-      area = longint'(tiles) * longint'(MACRO_AREA[macro]);
-      if (macro == 0 || area < best_area) begin
-        best = macro;
-        best_area = area;
-      end
-    end
-    return best;
-  endfunction
-
 `ifdef SYNTHESIS
   localparam int MACRO_BITS_MIN = 4096;
   localparam bit USE_MACRO = WIDTH * DEPTH > MACRO_BITS_MIN;
@@ -50,9 +24,9 @@ module fd_ram_1r1w #(
 `endif
 
   if (USE_MACRO) begin : g_macro
-    localparam int MACRO = smallest_tiling();
-    localparam int WORDS = MACRO_DEPTH[MACRO];
-    localparam int BITS = MACRO_WIDTH[MACRO];
+    localparam fd_ram_pkg::macro_e MACRO = fd_ram_pkg::smallest_tiling(DEPTH, WIDTH, 1'b0);
+    localparam int WORDS = fd_ram_pkg::MACRO_DEPTH[MACRO];
+    localparam int BITS = fd_ram_pkg::MACRO_WIDTH[MACRO];
     localparam int MACRO_ADDR_W = $clog2(WORDS);
     localparam int BANKS = (DEPTH + WORDS - 1) / WORDS;
     localparam int COLUMNS = (WIDTH + BITS - 1) / BITS;
@@ -98,7 +72,7 @@ module fd_ram_1r1w #(
         assign column_write_data = write_data_padded[column*BITS+:BITS];
         assign bank_data[bank][column*BITS+:BITS] = column_read_data;
 
-        if (MACRO == 0) begin : g_128x64
+        if (MACRO == fd_ram_pkg::REGFILE_128X64) begin : g_128x64
           fakeregfile_128x64 u_macro (
               .rclk     (clk),
               .wclk     (clk),
@@ -110,7 +84,7 @@ module fd_ram_1r1w #(
               .wmask_in ('1),
               .rdata_out(column_read_data)
           );
-        end else if (MACRO == 1) begin : g_64x64
+        end else if (MACRO == fd_ram_pkg::REGFILE_64X64) begin : g_64x64
           fakeregfile_64x64 u_macro (
               .rclk     (clk),
               .wclk     (clk),

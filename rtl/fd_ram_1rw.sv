@@ -15,32 +15,6 @@ module fd_ram_1rw #(
     output logic [ WIDTH-1:0] read_data
 );
 
-  // Macro choice
-  localparam int MACRO_COUNT = 4;
-  localparam int MACRO_DEPTH[MACRO_COUNT] = '{256, 64, 128, 2048};
-  localparam int MACRO_WIDTH[MACRO_COUNT] = '{256, 256, 64, 39};
-  // Macro areas in 0.001 um2, from the PDK's liberty files
-  localparam int MACRO_AREA[MACRO_COUNT] = '{2751883, 1517411, 343985, 3353857};
-
-  function automatic int smallest_tiling();
-    longint best_area;
-    longint area;
-    int tiles;
-    int best;
-    best = 0;
-    best_area = 0;
-    for (int macro = 0; macro < MACRO_COUNT; macro++) begin
-      tiles = ((DEPTH + MACRO_DEPTH[macro] - 1) / MACRO_DEPTH[macro]) *
-          ((WIDTH + MACRO_WIDTH[macro] - 1) / MACRO_WIDTH[macro]);
-      area = longint'(tiles) * longint'(MACRO_AREA[macro]);
-      if (macro == 0 || area < best_area) begin
-        best = macro;
-        best_area = area;
-      end
-    end
-    return best;
-  endfunction
-
 `ifdef SYNTHESIS
   localparam int MACRO_BITS_MIN = 4096;
   localparam bit USE_MACRO = WIDTH * DEPTH > MACRO_BITS_MIN;
@@ -49,9 +23,9 @@ module fd_ram_1rw #(
 `endif
 
   if (USE_MACRO) begin : g_macro
-    localparam int MACRO = smallest_tiling();
-    localparam int WORDS = MACRO_DEPTH[MACRO];
-    localparam int BITS = MACRO_WIDTH[MACRO];
+    localparam fd_ram_pkg::macro_e MACRO = fd_ram_pkg::smallest_tiling(DEPTH, WIDTH, 1'b1);
+    localparam int WORDS = fd_ram_pkg::MACRO_DEPTH[MACRO];
+    localparam int BITS = fd_ram_pkg::MACRO_WIDTH[MACRO];
     localparam int MACRO_ADDR_W = $clog2(WORDS);
     localparam int BANKS = (DEPTH + WORDS - 1) / WORDS;
     localparam int COLUMNS = (WIDTH + BITS - 1) / BITS;
@@ -90,7 +64,7 @@ module fd_ram_1rw #(
         assign column_write_data = write_data_padded[column*BITS+:BITS];
         assign bank_data[bank][column*BITS+:BITS] = column_read_data;
 
-        if (MACRO == 0) begin : g_256x256
+        if (MACRO == fd_ram_pkg::SRAM_256X256) begin : g_256x256
           fakeram7_256x256 u_macro (
               .clk    (clk),
               .ce_in  (bank_enable),
@@ -99,7 +73,7 @@ module fd_ram_1rw #(
               .wd_in  (column_write_data),
               .rd_out (column_read_data)
           );
-        end else if (MACRO == 1) begin : g_64x256
+        end else if (MACRO == fd_ram_pkg::SRAM_64X256) begin : g_64x256
           fakeram7_64x256 u_macro (
               .clk    (clk),
               .ce_in  (bank_enable),
@@ -108,7 +82,7 @@ module fd_ram_1rw #(
               .wd_in  (column_write_data),
               .rd_out (column_read_data)
           );
-        end else if (MACRO == 2) begin : g_128x64
+        end else if (MACRO == fd_ram_pkg::SRAM_128X64) begin : g_128x64
           fakeram7_128x64 u_macro (
               .clk    (clk),
               .ce_in  (bank_enable),
