@@ -1,3 +1,4 @@
++incdir+dv/tb/unit
 -f rtl/fd_common.f
 -f rtl/fd_carrier.f
 rtl/checkers/fd_carrier_checker.sv

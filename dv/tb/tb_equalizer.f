@@ -1,3 +1,4 @@
++incdir+dv/tb/unit
 -f rtl/fd_common.f
 -f rtl/fd_equalizer.f
 rtl/checkers/fd_equalizer_checker.sv

@@ -1,3 +1,4 @@
++incdir+dv/tb/unit
 -f rtl/fd_common.f
 -f rtl/fd_timing.f
 dv/tb/unit/fd_model_dpi_pkg.sv

@@ -106,9 +106,9 @@ module tb_carrier;
     longint   due;
   } expected_freq_t;
 
-  // Clock, reset and the unit
-  logic clk = 1'b0;
-  logic rst_n;
+  `include "fd_tb_clock.svh"
+
+  // The unit
   logic fs_cpr_valid;
   symbol_block_t fs_cpr_block;
   block_tag_t fs_cpr_tag;
@@ -122,8 +122,6 @@ module tb_carrier;
   error_fb_t cpr_eq_error;
   freq_fb_t cpr_foe_freq;
   cpr_status_t cpr_ctrl_status;
-
-  always #1 clk = ~clk;
 
   fd_carrier dut (
       .clk               (clk),
@@ -148,7 +146,6 @@ module tb_carrier;
   int failed;
   int reported;
   int report_limit;
-  longint cycle;
   int seed;
   int idle_percent;
   bit lock_now;
@@ -206,8 +203,6 @@ module tb_carrier;
   int run_longest;
   int runs_over_pilot;
   int measure_spacing;
-
-  always @(posedge clk) cycle <= cycle + 1;
 
   function automatic void check(input bit ok, input string what);
     if (ok) begin
@@ -1003,12 +998,6 @@ module tb_carrier;
     relock_at($urandom_range(0, FRAME_LEN - 1), cfg);
     run_blocks(BLOCKS_PER_FRAME / 2 + 100);
   endtask
-
-  initial begin
-    #(2 * WATCHDOG_CYCLES);
-    $display("%0d passed, %0d failed", passed, failed + 1);
-    $fatal(1, "watchdog: test did not finish in %0d cycles", WATCHDOG_CYCLES);
-  end
 
   initial begin
     passed = 0;

@@ -18,8 +18,8 @@ module tb_cdc;
   // Accuracy target of the specification, four samples of full-band pulse spread
   localparam int SCAN_TARGET = int'((64'd1 << 33) / (FFT_N * FFT_N));
 
-  logic clk;
-  logic rst_n;
+  `include "fd_tb_clock.svh"
+
   logic fe_cdc_valid;
   sample_block_t fe_cdc_block;
   block_tag_t fe_cdc_tag;
@@ -64,7 +64,6 @@ module tb_cdc;
   int scan_beta_held;
   int reports_seen;
   sample_block_t last_sent;
-  longint cycle;
   int seed;
   int idle_percent;
   int seq_next;
@@ -74,20 +73,6 @@ module tb_cdc;
   int blocks_sent;
   int stim_block;
   real tone_phase[SCAN_BINS];
-
-  // Clock and cycle count
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = ~clk;
-  end
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
-      $display("watchdog: %0d cycles", cycle);
-      $fatal(1);
-    end
-  end
 
   // Output monitor
   always @(negedge clk) begin

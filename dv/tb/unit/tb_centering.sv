@@ -17,8 +17,8 @@ module tb_centering;
   localparam int COUNT_ACCUMULATOR = 6;
   localparam int COUNT_MARKER_PENDING = 10;
 
-  logic clk;
-  logic rst_n;
+  `include "fd_tb_clock.svh"
+
   logic cdc_tr_valid;
   sample_block_t cdc_tr_block;
   block_tag_t cdc_tr_tag;
@@ -79,7 +79,6 @@ module tb_centering;
   expected_samples_t expected_samples[$];
   expected_symbols_t expected_symbols[$];
   centroid_fb_t expected_centroids[$];
-  longint cycle;
   int seed;
   int seq_in;
   int samples_out;
@@ -89,19 +88,6 @@ module tb_centering;
   real previous_re[2];
   real previous_im[2];
   real jones_theta;
-
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = ~clk;
-  end
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
-      $display("watchdog: %0d cycles", cycle);
-      $fatal(1);
-    end
-  end
 
   // Monitors of both units
   always @(negedge clk) begin

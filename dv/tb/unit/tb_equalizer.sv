@@ -10,8 +10,8 @@ module tb_equalizer;
   localparam longint WATCHDOG_CYCLES = 400000;
   localparam real PI = 3.14159265358979323846;
 
-  logic clk;
-  logic rst_n;
+  `include "fd_tb_clock.svh"
+
   logic tr_eq_valid;
   sample_block_t tr_eq_block;
   block_tag_t tr_eq_tag;
@@ -56,7 +56,6 @@ module tb_equalizer;
   pending_error_t pending_errors[$];
   longint error_sent_cycle[1024];
   bit error_expected[1024];
-  longint cycle;
   int seed;
   int idle_percent;
   int long_gap_percent;
@@ -80,19 +79,6 @@ module tb_equalizer;
   int channel_format;
   bit channel_aligned;
   int gain_percent;
-
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = ~clk;
-  end
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
-      $display("watchdog: %0d cycles", cycle);
-      $fatal(1);
-    end
-  end
 
   // Output monitor
   always @(negedge clk) begin

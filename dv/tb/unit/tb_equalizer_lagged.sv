@@ -20,8 +20,8 @@ module tb_equalizer_lagged;
   localparam int BLOCKS_MEASURED = 100;
   localparam int BLOCKS_TOTAL = BLOCKS_ONE_SOURCE + BLOCKS_RAMP + BLOCKS_HOLD + BLOCKS_GUARD + 40;
 
-  logic clk;
-  logic rst_n;
+  `include "fd_tb_clock.svh"
+
   logic tr_eq_valid;
   sample_block_t tr_eq_block;
   block_tag_t tr_eq_tag;
@@ -57,7 +57,6 @@ module tb_equalizer_lagged;
 
   expected_t expected_blocks[$];
   longint expected_singularity[$];
-  longint cycle;
   int seed;
   int seq_next;
   int blocks_out;
@@ -77,19 +76,6 @@ module tb_equalizer_lagged;
   real previous_im[2];
   real delayed_re[2][2];
   real delayed_im[2][2];
-
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = ~clk;
-  end
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
-      $display("watchdog: %0d cycles", cycle);
-      $fatal(1);
-    end
-  end
 
   // Output monitor
   always @(negedge clk) begin

@@ -32,8 +32,10 @@ module tb_timing;
   localparam int TONE_WEAK = 3;
   localparam int TONE_DGD = 4;
 
-  logic clk;
-  logic rst_n;
+  localparam longint WATCHDOG_CYCLES = 4000000;
+
+  `include "fd_tb_clock.svh"
+
   logic cdc_tr_valid;
   sample_block_t cdc_tr_block;
   block_tag_t cdc_tr_tag;
@@ -74,8 +76,6 @@ module tb_timing;
 
   expected_t expected_blocks[$];
   pending_centroid_t pending_centroids[$];
-  longint cycle;
-  longint watchdog_cycles;
   int seed;
   longint blocks_in;
   int seq_in;
@@ -110,19 +110,6 @@ module tb_timing;
   int signal_worst_seq;
   int signal_from;
   int signal_checked;
-
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = ~clk;
-  end
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > watchdog_cycles) begin
-      $display("watchdog: %0d cycles", cycle);
-      $fatal(1);
-    end
-  end
 
   // Optional trace of the status integrator
   int trace;
