@@ -182,7 +182,8 @@ the register map. While it is low the APB slave completes no transfer
 
 The datapath soft reset, ``CONTROL.SOFT_RESET``, holds every datapath unit
 (front end to demapper) in reset while the APB slave, the registers, the
-interrupt state and loss-of-signal detection keep working. While it is held,
+interrupt state, loss-of-signal detection and the performance monitor's
+registers and capture buffer keep working. While it is held,
 ADC blocks are ignored, ``fec_valid`` is low, every configuration copy loads
 from the active registers, and the feedback buffers, loops, taps, counters
 and the frame synchronizer's lock return to their reset state. Its release
@@ -224,8 +225,8 @@ Register map
 
 The reset value of ``LANES`` is the build's LANES (0x80, 0x10 or 0x08), and
 the scan range and sequencer limit registers reset to values that depend on
-the build, given with their fields. The offsets from 0x400 up are kept free
-for the performance monitor.
+the build, given with their fields. The registers from 0x400 up belong to
+the performance monitor.
 
 ======  ======================  ======  ===========  ========
 Offset  Name                    Access  Reset        Shadowed
@@ -288,6 +289,29 @@ Offset  Name                    Access  Reset        Shadowed
 0x31C   FOE_FREQ                RO      0x00000000   no
 0x320   FS_STATUS               RO      0x00000000   no
 0x324   CPR_SLIP_COUNT          RO      0x00000000   no
+0x400   PM_CONTROL              WO      0x00000000   no
+0x404   PM_SLIP_COUNT           RO      0x00000000   no
+0x408   PM_FOE_FREQ             RO      0x00000000   no
+0x40C   PM_FOE_INTEGRATOR       RO      0x00000000   no
+0x410   PM_CDC_BETA             RO      0x00000000   no
+0x414   PM_CDC_SCAN_BETA        RO      0x00000000   no
+0x420   PM_PILOTS_X             RO      0x00000000   no
+0x424   PM_DECISION_ERRORS_X    RO      0x00000000   no
+0x428   PM_SIGNAL_X_LO          RO      0x00000000   no
+0x42C   PM_SIGNAL_X_HI          RO      0x00000000   no
+0x430   PM_ERROR_X_LO           RO      0x00000000   no
+0x434   PM_ERROR_X_HI           RO      0x00000000   no
+0x440   PM_PILOTS_Y             RO      0x00000000   no
+0x444   PM_DECISION_ERRORS_Y    RO      0x00000000   no
+0x448   PM_SIGNAL_Y_LO          RO      0x00000000   no
+0x44C   PM_SIGNAL_Y_HI          RO      0x00000000   no
+0x450   PM_ERROR_Y_LO           RO      0x00000000   no
+0x454   PM_ERROR_Y_HI           RO      0x00000000   no
+0x480   CAPTURE_CONTROL         RW      0x00000000   no
+0x484   CAPTURE_STATUS          RO      0x00000000   no
+0x488   CAPTURE_FIRST           RO      0x00000000   no
+0x48C   CAPTURE_INDEX           RW      0x00000000   no
+0x490   CAPTURE_DATA            RO      0x00000000   no
 ======  ======================  ======  ===========  ========
 
 Every other address below 0x1000 is unmapped.
@@ -576,14 +600,71 @@ CPR_SLIP_COUNT.X                 15:0   slips corrected on X
 CPR_SLIP_COUNT.Y                 31:16  slips corrected on Y
 ===============================  =====  ==============================================
 
+Performance monitor
+~~~~~~~~~~~~~~~~~~~
+
+The monitor's arithmetic, snapshot, capture states and timing are given in
+the performance monitor section of the unit specification. Its registers
+act at once. The ``PM_*`` registers other than ``PM_CONTROL`` read the
+snapshot that the last ``PM_CONTROL.SNAPSHOT`` took, and they read 0 after
+``rst_n``. A signed value alone in a register is sign-extended to 32 bits.
+The 48-bit values are read as a ``_LO`` word (bits 31:0) and a ``_HI`` word
+(bits 47:32 in bits 15:0).
+
+==============================  =====  ==============================================
+Register, field                 Bits   Meaning
+==============================  =====  ==============================================
+PM_CONTROL.SNAPSHOT             0      one-shot, copies the live values into the
+                                       snapshot
+PM_CONTROL.CLEAR                1      one-shot, restarts the live values from 0
+PM_SLIP_COUNT.X                 15:0   slips on X, saturating
+PM_SLIP_COUNT.Y                 31:16  slips on Y, saturating
+PM_FOE_FREQ                     31:0   frequency word in use, signed
+PM_FOE_INTEGRATOR               31:0   tracking integrator, signed
+PM_CDC_BETA                     31:0   active dispersion coefficient, signed
+PM_CDC_SCAN_BETA                31:0   best dispersion of the last scan, signed
+PM_PILOTS_X, _Y                 31:0   pilots measured, saturating
+PM_DECISION_ERRORS_X, _Y        31:0   pilots with a wrong hard decision, saturating
+PM_SIGNAL_X_LO, _Y_LO           31:0   pilot signal energy, bits 31:0
+PM_SIGNAL_X_HI, _Y_HI           15:0   pilot signal energy, bits 47:32, saturating
+                                       at 2^48 − 1
+PM_ERROR_X_LO, _Y_LO            31:0   pilot error energy, bits 31:0
+PM_ERROR_X_HI, _Y_HI            15:0   pilot error energy, bits 47:32, saturating
+                                       at 2^48 − 1
+CAPTURE_CONTROL.TRIGGER         1:0    0 immediate, 1 frame start, 2 slip
+CAPTURE_CONTROL.START           4      one-shot, arms a capture, reads 0
+CAPTURE_CONTROL.ABORT           5      one-shot, aborts a capture, reads 0
+CAPTURE_STATUS.BUSY             0      a capture is armed or running
+CAPTURE_STATUS.RUNNING          1      the capture writes the RAM
+CAPTURE_STATUS.DONE             2      the last capture filled the buffer
+CAPTURE_STATUS.ABORTED          3      the last capture was aborted
+CAPTURE_STATUS.MARKED           4      a captured block carried a commit marker
+CAPTURE_STATUS.COUNT            28:16  entries per polarization written, 0 to 4,096
+CAPTURE_FIRST.INDEX             13:0   frame index of lane 0 of the first captured
+                                       block
+CAPTURE_FIRST.LOCK              16     lock of the first captured block
+CAPTURE_INDEX                   12:0   next entry to read, 2·k for X and 2·k + 1
+                                       for Y of entry k
+CAPTURE_DATA.RE                 15:0   in-phase component, sign-extended
+CAPTURE_DATA.IM                 31:16  quadrature component, sign-extended
+==============================  =====  ==============================================
+
+A read of ``CAPTURE_DATA`` returns the entry that ``CAPTURE_INDEX`` names
+and advances ``CAPTURE_INDEX`` by 1 modulo 8,192. An entry at or beyond
+``COUNT`` reads 0. ``CAPTURE_FIRST`` reads 0 until a capture has written its
+first block.
+
 Access timing and errors
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The slave has no wait states. ``apb_pready`` is high in every access phase,
-and a write takes effect at the end of its access phase, so the next
-transfer already sees it. A read returns the register contents at the end
-of the cycle before its access phase completes, which is the setup phase
-except in the case of a wait state after ``rst_n`` (below). ``apb_prdata``
+``apb_pready`` is high in every access phase except in a read of
+``CAPTURE_DATA`` outside a capture, which has three wait states while the
+capture RAM is read, and after ``rst_n`` (below). A write takes effect at
+the end of its access phase, so the next transfer already sees it. A read
+returns the register contents at the end of the cycle before its access
+phase completes, which is the setup phase except in these two cases. A read
+of ``CAPTURE_DATA`` returns the RAM entry that ``CAPTURE_INDEX`` named in its
+setup phase. ``apb_prdata``
 is 0 outside a read access phase.
 
 A transfer to an unmapped address, or a write to an RO register, completes
@@ -639,4 +720,18 @@ Sequencer commit while busy               merged into ``COMMIT_PENDING`` like a 
 Soft reset during a sequencer step        the sequencer is in DETECT at the end of the write, a commit
                                           it requested stays pending, and acquisition starts again from
                                           DETECT after the release
+``PM_CONTROL.CLEAR`` and a block update   the live value becomes that block's increment alone
+in the same cycle
+``PM_CONTROL.SNAPSHOT`` and a block       the snapshot takes the live value before that block
+update in the same cycle
+``CAPTURE_CONTROL.START`` while a         ignored, the capture in progress goes on with its own trigger
+capture is armed or running
+``START`` and ``ABORT`` in one write      a capture in progress is aborted and nothing starts
+Read of ``CAPTURE_DATA`` while a          ``apb_pslverr``, data 0, no wait state, no RAM access and
+capture is armed or running               ``CAPTURE_INDEX`` unchanged
+Soft reset or ``STATUS.LOS`` during a     the capture is aborted (``ABORTED`` set), its entries so far
+capture                                   stay readable, and ``START`` is ignored while either is set
+Commit during a capture                   the capture goes on and ``CAPTURE_STATUS.MARKED`` sets
+Soft reset and the monitor                the live values, snapshot and capture RAM are kept, and the
+                                          blocks inside the monitor's tap pipeline are lost
 ========================================  ==============================================================

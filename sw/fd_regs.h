@@ -61,6 +61,29 @@
 #define FD_FOE_FREQ_OFFSET             0x31Cu
 #define FD_FS_STATUS_OFFSET            0x320u
 #define FD_CPR_SLIP_COUNT_OFFSET       0x324u
+#define FD_PM_CONTROL_OFFSET           0x400u
+#define FD_PM_SLIP_COUNT_OFFSET        0x404u
+#define FD_PM_FOE_FREQ_OFFSET          0x408u
+#define FD_PM_FOE_INTEGRATOR_OFFSET    0x40Cu
+#define FD_PM_CDC_BETA_OFFSET          0x410u
+#define FD_PM_CDC_SCAN_BETA_OFFSET     0x414u
+#define FD_PM_PILOTS_X_OFFSET          0x420u
+#define FD_PM_DECISION_ERRORS_X_OFFSET 0x424u
+#define FD_PM_SIGNAL_X_LO_OFFSET       0x428u
+#define FD_PM_SIGNAL_X_HI_OFFSET       0x42Cu
+#define FD_PM_ERROR_X_LO_OFFSET        0x430u
+#define FD_PM_ERROR_X_HI_OFFSET        0x434u
+#define FD_PM_PILOTS_Y_OFFSET          0x440u
+#define FD_PM_DECISION_ERRORS_Y_OFFSET 0x444u
+#define FD_PM_SIGNAL_Y_LO_OFFSET       0x448u
+#define FD_PM_SIGNAL_Y_HI_OFFSET       0x44Cu
+#define FD_PM_ERROR_Y_LO_OFFSET        0x450u
+#define FD_PM_ERROR_Y_HI_OFFSET        0x454u
+#define FD_CAPTURE_CONTROL_OFFSET      0x480u
+#define FD_CAPTURE_STATUS_OFFSET       0x484u
+#define FD_CAPTURE_FIRST_OFFSET        0x488u
+#define FD_CAPTURE_INDEX_OFFSET        0x48Cu
+#define FD_CAPTURE_DATA_OFFSET         0x490u
 
 /* Reset values. LANES resets to the build's LANES. */
 #define FD_ID_RESET                    0x46440100u
@@ -123,6 +146,8 @@
 #define FD_FOE_FREQ_RESET              0x00000000u
 #define FD_FS_STATUS_RESET             0x00000000u
 #define FD_CPR_SLIP_COUNT_RESET        0x00000000u
+/* Every performance monitor register resets to 0 */
+#define FD_PM_RESET                    0x00000000u
 
 /* Fields, masks in place */
 #define FD_ID_REVISION_SHIFT           0u
@@ -380,5 +405,51 @@
 #define FD_CPR_SLIP_COUNT_X_MASK            0x0000FFFFu
 #define FD_CPR_SLIP_COUNT_Y_SHIFT           16u
 #define FD_CPR_SLIP_COUNT_Y_MASK            0xFFFF0000u
+
+/* Performance monitor */
+#define FD_PM_CONTROL_SNAPSHOT_SHIFT        0u
+#define FD_PM_CONTROL_SNAPSHOT_MASK         0x00000001u
+#define FD_PM_CONTROL_CLEAR_SHIFT           1u
+#define FD_PM_CONTROL_CLEAR_MASK            0x00000002u
+#define FD_PM_SLIP_COUNT_X_SHIFT            0u
+#define FD_PM_SLIP_COUNT_X_MASK             0x0000FFFFu
+#define FD_PM_SLIP_COUNT_Y_SHIFT            16u
+#define FD_PM_SLIP_COUNT_Y_MASK             0xFFFF0000u
+#define FD_PM_HI_SHIFT                      0u
+#define FD_PM_HI_MASK                       0x0000FFFFu
+#define FD_CAPTURE_CONTROL_TRIGGER_SHIFT    0u
+#define FD_CAPTURE_CONTROL_TRIGGER_MASK     0x00000003u
+#define FD_CAPTURE_TRIGGER_IMMEDIATE        0u
+#define FD_CAPTURE_TRIGGER_FRAME_START      1u
+#define FD_CAPTURE_TRIGGER_SLIP             2u
+#define FD_CAPTURE_CONTROL_START_SHIFT      4u
+#define FD_CAPTURE_CONTROL_START_MASK       0x00000010u
+#define FD_CAPTURE_CONTROL_ABORT_SHIFT      5u
+#define FD_CAPTURE_CONTROL_ABORT_MASK       0x00000020u
+#define FD_CAPTURE_STATUS_BUSY_SHIFT        0u
+#define FD_CAPTURE_STATUS_BUSY_MASK         0x00000001u
+#define FD_CAPTURE_STATUS_RUNNING_SHIFT     1u
+#define FD_CAPTURE_STATUS_RUNNING_MASK      0x00000002u
+#define FD_CAPTURE_STATUS_DONE_SHIFT        2u
+#define FD_CAPTURE_STATUS_DONE_MASK         0x00000004u
+#define FD_CAPTURE_STATUS_ABORTED_SHIFT     3u
+#define FD_CAPTURE_STATUS_ABORTED_MASK      0x00000008u
+#define FD_CAPTURE_STATUS_MARKED_SHIFT      4u
+#define FD_CAPTURE_STATUS_MARKED_MASK       0x00000010u
+#define FD_CAPTURE_STATUS_COUNT_SHIFT       16u
+#define FD_CAPTURE_STATUS_COUNT_MASK        0x1FFF0000u
+#define FD_CAPTURE_FIRST_INDEX_SHIFT        0u
+#define FD_CAPTURE_FIRST_INDEX_MASK         0x00003FFFu
+#define FD_CAPTURE_FIRST_LOCK_SHIFT         16u
+#define FD_CAPTURE_FIRST_LOCK_MASK          0x00010000u
+#define FD_CAPTURE_INDEX_SHIFT              0u
+#define FD_CAPTURE_INDEX_MASK               0x00001FFFu
+#define FD_CAPTURE_DATA_RE_SHIFT            0u
+#define FD_CAPTURE_DATA_RE_MASK             0x0000FFFFu
+#define FD_CAPTURE_DATA_IM_SHIFT            16u
+#define FD_CAPTURE_DATA_IM_MASK             0xFFFF0000u
+/* Entries per polarization and the lanes of a block that a capture keeps */
+#define FD_CAPTURE_ENTRIES                  4096u
+#define FD_CAPTURE_LANES(lanes)             ((lanes) < 16u ? (lanes) : 16u)
 
 #endif /* FD_REGS_H */
