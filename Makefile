@@ -23,7 +23,7 @@ YOSYS ?= yosys
 
 RTL_F := rtl/fd_slice.f
 CHECKERS_F := rtl/checkers.f
-UNITS := ctrl frontend cdc timing equalizer freq framesync carrier demapper
+UNITS := ctrl frontend cdc timing equalizer freq framesync carrier demapper perfmon
 
 # Units whose deliberate test bugs are all killed or proved equivalent
 MUTANT_UNITS ?= ctrl frontend cdc timing equalizer freq framesync demapper carrier

@@ -9,3 +9,4 @@ rtl/checkers/fd_framesync_checker.sv
 rtl/checkers/fd_freq_checker.sv
 rtl/checkers/fd_frontend_checker.sv
 rtl/checkers/fd_timing_checker.sv
+rtl/checkers/fd_perfmon_checker.sv

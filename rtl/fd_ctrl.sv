@@ -36,6 +36,19 @@ module fd_ctrl
     output frame_cfg_t         ctrl_frame_cfg,
     output logic               ctrl_fe_commit,
     output logic               ctrl_cdc_prepare,
+    output logic               ctrl_pm_los,
+    output logic               ctrl_pm_write,
+    output logic        [11:0] ctrl_pm_addr,
+    output logic        [31:0] ctrl_pm_wdata,
+    output logic        [ 3:0] ctrl_pm_wstrb,
+    output logic               ctrl_pm_read,
+    input  logic        [31:0] pm_ctrl_read_word,
+    input  logic               pm_ctrl_read_hit,
+    input  logic               pm_ctrl_read_only,
+    input  logic               pm_ctrl_read_wait,
+    input  logic               pm_ctrl_read_refused,
+    input  logic               pm_ctrl_data_valid,
+    input  logic        [31:0] pm_ctrl_data,
     input  fe_status_t         fe_ctrl_status,
     input  logic               fe_ctrl_marked,
     input  cdc_status_t        cdc_ctrl_status,
@@ -46,7 +59,7 @@ module fd_ctrl
     input  fs_status_t         fs_ctrl_status,
     input  cpr_status_t        cpr_ctrl_status,
     /* verilator lint_off UNUSED */
-    // The frame output flag is for the performance monitor, not for control
+    // Control has no use for the demapper's frame output flag
     input  dm_status_t         dm_ctrl_status
     /* verilator lint_on UNUSED */
 );
@@ -183,6 +196,13 @@ module fd_ctrl
     end
   end
 
+  // Register accesses forwarded to the performance monitor
+  assign ctrl_pm_write = apb_regs_write;
+  assign ctrl_pm_addr  = apb_regs_addr;
+  assign ctrl_pm_wdata = apb_regs_wdata;
+  assign ctrl_pm_wstrb = apb_regs_wstrb;
+  assign ctrl_pm_los   = los_regs_los;
+
   // APB slave
   fd_ctrl_apb u_apb (
       .clk                 (clk),
@@ -199,6 +219,10 @@ module fd_ctrl
       .regs_apb_read_data  (regs_apb_read_data),
       .regs_apb_read_error (regs_apb_read_error),
       .regs_apb_write_error(regs_apb_write_error),
+      .regs_apb_read_wait  (pm_ctrl_read_wait),
+      .pm_apb_data_valid   (pm_ctrl_data_valid),
+      .pm_apb_data         (pm_ctrl_data),
+      .apb_pm_read         (ctrl_pm_read),
       .apb_regs_write      (apb_regs_write),
       .apb_regs_addr       (apb_regs_addr),
       .apb_regs_wdata      (apb_regs_wdata),
@@ -243,6 +267,10 @@ module fd_ctrl
       .acq_regs_read_word              (acq_regs_read_word),
       .acq_regs_read_hit               (acq_regs_read_hit),
       .acq_regs_read_only              (acq_regs_read_only),
+      .pm_regs_read_word               (pm_ctrl_read_word),
+      .pm_regs_read_hit                (pm_ctrl_read_hit),
+      .pm_regs_read_only               (pm_ctrl_read_only),
+      .pm_regs_read_refused            (pm_ctrl_read_refused),
       .acq_regs_step                   (acq_regs_step),
       .commit_regs_busy                (commit_regs_busy),
       .commit_regs_pending             (commit_regs_pending),

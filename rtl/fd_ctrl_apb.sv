@@ -1,6 +1,7 @@
-// APB4 slave with no wait states. Read data, the ready and the error response
-// are registered in the cycle before the access phase, so every output is a
-// flop. A write acts at the end of its access phase.
+// APB4 slave. Read data, the ready and the error response are registered in
+// the cycle before the access phase, so every output is a flop. A write acts
+// at the end of its access phase. A read of the capture RAM holds the access
+// phase with wait states until the performance monitor returns its word.
 module fd_ctrl_apb
   import fd_ctrl_pkg::*;
 (
@@ -21,6 +22,10 @@ module fd_ctrl_apb
     input  reg_word_t regs_apb_read_data,
     input  logic      regs_apb_read_error,
     input  logic      regs_apb_write_error,
+    input  logic      regs_apb_read_wait,
+    input  logic      pm_apb_data_valid,
+    input  reg_word_t pm_apb_data,
+    output logic      apb_pm_read,
     output logic      apb_regs_write,
     output reg_addr_t apb_regs_addr,
     output reg_word_t apb_regs_wdata,
@@ -34,6 +39,9 @@ module fd_ctrl_apb
   reg_word_t prdata_d;
   reg_word_t prdata_q;
   logic pslverr_q;
+  logic wait_pending_q;
+  logic pready_d;
+  logic pslverr_d;
 
   // Phases
   assign access_complete = apb_psel & apb_penable & pready_q;
@@ -44,23 +52,37 @@ module fd_ctrl_apb
 
   assign transfer_error = apb_pwrite ? regs_apb_write_error : regs_apb_read_error;
 
+  // A waited read asks the monitor once, in its setup phase
+  assign apb_pm_read = access_next & ~apb_pwrite & regs_apb_read_wait & ~regs_apb_read_error
+                       & ~wait_pending_q;
+
   always_comb begin
-    if (access_next & ~apb_pwrite & ~regs_apb_read_error) begin
-      prdata_d = regs_apb_read_data;
+    if (wait_pending_q) begin
+      prdata_d  = pm_apb_data_valid ? pm_apb_data : '0;
+      pready_d  = pm_apb_data_valid;
+      pslverr_d = 1'b0;
+    end else if (apb_pm_read) begin
+      prdata_d  = '0;
+      pready_d  = 1'b0;
+      pslverr_d = 1'b0;
     end else begin
-      prdata_d = '0;
+      prdata_d  = (access_next & ~apb_pwrite & ~regs_apb_read_error) ? regs_apb_read_data : '0;
+      pready_d  = access_next;
+      pslverr_d = access_next & transfer_error;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pready_q  <= 1'b0;
-      prdata_q  <= '0;
+      pready_q <= 1'b0;
+      prdata_q <= '0;
       pslverr_q <= 1'b0;
+      wait_pending_q <= 1'b0;
     end else begin
-      pready_q  <= access_next;
-      prdata_q  <= prdata_d;
-      pslverr_q <= access_next & transfer_error;
+      pready_q <= pready_d;
+      prdata_q <= prdata_d;
+      pslverr_q <= pslverr_d;
+      wait_pending_q <= apb_pm_read | (wait_pending_q & ~pm_apb_data_valid);
     end
   end
 

@@ -21,6 +21,10 @@ module fd_ctrl_regs
     input  reg_word_t                          acq_regs_read_word,
     input  logic                               acq_regs_read_hit,
     input  logic                               acq_regs_read_only,
+    input  reg_word_t                          pm_regs_read_word,
+    input  logic                               pm_regs_read_hit,
+    input  logic                               pm_regs_read_only,
+    input  logic                               pm_regs_read_refused,
     input  acq_step_e                          acq_regs_step,
     input  logic                               commit_regs_busy,
     input  logic                               commit_regs_pending,
@@ -56,6 +60,7 @@ module fd_ctrl_regs
   localparam int LANE_DISTANCE_W = 8;
 
   reg_addr_t word_addr;
+  logic mapped;
   logic local_hit;
   logic local_read_only;
   reg_word_t local_read_word;
@@ -94,9 +99,12 @@ module fd_ctrl_regs
     endcase
   end
 
-  assign regs_apb_read_error = ~local_hit & ~cfg_regs_read_hit & ~acq_regs_read_hit;
-  assign regs_apb_write_error = regs_apb_read_error | local_read_only
-                                | (acq_regs_read_hit & acq_regs_read_only);
+  // A capture RAM read during a capture is refused with an error
+  assign mapped = local_hit | cfg_regs_read_hit | acq_regs_read_hit | pm_regs_read_hit;
+  assign regs_apb_read_error = ~mapped | pm_regs_read_refused;
+  assign regs_apb_write_error = ~mapped | local_read_only
+                                | (acq_regs_read_hit & acq_regs_read_only)
+                                | (pm_regs_read_hit & pm_regs_read_only);
 
   // Writes
   assign write_mask = strobe_mask(apb_regs_wstrb);
@@ -221,6 +229,8 @@ module fd_ctrl_regs
       regs_apb_read_data = local_read_word;
     end else if (acq_regs_read_hit) begin
       regs_apb_read_data = acq_regs_read_word;
+    end else if (pm_regs_read_hit) begin
+      regs_apb_read_data = pm_regs_read_word;
     end else begin
       regs_apb_read_data = cfg_regs_read_word;
     end

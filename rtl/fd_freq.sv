@@ -7,22 +7,23 @@
 module fd_freq
   import fd_pkg::*;
 (
-    input  logic          clk,
+    input  logic                      clk,
     // The synchronized reset also loads the configuration copy as data
     /* verilator lint_off SYNCASYNCNET */
-    input  logic          rst_n,
+    input  logic                      rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic          eq_foe_valid,
-    input  symbol_block_t eq_foe_block,
-    input  block_tag_t    eq_foe_tag,
-    input  freq_fb_t      cpr_foe_freq,
-    input  foe_cfg_t      ctrl_foe_cfg,
-    output logic          foe_fs_valid,
-    output symbol_block_t foe_fs_block,
-    output block_tag_t    foe_fs_tag,
-    output nco_tag_t      foe_fs_nco,
-    output foe_status_t   foe_ctrl_status,
-    output logic          foe_ctrl_search_busy
+    input  logic                      eq_foe_valid,
+    input  symbol_block_t             eq_foe_block,
+    input  block_tag_t                eq_foe_tag,
+    input  freq_fb_t                  cpr_foe_freq,
+    input  foe_cfg_t                  ctrl_foe_cfg,
+    output logic                      foe_fs_valid,
+    output symbol_block_t             foe_fs_block,
+    output block_tag_t                foe_fs_tag,
+    output nco_tag_t                  foe_fs_nco,
+    output foe_status_t               foe_ctrl_status,
+    output logic          [NCO_W-1:0] foe_pm_integrator,
+    output logic                      foe_ctrl_search_busy
 );
 
   localparam int ERROR_W = 24;
@@ -137,6 +138,12 @@ module fd_freq
   nco_tag_t nco_s6;
   nco_tag_t nco_s7;
   nco_tag_t nco_s8;
+  word_t integrator_s3;
+  word_t integrator_s4;
+  word_t integrator_s5;
+  word_t integrator_s6;
+  word_t integrator_s7;
+  word_t integrator_s8;
 
   // Configuration copy, loaded by the marked block and throughout reset
   assign settings_load = !rst_n || (eq_foe_valid && eq_foe_tag.commit);
@@ -299,6 +306,28 @@ module fd_freq
     end
   end
 
+  // Integrator of each block, reported with its word
+  always_ff @(posedge clk) begin
+    if (valid_s2) begin
+      integrator_s3 <= integrator_next;
+    end
+    if (valid_s3) begin
+      integrator_s4 <= integrator_s3;
+    end
+    if (valid_s4) begin
+      integrator_s5 <= integrator_s4;
+    end
+    if (valid_s5) begin
+      integrator_s6 <= integrator_s5;
+    end
+    if (valid_s6) begin
+      integrator_s7 <= integrator_s6;
+    end
+    if (valid_s7) begin
+      integrator_s8 <= integrator_s7;
+    end
+  end
+
   // Phase accumulator
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -373,10 +402,12 @@ module fd_freq
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      foe_ctrl_status <= '0;
+      foe_ctrl_status   <= '0;
+      foe_pm_integrator <= '0;
     end else begin
       if (valid_s8) begin
         foe_ctrl_status.freq <= nco_s8.freq;
+        foe_pm_integrator <= integrator_s8;
       end
       foe_ctrl_status.search_done <= valid_s8 && land_s8;
     end

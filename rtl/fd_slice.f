@@ -8,4 +8,5 @@
 -f rtl/fd_framesync.f
 -f rtl/fd_carrier.f
 -f rtl/fd_demapper.f
+-f rtl/fd_perfmon.f
 rtl/fd_slice.sv

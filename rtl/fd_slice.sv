@@ -2,37 +2,38 @@
 // dispersion compensation, timing recovery, the 2x2 equalizer, frequency
 // derotation, frame synchronization, carrier recovery and the demapper, one
 // block per cycle with no back-pressure. Control owns the registers, commits,
-// interrupts and the datapath soft reset.
+// interrupts and the datapath soft reset. The performance monitor watches the
+// carrier recovery output beside the demapper.
 module fd_slice
   import fd_pkg::*;
 (
-    input  logic                  clk,
-    input  logic                  rst_n,
+    input  logic                    clk,
+    input  logic                    rst_n,
     // ADC blocks
-    input  logic                  adc_valid,
-    input  adc_vec_t              adc_xi,
-    input  adc_vec_t              adc_xq,
-    input  adc_vec_t              adc_yi,
-    input  adc_vec_t              adc_yq,
+    input  logic                    adc_valid,
+    input  adc_vec_t                adc_xi,
+    input  adc_vec_t                adc_xq,
+    input  adc_vec_t                adc_yi,
+    input  adc_vec_t                adc_yq,
     // APB4
-    input  logic                  apb_psel,
-    input  logic                  apb_penable,
-    input  logic                  apb_pwrite,
-    input  logic           [11:0] apb_paddr,
-    input  logic           [31:0] apb_pwdata,
-    input  logic           [ 3:0] apb_pstrb,
-    input  logic           [ 2:0] apb_pprot,
-    output logic                  apb_pready,
-    output logic           [31:0] apb_prdata,
-    output logic                  apb_pslverr,
+    input  logic                    apb_psel,
+    input  logic                    apb_penable,
+    input  logic                    apb_pwrite,
+    input  logic       [      11:0] apb_paddr,
+    input  logic       [      31:0] apb_pwdata,
+    input  logic       [       3:0] apb_pstrb,
+    input  logic       [       2:0] apb_pprot,
+    output logic                    apb_pready,
+    output logic       [      31:0] apb_prdata,
+    output logic                    apb_pslverr,
     // FEC words
-    output logic                  fec_valid,
-    output llr_block_t            fec_llr,
-    output logic      [LANES-1:0] fec_lane_mask,
-    output logic                  fec_frame_start,
-    output logic     [LANE_W-1:0] fec_start_lane,
-    output logic                  fec_damaged,
-    output logic                  irq
+    output logic                    fec_valid,
+    output llr_block_t              fec_llr,
+    output logic       [ LANES-1:0] fec_lane_mask,
+    output logic                    fec_frame_start,
+    output logic       [LANE_W-1:0] fec_start_lane,
+    output logic                    fec_damaged,
+    output logic                    irq
 );
 
   // Resets
@@ -77,6 +78,22 @@ module fd_slice
   fs_status_t fs_ctrl_status;
   cpr_status_t cpr_ctrl_status;
   dm_status_t dm_ctrl_status;
+  logic [NCO_W-1:0] foe_pm_integrator;
+
+  // Performance monitor registers
+  logic ctrl_pm_los;
+  logic ctrl_pm_write;
+  logic [11:0] ctrl_pm_addr;
+  logic [31:0] ctrl_pm_wdata;
+  logic [3:0] ctrl_pm_wstrb;
+  logic ctrl_pm_read;
+  logic [31:0] pm_ctrl_read_word;
+  logic pm_ctrl_read_hit;
+  logic pm_ctrl_read_only;
+  logic pm_ctrl_read_wait;
+  logic pm_ctrl_read_refused;
+  logic pm_ctrl_data_valid;
+  logic [31:0] pm_ctrl_data;
 
   // Unit boundaries
   logic fe_cdc_valid;
@@ -140,6 +157,19 @@ module fd_slice
       .ctrl_frame_cfg      (ctrl_frame_cfg),
       .ctrl_fe_commit      (ctrl_fe_commit),
       .ctrl_cdc_prepare    (ctrl_cdc_prepare),
+      .ctrl_pm_los         (ctrl_pm_los),
+      .ctrl_pm_write       (ctrl_pm_write),
+      .ctrl_pm_addr        (ctrl_pm_addr),
+      .ctrl_pm_wdata       (ctrl_pm_wdata),
+      .ctrl_pm_wstrb       (ctrl_pm_wstrb),
+      .ctrl_pm_read        (ctrl_pm_read),
+      .pm_ctrl_read_word   (pm_ctrl_read_word),
+      .pm_ctrl_read_hit    (pm_ctrl_read_hit),
+      .pm_ctrl_read_only   (pm_ctrl_read_only),
+      .pm_ctrl_read_wait   (pm_ctrl_read_wait),
+      .pm_ctrl_read_refused(pm_ctrl_read_refused),
+      .pm_ctrl_data_valid  (pm_ctrl_data_valid),
+      .pm_ctrl_data        (pm_ctrl_data),
       .fe_ctrl_status      (fe_ctrl_status),
       .fe_ctrl_marked      (fe_ctrl_marked),
       .cdc_ctrl_status     (cdc_ctrl_status),
@@ -232,6 +262,7 @@ module fd_slice
       .foe_fs_tag          (foe_fs_tag),
       .foe_fs_nco          (foe_fs_nco),
       .foe_ctrl_status     (foe_ctrl_status),
+      .foe_pm_integrator   (foe_pm_integrator),
       .foe_ctrl_search_busy(foe_ctrl_search_busy)
   );
 
@@ -274,20 +305,51 @@ module fd_slice
 
   // Demapper
   fd_demapper u_demapper (
-      .clk                (clk),
-      .rst_n              (datapath_rst_n),
-      .cpr_dm_valid       (cpr_dm_valid),
-      .cpr_dm_block       (cpr_dm_block),
-      .cpr_dm_tag         (cpr_dm_tag),
-      .cpr_dm_frame       (cpr_dm_frame),
-      .ctrl_dm_frame_cfg  (ctrl_frame_cfg),
-      .dm_fec_valid       (fec_valid),
-      .dm_fec_llr         (fec_llr),
-      .dm_fec_lane_mask   (fec_lane_mask),
-      .dm_fec_frame_start (fec_frame_start),
-      .dm_fec_start_lane  (fec_start_lane),
-      .dm_fec_damaged     (fec_damaged),
-      .dm_ctrl_status     (dm_ctrl_status)
+      .clk               (clk),
+      .rst_n             (datapath_rst_n),
+      .cpr_dm_valid      (cpr_dm_valid),
+      .cpr_dm_block      (cpr_dm_block),
+      .cpr_dm_tag        (cpr_dm_tag),
+      .cpr_dm_frame      (cpr_dm_frame),
+      .ctrl_dm_frame_cfg (ctrl_frame_cfg),
+      .dm_fec_valid      (fec_valid),
+      .dm_fec_llr        (fec_llr),
+      .dm_fec_lane_mask  (fec_lane_mask),
+      .dm_fec_frame_start(fec_frame_start),
+      .dm_fec_start_lane (fec_start_lane),
+      .dm_fec_damaged    (fec_damaged),
+      .dm_ctrl_status    (dm_ctrl_status)
+  );
+
+  // Performance monitor
+  fd_perfmon u_perfmon (
+      .clk                 (clk),
+      .rst_n               (ctrl_rst_n),
+      .datapath_rst_n      (datapath_rst_n),
+      .cpr_pm_valid        (cpr_dm_valid),
+      .cpr_pm_block        (cpr_dm_block),
+      .cpr_pm_tag          (cpr_dm_tag),
+      .cpr_pm_frame        (cpr_dm_frame),
+      .cpr_pm_status       (cpr_ctrl_status),
+      .ctrl_pm_frame_cfg   (ctrl_frame_cfg),
+      .foe_pm_status       (foe_ctrl_status),
+      .cdc_pm_status       (cdc_ctrl_status),
+      .foe_pm_integrator   (foe_pm_integrator),
+      .ctrl_pm_cdc_beta    (ctrl_cdc_cfg.beta),
+      .ctrl_pm_soft_reset  (ctrl_soft_reset),
+      .ctrl_pm_los         (ctrl_pm_los),
+      .ctrl_pm_write       (ctrl_pm_write),
+      .ctrl_pm_addr        (ctrl_pm_addr),
+      .ctrl_pm_wdata       (ctrl_pm_wdata),
+      .ctrl_pm_wstrb       (ctrl_pm_wstrb),
+      .ctrl_pm_read        (ctrl_pm_read),
+      .pm_ctrl_read_word   (pm_ctrl_read_word),
+      .pm_ctrl_read_hit    (pm_ctrl_read_hit),
+      .pm_ctrl_read_only   (pm_ctrl_read_only),
+      .pm_ctrl_read_wait   (pm_ctrl_read_wait),
+      .pm_ctrl_read_refused(pm_ctrl_read_refused),
+      .pm_ctrl_data_valid  (pm_ctrl_data_valid),
+      .pm_ctrl_data        (pm_ctrl_data)
   );
 
 endmodule

@@ -389,6 +389,23 @@ the status bit. ``EQ_SINGULARITY_COUNT.GUARD`` counts ``eq_ctrl_status.singulari
 and ``EQ_SINGULARITY_COUNT.HEADER`` counts the commits that serve a reload
 request.
 
+Performance monitor access
+--------------------------
+
+Control forwards every APB access to the performance monitor, which decodes
+the offsets from 0x400 up and returns its read word, a hit and a read-only
+flag, merged into control's response like the register file's own. A write
+reaches the monitor at the end of its access phase, as any other write.
+
+A read of ``CAPTURE_DATA`` outside a capture needs the capture RAM. In its
+setup phase (cycle t) control pulses ``ctrl_pm_read`` and holds
+``apb_pready`` low. The monitor reads the RAM in cycle t + 1, selects and
+registers the entry in cycle t + 2 and returns it with ``pm_ctrl_data_valid``
+in cycle t + 3, when control registers it into ``apb_prdata`` with
+``apb_pready`` high. The access phase therefore has three wait states and
+completes in cycle t + 4. During a capture the monitor flags the read as
+refused, and it completes without wait states and with ``apb_pslverr``.
+
 Resets
 ------
 

@@ -280,7 +280,9 @@ Outputs
 ``foe_fs_block`` holds the derotated symbols and ``foe_fs_tag`` is the input
 tag unchanged. ``foe_fs_nco`` carries ``phase = φ0 >> 16`` and
 ``freq = f`` of the block. With each valid output block the status register
-``foe_ctrl_status.freq`` takes that block's ``f``. ``search_done`` is high
+``foe_ctrl_status.freq`` takes that block's ``f``, and
+``foe_pm_integrator`` takes the integrator ``I`` after that block's update
+(step 3) for the performance monitor. ``search_done`` is high
 for exactly the cycle in which the landing block's output is valid, so it
 rises together with the first ``freq`` equal to ``R``, and it is 0
 otherwise. Control turns it into ``IRQ_STATUS.FOE_SEARCH_DONE``.

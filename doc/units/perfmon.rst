@@ -175,11 +175,14 @@ TRIGGER   Name              First captured block
                             ``slip_y`` set
 ========  ================  ====================================================
 
-``TRIGGER`` = 3 stores 2, by the range rule of the register map. At
+``TRIGGER`` = 3 stores 2, by the range rule of the register map.
+``CAPTURE_CONTROL`` reads the stored ``TRIGGER``, and a write that changes it
+while a capture is armed or running takes effect at the next ``START``. At
 LANES = 128 the frame start trigger captures lanes 0 to 15 of the block that
 holds index 0, which need not include index 0 itself.
 ``CAPTURE_FIRST`` gives the frame index and lock of lane 0 of the first
-captured block, so software can place every entry in the frame.
+captured block, so software can place every entry in the frame. ``START``
+clears it, and the first write of the capture sets it.
 
 Block t of a capture is written into the RAM at the end of cycle t + 1.
 ``COUNT`` rises by CL with every write and shows the number of entries per
@@ -224,8 +227,10 @@ A capture in ARMED or RUNNING is aborted by any of:
 * ``CONTROL.SOFT_RESET`` being set,
 * ``STATUS.LOS`` being set.
 
-The state becomes IDLE at the end of the cycle in which the condition is
-seen, ``ABORTED`` sets and ``DONE`` stays 0. ``COUNT`` keeps the entries
+The state becomes IDLE at the end of the ``ABORT`` write's access phase, or
+at the end of the first cycle in which ``CONTROL.SOFT_RESET`` or
+``STATUS.LOS`` reads 1. ``ABORTED`` sets and ``DONE`` stays 0. A block that
+would be written at that edge is not written. ``COUNT`` keeps the entries
 written so far, and they can be read. While ``CONTROL.SOFT_RESET`` or
 ``STATUS.LOS`` is set, a ``START`` is ignored. ``ABORT`` and ``START`` in one
 write abort a capture in progress and start nothing. ``ABORT`` in IDLE has

@@ -20,7 +20,13 @@ module fd_ctrl_formal
     input logic foe_ctrl_search_busy,
     input fs_status_t fs_ctrl_status,
     input cpr_status_t cpr_ctrl_status,
-    input dm_status_t dm_ctrl_status
+    input dm_status_t dm_ctrl_status,
+    input logic [31:0] pm_ctrl_read_word,
+    input logic pm_ctrl_read_hit,
+    input logic pm_ctrl_read_only,
+    input logic pm_ctrl_read_wait,
+    input logic pm_ctrl_read_refused,
+    input logic [31:0] pm_ctrl_data
 );
   logic apb_pready;
   logic [31:0] apb_prdata;
@@ -33,6 +39,11 @@ module fd_ctrl_formal
   foe_cfg_t ctrl_foe_cfg;
   fs_cfg_t ctrl_fs_cfg;
   frame_cfg_t ctrl_frame_cfg;
+  logic ctrl_pm_los, ctrl_pm_write, ctrl_pm_read;
+  logic [11:0] ctrl_pm_addr;
+  logic [31:0] ctrl_pm_wdata;
+  logic [3:0] ctrl_pm_wstrb;
+  logic pm_ctrl_data_valid;
 
   fd_ctrl dut (.*);
 
@@ -64,6 +75,17 @@ module fd_ctrl_formal
     if (complete_q) assume (!apb_penable);
     if (wait_q) assume (apb_psel && apb_penable);
     if (!apb_pwrite) assume (apb_pstrb == 0);
+  end
+
+  // monitor rules: flags only on its own addresses, the RAM word three cycles after a request
+  logic [2:0] pm_read_q = 0;
+  always_ff @(posedge clk) pm_read_q <= rst_n ? {pm_read_q[1:0], ctrl_pm_read} : 3'b0;
+  assign pm_ctrl_data_valid = pm_read_q[2];
+  always_comb begin
+    if (!pm_ctrl_read_hit) assume (!pm_ctrl_read_only && !pm_ctrl_read_wait && !pm_ctrl_read_refused);
+    assume (!(pm_ctrl_read_wait && pm_ctrl_read_refused));
+    if (pm_ctrl_read_wait || pm_ctrl_read_refused) assume (pm_ctrl_read_only);
+    if (pm_ctrl_read_hit) assume (apb_paddr[11:10] == 2'b01);
   end
 
   // unit rules: marked only after fe_commit, done only after marked

@@ -11,7 +11,8 @@ module fd_apb_checker (
     input logic [ 3:0] apb_pstrb,
     input logic        apb_pready,
     input logic [31:0] apb_prdata,
-    input logic        apb_pslverr
+    input logic        apb_pslverr,
+    input logic        ctrl_pm_read
 );
 
   // Low during rst_n, so the properties need no reset term of their own
@@ -24,6 +25,8 @@ module fd_apb_checker (
   logic [11:0] paddr_q;
   logic [31:0] pwdata_q;
   logic [3:0] pstrb_q;
+  logic capture_read_q;
+  logic [1:0] wait_count_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -36,6 +39,8 @@ module fd_apb_checker (
       paddr_q <= '0;
       pwdata_q <= '0;
       pstrb_q <= '0;
+      capture_read_q <= 1'b0;
+      wait_count_q <= '0;
     end else begin
       checking_q <= 1'b1;
       transfer_open_q <= apb_psel & ~(apb_penable & apb_pready);
@@ -46,6 +51,12 @@ module fd_apb_checker (
       paddr_q <= apb_paddr;
       pwdata_q <= apb_pwdata;
       pstrb_q <= apb_pstrb;
+      capture_read_q <= ctrl_pm_read | (capture_read_q & ~(apb_psel & apb_penable & apb_pready));
+      if (apb_psel & apb_penable & ~apb_pready) begin
+        wait_count_q <= (wait_count_q == 2'd3) ? wait_count_q : wait_count_q + 2'd1;
+      end else begin
+        wait_count_q <= '0;
+      end
     end
   end
 
@@ -84,24 +95,34 @@ module fd_apb_checker (
   prdata_only_in_read_access :
   assert property (@(posedge clk) apb_prdata == '0 || (apb_pready && !apb_pwrite));
 
+  // Only a capture RAM read waits after its setup phase, and for three cycles at most
   no_wait_after_setup :
-  assert property (@(posedge clk) !checking_q || !setup_q || apb_pready);
+  assert property (@(posedge clk) !checking_q || !setup_q || apb_pready || capture_read_q);
 
   one_wait_at_most :
-  assert property (@(posedge clk) !checking_q || !wait_q || apb_pready);
+  assert property (@(posedge clk) !checking_q || !wait_q || apb_pready || capture_read_q);
+
+  three_waits_for_capture :
+  assert property (@(posedge clk) !checking_q || !capture_read_q || wait_count_q != 2'd3
+                   || apb_pready);
+
+  capture_read_only_in_setup :
+  assert property (@(posedge clk) !checking_q || !ctrl_pm_read
+                   || (apb_psel && !apb_pwrite && !capture_read_q));
 
 endmodule
 
 bind fd_ctrl fd_apb_checker u_apb_checker (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .apb_psel   (apb_psel),
-    .apb_penable(apb_penable),
-    .apb_pwrite (apb_pwrite),
-    .apb_paddr  (apb_paddr),
-    .apb_pwdata (apb_pwdata),
-    .apb_pstrb  (apb_pstrb),
-    .apb_pready (apb_pready),
-    .apb_prdata (apb_prdata),
-    .apb_pslverr(apb_pslverr)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .apb_psel    (apb_psel),
+    .apb_penable (apb_penable),
+    .apb_pwrite  (apb_pwrite),
+    .apb_paddr   (apb_paddr),
+    .apb_pwdata  (apb_pwdata),
+    .apb_pstrb   (apb_pstrb),
+    .apb_pready  (apb_pready),
+    .apb_prdata  (apb_prdata),
+    .apb_pslverr (apb_pslverr),
+    .ctrl_pm_read(ctrl_pm_read)
 );

@@ -1,0 +1,137 @@
+// Assertions of the performance monitor
+module fd_perfmon_checker
+  import fd_pkg::*;
+  import fd_perfmon_pkg::*;
+(
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              datapath_rst_n,
+    input logic                              in_valid,
+    input logic                              mask_valid,
+    input logic                              prbs_x_valid,
+    input logic                              prbs_y_valid,
+    input logic                              align_valid,
+    input logic                              pilot_x_valid,
+    input logic                              pilot_y_valid,
+    input logic                              ram_enable,
+    input logic                              ram_write,
+    input logic                              read_1,
+    input logic                              read_2,
+    input logic                              read_3,
+    input capture_state_e                    capture_state,
+    input logic           [CAPTURE_ADDR_W:0] capture_written,
+    input logic                              capture_done,
+    input logic                              ctrl_pm_read,
+    input logic                              regs_snapshot,
+    input logic                              regs_clear,
+    input pm_counts_t                        live_counts,
+    input pm_counts_t                        snapshot_counts
+);
+
+  // Mask, PRBS and block pipelines run in step
+  a_mask_in_step :
+  assert property (@(posedge clk) disable iff (!datapath_rst_n)
+      mask_valid == prbs_x_valid && mask_valid == prbs_y_valid && mask_valid == align_valid);
+
+  a_pilots_in_step :
+  assert property (@(posedge clk) disable iff (!datapath_rst_n) pilot_x_valid == pilot_y_valid);
+
+  a_pilot_latency :
+  assert property (@(posedge clk) disable iff (!datapath_rst_n) in_valid |-> ##11 pilot_x_valid);
+
+  // The single RAM port never reads and writes in one cycle
+  a_ram_read_or_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ram_write && read_1));
+
+  a_ram_write_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n) !ram_write || ram_enable);
+
+  // A RAM read is requested only while idle and finishes before a capture can start
+  a_read_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !ctrl_pm_read || capture_state == CAPTURE_IDLE);
+
+  a_read_before_capture :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(read_1 || read_2 || read_3) || capture_state == CAPTURE_IDLE);
+
+  a_one_read_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(read_1) + 32'(read_2) + 32'(read_3) + 32'(ctrl_pm_read) <= 1);
+
+  // Capture count and state
+  a_count_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      capture_written <= (CAPTURE_ADDR_W + 1)'(CAPTURE_DEPTH));
+
+  a_state_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      capture_state inside {CAPTURE_IDLE, CAPTURE_ARMED, CAPTURE_RUNNING});
+
+  a_done_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !capture_done || capture_written == (CAPTURE_ADDR_W + 1)'(CAPTURE_DEPTH));
+
+  a_running_not_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      capture_state != CAPTURE_RUNNING || capture_written < (CAPTURE_ADDR_W + 1)'(CAPTURE_DEPTH));
+
+  // A snapshot is the whole live set of the cycle before
+  a_snapshot_consistent :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_snapshot |=> snapshot_counts == $past(
+      live_counts
+  ));
+
+  a_snapshot_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !regs_snapshot |=> snapshot_counts == $past(
+      snapshot_counts
+  ));
+
+  // Live values only grow between clears
+  a_live_grows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !regs_clear |=> live_counts.x.signal >= $past(
+      live_counts.x.signal
+  ) && live_counts.x.error >= $past(
+      live_counts.x.error
+  ) && live_counts.x.pilots >= $past(
+      live_counts.x.pilots
+  ) && live_counts.y.signal >= $past(
+      live_counts.y.signal
+  ) && live_counts.y.error >= $past(
+      live_counts.y.error
+  ) && live_counts.y.pilots >= $past(
+      live_counts.y.pilots
+  ));
+
+  a_errors_within_pilots :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      live_counts.x.pilots == '1 || live_counts.x.decision_errors <= live_counts.x.pilots);
+
+endmodule
+
+bind fd_perfmon fd_perfmon_checker u_fd_perfmon_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .datapath_rst_n (datapath_rst_n),
+    .in_valid       (in_valid_q),
+    .mask_valid     (mask_valid),
+    .prbs_x_valid   (prbs_x_valid),
+    .prbs_y_valid   (prbs_y_valid),
+    .align_valid    (align_valid_q[MASK_LAT-1]),
+    .pilot_x_valid  (pilot_x_valid),
+    .pilot_y_valid  (pilot_y_valid),
+    .ram_enable     (u_capture.ram_enable),
+    .ram_write      (u_capture.write_block),
+    .read_1         (u_capture.read_1_q),
+    .read_2         (u_capture.read_2_q),
+    .read_3         (u_capture.read_3_q),
+    .capture_state  (u_capture.state_q),
+    .capture_written(u_capture.written_q),
+    .capture_done   (u_capture.done_q),
+    .ctrl_pm_read   (ctrl_pm_read),
+    .regs_snapshot  (regs_snapshot),
+    .regs_clear     (regs_clear),
+    .live_counts    (live_counts),
+    .snapshot_counts(snapshot_counts)
+);
