@@ -232,7 +232,8 @@ at the end of the first cycle in which ``CONTROL.SOFT_RESET`` or
 ``STATUS.LOS`` reads 1. ``ABORTED`` sets and ``DONE`` stays 0. A block that
 would be written at that edge is not written. ``COUNT`` keeps the entries
 written so far, and they can be read. While ``CONTROL.SOFT_RESET`` or
-``STATUS.LOS`` is set, a ``START`` is ignored. ``ABORT`` and ``START`` in one
+``STATUS.LOS`` is set, a ``START`` is ignored, judged by their values in
+the ``START`` write's access phase. ``ABORT`` and ``START`` in one
 write abort a capture in progress and start nothing. ``ABORT`` in IDLE has
 no effect.
 
@@ -251,7 +252,11 @@ The tap pipeline, from the input registers to the accumulator inputs, and
 the two configuration copies are in the datapath's reset domain, as the
 units whose output they take. A soft reset clears its valids, so the blocks
 inside it are not counted and not captured, and both copies load from the
-active configuration while the reset is held. A soft reset does not clear
+active configuration while the reset is held. The datapath reset is asserted
+at the edge that sets ``CONTROL.SOFT_RESET``, the end of the write's access
+phase w. A block whose live update (end of cycle t + 12) or RAM write (end
+of cycle t + 1) falls at the end of cycle w or earlier is kept, and every
+later one is lost. A soft reset does not clear
 the live values, the snapshot or the capture RAM, and the monitor's APB
 registers keep working through it. Carrier recovery presents no block while
 it is in reset, so the tap accepts nothing then either.
