@@ -664,8 +664,10 @@ the end of its access phase, so the next transfer already sees it. A read
 returns the register contents at the end of the cycle before its access
 phase completes, which is the setup phase except in these two cases. A read
 of ``CAPTURE_DATA`` returns the RAM entry that ``CAPTURE_INDEX`` named in its
-setup phase. ``apb_prdata``
-is 0 outside a read access phase.
+setup phase. When both cases meet, a read of ``CAPTURE_DATA`` whose setup
+phase fell in the last cycle of the synchronized reset, the RAM is asked in
+the first cycle after the reset and the access phase has four wait states.
+``apb_prdata`` is 0 outside a read access phase.
 
 A transfer to an unmapped address, or a write to an RO register, completes
 with ``apb_pslverr`` high and has no effect, and an unmapped read returns 0.

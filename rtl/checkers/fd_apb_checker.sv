@@ -26,7 +26,7 @@ module fd_apb_checker (
   logic [31:0] pwdata_q;
   logic [3:0] pstrb_q;
   logic capture_read_q;
-  logic [1:0] wait_count_q;
+  logic [1:0] request_age_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -40,7 +40,7 @@ module fd_apb_checker (
       pwdata_q <= '0;
       pstrb_q <= '0;
       capture_read_q <= 1'b0;
-      wait_count_q <= '0;
+      request_age_q <= '0;
     end else begin
       checking_q <= 1'b1;
       transfer_open_q <= apb_psel & ~(apb_penable & apb_pready);
@@ -52,10 +52,10 @@ module fd_apb_checker (
       pwdata_q <= apb_pwdata;
       pstrb_q <= apb_pstrb;
       capture_read_q <= ctrl_pm_read | (capture_read_q & ~(apb_psel & apb_penable & apb_pready));
-      if (apb_psel & apb_penable & ~apb_pready) begin
-        wait_count_q <= (wait_count_q == 2'd3) ? wait_count_q : wait_count_q + 2'd1;
-      end else begin
-        wait_count_q <= '0;
+      if (ctrl_pm_read) begin
+        request_age_q <= '0;
+      end else if (request_age_q != 2'd3) begin
+        request_age_q <= request_age_q + 2'd1;
       end
     end
   end
@@ -95,7 +95,8 @@ module fd_apb_checker (
   prdata_only_in_read_access :
   assert property (@(posedge clk) apb_prdata == '0 || (apb_pready && !apb_pwrite));
 
-  // Only a capture RAM read waits after its setup phase, and for three cycles at most
+  // Only a capture RAM read waits after its setup phase, and it completes in the
+  // fourth cycle after its request
   no_wait_after_setup :
   assert property (@(posedge clk) !checking_q || !setup_q || apb_pready || capture_read_q);
 
@@ -103,7 +104,7 @@ module fd_apb_checker (
   assert property (@(posedge clk) !checking_q || !wait_q || apb_pready || capture_read_q);
 
   three_waits_for_capture :
-  assert property (@(posedge clk) !checking_q || !capture_read_q || wait_count_q != 2'd3
+  assert property (@(posedge clk) !checking_q || !capture_read_q || request_age_q != 2'd3
                    || apb_pready);
 
   capture_read_only_in_setup :
