@@ -11,7 +11,9 @@ Features not built yet
 ========================================  ===============================================================
 Item                                      Reason
 ========================================  ===============================================================
-Performance monitor and capture buffer    Third release. The register space from 0x400 is kept free.
+Capture done interrupt                    The capture buffer has no interrupt bit, so software polls
+                                          ``CAPTURE_STATUS``. The customer requirements do not ask for
+                                          one, and ``IRQ_STATUS`` bits 31:13 are free for it.
 ========================================  ===============================================================
 
 Tests that fail
@@ -532,6 +534,21 @@ Blind header anchor                          The quarter turn of each frame come
                                              first payload symbol of the frame, and before the first
                                              header of a lock interval the quadrant is arbitrary. The
                                              differential code limits both to the first payload symbol.
+Capture of 16 lanes at LANES = 128           The capture buffer keeps lanes 0 to 15 of every block, so at
+                                             LANES = 128 its 4,096 symbols per polarization are runs of
+                                             16 consecutive symbols, one run in every 128. That is
+                                             enough for a constellation plot but not for a look at
+                                             phase noise over consecutive symbols. The frame start
+                                             trigger captures the block that holds frame index 0,
+                                             whose lanes 0 to 15 need not include it. The choice keeps
+                                             the RAM at 256 words of 768 bits, which maps to 24 of the
+                                             PDK's 128 x 64 macros.
+Monitor checks in the control proof          ``make formal`` proves control's checkers with the monitor
+                                             replaced by assumptions (its flags only on its own
+                                             addresses, its RAM word three cycles after a request). The
+                                             monitor's own checker, including the rule that the RAM is
+                                             never read and written in one cycle, runs in simulation
+                                             only.
 Differential LLR magnitude                   The decoded quadrant bits take the least magnitude of the
                                              four sign fields of the symbol and its reference. This is
                                              a bound, not the max-log LLR of the difference, so the FEC

@@ -89,9 +89,12 @@ stall:
   decision-directed LMS, each step's fields landing through the commit path,
   with a timeout or dwell per step, restart counts and interrupts. Software
   can hold it and step acquisition itself.
-
-The performance monitor and capture buffer (third release) are not built
-yet.
+- Performance monitor: per polarization, the signal and error energy of
+  the pilots, pilot decision errors and slips in saturating counters that
+  one write snapshots together with the frequency word, the tracking
+  integrator and the active and scanned dispersion, and a capture buffer
+  of 4,096 corrected symbols per polarization in a single-port RAM,
+  started at once, at a frame start or on a slip, and read over APB.
 
 ## Layout
 
