@@ -3,6 +3,7 @@
 
 #include <string.h>
 
+#include "fd_model_perfmon.h"
 #include "fd_model_units_b.h"
 
 #define RO FD_ACCESS_RO
@@ -67,6 +68,29 @@ const fd_reg_info_t fd_reg_table[FD_CTRL_REGS] = {
     {0x31C, "FOE_FREQ", RO, 0, 0xFFFFFFFFu, 0, 0},
     {0x320, "FS_STATUS", RO, 0, 0x0000FFF7u, 0, 0},
     {0x324, "CPR_SLIP_COUNT", RO, 0, 0xFFFFFFFFu, 0, 0},
+    {0x400, "PM_CONTROL", FD_ACCESS_WO, 0, 0x00000003u, 0, 0},
+    {0x404, "PM_SLIP_COUNT", RO, 0, 0xFFFFFFFFu, 0, 0},
+    {0x408, "PM_FOE_FREQ", RO, 0, 0xFFFFFFFFu, 0, 0},
+    {0x40C, "PM_FOE_INTEGRATOR", RO, 0, 0xFFFFFFFFu, 0, 0},
+    {0x410, "PM_CDC_BETA", RO, 0, 0xFFFFFFFFu, 0, 0},
+    {0x414, "PM_CDC_SCAN_BETA", RO, 0, 0xFFFFFFFFu, 0, 0},
+    {0x420, "PM_PILOTS_X", RO, 0, 0xFFFFFFFFu, 0, 0},
+    {0x424, "PM_DECISION_ERRORS_X", RO, 0, 0xFFFFFFFFu, 0, 0},
+    {0x428, "PM_SIGNAL_X_LO", RO, 0, 0xFFFFFFFFu, 0, 0},
+    {0x42C, "PM_SIGNAL_X_HI", RO, 0, 0x0000FFFFu, 0, 0},
+    {0x430, "PM_ERROR_X_LO", RO, 0, 0xFFFFFFFFu, 0, 0},
+    {0x434, "PM_ERROR_X_HI", RO, 0, 0x0000FFFFu, 0, 0},
+    {0x440, "PM_PILOTS_Y", RO, 0, 0xFFFFFFFFu, 0, 0},
+    {0x444, "PM_DECISION_ERRORS_Y", RO, 0, 0xFFFFFFFFu, 0, 0},
+    {0x448, "PM_SIGNAL_Y_LO", RO, 0, 0xFFFFFFFFu, 0, 0},
+    {0x44C, "PM_SIGNAL_Y_HI", RO, 0, 0x0000FFFFu, 0, 0},
+    {0x450, "PM_ERROR_Y_LO", RO, 0, 0xFFFFFFFFu, 0, 0},
+    {0x454, "PM_ERROR_Y_HI", RO, 0, 0x0000FFFFu, 0, 0},
+    {0x480, "CAPTURE_CONTROL", RW, 0, 0x00000003u, 0, 0},
+    {0x484, "CAPTURE_STATUS", RO, 0, 0x1FFF001Fu, 0, 0},
+    {0x488, "CAPTURE_FIRST", RO, 0, 0x00013FFFu, 0, 0},
+    {0x48C, "CAPTURE_INDEX", RW, 0, 0x00001FFFu, 0, 0},
+    {0x490, "CAPTURE_DATA", RO, 0, 0xFFFFFFFFu, 0, 0},
 };
 
 #undef RO
@@ -145,6 +169,8 @@ uint32_t fd_ctrl_read(const fd_ctrl_state_t *state, uint32_t address, int *error
     *error = 1;
     return 0;
   }
+  /* The monitor's registers follow the slice cycle by cycle in their own model */
+  if (fd_reg_table[index].offset >= 0x400u) return fd_pm_read(fd_reg_table[index].offset, error);
   switch (fd_reg_table[index].access) {
     case FD_ACCESS_WO: return 0;
     case FD_ACCESS_W1C: return state->irq_status;
@@ -178,6 +204,7 @@ int fd_ctrl_write(fd_ctrl_state_t *state, uint32_t address, uint32_t data, uint3
     state->irq_status &= ~(data & bytes & FD_IRQ_MASK);
     return 0;
   }
+  fd_pm_write(info->offset, data, bytes, state->active[fd_reg_index(0x140)]);
   if (info->access == FD_ACCESS_WO) return 0;
   if (bytes == 0) return 0;
   held = (int)(state->shadow[fd_reg_index(0x080)] & 1u);

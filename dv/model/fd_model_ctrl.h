@@ -10,7 +10,7 @@
 extern "C" {
 #endif
 
-#define FD_CTRL_REGS 58
+#define FD_CTRL_REGS 81
 
 /* Access types of the register map */
 enum { FD_ACCESS_RW = 0, FD_ACCESS_RO = 1, FD_ACCESS_W1C = 2, FD_ACCESS_WO = 3 };

@@ -9,6 +9,7 @@
 #include "fd_model_cdc.h"
 #include "fd_model_equalizer.h"
 #include "fd_model_frontend.h"
+#include "fd_model_perfmon.h"
 #include "fd_model_timing.h"
 #include "fd_model_units_b.h"
 
@@ -149,7 +150,10 @@ static int put_frame(uint32_t *words, int lsb, const fd_frame_tag_t *frame) {
 
 /* Control and resets ------------------------------------------------------ */
 
-void fd_top_ctrl_reset(void) { fd_ctrl_reset(&fd_top_ctrl); }
+void fd_top_ctrl_reset(void) {
+  fd_ctrl_reset(&fd_top_ctrl);
+  fd_pm_reset();
+}
 
 /* Commit copies whose marker has not reached the front end yet */
 static int copies_owed;
@@ -175,6 +179,7 @@ void fd_top_datapath_reset(void) {
   fd_framesync_reset(&fs_state, &fs_cfg, &frame_cfg);
   fd_carrier_reset(&cpr_state, &frame_cfg);
   fd_demapper_reset(&dm_state, &frame_cfg);
+  fd_pm_datapath_reset(&frame_cfg);
   queues_clear();
   /* A reset loses every marker in flight */
   copies_owed = 0;
@@ -280,6 +285,7 @@ static void symbol_chain(const fd_symbol_block_t *eq_out, const fd_tag_t *eq_tag
   memset(&nco, 0, sizeof(nco));
   starts = foe_state.search_starts;
   fd_freq_block(&foe_state, eq_out, eq_tag, &foe_cfg, &foe_out, &nco);
+  fd_pm_estimator(nco.freq, foe_state.integrator);
   if (foe_state.status.search_done) {
     fd_ctrl_search_done(&fd_top_ctrl, nco.freq);
     seen.search_done = 1;
@@ -340,6 +346,8 @@ static void symbol_chain(const fd_symbol_block_t *eq_out, const fd_tag_t *eq_tag
     put_part(words, 0, scratch, fd_error_fb_bits());
     fd_eq_error(&eq_state, &error);
   }
+  fd_pm_tap(&cpr_out, &cpr_tag, &cpr_frame, &frame_cfg, cpr_state.status.slip_x,
+            cpr_state.status.slip_y);
   words = expect_push(FD_TOP_CPR, cpr_tag.seq);
   lsb = put_tag(words, 0, &cpr_tag);
   lsb = put_frame(words, lsb, &cpr_frame);
@@ -412,7 +420,10 @@ void fd_top_adc_block(const fd_adc_block_t *block, int commit) {
   cdc_count++;
   fd_ctrl_cdc_cfg(&fd_top_ctrl, &cdc_cfg);
   fd_cdc_scan_block(&cdc_state, &cdc_cfg, &fe_tag, &bins);
-  if (cdc_state.scan.done) fd_ctrl_scan_done(&fd_top_ctrl, (uint32_t)cdc_state.scan.beta);
+  if (cdc_state.scan.done) {
+    fd_ctrl_scan_done(&fd_top_ctrl, (uint32_t)cdc_state.scan.beta);
+    fd_pm_scan_result((uint32_t)cdc_state.scan.beta);
+  }
   words = expect_push(FD_TOP_CDC, cdc_tag[slot].seq);
   lsb = put_tag(words, 0, &cdc_tag[slot]);
   put_sample_block(words, lsb, &cdc_block[slot]);
