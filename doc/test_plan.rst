@@ -16,23 +16,27 @@ run, and ``make test-all`` runs them too. The top-level tests run at both
 sizes in CI, except the long ones in the table below, which only
 ``make test-all`` runs. The Makefile lists them in ``TEST_ALL_ONLY``.
 
-==================  =================================================================
-Test                Why it runs outside CI
-==================  =================================================================
-centering_16        A known failure whose testbench build alone takes about seven
-                    minutes of CPU time. ``centering_8`` is known too.
-top_search          The frequency search over ±4 GHz takes 425 s at LANES = 16 on
-                    a two-core run. ``top_search_8`` runs the same checks in CI.
-top_acq_*           Each acquisition from reset takes 270 to 410 s at LANES = 16,
-                    because the frequency search alone is 34,248 blocks. CI runs
-                    ``top_acq`` at the nominal channel, ``top_acq_timeout`` and
-                    ``top_acq_noise_short``. The corners, the loss-of-signal restart,
-                    noise alone over 2^20 symbols (297 s) and the acquisition at
-                    LANES = 8 (``top_acq_8``, 141 s) run outside CI.
-top_repacker_pilot  About 500 s at +100 ppm until seven repacker inserts have
-                    happened, three of them holding a pilot.
-top_reconfig        18 commits in traffic over 77,000 cycles take 300 to 590 s.
-==================  =================================================================
+========================  =================================================================
+Test                      Why it runs outside CI
+========================  =================================================================
+centering_16              A known failure whose testbench build alone takes about seven
+                          minutes of CPU time. ``centering_8`` is known too.
+top_search                The frequency search over ±4 GHz takes 425 s at LANES = 16 on
+                          a two-core run. ``top_search_8`` runs the same checks in CI.
+top_acq_*                 Each acquisition from reset takes 270 to 410 s at LANES = 16,
+                          because the frequency search alone is 34,248 blocks. CI runs
+                          ``top_acq`` at the nominal channel, ``top_acq_timeout`` and
+                          ``top_acq_noise_short``. The corners, the loss-of-signal restart,
+                          noise alone over 2^20 symbols (297 s) and the acquisition at
+                          LANES = 8 (``top_acq_8``, 141 s) run outside CI.
+top_repacker_pilot        About 500 s at +100 ppm until seven repacker inserts have
+                          happened, three of them holding a pilot.
+top_reconfig              18 commits in traffic over 77,000 cycles take 300 to 590 s.
+top_capture_full          ``top_capture`` with every entry of each capture read back, 24,576
+                          reads of at least five cycles each. ``top_capture`` reads the first
+                          256 entries of each polarization per capture in CI.
+top_perfmon_saturation    About 66,000 blocks until the slip counts pass 2^16 − 1.
+========================  =================================================================
 
 Top-level tests
 ---------------
@@ -101,6 +105,35 @@ top_demapper              QPSK, 16QAM and 64QAM LLRs with the hard decision of e
                           commits while locked, drops and damaged marks, flush on unlock,
                           ``commit_done`` timing, a reset with words held, every word at the
                           FEC port.
+top_perfmon               QPSK at 7 dB through the seeded channel, locked with the reset
+                          settings. Snapshots in traffic, with clears alone, with a snapshot
+                          and back to back, every snapshot register compared with the monitor
+                          model, which follows the tap cycle by cycle, so every block must land
+                          in the interval the model gives it. The snapshot holds while the live
+                          values move, both polarizations count the same pilots, two
+                          quarter-turn steps in the channel count as slips on both, and the
+                          frequency word and integrator are compared in every snapshot.
+                          ``PM_CDC_BETA`` after a commit of ``CDC_BETA`` and after a one-block
+                          dispersion scan whose result control applies, with
+                          ``PM_CDC_SCAN_BETA``. The slip bits of every carrier recovery output
+                          block are checked against the model.
+top_capture               Each trigger (immediate, frame start, and slip after a quarter-turn
+                          step) with the first 256 entries of both polarizations read over APB
+                          and compared with the model (all 4,096 in ``top_capture_full``), ``CAPTURE_STATUS`` compared in every poll, a
+                          read of ``CAPTURE_DATA`` while busy (``apb_pslverr``, data 0, no wait
+                          state, index unchanged), a ``START`` while running, a commit whose
+                          marked block falls inside a capture (``MARKED``), an abort by
+                          register with the entries so far readable and those beyond ``COUNT``
+                          reading 0, and ``START`` with ``ABORT`` in one write.
+top_capture_resets        A monitor read with its setup phase 0 to 3 cycles after ``rst_n``; a
+                          soft reset in traffic during a capture (``ABORTED``, ``START``
+                          ignored while it is held, entries and live values kept, monitor reads
+                          in the first cycles after the release with no wait state, a whole
+                          capture after it); loss of signal during a capture (``ABORTED``,
+                          ``START`` ignored while ``LOS`` is set); ``rst_n`` during a capture.
+top_perfmon_saturation    Both slip bits driven high at the monitor's input on every block until
+                          the slip counts pass 2^16 − 1: ``PM_SLIP_COUNT`` saturates and a
+                          clear restarts it.
 ========================  =================================================================
 
 The top-level tests run at LANES = 16. ``top_frontend``, ``top_freq``,

@@ -696,9 +696,10 @@ module tb_top;
     count = fd_top_dpi_reg_count();
     apb_idle(20);
 
-    // Reset values
+    // Reset values. CAPTURE_DATA has the wait states of a RAM read, and its test reads it.
     for (int i = 0; i < count; i++) begin
       fd_top_dpi_reg_info(i, offset, access, reset_value, mask, shadowed);
+      if (offset == 'h490) continue;
       apb_read(12'(offset), data);
       // The automatic commit has filled the idle bank by now
       if (offset == 'h304) reset_value = 1;
@@ -1114,6 +1115,7 @@ module tb_top;
   `include "tb_top_acq.svh"
   `include "tb_top_reconfig.svh"
   `include "tb_top_blind.svh"
+  `include "tb_top_perfmon.svh"
 
   // Front end, frequency estimator, frame synchronizer and demapper
   `include "tb_top_units.svh"
@@ -1187,6 +1189,7 @@ module tb_top;
         if (!known) acq_run(test_name, known);
         if (!known) reconfig_run(test_name, known);
         if (!known) blind_run(test_name, known);
+        if (!known) perfmon_run(test_name, known);
         check(known, $sformatf("unknown test %s", test_name));
       end
     endcase
