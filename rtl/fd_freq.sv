@@ -143,16 +143,16 @@ module fd_freq
   word_t start_phase_q5;
   nco_tag_t nco_q5;
   word_t [LANES-1:0] lane_sum;
-  logic [LANES-1:0][PHASE_W-1:0] lane_phase_s6;
-  nco_tag_t nco_s6;
-  nco_tag_t nco_s7;
-  nco_tag_t nco_s8;
-  word_t integrator_s3;
-  word_t integrator_s4;
-  word_t integrator_s5;
-  word_t integrator_s6;
-  word_t integrator_s7;
-  word_t integrator_s8;
+  logic [LANES-1:0][PHASE_W-1:0] lane_phase_q6;
+  nco_tag_t nco_q6;
+  nco_tag_t nco_q7;
+  nco_tag_t nco_q8;
+  word_t integrator_q3;
+  word_t integrator_q4;
+  word_t integrator_q5;
+  word_t integrator_q6;
+  word_t integrator_q7;
+  word_t integrator_q8;
 
   // Configuration copy load
   assign settings_load = !rst_n || (eq_foe_valid && eq_foe_tag.commit);
@@ -320,23 +320,23 @@ module fd_freq
 
   // Integrator of each block, reported with its word
   always_ff @(posedge clk) begin
-    if (valid_s2) begin
-      integrator_s3 <= integrator_next;
+    if (valid_q2) begin
+      integrator_q3 <= integrator_d;
     end
-    if (valid_s3) begin
-      integrator_s4 <= integrator_s3;
+    if (valid_q3) begin
+      integrator_q4 <= integrator_q3;
     end
-    if (valid_s4) begin
-      integrator_s5 <= integrator_s4;
+    if (valid_q4) begin
+      integrator_q5 <= integrator_q4;
     end
-    if (valid_s5) begin
-      integrator_s6 <= integrator_s5;
+    if (valid_q5) begin
+      integrator_q6 <= integrator_q5;
     end
-    if (valid_s6) begin
-      integrator_s7 <= integrator_s6;
+    if (valid_q6) begin
+      integrator_q7 <= integrator_q6;
     end
-    if (valid_s7) begin
-      integrator_s8 <= integrator_s7;
+    if (valid_q7) begin
+      integrator_q8 <= integrator_q7;
     end
   end
 
@@ -420,9 +420,9 @@ module fd_freq
       foe_ctrl_status   <= '0;
       foe_pm_integrator <= '0;
     end else begin
-      if (valid_s8) begin
-        foe_ctrl_status.freq <= nco_s8.freq;
-        foe_pm_integrator <= integrator_s8;
+      if (valid_q8) begin
+        foe_ctrl_status.freq <= nco_q8.freq;
+        foe_pm_integrator <= integrator_q8;
       end
       foe_ctrl_status.search_done <= valid_q8 && land_q8;
     end

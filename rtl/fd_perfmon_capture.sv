@@ -37,7 +37,7 @@ module fd_perfmon_capture
 
   // State
   capture_state_e state_q;
-  capture_state_e state_next;
+  capture_state_e state_d;
   capture_trigger_e trigger_q;
   capture_addr_t write_addr_q;
   logic [CAPTURE_ADDR_W:0] written_q;
@@ -75,13 +75,13 @@ module fd_perfmon_capture
   assign last_block = write_addr_q == capture_addr_t'(CAPTURE_DEPTH - 1);
 
   always_comb begin
-    state_next = state_q;
+    state_d = state_q;
     if (busy && abort) begin
-      state_next = CAPTURE_IDLE;
+      state_d = CAPTURE_IDLE;
     end else if (start) begin
-      state_next = CAPTURE_ARMED;
+      state_d = CAPTURE_ARMED;
     end else if (write_block) begin
-      state_next = last_block ? CAPTURE_IDLE : CAPTURE_RUNNING;
+      state_d = last_block ? CAPTURE_IDLE : CAPTURE_RUNNING;
     end
   end
 
@@ -97,7 +97,7 @@ module fd_perfmon_capture
       first_index_q <= '0;
       first_lock_q <= 1'b0;
     end else begin
-      state_q <= state_next;
+      state_q <= state_d;
       if (start) begin
         trigger_q <= regs_trigger;
         write_addr_q <= '0;
@@ -125,13 +125,13 @@ module fd_perfmon_capture
   end
 
   // APB reads of the RAM, only while idle
-  logic read_1_q;
-  logic read_2_q;
-  logic in_range_2_q;
-  logic [CAPTURE_LANE_W-1:0] lane_2_q;
-  logic polarization_2_q;
-  logic read_3_q;
-  pm_word_t read_word_3_q;
+  logic read_q1;
+  logic read_q2;
+  logic in_range_q2;
+  logic [CAPTURE_LANE_W-1:0] lane_q2;
+  logic polarization_q2;
+  logic read_q3;
+  pm_word_t read_word_q3;
   logic [CAPTURE_ENTRY_W-1:0] entry;
   logic in_range;
 
@@ -140,21 +140,21 @@ module fd_perfmon_capture
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_1_q <= 1'b0;
-      read_2_q <= 1'b0;
-      read_3_q <= 1'b0;
+      read_q1 <= 1'b0;
+      read_q2 <= 1'b0;
+      read_q3 <= 1'b0;
     end else begin
-      read_1_q <= regs_read && !busy;
-      read_2_q <= read_1_q;
-      read_3_q <= read_2_q;
+      read_q1 <= regs_read && !busy;
+      read_q2 <= read_q1;
+      read_q3 <= read_q2;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (read_1_q) begin
-      in_range_2_q <= in_range;
-      lane_2_q <= entry[CAPTURE_LANE_W-1:0];
-      polarization_2_q <= regs_index[0];
+    if (read_q1) begin
+      in_range_q2 <= in_range;
+      lane_q2 <= entry[CAPTURE_LANE_W-1:0];
+      polarization_q2 <= regs_index[0];
     end
   end
 
@@ -172,7 +172,7 @@ module fd_perfmon_capture
     end
   end
 
-  assign ram_enable = write_block || (read_1_q && in_range);
+  assign ram_enable = write_block || (read_q1 && in_range);
   assign ram_addr   = write_block ? write_addr_q : entry[CAPTURE_ENTRY_W-1:CAPTURE_LANE_W];
 
   fd_ram_1rw #(
@@ -192,22 +192,22 @@ module fd_perfmon_capture
   cplx_t symbol;
 
   always_comb begin
-    symbol_word = ram_read_data[lane_2_q*CAPTURE_SYMBOL_W+:CAPTURE_SYMBOL_W];
-    symbol = polarization_2_q ? symbol_word[2*DATA_W-1:0] : symbol_word[4*DATA_W-1:2*DATA_W];
+    symbol_word = ram_read_data[lane_q2*CAPTURE_SYMBOL_W+:CAPTURE_SYMBOL_W];
+    symbol = polarization_q2 ? symbol_word[2*DATA_W-1:0] : symbol_word[4*DATA_W-1:2*DATA_W];
   end
 
   always_ff @(posedge clk) begin
-    if (read_2_q) begin
-      if (in_range_2_q) begin
-        read_word_3_q <= {16'(symbol.im), 16'(symbol.re)};
+    if (read_q2) begin
+      if (in_range_q2) begin
+        read_word_q3 <= {16'(symbol.im), 16'(symbol.re)};
       end else begin
-        read_word_3_q <= '0;
+        read_word_q3 <= '0;
       end
     end
   end
 
-  assign capture_read_valid = read_3_q;
-  assign capture_read_word  = read_word_3_q;
+  assign capture_read_valid = read_q3;
+  assign capture_read_word  = read_word_q3;
 
   // Status
   always_comb begin

@@ -53,7 +53,7 @@ module fd_perfmon_live
   // Live values
   pm_counts_t live_q;
   pm_counts_t live_base;
-  pm_counts_t live_next;
+  pm_counts_t live_d;
   pilot_sums_t increment_x;
   pilot_sums_t increment_y;
   logic slip_x_increment;
@@ -65,15 +65,15 @@ module fd_perfmon_live
     slip_x_increment = pilot_valid && slip_x;
     slip_y_increment = pilot_valid && slip_y;
     live_base = regs_clear ? '0 : live_q;
-    live_next.x = update(live_base.x, increment_x, slip_x_increment);
-    live_next.y = update(live_base.y, increment_y, slip_y_increment);
+    live_d.x = update(live_base.x, increment_x, slip_x_increment);
+    live_d.y = update(live_base.y, increment_y, slip_y_increment);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live_q <= '0;
     end else if (pilot_valid || regs_clear) begin
-      live_q <= live_next;
+      live_q <= live_d;
     end
   end
 

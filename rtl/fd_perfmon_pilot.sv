@@ -67,7 +67,7 @@ module fd_perfmon_pilot
 
   // Stage 1: pilot of each group
   selected_t [PILOT_GROUPS-1:0] selected;
-  selected_t [PILOT_GROUPS-1:0] selected_1_q;
+  selected_t [PILOT_GROUPS-1:0] selected_q1;
 
   always_comb begin
     for (int group = 0; group < PILOT_GROUPS; group++) begin
@@ -85,43 +85,43 @@ module fd_perfmon_pilot
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      selected_1_q <= selected;
+      selected_q1 <= selected;
     end
   end
 
   // Stage 2: error against the known point and decision error
   error_stage_t [PILOT_GROUPS-1:0] errors;
-  error_stage_t [PILOT_GROUPS-1:0] errors_2_q;
+  error_stage_t [PILOT_GROUPS-1:0] errors_q2;
 
   always_comb begin
     for (int group = 0; group < PILOT_GROUPS; group++) begin
-      errors[group].symbol_re = error_t'(selected_1_q[group].symbol.re);
-      errors[group].symbol_im = error_t'(selected_1_q[group].symbol.im);
+      errors[group].symbol_re = error_t'(selected_q1[group].symbol.re);
+      errors[group].symbol_im = error_t'(selected_q1[group].symbol.im);
       errors[group].error_re  = '0;
       errors[group].error_im  = '0;
-      if (selected_1_q[group].pilot) begin
-        errors[group].error_re = selected_1_q[group].bit_re ?
+      if (selected_q1[group].pilot) begin
+        errors[group].error_re = selected_q1[group].bit_re ?
             errors[group].symbol_re + error_t'(UNIT_QPSK) :
             errors[group].symbol_re - error_t'(UNIT_QPSK);
-        errors[group].error_im = selected_1_q[group].bit_im ?
+        errors[group].error_im = selected_q1[group].bit_im ?
             errors[group].symbol_im + error_t'(UNIT_QPSK) :
             errors[group].symbol_im - error_t'(UNIT_QPSK);
       end
-      errors[group].pilot = selected_1_q[group].pilot;
-      errors[group].decision_error = selected_1_q[group].pilot &&
-          ((selected_1_q[group].symbol.re[DATA_W-1] != selected_1_q[group].bit_re) ||
-           (selected_1_q[group].symbol.im[DATA_W-1] != selected_1_q[group].bit_im));
+      errors[group].pilot = selected_q1[group].pilot;
+      errors[group].decision_error = selected_q1[group].pilot &&
+          ((selected_q1[group].symbol.re[DATA_W-1] != selected_q1[group].bit_re) ||
+           (selected_q1[group].symbol.im[DATA_W-1] != selected_q1[group].bit_im));
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
-      errors_2_q <= errors;
+      errors_q2 <= errors;
     end
   end
 
   // Stage 3: squares
-  square_stage_t [PILOT_GROUPS-1:0] squares_3_q;
+  square_stage_t [PILOT_GROUPS-1:0] squares_q3;
 
   // The square of a 13-bit pilot error is below 2^23, so its top bits are always 0
   /* verilator lint_off UNUSEDSIGNAL */
@@ -135,37 +135,37 @@ module fd_perfmon_pilot
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
       for (int group = 0; group < PILOT_GROUPS; group++) begin
-        squares_3_q[group].symbol_re <= square(errors_2_q[group].symbol_re);
-        squares_3_q[group].symbol_im <= square(errors_2_q[group].symbol_im);
-        squares_3_q[group].error_re <= square(errors_2_q[group].error_re);
-        squares_3_q[group].error_im <= square(errors_2_q[group].error_im);
-        squares_3_q[group].pilot <= errors_2_q[group].pilot;
-        squares_3_q[group].decision_error <= errors_2_q[group].decision_error;
+        squares_q3[group].symbol_re <= square(errors_q2[group].symbol_re);
+        squares_q3[group].symbol_im <= square(errors_q2[group].symbol_im);
+        squares_q3[group].error_re <= square(errors_q2[group].error_re);
+        squares_q3[group].error_im <= square(errors_q2[group].error_im);
+        squares_q3[group].pilot <= errors_q2[group].pilot;
+        squares_q3[group].decision_error <= errors_q2[group].decision_error;
       end
     end
   end
 
   // Stage 4: energies per group
-  energy_t [PILOT_GROUPS-1:0] signal_4_q;
-  energy_t [PILOT_GROUPS-1:0] error_4_q;
-  logic [PILOT_GROUPS-1:0] pilot_4_q;
-  logic [PILOT_GROUPS-1:0] decision_error_4_q;
+  energy_t [PILOT_GROUPS-1:0] signal_q4;
+  energy_t [PILOT_GROUPS-1:0] error_q4;
+  logic [PILOT_GROUPS-1:0] pilot_q4;
+  logic [PILOT_GROUPS-1:0] decision_error_q4;
 
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
       for (int group = 0; group < PILOT_GROUPS; group++) begin
-        signal_4_q[group] <= energy_t'(squares_3_q[group].symbol_re) +
-            energy_t'(squares_3_q[group].symbol_im);
-        error_4_q[group] <= energy_t'(squares_3_q[group].error_re) +
-            energy_t'(squares_3_q[group].error_im);
-        pilot_4_q[group] <= squares_3_q[group].pilot;
-        decision_error_4_q[group] <= squares_3_q[group].decision_error;
+        signal_q4[group] <= energy_t'(squares_q3[group].symbol_re) +
+            energy_t'(squares_q3[group].symbol_im);
+        error_q4[group] <= energy_t'(squares_q3[group].error_re) +
+            energy_t'(squares_q3[group].error_im);
+        pilot_q4[group] <= squares_q3[group].pilot;
+        decision_error_q4[group] <= squares_q3[group].decision_error;
       end
     end
   end
 
   // Stage 5: sums of four groups
-  pilot_sums_t [PILOT_QUADS-1:0] quad_5_q;
+  pilot_sums_t [PILOT_QUADS-1:0] quad_q5;
   pilot_sums_t [PILOT_QUADS-1:0] quad;
 
   always_comb begin
@@ -174,13 +174,13 @@ module fd_perfmon_pilot
       for (int slot = 0; slot < QUAD; slot++) begin
         if (quad_index * QUAD + slot < PILOT_GROUPS) begin
           quad[quad_index].signal = quad[quad_index].signal +
-              block_energy_t'(signal_4_q[quad_index*QUAD+slot]);
+              block_energy_t'(signal_q4[quad_index*QUAD+slot]);
           quad[quad_index].error = quad[quad_index].error +
-              block_energy_t'(error_4_q[quad_index*QUAD+slot]);
+              block_energy_t'(error_q4[quad_index*QUAD+slot]);
           quad[quad_index].pilots = quad[quad_index].pilots +
-              block_count_t'(pilot_4_q[quad_index*QUAD+slot]);
+              block_count_t'(pilot_q4[quad_index*QUAD+slot]);
           quad[quad_index].decision_errors = quad[quad_index].decision_errors +
-              block_count_t'(decision_error_4_q[quad_index*QUAD+slot]);
+              block_count_t'(decision_error_q4[quad_index*QUAD+slot]);
         end
       end
     end
@@ -188,7 +188,7 @@ module fd_perfmon_pilot
 
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
-      quad_5_q <= quad;
+      quad_q5 <= quad;
     end
   end
 
@@ -198,10 +198,10 @@ module fd_perfmon_pilot
   always_comb begin
     total = '0;
     for (int quad_index = 0; quad_index < PILOT_QUADS; quad_index++) begin
-      total.signal = total.signal + quad_5_q[quad_index].signal;
-      total.error = total.error + quad_5_q[quad_index].error;
-      total.pilots = total.pilots + quad_5_q[quad_index].pilots;
-      total.decision_errors = total.decision_errors + quad_5_q[quad_index].decision_errors;
+      total.signal = total.signal + quad_q5[quad_index].signal;
+      total.error = total.error + quad_q5[quad_index].error;
+      total.pilots = total.pilots + quad_q5[quad_index].pilots;
+      total.decision_errors = total.decision_errors + quad_q5[quad_index].decision_errors;
     end
   end
 

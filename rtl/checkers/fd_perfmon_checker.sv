@@ -15,9 +15,9 @@ module fd_perfmon_checker
     input logic                              pilot_y_valid,
     input logic                              ram_enable,
     input logic                              ram_write,
-    input logic                              read_1,
-    input logic                              read_2,
-    input logic                              read_3,
+    input logic                              read_d1,
+    input logic                              read_d2,
+    input logic                              read_d3,
     input capture_state_e                    capture_state,
     input logic           [CAPTURE_ADDR_W:0] capture_written,
     input logic                              capture_done,
@@ -41,7 +41,7 @@ module fd_perfmon_checker
 
   // The single RAM port never reads and writes in one cycle
   a_ram_read_or_write :
-  assert property (@(posedge clk) disable iff (!rst_n) !(ram_write && read_1));
+  assert property (@(posedge clk) disable iff (!rst_n) !(ram_write && read_d1));
 
   a_ram_write_enabled :
   assert property (@(posedge clk) disable iff (!rst_n) !ram_write || ram_enable);
@@ -53,11 +53,11 @@ module fd_perfmon_checker
 
   a_read_before_capture :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(read_1 || read_2 || read_3) || capture_state == CAPTURE_IDLE);
+      !(read_d1 || read_d2 || read_d3) || capture_state == CAPTURE_IDLE);
 
   a_one_read_at_a_time :
   assert property (@(posedge clk) disable iff (!rst_n)
-      32'(read_1) + 32'(read_2) + 32'(read_3) + 32'(ctrl_pm_read) <= 1);
+      32'(read_d1) + 32'(read_d2) + 32'(read_d3) + 32'(ctrl_pm_read) <= 1);
 
   // Capture count and state
   a_count_in_range :
@@ -123,9 +123,9 @@ bind fd_perfmon fd_perfmon_checker u_fd_perfmon_checker (
     .pilot_y_valid  (pilot_y_valid),
     .ram_enable     (u_capture.ram_enable),
     .ram_write      (u_capture.write_block),
-    .read_1         (u_capture.read_1_q),
-    .read_2         (u_capture.read_2_q),
-    .read_3         (u_capture.read_3_q),
+    .read_d1        (u_capture.read_q1),
+    .read_d2        (u_capture.read_q2),
+    .read_d3        (u_capture.read_q3),
     .capture_state  (u_capture.state_q),
     .capture_written(u_capture.written_q),
     .capture_done   (u_capture.done_q),
