@@ -455,7 +455,7 @@ Register, field              Bits   Meaning
 ===========================  =====  ==============================================
 TR_CONTROL.LOOP_ENABLE       0      timing loop on
 TR_CONTROL.TRACK             1      tracking gains instead of acquisition gains
-TR_CONTROL.CENTROID_ENABLE   2      tap centering steps from the equalizer centroid
+TR_CONTROL.CENTROID_ENABLE   2      whole-symbol tap centering from the equalizer centroid
 TR_GAIN.KP_SHIFT_ACQ         4:0    proportional gain shift, acquisition
 TR_GAIN.KI_SHIFT_ACQ         12:8   integral gain shift, acquisition
 TR_GAIN.KP_SHIFT_TRK         20:16  proportional gain shift, tracking

@@ -113,6 +113,14 @@ package fd_pkg;
     logic drop;
   } block_tag_t;
 
+  // Tap centering between timing recovery and the equalizer: the stream step
+  // before a block and the two samples of each polarization that a step of -1 removed
+  typedef struct packed {
+    logic signed [1:0] step;
+    cplx_t [1:0] x;
+    cplx_t [1:0] y;
+  } centre_shift_t;
+
   typedef struct packed {
     logic [PHASE_W-1:0] phase;
     logic [NCO_W-1:0] freq;

@@ -8,7 +8,9 @@ taps sit in flops and adapt once per valid block from gradients summed over
 the block, with the constant modulus (CMA) or radius directed (RDE) error
 formed inside the unit, or with the decision error that carrier recovery
 returns (DD). The tap-energy centroid of both rows goes back to timing
-recovery on every valid block.
+recovery on every valid block, and when timing recovery moves the stream by
+a symbol to centre the taps, the unit moves every tap by two places on the
+same block.
 
 Formats
 -------
@@ -38,7 +40,18 @@ the previous valid block followed by the block itself::
    w[i] = u_(b−1)[SPB − 13 + i]     i = 0 … 12
    w[i] = u_b[i − 13]               i = 13 … SPB + 12
 
-with ``u_(b−1)`` zero for the first block after reset. We write ``wx`` and
+with ``u_(b−1)`` zero for the first block after reset. A block that carries
+a centering step ``σ`` (``tr_eq_centre.step``) takes the 13 samples that
+came before its first sample in the stream as it was before the move:
+
+=======  =====================================================================
+``σ``    ``w[i]``, ``i = 0 … 12``
+=======  =====================================================================
+0        ``u_(b−1)[SPB − 13 + i]``
++1       ``u_(b−1)[SPB − 15 + i]``, since the block's first two samples repeat
+−1       ``u_(b−1)[SPB − 11 + i]`` for ``i ≤ 10``, and ``w[11]``, ``w[12]`` are
+         the removed pair (``tr_eq_centre.x[0]``, ``x[1]`` and likewise ``y``)
+=======  ===================================================================== We write ``wx`` and
 ``wy`` for the windows of the two polarizations. Output lane ``k = 0 …
 LANES−1`` of block ``b`` is::
 
@@ -132,7 +145,13 @@ Adaptation
 ----------
 
 The taps used for block ``t`` are formed from the taps of the previous valid
-block. A block either takes tap commands or takes gradient steps, never both.
+block. If ``t`` carries a centering step ``σ``, every tap of the four filters
+first moves: tap ``j`` takes the old tap ``j − 2σ``, or zero where ``j −
+2σ`` falls outside 0 … 14. The move is made in every mode, with ``freeze``
+set and before any command, because the stream has already moved and the
+output would otherwise lose or repeat a symbol. The two taps moved out are
+lost. Commands and steps then act on the moved taps. A block either takes
+tap commands or takes gradient steps, never both.
 
 Commands act when ``t`` is the marked block and its loaded copy has
 ``tap_init`` or ``row_exchange`` set or a non-zero ``y_shift``, or when a
@@ -153,7 +172,10 @@ this order, and the steps due on ``t`` are then discarded:
       aYY[j] = ( aXX[m − j].re, −aXX[m − j].im)
 
    where ``m − j`` lies in 0 … 14, and zero elsewhere. The negation saturates,
-   so −(−2^23) gives 2^23 − 1.
+   so −(−2^23) gives 2^23 − 1. When one of the blocks ``seq(t) −
+   DELAY_EQ_SHORT + 1 … seq(t)`` carries a centering step ``σ``, the X row
+   has moved since ``m`` was found, and the reload uses ``m + 4σ`` instead
+   (which may lie outside 0 … 28).
 
 Otherwise, unless ``freeze`` is set in the configuration of block ``t``,
 every tap accumulator becomes ``a = sat(a + ΔS + ΔL, 24)`` per component.
@@ -164,7 +186,12 @@ modulo 1024::
    ΔL = round(256 · GL, μL)    GL is the long gradient of block seq(t) − DELAY_EQ_LONG
 
 per component and per filter and tap. A step whose gradient does not exist
-is zero. ``μS`` is ``mu_shift_cma`` when the short gradient came from a CMA
+is zero, and so is a step whose gradient's block ``s`` comes before a
+centering step, that is when one of the blocks ``seq(s) + 1 … seq(t)``
+carries a centering step. Such a gradient was formed for the taps before
+the move. Timing recovery spaces its steps by 512 blocks, so after a step
+CMA and RDE resume ``DELAY_EQ_SHORT`` blocks later and DD
+``DELAY_EQ_LONG`` blocks later. ``μS`` is ``mu_shift_cma`` when the short gradient came from a CMA
 block and ``mu_shift_rde`` when it came from an RDE block, and ``μL`` is
 ``mu_shift_dd``. The three shifts are taken from the configuration of block
 ``t``. So after reset no tap moves before block ``DELAY_EQ_SHORT`` in CMA
@@ -331,7 +358,8 @@ Resets
 
 ``rst_n`` (low during the slice reset and the datapath soft reset) sets the
 taps to the centre spike, clears the window history, the guard history and
-hit count, every queue and reload flag and every valid bit, and sets
+hit count, every queue and reload flag and every valid bit, marks the last
+centering step as older than ``DELAY_EQ_LONG`` blocks, and sets
 ``eq_ctrl_status`` to zero. The configuration copy loads from
 ``ctrl_eq_cfg`` on every cycle while it is low. RAM contents are not
 cleared. No RAM word is used before it is written.

@@ -10,7 +10,12 @@ Lagrange (Farrow) interpolator that is held for the whole block, and its
 integer part moves the block boundary by whole symbols, so the equalizer's
 T/2 phase never flips. A repacker then cuts the resampled stream into blocks
 of exactly ``SPB`` samples. It skips an output cycle when it is short, and
-it inserts a held surplus block on a cycle whose input was idle.
+it inserts a held surplus block on a cycle whose input was idle. Tap
+centering moves the accumulator by one whole symbol when the equalizer's
+taps sit a symbol or more off centre, and the repacker removes or repeats
+one symbol of the stream between two output blocks, so that the equalizer
+can shift its taps on exactly the next block without losing or repeating an
+output symbol.
 
 Input blocks carry the sample domain ``seq`` of the front end. Output blocks
 are numbered from 0 after reset (the symbol domain ``seq``).
@@ -102,8 +107,8 @@ Loop
 ----
 
 Input blocks are numbered ``n = 0, 1, …`` from reset. The loop keeps ``A``,
-``I`` and the centering offset ``S`` (16 bits, 2^−17 symbol), all 0 after
-reset, and for each valid input block ``n``, in order:
+``I`` and the centering hold count ``H`` (9 bits), all 0 after reset, and
+for each valid input block ``n``, in order:
 
 1. The copy is loaded if the block is marked.
 2. The tone error is ``e = wrap(φ_(n−8) − B_(n−8), 16)`` for ``n ≥ 8``
@@ -114,24 +119,25 @@ reset, and for each valid input block ``n``, in order:
    the error is taken modulo half a symbol and lies in −1/4 … 1/4 symbol.
    A noisy tone that jumps by half a symbol then gives the same error as
    its neighbours instead of pulling the loop by half a symbol.
-3. The centering step is ``d_n = −8 · c_n``, where ``c_n`` is the centroid
-   offset when ``centroid_enable`` is set and the centroid input is warm,
-   and 0 otherwise (see Centroid).
+3. The centering step ``σ_n`` is −1 when ``c_n ≥ 24``, +1 when ``c_n ≤
+   −24`` and 0 otherwise, where ``c_n`` is the centroid offset (see Tap
+   centering). It is 0 whenever ``centroid_enable`` or ``loop_enable`` is
+   clear, the centroid input is not warm or ``H_(n−1)`` is not 0. Then ``H_n =
+   511`` if ``σ_n ≠ 0`` and ``H_n = max(H_(n−1) − 1, 0)`` otherwise.
 4. The shifts are ``kp = kp_shift_trk + K`` and ``ki = ki_shift_trk + 2·K``
    when ``track`` is set, and ``kp = kp_shift_acq + K`` and ``ki =
    ki_shift_acq + 2·K`` otherwise. They reach 39 at most.
 5. When ``loop_enable`` is set::
 
       I_n = sat(I_(n−1) + rshift(e · 2^8, ki), 24)
-      A_n = wrap(A_(n−1) + rshift(I_(n−1), 8) + sat(rshift(e, kp), 16) + d_n, 32)
-      S_n = wrap(S_(n−1) + d_n, 16)
+      A_n = wrap(A_(n−1) + rshift(I_(n−1), 8) + sat(rshift(e, kp), 16) + σ_n · 2^17, 32)
 
-   and otherwise ``I_n = I_(n−1)``, ``A_n = A_(n−1)`` and ``S_n = S_(n−1)``.
-   Note that ``A`` takes the integrator of the previous block.
-6. The block stores its reference ``B_n = wrap(A_n − S_n, 16)``.
+   and otherwise ``I_n = I_(n−1)`` and ``A_n = A_(n−1)``. Note that ``A``
+   takes the integrator of the previous block.
+6. The block stores its reference ``B_n = wrap(A_n, 16)``.
 
-Both terms of the ``A`` step are below a quarter symbol, so ``A`` moves by
-less than half a symbol per block. The integrator covers ±1/4 symbol per
+Both loop terms of the ``A`` step are below a quarter symbol, so ``A``
+moves by less than half a symbol per block apart from a centering step. The integrator covers ±1/4 symbol per
 block, far beyond the ±100 ppm requirement (0.0128 symbol per block at
 LANES = 128). The error compares the tone of block ``n − 8`` with the
 reference of the same block, so the loop has a delay of 8 blocks and
@@ -164,8 +170,9 @@ adds a measurable loss there.
 
 From ``A_n`` the block takes ``N_n = A_n[31:17]`` (whole symbols), ``k_n =
 A_n[16]`` (a whole sample) and ``μ_n = A_n[15:8]`` (the fraction in 1/256
-sample). The step ``ΔN_n = wrap(N_n − N_(n−1), 15)`` is −1, 0 or 1, with
-``N_(−1) = 0``.
+sample). The step ``ΔN_n = wrap(N_n − N_(n−1) − σ_n, 15)`` is −1, 0 or 1,
+with ``N_(−1) = 0``. The centering step is left out of ``ΔN`` because the
+repacker applies it between output blocks (see Repacker).
 
 Interpolator
 ------------
@@ -199,67 +206,132 @@ Repacker
 --------
 
 The repacker holds ``R`` samples of the output stream, 0 after reset. It
-acts once per cycle, in this order:
+also holds a pending centering step ``π`` and an announced step ``α``, both
+0 after reset, and a pair of removed samples per polarization. It acts once
+per cycle, in this order:
 
 1. Append. If a block arrives, its contribution is added at the end and
    ``R`` grows by ``SPB + 2·ΔN_n``. A marked block sets the marker at
    position ``R`` before the append (its first contributed sample, counted
-   from the oldest held sample).
+   from the oldest held sample). A block with ``σ_n ≠ 0`` sets ``π = σ_n``.
 2. Emit. If ``R ≥ SPB``, the oldest ``SPB`` samples leave as an output
-   block and ``R`` falls by ``SPB``. On a cycle with an input block this is
-   the normal case, and if ``R`` is short no block leaves (a skip). On an
-   idle cycle it emits a surplus block (an insert).
+   block, which carries ``α``, and ``α`` becomes 0. On a cycle with an input
+   block this is the normal case, and if ``R`` is short no block leaves (a
+   skip). On an idle cycle it emits a surplus block (an insert). Then ``R``
+   falls by ``SPB``, except that on a cycle with an input block and ``π ≠
+   0``:
+
+   * ``π = −1`` (remove a symbol). If ``R`` is exactly ``SPB``, no block
+     leaves this cycle and nothing else changes. Otherwise the two samples
+     after the block are removed into the pair, ``R`` falls by ``SPB + 2``,
+     ``α`` becomes −1 and ``π`` becomes 0.
+   * ``π = +1`` (repeat a symbol), when ``R ≤ 3·SPB − 4``. The last two
+     samples of the block stay at the head of the buffer, ``R`` falls by
+     ``SPB − 2``, ``α`` becomes +1 and ``π`` becomes 0. With a larger ``R``
+     the block leaves normally and ``π`` waits.
+
 3. Drop. If ``R`` is now ``2·SPB`` (only possible after an append), the
    oldest ``SPB`` samples are discarded and ``R`` becomes ``SPB``.
 
 ``R`` stays even and at most ``2·SPB − 2`` between cycles, so the unit holds
-at most three blocks of samples. The output tag is set as follows:
+at most three blocks of samples. A centering step never meets a drop in one
+cycle, because the removal leaves less than ``SPB`` and the repeat is held
+back whenever it would reach ``2·SPB``. The output tag is set as follows:
 
 * ``seq`` counts emitted blocks from 0, modulo 1024.
 * ``commit`` is set on the emitted block that holds the marker position
   (position below ``SPB`` in step 2). Every emit and drop lowers the marker
-  position by ``SPB``. A drop that discards the marker position moves it to
-  position 0, the first sample of the next output block.
+  position by ``SPB``, an emit that removes a symbol by ``SPB + 2`` and one
+  that repeats a symbol by ``SPB − 2``. A drop or a removal that discards
+  the marker position moves it to position 0, the first sample of the next
+  output block.
 * ``drop`` is set on the first block emitted after a drop.
+
+``tr_eq_centre`` (``centre_shift_t``) goes with every output block. Its
+``step`` is the ``α`` that the block carries, and its ``x`` and ``y`` hold
+the pair when ``step`` is −1 and are zero otherwise. So the block that
+carries a step is the first block after the move. With a step of −1 the
+two samples just before its first sample were taken out of the stream, and
+with +1 its first two samples repeat the last two of the block before.
 
 A drop also sets ``tr_ctrl_status.overflow`` for exactly one cycle.
 
 Only one marker can be pending. Control issues commits far apart, and the
 checker asserts that a marked block never arrives while a marker is pending.
+Only one centering step can be pending too, because ``H`` spaces the steps
+by 512 input blocks, and the checker asserts it.
 
-Centroid
---------
+Tap centering
+-------------
 
-The equalizer returns its centroid offset ``c`` (1/32 symbol, positive when
-the tap energy of both rows sits on later taps) tagged with the output ``seq``. The loop
-runs on input blocks, so we map input block ``n`` to an output block number
-from blocks that have certainly passed the repacker::
+CMA does not pull the equalizer's taps along with a slowly moving sampling
+phase. In the C model a constant move of the accumulator left the tap energy
+on its tap while the stream moved under it. So we move the stream and the
+taps together by whole symbols instead. When the taps of both rows sit a
+symbol or more late, the loop lowers ``A`` by one symbol, the repacker
+removes one symbol from the stream between two output blocks, and the
+equalizer moves every tap two places earlier on the first block after the
+removal. The equalizer then produces the same output symbols as before,
+with none lost or repeated, and its taps are one symbol closer to the
+centre. Taps a symbol or more early work the same way with the opposite
+signs.
+
+The gain is one symbol per step and the sign is set by the centroid offset
+``c`` (1/32 symbol, positive when the tap energy sits on later taps):
+
+===============  ====================  ======================  ======================
+Centroid         ``σ`` and ``A``       Stream                  Taps (equalizer)
+===============  ====================  ======================  ======================
+``c ≥ 24``       −1, ``A`` − 2^17      one symbol removed      tap ``j`` takes ``j + 2``
+``c ≤ −24``      +1, ``A`` + 2^17      one symbol repeated     tap ``j`` takes ``j − 2``
+otherwise        0                     unchanged               unchanged
+===============  ====================  ======================  ======================
+
+A shift of two taps moves the centroid of energy that stays inside the taps
+by exactly 32. The threshold must be above 16, or a step taken just above
+it would land beyond the threshold on the other side and the taps would
+step back and forth. It should not be above 32, so that a step is taken
+whenever the offset reaches one symbol. We use 24, which leaves 8 units of
+margin on both sides. A step from ``c`` = 24 lands at −8, and taps three
+symbols late (``c`` = 96) reach the centre in three steps.
+
+After a step the loop waits 511 more input blocks (``H``) before it takes
+another. The equalizer's centroid of the first block with the moved taps
+reaches the loop after about 100 blocks (``DELAY_CENTROID``, the 16 blocks
+of the mapping below and the pipelines), and the equalizer discards
+gradients that span a step, up to ``DELAY_EQ_LONG`` blocks (278 at
+LANES = 8). The wait covers both, so a step is always decided on taps that
+show the previous one, and at most one step is in flight in the equalizer.
+
+The step does not disturb the tone loop. It moves ``A`` by 2^17, a multiple
+of half a symbol, so the reference ``B`` and the tone error do not change.
+The integrator sees only the tone error, so centering leaves the clock
+offset alone. ``A`` keeps the step, so it still follows the timing of the
+stream in symbols.
+
+The equalizer returns ``c`` tagged with the output ``seq``. The loop runs on
+input blocks, so we map input block ``n`` to an output block number from
+blocks that have certainly passed the repacker::
 
    o_n = (floor(P_(n−16) / SPB) − D_(n−16)) mod 1024
 
-where ``P_m`` is the number of samples contributed by input blocks ``0 … m``
-and ``D_m`` the number of drops in the cycles that appended them. So
-``o_n`` counts the output blocks that input blocks up to ``n − 16`` have
-completed. Block ``n`` uses ``c_n``, the offset received with ``seq = (o_n −
-DELAY_CENTROID) mod 1024``. The offsets wait in a buffer of 128 words
-addressed by ``seq``. When block ``n`` reads, blocks ``n − 15 … n − 1`` can
-have completed up to about 17 more output blocks, so after an input gap the
-centroid of ``o_n`` itself may already be there, and 64 words would not be
-enough. The centroid input is warm from the first block ``n ≥ 16`` with
-``64 ≤ o_n ≤ 127`` on, and before that ``c_n`` is 0.
+where ``P_m`` is the sum of ``SPB + 2·ΔN_i + 2·σ_i`` over input blocks
+``i = 0 … m`` and ``D_m`` the number of drops in the cycles that appended
+them. So ``o_n`` counts the output blocks that input blocks up to ``n −
+16`` have completed. Block ``n`` uses ``c_n``, the offset received with
+``seq = (o_n − DELAY_CENTROID) mod 1024``. The offsets wait in a buffer of
+128 words addressed by ``seq``. When block ``n`` reads, blocks ``n − 15 …
+n − 1`` can have completed up to about 17 more output blocks, so after an
+input gap the centroid of ``o_n`` itself may already be there, and 64 words
+would not be enough. The centroid input is warm from the first block ``n ≥
+16`` with ``64 ≤ o_n ≤ 127`` on, and before that ``c_n`` is 0.
 
-The centroid does not enter the loop error. Its step moves ``A`` directly
-and the offset ``S`` by the same amount, and the tone is compared with ``A −
-S``, so the loop sees no disturbance and the tone does not oppose a move of
-any length. The integrator sees only the tone error, so centering leaves
-the clock offset alone. A positive ``c`` lowers ``A``, which moves the
-stream earlier. One unit of ``c`` (1/32 symbol, 4096 units) moves ``A`` by
-8 units per block, so taps three symbols late (``c`` = 96) move ``A`` by
-768 units (0.006 symbol) per block. The intent is that the taps follow the
-stream, so that the offset decays by about 1/512 of itself per block and
-stops when ``c`` is 0. In the C model they do not. Under CMA the tap
-energy stays on its tap while the stream moves, also at about a fortieth of
-this step, so the feedback is off at reset (see the known issues).
+A centering step and a commit on the same input block are independent. The
+block's loaded copy decides ``centroid_enable`` for its own step, and the
+marker and the step travel through the repacker separately. A step that
+meets an overflow waits as described under Repacker. The equalizer's
+freeze, commands and modes do not stop a step, and the equalizer section
+gives its outcome there.
 
 Status
 ------
@@ -289,17 +361,21 @@ Idle cycles and the model
 -------------------------
 
 The output blocks and their order depend on the idle pattern only through
-drops. One idle cycle always clears a surplus (``R`` falls below ``SPB``),
-so a model needs one bit per input block: whether at least one idle cycle
-came after the previous valid block. The unit testbench gives the model
+drops and through the output block that a centering step lands on. One idle
+cycle always clears a surplus (``R`` falls below ``SPB``), and an idle cycle
+never takes or holds back a centering step, so a model needs one bit per
+input block: whether at least one idle cycle came after the previous valid
+block. The unit testbench gives the model
 every idle cycle, which is equivalent.
 
 Resets
 ------
 
 ``rst_n`` clears every valid bit, ``R``, the marker, the pending drop, the
-output count, the loop state (``A``, ``I``, ``S``, ``N``, ``P``, ``D``, the
-tone average ``T``, the drop flags and the warm flag) and the input history.
+pending and announced centering steps, the output count, the loop state
+(``A``, ``I``, ``H``, ``N``, ``P``, ``D``, the tone average ``T``, the drop
+flags and the warm flag) and the input history. The removed pair is not
+cleared, because it is zero in the output unless a step of −1 loaded it.
 The configuration copy loads from ``ctrl_tr_cfg`` on every cycle while it
 is low. The tone,
 reference, position and centroid buffers are not cleared, because
