@@ -2,7 +2,8 @@
 // second-order loop follows it, and the loop's accumulator sets a cubic
 // interpolator held for the block and, by whole symbols, the block boundary
 // in the repacker. The repacker emits exactly SPB samples per valid output
-// cycle, skipping when short and inserting on idle input cycles.
+// cycle, skipping when short and inserting on idle input cycles. Tap
+// centering steps move the stream by one symbol between two output blocks.
 module fd_timing
   import fd_pkg::*;
 (
@@ -20,6 +21,7 @@ module fd_timing
     output logic          tr_eq_valid,
     output sample_block_t tr_eq_block,
     output block_tag_t    tr_eq_tag,
+    output centre_shift_t tr_eq_centre,
     output tr_status_t    tr_ctrl_status
 );
 
@@ -137,6 +139,7 @@ module fd_timing
   logic loop_sample;
   logic [7:0] loop_mu;
   logic signed [1:0] loop_step;
+  logic signed [1:0] loop_centre_step;
   logic signed [31:0] loop_clock_offset;
   logic drop_valid;
   logic [SLOT_W-1:0] drop_index;
@@ -152,6 +155,7 @@ module fd_timing
   logic [SEQ_W-1:0] centroid_expected_seq;
   logic [$clog2(3*SPB+1)-1:0] occupancy;
   logic marker_pending;
+  logic centre_pending;
   /* verilator lint_on UNUSEDSIGNAL */
 
   fd_tr_loop #(
@@ -173,6 +177,7 @@ module fd_timing
       .out_sample           (loop_sample),
       .out_mu               (loop_mu),
       .out_step             (loop_step),
+      .out_centre_step      (loop_centre_step),
       .clock_offset         (loop_clock_offset),
       .tone_check           (tone_check),
       .tone_stored_seq      (tone_stored_seq),
@@ -203,6 +208,7 @@ module fd_timing
   logic [FARROW_LAT-1:0] side_valid_q;
   typedef logic signed [1:0] step_t;
   step_t [FARROW_LAT-1:0] side_step_q;
+  step_t [FARROW_LAT-1:0] side_centre_step_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -214,11 +220,13 @@ module fd_timing
 
   always_ff @(posedge clk) begin
     if (valid_q[LOOP_LAT]) begin
-      side_step_q[0] <= loop_step;
+      side_step_q[0]        <= loop_step;
+      side_centre_step_q[0] <= loop_centre_step;
     end
     for (int stage = 1; stage < FARROW_LAT; stage++) begin
       if (side_valid_q[stage-1]) begin
-        side_step_q[stage] <= side_step_q[stage-1];
+        side_step_q[stage]        <= side_step_q[stage-1];
+        side_centre_step_q[stage] <= side_centre_step_q[stage-1];
       end
     end
   end
@@ -233,17 +241,20 @@ module fd_timing
       .in_x          (farrow_x),
       .in_y          (farrow_y),
       .in_step       (side_step_q[FARROW_LAT-1]),
+      .in_centre_step(side_centre_step_q[FARROW_LAT-1]),
       .in_commit     (append_commit),
       .in_index      (append_count_q[SLOT_W-1:0]),
       .out_valid     (tr_eq_valid),
       .out_block     (tr_eq_block),
       .out_tag       (tr_eq_tag),
+      .out_centre    (tr_eq_centre),
       .overflow      (overflow),
       .drop_valid    (drop_valid),
       .drop_index    (drop_index),
       .drop_flag     (drop_flag),
       .occupancy     (occupancy),
-      .marker_pending(marker_pending)
+      .marker_pending(marker_pending),
+      .centre_pending(centre_pending)
   );
 
   assign tr_ctrl_status.overflow     = overflow;

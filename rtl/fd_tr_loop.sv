@@ -1,8 +1,9 @@
 // Second-order timing loop, one update per valid input block. Block n
 // compares the tone phase of block n - DELAY_TONE with the reference that
-// block stored and steps the integrator and accumulator. The equalizer's
-// centroid steps the accumulator and a centering offset together, and the
-// reference is their difference, so centering never disturbs the tone loop.
+// block stored and steps the integrator and accumulator. When the
+// equalizer's centroid is a symbol or more off centre, the accumulator also
+// takes a whole-symbol centering step, which leaves the reference modulo half
+// a symbol alone, and the step goes out with the block for the repacker.
 // Small buffers addressed by block number hold the tone phases, the
 // references, the stream positions and the centroids.
 module fd_tr_loop
@@ -33,6 +34,7 @@ module fd_tr_loop
     output logic                       out_sample,
     output logic         [        7:0] out_mu,
     output logic signed  [        1:0] out_step,
+    output logic signed  [        1:0] out_centre_step,
     output logic signed  [       31:0] clock_offset,
     // Buffer tags for the checker
     output logic                       tone_check,
@@ -52,8 +54,9 @@ module fd_tr_loop
   localparam int DROP_DEPTH = 1 << SLOT_W;
   localparam int CENTROID_DEPTH = 128;
   localparam int CENTROID_ADDR_W = $clog2(CENTROID_DEPTH);
-  localparam int CENTRE_GAIN_SHIFT = 3;
-  localparam int CENTRE_STEP_W = 9 + CENTRE_GAIN_SHIFT;
+  localparam int CENTRE_THRESHOLD = 24;
+  localparam int CENTRE_HOLD = 512;
+  localparam int HOLD_W = $clog2(CENTRE_HOLD);
   localparam int AGE_W = 5;
   localparam int POSITION_W = SPB_LOG + SEQ_W;
   localparam int ERROR_W = PHASE_ACC_W + 1;
@@ -227,36 +230,39 @@ module fd_tr_loop
   logic [SEQ_W-1:0] centroid_stored_seq_q;
   logic [SEQ_W-1:0] centroid_expected_seq_q;
 
-  // Centering step and offset, carried with the block to the accumulator and its reference
-  logic signed [CENTRE_STEP_W-1:0] centre_step;
-  logic [TONE_ERROR_W-1:0] centre_q;
-  logic [TONE_ERROR_W-1:0] centre_next;
-  logic signed [STAGES-2:3][CENTRE_STEP_W-1:0] centre_step_q;
-  logic [STAGES-1:3][TONE_ERROR_W-1:0] centre_stage_q;
+  // Centering step, at most one per CENTRE_HOLD blocks
+  logic signed [1:0] centre_step;
+  logic [HOLD_W-1:0] hold_q;
+  logic signed [STAGES-1:3][1:0] centre_step_q;
 
-  assign centre_step = (centroid_use_q && cfg_q[2].loop_enable)
-      ? -(CENTRE_STEP_W'(centroid_read.offset) <<< CENTRE_GAIN_SHIFT) : '0;
-  assign centre_next = centre_q + TONE_ERROR_W'(centre_step);
+  always_comb begin
+    centre_step = '0;
+    if (centroid_use_q && cfg_q[2].loop_enable && hold_q == '0) begin
+      if (centroid_read.offset >= 8'(CENTRE_THRESHOLD)) begin
+        centre_step = -2'sd1;
+      end else if (centroid_read.offset <= -8'(CENTRE_THRESHOLD)) begin
+        centre_step = 2'sd1;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      centre_q <= '0;
+      hold_q <= '0;
     end else if (valid_q[2]) begin
-      centre_q <= centre_next;
+      if (centre_step != '0) begin
+        hold_q <= HOLD_W'(CENTRE_HOLD - 1);
+      end else if (hold_q != '0) begin
+        hold_q <= hold_q - 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
-      centre_step_q[3]  <= centre_step;
-      centre_stage_q[3] <= centre_next;
+      centre_step_q[3] <= centre_step;
     end
     for (int stage = 4; stage < STAGES; stage++) begin
-      if (valid_q[stage-1]) begin
-        centre_stage_q[stage] <= centre_stage_q[stage-1];
-      end
-    end
-    for (int stage = 4; stage < STAGES - 1; stage++) begin
       if (valid_q[stage-1]) begin
         centre_step_q[stage] <= centre_step_q[stage-1];
       end
@@ -297,7 +303,7 @@ module fd_tr_loop
       .clk         (clk),
       .write_enable(reference_write),
       .write_addr  (count_q[STAGES-1][HISTORY_ADDR_W-1:0]),
-      .write_data  (accumulator_q[TONE_ERROR_W-1:0] - centre_stage_q[STAGES-1]),
+      .write_data  (accumulator_q[TONE_ERROR_W-1:0]),
       .read_enable (valid_q[2]),
       .read_addr   (HISTORY_ADDR_W'(count_q[2] - SEQ_W'(DELAY_TONE))),
       .read_data   (reference_read)
@@ -386,9 +392,8 @@ module fd_tr_loop
         integrator_q <= integrator_t'(integrator_sum);
       end
       accumulator_q <= accumulator_q + PHASE_ACC_W'(integrator_q >>> INTEGRATOR_SHIFT)
-          + PHASE_ACC_W'(proportional_increment_q) + PHASE_ACC_W'($signed(
-          centre_step_q[STAGES-2]
-      ));
+          + PHASE_ACC_W'(proportional_increment_q)
+          + (PHASE_ACC_W'($signed(centre_step_q[STAGES-2])) <<< SYMBOL_FRAC);
     end
   end
 
@@ -396,10 +401,13 @@ module fd_tr_loop
   logic [1:0] last_whole_q;
   logic [1:0] whole_step;
 
-  // The step is -1, 0 or 1, so the low two bits of the whole part are enough
-  assign whole_step = accumulator_q[SYMBOL_FRAC+1:SYMBOL_FRAC] - last_whole_q;
+  // Less the centering step, which the repacker applies, the step is -1, 0
+  // or 1, so the low two bits of the whole part are enough
+  assign whole_step = accumulator_q[SYMBOL_FRAC+1:SYMBOL_FRAC] - last_whole_q
+      - centre_step_q[STAGES-1];
   assign position_write = valid_q[STAGES-1];
-  assign position_next = position_q + POSITION_W'(SPB) + POSITION_W'($signed(whole_step) * 2);
+  assign position_next = position_q + POSITION_W'(SPB)
+      + POSITION_W'($signed(whole_step) * 2) + POSITION_W'($signed(centre_step_q[STAGES-1]) * 2);
   assign reference_write = valid_q[STAGES-1];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -416,6 +424,7 @@ module fd_tr_loop
   assign out_sample            = accumulator_q[SYMBOL_FRAC-1];
   assign out_mu                = accumulator_q[SYMBOL_FRAC-2-:8];
   assign out_step              = $signed(whole_step[1:0]);
+  assign out_centre_step       = $signed(centre_step_q[STAGES-1]);
   assign clock_offset          = 32'(integrator_q);
 
   assign tone_check            = valid_q[4] && tone_check_q;

@@ -23,8 +23,11 @@ module fd_tr_repacker_plane
     input  logic                         held_enable,
     input  logic                         held_by_held,
     input  logic                         held_by_block,
+    input  logic                         held_by_remove,
+    input  logic                         held_by_repeat,
     input  logic                         out_enable,
-    output comp_t       [       SPB-1:0] out_data
+    output comp_t       [       SPB-1:0] out_data,
+    output comp_t       [           1:0] pair_data
 );
 
   localparam int CAPACITY = 3 * SPB;
@@ -107,6 +110,10 @@ module fd_tr_repacker_plane
       for (int p = 0; p < HELD; p++) begin
         if (held_by_held) begin
           held_q[p] <= (p + HELD < CAPACITY) ? merged[p+HELD] : '0;
+        end else if (held_by_remove) begin
+          held_q[p] <= (p + SPB + 2 < CAPACITY) ? merged[p+SPB+2] : '0;
+        end else if (held_by_repeat) begin
+          held_q[p] <= merged[p+SPB-2];
         end else if (held_by_block) begin
           held_q[p] <= merged[p+SPB];
         end else begin
@@ -119,6 +126,13 @@ module fd_tr_repacker_plane
   always_ff @(posedge clk) begin
     if (out_enable) begin
       out_data <= merged[SPB-1:0];
+    end
+  end
+
+  // The two samples that a centering step removes after the emitted block
+  always_ff @(posedge clk) begin
+    if (held_by_remove) begin
+      pair_data <= merged[SPB+:2];
     end
   end
 

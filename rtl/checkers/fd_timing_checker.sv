@@ -9,10 +9,14 @@ module fd_timing_checker
     input logic                            tr_eq_valid,
     input sample_block_t                   tr_eq_block,
     input block_tag_t                      tr_eq_tag,
+    input centre_shift_t                   tr_eq_centre,
     input logic                            overflow,
     input logic                            data_valid,
     input logic                            loop_valid,
     input logic signed   [            1:0] loop_step,
+    input logic signed   [            1:0] loop_centre_step,
+    input logic signed   [            1:0] side_centre_step,
+    input logic                            centre_pending,
     input logic                            farrow_valid,
     input logic                            side_valid,
     input logic                            input_marked,
@@ -65,6 +69,20 @@ module fd_timing_checker
   a_whole_step :
   assert property (@(posedge clk) disable iff (!rst_n) !loop_valid || (loop_step != -2'sd2));
 
+  // Centering steps are single symbols, one in flight, and only a removal carries samples
+  a_centre_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !loop_valid || (loop_centre_step != -2'sd2));
+
+  a_single_centre_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(side_valid && side_centre_step != '0 && centre_pending));
+
+  a_centre_output :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !tr_eq_valid || (tr_eq_centre.step != -2'sd2
+      && (tr_eq_centre.step == -2'sd1 || (tr_eq_centre.x == '0 && tr_eq_centre.y == '0))));
+
   // Buffered feedback belongs to the block that reads it
   a_tone_in_time :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -96,7 +114,7 @@ module fd_timing_checker
 
   a_output_known :
   assert property (@(posedge clk) disable iff (!rst_n) !tr_eq_valid || !$isunknown(
-      {tr_eq_block, tr_eq_tag}
+      {tr_eq_block, tr_eq_tag, tr_eq_centre}
   ));
 
 endmodule
@@ -107,10 +125,14 @@ bind fd_timing fd_timing_checker u_timing_checker (
     .tr_eq_valid          (tr_eq_valid),
     .tr_eq_block          (tr_eq_block),
     .tr_eq_tag            (tr_eq_tag),
+    .tr_eq_centre         (tr_eq_centre),
     .overflow             (tr_ctrl_status.overflow),
     .data_valid           (valid_q[LOOP_LAT]),
     .loop_valid           (loop_valid),
     .loop_step            (loop_step),
+    .loop_centre_step     (loop_centre_step),
+    .side_centre_step     (side_centre_step_q[FARROW_LAT-1]),
+    .centre_pending       (centre_pending),
     .farrow_valid         (farrow_valid),
     .side_valid           (side_valid_q[FARROW_LAT-1]),
     .input_marked         (cdc_tr_valid && cdc_tr_tag.commit),
