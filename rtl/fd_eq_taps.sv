@@ -1,7 +1,8 @@
 // Equalizer tap accumulators. The first stage scales the two queued
-// gradients of a block into steps, and the second either applies the block's
-// tap commands in their fixed order or adds the steps, so the taps used for a
-// block are ready in the cycle after it leaves this module.
+// gradients of a block into steps, and the second moves every tap for a
+// centering step and then either applies the block's tap commands in their
+// fixed order or adds the steps, so the taps used for a block are ready in
+// the cycle after it leaves this module.
 module fd_eq_taps
   import fd_pkg::*;
   import fd_equalizer_pkg::*;
@@ -9,12 +10,13 @@ module fd_eq_taps
     input  logic                       clk,
     input  logic                       rst_n,
     input  logic                       in_valid,
+    input  logic signed [         1:0] in_centre_step,
     input  logic                       in_tap_init,
     input  logic                       in_row_exchange,
     input  logic                       in_freeze,
     input  logic signed [         3:0] in_y_shift,
     input  logic                       in_reload,
-    input  logic        [MIRROR_W-1:0] in_mirror,
+    input  logic signed [MIRROR_W+1:0] in_mirror,
     input  logic                       in_short_use,
     input  logic        [    MU_W-1:0] in_short_mu,
     input  grad_set_t                  in_short_gradient,
@@ -76,7 +78,8 @@ module fd_eq_taps
   logic freeze_s1;
   logic signed [3:0] y_shift_s1;
   logic reload_s1;
-  logic [MIRROR_W-1:0] mirror_s1;
+  logic signed [MIRROR_W+1:0] mirror_s1;
+  logic signed [1:0] centre_step_s1;
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
@@ -102,6 +105,7 @@ module fd_eq_taps
       y_shift_s1 <= in_y_shift;
       reload_s1 <= in_reload;
       mirror_s1 <= in_mirror;
+      centre_step_s1 <= in_centre_step;
     end
   end
 
@@ -119,8 +123,10 @@ module fd_eq_taps
     return (value == most_negative) ? ~most_negative : -value;
   endfunction
 
-  // Commands: initialization, row exchange, Y-row shift, then reload
+  // Centering move of every filter, then commands: initialization, row
+  // exchange, Y-row shift and reload
   acc_set_t taps_q;
+  acc_set_t centred;
   acc_set_t initialized;
   acc_set_t exchanged;
   acc_set_t shifted;
@@ -132,7 +138,17 @@ module fd_eq_taps
   assign command = tap_init_s1 || row_exchange_s1 || (y_shift_s1 != '0) || reload_s1;
 
   always_comb begin
-    initialized = tap_init_s1 ? SPIKE : taps_q;
+    for (int tap = 0; tap < TAPS; tap++) begin
+      int source;
+      source = tap - 2 * int'(centre_step_s1);
+      for (int filter = 0; filter < FILTERS; filter++) begin
+        centred[filter][tap] = (source >= 0 && source < TAPS) ? taps_q[filter][source] : '0;
+      end
+    end
+  end
+
+  always_comb begin
+    initialized = tap_init_s1 ? SPIKE : centred;
     mirrored = '0;
 
     exchanged = initialized;
@@ -179,14 +195,14 @@ module fd_eq_taps
 
   // Steps, skipped while frozen
   always_comb begin
-    stepped = taps_q;
+    stepped = centred;
     if (!freeze_s1) begin
       for (int filter = 0; filter < FILTERS; filter++) begin
         for (int tap = 0; tap < TAPS; tap++) begin
           stepped[filter][tap].re = add_saturate(
-              taps_q[filter][tap].re, short_step_s1[filter][tap][0], long_step_s1[filter][tap][0]);
+              centred[filter][tap].re, short_step_s1[filter][tap][0], long_step_s1[filter][tap][0]);
           stepped[filter][tap].im = add_saturate(
-              taps_q[filter][tap].im, short_step_s1[filter][tap][1], long_step_s1[filter][tap][1]);
+              centred[filter][tap].im, short_step_s1[filter][tap][1], long_step_s1[filter][tap][1]);
         end
       end
     end

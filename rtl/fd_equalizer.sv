@@ -4,7 +4,8 @@
 // DELAY_EQ_SHORT blocks later, and DD gradients are formed when carrier
 // recovery returns a block's error and land DELAY_EQ_LONG blocks after it. A
 // singularity guard on the outputs, or a reload command on a marked block,
-// reloads the Y row with the same short delay.
+// reloads the Y row with the same short delay. A tap centering step from
+// timing recovery moves every tap by two places on the block it arrives with.
 module fd_equalizer
   import fd_pkg::*;
   import fd_equalizer_pkg::*;
@@ -14,6 +15,7 @@ module fd_equalizer
     input  logic          tr_eq_valid,
     input  sample_block_t tr_eq_block,
     input  block_tag_t    tr_eq_tag,
+    input  centre_shift_t tr_eq_centre,
     input  error_fb_t     cpr_eq_error,
     input  eq_cfg_t       ctrl_eq_cfg,
     output logic          eq_foe_valid,
@@ -33,6 +35,11 @@ module fd_equalizer
   localparam int RED_BLOCK_W = $bits(red_block_t);
   localparam int GRAD_SET_W = $bits(grad_set_t);
   localparam int GRAD_TAG_W = $bits(grad_tag_t);
+  // Two samples beyond the window history, for the block after a repeated symbol
+  localparam int HISTORY_KEPT = HISTORY + 2;
+  localparam int AGE_W = $clog2(DELAY_EQ_LONG + 1);
+  localparam int AGE_MAX = (1 << AGE_W) - 1;
+  localparam int SIGNED_MIRROR_W = MIRROR_W + 2;
 
   typedef struct packed {
     block_tag_t tag;
@@ -160,9 +167,34 @@ module fd_equalizer
     end
   end
 
+  // Blocks since the last centering step, saturating. Gradients formed
+  // before a step are discarded, and a reload found before it moves with the X row.
+  logic signed [1:0] centre_step;
+  logic [AGE_W-1:0] centre_age_q;
+  logic [AGE_W-1:0] centre_age;
+  logic signed [1:0] last_centre_step_q;
+  logic signed [1:0] last_centre_step;
+  logic signed [SIGNED_MIRROR_W-1:0] mirror_adjusted;
+
+  assign centre_step = tr_eq_centre.step;
+  assign centre_age = (centre_step != '0) ? '0 : centre_age_q;
+  assign last_centre_step = (centre_step != '0) ? centre_step : last_centre_step_q;
+  assign mirror_adjusted = SIGNED_MIRROR_W'(mirror_q[short_read_addr])
+      + ((centre_age < AGE_W'(DELAY_EQ_SHORT)) ? SIGNED_MIRROR_W'(last_centre_step) * 4 : '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      centre_age_q       <= AGE_W'(AGE_MAX);
+      last_centre_step_q <= '0;
+    end else if (tr_eq_valid) begin
+      centre_age_q       <= (centre_age == AGE_W'(AGE_MAX)) ? centre_age : centre_age + 1'b1;
+      last_centre_step_q <= last_centre_step;
+    end
+  end
+
   // Input window and block controls
-  cplx_t [HISTORY-1:0] history_x_q;
-  cplx_t [HISTORY-1:0] history_y_q;
+  cplx_t [HISTORY_KEPT-1:0] history_x_q;
+  cplx_t [HISTORY_KEPT-1:0] history_y_q;
   window_block_t window_r1;
   block_ctl_t ctl_r1;
   logic valid_r1;
@@ -172,7 +204,8 @@ module fd_equalizer
   logic freeze_r1;
   logic signed [3:0] y_shift_r1;
   logic reload_r1;
-  logic [MIRROR_W-1:0] mirror_r1;
+  logic signed [SIGNED_MIRROR_W-1:0] mirror_r1;
+  logic signed [1:0] centre_step_r1;
   logic [MU_W-1:0] mu_cma_r1;
   logic [MU_W-1:0] mu_rde_r1;
   logic [MU_W-1:0] mu_dd_r1;
@@ -185,15 +218,24 @@ module fd_equalizer
       history_x_q <= '0;
       history_y_q <= '0;
     end else if (tr_eq_valid) begin
-      history_x_q <= tr_eq_block.x[SPB-1-:HISTORY];
-      history_y_q <= tr_eq_block.y[SPB-1-:HISTORY];
+      history_x_q <= tr_eq_block.x[SPB-1-:HISTORY_KEPT];
+      history_y_q <= tr_eq_block.y[SPB-1-:HISTORY_KEPT];
     end
   end
 
+  // The history is the stream before the block as it was before a centering step
   always_ff @(posedge clk) begin
     if (tr_eq_valid) begin
-      window_r1.x <= {tr_eq_block.x, history_x_q};
-      window_r1.y <= {tr_eq_block.y, history_y_q};
+      if (centre_step == 2'sd1) begin
+        window_r1.x <= {tr_eq_block.x, history_x_q[HISTORY-1:0]};
+        window_r1.y <= {tr_eq_block.y, history_y_q[HISTORY-1:0]};
+      end else if (centre_step == -2'sd1) begin
+        window_r1.x <= {tr_eq_block.x, tr_eq_centre.x, history_x_q[HISTORY_KEPT-1:4]};
+        window_r1.y <= {tr_eq_block.y, tr_eq_centre.y, history_y_q[HISTORY_KEPT-1:4]};
+      end else begin
+        window_r1.x <= {tr_eq_block.x, history_x_q[HISTORY_KEPT-1:2]};
+        window_r1.y <= {tr_eq_block.y, history_y_q[HISTORY_KEPT-1:2]};
+      end
       ctl_r1 <= '{
           tag: tr_eq_tag,
           mode: block_cfg.mode,
@@ -208,13 +250,14 @@ module fd_equalizer
       freeze_r1 <= block_cfg.freeze;
       y_shift_r1 <= in_marked ? block_cfg.y_shift : '0;
       reload_r1 <= reload_q[short_read_addr];
-      mirror_r1 <= mirror_q[short_read_addr];
+      mirror_r1 <= mirror_adjusted;
+      centre_step_r1 <= centre_step;
       mu_cma_r1 <= block_cfg.mu_shift_cma;
       mu_rde_r1 <= block_cfg.mu_shift_rde;
       mu_dd_r1 <= block_cfg.mu_shift_dd;
-      short_use_r1 <= short_flag_q[short_read_addr];
+      short_use_r1 <= short_flag_q[short_read_addr] && centre_age >= AGE_W'(DELAY_EQ_SHORT);
       short_rde_r1 <= short_rde_q[short_read_addr];
-      long_use_r1 <= long_flag_q[long_read_addr];
+      long_use_r1 <= long_flag_q[long_read_addr] && centre_age >= AGE_W'(DELAY_EQ_LONG);
     end
   end
 
@@ -282,6 +325,7 @@ module fd_equalizer
       .clk              (clk),
       .rst_n            (rst_n),
       .in_valid         (valid_r1),
+      .in_centre_step   (centre_step_r1),
       .in_tap_init      (tap_init_r1),
       .in_row_exchange  (row_exchange_r1),
       .in_freeze        (freeze_r1),

@@ -91,6 +91,7 @@ module fd_slice
   logic tr_eq_valid;
   sample_block_t tr_eq_block;
   block_tag_t tr_eq_tag;
+  centre_shift_t tr_eq_centre;
 
   logic eq_foe_valid;
   symbol_block_t eq_foe_block;
@@ -199,6 +200,7 @@ module fd_slice
       .tr_eq_valid   (tr_eq_valid),
       .tr_eq_block   (tr_eq_block),
       .tr_eq_tag     (tr_eq_tag),
+      .tr_eq_centre  (tr_eq_centre),
       .tr_ctrl_status(tr_ctrl_status)
   );
 
@@ -209,6 +211,7 @@ module fd_slice
       .tr_eq_valid   (tr_eq_valid),
       .tr_eq_block   (tr_eq_block),
       .tr_eq_tag     (tr_eq_tag),
+      .tr_eq_centre  (tr_eq_centre),
       .cpr_eq_error  (cpr_eq_error),
       .ctrl_eq_cfg   (ctrl_eq_cfg),
       .eq_foe_valid  (eq_foe_valid),

@@ -7,6 +7,7 @@ module fd_equalizer_checker
     input logic                             rst_n,
     input logic                             tr_eq_valid,
     input block_tag_t                       tr_eq_tag,
+    input centre_shift_t                    tr_eq_centre,
     input logic                             eq_foe_valid,
     input symbol_block_t                    eq_foe_block,
     input block_tag_t                       eq_foe_tag,
@@ -110,6 +111,13 @@ module fd_equalizer_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       !(long_gradient_valid && long_gradient_apply) || !long_late);
 
+  // A centering step is one symbol, and only a removal brings samples
+  a_centre_step :
+  assert property (@(posedge clk) disable iff (!rst_n) !tr_eq_valid || !$isunknown(
+      tr_eq_centre
+  ) && tr_eq_centre.step != -2'sd2
+      && (tr_eq_centre.step == -2'sd1 || (tr_eq_centre.x == '0 && tr_eq_centre.y == '0)));
+
   a_error_known :
   assert property (@(posedge clk) disable iff (!rst_n) !cpr_eq_error.valid || !$isunknown(
       {cpr_eq_error.seq, cpr_eq_error.error}
@@ -122,6 +130,7 @@ bind fd_equalizer fd_equalizer_checker u_equalizer_checker (
     .rst_n              (rst_n),
     .tr_eq_valid        (tr_eq_valid),
     .tr_eq_tag          (tr_eq_tag),
+    .tr_eq_centre       (tr_eq_centre),
     .eq_foe_valid       (eq_foe_valid),
     .eq_foe_block       (eq_foe_block),
     .eq_foe_tag         (eq_foe_tag),
