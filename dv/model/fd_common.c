@@ -516,6 +516,20 @@ void fd_centroid_fb_unpack(const uint32_t *words, fd_centroid_fb_t *feedback) {
   feedback->valid = (int)fd_bits_get(words, 8 + FD_SEQ_W, 1);
 }
 
+int fd_centre_shift_bits(void) { return 2 + 4 * FD_CPLX_BITS; }
+
+void fd_centre_shift_pack(const fd_centre_shift_t *centre, uint32_t *words) {
+  cplx_vec_pack(centre->y, 0, 2, words);
+  cplx_vec_pack(centre->x, 2 * FD_CPLX_BITS, 2, words);
+  fd_bits_put(words, 4 * FD_CPLX_BITS, 2, (uint64_t)(int64_t)centre->step);
+}
+
+void fd_centre_shift_unpack(const uint32_t *words, fd_centre_shift_t *centre) {
+  cplx_vec_unpack(words, 0, 2, centre->y);
+  cplx_vec_unpack(words, 2 * FD_CPLX_BITS, 2, centre->x);
+  centre->step = (int32_t)fd_bits_get_signed(words, 4 * FD_CPLX_BITS, 2);
+}
+
 int fd_error_fb_bits(void) { return 1 + FD_SEQ_W + fd_symbol_block_bits(); }
 
 void fd_error_fb_pack(const fd_error_fb_t *feedback, uint32_t *words) {

@@ -266,6 +266,13 @@ typedef struct {
   fd_symbol_block_t error;
 } fd_error_fb_t;
 
+/* Centering step between timing recovery and the equalizer, the pair only with a step of -1 */
+typedef struct {
+  int32_t step; /* 2 bits signed */
+  fd_cplx_t x[2];
+  fd_cplx_t y[2];
+} fd_centre_shift_t;
+
 typedef struct {
   int valid;
   uint32_t seq;
@@ -366,6 +373,11 @@ void fd_error_fb_unpack(const uint32_t *words, fd_error_fb_t *feedback);
 int fd_freq_fb_bits(void);
 void fd_freq_fb_pack(const fd_freq_fb_t *feedback, uint32_t *words);
 void fd_freq_fb_unpack(const uint32_t *words, fd_freq_fb_t *feedback);
+
+/* centre_shift_t is {step, x[1:0], y[1:0]} */
+int fd_centre_shift_bits(void);
+void fd_centre_shift_pack(const fd_centre_shift_t *centre, uint32_t *words);
+void fd_centre_shift_unpack(const uint32_t *words, fd_centre_shift_t *centre);
 
 /* Model error reporting, the testbench fails on a non-zero count */
 extern int fd_model_errors;

@@ -34,6 +34,7 @@ int fd_dpi_bits(int type) {
     case 12: return fd_nco_tag_bits();
     case 13: return fd_foe_cfg_bits();
     case 14: return fd_fs_cfg_bits();
+    case 15: return fd_centre_shift_bits();
     default: return -1;
   }
 }
@@ -104,17 +105,20 @@ void fd_dpi_eq_reset(const svBitVecVal *active_cfg) {
 }
 
 void fd_dpi_eq_block(const svBitVecVal *active_cfg, const svBitVecVal *in_block, int in_tag,
-                     svBitVecVal *out_block, int *out_tag, svBitVecVal *out_centroid) {
+                     const svBitVecVal *in_centre, svBitVecVal *out_block, int *out_tag,
+                     svBitVecVal *out_centroid) {
   static fd_sample_block_t in;
   static fd_symbol_block_t out;
   fd_eq_cfg_t cfg;
   fd_tag_t tag;
   fd_tag_t tag_out;
+  fd_centre_shift_t centre;
   fd_centroid_fb_t centroid;
   fd_eq_cfg_unpack(active_cfg, &cfg);
   fd_sample_block_unpack(in_block, &in);
   fd_tag_unpack((uint32_t)in_tag, &tag);
-  fd_eq_block(&eq_state, &cfg, &in, &tag, &out, &tag_out, &centroid);
+  fd_centre_shift_unpack(in_centre, &centre);
+  fd_eq_block(&eq_state, &cfg, &in, &tag, &centre, &out, &tag_out, &centroid);
   clear_words(out_block, fd_symbol_block_bits());
   fd_symbol_block_pack(&out, out_block);
   *out_tag = (int)fd_tag_pack(&tag_out);
@@ -139,6 +143,9 @@ int fd_dpi_eq_count(int which) {
     case 4: return (int)eq_state.guard_triggers;
     case 5: return (int)eq_state.reloads;
     case 6: return (int)eq_state.commands;
+    case 7: return (int)eq_state.centre_steps;
+    case 8: return (int)eq_state.steps_discarded;
+    case 9: return (int)eq_state.reloads_moved;
     default: return -1;
   }
 }
@@ -222,10 +229,12 @@ int fd_dpi_tr_block(const svBitVecVal *active_cfg, const svBitVecVal *in_block, 
 
 int fd_dpi_tr_idle(void) { return fd_tr_idle(&tr_state, &tr_output); }
 
-void fd_dpi_tr_output(svBitVecVal *out_block, int *out_tag) {
+void fd_dpi_tr_output(svBitVecVal *out_block, int *out_tag, svBitVecVal *out_centre) {
   clear_words(out_block, fd_sample_block_bits());
   fd_sample_block_pack(&tr_output.block, out_block);
   *out_tag = (int)fd_tag_pack(&tr_output.tag);
+  clear_words(out_centre, fd_centre_shift_bits());
+  fd_centre_shift_pack(&tr_output.centre, out_centre);
 }
 
 /* tr_status_t is {overflow, clock_offset} */
@@ -254,6 +263,14 @@ long long fd_dpi_tr_count(int which) {
     case 13: return (long long)tr_state.samples_contributed;
     case 14: return (long long)tr_state.blocks_in;
     case 15: return (long long)tr_state.warm;
+    case 16: return (long long)tr_state.centre_steps_up;
+    case 17: return (long long)tr_state.centre_steps_down;
+    case 18: return (long long)tr_state.centre_repeats;
+    case 19: return (long long)tr_state.centre_removals;
+    case 20: return (long long)tr_state.centre_held;
+    case 21: return (long long)tr_state.centre_waits;
+    case 22: return (long long)tr_state.hold;
+    case 23: return (long long)tr_state.step_pending;
     default: return -1;
   }
 }
@@ -273,4 +290,19 @@ int fd_dpi_tr_peek_step(const svBitVecVal *active_cfg) {
   fd_tr_block(&copy, &cfg, &zero, &tag, &discard);
   fd_model_errors = errors;
   return (int)fd_wrap(copy.whole_symbols - before, 15);
+}
+
+/* Centering step the next block would take, found on a copy of the state */
+int fd_dpi_tr_peek_centre(const svBitVecVal *active_cfg) {
+  static fd_tr_state_t copy;
+  static fd_sample_block_t zero;
+  static fd_tr_output_t discard;
+  fd_tr_cfg_t cfg;
+  fd_tag_t tag = {0, 0, 0};
+  int errors = fd_model_errors;
+  fd_tr_cfg_unpack(active_cfg, &cfg);
+  copy = tr_state;
+  fd_tr_block(&copy, &cfg, &zero, &tag, &discard);
+  fd_model_errors = errors;
+  return copy.step;
 }

@@ -50,7 +50,13 @@ void fd_eq_reset(fd_eq_state_t *state, const fd_eq_cfg_t *active_cfg) {
   uint32_t guard_triggers = state->guard_triggers;
   uint32_t reloads = state->reloads;
   uint32_t commands = state->commands;
+  uint32_t centre_steps = state->centre_steps;
+  uint32_t steps_discarded = state->steps_discarded;
+  uint32_t reloads_moved = state->reloads_moved;
   memset(state, 0, sizeof(*state));
+  state->centre_steps = centre_steps;
+  state->steps_discarded = steps_discarded;
+  state->reloads_moved = reloads_moved;
   state->guard_triggers = guard_triggers;
   state->reloads = reloads;
   state->commands = commands;
@@ -111,11 +117,36 @@ static void apply_step(fd_eq_state_t *state, const fd_eq_gradient_t *gradient, u
     }
 }
 
+/* Sum of the centering steps carried by the blocks seq - count + 1 ... seq */
+static int steps_within(const fd_eq_state_t *state, uint32_t seq, int count) {
+  int sum = 0;
+  int k;
+  for (k = 0; k < count; k++) sum += state->step_at[fd_seq_add(seq, -k)];
+  return sum;
+}
+
+static int any_step_within(const fd_eq_state_t *state, uint32_t seq, int count) {
+  int k;
+  for (k = 0; k < count; k++)
+    if (state->step_at[fd_seq_add(seq, -k)] != 0) return 1;
+  return 0;
+}
+
 static void adapt(fd_eq_state_t *state, uint32_t seq) {
   fd_eq_gradient_t *short_gradient = &state->short_queue[fd_seq_add(seq, -FD_DELAY_EQ_SHORT)];
   fd_eq_gradient_t *long_gradient = &state->long_queue[fd_seq_add(seq, -fd_delay_eq_long())];
   int f;
   int j;
+
+  /* A gradient formed before a centering step belongs to the taps before the move */
+  if (short_gradient->valid && any_step_within(state, seq, FD_DELAY_EQ_SHORT)) {
+    short_gradient->valid = 0;
+    state->steps_discarded++;
+  }
+  if (long_gradient->valid && any_step_within(state, seq, fd_delay_eq_long())) {
+    long_gradient->valid = 0;
+    state->steps_discarded++;
+  }
   if (!state->cfg.freeze) {
     if (short_gradient->valid) {
       uint32_t shift = short_gradient->mode == FD_EQ_RDE ? state->cfg.mu_shift_rde
@@ -154,6 +185,20 @@ static void y_shift(fd_eq_state_t *state, int32_t shift) {
       int source = j - 2 * shift;
       fd_cplx64_t zero = {0, 0};
       state->taps[FD_EQ_YX + f][j] = (source >= 0 && source < FD_EQ_TAPS) ? row[f][source] : zero;
+    }
+}
+
+/* Every tap of the four filters moves by 2 step places, tap j takes the old tap j - 2 step */
+static void centre_move(fd_eq_state_t *state, int step) {
+  fd_cplx64_t old[FD_EQ_FILTERS][FD_EQ_TAPS];
+  int f;
+  int j;
+  memcpy(old, state->taps, sizeof(old));
+  for (f = 0; f < FD_EQ_FILTERS; f++)
+    for (j = 0; j < FD_EQ_TAPS; j++) {
+      int source = j - 2 * step;
+      fd_cplx64_t zero = {0, 0};
+      state->taps[f][j] = (source >= 0 && source < FD_EQ_TAPS) ? old[f][source] : zero;
     }
 }
 
@@ -288,8 +333,8 @@ static void guard(fd_eq_state_t *state, const fd_symbol_block_t *out, uint32_t s
 }
 
 void fd_eq_block(fd_eq_state_t *state, const fd_eq_cfg_t *active_cfg, const fd_sample_block_t *in,
-                 const fd_tag_t *in_tag, fd_symbol_block_t *out, fd_tag_t *out_tag,
-                 fd_centroid_fb_t *centroid) {
+                 const fd_tag_t *in_tag, const fd_centre_shift_t *centre, fd_symbol_block_t *out,
+                 fd_tag_t *out_tag, fd_centroid_fb_t *centroid) {
   static fd_cplx_t wx[FD_EQ_WINDOW_MAX];
   static fd_cplx_t wy[FD_EQ_WINDOW_MAX];
   int64_t c_re[FD_EQ_FILTERS][FD_EQ_TAPS];
@@ -297,6 +342,7 @@ void fd_eq_block(fd_eq_state_t *state, const fd_eq_cfg_t *active_cfg, const fd_s
   uint32_t seq = in_tag->seq & (FD_SEQ_MOD - 1);
   fd_eq_delay_entry_t *entry = &state->delay_line[seq];
   int window = fd_spb + FD_EQ_HISTORY;
+  int step = centre != NULL ? centre->step : 0;
   int marked_command;
   int reload_due;
   int f;
@@ -304,7 +350,12 @@ void fd_eq_block(fd_eq_state_t *state, const fd_eq_cfg_t *active_cfg, const fd_s
   int i;
   int k;
 
-  /* Configuration, then either commands or steps */
+  /* Centering move first, in every mode, then the configuration and either commands or steps */
+  state->step_at[seq] = step;
+  if (step != 0) {
+    centre_move(state, step);
+    state->centre_steps++;
+  }
   if (in_tag->commit) state->cfg = *active_cfg;
   marked_command = in_tag->commit && (state->cfg.tap_init || state->cfg.row_exchange || state->cfg.y_shift != 0);
   reload_due = state->reload_due[seq];
@@ -313,8 +364,10 @@ void fd_eq_block(fd_eq_state_t *state, const fd_eq_cfg_t *active_cfg, const fd_s
     if (in_tag->commit && state->cfg.row_exchange) row_exchange(state);
     if (in_tag->commit && state->cfg.y_shift != 0) y_shift(state, state->cfg.y_shift);
     if (reload_due) {
-      reload(state, state->reload_mirror[seq]);
+      int moved = steps_within(state, seq, FD_DELAY_EQ_SHORT);
+      reload(state, state->reload_mirror[seq] + 4 * moved);
       state->reloads++;
+      if (moved != 0) state->reloads_moved++;
     }
     discard_steps(state, seq);
     state->commands++;
@@ -340,10 +393,17 @@ void fd_eq_block(fd_eq_state_t *state, const fd_eq_cfg_t *active_cfg, const fd_s
       c_im[f][j] = coefficient(state->taps[f][j].im);
     }
 
-  /* Windows */
+  /* Windows, whose history is the stream before the block as it was before a centering move */
   for (i = 0; i < FD_EQ_HISTORY; i++) {
-    wx[i] = state->history_x[i];
-    wy[i] = state->history_y[i];
+    int kept = i + (step == 0 ? 2 : (step > 0 ? 0 : 4));
+    wx[i] = state->history_x[kept];
+    wy[i] = state->history_y[kept];
+  }
+  if (step < 0) {
+    for (i = 0; i < 2; i++) {
+      wx[FD_EQ_HISTORY - 2 + i] = centre->x[i];
+      wy[FD_EQ_HISTORY - 2 + i] = centre->y[i];
+    }
   }
   for (i = 0; i < fd_spb; i++) {
     wx[FD_EQ_HISTORY + i] = in->x[i];
@@ -408,9 +468,9 @@ void fd_eq_block(fd_eq_state_t *state, const fd_eq_cfg_t *active_cfg, const fd_s
   guard(state, out, seq);
   state->status.singularity = state->singularity;
 
-  for (i = 0; i < FD_EQ_HISTORY; i++) {
-    state->history_x[i] = in->x[fd_spb - FD_EQ_HISTORY + i];
-    state->history_y[i] = in->y[fd_spb - FD_EQ_HISTORY + i];
+  for (i = 0; i < FD_EQ_HISTORY_KEPT; i++) {
+    state->history_x[i] = in->x[fd_spb - FD_EQ_HISTORY_KEPT + i];
+    state->history_y[i] = in->y[fd_spb - FD_EQ_HISTORY_KEPT + i];
   }
 }
 

@@ -12,6 +12,7 @@ extern "C" {
 #define FD_EQ_CENTRE 7
 #define FD_EQ_FILTERS 4 /* XX, XY, YX, YY */
 #define FD_EQ_HISTORY 13
+#define FD_EQ_HISTORY_KEPT 15 /* a centering step of +1 reaches two samples further back */
 #define FD_EQ_ACC_W 24
 #define FD_EQ_REDUCED_W 8
 #define FD_EQ_ERROR_W 10
@@ -48,8 +49,9 @@ typedef struct {
   int reload_due[FD_SEQ_MOD];
   int reload_mirror[FD_SEQ_MOD];
   int singularity;
-  fd_cplx_t history_x[FD_EQ_HISTORY];
-  fd_cplx_t history_y[FD_EQ_HISTORY];
+  fd_cplx_t history_x[FD_EQ_HISTORY_KEPT];
+  fd_cplx_t history_y[FD_EQ_HISTORY_KEPT];
+  int step_at[FD_SEQ_MOD]; /* centering step carried by the last block of each seq */
   fd_eq_delay_entry_t delay_line[FD_SEQ_MOD];
   fd_eq_gradient_t short_queue[FD_SEQ_MOD];
   fd_eq_gradient_t long_queue[FD_SEQ_MOD];
@@ -63,12 +65,16 @@ typedef struct {
   uint32_t header_reloads;
   uint32_t header_reload_seq; /* marked block of the last same-header reload */
   uint32_t commands;
+  uint32_t centre_steps;
+  uint32_t steps_discarded; /* gradient steps zeroed because they span a centering step */
+  uint32_t reloads_moved;   /* reloads whose mirror index moved with a centering step */
 } fd_eq_state_t;
 
 void fd_eq_reset(fd_eq_state_t *state, const fd_eq_cfg_t *active_cfg);
+/* centre may be NULL for a block without a centering step */
 void fd_eq_block(fd_eq_state_t *state, const fd_eq_cfg_t *active_cfg, const fd_sample_block_t *in,
-                 const fd_tag_t *in_tag, fd_symbol_block_t *out, fd_tag_t *out_tag,
-                 fd_centroid_fb_t *centroid);
+                 const fd_tag_t *in_tag, const fd_centre_shift_t *centre, fd_symbol_block_t *out,
+                 fd_tag_t *out_tag, fd_centroid_fb_t *centroid);
 /* Decision error of an earlier output block, in the order it reaches the unit */
 void fd_eq_error(fd_eq_state_t *state, const fd_error_fb_t *error);
 int32_t fd_eq_dispersion_constant(uint32_t format);

@@ -103,7 +103,7 @@ void fd_tr_centroid(fd_tr_state_t *state, const fd_centroid_fb_t *centroid) {
   state->centroid_valid[seq] = 1;
 }
 
-/* Repacker emit of the oldest SPB samples */
+/* Repacker emit of the oldest SPB samples, carrying the announced centering step */
 static void emit(fd_tr_state_t *state, fd_tr_output_t *out, int insert) {
   int i;
   for (i = 0; i < fd_spb; i++) {
@@ -117,12 +117,60 @@ static void emit(fd_tr_state_t *state, fd_tr_output_t *out, int insert) {
   out->tag.commit = state->marker_pending && state->marker_position < fd_spb;
   out->tag.drop = state->drop_pending;
   out->insert = insert;
+  memset(&out->centre, 0, sizeof(out->centre));
+  out->centre.step = state->step_announced;
+  if (state->step_announced == -1) {
+    for (i = 0; i < 2; i++) {
+      out->centre.x[i] = state->pair_x[i];
+      out->centre.y[i] = state->pair_y[i];
+    }
+  }
+  state->step_announced = 0;
   if (out->tag.commit) state->marker_pending = 0;
   if (state->marker_pending) state->marker_position -= fd_spb;
   state->drop_pending = 0;
   state->seq_out = (state->seq_out + 1) & (FD_SEQ_MOD - 1);
   state->blocks_out++;
   if (insert) state->inserts++;
+}
+
+/* Centering step of -1 after an emit: the next two samples go into the pair */
+static void remove_symbol(fd_tr_state_t *state) {
+  int i;
+  for (i = 0; i < 2; i++) {
+    state->pair_x[i] = state->stream_x[i];
+    state->pair_y[i] = state->stream_y[i];
+  }
+  memmove(state->stream_x, state->stream_x + 2, sizeof(fd_cplx_t) * (size_t)(state->held - 2));
+  memmove(state->stream_y, state->stream_y + 2, sizeof(fd_cplx_t) * (size_t)(state->held - 2));
+  state->held -= 2;
+  if (state->marker_pending) {
+    if (state->marker_position < 2) {
+      state->marker_position = 0;
+      state->marker_moves++;
+    } else {
+      state->marker_position -= 2;
+    }
+  }
+  state->step_announced = -1;
+  state->step_pending = 0;
+  state->centre_removals++;
+}
+
+/* Centering step of +1 after an emit: the last two samples of the emitted block stay at the head */
+static void repeat_symbol(fd_tr_state_t *state, const fd_tr_output_t *out) {
+  int i;
+  memmove(state->stream_x + 2, state->stream_x, sizeof(fd_cplx_t) * (size_t)state->held);
+  memmove(state->stream_y + 2, state->stream_y, sizeof(fd_cplx_t) * (size_t)state->held);
+  for (i = 0; i < 2; i++) {
+    state->stream_x[i] = out->block.x[fd_spb - 2 + i];
+    state->stream_y[i] = out->block.y[fd_spb - 2 + i];
+  }
+  state->held += 2;
+  if (state->marker_pending) state->marker_position += 2;
+  state->step_announced = 1;
+  state->step_pending = 0;
+  state->centre_repeats++;
 }
 
 int fd_tr_idle(fd_tr_state_t *state, fd_tr_output_t *out) {
@@ -138,7 +186,7 @@ static void loop_update(fd_tr_state_t *state, uint32_t block_index) {
   uint64_t n = state->blocks_in;
   int64_t error_tone = 0;
   int32_t centroid = 0;
-  int64_t step;
+  int step = 0;
   int64_t error;
   uint32_t kp;
   uint32_t ki;
@@ -167,8 +215,19 @@ static void loop_update(fd_tr_state_t *state, uint32_t block_index) {
     }
   }
 
-  /* Centering moves A and the reference together, so the tone does not oppose it */
-  step = -8 * (int64_t)centroid;
+  /* Whole-symbol centering step, then the hold count */
+  if (state->cfg.centroid_enable && state->cfg.loop_enable && state->warm && state->hold == 0) {
+    if (centroid >= 24) step = -1;
+    if (centroid <= -24) step = 1;
+  }
+  if (step != 0)
+    state->hold = 511;
+  else if (state->hold > 0)
+    state->hold--;
+  state->step = step;
+  if (step > 0) state->centre_steps_up++;
+  if (step < 0) state->centre_steps_down++;
+
   error = error_tone;
   kp = (state->cfg.track ? state->cfg.kp_shift_trk : state->cfg.kp_shift_acq) + (uint32_t)average_shift();
   ki = (state->cfg.track ? state->cfg.ki_shift_trk : state->cfg.ki_shift_acq) + 2u * (uint32_t)average_shift();
@@ -176,14 +235,13 @@ static void loop_update(fd_tr_state_t *state, uint32_t block_index) {
     int64_t integrator_previous = state->integrator;
     state->integrator = fd_sat(state->integrator + fd_rshift(error * 256, (int)ki), 24);
     state->accumulator = fd_wrap(state->accumulator + fd_rshift(integrator_previous, 8) +
-                                     fd_sat(fd_rshift(error, (int)kp), 16) + step,
+                                     fd_sat(fd_rshift(error, (int)kp), 16) + (int64_t)step * (1 << 17),
                                  32);
-    state->centering = fd_wrap(state->centering + step, 16);
   }
-  state->reference_used[block_index] = fd_wrap(state->accumulator - state->centering, 16);
+  state->reference_used[block_index] = fd_wrap(state->accumulator, 16);
   if (getenv("FD_MODEL_TRACE"))
-    printf("tr model n %llu e_t %lld S %lld I %lld A %lld warm %d\n", (unsigned long long)n,
-           (long long)error_tone, (long long)state->centering, (long long)state->integrator,
+    printf("tr model n %llu e_t %lld step %d H %d I %lld A %lld warm %d\n", (unsigned long long)n,
+           (long long)error_tone, step, state->hold, (long long)state->integrator,
            (long long)state->accumulator, state->warm);
 }
 
@@ -211,7 +269,7 @@ int fd_tr_block(fd_tr_state_t *state, const fd_tr_cfg_t *active_cfg, const fd_sa
   whole = (int64_t)((bits >> 17) & 0x7FFF);
   sample_step = (int)((bits >> 16) & 1);
   mu = (int)((bits >> 8) & 0xFF);
-  delta = (int)fd_wrap(whole - state->whole_symbols, 15);
+  delta = (int)fd_wrap(whole - state->whole_symbols - state->step, 15);
   if (delta < -1 || delta > 1) fd_model_error("timing: symbol step %d", delta);
   state->whole_symbols = whole;
   if (delta > 0) state->symbol_steps_up++;
@@ -235,6 +293,10 @@ int fd_tr_block(fd_tr_state_t *state, const fd_tr_cfg_t *active_cfg, const fd_sa
     state->marker_pending = 1;
     state->marker_position = state->held;
   }
+  if (state->step != 0) {
+    if (state->step_pending != 0) fd_model_error("timing: centering step while one is pending");
+    state->step_pending = state->step;
+  }
   for (i = first; i < fd_spb; i++) {
     int64_t sum[4] = {0, 0, 0, 0};
     int j;
@@ -253,15 +315,28 @@ int fd_tr_block(fd_tr_state_t *state, const fd_tr_cfg_t *active_cfg, const fd_sa
     state->held++;
   }
   state->samples_contributed += (uint64_t)count;
+  state->positions += (uint64_t)(count + 2 * state->step);
   for (i = 0; i < FD_TR_HISTORY; i++) {
     state->history_x[i] = in->x[fd_spb - FD_TR_HISTORY + i];
     state->history_y[i] = in->y[fd_spb - FD_TR_HISTORY + i];
   }
 
-  /* Emit, or skip when short */
-  if (state->held >= fd_spb) {
+  /* Emit, or skip when short. A removal with exactly one block held keeps it back a cycle, and a
+   * repeat waits while it would reach two blocks held. */
+  if (state->held >= fd_spb && state->step_pending == -1 && state->held == fd_spb) {
+    state->centre_held++;
+  } else if (state->held >= fd_spb) {
+    int held_before = state->held;
     emit(state, out, 0);
     emitted = 1;
+    if (state->step_pending == -1) {
+      remove_symbol(state);
+    } else if (state->step_pending == 1) {
+      if (held_before <= 3 * fd_spb - 4)
+        repeat_symbol(state, out);
+      else
+        state->centre_waits++;
+    }
   } else {
     state->skips++;
   }
@@ -286,7 +361,7 @@ int fd_tr_block(fd_tr_state_t *state, const fd_tr_cfg_t *active_cfg, const fd_sa
   if (state->held > 2 * fd_spb - 2 || (state->held & 1)) fd_model_error("timing: repacker holds %d", state->held);
 
   /* P and D of this block for the centroid mapping */
-  state->contributed[block_index] = state->samples_contributed;
+  state->contributed[block_index] = state->positions;
   state->drops_at[block_index] = state->drops;
   state->blocks_in++;
   state->status.clock_offset = (int32_t)state->integrator;

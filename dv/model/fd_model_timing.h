@@ -15,6 +15,7 @@ extern "C" {
 typedef struct {
   fd_sample_block_t block;
   fd_tag_t tag;
+  fd_centre_shift_t centre;
   int insert; /* emitted on an idle cycle */
 } fd_tr_output_t;
 
@@ -37,12 +38,14 @@ typedef struct {
   uint64_t blocks_in;
   int64_t accumulator;
   int64_t integrator;
-  int64_t centering;                   /* S, 2^-17 symbol */
-  int64_t reference_used[FD_SEQ_MOD]; /* B = wrap(A - S, 16) by input block */
+  int hold;                           /* H, blocks until the next centering step may be taken */
+  int step;                           /* sigma of the last block */
+  int64_t reference_used[FD_SEQ_MOD]; /* B = wrap(A, 16) by input block */
   int64_t whole_symbols;
   uint64_t contributed[FD_SEQ_MOD]; /* P by input block */
   uint64_t drops_at[FD_SEQ_MOD];    /* D by input block */
-  uint64_t samples_contributed;
+  uint64_t samples_contributed;     /* interpolator samples, without centering steps */
+  uint64_t positions;               /* P */
 
   /* Interpolator history */
   fd_cplx_t history_x[FD_TR_HISTORY];
@@ -55,6 +58,10 @@ typedef struct {
   int marker_pending;
   int marker_position;
   int drop_pending;
+  int step_pending;   /* pi */
+  int step_announced; /* alpha */
+  fd_cplx_t pair_x[2];
+  fd_cplx_t pair_y[2];
   uint32_t seq_out;
   uint64_t blocks_out;
   uint64_t drops;
@@ -63,6 +70,12 @@ typedef struct {
   uint64_t marker_moves;
   uint64_t symbol_steps_up;
   uint64_t symbol_steps_down;
+  uint64_t centre_steps_up;   /* loop steps of +1 and -1 */
+  uint64_t centre_steps_down;
+  uint64_t centre_repeats;    /* repacker acts of each */
+  uint64_t centre_removals;
+  uint64_t centre_held;       /* emits held back by a removal with R = SPB */
+  uint64_t centre_waits;      /* cycles a repeat waited for R */
   int overflow;
   fd_tr_status_t status;
 } fd_tr_state_t;

@@ -363,7 +363,7 @@ static void timing_output(const fd_tr_output_t *out) {
 
   fd_ctrl_eq_cfg(&fd_top_ctrl, &eq_cfg);
   memset(&centroid, 0, sizeof(centroid));
-  fd_eq_block(&eq_state, &eq_cfg, &out->block, &out->tag, &eq_out, &eq_tag, &centroid);
+  fd_eq_block(&eq_state, &eq_cfg, &out->block, &out->tag, &out->centre, &eq_out, &eq_tag, &centroid);
   words = expect_push(FD_TOP_EQ, eq_tag.seq);
   lsb = put_tag(words, 0, &eq_tag);
   put_symbol_block(words, lsb, &eq_out);

@@ -56,11 +56,13 @@ package fd_model_dpi_pkg;
   import "DPI-C" function int fd_dpi_tr_idle();
   import "DPI-C" function void fd_dpi_tr_output(
     output bit [SAMPLE_BLOCK_W-1:0] out_block,
-    output int out_tag
+    output int out_tag,
+    output bit [$bits(centre_shift_t)-1:0] out_centre
   );
   import "DPI-C" function void fd_dpi_tr_status(output bit [$bits(tr_status_t)-1:0] status);
   import "DPI-C" function longint fd_dpi_tr_count(input int which);
   import "DPI-C" function int fd_dpi_tr_peek_step(input bit [$bits(tr_cfg_t)-1:0] active_cfg);
+  import "DPI-C" function int fd_dpi_tr_peek_centre(input bit [$bits(tr_cfg_t)-1:0] active_cfg);
 
   // Equalizer
   import "DPI-C" function void fd_dpi_eq_reset(input bit [$bits(eq_cfg_t)-1:0] active_cfg);
@@ -68,6 +70,7 @@ package fd_model_dpi_pkg;
     input bit [$bits(eq_cfg_t)-1:0] active_cfg,
     input bit [SAMPLE_BLOCK_W-1:0] in_block,
     input int in_tag,
+    input bit [$bits(centre_shift_t)-1:0] in_centre,
     output bit [SYMBOL_BLOCK_W-1:0] out_block,
     output int out_tag,
     output bit [$bits(centroid_fb_t)-1:0] out_centroid
@@ -120,6 +123,7 @@ package fd_model_dpi_pkg;
     check(fd_dpi_bits(6) == $bits(tone_fb_t), "tone_fb_t width");
     check(fd_dpi_bits(7) == $bits(centroid_fb_t), "centroid_fb_t width");
     check(fd_dpi_bits(8) == $bits(error_fb_t), "error_fb_t width");
+    check(fd_dpi_bits(15) == $bits(centre_shift_t), "centre_shift_t width");
     check(fd_dpi_delay(3) == DELAY_EQ_LONG, "DELAY_EQ_LONG");
     check(fd_dpi_delay(1) == DELAY_CENTROID, "DELAY_CENTROID");
   endfunction

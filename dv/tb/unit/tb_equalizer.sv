@@ -15,6 +15,7 @@ module tb_equalizer;
   logic tr_eq_valid;
   sample_block_t tr_eq_block;
   block_tag_t tr_eq_tag;
+  centre_shift_t tr_eq_centre;
   error_fb_t cpr_eq_error;
   eq_cfg_t ctrl_eq_cfg;
   logic eq_foe_valid;
@@ -29,6 +30,7 @@ module tb_equalizer;
       .tr_eq_valid(tr_eq_valid),
       .tr_eq_block(tr_eq_block),
       .tr_eq_tag(tr_eq_tag),
+      .tr_eq_centre(tr_eq_centre),
       .cpr_eq_error(cpr_eq_error),
       .ctrl_eq_cfg(ctrl_eq_cfg),
       .eq_foe_valid(eq_foe_valid),
@@ -80,6 +82,9 @@ module tb_equalizer;
   int channel_format;
   bit channel_aligned;
   int gain_percent;
+
+  // Centering step for the next block, as timing recovery would announce it
+  int centre_next;
 
   initial begin
     clk = 1'b0;
@@ -279,6 +284,7 @@ module tb_equalizer;
     @(negedge clk);
     tr_eq_valid = 1'b0;
     tr_eq_block = 'x;
+    tr_eq_centre = 'x;
     drive_error_port();
   endtask
 
@@ -316,8 +322,10 @@ module tb_equalizer;
     tr_eq_tag.seq = SEQ_W'(seq_next);
     tr_eq_tag.commit = commit;
     tr_eq_tag.drop = 1'($urandom_range(7) == 0);
+    tr_eq_centre = centre_for(centre_next);
+    centre_next = 0;
     drive_error_port();
-    fd_dpi_eq_block(ctrl_eq_cfg, block, int'(tr_eq_tag), expected.block, out_tag,
+    fd_dpi_eq_block(ctrl_eq_cfg, block, int'(tr_eq_tag), tr_eq_centre, expected.block, out_tag,
                     expected.centroid);
     expected.tag   = block_tag_t'(out_tag[$bits(block_tag_t)-1:0]);
     expected.cycle = cycle;
@@ -336,6 +344,41 @@ module tb_equalizer;
       pending_errors.push_back(pending);
     end
     seq_next = (seq_next + 1) % 1024;
+  endtask
+
+  // The pair holds two random samples with a step of -1 and is zero otherwise
+  function automatic centre_shift_t centre_for(input int step);
+    centre_shift_t centre;
+    centre = '0;
+    centre.step = 2'(step);
+    if (step < 0) begin
+      for (int i = 0; i < 2; i++) begin
+        centre.x[i].re = random_component(600);
+        centre.x[i].im = random_component(600);
+        centre.y[i].re = random_component(600);
+        centre.y[i].im = random_component(600);
+      end
+    end
+    return centre;
+  endfunction
+
+  // A centering step on the next block, or on the marked block of a commit
+  task automatic centre_step(input int step, input int blocks_after);
+    centre_next = step;
+    random_idle();
+    send_block(channel_block(), 1'b0);
+    traffic(blocks_after);
+  endtask
+
+  task automatic centre_commit(input int step, input eq_cfg_t cfg, input int blocks_after);
+    int blocks_ahead;
+    ctrl_eq_cfg = cfg;
+    blocks_ahead = int'($urandom_range(20));
+    traffic(blocks_ahead);
+    random_idle();
+    centre_next = step;
+    send_block(channel_block(), 1'b1);
+    traffic(blocks_after);
   endtask
 
   task automatic traffic(input int blocks);
@@ -460,6 +503,8 @@ module tb_equalizer;
     channel_format = 0;
     channel_aligned = 1'b0;
     gain_percent = 100;
+    centre_next = 0;
+    tr_eq_centre = '0;
     for (int p = 0; p < 2; p++) for (int c = 0; c < 2; c++) symbol_previous[p][c] = 1.0;
     rst_n = 1'b0;
     tr_eq_valid = 1'b0;
@@ -606,6 +651,67 @@ module tb_equalizer;
     check(fd_dpi_eq_count(5) == reloads_before + 2, $sformatf(
           "two commanded reloads, model counted %0d", fd_dpi_eq_count(5) - reloads_before));
 
+    // Centering steps alone both ways, with freeze, on marked blocks with each command, inside a
+    // reload's window, on its due block and on its marked block, and in DD with long gradients
+    // in flight
+    centre_step(-1, DELAY_EQ_SHORT + 20);
+    centre_step(1, DELAY_EQ_SHORT + 20);
+    cfg.freeze = 1'b1;
+    commit(cfg);
+    traffic(10);
+    centre_step(1, 20);
+    cfg.freeze = 1'b0;
+    centre_commit(-1, cfg, DELAY_EQ_SHORT + 20);
+    cfg.freeze = 1'b1;
+    centre_commit(1, cfg, 20);
+    cfg.freeze = 1'b0;
+    commit(cfg);
+    traffic(DELAY_EQ_SHORT + 20);
+    cfg.row_exchange = 1'b1;
+    centre_commit(-1, cfg, DELAY_EQ_SHORT + 20);
+    cfg.row_exchange = 1'b0;
+    cfg.y_shift = 4'sd1;
+    centre_commit(1, cfg, DELAY_EQ_SHORT + 20);
+    cfg.y_shift = -4'sd1;
+    centre_commit(-1, cfg, DELAY_EQ_SHORT + 20);
+    cfg.y_shift = 4'sd0;
+    cfg.tap_init = 1'b1;
+    centre_commit(-1, cfg, DELAY_EQ_SHORT + 20);
+    cfg.tap_init = 1'b0;
+    traffic(100);
+    reloads_before = fd_dpi_eq_count(9);
+    cfg.y_reload = 1'b1;
+    commit(cfg);
+    cfg.y_reload = 1'b0;
+    traffic(5);
+    centre_step(1, DELAY_EQ_SHORT + 20);
+    cfg.y_reload = 1'b1;
+    commit(cfg);
+    cfg.y_reload = 1'b0;
+    traffic(DELAY_EQ_SHORT - 1);
+    centre_step(-1, DELAY_EQ_SHORT + 20);
+    cfg.y_reload = 1'b1;
+    centre_commit(1, cfg, DELAY_EQ_SHORT + 20);
+    cfg.y_reload = 1'b0;
+    check(fd_dpi_eq_count(9) == reloads_before + 2, $sformatf(
+          "two reloads after a centering step, model counted %0d",
+          fd_dpi_eq_count(9) - reloads_before));
+    cfg.mode = EQ_DD;
+    errors_enable = 1'b1;
+    commit(cfg);
+    traffic(DELAY_EQ_LONG + 10);
+    centre_step(1, DELAY_EQ_LONG + 20);
+    centre_step(-1, DELAY_EQ_LONG + 20);
+    cfg.mode = EQ_CMA;
+    commit(cfg);
+    errors_enable = 1'b0;
+    traffic(DELAY_EQ_LONG + 20);
+    $display("centering steps %0d, gradient steps dropped across them %0d",
+             fd_dpi_eq_count(7), fd_dpi_eq_count(8));
+    check(fd_dpi_eq_count(7) == 14, $sformatf("14 centering steps, model counted %0d",
+                                              fd_dpi_eq_count(7)));
+    check(fd_dpi_eq_count(8) > 0, "gradients that span a centering step are dropped");
+
     // Singularity guard: both inputs carry one polarization, then a reload of the Y row
     cfg.guard_enable = 1'b1;
     cfg.guard_threshold = 16'd40000;
@@ -631,7 +737,9 @@ module tb_equalizer;
     errors_enable = 1'b1;
     commit(cfg);
     traffic(30);
+    centre_step(-1, 5);
     apply_reset(2);
+    centre_next = 1;
     traffic(DELAY_EQ_LONG + 60);
     drain();
 
