@@ -97,8 +97,10 @@ centering_8, centering_16    Timing recovery and the equalizer in a closed loop 
                              smears it over taps 5 to 13. CMA does not pull the taps along with
                              the sampling phase, so centering has to shift the taps of both rows
                              by whole symbols together with a one-symbol move of the
-                             accumulator on the same block, which is a change to the timing and
-                             equalizer sections.
+                             accumulator on the same block. The timing and equalizer sections
+                             now specify that (Tap centering), and the RTL implements it. The
+                             figures above are from the continuous step before it, and these
+                             tests have not been run against the whole-symbol steps yet.
 top_reconfig                 Commits in traffic through the slice at 30 dB: the format in every
                              order, the pilot spacing (16, 128, 32), ML stages 0 and 1, N = 3,
                              the triangular window, the dispersion 2% off and back, and a commit
@@ -397,9 +399,26 @@ Same-header requests in the chained model    The model sets its reload request w
                                              channel tests do not report commit completion to it, so
                                              a scan-only commit in between would reload again in the
                                              model only. Neither case is reached by a test.
-Tap centering off at reset                   Tap centering has not been shown to converge
-                                             (``centering_8``), so ``TR_CONTROL`` resets with
-                                             ``CENTROID_ENABLE`` clear.
+Tap centering off at reset                   Tap centering by whole-symbol steps has not been shown to
+                                             converge (``centering_8``, ``centering_16``), so
+                                             ``TR_CONTROL`` resets with ``CENTROID_ENABLE`` clear.
+Adaptation pause after a centering step      The equalizer discards every gradient formed before a
+                                             centering step, because it was formed for the taps
+                                             before the move. After each step CMA and RDE take no step
+                                             for 32 blocks and DD for ``DELAY_EQ_LONG`` blocks (204,
+                                             237 and 278 at LANES = 128, 16 and 8). Steps are at
+                                             least 512 blocks apart, so while the taps are being
+                                             centred DD adapts on only about half of the blocks at
+                                             LANES = 8. Moving the queued gradients by two taps
+                                             instead would keep them, at the cost of a multiplexer on
+                                             each tap's step inputs. Its effect on convergence has not
+                                             been measured.
+Edge taps lost on a centering step           The two taps that a centering step moves out of the filter
+                                             are lost, so the block of the step is exactly the old
+                                             output only when those taps are zero. With the taps a
+                                             symbol or more late they are the earliest taps 0 and 1.
+                                             The symbol count is exact either way. How much energy
+                                             they hold on the channel tests has not been measured.
 RDE after CMA on 16QAM                       CMA at the reset step leaves 16QAM at a decision SNR of
                                              only 11 to 13 dB at LANES = 16, with or without channel
                                              noise. RDE started from there puts many middle-ring and
