@@ -52,13 +52,14 @@ stall:
   holds at any DGD and rotation, a gear-shifted second-order loop with gains
   scaled by the block size, a cubic Farrow interpolator and a repacker
   that skips, inserts and, on overflow, drops a whole block with a flag.
-  Tap centering moves the loop's reference beside the tone loop (off at
-  reset, see the known issues).
+  Tap centering moves the accumulator and the stream by whole symbols
+  together with the equalizer's taps (off at reset, see the known issues).
 - Equalizer: 2x2 butterfly with 15 T/2 taps, CMA and RDE at a short update
   delay and decision-directed LMS at a long one through a RAM delay line and
   gradient queue, freeze, tap init, row exchange, Y-row shift, a singularity
   guard over lags −7 to 7, a Y-row reload on command or on a same-header
-  report, and the tap centroid of both rows for timing recovery.
+  report, the tap centroid of both rows for timing recovery, and a move of
+  every tap by one symbol, with the window realigned, on a centering step.
 - Frequency offset estimator: 32-bit NCO with LANES phases per clock,
   derotation, a pilot-difference tracking integrator, a saturating frequency
   word, and a captured-block minimum-distance search over ±4 GHz, coarse
