@@ -175,7 +175,9 @@ this order, and the steps due on ``t`` are then discarded:
    so −(−2^23) gives 2^23 − 1. When one of the blocks ``seq(t) −
    DELAY_EQ_SHORT + 1 … seq(t)`` carries a centering step ``σ``, the X row
    has moved since ``m`` was found, and the reload uses ``m + 4σ`` instead
-   (which may lie outside 0 … 28).
+   (which may lie outside 0 … 28). With more than one step in that range
+   only the last one counts. Timing recovery spaces its steps by 512
+   blocks, so that happens only when a testbench drives the steps.
 
 Otherwise, unless ``freeze`` is set in the configuration of block ``t``,
 every tap accumulator becomes ``a = sat(a + ΔS + ΔL, 24)`` per component.
