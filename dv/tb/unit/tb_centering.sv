@@ -1,5 +1,6 @@
 // Tap centering through timing recovery and the equalizer in a closed loop, against both
-// reference models: the taps start three symbols late and the centroid pulls them back
+// reference models: the taps start three symbols late, and later three symbols early with the
+// equalizer frozen, and whole-symbol steps bring them back without losing or repeating a symbol
 module tb_centering;
   import fd_pkg::*;
   import fd_model_dpi_pkg::*;
@@ -12,10 +13,29 @@ module tb_centering;
   localparam int SHIFT_SYMBOLS = 3;
   localparam int CENTROID_SYMBOL = 32;
 
-  // Model counters of timing recovery
+  // Centering rule of the timing specification: no step inside the threshold, steps 512 input
+  // blocks apart. Three steps are done 1024 blocks after the first, which comes within about
+  // DELAY_CENTROID + 16 blocks of the enabling commit, so the taps must be centred 1200 blocks
+  // after it.
+  localparam int CENTRE_THRESHOLD = 24;
+  localparam int STEP_SPACING = 512;
+  localparam int CENTRE_BLOCKS = 1200;
+  localparam int SETTLE_BLOCKS = 1500;
+
+  // Symbol accounting: lags searched and the least ratio of the best match to the next
+  localparam int LAG_RANGE = 64;
+  localparam real MATCH_RATIO = 4.0;
+
+  // Model counters of timing recovery and the equalizer
   localparam int COUNT_DROPS = 0;
   localparam int COUNT_ACCUMULATOR = 6;
   localparam int COUNT_MARKER_PENDING = 10;
+  localparam int COUNT_CENTRE_UP = 16;
+  localparam int COUNT_CENTRE_DOWN = 17;
+  localparam int COUNT_CENTRE_HELD = 20;
+  localparam int COUNT_CENTRE_WAITS = 21;
+  localparam int EQ_COUNT_CENTRE_STEPS = 7;
+  localparam int EQ_COUNT_STEPS_DROPPED = 8;
 
   logic clk;
   logic rst_n;
@@ -28,6 +48,7 @@ module tb_centering;
   logic tr_eq_valid;
   sample_block_t tr_eq_block;
   block_tag_t tr_eq_tag;
+  centre_shift_t tr_eq_centre;
   tr_status_t tr_ctrl_status;
   error_fb_t cpr_eq_error;
   logic eq_foe_valid;
@@ -48,6 +69,7 @@ module tb_centering;
       .tr_eq_valid(tr_eq_valid),
       .tr_eq_block(tr_eq_block),
       .tr_eq_tag(tr_eq_tag),
+      .tr_eq_centre(tr_eq_centre),
       .tr_ctrl_status(tr_ctrl_status)
   );
 
@@ -57,6 +79,7 @@ module tb_centering;
       .tr_eq_valid(tr_eq_valid),
       .tr_eq_block(tr_eq_block),
       .tr_eq_tag(tr_eq_tag),
+      .tr_eq_centre(tr_eq_centre),
       .cpr_eq_error(cpr_eq_error),
       .ctrl_eq_cfg(ctrl_eq_cfg),
       .eq_foe_valid(eq_foe_valid),
@@ -69,6 +92,7 @@ module tb_centering;
   typedef struct {
     sample_block_t block;
     block_tag_t tag;
+    centre_shift_t centre;
   } expected_samples_t;
 
   typedef struct {
@@ -82,6 +106,7 @@ module tb_centering;
   longint cycle;
   int seed;
   int seq_in;
+  longint blocks_sent;
   int samples_out;
   int symbols_out;
   int centroids_out;
@@ -89,6 +114,29 @@ module tb_centering;
   real previous_re[2];
   real previous_im[2];
   real jones_theta;
+
+  // Centering steps seen at the timing output, and how they met commits
+  int steps_removed;
+  int steps_repeated;
+  int steps_on_marked;
+
+  // Transmitted symbols by index, bit 0 the sign of re and bit 1 the sign of im
+  byte transmitted[2][$];
+
+  // Symbol accounting per equalizer output: correlation with each transmitted polarization at
+  // each lag, then the reference lag, polarization and rotation that every later symbol must meet
+  bit measure_on;
+  bit account_on;
+  real match_re[2][2][LAG_RANGE];
+  real match_im[2][2][LAG_RANGE];
+  int reference_lag[2];
+  int reference_pol[2];
+  real reference_re[2];
+  real reference_im[2];
+  bit exchange_pending[$];
+  longint symbols_checked;
+  longint symbol_errors;
+  int output_swapped;
 
   initial begin
     clk = 1'b0;
@@ -114,6 +162,12 @@ module tb_centering;
           expected = expected_samples.pop_front();
           check(tr_eq_block == expected.block && tr_eq_tag == expected.tag, $sformatf(
                 "timing output seq %0d bit-exact", expected.tag.seq));
+          check(tr_eq_centre == expected.centre, $sformatf(
+                "centering step of seq %0d: expected %0d, seen %0d, pair bit-exact",
+                expected.tag.seq, expected.centre.step, tr_eq_centre.step));
+          if (tr_eq_centre.step == -2'sd1) steps_removed++;
+          if (tr_eq_centre.step == 2'sd1) steps_repeated++;
+          if (tr_eq_centre.step != 2'sd0 && tr_eq_tag.commit) steps_on_marked++;
           samples_out++;
         end
       end
@@ -125,6 +179,7 @@ module tb_centering;
           expected = expected_symbols.pop_front();
           check(eq_foe_block == expected.block && eq_foe_tag == expected.tag, $sformatf(
                 "equalizer output seq %0d bit-exact", expected.tag.seq));
+          account(eq_foe_block, eq_foe_tag);
           symbols_out++;
         end
       end
@@ -145,6 +200,108 @@ module tb_centering;
     end
   end
 
+  // Equalizer output symbol k of block b is symbol b·LANES + k of the output stream. A row
+  // exchange swaps the outputs from its marked block on.
+  task automatic account(input symbol_block_t block, input block_tag_t tag);
+    if (tag.commit && exchange_pending.size() != 0) begin
+      if (exchange_pending.pop_front()) output_swapped ^= 1;
+    end
+    for (int output_pol = 0; output_pol < 2; output_pol++) begin
+      int source;
+      source = output_pol ^ output_swapped;
+      for (int k = 0; k < LANES; k++) begin
+        cplx_t z;
+        longint index;
+        z = (output_pol == 0) ? block.x[k] : block.y[k];
+        index = longint'(symbols_out) * LANES + k;
+        if (measure_on) begin
+          for (int lag = 0; lag < LAG_RANGE; lag++) begin
+            if (index - lag >= 0 && index - lag < transmitted[0].size()) begin
+              for (int p = 0; p < 2; p++) begin
+                real symbol_re;
+                real symbol_im;
+                symbol_re = transmitted[p][index-lag][0] ? -1.0 : 1.0;
+                symbol_im = transmitted[p][index-lag][1] ? -1.0 : 1.0;
+                match_re[source][p][lag] += real'(z.re) * symbol_re + real'(z.im) * symbol_im;
+                match_im[source][p][lag] += real'(z.im) * symbol_re - real'(z.re) * symbol_im;
+              end
+            end
+          end
+        end
+        if (account_on) begin
+          longint sent;
+          real rotated_re;
+          real rotated_im;
+          byte symbol;
+          sent = index - reference_lag[source];
+          rotated_re = real'(z.re) * reference_re[source] + real'(z.im) * reference_im[source];
+          rotated_im = real'(z.im) * reference_re[source] - real'(z.re) * reference_im[source];
+          symbol = transmitted[reference_pol[source]][sent];
+          symbols_checked++;
+          if ((rotated_re < 0.0) != symbol[0] || (rotated_im < 0.0) != symbol[1]) begin
+            symbol_errors++;
+            if (symbol_errors <= 5)
+              $display("  symbol error: output %0d lane %0d of seq %0d", output_pol, k, tag.seq);
+          end
+        end
+      end
+    end
+  endtask
+
+  function automatic void measure_start();
+    for (int o = 0; o < 2; o++)
+      for (int p = 0; p < 2; p++)
+        for (int lag = 0; lag < LAG_RANGE; lag++) begin
+          match_re[o][p][lag] = 0.0;
+          match_im[o][p][lag] = 0.0;
+        end
+    measure_on = 1'b1;
+  endfunction
+
+  // Best lag and polarization of each output, which must stand out and, with check set, equal
+  // the reference found earlier
+  function automatic void measure_end(input string name, input bit compare);
+    measure_on = 1'b0;
+    for (int o = 0; o < 2; o++) begin
+      real best;
+      real second;
+      int best_lag;
+      int best_pol;
+      best = -1.0;
+      second = -1.0;
+      best_lag = 0;
+      best_pol = 0;
+      for (int p = 0; p < 2; p++) begin
+        for (int lag = 0; lag < LAG_RANGE; lag++) begin
+          real size;
+          size = match_re[o][p][lag] ** 2 + match_im[o][p][lag] ** 2;
+          if (size > best) begin
+            second = best;
+            best = size;
+            best_lag = lag;
+            best_pol = p;
+          end else if (size > second) begin
+            second = size;
+          end
+        end
+      end
+      $display("%s: output %0d carries polarization %0d at a lag of %0d (match ratio %0.1f)", name,
+               o, best_pol, best_lag, $sqrt(best / second));
+      check($sqrt(best / second) > MATCH_RATIO, $sformatf(
+            "%s: output %0d matches one lag (ratio %0.1f)", name, o, $sqrt(best / second)));
+      if (compare) begin
+        check(best_lag == reference_lag[o] && best_pol == reference_pol[o], $sformatf(
+              "%s: output %0d keeps lag %0d and polarization %0d, found %0d and %0d", name, o,
+              reference_lag[o], reference_pol[o], best_lag, best_pol));
+      end else begin
+        reference_lag[o] = best_lag;
+        reference_pol[o] = best_pol;
+        reference_re[o] = match_re[o][best_pol][best_lag];
+        reference_im[o] = match_im[o][best_pol][best_lag];
+      end
+    end
+  endfunction
+
   function automatic comp_t to_component(input real value);
     int level_int;
     level_int = int'($floor(value + 0.5));
@@ -163,8 +320,13 @@ module tb_centering;
       real sample_re[2][2];
       real sample_im[2][2];
       for (int p = 0; p < 2; p++) begin
-        symbol_re[p] = $urandom_range(1) == 0 ? -1.0 : 1.0;
-        symbol_im[p] = $urandom_range(1) == 0 ? -1.0 : 1.0;
+        bit sign_re;
+        bit sign_im;
+        sign_re = 1'($urandom_range(1));
+        sign_im = 1'($urandom_range(1));
+        symbol_re[p] = sign_re ? -1.0 : 1.0;
+        symbol_im[p] = sign_im ? -1.0 : 1.0;
+        transmitted[p].push_back(byte'({sign_im, sign_re}));
         sample_re[0][p] = previous_re[p];
         sample_im[0][p] = previous_im[p];
         sample_re[1][p] = 0.5 * (previous_re[p] + symbol_re[p]);
@@ -208,11 +370,11 @@ module tb_centering;
     expected_symbols_t symbols;
     centroid_fb_t centroid;
     bit [31:0] out_tag;
-    fd_dpi_tr_output(samples.block, out_tag);
+    fd_dpi_tr_output(samples.block, out_tag, samples.centre);
     samples.tag = block_tag_t'(out_tag[$bits(block_tag_t)-1:0]);
     expected_samples.push_back(samples);
-    fd_dpi_eq_block(ctrl_eq_cfg, samples.block, int'(samples.tag), symbols.block, out_tag,
-                    centroid);
+    fd_dpi_eq_block(ctrl_eq_cfg, samples.block, int'(samples.tag), samples.centre, symbols.block,
+                    out_tag, centroid);
     symbols.tag = block_tag_t'(out_tag[$bits(block_tag_t)-1:0]);
     expected_symbols.push_back(symbols);
     expected_centroids.push_back(centroid);
@@ -240,6 +402,7 @@ module tb_centering;
     fd_dpi_tr_tone(cdc_tr_tone);
     if (fd_dpi_tr_block(ctrl_tr_cfg, block, int'(cdc_tr_tag)) != 0) chain_model_output();
     seq_in = (seq_in + 1) % 1024;
+    blocks_sent++;
   endtask
 
   // One idle cycle in about every 50, more than the transmitter needs at zero offset
@@ -261,6 +424,7 @@ module tb_centering;
     traffic(40);
     ctrl_tr_cfg = tr_cfg;
     ctrl_eq_cfg = eq_cfg;
+    exchange_pending.push_back(eq_cfg.row_exchange);
     send_block(1'b1);
     traffic(40);
   endtask
@@ -281,27 +445,187 @@ module tb_centering;
     return real'(fd_dpi_tr_count(COUNT_ACCUMULATOR)) / SYMBOL_UNITS;
   endfunction
 
+  // Both rows move by the given number of whole symbols (positive is later): exchange, shift
+  // the Y row, exchange back, shift the Y row
+  task automatic shift_taps(input tr_cfg_t tr_cfg, input eq_cfg_t eq_cfg, input int symbols);
+    eq_cfg.row_exchange = 1'b1;
+    commit(tr_cfg, eq_cfg);
+    eq_cfg.row_exchange = 1'b0;
+    eq_cfg.y_shift = 4'(symbols);
+    commit(tr_cfg, eq_cfg);
+    eq_cfg.y_shift = '0;
+    eq_cfg.row_exchange = 1'b1;
+    commit(tr_cfg, eq_cfg);
+    eq_cfg.row_exchange = 1'b0;
+    eq_cfg.y_shift = 4'(symbols);
+    commit(tr_cfg, eq_cfg);
+  endtask
+
+  // The taps sit the given number of symbols off centre. Centering on the enabling commit must
+  // take exactly that many steps of the sign that brings them back, 512 blocks apart, move the
+  // accumulator by one symbol each, centre the taps within CENTRE_BLOCKS and keep every output
+  // symbol. A marked block with a command and a freeze change is sent on the block that takes
+  // the second step.
+  task automatic centre_from(input string name, input tr_cfg_t tr_cfg, input eq_cfg_t eq_cfg,
+                             input int symbols);
+    int sign;
+    int count_same;
+    int count_other;
+    longint same_before;
+    longint other_before;
+    int removed_before;
+    int repeated_before;
+    int marked_before;
+    longint blocks_start;
+    real start_accumulator;
+    real least_accumulator;
+    real most_accumulator;
+    real moved;
+    int start_centroid;
+    int worst_centroid;
+    int centroid_sum;
+    int centroid_count;
+    int blocks;
+    bit command_sent;
+    eq_cfg_t command_cfg;
+
+    sign = symbols > 0 ? -1 : 1;
+    count_same = sign < 0 ? COUNT_CENTRE_DOWN : COUNT_CENTRE_UP;
+    count_other = sign < 0 ? COUNT_CENTRE_UP : COUNT_CENTRE_DOWN;
+    traffic(200);
+    drain();
+    start_centroid = int'(centroid_now);
+    $display("%s: accumulator %0.4f symbol, centroid %0d", name, accumulator_symbols(),
+             start_centroid);
+    check(symbols * start_centroid > (symbols * symbols * CENTROID_SYMBOL) / 2, $sformatf(
+          "%s: the taps start about %0d symbols off centre (centroid %0d)", name, symbols,
+          start_centroid));
+
+    // Reference lag of every output before centering
+    measure_start();
+    traffic(100);
+    drain();
+    measure_end(name, 1'b0);
+    account_on = 1'b1;
+    symbols_checked = 0;
+    symbol_errors = 0;
+
+    same_before = fd_dpi_tr_count(count_same);
+    other_before = fd_dpi_tr_count(count_other);
+    removed_before = steps_removed;
+    repeated_before = steps_repeated;
+    marked_before = steps_on_marked;
+    start_accumulator = accumulator_symbols();
+    least_accumulator = start_accumulator;
+    most_accumulator = start_accumulator;
+    tr_cfg.track = 1'b1;
+    tr_cfg.centroid_enable = 1'b1;
+    commit(tr_cfg, eq_cfg);
+    blocks_start = blocks_sent - 41;
+    command_sent = 1'b0;
+    worst_centroid = 0;
+    centroid_sum = 0;
+    centroid_count = 0;
+    blocks = 40;
+    while (blocks < CENTRE_BLOCKS + 300) begin
+      if (!command_sent && fd_dpi_tr_count(count_same) - same_before == 1
+          && fd_dpi_tr_count(COUNT_MARKER_PENDING) == 0
+          && fd_dpi_tr_peek_centre(ctrl_tr_cfg) == sign) begin
+        // The step's block and the marked block after it reach the equalizer together
+        send_block(1'b0);
+        command_cfg = eq_cfg;
+        command_cfg.freeze = !eq_cfg.freeze;
+        command_cfg.row_exchange = 1'b1;
+        ctrl_eq_cfg = command_cfg;
+        exchange_pending.push_back(1'b1);
+        send_block(1'b1);
+        command_sent = 1'b1;
+        traffic(60);
+        command_cfg.row_exchange = 1'b1;
+        command_cfg.freeze = eq_cfg.freeze;
+        commit(tr_cfg, command_cfg);
+        ctrl_eq_cfg = eq_cfg;
+      end else begin
+        if ($urandom_range(49) == 0) idle_cycle();
+        send_block(1'b0);
+      end
+      blocks = int'(blocks_sent - blocks_start);
+      if (accumulator_symbols() < least_accumulator) least_accumulator = accumulator_symbols();
+      if (accumulator_symbols() > most_accumulator) most_accumulator = accumulator_symbols();
+      if (blocks >= CENTRE_BLOCKS) begin
+        if (centroid_now > worst_centroid || -centroid_now > worst_centroid)
+          worst_centroid = centroid_now < 0 ? -centroid_now : centroid_now;
+        centroid_sum += int'(centroid_now);
+        centroid_count++;
+      end
+      if (blocks % 200 == 0 && blocks_sent != blocks_start)
+        $display("%s: block %0d, accumulator %0.4f symbol, centroid %0d", name, blocks,
+                 accumulator_symbols(), centroid_now);
+    end
+    drain();
+    moved = accumulator_symbols() - start_accumulator;
+    $display("%s: %0d steps, accumulator moved %0.4f symbol (range %0.4f to %0.4f)", name,
+             fd_dpi_tr_count(count_same) - same_before, moved,
+             least_accumulator - start_accumulator, most_accumulator - start_accumulator);
+    $display("%s: centroid %0d at the start, %0.2f on average and %0d at worst from block %0d",
+             name, start_centroid, real'(centroid_sum) / real'(centroid_count), worst_centroid,
+             CENTRE_BLOCKS);
+
+    check(fd_dpi_tr_count(count_same) - same_before == longint'(symbols * -sign)
+          && fd_dpi_tr_count(count_other) == other_before, $sformatf(
+          "%s: %0d centering steps of %0d, model took %0d and %0d of the other sign", name,
+          symbols * -sign, sign, fd_dpi_tr_count(count_same) - same_before,
+          fd_dpi_tr_count(count_other) - other_before));
+    check((sign < 0 ? steps_removed - removed_before : steps_repeated - repeated_before)
+          == symbols * -sign && (sign < 0 ? steps_repeated - repeated_before
+          : steps_removed - removed_before) == 0, $sformatf(
+          "%s: %0d timing output blocks carry a step of %0d", name, symbols * -sign, sign));
+    check(moved > real'(-symbols) - 0.02 && moved < real'(-symbols) + 0.02,
+          $sformatf("%s: the accumulator moves by %0d symbols (moved %0.4f)", name, -symbols,
+                    moved));
+    check(worst_centroid < CENTRE_THRESHOLD, $sformatf(
+          "%s: the centroid stays within %0d of the centre from block %0d (worst %0d)", name,
+          CENTRE_THRESHOLD - 1, CENTRE_BLOCKS, worst_centroid));
+    check(centroid_sum <= 8 * centroid_count && centroid_sum >= -8 * centroid_count, $sformatf(
+          "%s: the centroid returns within a quarter symbol of the centre (mean %0.2f)", name,
+          real'(centroid_sum) / real'(centroid_count)));
+    check(command_sent && steps_on_marked > marked_before, $sformatf(
+          "%s: a row exchange and a freeze change land on the block of a step", name));
+
+    // Every symbol kept, and the lags unchanged
+    account_on = 1'b0;
+    $display("%s: %0d output symbols checked, %0d differ from the transmitted ones", name,
+             symbols_checked, symbol_errors);
+    check(symbols_checked > longint'(CENTRE_BLOCKS) * LANES, $sformatf(
+          "%s: %0d output symbols checked", name, symbols_checked));
+    check(symbol_errors == 0, $sformatf(
+          "%s: no output symbol lost or repeated (%0d differ)", name, symbol_errors));
+    measure_start();
+    traffic(100);
+    drain();
+    measure_end(name, 1'b1);
+  endtask
+
   initial begin
     tr_cfg_t tr_cfg;
     eq_cfg_t eq_cfg;
-    real start_accumulator;
-    real end_accumulator;
-    real least_accumulator;
-    int start_centroid;
-    int centroid_sum;
-    int centroid_count;
-    int settle_blocks;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("settle=%d", settle_blocks)) settle_blocks = 4000;
     void'($urandom(seed));
     cycle = 0;
     seq_in = 0;
+    blocks_sent = 0;
     samples_out = 0;
     symbols_out = 0;
     centroids_out = 0;
+    steps_removed = 0;
+    steps_repeated = 0;
+    steps_on_marked = 0;
     centroid_now = '0;
-    jones_theta = PI / 7.0;
+    measure_on = 1'b0;
+    account_on = 1'b0;
+    output_swapped = 0;
+    jones_theta = PI / 7.0 + PI / 40.0 * real'(seed % 5);
     for (int p = 0; p < 2; p++) begin
       previous_re[p] = 1.0;
       previous_im[p] = 1.0;
@@ -313,7 +637,7 @@ module tb_centering;
     cpr_eq_error = '0;
     check_layout();
 
-    // Reset gains and step sizes, loop on, centroid feedback off, guard off
+    // Reset gains and step sizes, loop on, centering off, guard off
     tr_cfg = '0;
     tr_cfg.loop_enable = 1'b1;
     tr_cfg.kp_shift_acq = 5'd3;
@@ -335,73 +659,36 @@ module tb_centering;
     rst_n = 1'b1;
 
     // CMA converges around the centre with the loop on the tone
-    traffic(1500);
+    traffic(SETTLE_BLOCKS);
     drain();
     $display("converged: accumulator %0.4f symbol, centroid %0d", accumulator_symbols(),
              centroid_now);
     check(centroid_now >= -8 && centroid_now <= 8, $sformatf(
           "taps converge within a quarter symbol of the centre (%0d)", centroid_now));
 
-    // Both rows three symbols later: exchange, shift Y, exchange back, shift Y
-    eq_cfg.row_exchange = 1'b1;
-    commit(tr_cfg, eq_cfg);
-    eq_cfg.row_exchange = 1'b0;
-    eq_cfg.y_shift = 4'(SHIFT_SYMBOLS);
-    commit(tr_cfg, eq_cfg);
-    eq_cfg.y_shift = '0;
-    eq_cfg.row_exchange = 1'b1;
-    commit(tr_cfg, eq_cfg);
-    eq_cfg.row_exchange = 1'b0;
-    eq_cfg.y_shift = 4'(SHIFT_SYMBOLS);
-    commit(tr_cfg, eq_cfg);
-    eq_cfg.y_shift = '0;
-    commit(tr_cfg, eq_cfg);
-    traffic(200);
-    drain();
-    start_accumulator = accumulator_symbols();
-    start_centroid = int'(centroid_now);
-    $display("taps shifted: accumulator %0.4f symbol, centroid %0d", start_accumulator,
-             start_centroid);
-    check(start_centroid > (SHIFT_SYMBOLS * CENTROID_SYMBOL) / 2, $sformatf(
-          "taps start about %0d symbols late (centroid %0d)", SHIFT_SYMBOLS, start_centroid));
+    // Three symbols late, adapting
+    shift_taps(tr_cfg, eq_cfg, SHIFT_SYMBOLS);
+    centre_from("late taps", tr_cfg, eq_cfg, SHIFT_SYMBOLS);
 
-    // Centroid feedback on in the tracking gear: a late centroid lowers the accumulator
+    // Three symbols early with the equalizer frozen, so only the steps move the taps
     tr_cfg.track = 1'b1;
-    tr_cfg.centroid_enable = 1'b1;
+    tr_cfg.centroid_enable = 1'b0;
+    eq_cfg.freeze = 1'b1;
     commit(tr_cfg, eq_cfg);
-    least_accumulator = start_accumulator;
-    centroid_sum = 0;
-    centroid_count = 0;
-    for (int chunk = 0; chunk < settle_blocks / 100; chunk++) begin
-      traffic(100);
-      if (accumulator_symbols() < least_accumulator) least_accumulator = accumulator_symbols();
-      if (chunk % 5 == 0)
-        $display("block %0d: accumulator %0.4f symbol, centroid %0d", chunk * 100,
-                 accumulator_symbols(), centroid_now);
-      if (chunk >= settle_blocks / 100 - 10) begin
-        centroid_sum += int'(centroid_now);
-        centroid_count++;
-      end
-    end
-    drain();
-    end_accumulator = accumulator_symbols();
-    $display(
-        "centering: accumulator moved %0.4f symbol (least %0.4f), centroid %0d at the start and %0.2f at the end",
-        end_accumulator - start_accumulator, least_accumulator - start_accumulator,
-        start_centroid, real'(centroid_sum) / real'(centroid_count));
-    check(least_accumulator < start_accumulator - 0.5, $sformatf(
-          "a late centroid lowers the accumulator (by %0.4f symbol at most)",
-          start_accumulator - least_accumulator));
-    check(end_accumulator - start_accumulator < -(real'(SHIFT_SYMBOLS) - 0.5)
-          && end_accumulator - start_accumulator > -(real'(SHIFT_SYMBOLS) + 0.5), $sformatf(
-          "the accumulator settles %0d symbols earlier (moved %0.4f)", SHIFT_SYMBOLS,
-          end_accumulator - start_accumulator));
-    check(centroid_sum <= 8 * centroid_count && centroid_sum >= -8 * centroid_count, $sformatf(
-          "the centroid returns within a quarter symbol of the centre (mean %0.2f)",
-          real'(centroid_sum) / real'(centroid_count)));
+    shift_taps(tr_cfg, eq_cfg, -SHIFT_SYMBOLS);
+    centre_from("early taps, frozen", tr_cfg, eq_cfg, -SHIFT_SYMBOLS);
+
     check(fd_dpi_tr_count(COUNT_DROPS) == 0, "no repacker drop");
     $display("%0d timing blocks, %0d equalizer blocks and %0d centroids compared", samples_out,
              symbols_out, centroids_out);
+    $display("%0d steps removed a symbol and %0d repeated one, %0d met a marked block",
+             steps_removed, steps_repeated, steps_on_marked);
+    $display("%0d emits held back, %0d repeats waited, %0d gradient steps dropped across a step",
+             fd_dpi_tr_count(COUNT_CENTRE_HELD), fd_dpi_tr_count(COUNT_CENTRE_WAITS),
+             fd_dpi_eq_count(EQ_COUNT_STEPS_DROPPED));
+    check(fd_dpi_eq_count(EQ_COUNT_CENTRE_STEPS) == steps_removed + steps_repeated, $sformatf(
+          "the equalizer model moved its taps on %0d blocks", fd_dpi_eq_count(
+          EQ_COUNT_CENTRE_STEPS)));
     finish_report();
   end
 endmodule

@@ -39,6 +39,7 @@ module tb_equalizer_lagged;
       .tr_eq_valid(tr_eq_valid),
       .tr_eq_block(tr_eq_block),
       .tr_eq_tag(tr_eq_tag),
+      .tr_eq_centre('0),
       .cpr_eq_error(cpr_eq_error),
       .ctrl_eq_cfg(ctrl_eq_cfg),
       .eq_foe_valid(eq_foe_valid),
@@ -202,7 +203,7 @@ module tb_equalizer_lagged;
     tr_eq_tag.seq = SEQ_W'(seq_next);
     tr_eq_tag.commit = commit;
     tr_eq_tag.drop = 1'b0;
-    fd_dpi_eq_block(ctrl_eq_cfg, block, int'(tr_eq_tag), expected.block, out_tag,
+    fd_dpi_eq_block(ctrl_eq_cfg, block, int'(tr_eq_tag), '0, expected.block, out_tag,
                     expected.centroid);
     expected.tag   = block_tag_t'(out_tag[$bits(block_tag_t)-1:0]);
     expected.cycle = cycle;
