@@ -24,6 +24,13 @@ module tb_timing;
   localparam int COUNT_HELD = 8;
   localparam int COUNT_MARKER_PENDING = 10;
   localparam int COUNT_BLOCKS_IN = 14;
+  localparam int COUNT_CENTRE_UP = 16;
+  localparam int COUNT_CENTRE_DOWN = 17;
+  localparam int COUNT_CENTRE_REPEATS = 18;
+  localparam int COUNT_CENTRE_REMOVALS = 19;
+  localparam int COUNT_CENTRE_HELD = 20;
+  localparam int COUNT_CENTRE_WAITS = 21;
+  localparam int COUNT_CENTRE_HOLD = 22;
 
   // Tone patterns
   localparam int TONE_FIXED = 0;
@@ -43,6 +50,7 @@ module tb_timing;
   logic tr_eq_valid;
   sample_block_t tr_eq_block;
   block_tag_t tr_eq_tag;
+  centre_shift_t tr_eq_centre;
   tr_status_t tr_ctrl_status;
 
   fd_timing dut (
@@ -57,12 +65,14 @@ module tb_timing;
       .tr_eq_valid(tr_eq_valid),
       .tr_eq_block(tr_eq_block),
       .tr_eq_tag(tr_eq_tag),
+      .tr_eq_centre(tr_eq_centre),
       .tr_ctrl_status(tr_ctrl_status)
   );
 
   typedef struct {
     sample_block_t block;
     block_tag_t tag;
+    centre_shift_t centre;
     longint cycle;
     bit insert;
   } expected_t;
@@ -82,6 +92,7 @@ module tb_timing;
   int blocks_out;
   int inserts_out;
   int overflow_pulses;
+  int centre_steps_seen;
   bit overflow_previous;
   bit tone_sent;
   tone_fb_t tone_next;
@@ -153,6 +164,13 @@ module tb_timing;
                 tr_eq_tag.commit,
                 tr_eq_tag.drop
                 ));
+          check(tr_eq_centre == expected.centre, $sformatf(
+                "centre step of seq %0d: expected %0d, seen %0d, pair bit-exact",
+                expected.tag.seq,
+                expected.centre.step,
+                tr_eq_centre.step
+                ));
+          if (tr_eq_centre.step != 0) centre_steps_seen++;
           if (expected.insert) begin
             check(cycle - expected.cycle == longint'(LATENCY_BLOCK), $sformatf(
                   "insert latency %0d, expected %0d", cycle - expected.cycle, LATENCY_BLOCK));
@@ -377,7 +395,7 @@ module tb_timing;
   task automatic push_model_output(input bit insert);
     expected_t expected;
     bit [31:0] out_tag;
-    fd_dpi_tr_output(expected.block, out_tag);
+    fd_dpi_tr_output(expected.block, out_tag, expected.centre);
     expected.tag = block_tag_t'(out_tag[$bits(block_tag_t)-1:0]);
     expected.cycle = cycle;
     expected.insert = insert;
@@ -552,21 +570,53 @@ module tb_timing;
     check_status("fixed delay");
   endtask
 
-  // Centroid feedback and the tracking gear, switched by commits in traffic
+  // Centroid feedback and the tracking gear, switched by commits in traffic. A centroid just
+  // inside the dead zone takes no step. Late and early centroids then take whole-symbol steps 512
+  // blocks apart, first on a fixed tone and then on a drifting one, whose symbol steps move the
+  // fill of the repacker so that a removal can meet exactly one held block. The last drift is
+  // faster than the idle cycles clear, so that a repeat can meet a nearly full repacker.
   task automatic phase_centroid(input tr_cfg_t cfg);
     ctrl_tr_cfg = cfg;
     tone_pattern = TONE_FIXED;
     tone_delay = 0.15;
     centroid_pattern = 1;
-    centroid_constant = 20;
+    centroid_constant = 23;
     apply_reset(4);
     counters_clear();
+    centre_steps_seen = 0;
     traffic(100, 20000, 3);
     cfg.centroid_enable = 1'b1;
     commit(cfg);
+    traffic(600, 50000, 4);
+    drain();
+    check(centre_steps_seen == 0 && fd_dpi_tr_count(COUNT_CENTRE_DOWN) == 0, $sformatf(
+          "no centering step at a centroid of 23 (%0d seen)", centre_steps_seen));
+    centroid_constant = -23;
     traffic(300, 50000, 4);
+    drain();
+    check(centre_steps_seen == 0 && fd_dpi_tr_count(COUNT_CENTRE_UP) == 0, $sformatf(
+          "no centering step at a centroid of -23 (%0d seen)", centre_steps_seen));
+    centre_steps(cfg, 24, -1, 50000);
     cfg.track = 1'b1;
     commit(cfg);
+    centre_steps(cfg, -24, 1, 50000);
+    tone_pattern = TONE_DRIFT;
+    tone_drift = -0.02;
+    tone_ramp = 400.0;
+    centre_steps(cfg, 112, -1, 50000);
+    tone_drift = 0.05;
+    centre_steps(cfg, -112, 1, 3000);
+
+    // Faster than any idle cycle could clear, until a repeat has met a nearly full repacker
+    tone_drift = 0.1;
+    centroid_constant = -112;
+    while (fd_dpi_tr_count(COUNT_CENTRE_WAITS) == 0 && fd_dpi_tr_count(COUNT_CENTRE_UP) < 60)
+      traffic(50, 0, 1);
+    check(fd_dpi_tr_count(COUNT_CENTRE_WAITS) != 0, $sformatf(
+          "a repeat waits for the repacker (%0d steps up)", fd_dpi_tr_count(COUNT_CENTRE_UP)));
+    drain();
+    tone_pattern = TONE_FIXED;
+    tone_ramp = 0.0;
     centroid_pattern = 2;
     traffic(300, 50000, 4);
     cfg.centroid_enable = 1'b0;
@@ -574,7 +624,75 @@ module tb_timing;
     commit(cfg);
     traffic(100, 50000, 4);
     drain();
+    check(centre_steps_seen == int'(fd_dpi_tr_count(COUNT_CENTRE_UP) + fd_dpi_tr_count(
+          COUNT_CENTRE_DOWN)), $sformatf(
+          "%0d blocks carried a centering step, the model took %0d", centre_steps_seen,
+          fd_dpi_tr_count(COUNT_CENTRE_UP) + fd_dpi_tr_count(COUNT_CENTRE_DOWN)));
+    $display(
+        "centering: %0d steps up, %0d down, %0d repeats, %0d removals, %0d emits held back, %0d repeats waiting",
+        fd_dpi_tr_count(COUNT_CENTRE_UP), fd_dpi_tr_count(COUNT_CENTRE_DOWN),
+        fd_dpi_tr_count(COUNT_CENTRE_REPEATS), fd_dpi_tr_count(COUNT_CENTRE_REMOVALS),
+        fd_dpi_tr_count(COUNT_CENTRE_HELD), fd_dpi_tr_count(COUNT_CENTRE_WAITS));
     check_status("centroid");
+  endtask
+
+  // Input block of the last centering step, from the hold count
+  function automatic longint step_block();
+    return fd_dpi_tr_count(COUNT_BLOCKS_IN) - 1 - (511 - fd_dpi_tr_count(COUNT_CENTRE_HOLD));
+  endfunction
+
+  // A constant centroid beyond the threshold takes steps of the expected sign 512 blocks apart,
+  // each moving the accumulator by one symbol, with commits in traffic. After the third step the
+  // centroid returns to 0.
+  task automatic centre_steps(input tr_cfg_t cfg, input int centroid, input int sign,
+                             input int idle_ppm);
+    int count_same;
+    int count_other;
+    longint steps_before;
+    longint other_before;
+    longint accumulator_before;
+    longint loop_move;
+    longint blocks_before;
+    longint blocks_first;
+    longint blocks_third;
+    int seen_before;
+    drain();
+    count_same = sign < 0 ? COUNT_CENTRE_DOWN : COUNT_CENTRE_UP;
+    count_other = sign < 0 ? COUNT_CENTRE_UP : COUNT_CENTRE_DOWN;
+    centroid_constant = centroid;
+    steps_before = fd_dpi_tr_count(count_same);
+    other_before = fd_dpi_tr_count(count_other);
+    accumulator_before = fd_dpi_tr_count(COUNT_ACCUMULATOR);
+    blocks_before = fd_dpi_tr_count(COUNT_BLOCKS_IN);
+    blocks_first = -1;
+    seen_before = centre_steps_seen;
+    while (fd_dpi_tr_count(count_same) - steps_before < 3
+           && fd_dpi_tr_count(COUNT_BLOCKS_IN) - blocks_before < 2500) begin
+      traffic(1, idle_ppm, 4);
+      if (blocks_first < 0 && fd_dpi_tr_count(count_same) != steps_before)
+        blocks_first = step_block();
+      if (int'($urandom_range(99)) == 0) commit(cfg);
+    end
+    blocks_third = step_block();
+    centroid_constant = 0;
+    traffic(150, 50000, 4);
+    drain();
+    check(fd_dpi_tr_count(count_same) - steps_before == 3
+          && fd_dpi_tr_count(count_other) == other_before, $sformatf(
+          "centroid %0d: three steps of %0d, model took %0d", centroid, sign,
+          fd_dpi_tr_count(count_same) - steps_before));
+    check(blocks_third - blocks_first == 1024, $sformatf(
+          "centroid %0d: the third step %0d blocks after the first", centroid,
+          blocks_third - blocks_first));
+    check(centre_steps_seen - seen_before == 3, $sformatf(
+          "centroid %0d: three blocks carry a step, %0d seen", centroid,
+          centre_steps_seen - seen_before));
+    loop_move = fd_dpi_tr_count(COUNT_ACCUMULATOR) - accumulator_before
+        - longint'(3 * sign) * 131072;
+    if (tone_pattern == TONE_FIXED)
+      check(loop_move > -1310 && loop_move < 1310, $sformatf(
+            "centroid %0d: the accumulator moves by %0d symbols and %0d units of loop", centroid,
+            3 * sign, loop_move));
   endtask
 
   // Random tone sums with long idle bursts and a reset in mid-traffic
