@@ -117,12 +117,12 @@ static void apply_step(fd_eq_state_t *state, const fd_eq_gradient_t *gradient, u
     }
 }
 
-/* Sum of the centering steps carried by the blocks seq - count + 1 ... seq */
-static int steps_within(const fd_eq_state_t *state, uint32_t seq, int count) {
-  int sum = 0;
+/* Last centering step carried by one of the blocks seq - count + 1 ... seq, 0 if none */
+static int last_step_within(const fd_eq_state_t *state, uint32_t seq, int count) {
   int k;
-  for (k = 0; k < count; k++) sum += state->step_at[fd_seq_add(seq, -k)];
-  return sum;
+  for (k = 0; k < count; k++)
+    if (state->step_at[fd_seq_add(seq, -k)] != 0) return state->step_at[fd_seq_add(seq, -k)];
+  return 0;
 }
 
 static int any_step_within(const fd_eq_state_t *state, uint32_t seq, int count) {
@@ -364,7 +364,7 @@ void fd_eq_block(fd_eq_state_t *state, const fd_eq_cfg_t *active_cfg, const fd_s
     if (in_tag->commit && state->cfg.row_exchange) row_exchange(state);
     if (in_tag->commit && state->cfg.y_shift != 0) y_shift(state, state->cfg.y_shift);
     if (reload_due) {
-      int moved = steps_within(state, seq, FD_DELAY_EQ_SHORT);
+      int moved = last_step_within(state, seq, FD_DELAY_EQ_SHORT);
       reload(state, state->reload_mirror[seq] + 4 * moved);
       state->reloads++;
       if (moved != 0) state->reloads_moved++;

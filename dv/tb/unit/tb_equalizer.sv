@@ -652,8 +652,8 @@ module tb_equalizer;
           "two commanded reloads, model counted %0d", fd_dpi_eq_count(5) - reloads_before));
 
     // Centering steps alone both ways, with freeze, on marked blocks with each command, inside a
-    // reload's window, on its due block and on its marked block, and in DD with long gradients
-    // in flight
+    // reload's window, on its due block and on its marked block, two in one window, and in DD
+    // with long gradients in flight
     centre_step(-1, DELAY_EQ_SHORT + 20);
     centre_step(1, DELAY_EQ_SHORT + 20);
     cfg.freeze = 1'b1;
@@ -693,8 +693,14 @@ module tb_equalizer;
     cfg.y_reload = 1'b1;
     centre_commit(1, cfg, DELAY_EQ_SHORT + 20);
     cfg.y_reload = 1'b0;
-    check(fd_dpi_eq_count(9) == reloads_before + 2, $sformatf(
-          "two reloads after a centering step, model counted %0d",
+    cfg.y_reload = 1'b1;
+    commit(cfg);
+    cfg.y_reload = 1'b0;
+    traffic(3);
+    centre_step(-1, 5);
+    centre_step(1, DELAY_EQ_SHORT + 20);
+    check(fd_dpi_eq_count(9) == reloads_before + 3, $sformatf(
+          "three reloads after a centering step, model counted %0d",
           fd_dpi_eq_count(9) - reloads_before));
     cfg.mode = EQ_DD;
     errors_enable = 1'b1;
@@ -708,7 +714,7 @@ module tb_equalizer;
     traffic(DELAY_EQ_LONG + 20);
     $display("centering steps %0d, gradient steps dropped across them %0d",
              fd_dpi_eq_count(7), fd_dpi_eq_count(8));
-    check(fd_dpi_eq_count(7) == 14, $sformatf("14 centering steps, model counted %0d",
+    check(fd_dpi_eq_count(7) == 16, $sformatf("16 centering steps, model counted %0d",
                                               fd_dpi_eq_count(7)));
     check(fd_dpi_eq_count(8) > 0, "gradients that span a centering step are dropped");
 
