@@ -19,7 +19,7 @@ Tests that fail
 
 These tests stay in ``dv/tests.txt`` with the status ``known``. ``make test``
 runs them and reports them, except those the test plan keeps for
-``make test-all`` (``centering_16`` and ``top_reconfig``), and they do not
+``make test-all`` (``top_reconfig``), and they do not
 fail CI. Every unit boundary in them is bit-exact with the C model, so each
 failure below is a shortfall of the specified algorithms, not a difference
 between RTL and model.
@@ -80,27 +80,11 @@ carrier_8_slip_ml_2          The ML-stage slip test at LANES = 8 with seed 2. In
                              agree bit for bit, and no turned symbol leaves the pilot interval.
                              The same setup lost a flag with seed 8 of the older slip test
                              (weaknesses, "Quarter-turn steps with ML stages"). Not resolved.
-centering_8, centering_16    Timing recovery and the equalizer in a closed loop with the taps
-                             three symbols late. The centering step moves the accumulator the
-                             specified way (about 0.006 symbol per block at first, 23 symbols in
-                             4,000 blocks in the C model at LANES = 8, and 23.3 symbols in
-                             ``centering_16`` with the tone average and the reset gain shifts),
-                             but the taps do not follow the moving stream and the centroid stays
-                             near 96 (94.2 at the end of ``centering_16``), so the offset never
-                             decays. RTL and model agree throughout. With a step 8 or 32 times
-                             smaller the centroid falls only after the accumulator has moved by
-                             1.5 to 9 symbols, and by jumps of the taps, and with the other sign
-                             it does not fall.
-                             In the C model, with the same signal and the taps centred, a
-                             constant move of 20 units per block in either direction leaves the
-                             tap energy on tap 7 while the stream moves by 0.8 symbol, and then
-                             smears it over taps 5 to 13. CMA does not pull the taps along with
-                             the sampling phase, so centering has to shift the taps of both rows
-                             by whole symbols together with a one-symbol move of the
-                             accumulator on the same block. The timing and equalizer sections
-                             now specify that (Tap centering), and the RTL implements it. The
-                             figures above are from the continuous step before it, and these
-                             tests have not been run against the whole-symbol steps yet.
+centering_8                  Not run against the whole-symbol centering steps: its build did
+                             not finish in the time given. ``centering_16`` and
+                             ``centering_16_2`` pass. A C model run of the same closed loop at
+                             LANES = 8 (taps three symbols late, then three early, adapting and
+                             frozen) took three steps each way and kept every output symbol.
 top_reconfig                 Commits in traffic through the slice at 30 dB: the format in every
                              order, the pilot spacing (16, 128, 32), ML stages 0 and 1, N = 3,
                              the triangular window, the dispersion 2% off and back, and a commit
@@ -271,12 +255,16 @@ Elaboration at LANES = 128 in CI          ``make elab-128`` reads each unit on i
                                           when it starts in the C locale, as it does under CI's empty
                                           environment, and the object cache hashes the locale. The test
                                           runner now fixes the locale, and every copy compiles 1 to 8
-                                          objects. Tap centering's known testbench and the long top-level
-                                          runs moved to ``make test-all``. Half the eight-core run's CPU
-                                          time (12,550 s) gives about 6,300 s for two cores, inside the 120
-                                          minutes with little margin, which has not been measured on this
-                                          tree. A CI run once stopped in its mutant phase when a write
-                                          failed with an I/O error, most likely a full disk, so every
+                                          objects. The long top-level runs moved to ``make test-all``.
+                                          Half the eight-core run's CPU time (12,550 s) gives about 6,300 s
+                                          for two cores, inside the 120 minutes with little margin, which
+                                          has not been measured on this tree. Tap centering's testbench
+                                          passes now and is back in ``make test`` (``centering_16`` and
+                                          ``centering_16_2``, about 3 s of CPU each). Its build, about seven
+                                          minutes of CPU time when it was moved out, comes on top of that
+                                          estimate and has not been timed again. A CI run once stopped in
+                                          its mutant phase when a write failed with an I/O error, most
+                                          likely a full disk, so every
                                           copy's build is deleted after its test.
 ========================================  ===============================================================
 

@@ -19,8 +19,6 @@ sizes in CI, except the long ones in the table below, which only
 ==================  =================================================================
 Test                Why it runs outside CI
 ==================  =================================================================
-centering_16        A known failure whose testbench build alone takes about seven
-                    minutes of CPU time. ``centering_8`` is known too.
 top_search          The frequency search over ±4 GHz takes 425 s at LANES = 16 on
                     a two-core run. ``top_search_8`` runs the same checks in CI.
 top_acq_*           Each acquisition from reset takes 270 to 410 s at LANES = 16,
@@ -132,14 +130,42 @@ tb_cdc         Impulses and tones through the FFT path, random blocks, the four 
                the stimulus' dispersion at the default steps, the result must also
                meet the scan's accuracy target.
 tb_timing      A tone for a known delay and the phase the loop settles to, the
-               centroid path, a zero determinant, a forced overflow with the drop
+               centroid path with tap centering (no step at a centroid of ±23,
+               then three steps of each sign at ±24 and ±112 on a fixed and on
+               a drifting tone, the third 1,024 blocks after the first, each
+               moving the accumulator by one symbol, a removal held back by a
+               repacker with one block, repeats under a drift of 0.1 symbol per
+               block until one waits for a nearly full repacker, and the step and
+               removed pair of every output block compared with the model), a
+               zero determinant, a
+               forced overflow with the drop
                flag and the marker move, ±100 ppm over 2^20 symbols with evenly
                spread idles checking no overflow and exact sample accounting,
                half a symbol of DGD at several rotations, and strong loop gains
                that drive the integrator to both rails.
 tb_equalizer   CMA on a rotated Jones matrix, each mode's update delay, DD mode with
                long and bursty idle gaps, freeze, row exchange, tap init, Y-row
-               shift and the singularity guard.
+               shift and the singularity guard. Centering steps of both signs with
+               random removed pairs: alone, with freeze, on marked blocks with a row
+               exchange, Y-row shifts and a tap init, inside a reload's window, on
+               its due block and on its marked block, two of opposite sign in one
+               window, in DD with long gradients in flight, and on the last block
+               before a reset and the first after it.
+tb_centering   Timing recovery and the equalizer in a closed loop on QPSK through a
+               rotation, with the reset gains. After CMA converges, commands move
+               the taps of both rows three symbols late and tap centering is
+               enabled. It must take exactly three steps that remove a symbol, move
+               the accumulator by −3 symbols (±0.02), keep the centroid within 23 of
+               the centre from 1,200 input blocks after the enabling commit with a
+               mean within ±8, and leave every equalizer output symbol on its
+               transmitted symbol at the lag, polarization and rotation measured
+               before the first step. The same follows with the taps three symbols
+               early and the equalizer frozen, through three repeat steps. In each
+               run a row exchange with a freeze change lands on the block of a
+               step. Every timing and equalizer output block, step, removed pair
+               and centroid is compared with the model. The seed also sets the
+               rotation: ``centering_16`` and ``centering_16_2`` run seeds 1 and 3,
+               ``centering_8`` seed 2.
 tb_carrier     Pilots on lane 0 and lane LANES − 1, S = 16 and 128, a pilot right after
                the header and at the frame end, the phase crossing ±π at the block
                edge, M = 0 and 2, the frame start on every lane at LANES = 8, phase
