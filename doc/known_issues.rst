@@ -387,9 +387,20 @@ Same-header requests in the chained model    The model sets its reload request w
                                              channel tests do not report commit completion to it, so
                                              a scan-only commit in between would reload again in the
                                              model only. Neither case is reached by a test.
-Tap centering off at reset                   Tap centering by whole-symbol steps has not been shown to
-                                             converge (``centering_8``, ``centering_16``), so
-                                             ``TR_CONTROL`` resets with ``CENTROID_ENABLE`` clear.
+Tap centering off at reset                   Tap centering by whole-symbol steps brings taps three
+                                             symbols off centre back in three steps in the unit pair
+                                             at LANES = 16 (``centering_16``, ``centering_16_2``),
+                                             but only on a noiseless QPSK signal through a rotation,
+                                             and ``centering_8`` has not been run against it. No
+                                             top-level test sets ``CENTROID_ENABLE``, so centering
+                                             has not run through the slice on the seeded channel with
+                                             noise, DGD or a clock offset, and ``TR_CONTROL`` still
+                                             resets with it clear.
+Centering step at the slice level            The chained model of the top-level testbench compares the
+                                             timing output's tag and block but not ``tr_eq_centre``.
+                                             With centering off the step is always 0, so nothing is
+                                             missed today, but a top-level test that enables centering
+                                             must add that field to the timing boundary.
 Adaptation pause after a centering step      The equalizer discards every gradient formed before a
                                              centering step, because it was formed for the taps
                                              before the move. After each step CMA and RDE take no step
