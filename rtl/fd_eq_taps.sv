@@ -1,7 +1,8 @@
 // Equalizer tap accumulators. The first stage scales the two queued
-// gradients of a block into steps, and the second either applies the block's
-// tap commands in their fixed order or adds the steps, so the taps used for a
-// block are ready in the cycle after it leaves this module.
+// gradients of a block into steps, and the second moves every tap for a
+// centering step and then either applies the block's tap commands in their
+// fixed order or adds the steps, so the taps used for a block are ready in
+// the cycle after it leaves this module.
 module fd_eq_taps
   import fd_pkg::*;
   import fd_equalizer_pkg::*;
@@ -9,12 +10,13 @@ module fd_eq_taps
     input  logic                       clk,
     input  logic                       rst_n,
     input  logic                       in_valid,
+    input  logic signed [         1:0] in_centre_step,
     input  logic                       in_tap_init,
     input  logic                       in_row_exchange,
     input  logic                       in_freeze,
     input  logic signed [         3:0] in_y_shift,
     input  logic                       in_reload,
-    input  logic        [MIRROR_W-1:0] in_mirror,
+    input  logic signed [MIRROR_W+1:0] in_mirror,
     input  logic                       in_short_use,
     input  logic        [    MU_W-1:0] in_short_mu,
     input  grad_set_t                  in_short_gradient,
@@ -70,18 +72,18 @@ module fd_eq_taps
     return ACC_W'(sum);
   endfunction
 
-  // Stage 1 steps
-  step_set_t short_step_q1;
-  step_set_t long_step_q1;
-  logic valid_q1;
-  logic tap_init_q1;
-  logic row_exchange_q1;
-  logic freeze_q1;
-  logic signed [3:0] y_shift_q1;
-  logic reload_q1;
-  logic [MIRROR_W-1:0] mirror_q1;
+  // Steps
+  step_set_t short_step_s1;
+  step_set_t long_step_s1;
+  logic valid_s1;
+  logic tap_init_s1;
+  logic row_exchange_s1;
+  logic freeze_s1;
+  logic signed [3:0] y_shift_s1;
+  logic reload_s1;
+  logic signed [MIRROR_W+1:0] mirror_s1;
+  logic signed [1:0] centre_step_s1;
 
-  // Steps register
   always_ff @(posedge clk) begin
     if (in_valid) begin
       for (int filter = 0; filter < FILTERS; filter++) begin
@@ -100,12 +102,13 @@ module fd_eq_taps
           ) : '0;
         end
       end
-      tap_init_q1 <= in_tap_init;
-      row_exchange_q1 <= in_row_exchange;
-      freeze_q1 <= in_freeze;
-      y_shift_q1 <= in_y_shift;
-      reload_q1 <= in_reload;
-      mirror_q1 <= in_mirror;
+      tap_init_s1 <= in_tap_init;
+      row_exchange_s1 <= in_row_exchange;
+      freeze_s1 <= in_freeze;
+      y_shift_s1 <= in_y_shift;
+      reload_s1 <= in_reload;
+      mirror_s1 <= in_mirror;
+      centre_step_s1 <= in_centre_step;
     end
   end
 
@@ -125,8 +128,10 @@ module fd_eq_taps
     return (value == most_negative) ? ~most_negative : -value;
   endfunction
 
-  // Tap commands, then update
+  // Centering move of every filter, then commands: initialization, row
+  // exchange, Y-row shift and reload
   acc_set_t taps_q;
+  acc_set_t centred;
   acc_set_t initialized;
   acc_set_t exchanged;
   acc_set_t shifted;
@@ -139,7 +144,17 @@ module fd_eq_taps
   assign command = tap_init_q1 || row_exchange_q1 || (y_shift_q1 != '0) || reload_q1;
 
   always_comb begin
-    initialized = tap_init_q1 ? SPIKE : taps_q;
+    for (int tap = 0; tap < TAPS; tap++) begin
+      int source;
+      source = tap - 2 * int'(centre_step_s1);
+      for (int filter = 0; filter < FILTERS; filter++) begin
+        centred[filter][tap] = (source >= 0 && source < TAPS) ? taps_q[filter][source] : '0;
+      end
+    end
+  end
+
+  always_comb begin
+    initialized = tap_init_s1 ? SPIKE : centred;
     mirrored = '0;
 
     exchanged = initialized;
@@ -186,14 +201,14 @@ module fd_eq_taps
 
   // Steps, skipped while frozen
   always_comb begin
-    stepped = taps_q;
-    if (!freeze_q1) begin
+    stepped = centred;
+    if (!freeze_s1) begin
       for (int filter = 0; filter < FILTERS; filter++) begin
         for (int tap = 0; tap < TAPS; tap++) begin
           stepped[filter][tap].re = add_saturate(
-              taps_q[filter][tap].re, short_step_q1[filter][tap][0], long_step_q1[filter][tap][0]);
+              centred[filter][tap].re, short_step_s1[filter][tap][0], long_step_s1[filter][tap][0]);
           stepped[filter][tap].im = add_saturate(
-              taps_q[filter][tap].im, short_step_q1[filter][tap][1], long_step_q1[filter][tap][1]);
+              centred[filter][tap].im, short_step_s1[filter][tap][1], long_step_s1[filter][tap][1]);
         end
       end
     end

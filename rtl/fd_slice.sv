@@ -113,6 +113,7 @@ module fd_slice
   logic tr_eq_valid;
   sample_block_t tr_eq_block;
   block_tag_t tr_eq_tag;
+  centre_shift_t tr_eq_centre;
 
   // Equalizer outputs
   logic eq_foe_valid;
@@ -238,6 +239,7 @@ module fd_slice
       .tr_eq_valid   (tr_eq_valid),
       .tr_eq_block   (tr_eq_block),
       .tr_eq_tag     (tr_eq_tag),
+      .tr_eq_centre  (tr_eq_centre),
       .tr_ctrl_status(tr_ctrl_status)
   );
 
@@ -248,6 +250,7 @@ module fd_slice
       .tr_eq_valid   (tr_eq_valid),
       .tr_eq_block   (tr_eq_block),
       .tr_eq_tag     (tr_eq_tag),
+      .tr_eq_centre  (tr_eq_centre),
       .cpr_eq_error  (cpr_eq_error),
       .ctrl_eq_cfg   (ctrl_eq_cfg),
       .eq_foe_valid  (eq_foe_valid),
