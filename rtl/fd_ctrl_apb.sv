@@ -54,7 +54,7 @@ module fd_ctrl_apb
   assign transfer_error = apb_pwrite ? regs_apb_write_error : regs_apb_read_error;
 
   // A waited read asks the monitor once, in its setup phase
-  assign apb_pm_read = access_next & ~apb_pwrite & regs_apb_read_wait & ~regs_apb_read_error
+  assign apb_pm_read = access_d & ~apb_pwrite & regs_apb_read_wait & ~regs_apb_read_error
                        & ~wait_pending_q;
 
   always_comb begin
@@ -67,9 +67,9 @@ module fd_ctrl_apb
       pready_d  = 1'b0;
       pslverr_d = 1'b0;
     end else begin
-      prdata_d  = (access_next & ~apb_pwrite & ~regs_apb_read_error) ? regs_apb_read_data : '0;
-      pready_d  = access_next;
-      pslverr_d = access_next & transfer_error;
+      prdata_d  = (access_d & ~apb_pwrite & ~regs_apb_read_error) ? regs_apb_read_data : '0;
+      pready_d  = access_d;
+      pslverr_d = access_d & transfer_error;
     end
   end
 

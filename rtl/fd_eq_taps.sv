@@ -73,16 +73,16 @@ module fd_eq_taps
   endfunction
 
   // Steps
-  step_set_t short_step_s1;
-  step_set_t long_step_s1;
-  logic valid_s1;
-  logic tap_init_s1;
-  logic row_exchange_s1;
-  logic freeze_s1;
-  logic signed [3:0] y_shift_s1;
-  logic reload_s1;
-  logic signed [MIRROR_W+1:0] mirror_s1;
-  logic signed [1:0] centre_step_s1;
+  step_set_t short_step_q1;
+  step_set_t long_step_q1;
+  logic valid_q1;
+  logic tap_init_q1;
+  logic row_exchange_q1;
+  logic freeze_q1;
+  logic signed [3:0] y_shift_q1;
+  logic reload_q1;
+  logic signed [MIRROR_W+1:0] mirror_q1;
+  logic signed [1:0] centre_step_q1;
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
@@ -102,13 +102,13 @@ module fd_eq_taps
           ) : '0;
         end
       end
-      tap_init_s1 <= in_tap_init;
-      row_exchange_s1 <= in_row_exchange;
-      freeze_s1 <= in_freeze;
-      y_shift_s1 <= in_y_shift;
-      reload_s1 <= in_reload;
-      mirror_s1 <= in_mirror;
-      centre_step_s1 <= in_centre_step;
+      tap_init_q1 <= in_tap_init;
+      row_exchange_q1 <= in_row_exchange;
+      freeze_q1 <= in_freeze;
+      y_shift_q1 <= in_y_shift;
+      reload_q1 <= in_reload;
+      mirror_q1 <= in_mirror;
+      centre_step_q1 <= in_centre_step;
     end
   end
 
@@ -146,7 +146,7 @@ module fd_eq_taps
   always_comb begin
     for (int tap = 0; tap < TAPS; tap++) begin
       int source;
-      source = tap - 2 * int'(centre_step_s1);
+      source = tap - 2 * int'(centre_step_q1);
       for (int filter = 0; filter < FILTERS; filter++) begin
         centred[filter][tap] = (source >= 0 && source < TAPS) ? taps_q[filter][source] : '0;
       end
@@ -154,7 +154,7 @@ module fd_eq_taps
   end
 
   always_comb begin
-    initialized = tap_init_s1 ? SPIKE : centred;
+    initialized = tap_init_q1 ? SPIKE : centred;
     mirrored = '0;
 
     exchanged = initialized;
@@ -202,13 +202,13 @@ module fd_eq_taps
   // Steps, skipped while frozen
   always_comb begin
     stepped = centred;
-    if (!freeze_s1) begin
+    if (!freeze_q1) begin
       for (int filter = 0; filter < FILTERS; filter++) begin
         for (int tap = 0; tap < TAPS; tap++) begin
           stepped[filter][tap].re = add_saturate(
-              centred[filter][tap].re, short_step_s1[filter][tap][0], long_step_s1[filter][tap][0]);
+              centred[filter][tap].re, short_step_q1[filter][tap][0], long_step_q1[filter][tap][0]);
           stepped[filter][tap].im = add_saturate(
-              centred[filter][tap].im, short_step_s1[filter][tap][1], long_step_s1[filter][tap][1]);
+              centred[filter][tap].im, short_step_q1[filter][tap][1], long_step_q1[filter][tap][1]);
         end
       end
     end

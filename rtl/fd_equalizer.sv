@@ -200,23 +200,23 @@ module fd_equalizer
   // Input window and block controls
   cplx_t [HISTORY_KEPT-1:0] history_x_q;
   cplx_t [HISTORY_KEPT-1:0] history_y_q;
-  window_block_t window_r1;
-  block_ctl_t ctl_r1;
-  logic valid_r1;
-  logic center_enable_r1;
-  logic tap_init_r1;
-  logic row_exchange_r1;
-  logic freeze_r1;
-  logic signed [3:0] y_shift_r1;
-  logic reload_r1;
-  logic signed [SIGNED_MIRROR_W-1:0] mirror_r1;
-  logic signed [1:0] centre_step_r1;
-  logic [MU_W-1:0] mu_cma_r1;
-  logic [MU_W-1:0] mu_rde_r1;
-  logic [MU_W-1:0] mu_dd_r1;
-  logic short_use_r1;
-  logic short_rde_r1;
-  logic long_use_r1;
+  window_block_t window_q1;
+  block_ctl_t ctl_q1;
+  logic valid_q1;
+  logic center_enable_q1;
+  logic tap_init_q1;
+  logic row_exchange_q1;
+  logic freeze_q1;
+  logic signed [3:0] y_shift_q1;
+  logic reload_q1;
+  logic signed [SIGNED_MIRROR_W-1:0] mirror_q1;
+  logic signed [1:0] centre_step_q1;
+  logic [MU_W-1:0] mu_cma_q1;
+  logic [MU_W-1:0] mu_rde_q1;
+  logic [MU_W-1:0] mu_dd_q1;
+  logic short_use_q1;
+  logic short_rde_q1;
+  logic long_use_q1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -232,16 +232,16 @@ module fd_equalizer
   always_ff @(posedge clk) begin
     if (tr_eq_valid) begin
       if (centre_step == 2'sd1) begin
-        window_r1.x <= {tr_eq_block.x, history_x_q[HISTORY-1:0]};
-        window_r1.y <= {tr_eq_block.y, history_y_q[HISTORY-1:0]};
+        window_q1.x <= {tr_eq_block.x, history_x_q[HISTORY-1:0]};
+        window_q1.y <= {tr_eq_block.y, history_y_q[HISTORY-1:0]};
       end else if (centre_step == -2'sd1) begin
-        window_r1.x <= {tr_eq_block.x, tr_eq_centre.x, history_x_q[HISTORY_KEPT-1:4]};
-        window_r1.y <= {tr_eq_block.y, tr_eq_centre.y, history_y_q[HISTORY_KEPT-1:4]};
+        window_q1.x <= {tr_eq_block.x, tr_eq_centre.x, history_x_q[HISTORY_KEPT-1:4]};
+        window_q1.y <= {tr_eq_block.y, tr_eq_centre.y, history_y_q[HISTORY_KEPT-1:4]};
       end else begin
-        window_r1.x <= {tr_eq_block.x, history_x_q[HISTORY_KEPT-1:2]};
-        window_r1.y <= {tr_eq_block.y, history_y_q[HISTORY_KEPT-1:2]};
+        window_q1.x <= {tr_eq_block.x, history_x_q[HISTORY_KEPT-1:2]};
+        window_q1.y <= {tr_eq_block.y, history_y_q[HISTORY_KEPT-1:2]};
       end
-      ctl_r1 <= '{
+      ctl_q1 <= '{
           tag: tr_eq_tag,
           mode: block_cfg.mode,
           format: block_cfg.format,
@@ -249,20 +249,20 @@ module fd_equalizer
           guard_threshold: block_cfg.guard_threshold,
           guard_blocks: block_cfg.guard_blocks
       };
-      center_enable_r1 <= block_cfg.center_enable;
-      tap_init_r1 <= in_marked && block_cfg.tap_init;
-      row_exchange_r1 <= in_marked && block_cfg.row_exchange;
-      freeze_r1 <= block_cfg.freeze;
-      y_shift_r1 <= in_marked ? block_cfg.y_shift : '0;
-      reload_r1 <= reload_q[short_read_addr];
-      mirror_r1 <= mirror_adjusted;
-      centre_step_r1 <= centre_step;
-      mu_cma_r1 <= block_cfg.mu_shift_cma;
-      mu_rde_r1 <= block_cfg.mu_shift_rde;
-      mu_dd_r1 <= block_cfg.mu_shift_dd;
-      short_use_r1 <= short_flag_q[short_read_addr] && centre_age >= AGE_W'(DELAY_EQ_SHORT);
-      short_rde_r1 <= short_rde_q[short_read_addr];
-      long_use_r1 <= long_flag_q[long_read_addr] && centre_age >= AGE_W'(DELAY_EQ_LONG);
+      center_enable_q1 <= block_cfg.center_enable;
+      tap_init_q1 <= in_marked && block_cfg.tap_init;
+      row_exchange_q1 <= in_marked && block_cfg.row_exchange;
+      freeze_q1 <= block_cfg.freeze;
+      y_shift_q1 <= in_marked ? block_cfg.y_shift : '0;
+      reload_q1 <= reload_q[short_read_addr];
+      mirror_q1 <= mirror_adjusted;
+      centre_step_q1 <= centre_step;
+      mu_cma_q1 <= block_cfg.mu_shift_cma;
+      mu_rde_q1 <= block_cfg.mu_shift_rde;
+      mu_dd_q1 <= block_cfg.mu_shift_dd;
+      short_use_q1 <= short_flag_q[short_read_addr] && centre_age >= AGE_W'(DELAY_EQ_SHORT);
+      short_rde_q1 <= short_rde_q[short_read_addr];
+      long_use_q1 <= long_flag_q[long_read_addr] && centre_age >= AGE_W'(DELAY_EQ_LONG);
     end
   end
 
@@ -334,16 +334,16 @@ module fd_equalizer
   fd_eq_taps u_taps (
       .clk              (clk),
       .rst_n            (rst_n),
-      .in_valid         (valid_r1),
-      .in_centre_step   (centre_step_r1),
-      .in_tap_init      (tap_init_r1),
-      .in_row_exchange  (row_exchange_r1),
-      .in_freeze        (freeze_r1),
-      .in_y_shift       (y_shift_r1),
-      .in_reload        (reload_r1),
-      .in_mirror        (mirror_r1),
-      .in_short_use     (short_use_r1),
-      .in_short_mu      (short_rde_r1 ? mu_rde_r1 : mu_cma_r1),
+      .in_valid         (valid_q1),
+      .in_centre_step   (centre_step_q1),
+      .in_tap_init      (tap_init_q1),
+      .in_row_exchange  (row_exchange_q1),
+      .in_freeze        (freeze_q1),
+      .in_y_shift       (y_shift_q1),
+      .in_reload        (reload_q1),
+      .in_mirror        (mirror_q1),
+      .in_short_use     (short_use_q1),
+      .in_short_mu      (short_rde_q1 ? mu_rde_q1 : mu_cma_q1),
       .in_short_gradient(short_read_gradient),
       .in_long_use      (long_use_q1),
       .in_long_mu       (mu_dd_q1),

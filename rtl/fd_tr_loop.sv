@@ -426,7 +426,7 @@ module fd_tr_loop
   assign whole_step = accumulator_q[SYMBOL_FRAC+1:SYMBOL_FRAC] - last_whole_q
       - centre_step_q[STAGES-1];
   assign position_write = valid_q[STAGES-1];
-  assign position_next = position_q + POSITION_W'(SPB)
+  assign position_d = position_q + POSITION_W'(SPB)
       + POSITION_W'($signed(whole_step) * 2) + POSITION_W'($signed(centre_step_q[STAGES-1]) * 2);
   assign reference_write = valid_q[STAGES-1];
 

@@ -71,8 +71,8 @@ module fd_tr_repacker
   logic marker;
   occupancy_t marker_position;
   logic commit_out;
-  logic marker_next;
-  occupancy_t marker_position_next;
+  logic marker_d;
+  occupancy_t marker_position_d;
   centre_step_t centre_pending_q;
   centre_step_t announce_q;
   centre_step_t pending;
@@ -114,11 +114,11 @@ module fd_tr_repacker
     if (emit && marker) begin
       if (marker_position < occupancy_t'(SPB)) begin
         commit_out  = 1'b1;
-        marker_next = 1'b0;
+        marker_d = 1'b0;
       end else if (remove && marker_position < occupancy_t'(SPB + 2)) begin
-        marker_position_next = '0;
+        marker_position_d = '0;
       end else begin
-        marker_position_next = marker_position - release_count;
+        marker_position_d = marker_position - release_count;
       end
     end
     if (drop && marker_d) begin
@@ -142,8 +142,8 @@ module fd_tr_repacker
       announce_q        <= '0;
     end else begin
       occupancy_q       <= drop ? after_emit - occupancy_t'(SPB) : after_emit;
-      marker_q          <= marker_next;
-      marker_position_q <= marker_position_next;
+      marker_q          <= marker_d;
+      marker_position_q <= marker_position_d;
       centre_pending_q  <= (remove || repeat_pair) ? '0 : pending;
       if (emit) begin
         announce_q <= remove ? -2'sd1 : repeat_pair ? 2'sd1 : 2'sd0;
