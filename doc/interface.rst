@@ -264,7 +264,7 @@ Offset  Name                    Access  Reset        Shadowed
 0x180   TR_CONTROL              RW      0x00000001   yes
 0x184   TR_GAIN                 RW      0x0C050803   yes
 0x1C0   EQ_CONTROL              RW      0x00000060   yes
-0x1C4   EQ_MU                   RW      0x000A0707   yes
+0x1C4   EQ_MU                   RW      0x000A0808   yes
 0x1C8   EQ_GUARD                RW      0x00408000   yes
 0x1CC   EQ_COMMAND              RW      0x00000000   yes
 0x200   FOE_FREQ_BASE           RW      0x00000000   yes
@@ -485,7 +485,7 @@ EQ_MU.MU_SHIFT_RDE           12:8   step size shift, RDE
 EQ_MU.MU_SHIFT_DD            20:16  step size shift, decision-directed
 EQ_GUARD.THRESHOLD           15:0   cross-correlation threshold of the guard
 EQ_GUARD.BLOCKS              23:16  blocks above the threshold that trigger a reload
-EQ_COMMAND.TAP_INIT          0      one-shot, taps back to centre spikes
+EQ_COMMAND.TAP_INIT          0      one-shot, taps back to their initial values
 EQ_COMMAND.ROW_EXCHANGE      1      one-shot, swaps the X and Y rows
 EQ_COMMAND.Y_RELOAD          2      one-shot, reloads the Y row from the X row
 EQ_COMMAND.Y_SHIFT           7:4    one-shot, signed Y-row shift in symbols, 0 is none

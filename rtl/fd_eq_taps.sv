@@ -29,20 +29,41 @@ module fd_eq_taps
   localparam int UPDATE_W = STEP_W + 2;
   localparam logic signed [UPDATE_W-1:0] ACC_MAX = UPDATE_W'((1 << (ACC_W - 1)) - 1);
   localparam logic signed [UPDATE_W-1:0] ACC_MIN = -UPDATE_W'(1 << (ACC_W - 1));
-  localparam logic signed [ACC_W-1:0] ACC_ONE = ACC_W'(1 << ACC_FRAC);
 
   typedef logic signed [STEP_W-1:0] step_t;
 
-  // Centre spikes
-  function automatic acc_set_t spike_taps();
+  // Initial low-pass of the XX and YY filters in coefficient units. We start the taps with the
+  // out-of-band noise rejected, because adaptation alone removes it only at the slow rate that
+  // the noise power sets.
+  localparam logic signed [COEF_W-1:0] INITIAL_SHAPE[TAPS] = '{
+      -16'sd319,
+      -16'sd318,
+      16'sd715,
+      16'sd392,
+      -16'sd1555,
+      -16'sd442,
+      16'sd5280,
+      16'sd8878,
+      16'sd5280,
+      -16'sd442,
+      -16'sd1555,
+      16'sd392,
+      16'sd715,
+      -16'sd318,
+      -16'sd319
+  };
+
+  function automatic acc_set_t initial_taps();
     acc_set_t taps;
     taps = '0;
-    taps[FILTER_XX][CENTER_TAP].re = ACC_ONE;
-    taps[FILTER_YY][CENTER_TAP].re = ACC_ONE;
+    for (int tap = 0; tap < TAPS; tap++) begin
+      taps[FILTER_XX][tap].re = ACC_W'(INITIAL_SHAPE[tap]) <<< COEF_SHIFT;
+      taps[FILTER_YY][tap].re = ACC_W'(INITIAL_SHAPE[tap]) <<< COEF_SHIFT;
+    end
     return taps;
   endfunction
 
-  localparam acc_set_t SPIKE = spike_taps();
+  localparam acc_set_t INITIAL = initial_taps();
 
   typedef step_t [FILTERS-1:0][TAPS-1:0][1:0] step_set_t;
 
@@ -132,7 +153,7 @@ module fd_eq_taps
   assign command = tap_init_s1 || row_exchange_s1 || (y_shift_s1 != '0) || reload_s1;
 
   always_comb begin
-    initialized = tap_init_s1 ? SPIKE : taps_q;
+    initialized = tap_init_s1 ? INITIAL : taps_q;
     mirrored = '0;
 
     exchanged = initialized;
@@ -194,7 +215,7 @@ module fd_eq_taps
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      taps_q <= SPIKE;
+      taps_q <= INITIAL;
     end else if (valid_s1) begin
       taps_q <= command ? reloaded : stepped;
     end

@@ -307,8 +307,8 @@ sequencer to DETECT, adds one to ``ACQ_RESTARTS.TIMEOUTS`` and sets
 in any step after DETECT sends it to DETECT and adds one to
 ``ACQ_RESTARTS.LOS`` at the edge at which ``LOS`` changes, which is the edge
 that sets ``IRQ_STATUS.LOS_SET``. DETECT writes nothing, and the next pass through SCAN
-and TIMING scans the dispersion again and puts the taps back to centre
-spikes. A restart does not cancel a commit that is already pending or
+and TIMING scans the dispersion again and puts the taps back to their
+initial values. A restart does not cancel a commit that is already pending or
 running.
 
 Setting ``HOLD`` sends the sequencer to OFF at the end of the write, from

@@ -50,10 +50,10 @@ LANES−1`` of block ``b`` is::
 with exact complex products and sums, the operators applied to each
 component, and ``c`` the coefficients of the taps of block ``b`` (see
 Adaptation). Note that the taps multiply the window directly, without
-conjugation or time reversal. With a centre spike, tap 7 meets
-``w[2k + 7] = u_b[2k − 6]``, so output lane ``k`` is the first sample of
-input symbol ``k − 3`` and the unit delays the symbol stream by three
-symbols.
+conjugation or time reversal. With taps centred on tap 7, as the initial
+taps are, tap 7 meets ``w[2k + 7] = u_b[2k − 6]``, so output lane ``k`` is
+centred on the first sample of input symbol ``k − 3`` and the unit delays the
+symbol stream by three symbols.
 
 The output block ``eq_foe_block`` holds ``zx`` and ``zy``, and ``eq_foe_tag``
 is the input tag unchanged.
@@ -139,8 +139,8 @@ Commands act when ``t`` is the marked block and its loaded copy has
 Y-row reload is due on ``t`` (see Singularity guard and Same-header reload). They are applied in
 this order, and the steps due on ``t`` are then discarded:
 
-1. ``tap_init`` replaces every tap by the centre spike,
-   ``aXX[7] = aYY[7] = 2^22 + 0i`` with every other tap zero.
+1. ``tap_init`` replaces every tap by its initial value (see Initial
+   taps).
 2. ``row_exchange`` swaps the X row and the Y row (XX with YX and XY with YY,
    every tap).
 3. ``y_shift = s`` moves both Y-row filters by ``2s`` taps. Tap ``j`` takes
@@ -181,10 +181,47 @@ With a step shift μ, a mean gradient of unit size (an error of 256 against
 a reduced sample of 32, that is an output error of one nominal RMS against an
 input of one nominal RMS) moves a tap by 2^(−1−μ).
 
-Decision-directed steps land ``DELAY_EQ_LONG`` blocks after their block,
-and that delay bounds the step size. At LANES = 16 (237 blocks) the C model
-shows the output gain swinging with a growing amplitude at ``mu_shift_dd`` =
-8, and it holds steady at 10, so the reset value is 10.
+The update delay bounds the step size, because the output gain is a loop
+closed through it. CMA and RDE steps land ``DELAY_EQ_SHORT`` (32) blocks
+after their block. At ``mu_shift_cma`` = 7 the C model shows the output gain
+swinging by about ±25 % with a period of about 128 blocks in all three
+formats, and RDE started from there can collapse 16QAM onto the inner ring. At 8 the
+gain holds within a few percent, so the reset value of both shifts is 8.
+Decision-directed steps land ``DELAY_EQ_LONG`` blocks after their block. At
+LANES = 16 (237 blocks) the output gain swings with a growing amplitude at
+``mu_shift_dd`` = 8, and it holds steady at 10, so the reset value is 10.
+
+Initial taps
+------------
+
+After reset and on ``tap_init`` the XX and YY filters hold the same real
+low-pass ``h[j]`` and the XY and YX filters are zero, so
+``aXX[j] = aYY[j] = 256 · h[j] + 0i``. In coefficient units (1.0 is 2^14):
+
+=====================  ===============================================
+Taps ``j``             ``h[j]``
+=====================  ===============================================
+0 … 7                  −319, −318, 715, 392, −1555, −442, 5280, 8878
+8 … 14                 5280, −442, −1555, 392, 715, −318, −319
+=====================  ===============================================
+
+The values are the root-raised-cosine impulse response of roll-off 0.2
+sampled at half a symbol over ±3.5 symbols, scaled to a DC gain of exactly
+1.0 (the sum is 16384) and rounded. Its response is flat within 0.6 dB up
+to 0.4 of the symbol rate, 3.3 dB down at 0.5, 18.7 dB down at 0.6 and
+more than 29 dB down from 0.65 to the edge of the band at 1.0.
+
+The noise at the ADC fills the whole band of the half-symbol samples, but
+the signal only the inner 0.6 of it. Out of the signal band the input holds
+noise alone, so the taps' components there adapt at a rate set by the noise
+power, tens of times slower than in band. In the C model (16QAM at 16 dB,
+noise as the only impairment) about two frames of CMA from a centre spike
+left the centre tap at 0.87 and its neighbours at 0.12, and 20 frames of DD
+after that brought them to 0.57 and 0.25. On the seeded channel the decision
+SNR two to eight frames after the switch to DD was 15.1 to 15.2 dB from the
+spike and 15.7 dB from the low-pass (seeds 1 to 3). The filter only sets the
+starting point, so a signal of another roll-off up to 0.25 is still
+equalized by adaptation in band.
 
 Centroid
 --------
@@ -330,7 +367,7 @@ Resets
 ------
 
 ``rst_n`` (low during the slice reset and the datapath soft reset) sets the
-taps to the centre spike, clears the window history, the guard history and
+taps to their initial values, clears the window history, the guard history and
 hit count, every queue and reload flag and every valid bit, and sets
 ``eq_ctrl_status`` to zero. The configuration copy loads from
 ``ctrl_eq_cfg`` on every cycle while it is low. RAM contents are not

@@ -37,10 +37,16 @@ int32_t fd_eq_ring(uint32_t format, int64_t power) {
   return (int32_t)rings[count - 1];
 }
 
-static void centre_spike(fd_eq_state_t *state) {
+/* Initial low-pass of the XX and YY filters, coefficient units (1.0 is 2^14) */
+static const int64_t initial_shape[FD_EQ_TAPS] = {-319, -318, 715, 392, -1555, -442, 5280, 8878,
+                                                  5280, -442, -1555, 392, 715,  -318, -319};
+
+static void initial_taps(fd_eq_state_t *state) {
   memset(state->taps, 0, sizeof(state->taps));
-  state->taps[FD_EQ_XX][FD_EQ_CENTRE].re = (int64_t)1 << 22;
-  state->taps[FD_EQ_YY][FD_EQ_CENTRE].re = (int64_t)1 << 22;
+  for (int j = 0; j < FD_EQ_TAPS; j++) {
+    state->taps[FD_EQ_XX][j].re = initial_shape[j] * 256;
+    state->taps[FD_EQ_YY][j].re = initial_shape[j] * 256;
+  }
 }
 
 void fd_eq_reset(fd_eq_state_t *state, const fd_eq_cfg_t *active_cfg) {
@@ -59,7 +65,7 @@ void fd_eq_reset(fd_eq_state_t *state, const fd_eq_cfg_t *active_cfg) {
   state->long_steps = long_steps;
   state->errors_ignored = errors_ignored;
   state->cfg = *active_cfg;
-  centre_spike(state);
+  initial_taps(state);
 }
 
 static int64_t coefficient(int64_t accumulator) { return fd_rshift(accumulator, 8); }
@@ -309,7 +315,7 @@ void fd_eq_block(fd_eq_state_t *state, const fd_eq_cfg_t *active_cfg, const fd_s
   marked_command = in_tag->commit && (state->cfg.tap_init || state->cfg.row_exchange || state->cfg.y_shift != 0);
   reload_due = state->reload_due[seq];
   if (marked_command || reload_due) {
-    if (in_tag->commit && state->cfg.tap_init) centre_spike(state);
+    if (in_tag->commit && state->cfg.tap_init) initial_taps(state);
     if (in_tag->commit && state->cfg.row_exchange) row_exchange(state);
     if (in_tag->commit && state->cfg.y_shift != 0) y_shift(state, state->cfg.y_shift);
     if (reload_due) {

@@ -399,15 +399,38 @@ module tb_equalizer;
           "%0d singularity pulses missing at drain", expected_singularity.size()));
   endtask
 
-  // With the centre spike the output lane k is the first sample of symbol k - 3, unchanged
-  function automatic bit is_pass_through(input sample_block_t previous,
-                                         input sample_block_t current, input symbol_block_t out);
+  // Initial XX and YY filter of the specification, coefficient units
+  localparam int INITIAL_SHAPE[15] = '{
+      -319, -318, 715, 392, -1555, -442, 5280, 8878, 5280, -442, -1555, 392, 715, -318, -319
+  };
+
+  function automatic int initial_output(input longint sum);
+    longint rounded;
+    rounded = (sum + (longint'(1) << 13)) >>> 14;
+    return rounded > 2047 ? 2047 : rounded < -2048 ? -2048 : int'(rounded);
+  endfunction
+
+  // With the initial taps, output lane k is the initial low-pass of its own polarization
+  function automatic bit is_initial_response(input sample_block_t previous,
+                                             input sample_block_t current, input symbol_block_t out);
     for (int k = 0; k < LANES; k++) begin
-      cplx_t x_in;
-      cplx_t y_in;
-      x_in = (k >= 3) ? current.x[2*k-6] : previous.x[SPB+2*k-6];
-      y_in = (k >= 3) ? current.y[2*k-6] : previous.y[SPB+2*k-6];
-      if (out.x[k] != x_in || out.y[k] != y_in) return 1'b0;
+      longint sum[4];
+      sum = '{default: 0};
+      for (int j = 0; j < 15; j++) begin
+        int i;
+        cplx_t x_in;
+        cplx_t y_in;
+        i = 2 * k + j - 13;
+        x_in = (i >= 0) ? current.x[i] : previous.x[SPB+i];
+        y_in = (i >= 0) ? current.y[i] : previous.y[SPB+i];
+        sum[0] += longint'(INITIAL_SHAPE[j]) * longint'(x_in.re);
+        sum[1] += longint'(INITIAL_SHAPE[j]) * longint'(x_in.im);
+        sum[2] += longint'(INITIAL_SHAPE[j]) * longint'(y_in.re);
+        sum[3] += longint'(INITIAL_SHAPE[j]) * longint'(y_in.im);
+      end
+      if (int'(out.x[k].re) != initial_output(sum[0]) || int'(out.x[k].im) != initial_output(sum[1]) ||
+          int'(out.y[k].re) != initial_output(sum[2]) || int'(out.y[k].im) != initial_output(sum[3]))
+        return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -433,7 +456,7 @@ module tb_equalizer;
       random_idle();
       block = channel_block();
       send_block(block, 1'b0);
-      if (first_change < 0 && !is_pass_through(previous, block, expected_blocks[$].block))
+      if (first_change < 0 && !is_initial_response(previous, block, expected_blocks[$].block))
         first_change = b;
       previous = block;
     end
