@@ -54,6 +54,7 @@ typedef struct {
   int lagged_frames[3];
   int lagged_delay;
   int no_reload;
+  int dd_frames;
 } options_t;
 
 static options_t options;
@@ -394,7 +395,7 @@ static void usage(void) {
           "  [--eq-mu HEX] [--tr-gain HEX] [--frame-cpr HEX] [--tr-control HEX] [--eq-control HEX]\n"
           "  [--foe-control HEX] [--reg ADDRESS=VALUE]..."
           "  [--cma-only] [--correct] [--software-reload] [--rde] [--overflow]"
-          "  [--acquire-frames N] [--settle-frames N] [--lagged-source F1,F2,F3,D] [--start-symbol N] [--verbose] [--trace]\n");
+          "  [--acquire-frames N] [--dd-frames N] [--settle-frames N] [--lagged-source F1,F2,F3,D] [--start-symbol N] [--verbose] [--trace]\n");
   exit(2);
 }
 
@@ -422,6 +423,7 @@ static void parse(int argc, char **argv) {
   options.start_symbol = -1;
   options.eq_final = 0x62;
   options.foe_control = -1;
+  options.dd_frames = 2;
   for (i = 1; i < argc; i++) {
     const char *name = argv[i];
     const char *value = i + 1 < argc ? argv[i + 1] : NULL;
@@ -442,6 +444,7 @@ static void parse(int argc, char **argv) {
       else if (!strcmp(name, "--snr")) options.snr_db = atof(value);
       else if (!strcmp(name, "--frames")) options.frames = atoi(value);
       else if (!strcmp(name, "--acquire-frames")) options.acquire_frames = atoi(value);
+      else if (!strcmp(name, "--dd-frames")) options.dd_frames = atoi(value);
       else if (!strcmp(name, "--settle-frames")) options.settle_frames = atoi(value);
       else if (!strcmp(name, "--lagged-source")) {
         options.lagged = 1;
@@ -577,7 +580,7 @@ int main(int argc, char **argv) {
     write_register(0x1C0, 0x62);
     write_register(0x180, (uint32_t)options.tr_track);
     commit();
-    run_cycles(2 * frame_cycles);
+    run_cycles((int64_t)options.dd_frames * frame_cycles);
     if (options.eq_final != 0x62) {
       write_register(0x1C0, (uint32_t)options.eq_final);
       commit();
