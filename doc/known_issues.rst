@@ -38,42 +38,6 @@ timing_8_gains               The strong-gain phase commits an integral shift bel
                              loop to a rail, so the phase needs another way to hold the tone
                              error at its extreme. Not in ``make test``, which leaves the unit
                              testbenches at LANES = 8 out.
-top_e2e_16qam                16QAM at 16 dB through the seeded channel (dispersion, frequency
-                             offset, linewidth, a static rotation, 20 ppm), held to the AWGN
-                             theory at 1 dB less SNR (4.5e-3). With RDE between CMA and DD the
-                             outputs collapsed onto the inner ring and the checker found no
-                             clean frame (weaknesses), so the test goes from CMA straight to DD.
-                             With the tone average in timing recovery the RTL run locks with no
-                             correction, finds the frames once with three clean frames, is
-                             bit-exact on every boundary and reads 19.7 ppm, but gives 6.6e-3
-                             on X and 1.6e-2 on Y (7.7e-3 and 4.1e-2 before the average). In the
-                             C model (``fd_e2e_sim``, three frames) seeds 1 to 3 give 6.7e-3 to
-                             7.0e-3. Over eight frames with ``FRAME_CPR`` 0x3FF2 seeds 1 and 2
-                             give 4.9e-3 and 4.5e-3, and 5.1e-3 and 5.0e-3, and with the timing
-                             loop off and no clock offset 4.5e-3 and 4.4e-3, and 5.1e-3 and
-                             5.0e-3, so timing recovery no longer costs a measurable share.
-                             Carrier recovery alone gives 3.1e-3 on the symbol-rate channel
-                             (``make targets`` driver, LANES = 16), and the front-end loops and
-                             frequency tracking do not change the result. In the model with
-                             noise as the only impairment, DD is still converging when the test
-                             measures (6.3e-3 after two frames of DD, 4.8e-3 after eight), so
-                             the remaining loss lies in the equalizer's convergence and in
-                             carrier recovery at the reset settings. Not resolved.
-top_e2e_64qam                DP-64QAM at 22 dB through the same channel, with M = 1, N = 15, 16
-                             test angles and two ML stages, held to the AWGN theory at 1 dB less
-                             SNR (4.2e-3). The slice locks without a correction, the FEC checker
-                             finds the frames once, all three frames are clean, the symbol
-                             accounting is exact and every boundary is bit-exact, but with the
-                             tone average the bit error ratio is 9.9e-3 on X and 1.01e-2 on Y
-                             (1.18e-2 and 1.16e-2 before it). In the C model seeds 1 and 2 give
-                             1.7e-2 and 1.4e-2, and 8.2e-2 and 9.9e-2, with the timing loop off
-                             and no clock offset, so the loss is not in timing recovery. Before
-                             the first ML stage took the search count, seed 2 gave 1.30e-2 and
-                             1.32e-2, and noise with the clock offset alone (``+e2e_clean``)
-                             still gave 9.9e-3, so it is not in carrier recovery's phase
-                             estimate either. Acquisition goes from CMA straight to
-                             decision-directed LMS at the reset step size, and the equalizer's
-                             convergence is the first suspect.
 carrier_8_slip_ml_2          The ML-stage slip test at LANES = 8 with seed 2. In the round with
                              N = 7, one ML stage, S = 32 and M = 0, a quarter step at symbol
                              1,965 gives a slip flag on Y but none on X. The RTL and the model
@@ -121,6 +85,13 @@ top_reconfig                 Commits in traffic through the slice at 30 dB: the 
                              commits, but the test does not record where in the frames the
                              errors fall, so that is not shown.
 ===========================  ====================================================================
+
+After the change to the equalizer's initial taps and the CMA and RDE step
+shift, ``equalizer_16``, ``equalizer_16_lagged``, ``top_e2e_16qam`` and
+``top_e2e_64qam`` were run and pass. The other tests of ``make test``, the
+LANES = 8 builds and ``make test-all`` were not run on it, because the
+top-level testbench's rebuild did not finish in time, so the figures below
+from other tests predate the change.
 
 The channel tests keep the timing loop's tap centering off (``TR_CONTROL``
 0x1 during acquisition and 0x3 when tracking), which is also its reset
@@ -196,19 +167,29 @@ Required SNR within 1.0 dB of AWGN        Met with the C model at LANES = 128 on
 theory and 0.3 dB of a float model        (``make targets``, README). Not measured through the slice end
                                           to end, because the equalizer and timing loops in front of
                                           carrier recovery are not part of that sweep.
-Lock within 2^20 symbols, no false lock   Met with the C model at LANES = 128 (``make targets``), with
-                                          control emulated per cycle at the model's unit latencies, not the
-                                          RTL's. From reset, with the default limits and QPSK at 12 dB, the
-                                          sequencer leaves FRAME on lock after 892,800 to 926,720 symbols
-                                          at nine seeded corners (nominal, offsets of ±3.95 GHz, both ends
-                                          of the dispersion scan range, a polarization swap, half a symbol
-                                          of DGD and ±100 ppm), with no timeout. The frequency search takes
-                                          573,000 of these symbols, so the margin is only about 120,000
-                                          symbols, and ``ACQ_DONE`` follows at 1,023,616 to 1,058,816.
-                                          Noise alone gives no frame lock and no FEC word in 2^20 symbols.
-                                          Through the slice the ``top_acq*`` tests at LANES = 16 lock
-                                          after 780,656 to 811,120 symbols, and ``top_acq_8`` after
-                                          777,433 (``make test-all``).
+Lock within 2^20 symbols, no false lock   Not met at one corner. The acquisition cases of ``make targets``
+                                          run the C model at LANES = 128 with control emulated per cycle
+                                          at the model's unit latencies, not the RTL's. From reset, with
+                                          the default limits and QPSK at 12 dB, the sequencer leaves FRAME
+                                          on lock after 891,520 to 926,720 symbols at eight seeded corners
+                                          (nominal, offsets of ±3.95 GHz, the high end of the dispersion
+                                          scan range, a polarization swap, half a symbol of DGD and ±100
+                                          ppm), with no timeout, and ``ACQ_DONE`` follows at 1,023,616 to
+                                          1,058,816. The frequency search takes 573,000 of these symbols,
+                                          so the margin is only about 120,000 symbols. At the low end of
+                                          the scan range (seed 5) the first search returns a wrong word
+                                          (−213,808,683 against 85,899,346), FRAME times out, and the run
+                                          restarts twice without lock in 2^21 symbols. The tree before the
+                                          low-pass initial taps and the CMA step shift of 8 gives the same
+                                          steps and timeouts (its first search returns 290,363,064), so
+                                          the cause lies in the search, not in the equalizer. Not
+                                          resolved. Noise alone gives no frame lock and no FEC word in
+                                          2^20 symbols. These figures come from the driver run case by
+                                          case, because the Python part of ``make targets`` needs SciPy,
+                                          which this machine lacks. Through the slice the ``top_acq*``
+                                          tests at LANES = 16 lock after 780,656 to 811,120 symbols, and
+                                          ``top_acq_8`` after 777,433 (``make test-all``), before this
+                                          change.
 Blind-mode BER factor within 15% of 1.43  Met with the C model at LANES = 128 on the symbol-rate channel
                                           (``make targets``): DP-64QAM at 18.68 dB, 0.25 dB above the
                                           AWGN threshold, with the 64QAM carrier settings and 2^20
@@ -400,19 +381,56 @@ Same-header requests in the chained model    The model sets its reload request w
 Tap centering off at reset                   Tap centering has not been shown to converge
                                              (``centering_8``), so ``TR_CONTROL`` resets with
                                              ``CENTROID_ENABLE`` clear.
-RDE after CMA on 16QAM                       CMA at the reset step leaves 16QAM at a decision SNR of
-                                             only 11 to 13 dB at LANES = 16, with or without channel
-                                             noise. RDE started from there puts many middle-ring and
-                                             outer-ring symbols on the ring inside, so the output
-                                             shrinks, more symbols go inside, and it settles with every
-                                             symbol on the inner ring (gain about 0.4, demapper gain
-                                             near 5,000). In the C model at 16 dB on the seeded channel
-                                             this happened at 5 of 9 start symbols, on one output or
-                                             both, and CMA followed by DD converged at all 9. RDE needs
-                                             less CMA misadjustment in front of it (a larger CMA step
-                                             shift before the switch) or a check of the output level.
+RDE after CMA on 16QAM                       At the former CMA step shift of 7 the output gain swung
+                                             by about ±25 % through CMA, and RDE started from there
+                                             put many middle-ring and outer-ring symbols on the ring
+                                             inside, until every symbol sat on the inner ring (gain
+                                             about 0.4). In the C model at 16 dB on the seeded channel
+                                             this happened at 5 of 9 start symbols. With the reset
+                                             shift of 8 for CMA and RDE, CMA, two frames of RDE and
+                                             then DD converged at seeds 1 to 3 (3.5e-3 to 3.8e-3
+                                             against the bound of 4.5e-3), where the shift of 7 with
+                                             the low-pass initial taps still collapsed X at seed 1.
                                              ``top_e2e_16qam`` goes from CMA straight to DD, so RDE
-                                             has no passing test through the slice.
+                                             has no test through the slice.
+Equalizer convergence at LANES = 128         The update delays and step sizes count blocks, and a
+                                             block holds LANES symbols, so CMA and DD take 8 times as
+                                             many symbols at LANES = 128 as at 16. In the C model
+                                             (``fd_e2e_sim --lanes 128``, seed 1) the sequence of
+                                             ``top_e2e_16qam`` (CMA until lock, two frames of DD,
+                                             three frames measured) gives 5.3e-3 and 5.2e-3 against
+                                             the bound of 4.5e-3, 4.6e-3 and 4.5e-3 after ten frames
+                                             of DD and 4.2e-3 and 4.3e-3 after 40. That of
+                                             ``top_e2e_64qam`` gives 1.4e-2 and 1.3e-2, and 6.4e-3 and
+                                             6.2e-3 after ten frames, against 4.2e-3. A DD step shift
+                                             of 9 converges faster there (6.0e-3 and 5.9e-3 after ten
+                                             frames of 64QAM) but costs at LANES = 16, and the long
+                                             delay (204 blocks at LANES = 128) does not allow 8. The
+                                             specification gives no convergence time, and the channel
+                                             tests run at LANES = 16 only.
+Bit error margin of 16QAM and 64QAM          ``top_e2e_16qam`` and ``top_e2e_64qam`` pass at LANES = 16
+                                             (3.6e-3 and 4.0e-3 against 4.5e-3, and 3.9e-3 and 3.9e-3
+                                             against 4.2e-3, ``make test``). Their loss came from the
+                                             equalizer: the out-of-band taps of the centre spike and
+                                             the gain swing of CMA at a step shift of 7 (equalizer
+                                             section, Adaptation and Initial taps). In the C model
+                                             (``fd_e2e_sim``, two frames of DD, three measured) seeds
+                                             1 to 6 give 3.3e-3 to 3.8e-3 for 16QAM, but 3.8e-3 to
+                                             4.3e-3 for 64QAM, where seed 4 misses on Y (4.27e-3).
+                                             Without the clock offset 64QAM gives 3.2e-3 to 3.5e-3,
+                                             at 5 ppm 3.3e-3 to 3.7e-3 and at 50 ppm 3.6e-3 to 3.9e-3,
+                                             so the test's 20 ppm costs most. At 20 ppm the sampling
+                                             phase turns once in about 1,560 blocks at LANES = 16, not
+                                             far from four times the DD update delay (237 blocks),
+                                             where the delayed DD loop may amplify the cubic
+                                             interpolator's phase-dependent response instead of
+                                             following it. That is a likely cause, not a shown one. A
+                                             DD step shift of 11 gives 3.7e-3 to 4.1e-3 but converges
+                                             more slowly (see the entry on LANES = 128). With noise
+                                             alone 64QAM gives 2.5e-3 to 2.8e-3 (seeds 1 to 3), and
+                                             the test's laser linewidth (a linewidth-symbol-time
+                                             product of 1e-5 per laser, four times that of the
+                                             accuracy target) costs about as much as the clock offset.
 Stale gradients after a command              CMA and RDE gradients formed before a command still land
                                              up to 32 blocks after it, as the equalizer section says.
 Late decision errors are dropped             A decision error that arrives after its update block is

@@ -178,11 +178,12 @@ bit-exact with the RTL at the sizes simulated (LANES = 16 and 8).
 |---|---|---|
 | Verilator `-Wall` and slang, whole slice with checkers | `make lint` | clean at LANES = 128, 16 and 8 |
 | Yosys elaboration (latches, loops, undriven, multiple drivers) | `make elab` | clean for the whole slice at LANES = 16 and 8; at 128 each unit is read on its own outside CI |
-| Unit and top-level tests, bit-exact against the C model on every unit boundary | `make test` | 59 tests (50 at LANES = 16, 9 top-level at LANES = 8): 56 pass; 3 listed as known failures (the 16QAM and 64QAM channel runs miss their bit error bounds). `make test-all` adds 35 tests: the unit tests at LANES = 8 and the long top-level runs the test plan names (acquisition corners, loss of signal, noise alone over 2^20 symbols, LANES = 8 acquisition, reconfiguration in traffic); of those, `top_acq_8` was run on this landing's tree (pass), and the others passed or failed as listed on the branches where they were written, not as one set |
+| Unit and top-level tests, bit-exact against the C model on every unit boundary | `make test` | 59 tests (50 at LANES = 16, 9 top-level at LANES = 8), none listed as a known failure. After the low-pass initial taps and the CMA step shift of 8, `equalizer_16`, `equalizer_16_lagged`, `top_e2e_16qam` and `top_e2e_64qam` were run and pass, and the other tests were not run again. `make test-all` adds 35 tests: the unit tests at LANES = 8 and the long top-level runs the test plan names (acquisition corners, loss of signal, noise alone over 2^20 symbols, LANES = 8 acquisition, reconfiguration in traffic); of those, `top_acq_8` was run on this landing's tree (pass), and the others passed or failed as listed on the branches where they were written, not as one set |
+| DP-16QAM at 16 dB and DP-64QAM at 22 dB through the seeded channel at LANES = 16, against the AWGN theory at 1 dB less SNR | `make test` (`top_e2e_16qam`, `top_e2e_64qam`) | 3.6e-3 and 4.0e-3 against 4.5e-3 (16QAM), 3.9e-3 and 3.9e-3 against 4.2e-3 (64QAM), exact accounting, lock held |
 | DP-64QAM, two 100 kHz lasers, required SNR at BER 2e-2 (S = 32, M = 1, N = 15, two ML stages) | `make targets` | 18.69 dB: 0.27 dB above AWGN theory (18.43 dB, target 1.0 dB) and 0.06 dB above the floating-point model (18.64 dB, target 0.3 dB) |
 | DP-16QAM, linewidth-symbol-time product 1e-4 (S = 32, M = 1, N = 10, one ML stage) | `make targets` | 13.13 dB: 0.42 dB above theory (12.71 dB) and 0.05 dB above the floating-point model (13.08 dB) |
 | Slips over 2^22 symbols of DP-64QAM at 1 dB above the threshold | `make targets` | 9 slips flagged, each corrected at its next pilot, and no quarter-turned run in the output |
-| Lock from reset within 2^20 symbols at nine channel corners (±3.95 GHz, both ends of the scan range, a swap, half a symbol of DGD, ±100 ppm), QPSK at 12 dB, and no lock on noise alone | `make targets` | frame lock after 892,800 to 926,720 symbols with the default limits, no timeout; noise alone gives no lock and no FEC word in 2^20 symbols. Control is emulated at the model's latencies |
+| Lock from reset within 2^20 symbols at nine channel corners (±3.95 GHz, both ends of the scan range, a swap, half a symbol of DGD, ±100 ppm), QPSK at 12 dB, and no lock on noise alone | `make targets` (acquisition cases, driver run case by case) | fails at the low end of the scan range, where the frequency search returns a wrong word and FRAME times out (known issues). The other eight lock after 891,520 to 926,720 symbols with the default limits, no timeout; noise alone gives no lock and no FEC word in 2^20 symbols. Control is emulated at the model's latencies |
 | Acquisition from reset through the slice at LANES = 16 | `make test` (`top_acq`) | every step lands on a marked block, frame lock after 792,556 symbols, exact accounting, bit error ratio 7.3e-5 and 6.3e-5 |
 | DP-64QAM blind-mode differential-coding factor (target 1.43 ± 15%) | `make targets` | 1.53 (±0.5% at 95%), 3.02e-2 after differential decoding against 1.98e-2 at 18.68 dB over 2^20 symbols; `top_blind` (`make test`, LANES = 16, 21 dB) measures 1.54 (±2.1%) |
 | Short accuracy measurement at LANES = 16, DP-64QAM and DP-16QAM at 1 dB above the threshold | `make test` (`carrier_16_targets`) | bit error ratio 1.33e-2 (64QAM) and 1.42e-2 (16QAM) against 2e-2, no quarter-turned run |
