@@ -155,9 +155,17 @@ mapfile -t builds < <(printf '%s\n' "${tests[@]}" | awk 'NF {print $2 "_" $3}' |
 rules="$build/tests.mk"
 runner=$(realpath "$0")
 {
+  # Make starts the goals in the order listed, so the tests are listed by
+  # testbench in build order. In list order the unit testbenches would take
+  # the first slots and the top level would start last.
   echo ".PHONY: all"
   printf 'all:'
-  for line in "${tests[@]}"; do printf ' test-%s' "$(awk '{print $1}' <<<"$line")"; done
+  for item in "${builds[@]}"; do
+    for line in "${tests[@]}"; do
+      read -r name tb lanes _ <<<"$line"
+      [[ "${tb}_$lanes" == "$item" ]] && printf ' test-%s' "$name"
+    done
+  done
   echo
   for item in "${builds[@]}"; do
     printf '.PHONY: verilate-%s compile-%s\n' "$item" "$item"
