@@ -185,9 +185,22 @@ def compiled(ident, build):
     return f", {misses} of {len(blocks)} objects compiled"
 
 
+def test_count(row):
+    """How many tests of the list a fault's test column selects (a proof counts as one)."""
+    if row[7].startswith("eqy:"):
+        return 1
+    pattern = re.compile(tests_of(row[7]))
+    with open("dv/tests.txt", encoding="utf-8") as handle:
+        return sum(1 for line in handle
+                   if line.strip() and not line.startswith("#") and pattern.match(line.split()[0]))
+
+
 def rules(rows, build):
     """Makefile with one target per fault, run under one job pool."""
-    lines = [".PHONY: all " + " ".join(row[0] for row in rows), "all: " + " ".join(row[0] for row in rows)]
+    # Make starts the targets in the order listed, so the faults that run the
+    # most tests go first and the pool does not end on one long copy
+    order = sorted(rows, key=lambda row: -test_count(row))
+    lines = [".PHONY: all " + " ".join(row[0] for row in rows), "all: " + " ".join(row[0] for row in order)]
     for row in rows:
         ident, test = row[0], row[7]
         if test.startswith("eqy:"):
