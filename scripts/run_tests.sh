@@ -64,9 +64,13 @@ if [[ "${1:-}" == --step ]]; then
       # on nearly every file. Without it a mutant copy compiles only the
       # files of the changed module, for about a quarter more C++ in a cold
       # build. Grouped files would defeat the cache as well.
+      # Deduplication of identical logic took about two thirds of
+      # Verilator's time on the top level and merged fewer than a hundred
+      # signals there, so it is off as well.
       if verilator --cc --exe --main --timing --assert --x-assign unique --x-initial unique -Wno-fatal \
         --top-module "$tb" +define+FD_LANES="$lanes" dv/verilator.vlt -f "dv/tb/$tb.f" "${checkers[@]}" \
-        "$build/model/libfd_model.a" -LDFLAGS -lm -fno-dfg --output-groups 0 -Mdir "$dir" >"$log" 2>&1; then
+        "$build/model/libfd_model.a" -LDFLAGS -lm -fno-dfg -fno-dedup --output-groups 0 -Mdir "$dir" \
+        >"$log" 2>&1; then
         touch "$dir/verilated"
       fi
       ;;
