@@ -246,9 +246,18 @@ Coverage and formal CI targets            Not in CI yet. The control checkers ha
                                           changed were run again on their own (``--only``): fd_ctrl_acq
                                           +1,341 ps, fd_tr_tone +1,310 ps, fd_tr_loop +1,562 ps,
                                           fd_carrier_unwrap (with the blind anchor) +1,730 ps and
-                                          fd_demapper_pack (with the differential decoder) +1,890 ps.
-                                          fd_carrier_front was mapped, but its timing run passed the
-                                          15-minute step limit without a result.
+                                          fd_demapper_pack (with the differential decoder) +1,890 ps. The
+                                          carrier modules were run again on their own (one job, steps of
+                                          up to 25 minutes): fd_carrier_front times buffered at
+                                          +1,135 ps, from a first ML product to the first ML window (both
+                                          black boxes), and the other 31 carrier runs that finished are
+                                          buffered and positive, the least being fd_carrier_phase
+                                          +1,195 ps, fd_carrier_queue +1,230 ps, fd_carrier_lane
+                                          +1,272 ps, fd_carrier_search_lane +1,392 ps and
+                                          fd_carrier_select +1,398 ps. fd_carrier_back and
+                                          fd_carrier_window (VALUES = 2 and 16) went past 2.8 GB in
+                                          Yosys, and their runs alone at 5.5 GB were stopped without a
+                                          result.
 ``make pnr`` at LANES = 8                 Only the control unit has been taken through the flow. Every
                                           other unit is past 40,000 cells and needs its lane-level
                                           modules laid out one by one. The RAM wrappers now map to the
@@ -259,23 +268,35 @@ Elaboration at LANES = 128 in CI          ``make elab-128`` reads each unit on i
                                           and the flattened slice does not fit in 24 GB. CI runs the
                                           Yosys check on the whole slice at LANES = 16 and 8 and lint at
                                           all three sizes.
-``.ci/run`` within 30 minutes, and        On eight cores a clean clone of this landing took 1,920 s (1,190 s
-120 minutes on two cores                  for lint, test and elab and 730 s for the mutants), over the 30
-                                          minutes aimed at (listed since the second attempt). The tree
-                                          before this landing, pinned to two cores while other work
-                                          loaded the machine, took 7,557 s, over the 120
-                                          minutes, because the first mutant copy of each testbench compiled
-                                          nearly every object: Python sets ``LC_CTYPE`` for its children
-                                          when it starts in the C locale, as it does under CI's empty
-                                          environment, and the object cache hashes the locale. The test
-                                          runner now fixes the locale, and every copy compiles 1 to 8
-                                          objects. Tap centering's known testbench and the long top-level
-                                          runs moved to ``make test-all``. Half the eight-core run's CPU
-                                          time (12,550 s) gives about 6,300 s for two cores, inside the 120
-                                          minutes with little margin, which has not been measured on this
-                                          tree. A CI run once stopped in its mutant phase when a write
-                                          failed with an I/O error, most likely a full disk, so every
-                                          copy's build is deleted after its test.
+``.ci/run`` within 30 minutes, and        On eight cores a clean clone of the previous landing took
+120 minutes on two cores                  1,920 s (1,190 s for lint, test and elab and 730 s for the
+                                          mutants, 12,550 s of CPU time), over the 30 minutes aimed at
+                                          (listed since the second attempt). The tree before that
+                                          landing, pinned to two cores while other work loaded the
+                                          machine, took 7,557 s, over the 120 minutes, because the first
+                                          mutant copy of each testbench compiled nearly every object:
+                                          Python sets ``LC_CTYPE`` for its children when it starts in the
+                                          C locale, as it does under CI's empty environment, and the
+                                          object cache hashes the locale. The test runner now fixes the
+                                          locale, and every copy compiles 1 to 8 objects. Tap centering's
+                                          known testbench and the long top-level runs moved to
+                                          ``make test-all``. Verilator now runs without deduplication,
+                                          which took about two thirds of its time (``tb_top`` at
+                                          LANES = 8: 234 s of CPU with it, 74 s without). The tests have
+                                          not yet been run with that setting, because the builds did not
+                                          finish on this loaded machine. It is expected to save about
+                                          1,800 s of CPU, for about 10,700 s in all and 5,400 s on two
+                                          cores, inside the 120 minutes with a margin of about a quarter.
+                                          This tree has not been timed as a whole, and the performance
+                                          monitor and the tests of the current work are not in that
+                                          figure. The top-level testbench's tasks cannot be kept out of
+                                          line to split its initial process (16 MB of C++ at LANES = 16,
+                                          45 s of gcc at ``-O0``), because Verilator 5.052 rejects
+                                          ``no_inline_task`` on a task that reads a variable of its
+                                          module (``IMPURE``), as every task of ``tb_top`` does. A CI run
+                                          once stopped in its mutant phase when a write failed with an
+                                          I/O error, most likely a full disk, so every copy's build is
+                                          deleted after its test.
 ========================================  ===============================================================
 
 Weaknesses found by review
@@ -313,16 +334,18 @@ Carrier loop delays grew                     The complete search and ML pipeline
                                              ``DELAY_EQ_LONG`` and ``DELAY_FREQ`` grew with them, which
                                              slows decision-directed LMS and frequency tracking.
 Carrier stages not yet timed                 The back end's record compare now takes two stages and the
-                                             output lane one add per phase, and the checker asserts that
-                                             every symbol's next reference has been checked when the
-                                             back end reads its block. These stages, the search count
-                                             scan (its step and one scan level share a stage) and the
-                                             offset selection after the unwrapper's RAM read fit the
-                                             stage rules by reasoning only, because no carrier module
-                                             was timed at LANES = 128 (``make synth`` row). At LANES = 8
-                                             the worst reference gap of the tests (135 lanes) stays
-                                             below the 143 the back look-ahead covers, so the new
-                                             assertion has not been driven to its limit.
+                                             output lane one add per phase, and the checker asserts
+                                             that every symbol's next reference has been checked when
+                                             the back end reads its block. The back end's stages fit
+                                             the stage rules by reasoning only, because it has no timed
+                                             result at LANES = 128 (``make synth`` row). The output
+                                             lane (+1,472 ps), the search count with its scan
+                                             (+1,972 ps) and fd_carrier_front with the offset selection
+                                             after the unwrapper's RAM read (+1,135 ps) are timed,
+                                             before placement. At LANES = 8 the worst reference gap of
+                                             the tests (135 lanes) stays below the 143 the back
+                                             look-ahead covers, so the new assertion has not been
+                                             driven to its limit.
 Frequency search accuracy                    The coarse trials test four angles and the fine trials 32,
                                              1/128 turn apart. On 1,288 captures of random QPSK across
                                              ±4 GHz in the C model the result lies within one fine step

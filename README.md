@@ -188,7 +188,7 @@ bit-exact with the RTL at the sizes simulated (LANES = 16 and 8).
 | Short accuracy measurement at LANES = 16, DP-64QAM and DP-16QAM at 1 dB above the threshold | `make test` (`carrier_16_targets`) | bit error ratio 1.33e-2 (64QAM) and 1.42e-2 (16QAM) against 2e-2, no quarter-turned run |
 | Deliberate test bugs of the units whose tests pass | `make mutants` | 30 drawn faults, each on a copy (unit rows against their LANES = 16 tests, the others at LANES = 8). On a clean clone of this landing all 26 simulated rows were killed by their test and the 4 eqy proofs passed (known issues) |
 | Bounded proof of the control and acquisition sequencer checkers, depth 40 | `make formal` | passes |
-| Synthesis and setup timing at LANES = 128, ASAP7 slow corner, 2.99 ns, before placement | `make synth` | fails: not every module has a result. On this landing's RTL 68 of 183 module runs were timed, all buffered and all with positive slack (worst +776 ps, `fd_demapper_lane`), including the unit tops `fd_frontend`, `fd_timing`, `fd_freq` and `fd_demapper` (+1,728 ps). One Yosys run went past its memory limit and the other 114 were not reached in the time given. The modules that the acquisition sequencer, blind mode and the tone average changed, timed again on their own, have +1,310 to +1,890 ps, and `fd_carrier_front` was mapped but its timing run passed the 15-minute step limit without a result (known issues) |
+| Synthesis and setup timing at LANES = 128, ASAP7 slow corner, 2.99 ns, before placement | `make synth` | fails: not every module has a result. On this landing's RTL 68 of 183 module runs were timed, all buffered and all with positive slack (worst +776 ps, `fd_demapper_lane`), including the unit tops `fd_frontend`, `fd_timing`, `fd_freq` and `fd_demapper` (+1,728 ps). One Yosys run went past its memory limit and the other 114 were not reached in the time given. The modules that the acquisition sequencer, blind mode and the tone average changed, timed again on their own, have +1,310 to +1,890 ps, and the carrier modules timed again on their own have +1,135 ps (`fd_carrier_front`) to +2,264 ps, while `fd_carrier_back` and `fd_carrier_window` have no result (known issues) |
 | Layout of `fd_ctrl` at LANES = 8, ASAP7, 2.99 ns, slow and fast corners | `make pnr` | 7,177 cells, every net routed, 0 router DRC violations, setup slack +833 ps, hold slack +3 ps |
 
 The layout figure comes from the flow settings of `make pnr` run by hand on
@@ -197,19 +197,37 @@ the control unit before the target was written. The other units are past
 
 `.ci/run` runs lint, elaboration and the tests under one job pool that it
 sizes from `nproc` and the free memory, so the testbenches build while lint
-at LANES = 128 (about 580 s and 7.7 GB on its own) runs. Tests start as
-their testbench is ready, and Verilator's objects are cached with ccache in
-the build folder under one fixed locale, so every mutant copy compiles only
-the files its fault changes (1 to 8 objects). Each copy's build is deleted
-once its test has run. On a clean clone of this landing on this machine's
-eight cores, lint, test and elab took 1,190 s and the mutants 730 s, 1,920 s
-in all, for 12,550 s of CPU time. Pinned to two cores (`taskset -c 0,1`)
-while other work loaded the rest of the machine, the tree before this
-landing took 7,557 s (4,431 s for lint, test and elab and 3,126 s for the
-mutants, whose first copy of each testbench then compiled nearly every
-object) for 14,770 s of CPU time, which is over the 120 minutes of CI. Half
-the CPU time of the eight-core run, about 6,300 s, is the estimate for two
-cores now. This tree has not been timed on two cores.
+at LANES = 128 (about 580 s and 7.7 GB on its own) runs. The tests are the
+pool's second goal, and the test runner builds and runs the top level before
+the unit testbenches, because the top-level build and `top_acq` (about
+326 s) are the longest chain. Tests start as their testbench is ready, and
+Verilator's objects are cached with ccache in the build folder under one
+fixed locale, so every mutant copy compiles only the files its fault changes
+(1 to 8 objects). The mutant runner starts the faults that run the most
+tests first, and each copy's build is deleted once its test has run.
+
+Most of the CPU time goes to Verilator and gcc. With an empty cache,
+`tb_top` at LANES = 16 took 176 s in Verilator and 953 s in gcc for 294 MB
+of C++ (131 MB of it carrier recovery), and `tb_carrier` at LANES = 16 took
+136 s and 425 s. Verilator's deduplication of identical logic took about
+two thirds of its time and merged 76 signals, so the runner turns it off:
+`tb_top` at LANES = 8 verilated in 234 s of CPU with it and 74 s without,
+with 0.05% more C++, on a machine loaded by other work. That saves roughly
+100 s in each of the 13 mutant copies of a control row, which verilate
+`tb_top` at LANES = 8 again. The tests have not yet been run with this
+setting, because the builds did not finish on the loaded machine.
+
+On a clean clone of the previous landing on eight cores, lint, test and elab
+took 1,190 s and the mutants 730 s, 1,920 s in all, for 12,550 s of CPU
+time. Pinned to two cores (`taskset -c 0,1`) while other work loaded the
+rest of the machine, the tree before that landing took 7,557 s (4,431 s for
+lint, test and elab and 3,126 s for the mutants, whose first copy of each
+testbench then compiled nearly every object) for 14,770 s of CPU time, which
+is over the 120 minutes of CI. With deduplication off, about 1,800 s of CPU
+fewer are expected (the verilations of `tb_top` and `tb_carrier`, the unit
+testbenches of the other units not counted), so about 10,700 s of CPU and
+5,400 s on two cores. This tree has not been timed on a clean clone, on
+eight cores or on two.
 
 The open items, missed targets and features not yet built are listed in
 `doc/known_issues.rst`.
