@@ -152,11 +152,16 @@ M31 to M38, four in control logic and four in the datapath. M07 named a
 pairing line of the frame synchronizer that the same-header report
 rewrote, so it left too, which gives 30 rows.
 
-Four rows turned out equivalent and are proved so with eqy on the logic
-around their line (``dv/formal/m03``, ``m16``, ``m19`` and ``m33``). M33
-compares the rounded derotator output with ``>=`` instead of ``>``, and at
-equality both branches return the same word. We saw this when it was drawn,
-so its proof replaced a run against ``top_freq_8``.
+Four rows turned out equivalent and are proved so with eqy on the logic around
+their line (``dv/formal/m03``, ``m16``, ``m19`` and ``m33``). M33 compares the
+rounded derotator output with ``>=`` instead of ``>``, and at equality both
+branches return the same word. We saw this when it was drawn, so its proof
+replaced a run against ``top_freq_8``. M03 and M22 name lines that moved into
+the shared helpers of ``fd_math_pkg``, so they now name the shared line, and
+M03's proof covers the shared saturation at the widths of the equalizer
+gradient. M22 at its new line has not been run against ``top_frontend_8`` yet.
+It also changes the Farrow taps of timing recovery now, so ``make mutants``
+must show whether it is still killed.
 
 The rows of the dispersion compensator, timing recovery, the equalizer and
 carrier recovery now name their unit's tests at LANES = 16, because CI
@@ -431,34 +436,34 @@ Size at LANES = 128                          About 300 flops per butterfly and 2
                                              accumulation, roughly 100,000 flops in the repacker and
                                              377,000 gates per equalizer lane. Two full gradient
                                              engines in the equalizer could share one.
-Repeated logic                               Prefix compaction is written three times, rotation with
-                                             rounding three times, round and saturate helpers about
-                                             eleven times, the Lagrange table builder twice, the seq
-                                             indexed feedback buffer four times, the configuration
-                                             copy load six times, and the adder tree twice
-                                             (``fd_eq_adder_tree`` and ``fd_fe_sum`` are the same
-                                             module, and ``fd_freq_search`` has a third copy). The
+Repeated logic                               ``fd_freq_lane`` keeps its own round and saturate function
+                                             instead of ``fd_math_pkg::round_saturate``, because
+                                             deliberate test bug M33 and its proof name a line of it
+                                             and the row has not been redrawn. The saturating adds of
+                                             ``fd_eq_taps`` and ``fd_freq`` are separate helpers.
+                                             Prefix compaction is written three times, rotation with
+                                             rounding three times, the seq indexed feedback buffer four
+                                             times and the configuration copy load six times. The
                                              derotation and decision of a lane are written again in
                                              ``fd_carrier_lane``, ``fd_carrier_ml_decide`` and
-                                             ``fd_carrier_output_lane``, the macro selection is shared
-                                             by text between the two RAM wrappers, and the macro
-                                             simulation models repeat one pattern. The unit
-                                             testbenches (``tb_equalizer_lagged`` and
-                                             ``tb_centering`` too) repeat their clock, reset and
-                                             check preambles. The duplicate finder on this landing's
-                                             change also shows the prefix scan of the carrier's search
+                                             ``fd_carrier_output_lane``, and the macro simulation
+                                             models repeat one pattern. The unit testbenches share
+                                             their clock, cycle count and watchdog, but each keeps its
+                                             own reset task, since each clears its own state, and
+                                             ``tb_carrier`` keeps its own check function and counters
+                                             instead of those of ``fd_model_dpi_pkg``. The duplicate
+                                             finder also shows the prefix scan of the carrier's search
                                              count and unwrapper written twice, the registered tree
-                                             level of ``fd_cdc_scan`` and ``fd_cdc_tone``, the
-                                             register read and write logic of ``fd_ctrl_acq`` beside
+                                             level of ``fd_cdc_scan`` and ``fd_cdc_tone``, the register
+                                             read and write logic of ``fd_ctrl_acq`` beside
                                              ``fd_ctrl``'s, two reference memory updates in the frame
-                                             synchronizer model, and the similar per-sample shells of
-                                             the new front-end and Farrow submodules. On the
-                                             acquisition and blind-mode change it shows the
-                                             sequencer checker's commit tracker written as the
-                                             sequencer's own (so a fault common to both would pass
-                                             the checker), the step-field merge of ``fd_ctrl_cfg``
-                                             as one ``if`` per field, and the model's step table
-                                             repeated per step in ``fd_model_ctrl.c``.
+                                             synchronizer model, the similar per-sample shells of the
+                                             front-end and Farrow submodules, the sequencer checker's
+                                             commit tracker written as the sequencer's own (so a fault
+                                             common to both would pass the checker), the step-field
+                                             merge of ``fd_ctrl_cfg`` as one ``if`` per field, and the
+                                             model's step table repeated per step in
+                                             ``fd_model_ctrl.c``.
 Scan accuracy at LANES = 8                   At LANES = 8 the scan window holds only 4 bin pairs.
                                              ``top_scan_8`` passes on this tree with errors of −42.5
                                              to 46 fine steps against the target of 64 (seed 2, the
