@@ -16,7 +16,30 @@ run, and ``make test-all`` runs them too. The top-level tests run at both
 sizes in CI, except the long ones in the table below, which only
 ``make test-all`` runs. The Makefile lists them in ``TEST_ALL_ONLY``.
 
-========================  ==========================================================
+=======
+========================  =================================================================
+Test                      Why it runs outside CI
+========================  =================================================================
+top_search                The frequency search over ±4 GHz takes 425 s at LANES = 16 on
+                          a two-core run. ``top_search_8`` runs the same checks in CI.
+top_acq_*                 Each acquisition from reset takes 270 to 410 s at LANES = 16,
+                          because the frequency search alone is 34,248 blocks. CI runs
+                          ``top_acq`` at the nominal channel, ``top_acq_timeout`` and
+                          ``top_acq_noise_short``. The corners, the loss-of-signal restart,
+                          noise alone over 2^20 symbols (297 s) and the acquisition at
+                          LANES = 8 (``top_acq_8``, 141 s) run outside CI.
+top_repacker_pilot        About 500 s at +100 ppm until seven repacker inserts have
+                          happened, three of them holding a pilot.
+top_reconfig              18 commits in traffic over 77,000 cycles take 300 to 590 s.
+top_capture               A known failure that has not finished inside the runner's 900 s
+                          limit (known issues), so it would only take CI time.
+top_capture_full          ``top_capture`` with every entry of each capture read back, 24,576
+                          reads of at least five cycles each. ``top_capture`` reads the first
+                          256 entries of each polarization per capture.
+top_perfmon_saturation    About 66,000 blocks until the slip counts pass 2^16 − 1, which has
+                          not finished inside the runner's limit (known issues).
+========================  =================================================================
+
 Top-level tests
 ---------------
 
