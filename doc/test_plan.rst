@@ -16,7 +16,6 @@ run, and ``make test-all`` runs them too. The top-level tests run at both
 sizes in CI, except the long ones in the table below, which only
 ``make test-all`` runs. The Makefile lists them in ``TEST_ALL_ONLY``.
 
-=======
 ========================  =================================================================
 Test                      Why it runs outside CI
 ========================  =================================================================

@@ -51,9 +51,10 @@ came before its first sample in the stream as it was before the move:
 +1       ``u_(b−1)[SPB − 15 + i]``, since the block's first two samples repeat
 −1       ``u_(b−1)[SPB − 11 + i]`` for ``i ≤ 10``, and ``w[11]``, ``w[12]`` are
          the removed pair (``tr_eq_centre.x[0]``, ``x[1]`` and likewise ``y``)
-=======  ===================================================================== We write ``wx`` and
-``wy`` for the windows of the two polarizations. Output lane ``k = 0 …
-LANES−1`` of block ``b`` is::
+=======  =====================================================================
+
+We write ``wx`` and ``wy`` for the windows of the two polarizations. Output
+lane ``k = 0 … LANES−1`` of block ``b`` is::
 
    sx[k] = Σ_j ( cXX[j] · wx[2k + j] + cXY[j] · wy[2k + j] )
    sy[k] = Σ_j ( cYX[j] · wx[2k + j] + cYY[j] · wy[2k + j] )
