@@ -70,20 +70,18 @@ top_reconfig                 Commits in traffic through the slice at 30 dB: the 
                              step. Every commit lands on the frame it names, lock is held, the
                              FEC checker finds every frame once with exact symbol accounting and
                              no flush or damaged frame, and every boundary is bit-exact with the
-                             chained model over 76,955 cycles. The step is flagged as a slip on
-                             both polarizations and costs 100 bit errors, inside one pilot
-                             interval. The one failing check is the bit error bound: 283 errors
-                             outside the step in 1.03e7 bits (2.7e-5), against the AWGN theory of
-                             64QAM at 29 dB, which allows none. Counted per commit, over the rest
-                             of the old frame and two new ones, every step that holds only QPSK
-                             and 16QAM frames has no error, including the format changes into and
-                             out of 16QAM and all three spacing changes. The errors come with
-                             64QAM frames and follow the carrier settings, 4 to 8 per step with
-                             N = 15 and two ML stages, 15 and 19 with one and no ML stage, 47
-                             with the triangular window and 115 with N = 3. This points to the
-                             64QAM error floor at 30 dB (``top_e2e_64qam``) rather than to the
-                             commits, but the test does not record where in the frames the
-                             errors fall, so that is not shown.
+                             chained model over 75,599 cycles. The step is flagged as a slip on
+                             both polarizations and costs 69 bit errors, inside one pilot
+                             interval. The one failing check is the bit error bound: 64 errors
+                             outside the step in 1.04e7 bits, against the AWGN theory of 64QAM at
+                             29 dB, which allows none (283 before the low-pass initial taps and
+                             the CMA step shift of 8). Counted per commit, over the rest of the
+                             old frame and two new ones, the QPSK and 16QAM steps, the spacing
+                             changes and the return to the triangular window have no error, the
+                             steps into 64QAM and out of it one each, and the dispersion step
+                             one. The rest follow the carrier settings: 7 with no ML stage, 2
+                             with one, and 50 with N = 3. This run was started by hand from the
+                             testbench binary, outside ``make test-all``.
 ===========================  ====================================================================
 
 After the change to the equalizer's initial taps and the CMA and RDE step
