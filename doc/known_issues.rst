@@ -86,10 +86,11 @@ top_reconfig                 Commits in traffic through the slice at 30 dB: the 
 
 After the change to the equalizer's initial taps and the CMA and RDE step
 shift, ``equalizer_16``, ``equalizer_16_lagged``, ``top_e2e_16qam`` and
-``top_e2e_64qam`` were run and pass. The other tests of ``make test``, the
-LANES = 8 builds and ``make test-all`` were not run on it, because the
-top-level testbench's rebuild did not finish in time, so the figures below
-from other tests predate the change.
+``top_e2e_64qam`` were run and pass, and ``top_reconfig`` was run by hand
+(its row above). The other tests of ``make test``, the LANES = 8 builds and
+the rest of ``make test-all`` were not run on it, because the top-level
+testbench's rebuild did not finish in time, so the figures below from other
+tests predate the change.
 
 The channel tests keep the timing loop's tap centering off (``TR_CONTROL``
 0x1 during acquisition and 0x3 when tracking), which is also its reset
