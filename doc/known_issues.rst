@@ -59,20 +59,18 @@ top_reconfig                 Commits in traffic through the slice at 30 dB: the 
                              step. Every commit lands on the frame it names, lock is held, the
                              FEC checker finds every frame once with exact symbol accounting and
                              no flush or damaged frame, and every boundary is bit-exact with the
-                             chained model over 76,955 cycles. The step is flagged as a slip on
-                             both polarizations and costs 100 bit errors, inside one pilot
-                             interval. The one failing check is the bit error bound: 283 errors
-                             outside the step in 1.03e7 bits (2.7e-5), against the AWGN theory of
-                             64QAM at 29 dB, which allows none. Counted per commit, over the rest
-                             of the old frame and two new ones, every step that holds only QPSK
-                             and 16QAM frames has no error, including the format changes into and
-                             out of 16QAM and all three spacing changes. The errors come with
-                             64QAM frames and follow the carrier settings, 4 to 8 per step with
-                             N = 15 and two ML stages, 15 and 19 with one and no ML stage, 47
-                             with the triangular window and 115 with N = 3. This points to the
-                             64QAM error floor at 30 dB (``top_e2e_64qam``) rather than to the
-                             commits, but the test does not record where in the frames the
-                             errors fall, so that is not shown.
+                             chained model over 75,599 cycles. The step is flagged as a slip on
+                             both polarizations and costs 69 bit errors, inside one pilot
+                             interval. The one failing check is the bit error bound: 64 errors
+                             outside the step in 1.04e7 bits, against the AWGN theory of 64QAM at
+                             29 dB, which allows none (283 before the low-pass initial taps and
+                             the CMA step shift of 8). Counted per commit, over the rest of the
+                             old frame and two new ones, the QPSK and 16QAM steps, the spacing
+                             changes and the return to the triangular window have no error, the
+                             steps into 64QAM and out of it one each, and the dispersion step
+                             one. The rest follow the carrier settings: 7 with no ML stage, 2
+                             with one, and 50 with N = 3. This run was started by hand from the
+                             testbench binary, outside ``make test-all``.
 top_capture,                 Not finished: both runs on this tree reached their time limit (1,500
 top_capture_full             s and 900 s on a loaded machine) with no result, so neither the
                              checks nor the boundaries of these runs were reported. The likely
@@ -91,10 +89,11 @@ top_perfmon_saturation       Not finished: the run reached the runner's 900 s li
 
 After the change to the equalizer's initial taps and the CMA and RDE step
 shift, ``equalizer_16``, ``equalizer_16_lagged``, ``top_e2e_16qam`` and
-``top_e2e_64qam`` were run and pass. The other tests of ``make test``, the
-LANES = 8 builds and ``make test-all`` were not run on it, because the
-top-level testbench's rebuild did not finish in time, so the figures below
-from other tests predate the change.
+``top_e2e_64qam`` were run and pass, and ``top_reconfig`` was run by hand
+(its row above). The other tests of ``make test``, the LANES = 8 builds and
+the rest of ``make test-all`` were not run on it, because the top-level
+testbench's rebuild did not finish in time, so the figures below from other
+tests predate the change.
 
 The channel tests keep the timing loop's tap centering off (``TR_CONTROL``
 0x1 during acquisition and 0x3 when tracking), which is also its reset
