@@ -472,15 +472,16 @@ Scan accuracy at LANES = 8                   At LANES = 8 the scan window holds 
                                              end by three steps (67) with the same seed, so the margin
                                              is small. ``top_scan`` at LANES = 16 gives 0.7 to 18
                                              fine steps against a target of 32.
-Comment style                                The comments of ``fd_cdc``, ``fd_cdc_bin``,
-                                             ``fd_fft_butterfly``, ``fd_freq_search``,
-                                             ``fd_freq_search_path``, ``fd_fe_deskew``,
-                                             ``fd_eq_gradient``, ``fd_tr_farrow_output``, the RAM
-                                             wrappers and the shared modules ``fd_adder_tree``,
-                                             ``fd_math_pkg`` and ``fd_ram_pkg`` have not been reworked
-                                             to the house style. The other RTL files and the checkers
-                                             have been, and every RTL file uses the one stage-suffix
-                                             scheme of the datapath specification.
+Comment style                                In ``fd_cdc``, ``fd_cdc_bin``, ``fd_fft_butterfly``,
+                                             ``fd_freq_search``, ``fd_freq_search_path``,
+                                             ``fd_fe_deskew``, ``fd_eq_gradient``,
+                                             ``fd_tr_farrow_output``, the RAM wrappers and the shared
+                                             modules ``fd_adder_tree``, ``fd_math_pkg`` and
+                                             ``fd_ram_pkg`` only the existing step comments have been
+                                             shortened to labels. Their module headers have not been
+                                             reviewed and their unlabelled stages have no labels yet.
+                                             Every RTL file uses the one stage-suffix scheme of the
+                                             datapath specification.
 End-to-end runs at LANES = 128 and 8         C model runs of the ``top_e2e_qpsk`` steps at LANES = 128
                                              lose lock with the tests' ``beta`` of 4,000,000. ``beta``
                                              counts turns per squared bin of the 4·LANES-point FFT,

@@ -102,7 +102,7 @@ module fd_cdc
     assign frame_y[SPB+index] = widen(fe_cdc_block.y[index]);
   end
 
-  // Bank selection, toggled by the marked block at the input
+  // Bank toggled by marked block
   logic bank_active_q;
   logic input_select;
 
@@ -271,7 +271,7 @@ module fd_cdc
       .bank_ready      (bank_ready)
   );
 
-  // Filter
+  // Bin filter
   frame_t filtered_x;
   frame_t filtered_y;
 
@@ -392,7 +392,7 @@ module fd_cdc
   assign cdc_tr_valid = output_valid_q;
   assign cdc_tr_block = output_block_q;
 
-  // Status
+  // Status outputs
   assign cdc_ctrl_status.bank_ready = bank_ready;
   assign cdc_ctrl_status.scan_done = scan_done;
   assign cdc_ctrl_status.scan_beta = scan_beta;

@@ -84,7 +84,7 @@ module fd_cdc_bin #(
 
   assign coeff = bank_q[select];
 
-  // Products
+  // Bin products
   always_ff @(posedge clk) begin
     if (load[0]) begin
       x_products_q1 <= multiply(x_in, coeff);

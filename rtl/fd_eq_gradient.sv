@@ -42,7 +42,7 @@ module fd_eq_gradient
     end
   end
 
-  // Tag and valid beside the lanes and trees
+  // Tag beside lanes and trees
   logic [TAG_LATENCY-1:0] tag_valid_q;
   grad_tag_t [TAG_LATENCY-1:0] tag_q;
 
@@ -65,7 +65,7 @@ module fd_eq_gradient
     end
   end
 
-  // Lane sums, one tree per tap component
+  // Lane sums per tap component
   logic [GRAD_COLUMNS-1:0][SUM_W-1:0] sum;
   logic [GRAD_COLUMNS-1:0] sum_valid;
 

@@ -60,7 +60,7 @@ module fd_fe_deskew
     end
   end
 
-  // History of the previous valid block
+  // Previous block history
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       history_q <= '0;

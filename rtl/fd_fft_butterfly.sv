@@ -51,7 +51,7 @@ module fd_fft_butterfly #(
       $error("a one-rank butterfly needs a twiddle of 1, -j or +j");
     end
 
-    // Rotation by 1, -j or +j as a choice of operands
+    // Rotation by operand choice
     if (TWIDDLE_ONE) begin : g_one
       assign rotated_re = WIDE_W'(top.re) - WIDE_W'(bottom.re);
       assign rotated_im = WIDE_W'(top.im) - WIDE_W'(bottom.im);

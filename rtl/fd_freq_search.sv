@@ -63,7 +63,7 @@ module fd_freq_search
   word_t coarse_first_q;
   word_t fine_back_q;
 
-  // Sequencer
+  // Sequencer signals
   logic issue_valid;
   logic issue_last_beat;
   logic issue_last_angle;
@@ -162,7 +162,7 @@ module fd_freq_search
     end
   end
 
-  // Sequencer
+  // Sequencer state machine
   assign issue_valid = (state_q == COARSE) || (state_q == FINE);
   assign issue_last_beat = beat_q == BEAT_W'(BEATS - 1);
   assign issue_last_angle = angle_q == angle_last_q;
@@ -220,7 +220,7 @@ module fd_freq_search
     end
   end
 
-  // Trial words and steps of each phase
+  // Trial words and steps
   always_ff @(posedge clk) begin
     if ((state_q == CAPTURE) && capture_full) begin
       step_q <= coarse_step_q;
@@ -274,7 +274,7 @@ module fd_freq_search
     end
   end
 
-  // Ramp phases plus the test angle
+  // Ramp phases with test angle
   always_comb begin
     for (int path = 0; path < PATHS; path++) begin
       path_sum[path] = ramp_base_e1 + path_offset_e1[path];
@@ -347,7 +347,7 @@ module fd_freq_search
     end
   end
 
-  // Least pass sum over the test angles
+  // Least pass sum
   always_ff @(posedge clk) begin
     if (pass_done_q) begin
       if ((min_angle_q == '0) || (pass_sum_q < metric_q)) begin
@@ -356,7 +356,7 @@ module fd_freq_search
     end
   end
 
-  // Trial ranking, ties keep the earlier trial
+  // Trial ranking, ties keep earlier
   assign result_load = (state_q == FINE_WAIT) && phase_done_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

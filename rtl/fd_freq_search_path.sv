@@ -92,7 +92,7 @@ module fd_freq_search_path
     end
   end
 
-  // Products
+  // Derotation products
   always_ff @(posedge clk) begin
     if (valid_e3) begin
       products_e4.re_cos <= symbol_e3.re * cosine_e3;
@@ -114,7 +114,7 @@ module fd_freq_search_path
     end
   end
 
-  // Distance to the grid per component
+  // Grid distance per component
   always_ff @(posedge clk) begin
     if (valid_e5) begin
       error_re_e6 <= grid_error(derotated_e5.re);

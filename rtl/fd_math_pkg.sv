@@ -1,4 +1,4 @@
-// Fixed-point helpers shared by the units
+// Shared fixed-point helpers
 package fd_math_pkg;
 
   // Values are passed sign-extended to FIXED_W bits, and every width is an
@@ -9,7 +9,7 @@ package fd_math_pkg;
 
   typedef logic signed [FIXED_W-1:0] fixed_t;
 
-  // Clamp to the range of a signed out_w-bit word
+  // Signed out_w-bit clamp
   function automatic fixed_t saturate(fixed_t value, int out_w);
     fixed_t max;
     fixed_t min;

@@ -53,7 +53,7 @@ module fd_ram_1r1w #(
       assign read_bank  = '0;
     end
 
-    // Bank of the word on the macro outputs
+    // Bank on macro outputs
     always_ff @(posedge clk) begin
       if (read_enable) begin
         read_bank_q <= read_bank;
@@ -124,7 +124,7 @@ module fd_ram_1r1w #(
       end
     end
 
-    // Read port, old data on a same-address collision
+    // Read port, old data on collision
     always_ff @(posedge clk) begin
       if (read_enable) begin
         read_data <= mem_q[read_addr];

@@ -47,7 +47,7 @@ module fd_ram_1rw #(
       assign bank_select = '0;
     end
 
-    // Bank of the word on the macro outputs
+    // Bank on macro outputs
     always_ff @(posedge clk) begin
       if (enable && !write_enable) begin
         read_bank_q <= bank_select;

@@ -1,4 +1,4 @@
-// RAM macros of the PDK and the choice of macro for a RAM wrapper
+// RAM macros and macro choice
 package fd_ram_pkg;
 
   // Register files for the one-read one-write wrapper, then single-port

@@ -29,7 +29,7 @@ module fd_tr_farrow_output
   pair_t [COMPONENTS-1:0][1:0] pair_q;
   comp_t [COMPONENTS-1:0] result_q;
 
-  // Products
+  // Tap products
   always_ff @(posedge clk) begin
     if (stage_valid[0]) begin
       for (int c = 0; c < COMPONENTS; c++) begin
