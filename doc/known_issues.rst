@@ -21,8 +21,8 @@ Tests that fail
 
 These tests stay in ``dv/tests.txt`` with the status ``known``. ``make test``
 runs them and reports them, except those the test plan keeps for
-``make test-all`` (``centering_16``, ``top_reconfig``, ``top_capture``,
-``top_capture_full`` and ``top_perfmon_saturation``), and they do not
+``make test-all`` (``centering_16``, ``top_reconfig``, ``top_capture_full``
+and ``top_perfmon_saturation``), and they do not
 fail CI. Every unit boundary in them is bit-exact with the C model, so each
 failure below is a shortfall of the specified algorithms, not a difference
 between RTL and model.
@@ -123,17 +123,14 @@ top_reconfig                 Commits in traffic through the slice at 30 dB: the 
                              64QAM error floor at 30 dB (``top_e2e_64qam``) rather than to the
                              commits, but the test does not record where in the frames the
                              errors fall, so that is not shown.
-top_capture,                 Not finished: both runs on this tree reached their time limit (1,500
-top_capture_full             s and 900 s on a loaded machine) with no result, so neither the
-                             checks nor the boundaries of these runs were reported. The likely
-                             cause, not confirmed by a run, is the slip trigger. The test turns
-                             the channel by a quarter turn and waits for the slip capture, but
-                             with the reset ``FRAME_CPR`` (M = 1) the averaged references follow
-                             the step and need not flag a slip (the carrier tests use M = 0 for
-                             this), so the capture stays armed until the poll limit of about
-                             90,000 cycles. The immediate trigger, a whole capture read back and
-                             the aborts pass in ``top_capture_resets``. Both run in
-                             ``make test-all`` only until they finish inside the limit.
+top_capture_full             Not finished inside the runner's 900 s limit on a loaded machine.
+                             The slip trigger with the reset ``FRAME_CPR`` (M = 1), once
+                             suspected, is not the cause: ``top_capture`` (seed 1) captured on
+                             the quarter-turn step and passes with 0 failed checks in 12,910
+                             cycles (105 s wall, 47 s CPU at LANES = 16). With every entry read
+                             back each capture takes about 300 s of wall time on the same
+                             machine, so the run exceeds the limit. It runs in
+                             ``make test-all`` only.
 top_perfmon_saturation       Not finished: the run reached the runner's 900 s limit on a loaded
                              machine before the slip counts passed 2^16 − 1 (about 66,000
                              blocks), so saturation of the slip counts has no result yet.

@@ -32,11 +32,9 @@ top_acq_*                 Each acquisition from reset takes 270 to 410 s at LANE
 top_repacker_pilot        About 500 s at +100 ppm until seven repacker inserts have
                           happened, three of them holding a pilot.
 top_reconfig              18 commits in traffic over 77,000 cycles take 300 to 590 s.
-top_capture               A known failure that has not finished inside the runner's 900 s
-                          limit (known issues), so it would only take CI time.
 top_capture_full          ``top_capture`` with every entry of each capture read back, 24,576
                           reads of at least five cycles each. ``top_capture`` reads the first
-                          256 entries of each polarization per capture.
+                          256 entries of each polarization per capture and runs in CI.
 top_perfmon_saturation    About 66,000 blocks until the slip counts pass 2^16 − 1, which has
                           not finished inside the runner's limit (known issues).
 ========================  =================================================================
