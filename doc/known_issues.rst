@@ -21,8 +21,8 @@ Tests that fail
 
 These tests stay in ``dv/tests.txt`` with the status ``known``. ``make test``
 runs them and reports them, except those the test plan keeps for
-``make test-all`` (``centering_16``, ``top_reconfig``, ``top_capture_full``
-and ``top_perfmon_saturation``), and they do not
+``make test-all`` (``centering_16``, ``top_reconfig`` and
+``top_capture_full``), and they do not
 fail CI. Every unit boundary in them is bit-exact with the C model, so each
 failure below is a shortfall of the specified algorithms, not a difference
 between RTL and model.
@@ -131,9 +131,6 @@ top_capture_full             Not finished inside the runner's 900 s limit on a l
                              back each capture takes about 300 s of wall time on the same
                              machine, so the run exceeds the limit. It runs in
                              ``make test-all`` only.
-top_perfmon_saturation       Not finished: the run reached the runner's 900 s limit on a loaded
-                             machine before the slip counts passed 2^16 − 1 (about 66,000
-                             blocks), so saturation of the slip counts has no result yet.
 ===========================  ====================================================================
 
 The channel tests keep the timing loop's tap centering off (``TR_CONTROL``
@@ -561,8 +558,8 @@ Monitor checks in the control proof          ``make formal`` proves control's ch
                                              monitor's own checker, including the rule that the RAM is
                                              never read and written in one cycle, runs in simulation
                                              only.
-Monitor saturation of the wide values        ``top_perfmon_saturation`` drives the slip counts toward
-                                             2^16 − 1 (not finished yet, see the tests above), but the
+Monitor saturation of the wide values        ``top_perfmon_saturation`` drives the slip counts past
+                                             2^16 − 1 and sees them saturate, but the
                                              32-bit pilot and decision error counts and the 48-bit
                                              energies cannot reach their limits in a simulation
                                              (2^32 pilots are 2^37 symbols at S = 32). Their

@@ -35,8 +35,8 @@ top_reconfig              18 commits in traffic over 77,000 cycles take 300 to 5
 top_capture_full          ``top_capture`` with every entry of each capture read back, 24,576
                           reads of at least five cycles each. ``top_capture`` reads the first
                           256 entries of each polarization per capture and runs in CI.
-top_perfmon_saturation    About 66,000 blocks until the slip counts pass 2^16 − 1, which has
-                          not finished inside the runner's limit (known issues).
+top_perfmon_saturation    About 66,000 blocks until the slip counts pass 2^16 − 1, 67,846
+                          cycles in 215 s of CPU time at LANES = 16.
 ========================  =================================================================
 
 Top-level tests
