@@ -21,8 +21,7 @@ Tests that fail
 
 These tests stay in ``dv/tests.txt`` with the status ``known``. ``make test``
 runs them and reports them, except those the test plan keeps for
-``make test-all`` (``centering_16``, ``top_reconfig`` and
-``top_capture_full``), and they do not
+``make test-all`` (``centering_16`` and ``top_reconfig``), and they do not
 fail CI. Every unit boundary in them is bit-exact with the C model, so each
 failure below is a shortfall of the specified algorithms, not a difference
 between RTL and model.
@@ -123,14 +122,6 @@ top_reconfig                 Commits in traffic through the slice at 30 dB: the 
                              64QAM error floor at 30 dB (``top_e2e_64qam``) rather than to the
                              commits, but the test does not record where in the frames the
                              errors fall, so that is not shown.
-top_capture_full             Not finished inside the runner's 900 s limit on a loaded machine.
-                             The slip trigger with the reset ``FRAME_CPR`` (M = 1), once
-                             suspected, is not the cause: ``top_capture`` (seed 1) captured on
-                             the quarter-turn step and passes with 0 failed checks in 12,910
-                             cycles (105 s wall, 47 s CPU at LANES = 16). With every entry read
-                             back each capture takes about 300 s of wall time on the same
-                             machine, so the run exceeds the limit. It runs in
-                             ``make test-all`` only.
 ===========================  ====================================================================
 
 The channel tests keep the timing loop's tap centering off (``TR_CONTROL``

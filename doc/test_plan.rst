@@ -33,8 +33,9 @@ top_repacker_pilot        About 500 s at +100 ppm until seven repacker inserts h
                           happened, three of them holding a pilot.
 top_reconfig              18 commits in traffic over 77,000 cycles take 300 to 590 s.
 top_capture_full          ``top_capture`` with every entry of each capture read back, 24,576
-                          reads of at least five cycles each. ``top_capture`` reads the first
-                          256 entries of each polarization per capture and runs in CI.
+                          reads of at least five cycles each, 128,654 cycles in 407 s of CPU
+                          time at LANES = 16. ``top_capture`` reads the first 256 entries of
+                          each polarization per capture and runs in CI.
 top_perfmon_saturation    About 66,000 blocks until the slip counts pass 2^16 − 1, 67,846
                           cycles in 215 s of CPU time at LANES = 16.
 ========================  =================================================================
