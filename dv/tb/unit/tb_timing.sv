@@ -655,6 +655,7 @@ module tb_timing;
     longint blocks_before;
     longint blocks_first;
     longint blocks_third;
+    longint last_commit;
     int seen_before;
     drain();
     count_same = sign < 0 ? COUNT_CENTRE_DOWN : COUNT_CENTRE_UP;
@@ -665,13 +666,19 @@ module tb_timing;
     accumulator_before = fd_dpi_tr_count(COUNT_ACCUMULATOR);
     blocks_before = fd_dpi_tr_count(COUNT_BLOCKS_IN);
     blocks_first = -1;
+    last_commit = fd_dpi_tr_count(COUNT_BLOCKS_IN);
     seen_before = centre_steps_seen;
     while (fd_dpi_tr_count(count_same) - steps_before < 3
            && fd_dpi_tr_count(COUNT_BLOCKS_IN) - blocks_before < 2500) begin
       traffic(1, idle_ppm, 4);
       if (blocks_first < 0 && fd_dpi_tr_count(count_same) != steps_before)
         blocks_first = step_block();
-      if (int'($urandom_range(99)) == 0) commit(cfg);
+      // Commits stay far apart, as control issues them
+      if (int'($urandom_range(99)) == 0
+          && fd_dpi_tr_count(COUNT_BLOCKS_IN) - last_commit > 60) begin
+        commit(cfg);
+        last_commit = fd_dpi_tr_count(COUNT_BLOCKS_IN);
+      end
     end
     blocks_third = step_block();
     centroid_constant = 0;
