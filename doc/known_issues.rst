@@ -256,8 +256,8 @@ Coverage and formal CI targets            Not in CI yet. The control checkers ha
                                           +1,272 ps, fd_carrier_search_lane +1,392 ps and
                                           fd_carrier_select +1,398 ps. fd_carrier_back and
                                           fd_carrier_window (VALUES = 2 and 16) went past 2.8 GB in
-                                          Yosys, and their runs alone at 5.5 GB were stopped without a
-                                          result.
+                                          Yosys. Alone at 5.5 GB, fd_carrier_back went past that limit
+                                          too, and the window runs were stopped without a result.
 ``make pnr`` at LANES = 8                 Only the control unit has been taken through the flow. Every
                                           other unit is past 40,000 cells and needs its lane-level
                                           modules laid out one by one. The RAM wrappers now map to the
@@ -282,9 +282,11 @@ Elaboration at LANES = 128 in CI          ``make elab-128`` reads each unit on i
                                           known testbench and the long top-level runs moved to
                                           ``make test-all``. Verilator now runs without deduplication,
                                           which took about two thirds of its time (``tb_top`` at
-                                          LANES = 8: 234 s of CPU with it, 74 s without). The tests have
-                                          not yet been run with that setting, because the builds did not
-                                          finish on this loaded machine. It is expected to save about
+                                          LANES = 8: 234 s of CPU with it, 74 s without). With that
+                                          setting ``top_registers_8``, ``top_commit_8``,
+                                          ``top_readbacks_8`` and ``top_demapper_8`` pass, and the other
+                                          CI tests have not yet been run with it, because the builds did
+                                          not finish on this loaded machine. It is expected to save about
                                           1,800 s of CPU, for about 10,700 s in all and 5,400 s on two
                                           cores, inside the 120 minutes with a margin of about a quarter.
                                           This tree has not been timed as a whole, and the performance
