@@ -283,10 +283,10 @@ Elaboration at LANES = 128 in CI          ``make elab-128`` reads each unit on i
                                           ``make test-all``. Verilator now runs without deduplication,
                                           which took about two thirds of its time (``tb_top`` at
                                           LANES = 8: 234 s of CPU with it, 74 s without). With that
-                                          setting ``top_registers_8``, ``top_commit_8``,
-                                          ``top_readbacks_8`` and ``top_demapper_8`` pass, and the other
-                                          CI tests have not yet been run with it, because the builds did
-                                          not finish on this loaded machine. It is expected to save about
+                                          setting the LANES = 8 top-level tests of CI pass, except
+                                          ``top_search_8``, which had not finished, and the other CI
+                                          tests have not yet been run with it, because the builds did not
+                                          finish on this loaded machine. It is expected to save about
                                           1,800 s of CPU, for about 10,700 s in all and 5,400 s on two
                                           cores, inside the 120 minutes with a margin of about a quarter.
                                           This tree has not been timed as a whole, and the performance

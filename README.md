@@ -214,10 +214,10 @@ two thirds of its time and merged 76 signals, so the runner turns it off:
 `tb_top` at LANES = 8 verilated in 234 s of CPU with it and 74 s without,
 with 0.05% more C++, on a machine loaded by other work. That saves roughly
 100 s in each of the 13 mutant copies of a control row, which verilate
-`tb_top` at LANES = 8 again. With this setting `top_registers_8`,
-`top_commit_8`, `top_readbacks_8` and `top_demapper_8` pass. The other CI
-tests have not yet been run with it, because the builds did not finish on
-the loaded machine.
+`tb_top` at LANES = 8 again. With this setting the LANES = 8 top-level
+tests of CI pass, except `top_search_8`, which had not finished. The other
+CI tests have not yet been run with it, because the builds did not finish
+on the loaded machine.
 
 On a clean clone of the previous landing on eight cores, lint, test and elab
 took 1,190 s and the mutants 730 s, 1,920 s in all, for 12,550 s of CPU
