@@ -283,22 +283,21 @@ Elaboration at LANES = 128 in CI          ``make elab-128`` reads each unit on i
                                           ``make test-all``. Verilator now runs without deduplication,
                                           which took about two thirds of its time (``tb_top`` at
                                           LANES = 8: 234 s of CPU with it, 74 s without). With that
-                                          setting the LANES = 8 top-level tests of CI pass, except
-                                          ``top_search_8``, which had not finished, and the other CI
-                                          tests have not yet been run with it, because the builds did not
-                                          finish on this loaded machine. It is expected to save about
-                                          1,800 s of CPU, for about 10,700 s in all and 5,400 s on two
-                                          cores, inside the 120 minutes with a margin of about a quarter.
-                                          This tree has not been timed as a whole, and the performance
-                                          monitor and the tests of the current work are not in that
-                                          figure. The top-level testbench's tasks cannot be kept out of
-                                          line to split its initial process (16 MB of C++ at LANES = 16,
-                                          45 s of gcc at ``-O0``), because Verilator 5.052 rejects
-                                          ``no_inline_task`` on a task that reads a variable of its
-                                          module (``IMPURE``), as every task of ``tb_top`` does. A CI run
-                                          once stopped in its mutant phase when a write failed with an
-                                          I/O error, most likely a full disk, so every copy's build is
-                                          deleted after its test.
+                                          setting the LANES = 8 top-level tests of CI pass (all nine),
+                                          and the other CI tests have not yet been run with it, because
+                                          the builds did not finish on this loaded machine. It is
+                                          expected to save about 1,800 s of CPU, for about 10,700 s in
+                                          all and 5,400 s on two cores, inside the 120 minutes with a
+                                          margin of about a quarter. This tree has not been timed as a
+                                          whole, and the performance monitor and the tests of the current
+                                          work are not in that figure. The top-level testbench's tasks
+                                          cannot be kept out of line to split its initial process (16 MB
+                                          of C++ at LANES = 16, 45 s of gcc at ``-O0``), because
+                                          Verilator 5.052 rejects ``no_inline_task`` on a task that reads
+                                          a variable of its module (``IMPURE``), as every task of
+                                          ``tb_top`` does. A CI run once stopped in its mutant phase when
+                                          a write failed with an I/O error, most likely a full disk, so
+                                          every copy's build is deleted after its test.
 ========================================  ===============================================================
 
 Weaknesses found by review

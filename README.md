@@ -215,7 +215,7 @@ two thirds of its time and merged 76 signals, so the runner turns it off:
 with 0.05% more C++, on a machine loaded by other work. That saves roughly
 100 s in each of the 13 mutant copies of a control row, which verilate
 `tb_top` at LANES = 8 again. With this setting the LANES = 8 top-level
-tests of CI pass, except `top_search_8`, which had not finished. The other
+tests of CI pass (all nine). The other
 CI tests have not yet been run with it, because the builds did not finish
 on the loaded machine.
 
