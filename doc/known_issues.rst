@@ -231,6 +231,16 @@ Coverage and formal CI targets            Not in CI yet. The control checkers ha
                                           fd_carrier_window (VALUES = 2 and 16) went past 2.8 GB in
                                           Yosys. Alone at 5.5 GB, fd_carrier_back went past that limit
                                           too, and the window runs were stopped without a result.
+                                          The performance monitor's modules, run on their own, time
+                                          buffered and positive: fd_perfmon +1,741 ps, fd_perfmon_pilot
+                                          +1,672 ps, fd_perfmon_live +1,685 ps, fd_perfmon_regs
+                                          +1,354 ps, fd_perfmon_capture +1,355 ps and its RAM (256 words
+                                          of 768 bits on 24 of the PDK's 128 x 64 macros) +2,045 ps, with
+                                          the changed fd_ctrl +2,070 ps, fd_ctrl_apb +1,591 ps,
+                                          fd_ctrl_regs +1,362 ps and fd_freq +1,613 ps. The modules that
+                                          tap centering changed (fd_tr_loop, fd_tr_repacker,
+                                          fd_tr_repacker_plane, fd_eq_taps, fd_timing, fd_equalizer) and
+                                          the shared fd_adder_tree have not been synthesized since.
 ``make pnr`` at LANES = 8                 Only the control unit has been taken through the flow. Every
                                           other unit is past 40,000 cells and needs its lane-level
                                           modules laid out one by one. The RAM wrappers now map to the
