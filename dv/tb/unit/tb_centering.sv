@@ -137,19 +137,6 @@ module tb_centering;
   longint symbol_errors;
   int output_swapped;
 
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = ~clk;
-  end
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
-      $display("watchdog: %0d cycles", cycle);
-      $fatal(1);
-    end
-  end
-
   // Monitors of both units
   always @(negedge clk) begin
     if (rst_n === 1'b1) begin

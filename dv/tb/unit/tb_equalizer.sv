@@ -85,19 +85,6 @@ module tb_equalizer;
   // Centering step for the next block, as timing recovery would announce it
   int centre_next;
 
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = ~clk;
-  end
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
-      $display("watchdog: %0d cycles", cycle);
-      $fatal(1);
-    end
-  end
-
   // Output monitor
   always @(negedge clk) begin
     if (rst_n === 1'b1) begin
