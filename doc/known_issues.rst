@@ -46,11 +46,21 @@ carrier_8_slip_ml_2          The ML-stage slip test at LANES = 8 with seed 2. In
                              agree bit for bit, and no turned symbol leaves the pilot interval.
                              The same setup lost a flag with seed 8 of the older slip test
                              (weaknesses, "Quarter-turn steps with ML stages"). Not resolved.
-centering_8                  Not run against the whole-symbol centering steps: its build did
-                             not finish in the time given. ``centering_16`` and
-                             ``centering_16_2`` pass. A C model run of the same closed loop at
-                             LANES = 8 (taps three symbols late, then three early, adapting and
-                             frozen) took three steps each way and kept every output symbol.
+centering_16_2, centering_8  Tap centering from taps three symbols late and three early, seed
+                             3 at LANES = 16 and seed 2 at LANES = 8. Both passed with the
+                             centre-spike initial taps. With the low-pass initial taps CMA
+                             settles with the centroid 9 units (of 32 per symbol) off the
+                             centre before the taps are moved (-9 at seed 3, +9 at LANES = 8),
+                             so the test's start check (a quarter symbol, 8 units) fails, and
+                             the late and early runs stop after two steps of the three at
+                             centroids of 20 and -11 (seed 3) and 8 and -21 (LANES = 8),
+                             inside the step threshold of ±24. RTL and model agree on every
+                             block and no output symbol is lost or repeated. ``centering_16``
+                             (seed 1) passes. The step threshold sits on a centroid that the
+                             converged taps themselves bias by up to 9 units, so the rule
+                             cannot hold the last symbol; a centroid taken relative to the
+                             converged shape, or a lower threshold with hysteresis, would.
+                             ``centering_8`` runs in ``make test-all`` only.
 top_reconfig                 Commits in traffic through the slice at 30 dB: the format in every
                              order, the pilot spacing (16, 128, 32), ML stages 0 and 1, N = 3,
                              the triangular window, the dispersion 2% off and back, and a commit
@@ -405,9 +415,10 @@ Same-header requests in the chained model    The model sets its reload request w
                                              model only. Neither case is reached by a test.
 Tap centering off at reset                   Tap centering by whole-symbol steps brings taps three
                                              symbols off centre back in three steps in the unit pair
-                                             at LANES = 16 (``centering_16``, ``centering_16_2``),
-                                             but only on a noiseless QPSK signal through a rotation,
-                                             and ``centering_8`` has not been run against it. No
+                                             at LANES = 16 (``centering_16``), but only on a
+                                             noiseless QPSK signal through a rotation, and with the
+                                             low-pass initial taps it stops a step short at seed 3
+                                             and at LANES = 8 (``centering_16_2``, ``centering_8``). No
                                              top-level test sets ``CENTROID_ENABLE``, so centering
                                              has not run through the slice on the seeded channel with
                                              noise, DGD or a clock offset, and ``TR_CONTROL`` still
