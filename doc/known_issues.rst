@@ -83,12 +83,10 @@ top_reconfig                 Commits in traffic through the slice at 30 dB: the 
 ===========================  ====================================================================
 
 After the change to the equalizer's initial taps and the CMA and RDE step
-shift, ``equalizer_16``, ``equalizer_16_lagged``, ``top_e2e_16qam`` and
-``top_e2e_64qam`` were run and pass, and ``top_reconfig`` was run by hand
-(its row above). The other tests of ``make test``, the LANES = 8 builds and
-the rest of ``make test-all`` were not run on it, because the top-level
-testbench's rebuild did not finish in time, so the figures below from other
-tests predate the change.
+shift, every test of ``make test`` ran on a clean clone of the merged tree,
+``top_reconfig`` was run by hand (its row above), and of the rest of
+``make test-all`` only ``centering_8`` and ``timing_8_centroid`` were run.
+The figures below from other tests predate the change.
 
 The channel tests keep the timing loop's tap centering off (``TR_CONTROL``
 0x1 during acquisition and 0x3 when tracking), which is also its reset
@@ -540,7 +538,11 @@ Repeated logic                               ``fd_freq_lane`` keeps its own roun
                                              common to both would pass the checker), the step-field
                                              merge of ``fd_ctrl_cfg`` as one ``if`` per field, and the
                                              model's step table repeated per step in
-                                             ``fd_model_ctrl.c``.
+                                             ``fd_model_ctrl.c``. The performance monitor repeats the
+                                             reference pattern instances and the configuration copy of
+                                             carrier recovery and the demapper (frame mask and the
+                                             two PRBS generators per polarization in ``fd_perfmon``
+                                             beside ``fd_carrier`` and ``fd_demapper``).
 Scan accuracy at LANES = 8                   At LANES = 8 the scan window holds only 4 bin pairs.
                                              ``top_scan_8`` passes on this tree with errors of −42.5
                                              to 46 fine steps against the target of 64 (seed 2, the

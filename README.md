@@ -182,7 +182,7 @@ bit-exact with the RTL at the sizes simulated (LANES = 16 and 8).
 |---|---|---|
 | Verilator `-Wall` and slang, whole slice with checkers | `make lint` | clean at LANES = 128, 16 and 8 |
 | Yosys elaboration (latches, loops, undriven, multiple drivers) | `make elab` | clean for the whole slice at LANES = 16 and 8; at 128 each unit is read on its own outside CI |
-| Unit and top-level tests, bit-exact against the C model on every unit boundary | `make test` | 59 tests (50 at LANES = 16, 9 top-level at LANES = 8), none listed as a known failure. After the low-pass initial taps and the CMA step shift of 8, `equalizer_16`, `equalizer_16_lagged`, `top_e2e_16qam` and `top_e2e_64qam` were run and pass, and the other tests were not run again. `make test-all` adds 35 tests: the unit tests at LANES = 8 and the long top-level runs the test plan names (acquisition corners, loss of signal, noise alone over 2^20 symbols, LANES = 8 acquisition, reconfiguration in traffic); of those, `top_acq_8` was run on this landing's tree (pass), and the others passed or failed as listed on the branches where they were written, not as one set |
+| Unit and top-level tests, bit-exact against the C model on every unit boundary | `make test` | 64 tests (55 at LANES = 16, 9 top-level at LANES = 8); `centering_16_2` is a known failure (known issues), the other 63 pass on a clean clone of this landing. `make test-all` adds 37 tests: the unit tests at LANES = 8 and the long top-level runs the test plan names (acquisition corners, loss of signal, noise alone over 2^20 symbols, LANES = 8 acquisition, reconfiguration in traffic, the full capture read-back, the slip count saturation). Of those, `timing_8_centroid` passes and `centering_8` fails on this landing's tree, `timing_8_gains`, `carrier_8_slip_ml_2` and `top_reconfig` are known failures, and the others passed as listed on the branches where they were written, not as one set |
 | DP-16QAM at 16 dB and DP-64QAM at 22 dB through the seeded channel at LANES = 16, against the AWGN theory at 1 dB less SNR | `make test` (`top_e2e_16qam`, `top_e2e_64qam`) | 3.6e-3 and 4.0e-3 against 4.5e-3 (16QAM), 3.9e-3 and 3.9e-3 against 4.2e-3 (64QAM), exact accounting, lock held |
 | DP-64QAM, two 100 kHz lasers, required SNR at BER 2e-2 (S = 32, M = 1, N = 15, two ML stages) | `make targets` | 18.69 dB: 0.27 dB above AWGN theory (18.43 dB, target 1.0 dB) and 0.06 dB above the floating-point model (18.64 dB, target 0.3 dB) |
 | DP-16QAM, linewidth-symbol-time product 1e-4 (S = 32, M = 1, N = 10, one ML stage) | `make targets` | 13.13 dB: 0.42 dB above theory (12.71 dB) and 0.05 dB above the floating-point model (13.08 dB) |
@@ -193,7 +193,7 @@ bit-exact with the RTL at the sizes simulated (LANES = 16 and 8).
 | Short accuracy measurement at LANES = 16, DP-64QAM and DP-16QAM at 1 dB above the threshold | `make test` (`carrier_16_targets`) | bit error ratio 1.33e-2 (64QAM) and 1.42e-2 (16QAM) against 2e-2, no quarter-turned run |
 | Deliberate test bugs of the units whose tests pass | `make mutants` | 30 drawn faults, each on a copy (unit rows against their LANES = 16 tests, the others at LANES = 8). On a clean clone of this landing all 26 simulated rows were killed by their test and the 4 eqy proofs passed (known issues) |
 | Bounded proof of the control and acquisition sequencer checkers, depth 40 | `make formal` | passes |
-| Synthesis and setup timing at LANES = 128, ASAP7 slow corner, 2.99 ns, before placement | `make synth` | fails: not every module has a result. On this landing's RTL 68 of 183 module runs were timed, all buffered and all with positive slack (worst +776 ps, `fd_demapper_lane`), including the unit tops `fd_frontend`, `fd_timing`, `fd_freq` and `fd_demapper` (+1,728 ps). One Yosys run went past its memory limit and the other 114 were not reached in the time given. The modules that the acquisition sequencer, blind mode and the tone average changed, timed again on their own, have +1,310 to +1,890 ps, and the carrier modules timed again on their own have +1,135 ps (`fd_carrier_front`) to +2,264 ps, while `fd_carrier_back` and `fd_carrier_window` have no result (known issues) |
+| Synthesis and setup timing at LANES = 128, ASAP7 slow corner, 2.99 ns, before placement | `make synth` | fails: not every module has a result. On this landing's RTL 68 of 183 module runs were timed, all buffered and all with positive slack (worst +776 ps, `fd_demapper_lane`), including the unit tops `fd_frontend`, `fd_timing`, `fd_freq` and `fd_demapper` (+1,728 ps). One Yosys run went past its memory limit and the other 114 were not reached in the time given. The modules that the acquisition sequencer, blind mode and the tone average changed, timed again on their own, have +1,310 to +1,890 ps, and the carrier modules timed again on their own have +1,135 ps (`fd_carrier_front`) to +2,264 ps, while `fd_carrier_back` and `fd_carrier_window` have no result; the performance monitor's modules have +1,354 to +2,045 ps, and the modules that tap centering changed have not been timed since (known issues) |
 | Layout of `fd_ctrl` at LANES = 8, ASAP7, 2.99 ns, slow and fast corners | `make pnr` | 7,177 cells, every net routed, 0 router DRC violations, setup slack +833 ps, hold slack +3 ps |
 
 The layout figure comes from the flow settings of `make pnr` run by hand on
