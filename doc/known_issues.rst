@@ -259,30 +259,25 @@ Elaboration at LANES = 128 in CI          ``make elab-128`` reads each unit on i
                                           and the flattened slice does not fit in 24 GB. CI runs the
                                           Yosys check on the whole slice at LANES = 16 and 8 and lint at
                                           all three sizes.
-``.ci/run`` within 30 minutes, and        On eight cores a clean clone of the previous landing took
-120 minutes on two cores                  1,920 s (1,190 s for lint, test and elab and 730 s for the
-                                          mutants, 12,550 s of CPU time), over the 30 minutes aimed at
-                                          (listed since the second attempt). The tree before that
+``.ci/run`` within 30 minutes, and        On eight cores a clean clone of this landing took 2,368 s
+120 minutes on two cores                  (1,863 s for lint, test and elab and 505 s for the mutants),
+                                          over the 30 minutes aimed at (listed since the second attempt),
+                                          for 13,843 s of CPU time, with other test builds on the machine
+                                          for part of the run. Half that CPU time, about 6,900 s, is
+                                          inside the 120 minutes of a two-core run with almost no margin,
+                                          and this tree has not been timed on two cores. The previous
+                                          landing took 1,920 s for 12,550 s of CPU. Verilator now runs
+                                          without deduplication, which took about two thirds of its time
+                                          (``tb_top`` at LANES = 8: 234 s of CPU with it, 74 s without),
+                                          but the performance monitor's and tap centering's tests and
+                                          builds cost more than that saved. The tree before the previous
                                           landing, pinned to two cores while other work loaded the
-                                          machine, took 7,557 s, over the 120 minutes, because the first
-                                          mutant copy of each testbench compiled nearly every object:
-                                          Python sets ``LC_CTYPE`` for its children when it starts in the
-                                          C locale, as it does under CI's empty environment, and the
-                                          object cache hashes the locale. The test runner now fixes the
-                                          locale, and every copy compiles 1 to 8 objects. The long
-                                          top-level runs moved to ``make test-all``. Verilator now runs without deduplication,
-                                          which took about two thirds of its time (``tb_top`` at
-                                          LANES = 8: 234 s of CPU with it, 74 s without). With that
-                                          setting the LANES = 8 top-level tests of CI pass (all nine),
-                                          and the other CI tests have not yet been run with it, because
-                                          the builds did not finish on this loaded machine. It is
-                                          expected to save about 1,800 s of CPU, for about 10,700 s in
-                                          all and 5,400 s on two cores, inside the 120 minutes with a
-                                          margin of about a quarter. This tree has not been timed as a
-                                          whole, and the performance monitor and the tests of the current
-                                          work are not in that figure. The top-level testbench's tasks
-                                          cannot be kept out of line to split its initial process (16 MB
-                                          of C++ at LANES = 16, 45 s of gcc at ``-O0``), because
+                                          machine, took 7,557 s, because the first mutant copy of each
+                                          testbench compiled nearly every object: Python sets
+                                          ``LC_CTYPE`` for its children when it starts in the C locale,
+                                          and the object cache hashes the locale. The test runner now
+                                          fixes the locale. The top-level testbench's tasks cannot be
+                                          kept out of line to split its initial process, because
                                           Verilator 5.052 rejects ``no_inline_task`` on a task that reads
                                           a variable of its module (``IMPURE``), as every task of
                                           ``tb_top`` does. A CI run once stopped in its mutant phase when

@@ -224,17 +224,15 @@ tests of CI pass (all nine). The other
 CI tests have not yet been run with it, because the builds did not finish
 on the loaded machine.
 
-On a clean clone of the previous landing on eight cores, lint, test and elab
-took 1,190 s and the mutants 730 s, 1,920 s in all, for 12,550 s of CPU
-time. Pinned to two cores (`taskset -c 0,1`) while other work loaded the
-rest of the machine, the tree before that landing took 7,557 s (4,431 s for
-lint, test and elab and 3,126 s for the mutants, whose first copy of each
-testbench then compiled nearly every object) for 14,770 s of CPU time, which
-is over the 120 minutes of CI. With deduplication off, about 1,800 s of CPU
-fewer are expected (the verilations of `tb_top` and `tb_carrier`, the unit
-testbenches of the other units not counted), so about 10,700 s of CPU and
-5,400 s on two cores. This tree has not been timed on a clean clone, on
-eight cores or on two.
+A clean clone of this landing (before its last test-list change, which made
+`centering_16_2` a known failure) took 2,368 s on eight cores: 1,863 s for
+lint, test and elab and 505 s for the mutants (26 killed, 4 proved
+equivalent), for 13,843 s of CPU time, while other test builds shared the
+machine for part of the run. Half that CPU time is about 6,900 s, inside the
+120 minutes of a two-core run with almost no margin; the tree has not been
+timed on two cores. The previous landing took 1,920 s for 12,550 s of CPU,
+so the performance monitor's and tap centering's tests and builds cost more
+than turning deduplication off saved.
 
 The open items, missed targets and features not yet built are listed in
 `doc/known_issues.rst`.
