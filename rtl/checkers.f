@@ -10,3 +10,9 @@ rtl/checkers/fd_freq_checker.sv
 rtl/checkers/fd_frontend_checker.sv
 rtl/checkers/fd_timing_checker.sv
 rtl/checkers/fd_perfmon_checker.sv
+rtl/checkers/fd_carrier_cover_checker.sv
+rtl/checkers/fd_ctrl_cover_checker.sv
+rtl/checkers/fd_ctrl_acq_cover_checker.sv
+rtl/checkers/fd_timing_cover_checker.sv
+rtl/checkers/fd_perfmon_cover_checker.sv
+rtl/checkers/fd_freq_cover_checker.sv

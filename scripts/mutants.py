@@ -169,8 +169,14 @@ def verdict_of(row, build):
     if passed + failed == 0:
         return "ERROR (no test ran)"
     exits = re.findall(r"^runner exit (\d+)$", text, re.MULTILINE)
-    if failed > 0 and exits and int(exits[-1]) != 0:
+    # Only a test's own failure kills: a wall-clock time-out or a test left
+    # out after an earlier failure does not
+    kills = [line for line in re.findall(r"^test \S+: FAIL \((.*?)\)", text, re.MULTILINE)
+             if line.startswith("rc ")]
+    if kills and exits and int(exits[-1]) != 0:
         return "killed"
+    if re.search(r"^test \S+: FAIL \(wall-clock time-out\)", text, re.MULTILINE):
+        return "ERROR (wall-clock time-out)"
     return "SURVIVED"
 
 
@@ -215,7 +221,7 @@ def rules(rows, build):
             # object cache of the main build. The copy's build is removed
             # once its test has run, because the copies together need more
             # disk than a CI machine may have free, and only its logs are kept.
-            recipe = (f"+cd {copy} && CCACHE_STATSLOG={copy}/ccache.log "
+            recipe = (f"+cd {copy} && CCACHE_STATSLOG={copy}/ccache.log STOP_ON_FAIL=1 "
                       f"bash scripts/run_tests.sh build '{tests_of(test).replace('$', '$$')}' "
                       f"> mutant.log 2>&1; echo \"runner exit $$?\" >> mutant.log; "
                       f"find build -mindepth 1 -maxdepth 1 ! -name logs -exec rm -rf {{}} +")

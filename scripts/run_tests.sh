@@ -67,8 +67,12 @@ if [[ "${1:-}" == --step ]]; then
       # Deduplication of identical logic took about two thirds of
       # Verilator's time on the top level and merged fewer than a hundred
       # signals there, so it is off as well.
+      # Line, branch and cover-point coverage come from the builds that run
+      # the tests, so no second build is made for them
+      coverage=()
+      [[ "${COVERAGE:-1}" != 0 ]] && coverage=(--coverage-line --coverage-user)
       if verilator --cc --exe --main --timing --assert --x-assign unique --x-initial unique -Wno-fatal \
-        --top-module "$tb" +define+FD_LANES="$lanes" dv/verilator.vlt -f "dv/tb/$tb.f" "${checkers[@]}" \
+        "${coverage[@]}" --top-module "$tb" +define+FD_LANES="$lanes" dv/verilator.vlt -f "dv/tb/$tb.f" "${checkers[@]}" \
         "$build/model/libfd_model.a" -LDFLAGS -lm -fno-dfg -fno-dedup --output-groups 0 -Mdir "$dir" \
         >"$log" 2>&1; then
         touch "$dir/verilated"
@@ -88,10 +92,17 @@ if [[ "${1:-}" == --step ]]; then
       binary="$build/${tb}_$lanes/V$tb"
       start=$SECONDS
       rc=125
-      if [[ -f "$build/${tb}_$lanes/built" ]]; then
+      if [[ -f "$build/stop" ]]; then
+        rc=200
+        echo "not run: an earlier test of this run failed" >"$build/logs/$name.log"
+      elif [[ -f "$build/${tb}_$lanes/built" ]]; then
         # shellcheck disable=SC2086
-        timeout 900 "$binary" +verilator+rand+reset+2 $plusargs >"$build/logs/$name.log" 2>&1
+        timeout 900 "$binary" +verilator+rand+reset+2 +verilator+coverage+file+"$build/coverage/$name.dat" \
+          $plusargs >"$build/logs/$name.log" 2>&1
         rc=$?
+        if [[ $rc -ne 0 && -n "${STOP_ON_FAIL:-}" ]]; then
+          touch "$build/stop"
+        fi
       fi
       echo "$rc $((SECONDS - start))" >"$build/results/$name"
       ;;
@@ -101,7 +112,8 @@ fi
 
 build=$(realpath -m "${1:-build}")
 pattern=${2:-.}
-mkdir -p "$build/logs" "$build/results"
+mkdir -p "$build/logs" "$build/results" "$build/coverage"
+rm -f "$build/stop"
 
 # Compiles and simulations at once: one per core, and no more than fit in
 # memory at about 1.5 GB each (Verilator on the top-level testbench).
@@ -176,10 +188,14 @@ runner=$(realpath "$0")
     printf 'verilate-%s:\n\t@bash %s --step verilate %s\n' "$item" "$runner" "$item"
     printf 'compile-%s: verilate-%s\n\t+@bash %s --step compile %s\n' "$item" "$item" "$runner" "$item"
   done
+  # With STOP_ON_FAIL (the deliberate test bugs) the tests run one after
+  # another in list order and the rest are skipped after the first failure
+  previous=
   for line in "${tests[@]}"; do
     read -r name tb lanes _ <<<"$line"
-    printf '.PHONY: test-%s\ntest-%s: compile-%s_%s\n\t@bash %s --step run %s\n' \
-      "$name" "$name" "$tb" "$lanes" "$runner" "$name"
+    printf '.PHONY: test-%s\ntest-%s: compile-%s_%s %s\n\t@bash %s --step run %s\n' \
+      "$name" "$name" "$tb" "$lanes" "$previous" "$runner" "$name"
+    [[ -n "${STOP_ON_FAIL:-}" ]] && previous="test-$name"
   done
 } >"$rules"
 for line in "${tests[@]}"; do rm -f "$build/results/$(awk '{print $1}' <<<"$line")"; done
@@ -204,6 +220,8 @@ for line in "${tests[@]}"; do
   else
     read -r rc seconds <"$build/results/$name"
     result=$([[ $rc -eq 0 ]] && echo pass || echo "FAIL (rc $rc)")
+    [[ $rc -eq 124 ]] && result="FAIL (wall-clock time-out)"
+    [[ $rc -eq 200 ]] && result="FAIL (not run after an earlier failure)"
     result="$result, $(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -1), $seconds s"
   fi
   if [[ "$status" == known ]]; then
