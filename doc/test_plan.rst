@@ -293,6 +293,55 @@ takes its channel and register settings as options (``--help`` lists them).
 Every figure of the end-to-end rows in the known issues that is not from an
 RTL run comes from it.
 
+Coverage
+--------
+
+``make coverage`` measures line, branch and cover-point coverage of the RTL
+over the tests of ``make test``. The test builds are instrumented with
+Verilator's line and user coverage, so the runs that check the design also
+count, and no second build is made. Each test writes its own data file, and
+``scripts/coverage_report.py`` merges them with ``verilator_coverage`` and
+tabulates lines and branches per unit, a file belonging to the unit whose
+file list names it and the files of several lists to ``shared``. A unit
+under 90% of its lines or branches fails the target, and so does a cover
+point that no test hits. Lines that no test can reach are left out only
+through ``dv/coverage_waivers.txt``, one range a line with its reason. The
+report is ``build/coverage_report/report.md``, with the lines never run.
+Note that Verilator counts a line per statement block, so an ``if`` with
+its ``else`` gives two lines and two branches.
+
+The cover points are ``cover property`` statements in bound checkers of
+their own (``rtl/checkers/*_cover_checker.sv``), bound to the unit or the
+lane-level module whose signals they read.
+
+====================================  ==========================================================
+Cover point                           Checker
+====================================  ==========================================================
+Every format, S at 16, 128 and        carrier recovery, sampled on locked input blocks with the
+between, N at 0 and 15, zero to two   configuration that control presents
+ML stages, 8 and 16 test angles, both
+window shapes, blind mode
+A reference on lane 0, on the last    carrier recovery, at the pilot stage's output
+lane, several in one block
+Phase across ±π between the last      carrier recovery, the pilot-stage phase of X
+lane and the next block's lane 0
+A slip, a commit within 16 blocks of  carrier recovery output
+a slip
+Every commit kind (dispersion,        control, by the field that differs after a commit copy
+format, QPSK to 64QAM, spacing, ML
+stages, window, blind bit, equalizer
+mode), the same-header reload, the
+scan result, the search result, a
+soft reset during a commit
+Every interrupt source                control, ``event_irq_set`` per bit
+Every sequencer step, ``ACQ_DONE``,   acquisition sequencer
+a timeout, a restart on loss of
+signal
+Repacker skip, insert and drop        repacker
+Each capture trigger                  capture buffer, on the first written block
+The frequency word at both rails      frequency offset estimator output
+====================================  ==========================================================
+
 Corner cases
 ------------
 

@@ -45,6 +45,7 @@ if [[ "${1:-}" == --step ]]; then
   item=$3
   case $step in
     verilate)
+      [[ -f "$build/stop" ]] && exit 0
       tb=${item%_*}
       lanes=${item##*_}
       dir="$build/$item"
@@ -79,6 +80,7 @@ if [[ "${1:-}" == --step ]]; then
       fi
       ;;
     compile)
+      [[ -f "$build/stop" ]] && exit 0
       dir="$build/$item"
       if [[ -f "$dir/verilated" ]] &&
         make -C "$dir" -f "V${item%_*}.mk" OPT_FAST="$opt_fast" >>"$build/logs/build_$item.log" 2>&1; then
@@ -183,19 +185,21 @@ runner=$(realpath "$0")
     done
   done
   echo
+  # With STOP_ON_FAIL (the deliberate test bugs) the tests run one after
+  # another in build order, a testbench is built only once the tests before
+  # it have passed, and the rest are skipped after the first failure
+  previous=
   for item in "${builds[@]}"; do
     printf '.PHONY: verilate-%s compile-%s\n' "$item" "$item"
-    printf 'verilate-%s:\n\t@bash %s --step verilate %s\n' "$item" "$runner" "$item"
+    printf 'verilate-%s: %s\n\t@bash %s --step verilate %s\n' "$item" "$previous" "$runner" "$item"
     printf 'compile-%s: verilate-%s\n\t+@bash %s --step compile %s\n' "$item" "$item" "$runner" "$item"
-  done
-  # With STOP_ON_FAIL (the deliberate test bugs) the tests run one after
-  # another in list order and the rest are skipped after the first failure
-  previous=
-  for line in "${tests[@]}"; do
-    read -r name tb lanes _ <<<"$line"
-    printf '.PHONY: test-%s\ntest-%s: compile-%s_%s %s\n\t@bash %s --step run %s\n' \
-      "$name" "$name" "$tb" "$lanes" "$previous" "$runner" "$name"
-    [[ -n "${STOP_ON_FAIL:-}" ]] && previous="test-$name"
+    for line in "${tests[@]}"; do
+      read -r name tb lanes _ <<<"$line"
+      [[ "${tb}_$lanes" == "$item" ]] || continue
+      printf '.PHONY: test-%s\ntest-%s: compile-%s %s\n\t@bash %s --step run %s\n' \
+        "$name" "$name" "$item" "$previous" "$runner" "$name"
+      [[ -n "${STOP_ON_FAIL:-}" ]] && previous="test-$name"
+    done
   done
 } >"$rules"
 for line in "${tests[@]}"; do rm -f "$build/results/$(awk '{print $1}' <<<"$line")"; done
@@ -213,15 +217,18 @@ for line in "${tests[@]}"; do
   key="${tb}_${lanes}"
   log="$build/logs/$name.log"
   rc=1
-  if [[ ! -f "$build/$key/built" ]]; then
+  if [[ -f "$build/results/$name" ]] && read -r rc _ <"$build/results/$name" && ((rc == 200)); then
+    result="FAIL (not run after an earlier failure)"
+  elif [[ ! -f "$build/$key/built" ]]; then
+    rc=1
     result="FAIL (build, see logs/build_${key}.log)"
   elif [[ ! -f "$build/results/$name" ]]; then
+    rc=1
     result="FAIL (no result)"
   else
     read -r rc seconds <"$build/results/$name"
     result=$([[ $rc -eq 0 ]] && echo pass || echo "FAIL (rc $rc)")
     [[ $rc -eq 124 ]] && result="FAIL (wall-clock time-out)"
-    [[ $rc -eq 200 ]] && result="FAIL (not run after an earlier failure)"
     result="$result, $(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -1), $seconds s"
   fi
   if [[ "$status" == known ]]; then
