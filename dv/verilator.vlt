@@ -21,3 +21,8 @@ no_inline -module "fd_cdc_tone_bin"
 no_inline -module "fd_carrier_lane"
 no_inline -module "fd_demapper_lane"
 no_inline -module "fd_freq_lane"
+
+// Line coverage is counted in the RTL only, which keeps the testbenches' C++
+// small. The cover points of the bound checkers are kept.
+coverage_off -file "dv/*"
+coverage_off -file "rtl/checkers/*"
