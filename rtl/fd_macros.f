@@ -1,3 +1,5 @@
+rtl/macros/fd_macro_sram_model.sv
+rtl/macros/fd_macro_regfile_model.sv
 rtl/macros/fakeram7_128x64.sv
 rtl/macros/fakeram7_2048x39.sv
 rtl/macros/fakeram7_256x256.sv

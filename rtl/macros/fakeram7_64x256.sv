@@ -1,5 +1,4 @@
-// Behavioural model of the ASAP7 fakeram7_64x256 macro. The output holds
-// during a write.
+// Behavioural model of the ASAP7 fakeram7_64x256 macro
 module fakeram7_64x256 (
     input  logic         clk,
     input  logic         ce_in,
@@ -9,16 +8,16 @@ module fakeram7_64x256 (
     output logic [255:0] rd_out
 );
 
-  logic [255:0] mem_q[64];
-
-  always_ff @(posedge clk) begin
-    if (ce_in) begin
-      if (we_in) begin
-        mem_q[addr_in] <= wd_in;
-      end else begin
-        rd_out <= mem_q[addr_in];
-      end
-    end
-  end
+  fd_macro_sram_model #(
+      .WIDTH(256),
+      .DEPTH(64)
+  ) u_model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
 
 endmodule

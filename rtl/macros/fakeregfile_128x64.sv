@@ -11,19 +11,19 @@ module fakeregfile_128x64 (
     output logic [63:0] rdata_out
 );
 
-  logic [63:0] mem_q[128];
-
-  always_ff @(posedge wclk) begin
-    if (wen_in) begin
-      mem_q[waddr_in] <= (mem_q[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
-    end
-  end
-
-  // Old data on a same-address read and write
-  always_ff @(posedge rclk) begin
-    if (ren_in) begin
-      rdata_out <= mem_q[raddr_in];
-    end
-  end
+  fd_macro_regfile_model #(
+      .WIDTH(64),
+      .DEPTH(128)
+  ) u_model (
+      .rclk     (rclk),
+      .wclk     (wclk),
+      .wen_in   (wen_in),
+      .ren_in   (ren_in),
+      .waddr_in (waddr_in),
+      .raddr_in (raddr_in),
+      .wdata_in (wdata_in),
+      .wmask_in (wmask_in),
+      .rdata_out(rdata_out)
+  );
 
 endmodule
