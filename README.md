@@ -125,14 +125,19 @@ runs the tests of `dv/tests.txt` in parallel and ends with a line
 `N passed, N failed`. Tests listed as `known` run and are reported but do
 not fail the target. `make test` leaves out the unit testbenches at
 LANES = 8 and the long top-level runs that the test plan lists, to keep CI
-inside two hours on two cores, and `make test-all` runs every test. `make lint` runs Verilator `-Wall` and slang at
-LANES = 128, 16 and 8, `make elab` runs the Yosys elaboration check, and
-`make mutants` runs the deliberate test bugs of the units whose tests pass.
-`.ci/run` installs what it needs and runs these targets. Outside CI,
-`make targets` runs the accuracy and slip sweeps (it needs NumPy and SciPy),
-`make synth` synthesizes and times the slice, `make formal` runs the
-bounded proof of the control checkers and `make pnr` lays out units at
-LANES = 8.
+inside its time on two cores, and `make test-all` runs every test. The test
+builds carry Verilator's line and user coverage of the RTL, and
+`make coverage` tabulates it per unit together with the cover points of the
+bound checkers. `make lint` runs Verilator `-Wall` and slang at LANES = 128
+and 8, the shipped sizes (`lint-16` is there too). `make elab` runs the
+Yosys elaboration check at LANES = 16, 8 and 128, CI at 8. `make formal`
+runs the SymbiYosys proofs and `make mutants` the deliberate test bugs of
+the units whose tests pass, each test of a fault stopping the fault's run at
+its first failure. `.ci/run` installs what it needs and runs lint, test,
+elab, coverage, formal and mutants. Outside CI, `make targets` runs the
+accuracy, slip and acquisition sweeps (it needs NumPy and SciPy),
+`make synth` synthesizes and times the slice and `make pnr` lays out units
+at LANES = 8.
 
 ## Synthesis
 
