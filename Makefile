@@ -105,6 +105,7 @@ mutants:
 .PHONY: targets
 targets:
 	@mkdir -p $(BUILD)/targets
+	python3 -c 'import numpy, scipy' 2>/dev/null || python3 -m pip install --quiet numpy scipy
 	gcc -std=c11 -O2 -Wall -Wextra -I"$$(verilator --getenv VERILATOR_ROOT)/include/vltstd" \
 	  -Idv/model -Idv/channel dv/targets/fd_targets.c dv/model/*.c dv/channel/*.c -lm \
 	  -o $(BUILD)/targets/fd_targets
