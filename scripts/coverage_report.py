@@ -33,12 +33,15 @@ def read_waivers(path):
             text = text.strip()
             if not text or text.startswith("#"):
                 continue
-            match = re.match(r"^(\S+):(\d+)(?:-(\d+))?\s+(\S.*)$", text)
+            match = re.match(r"^(\S+):(?:(\d+)(?:-(\d+))?|(\*))\s+(\S.*)$", text)
             if not match:
                 sys.exit(f"coverage: {path}:{number} does not parse: {text}")
-            first = int(match.group(2))
-            last = int(match.group(3) or first)
-            waivers[match.group(1)].append((first, last, match.group(4)))
+            if match.group(4):
+                first, last = 1, 10**9
+            else:
+                first = int(match.group(2))
+                last = int(match.group(3) or first)
+            waivers[match.group(1)].append((first, last, match.group(5)))
     return waivers
 
 
@@ -112,6 +115,9 @@ def main():
     missed = collections.defaultdict(list)
     for path, unit in owners.items():
         if path not in lines:
+            if waived(waivers, path, 1) and any(last == 10**9 for _, last, _ in waivers[path]):
+                totals[unit][4] += 1
+                continue
             sys.exit(f"coverage: {path} has no coverage data, so it was never built into a test")
         for line, count in lines[path].items():
             if waived(waivers, path, line):

@@ -71,7 +71,14 @@ if [[ "${1:-}" == --step ]]; then
       # Line, branch and cover-point coverage come from the builds that run
       # the tests, so no second build is made for them
       coverage=()
-      [[ "${COVERAGE:-1}" != 0 ]] && coverage=(--coverage-line --coverage-user)
+      if [[ "${COVERAGE:-1}" != 0 ]]; then
+        # Files waived whole are not instrumented at all
+        {
+          echo '`verilator_config'
+          sed -n 's#^\([^#][^:]*\):\*.*#coverage_off -file "\1"#p' dv/coverage_waivers.txt
+        } >"$build/coverage_off.vlt"
+        coverage=(--coverage-line --coverage-user "$build/coverage_off.vlt")
+      fi
       if verilator --cc --exe --main --timing --assert --x-assign unique --x-initial unique -Wno-fatal \
         "${coverage[@]}" --top-module "$tb" +define+FD_LANES="$lanes" dv/verilator.vlt -f "dv/tb/$tb.f" "${checkers[@]}" \
         "$build/model/libfd_model.a" -LDFLAGS -lm -fno-dfg -fno-dedup --output-groups 0 -Mdir "$dir" \
