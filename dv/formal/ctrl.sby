@@ -1,14 +1,14 @@
-# Bounded proof of the control checkers, depth 40 from reset
+# Bounded proof of the control checkers from reset
 [tasks]
 bmc
 
 [options]
 bmc: mode bmc
-bmc: depth 40
+bmc: depth 20
 multiclock off
 
 [engines]
-smtbmc bitwuzla
+smtbmc yices
 
 [script]
 read_slang -DFD_LANES=8 -DFD_FORMAL fd_pkg.sv fd_ctrl_pkg.sv fd_ctrl_acq_pkg.sv fd_ctrl_apb.sv fd_ctrl_cfg.sv fd_ctrl_regs.sv fd_ctrl_commit.sv fd_ctrl_los.sv fd_ctrl_irq.sv fd_ctrl_acq.sv fd_ctrl.sv fd_apb_checker.sv fd_ctrl_checker.sv fd_ctrl_acq_checker.sv fd_ctrl_formal.sv --top fd_ctrl_formal

@@ -50,9 +50,10 @@ module fd_ctrl_acq_checker
   logic [ACQ_LIMIT_W-1:0] count_past_q;
   event_count_t timeout_count_past_q;
   event_count_t los_count_past_q;
-  logic requested_q;
-  logic wait_copy_q;
-  logic wait_finish_q;
+  logic fields_unserved_q;
+  logic commit_running_q;
+  logic step_wrote_q;
+  logic own_commit_done;
   logic leave_ready_q;
 
   // Own hold write and restarts
@@ -97,28 +98,30 @@ module fd_ctrl_acq_checker
     end
   end
 
-  // Own commit of current step
+  // Own commit, from the commit rules of the specification. A write leaves
+  // fields that only a copy in a later cycle serves, and a copy that serves
+  // them starts the commit that must finish. A restart keeps both, and the
+  // soft reset ends the running commit but keeps the pending request.
+  assign own_commit_done = !fields_unserved_q && !commit_running_q
+      && (step_wrote_q || !writing_step);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      requested_q   <= 1'b0;
-      wait_copy_q   <= 1'b0;
-      wait_finish_q <= 1'b0;
+      fields_unserved_q <= 1'b0;
+      commit_running_q <= 1'b0;
+      step_wrote_q <= 1'b0;
       leave_ready_q <= 1'b0;
     end else begin
-      leave_ready_q <= (requested_q || !writing_step) && !wait_copy_q && !wait_finish_q;
-      if (entered) begin
-        requested_q   <= acq_commit_request;
-        wait_copy_q   <= acq_commit_request;
-        wait_finish_q <= 1'b0;
-      end else if (acq_commit_request) begin
-        requested_q <= 1'b1;
-        wait_copy_q <= 1'b1;
-      end else if (wait_copy_q && commit_acq_copy) begin
-        wait_copy_q   <= 1'b0;
-        wait_finish_q <= 1'b1;
-      end else if (wait_finish_q && commit_acq_finish) begin
-        wait_finish_q <= 1'b0;
+      fields_unserved_q <= acq_cfg_write || (fields_unserved_q && !commit_acq_copy);
+      if (regs_acq_soft_reset_d) begin
+        commit_running_q <= 1'b0;
+      end else if (commit_acq_copy) begin
+        commit_running_q <= fields_unserved_q;
+      end else if (commit_acq_finish) begin
+        commit_running_q <= 1'b0;
       end
+      step_wrote_q  <= acq_cfg_write || (step_wrote_q && !entered);
+      leave_ready_q <= own_commit_done;
     end
   end
 
@@ -163,11 +166,11 @@ module fd_ctrl_acq_checker
 
   one_request_per_entry :
   assert property (@(posedge clk) !checking_q || !acq_commit_request || entered
-                   || !requested_q || step_q == ACQ_FRAME);
+                   || !step_wrote_q || step_q == ACQ_FRAME);
 
   frame_corrections_one_at_a_time :
   assert property (@(posedge clk) !checking_q || !acq_commit_request || step_q != ACQ_FRAME
-                   || (!wait_copy_q && !wait_finish_q));
+                   || (!fields_unserved_q && !commit_running_q));
 
   no_write_while_held :
   assert property (@(posedge clk) !checking_q || !acq_cfg_write || (!hold_d && !soft_reset_held));
@@ -202,8 +205,8 @@ module fd_ctrl_acq_checker
                       + EVENT_COUNT_W'(los_event_q && !hold_next_q && !soft_reset_held_q));
 
   done_at_dd_finish :
-  assert property (@(posedge clk) !checking_q || !acq_irq_done
-                   || (step_q == ACQ_DD && commit_acq_finish && wait_finish_q));
+  assert property (@(posedge clk) !checking_q
+                   || acq_irq_done == (step_q == ACQ_DD && commit_acq_finish && commit_running_q));
 
 endmodule
 
