@@ -28,10 +28,23 @@ UNITS := ctrl frontend cdc timing equalizer freq framesync carrier demapper perf
 # Units whose deliberate test bugs are all killed or proved equivalent
 MUTANT_UNITS ?= ctrl frontend cdc timing equalizer freq framesync demapper carrier
 
-# Bounded proof of the control checkers (outside CI)
-formal:
+# SymbiYosys proofs, one per file in dv/formal. A proof that fails, errors or
+# ends undecided fails the target, and so does one past its time limit. Each
+# run prints its CPU seconds.
+FORMAL_PROOFS := ctrl capture repacker repacker_count demapper frame_mask
+FORMAL_TIME_LIMIT ?= 900
+formal: $(addprefix formal-,$(FORMAL_PROOFS))
+	@echo "formal: $(words $(FORMAL_PROOFS)) proofs passed"
+
+formal-%:
 	@mkdir -p $(BUILD)/formal
-	cd dv/formal && sby -f -d $(abspath $(BUILD))/formal/ctrl ctrl.sby
+	cd dv/formal && /usr/bin/time -o $(abspath $(BUILD))/formal/$*.time \
+	  -f "formal: $* took %U s user and %S s system CPU time" \
+	  timeout $(FORMAL_TIME_LIMIT) sby -f -d $(abspath $(BUILD))/formal/$* $*.sby \
+	  > $(abspath $(BUILD))/formal/$*.log 2>&1 \
+	  || { tail -n 20 $(abspath $(BUILD))/formal/$*.log; echo "formal: $* failed"; exit 1; }
+	@grep -E 'DONE \(PASS' $(BUILD)/formal/$*.log
+	@cat $(BUILD)/formal/$*.time
 
 .PHONY: formal pnr all lint lint-128 lint-16 lint-8 elab elab-16 elab-8 elab-128 test test-all mutants clean
 

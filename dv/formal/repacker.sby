@@ -1,0 +1,28 @@
+# Bounded proof of the repacker's sample order at LANES = 8
+[tasks]
+bmc
+
+[options]
+bmc: mode bmc
+bmc: depth 7
+multiclock off
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DFD_LANES=8 -DFD_FORMAL fd_pkg.sv fd_tr_repacker_plane.sv fd_tr_repacker.sv fd_repacker_formal.sv --top fd_repacker_formal
+prep -top fd_repacker_formal
+flatten
+splitcells
+splitnets
+opt_clean -purge
+opt -fast
+wreduce
+opt_clean
+
+[files]
+../../rtl/fd_pkg.sv
+../../rtl/fd_tr_repacker_plane.sv
+../../rtl/fd_tr_repacker.sv
+fd_repacker_formal.sv
