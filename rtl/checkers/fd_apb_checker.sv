@@ -12,7 +12,8 @@ module fd_apb_checker (
     input logic        apb_pready,
     input logic [31:0] apb_prdata,
     input logic        apb_pslverr,
-    input logic        ctrl_pm_read
+    input logic        ctrl_pm_read,
+    input logic        pm_read_refused
 );
 
   // Low during rst_n, so the properties need no reset term of their own.
@@ -27,6 +28,7 @@ module fd_apb_checker (
   logic [3:0] pstrb_q;
   logic capture_read_q;
   logic [1:0] request_age_q;
+  logic refused_setup_q;
 
   // Assertion enable
   always_ff @(posedge clk or negedge rst_n) begin
@@ -42,6 +44,7 @@ module fd_apb_checker (
       pstrb_q <= '0;
       capture_read_q <= 1'b0;
       request_age_q <= '0;
+      refused_setup_q <= 1'b0;
     end else begin
       checking_q <= 1'b1;
       transfer_open_q <= apb_psel & ~(apb_penable & apb_pready);
@@ -53,6 +56,7 @@ module fd_apb_checker (
       pwdata_q <= apb_pwdata;
       pstrb_q <= apb_pstrb;
       capture_read_q <= ctrl_pm_read | (capture_read_q & ~(apb_psel & apb_penable & apb_pready));
+      refused_setup_q <= apb_psel & ~apb_penable & ~apb_pwrite & pm_read_refused;
       if (ctrl_pm_read) begin
         request_age_q <= '0;
       end else if (request_age_q != 2'd3) begin
@@ -112,20 +116,29 @@ module fd_apb_checker (
   assert property (@(posedge clk) !checking_q || !ctrl_pm_read
                    || (apb_psel && !apb_pwrite && !capture_read_q));
 
+  // A capture data read refused during a capture completes at once with an error and data 0
+  refused_read_errors :
+  assert property (@(posedge clk) !checking_q || !refused_setup_q
+                   || (apb_pready && apb_pslverr && apb_prdata == '0));
+
+  refused_read_skips_ram :
+  assert property (@(posedge clk) !checking_q || !(ctrl_pm_read && pm_read_refused));
+
 endmodule
 
 // Checker binding
 bind fd_ctrl fd_apb_checker u_apb_checker (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .apb_psel    (apb_psel),
-    .apb_penable (apb_penable),
-    .apb_pwrite  (apb_pwrite),
-    .apb_paddr   (apb_paddr),
-    .apb_pwdata  (apb_pwdata),
-    .apb_pstrb   (apb_pstrb),
-    .apb_pready  (apb_pready),
-    .apb_prdata  (apb_prdata),
-    .apb_pslverr (apb_pslverr),
-    .ctrl_pm_read(ctrl_pm_read)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .apb_psel       (apb_psel),
+    .apb_penable    (apb_penable),
+    .apb_pwrite     (apb_pwrite),
+    .apb_paddr      (apb_paddr),
+    .apb_pwdata     (apb_pwdata),
+    .apb_pstrb      (apb_pstrb),
+    .apb_pready     (apb_pready),
+    .apb_prdata     (apb_prdata),
+    .apb_pslverr    (apb_pslverr),
+    .ctrl_pm_read   (ctrl_pm_read),
+    .pm_read_refused(pm_ctrl_read_refused)
 );

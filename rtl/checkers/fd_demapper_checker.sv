@@ -28,7 +28,18 @@ module fd_demapper_checker
     input logic                                             dm_fec_frame_start,
     input logic       [       LANE_W-1:0]                   dm_fec_start_lane,
     input logic                                             dm_fec_damaged,
-    input dm_status_t                                       dm_ctrl_status
+    input dm_status_t                                       dm_ctrl_status,
+    input logic                                             mask_valid,
+    input logic       [        LANES-1:0]                   mask_header,
+    input logic       [        LANES-1:0]                   mask_pilot,
+    input logic                                             rank_in_valid,
+    input logic       [        LANES-1:0]                   rank_in_keep,
+    input logic       [        LANES-1:0][      RANK_W-1:0] rank_skip,
+    input logic       [       RANK_W-1:0]                   rank_count,
+    input logic                                             pack_valid,
+    input logic       [        LANES-1:0]                   pack_keep,
+    input payload_t   [        LANES-1:0]                   pack_payload,
+    input logic                                             pack_flush
 );
 
   // Lane group valid copies
@@ -106,6 +117,135 @@ module fd_demapper_checker
   a_status_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(dm_ctrl_status));
 
+  // Header, pilot and payload lanes partition the block
+  a_header_or_pilot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mask_valid |-> (mask_header & mask_pilot) == '0);
+
+  // Payload ranks against own counts, four cycles on
+  logic [LANES-1:0][RANK_W-1:0] own_skip;
+  logic [RANK_W-1:0] own_count;
+  logic [RANK_LAT-1:0] rank_valid_q;
+  logic [RANK_LAT-1:0][LANES-1:0][RANK_W-1:0] own_skip_q;
+  logic [RANK_LAT-1:0][RANK_W-1:0] own_count_q;
+
+  always_comb begin
+    own_count = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      own_skip[lane] = RANK_W'(lane) - own_count;
+      own_count = own_count + RANK_W'(rank_in_keep[lane]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rank_valid_q <= '0;
+      own_skip_q   <= '0;
+      own_count_q  <= '0;
+    end else begin
+      rank_valid_q <= {rank_valid_q[RANK_LAT-2:0], rank_in_valid};
+      own_skip_q   <= {own_skip_q[RANK_LAT-2:0], own_skip};
+      own_count_q  <= {own_count_q[RANK_LAT-2:0], own_count};
+    end
+  end
+
+  a_rank_skip :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rank_valid_q[RANK_LAT-1] |-> rank_skip == own_skip_q[RANK_LAT-1]);
+
+  a_rank_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rank_valid_q[RANK_LAT-1] |-> rank_count == own_count_q[RANK_LAT-1]);
+
+  // Packed symbols, the twin of the formal tracked-symbol proof. Every payload
+  // symbol into the packer is kept in order, and every lane of a word out must
+  // hold the next one. Blind symbols leave decoded, so only their order counts.
+  localparam int QUEUE = 8 * LANES;
+  localparam int QUEUE_W = $clog2(QUEUE);
+  typedef logic [31:0] position_t;
+
+  llr_symbol_t queue_x[QUEUE];
+  llr_symbol_t queue_y[QUEUE];
+  logic queue_blind[QUEUE];
+  position_t written_q;
+  position_t read_q;
+  position_t written;
+  position_t [PACK_LAT-1:0] written_past_q;
+  logic [PACK_LAT-1:0] flush_past_q;
+  position_t word_count;
+  logic [LANES-1:0] lane_matches;
+
+  always_comb begin
+    written = written_q;
+    for (int lane = 0; lane < LANES; lane++) begin
+      written = written + position_t'(pack_valid && pack_keep[lane]);
+    end
+    word_count = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      word_count = word_count + position_t'(dm_fec_lane_mask[lane]);
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic [QUEUE_W-1:0] slot;
+      slot = QUEUE_W'(read_q + position_t'(lane));
+      lane_matches[lane] = !dm_fec_lane_mask[lane] || queue_blind[slot]
+          || (dm_fec_llr.x[lane] == queue_x[slot] && dm_fec_llr.y[lane] == queue_y[slot]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_q <= '0;
+      read_q <= '0;
+      written_past_q <= '0;
+      flush_past_q <= '0;
+    end else begin
+      written_q <= written;
+      written_past_q <= {written_past_q[PACK_LAT-2:0], written};
+      flush_past_q <= {flush_past_q[PACK_LAT-2:0], pack_valid && pack_flush};
+      if (dm_fec_valid) begin
+        read_q <= read_q + word_count;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pack_valid) begin
+      position_t slot;
+      slot = written_q;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (pack_keep[lane]) begin
+          queue_x[QUEUE_W'(slot)] <= pack_payload[lane].x;
+          queue_y[QUEUE_W'(slot)] <= pack_payload[lane].y;
+          queue_blind[QUEUE_W'(slot)] <= pack_payload[lane].blind;
+          slot = slot + 1;
+        end
+      end
+    end
+  end
+
+  a_pack_lanes_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) dm_fec_valid |-> lane_matches == '1);
+
+  a_pack_no_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dm_fec_valid |-> read_q + word_count <= written_past_q[PACK_LAT-1]);
+
+  a_pack_buffer_short :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      written_past_q[PACK_LAT-1] - (dm_fec_valid ? read_q + word_count : read_q)
+      < position_t'(LANES) || !$past(
+      pack_valid, PACK_LAT
+  ));
+
+  a_pack_flush_empties :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flush_past_q[PACK_LAT-1]
+      |-> (dm_fec_valid ? read_q + word_count : read_q) == written_past_q[PACK_LAT-1]);
+
+  a_pack_partial_on_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dm_fec_valid && dm_fec_lane_mask != '1 |-> flush_past_q[PACK_LAT-1]);
+
 endmodule
 
 // Checker binding
@@ -135,5 +275,16 @@ bind fd_demapper fd_demapper_checker #(
     .dm_fec_frame_start(dm_fec_frame_start),
     .dm_fec_start_lane (dm_fec_start_lane),
     .dm_fec_damaged    (dm_fec_damaged),
-    .dm_ctrl_status    (dm_ctrl_status)
+    .dm_ctrl_status    (dm_ctrl_status),
+    .mask_valid        (aligned_valid),
+    .mask_header       (header),
+    .mask_pilot        (pilot),
+    .rank_in_valid     (control_valid),
+    .rank_in_keep      (control_data.payload),
+    .rank_skip         (rank_skip),
+    .rank_count        (rank_count),
+    .pack_valid        (llr_valid),
+    .pack_keep         (llr_keep),
+    .pack_payload      (packed_in),
+    .pack_flush        (side_shared_q[SIDE_STAGES].flush)
 );

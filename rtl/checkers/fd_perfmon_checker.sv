@@ -25,7 +25,12 @@ module fd_perfmon_checker
     input logic                              regs_snapshot,
     input logic                              regs_clear,
     input pm_counts_t                        live_counts,
-    input pm_counts_t                        snapshot_counts
+    input pm_counts_t                        snapshot_counts,
+    input pm_addr_t                          ctrl_pm_addr,
+    input logic                              ctrl_pm_write,
+    input logic                              read_wait,
+    input logic                              read_refused,
+    input logic                              data_valid
 );
 
   // Mask, PRBS and block pipelines run in step
@@ -108,6 +113,27 @@ module fd_perfmon_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       live_counts.x.pilots == '1 || live_counts.x.decision_errors <= live_counts.x.pilots);
 
+  // A data read during a capture is refused without a wait, and RAM data
+  // comes back only for a read that was asked for three cycles before.
+  logic data_address;
+  logic capture_busy;
+
+  assign data_address = ctrl_pm_addr == ADDR_CAPTURE_DATA;
+  assign capture_busy = capture_state != CAPTURE_IDLE;
+
+  a_refused_in_capture :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      data_address && !ctrl_pm_write |-> read_refused == capture_busy);
+
+  a_no_wait_in_capture :
+  assert property (@(posedge clk) disable iff (!rst_n) data_address && capture_busy |-> !read_wait);
+
+  a_data_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n) data_valid |-> read_d3);
+
+  a_read_returns :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_pm_read |-> ##3 data_valid);
+
 endmodule
 
 bind fd_perfmon fd_perfmon_checker u_fd_perfmon_checker (
@@ -133,5 +159,10 @@ bind fd_perfmon fd_perfmon_checker u_fd_perfmon_checker (
     .regs_snapshot  (regs_snapshot),
     .regs_clear     (regs_clear),
     .live_counts    (live_counts),
-    .snapshot_counts(snapshot_counts)
+    .snapshot_counts(snapshot_counts),
+    .ctrl_pm_addr   (ctrl_pm_addr),
+    .ctrl_pm_write  (ctrl_pm_write),
+    .read_wait      (pm_ctrl_read_wait),
+    .read_refused   (pm_ctrl_read_refused),
+    .data_valid     (pm_ctrl_data_valid)
 );
