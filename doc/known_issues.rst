@@ -200,8 +200,10 @@ Blind-mode BER factor within 15% of 1.43  Met with the C model at LANES = 128 on
                                           Through the slice, ``top_blind`` measures 1.54 (±2.1%) at
                                           21 dB and LANES = 16, where the bit error ratio after
                                           differential decoding is 2.4e-2.
-Coverage and formal CI targets            Not in CI yet. The control checkers have a bounded proof
-                                          (``make formal``, depth 40) that runs outside CI.
+Coverage and formal CI targets            Coverage is not in CI yet. ``make formal`` runs six proofs
+                                          (test plan, Formal proofs), but ``.ci/run`` does not call it
+                                          yet. The control proof is now bounded at depth 20, down from
+                                          40, to fit the CPU time that CI can give it.
 ``make synth`` at LANES = 128             Fails, because not every module has a result. On this landing's
                                           RTL, 68 of the 183 module runs were timed before the run was
                                           stopped, every one buffered and with positive setup slack
@@ -630,9 +632,9 @@ Capture of 16 lanes at LANES = 128           The capture buffer keeps lanes 0 to
 Monitor checks in the control proof          ``make formal`` proves control's checkers with the monitor
                                              replaced by assumptions (its flags only on its own
                                              addresses, its RAM word three cycles after a request). The
-                                             monitor's own checker, including the rule that the RAM is
-                                             never read and written in one cycle, runs in simulation
-                                             only.
+                                             capture proof checks the monitor's side of those rules on
+                                             its own, but no proof takes control and the monitor
+                                             together.
 Monitor saturation of the wide values        ``top_perfmon_saturation`` drives the slip counts past
                                              2^16 − 1 and sees them saturate, but the
                                              32-bit pilot and decision error counts and the 48-bit
@@ -645,4 +647,29 @@ Differential LLR magnitude                   The decoded quadrant bits take the 
                                              a bound, not the max-log LLR of the difference, so the FEC
                                              sees those bits as less reliable than they are. Its effect
                                              on a soft-decision FEC has not been measured.
+Commit path proved in parts                  No proof follows a commit through every unit. The control
+                                             proof covers the commit sequencer, soft reset included,
+                                             and the repacker proofs show that a marker lands on
+                                             exactly one block through skips, inserts, drops and
+                                             centering steps. That the marker lands on one block in
+                                             every other unit, and that none lands from a commit
+                                             cancelled by a soft reset, rests on ``top_commit`` and
+                                             ``top_resets`` in simulation.
+Shallow repacker sample proof                The repacker's tracked-sample proof reaches depth 8, the
+                                             blocks of three decisions from each legal start state,
+                                             because its cost grows steeply with depth (13 s of CPU
+                                             time at depth 7, 76 s at depth 8). A fault that
+                                             needs a longer history, such as one that depends on a
+                                             centering step pending over several blocks, is left to
+                                             ``a_repacker_lanes_in_order`` in simulation. The counting
+                                             proof reaches depth 14, nine decisions, from the same
+                                             states.
+No gradient queue proof                      The equalizer's gradient queue (every gradient on its
+                                             block or dropped by rule) has no proof, because its RTL is
+                                             being rewritten.
+Bounded demapper proof                       The packing proof runs from reset to depth 12 and checks
+                                             the words of six blocks. The packer keeps only its offset
+                                             and buffer across blocks, and one block reaches any
+                                             offset, so we expect no gap beyond that depth, but no
+                                             induction shows it.
 ===========================================  ==========================================================

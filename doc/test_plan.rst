@@ -312,6 +312,127 @@ Shadow commit from QPSK to 64QAM during a slip                 tb_carrier (``sli
                                                                recovery only
 =============================================================  =========================================
 
+Formal proofs
+-------------
+
+``make formal`` runs every SymbiYosys proof in ``dv/formal`` at LANES = 8 and
+fails if a proof fails, ends undecided or passes its time limit. Each proof
+has a harness module that drives the unit under proof with free inputs and
+holds the properties as one-expression assertions, because the flow takes no
+implications or sequences. The control checkers are written that way and are
+proved as they are. Every other property runs again in simulation as a
+concurrent assertion in the unit's bound checker (second table). A bounded
+proof covers every trace of its depth from its start states, and the depth
+counts clock cycles. The assertions sample at the clock edge, so a proof of
+depth D checks the first D − 1 cycles of each trace.
+
+==============  ========================================  =========  ============================================
+Proof           Unit and start states                     Depth      Properties
+==============  ========================================  =========  ============================================
+ctrl            ``fd_ctrl`` from ``rst_n``, with the APB  20         The control, APB and acquisition sequencer
+                requester, the monitor and the units                 checkers, including the sequencer's commit
+                replaced by assumptions                              tracker and a capture data read that the
+                                                                     monitor refuses
+capture         ``fd_perfmon`` with free blocks,          unbounded  At most one RAM access per cycle, a RAM read
+                register writes, soft reset and loss of              only from IDLE, a data read in ARMED or
+                signal, and control's reads under the                RUNNING refused without a wait state, read
+                APB rules                                            data only three cycles after a request
+repacker        ``fd_tr_repacker`` from every legal       8          One sample of the solver's choice leaves on
+                state with no operation in flight, the               the lane that the harness's count gives it,
+                sample registers at 0                                or in the removed pair, or only in a flagged
+                                                                     drop, and twice after a repeat. Every valid
+                                                                     block is 2·LANES samples in stream order,
+                                                                     and ``overflow`` follows each drop
+repacker_count  The same, with the sample planes pruned   14         Every sample appended is held or accounted
+                                                                     for by the blocks out, a drop or a step is
+                                                                     owed only until the next block announces it,
+                                                                     no block leaves before its samples, and a
+                                                                     marker lands on exactly one block within six
+demapper        ``fd_demapper_rank`` and                  12         Ranks and payload count equal the harness's
+                ``fd_demapper_pack`` from reset, with                own counts, one payload symbol of the
+                free payload masks, lock and drop                    solver's choice leaves once on the lane that
+                                                                     the count gives it, words are full or a
+                                                                     flush, and a flush empties the buffer
+frame_mask      ``fd_frame_mask`` from reset, any index,  10         No lane is both header and pilot, so
+                epoch and spacing                                    payload, pilots and header add up to the
+                                                                     block
+==============  ========================================  =========  ============================================
+
+The repacker proofs start from every legal state instead of reset: an even
+occupancy up to 2·SPB − 2, any pending and announced centering step and a
+drop waiting for its flag, with no operation in the three-cycle decision
+pipeline. From reset a drop needs fifteen blocks with a +1 step, which is
+beyond the depth that the sample proof reaches in its time. The start states
+include the reset state and some that are not reachable (a full buffer with
+nothing in flight), and the properties hold in all of them. A block leaves
+four cycles after its decision, so the sample proof at depth 8 checks the
+blocks of the first three decisions from each start state and the count
+proof at depth 14 those of the first nine. Two decisions already cover
+skips, inserts, drops, removals and repeats at every occupancy.
+
+The demapper proof feeds the packer with the harness's own ranks, so the
+rank latency does not cost depth, and checks the rank module against the
+same counts on its own. From reset one block reaches any packing offset, and
+depth 12 checks the words of six blocks, which covers every offset, a full
+and a partial buffer and a flush. The frame mask has no state across blocks
+and depth 10 checks the outputs of three blocks, so that proof is complete.
+
+The acquisition sequencer checker follows the sequencer's own commit from
+the rules of the control specification (Acquisition sequencer, Writes and
+commits), not from the sequencer's logic. A write is served by the first
+copy in a later cycle, the commit of a served write runs until a commit
+ends, a restart keeps both, and the soft reset ends the running commit and
+keeps the request. Unlike the sequencer it does not forget a commit on a
+step change, so a fault that the two shared would show. ``ACQ_DONE`` must
+be set exactly when the DD step's own commit ends.
+
+The equalizer's gradient queue has no proof yet, because its RTL is being
+rewritten. The commit path is proved in parts only (known issues).
+
+==============  ================================================================
+Proof           Simulation twins (bound checker)
+==============  ================================================================
+ctrl            The same checkers (``fd_ctrl_checker``, ``fd_apb_checker``,
+                ``fd_ctrl_acq_checker``)
+capture         ``fd_perfmon_checker``: ``a_ram_read_or_write``,
+                ``a_ram_write_enabled``, ``a_read_when_idle``,
+                ``a_refused_in_capture``, ``a_no_wait_in_capture``,
+                ``a_data_read_decoded``, ``a_no_data_in_capture``,
+                ``a_data_after_read``, ``a_read_returns``
+repacker        ``fd_timing_checker``: ``a_repacker_lanes_in_order`` and
+                ``a_repacker_removed_pair`` compare every lane and removed pair
+                with the sample of its stream position, ``a_drop_flag``,
+                ``a_repacker_overflow_is_drop``, ``a_centre_output``,
+                ``a_occupancy_even``, ``a_occupancy_bound``
+repacker_count  ``fd_timing_checker``: ``a_repacker_owed_legal``,
+                ``a_repacker_owed_paid``, ``a_repacker_block_appended``,
+                ``a_repacker_marker_once``, ``a_repacker_marker_soon``
+demapper        ``fd_demapper_checker``: ``a_rank_skip``, ``a_rank_count``,
+                ``a_pack_lanes_in_order`` (every non-blind lane against the
+                symbol of its place), ``a_pack_no_overrun``,
+                ``a_pack_buffer_short``, ``a_pack_word_on_block``,
+                ``a_pack_word_when_full``, ``a_pack_flush_empties``,
+                ``a_pack_partial_on_flush``, ``a_word_mask``
+frame_mask      ``fd_demapper_checker``: ``a_header_or_pilot``
+==============  ================================================================
+
+The CPU times below are user plus system time as ``make formal`` prints
+them, measured one proof at a time on the shared eight-core development
+machine while it was heavily loaded. Each proof runs on one core, so the
+total is what the target adds to a CI run on one core.
+
+==============  ==============  ============
+Proof           Engine          CPU time (s)
+==============  ==============  ============
+ctrl            smtbmc, yices   74.9
+capture         abc pdr         2.8
+repacker        smtbmc, yices   76.4
+repacker_count  smtbmc, yices   60.5
+demapper        smtbmc, yices   82.0
+frame_mask      smtbmc, yices   1.3
+Total                           297.9
+==============  ==============  ============
+
 Performance targets
 -------------------
 

@@ -4,7 +4,7 @@ bmc
 
 [options]
 bmc: mode bmc
-bmc: depth 7
+bmc: depth 8
 multiclock off
 
 [engines]

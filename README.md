@@ -131,7 +131,7 @@ LANES = 128, 16 and 8, `make elab` runs the Yosys elaboration check, and
 `.ci/run` installs what it needs and runs these targets. Outside CI,
 `make targets` runs the accuracy and slip sweeps (it needs NumPy and SciPy),
 `make synth` synthesizes and times the slice, `make formal` runs the
-bounded proof of the control checkers and `make pnr` lays out units at
+SymbiYosys proofs that the test plan lists and `make pnr` lays out units at
 LANES = 8.
 
 ## Synthesis
@@ -192,7 +192,7 @@ bit-exact with the RTL at the sizes simulated (LANES = 16 and 8).
 | DP-64QAM blind-mode differential-coding factor (target 1.43 ± 15%) | `make targets` | 1.53 (±0.5% at 95%), 3.02e-2 after differential decoding against 1.98e-2 at 18.68 dB over 2^20 symbols; `top_blind` (`make test`, LANES = 16, 21 dB) measures 1.54 (±2.1%) |
 | Short accuracy measurement at LANES = 16, DP-64QAM and DP-16QAM at 1 dB above the threshold | `make test` (`carrier_16_targets`) | bit error ratio 1.33e-2 (64QAM) and 1.42e-2 (16QAM) against 2e-2, no quarter-turned run |
 | Deliberate test bugs of the units whose tests pass | `make mutants` | 30 drawn faults, each on a copy (unit rows against their LANES = 16 tests, the others at LANES = 8). On a clean clone of this landing all 26 simulated rows were killed by their test and the 4 eqy proofs passed (known issues) |
-| Bounded proof of the control and acquisition sequencer checkers, depth 40 | `make formal` | passes |
+| SymbiYosys proofs at LANES = 8: control and sequencer checkers (depth 20), capture RAM (unbounded), repacker samples and accounting, demapper packing and frame mask (bounded, test plan) | `make formal` | all six pass, 298 s of CPU time in total on one core |
 | Synthesis and setup timing at LANES = 128, ASAP7 slow corner, 2.99 ns, before placement | `make synth` | fails: not every module has a result. On this landing's RTL 68 of 183 module runs were timed, all buffered and all with positive slack (worst +776 ps, `fd_demapper_lane`), including the unit tops `fd_frontend`, `fd_timing`, `fd_freq` and `fd_demapper` (+1,728 ps). One Yosys run went past its memory limit and the other 114 were not reached in the time given. The modules that the acquisition sequencer, blind mode and the tone average changed, timed again on their own, have +1,310 to +1,890 ps, and the carrier modules timed again on their own have +1,135 ps (`fd_carrier_front`) to +2,264 ps, while `fd_carrier_back` and `fd_carrier_window` have no result; the performance monitor's modules have +1,354 to +2,045 ps, and the modules that tap centering changed have not been timed since (known issues) |
 | Layout of `fd_ctrl` at LANES = 8, ASAP7, 2.99 ns, slow and fast corners | `make pnr` | 7,177 cells, every net routed, 0 router DRC violations, setup slack +833 ps, hold slack +3 ps |
 
