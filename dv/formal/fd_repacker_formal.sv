@@ -58,7 +58,7 @@ module fd_repacker_formal
       .centre_pending(centre_pending)
   );
 
-  // Reset in the first cycle only
+  // First cycle
   logic first_q = 1'b1;
   always_ff @(posedge clk) first_q <= 1'b0;
 

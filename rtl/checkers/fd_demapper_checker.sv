@@ -242,6 +242,16 @@ module fd_demapper_checker
       flush_past_q[PACK_LAT-1]
       |-> (dm_fec_valid ? read_q + word_count : read_q) == written_past_q[PACK_LAT-1]);
 
+  a_pack_word_on_block :
+  assert property (@(posedge clk) disable iff (!rst_n) dm_fec_valid |-> $past(
+      pack_valid, PACK_LAT
+  ));
+
+  a_pack_word_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      pack_valid, PACK_LAT
+  ) && written_past_q[PACK_LAT-1] - read_q >= position_t'(LANES) |-> dm_fec_valid);
+
   a_pack_partial_on_flush :
   assert property (@(posedge clk) disable iff (!rst_n)
       dm_fec_valid && dm_fec_lane_mask != '1 |-> flush_past_q[PACK_LAT-1]);

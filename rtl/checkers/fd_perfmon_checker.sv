@@ -28,6 +28,8 @@ module fd_perfmon_checker
     input pm_counts_t                        snapshot_counts,
     input pm_addr_t                          ctrl_pm_addr,
     input logic                              ctrl_pm_write,
+    input logic                              read_hit,
+    input logic                              read_only,
     input logic                              read_wait,
     input logic                              read_refused,
     input logic                              data_valid
@@ -128,6 +130,13 @@ module fd_perfmon_checker
   a_no_wait_in_capture :
   assert property (@(posedge clk) disable iff (!rst_n) data_address && capture_busy |-> !read_wait);
 
+  a_data_read_decoded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      data_address && !ctrl_pm_write |-> read_hit && read_only);
+
+  a_no_data_in_capture :
+  assert property (@(posedge clk) disable iff (!rst_n) capture_busy |-> !data_valid);
+
   a_data_after_read :
   assert property (@(posedge clk) disable iff (!rst_n) data_valid |-> read_d3);
 
@@ -162,6 +171,8 @@ bind fd_perfmon fd_perfmon_checker u_fd_perfmon_checker (
     .snapshot_counts(snapshot_counts),
     .ctrl_pm_addr   (ctrl_pm_addr),
     .ctrl_pm_write  (ctrl_pm_write),
+    .read_hit       (pm_ctrl_read_hit),
+    .read_only      (pm_ctrl_read_only),
     .read_wait      (pm_ctrl_read_wait),
     .read_refused   (pm_ctrl_read_refused),
     .data_valid     (pm_ctrl_data_valid)

@@ -126,7 +126,7 @@ module fd_timing_checker
   // sample appended is held or accounted for by the blocks out, and a drop or
   // step owes its samples until the next block out announces it.
   localparam int DECISION_LAT = 3;
-  localparam int COUNT_W = 8;
+  localparam int COUNT_W = 32;
   typedef logic [COUNT_W-1:0] count_t;
 
   count_t spare_q;
@@ -139,6 +139,7 @@ module fd_timing_checker
   count_t [DECISION_LAT-1:0] occupancy_past_q;
   logic [DECISION_LAT:0] repacker_drop_q;
   logic marker_owed_q;
+  logic [2:0] blocks_since_marker_q;
 
   assign appended = side_valid ? count_t'(SPB) + count_t'(2 * repacker_step) : '0;
   assign adjustment = tr_eq_valid ? (tr_eq_tag.drop ? count_t'(SPB) : '0)
@@ -155,6 +156,7 @@ module fd_timing_checker
       occupancy_past_q <= '0;
       repacker_drop_q <= '0;
       marker_owed_q <= 1'b0;
+      blocks_since_marker_q <= '0;
     end else begin
       spare_q <= spare + appended;
       owed_q <= owed;
@@ -163,8 +165,11 @@ module fd_timing_checker
       repacker_drop_q <= {repacker_drop_q[DECISION_LAT-1:0], repacker_drop};
       if (side_valid && append_commit) begin
         marker_owed_q <= 1'b1;
+        blocks_since_marker_q <= '0;
       end else if (tr_eq_valid && tr_eq_tag.commit) begin
         marker_owed_q <= 1'b0;
+      end else if (tr_eq_valid && marker_owed_q) begin
+        blocks_since_marker_q <= blocks_since_marker_q + 1'b1;
       end
     end
   end
@@ -181,6 +186,9 @@ module fd_timing_checker
 
   a_repacker_overflow_is_drop :
   assert property (@(posedge clk) disable iff (!rst_n) overflow == repacker_drop_q[DECISION_LAT]);
+
+  a_repacker_marker_soon :
+  assert property (@(posedge clk) disable iff (!rst_n) blocks_since_marker_q < 3'd6);
 
   a_repacker_marker_once :
   assert property (@(posedge clk) disable iff (!rst_n)
