@@ -59,6 +59,11 @@ clear ``bank_ready`` no later than cycle p + 2 and keep it clear until its
 idle bank holds the new coefficients. The front end marks the first block
 it accepts after cycle c + 1 and pulses ``fe_ctrl_marked`` in the cycle
 after that block. When control sees that pulse the state becomes MARKED.
+Because the compensator's ``bank_ready`` is low from p + 1 for
+``LANES`` + 2 cycles, PREPARE always ends in cycle c = p + ``LANES`` + 4.
+``ctrl_fe_commit`` is then high in cycle t + ``LANES`` + 6, and the marked
+block is the first block accepted in cycle t + ``LANES`` + 7 or later (at
+LANES = 16, 23 cycles after the copy).
 
 When control sees ``dm_ctrl_status.commit_done`` in MARKED (the pulse was in
 cycle d, so control acts in cycle d + 1), at the end of cycle d + 1 the state
@@ -86,6 +91,45 @@ state to START at the end of cycle w, so the automatic commit's
 ``ctrl_cdc_prepare`` is high in cycle w + 9. The datapath leaves its reset in
 cycle w + 3, through its two-flop synchronizer. A ``COMMIT.GO`` in START or
 HOLD sets ``COMMIT_PENDING``, and that commit runs after the automatic one.
+
+Status timing
+-------------
+
+Control sees a unit's status one cycle after the unit sends it, and every
+unit sends its status with the output of the block that causes it. So each
+event that starts, ends or steers a commit reaches control a fixed number of
+cycles after a block that the reference model can name, whatever the idle
+pattern. The figures below add up the latencies given in the unit sections.
+``F`` is the cycle of a block's ``fe_cdc_valid`` and ``E`` the cycle in which
+timing recovery emits a block, whose ``tr_eq_valid`` is then high in
+``E`` + 17.
+
+============================================  ==============================================
+Status                                        Cycle in which control sees it
+============================================  ==============================================
+``fe_ctrl_status.valid``                      F + 1
+``cdc_ctrl_status.scan_done``                 F + 2 for the reporting block
+``foe_ctrl_search_busy`` rising               E + 28 for the search's block 0
+``foe_ctrl_status.search_done``               E + 36 for the landing block
+``fs_ctrl_status`` (``lock``,                 E + 46 for block n + W − 1, which releases
+``header_found``, ``same_header``)            block n from the synchronizer's window
+``dm_ctrl_status.commit_done``                E + 197 for the block that releases, at the
+                                              input of carrier recovery, the first block
+                                              that uses the new copy on lane 0
+============================================  ==============================================
+
+The symbol units add 17 cycles in timing recovery, 9 in the equalizer, 9
+in the frequency offset estimator, 10 in the frame synchronizer after the
+block that completes its window, 127 in carrier recovery after the block
+that completes its delay and 24 from ``cpr_dm_valid`` to ``commit_done``,
+and control adds one cycle for its register.
+
+A soft reset written in cycle w reaches the units in cycle w + 3, through
+the same two-flop synchronizer as its release. Status that a unit would send
+from cycle w + 3 on is therefore lost, ``fs_ctrl_status.lock`` is 0 from
+that cycle, and status sent up to cycle w + 2 still reaches control under
+the rules of the soft reset (the request flags stay 0, and a
+``commit_done`` in HOLD is ignored).
 
 Same-header reload
 ------------------
@@ -289,6 +333,31 @@ register in cycle e lands in every field the sequencer does not write, and
 the sequencer's fields win. Software writes to other registers merge into
 the same commit if they come before its copy cycle.
 
+When the entry write meets the copy of a commit that starts in cycle e, the
+copy takes the shadows as they were before the write, and ``COMMIT_PENDING``
+stays set, so the step's fields go with the next commit. That is the order
+of any write in a copy cycle, and it keeps the rule that a step's fields
+are copied in cycle e + 1 at the earliest.
+
+An APB write to a shadow register in the copy cycle t of a commit that
+carries the sequencer's fields is treated like any write in a copy cycle.
+The active copy takes the shadows as they were before the write, so it gets
+the sequencer's fields and the earlier software values, and the write stays
+in the shadow and takes effect at the next commit. A one-shot field that the
+write sets stays set in the shadow for that commit, and a one-shot field that
+the sequencer set is copied even when the write clears it in the shadow. We
+chose this because software cannot see the copy cycle: it sees
+``COMMIT_BUSY`` rise only afterwards, and the interface specification already
+lets a write during a commit wait for the next one. So a write in the copy
+cycle behaves exactly like a write one cycle later, it is neither lost nor
+split across two commits, and the step's own fields land on the marked
+block that the step table names. Note that a software value written this way
+into a field the sequencer owns is carried by the next commit (usually the
+next step's), unless that step writes the field again. For example, a
+``FOE_COMMAND`` write of 0 in the copy cycle of SEARCH's commit still lets the
+search start on that commit's marked block, and a new ``FE_POWER_TARGET``
+written in the copy cycle of CMA's commit lands with SEARCH's commit.
+
 The sequencer waits for the commit that copies its fields to finish before
 it leaves a step, even when the step's condition is met earlier. That
 commit is in progress from the write to the edge that sets ``COMMIT_DONE``,
@@ -322,6 +391,14 @@ restart counters wrap modulo 2^16 and are cleared only by ``rst_n``.
 When several of these meet in one cycle, ``HOLD`` comes first, then the
 soft reset, then loss of signal, then the step's own exit and last the
 timeout.
+
+After ``rst_n`` the first cycle of DETECT is the first cycle in which
+control's synchronized reset is high, and after a soft reset it is the cycle
+after the write that clears the bit. An APB access whose setup phase is that
+cycle completes without wait states and reads ``ACQ_STATUS`` as DETECT with
+its count at 0. A commit that would start in the cycle of the write that sets
+``CONTROL.SOFT_RESET`` still copies at the end of that cycle, and the soft
+reset then ends it like any commit in progress, with no prepare pulse.
 
 ``ACQ_STATUS`` shows the step and its block count, saturating at
 2^24 − 1, and ``STATUS`` shows the step again in bits 11:8. After ``rst_n``
