@@ -135,6 +135,7 @@ void fd_ctrl_reset(fd_ctrl_state_t *state) {
   state->status = 1;
   state->acq_step = FD_ACQ_DETECT;
   state->acq_finished = 1;
+  state->commit_state = FD_COMMIT_START;
 }
 
 static uint32_t clamp_field(uint32_t value, int lsb, int width, uint32_t low, uint32_t high) {
@@ -592,4 +593,162 @@ void fd_ctrl_acq_cycle(fd_ctrl_state_t *state, const fd_acq_inputs_t *in) {
   if (step == FD_ACQ_SEARCH && in->search_done) state->acq_search_seen = 1;
   if (step == FD_ACQ_FRAME) acq_correct(state, in);
   if (in->block && state->acq_blocks < 0xFFFFFFFFu) state->acq_blocks++;
+}
+
+/* Control cycle by cycle ---------------------------------------------------- */
+
+int fd_ctrl_write_error(uint32_t address) {
+  int index = fd_reg_index(address);
+  return index < 0 || fd_reg_table[index].access == FD_ACCESS_RO;
+}
+
+void fd_ctrl_write_hold(fd_ctrl_state_t *state, uint32_t address, uint32_t data, uint32_t strobe) {
+  if (state->write_held) fd_model_error("ctrl: two APB writes wait for one cycle");
+  state->write_held = 1;
+  state->write_address = address;
+  state->write_data = data;
+  state->write_strobe = strobe;
+}
+
+static int commit_busy(const fd_ctrl_state_t *state) {
+  return state->commit_state != FD_COMMIT_IDLE && state->commit_state != FD_COMMIT_HOLD;
+}
+
+/* Copy cycle of a commit: every shadow for COMMIT.GO or COMMIT_PENDING, none for the automatic
+ * commit or one that control starts for its request flags alone */
+static void commit_start(fd_ctrl_state_t *state, int automatic, int shadows,
+                         fd_ctrl_outputs_t *out) {
+  int i;
+  out->copy = 1;
+  out->automatic = automatic;
+  out->shadows = shadows;
+  if (shadows) {
+    for (i = 0; i < FD_CTRL_REGS; i++) {
+      if (!fd_reg_table[i].shadowed) continue;
+      state->active[i] = state->shadow[i];
+      state->shadow[i] &= ~fd_reg_table[i].one_shot;
+    }
+    state->status &= ~2u;
+    if (state->acq_requested) {
+      state->acq_requested = 0;
+      state->acq_copied = 1;
+    }
+  }
+  state->acq_scan_serving = state->scan_pending;
+  state->commit_state = FD_COMMIT_PREPARE;
+  state->commit_count = 0;
+}
+
+void fd_ctrl_cycle(fd_ctrl_state_t *state, const fd_ctrl_inputs_t *in, fd_ctrl_outputs_t *out) {
+  fd_acq_inputs_t acq;
+  int go = 0;
+  int reload = 0;
+  int scan = 0;
+  uint32_t bank_wait = (uint32_t)fd_lanes + 4u;
+
+  memset(out, 0, sizeof(*out));
+  if (state->write_held && (state->write_address & 0xFFCu) == 0x00Cu &&
+      (state->write_data & 1u) && (state->write_strobe & 1u))
+    go = 1;
+
+  /* Commit sequencer, from the state at the start of the cycle. The compensator's bank is
+   * ready again LANES + 3 cycles after the prepare pulse, so PREPARE ends LANES + 4 cycles after
+   * it, and the front end marks the first block accepted after the cycle of ctrl_fe_commit. */
+  switch (state->commit_state) {
+    case FD_COMMIT_START:
+      if (state->commit_count == 7) {
+        reload = state->reload_pending;
+        scan = state->scan_pending;
+        commit_start(state, 1, 0, out);
+      } else {
+        state->commit_count++;
+      }
+      break;
+    case FD_COMMIT_IDLE:
+      if (go || (state->status & 2u) || state->reload_pending || state->scan_pending) {
+        reload = state->reload_pending;
+        scan = state->scan_pending;
+        commit_start(state, 0, go || (state->status & 2u), out);
+      }
+      break;
+    case FD_COMMIT_PREPARE:
+      if (state->commit_count == bank_wait) {
+        state->commit_state = FD_COMMIT_ARMED;
+        state->commit_count = 0;
+      } else {
+        state->commit_count++;
+      }
+      break;
+    case FD_COMMIT_ARMED:
+      if (state->commit_count >= 1 && in->accepted) {
+        out->marked = 1;
+        state->commit_state = FD_COMMIT_MARKED;
+      }
+      state->commit_count++;
+      break;
+    case FD_COMMIT_MARKED:
+      if (in->commit_done) out->done = 1;
+      break;
+    default: break;
+  }
+
+  /* The APB write of the cycle, after the copy */
+  if (state->write_held) {
+    int soft_before = (int)(state->shadow[fd_reg_index(0x008)] & 1u);
+    int soft_after;
+    state->write_held = 0;
+    if (go && !out->copy) state->status |= 2u;
+    (void)fd_ctrl_write(state, state->write_address, state->write_data, state->write_strobe);
+    soft_after = (int)(state->shadow[fd_reg_index(0x008)] & 1u);
+    if (soft_after && !soft_before) state->commit_state = FD_COMMIT_HOLD;
+    if (!soft_after && soft_before) {
+      state->commit_state = FD_COMMIT_START;
+      state->commit_count = 0;
+    }
+  }
+  if (state->commit_state == FD_COMMIT_HOLD) {
+    out->marked = 0;
+    out->done = 0;
+  }
+
+  /* Request flags served by a commit that started in this cycle */
+  if (out->copy) {
+    if (reload) serve_reload(state);
+    if (scan) serve_scan(state);
+  }
+
+  /* Unit status seen in this cycle */
+  if (in->scan_done) {
+    state->irq_status |= 1u << FD_IRQ_CDC_SCAN_DONE;
+    fd_ctrl_scan_done(state, in->scan_beta);
+  }
+  if (in->search_busy && !(state->shadow[fd_reg_index(0x008)] & 1u)) state->search_busy = 1;
+  if (in->search_done) {
+    state->irq_status |= 1u << FD_IRQ_FOE_SEARCH_DONE;
+    fd_ctrl_search_done(state, in->freq);
+  }
+  if (in->same_header) fd_ctrl_same_header(state);
+
+  /* Acquisition sequencer, whose writes come last */
+  memset(&acq, 0, sizeof(acq));
+  acq.block = in->block;
+  acq.los = in->los;
+  acq.los_set = in->los_set;
+  acq.commit_done = out->done;
+  acq.frame_lock = in->frame_lock;
+  acq.header_found = in->header_found;
+  acq.swap = in->swap;
+  acq.lane_distance = in->lane_distance;
+  acq.search_done = in->search_done;
+  fd_ctrl_acq_cycle(state, &acq);
+
+  /* End of a commit */
+  if (out->done) {
+    fd_ctrl_commit_done(state);
+    fd_ctrl_acq_commit_done(state);
+    state->irq_status |= 1u << FD_IRQ_COMMIT_DONE;
+    state->commit_state = FD_COMMIT_IDLE;
+  }
+
+  state->status = (state->status & ~9u) | (commit_busy(state) ? 1u : 0u) | (in->frame_lock ? 8u : 0u);
 }

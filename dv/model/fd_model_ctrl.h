@@ -60,6 +60,44 @@ typedef struct {
   int search_done;   /* foe_ctrl_status.search_done */
 } fd_acq_inputs_t;
 
+/* Commit sequencer states */
+enum {
+  FD_COMMIT_START = 0,
+  FD_COMMIT_IDLE = 1,
+  FD_COMMIT_PREPARE = 2,
+  FD_COMMIT_ARMED = 3,
+  FD_COMMIT_MARKED = 4,
+  FD_COMMIT_HOLD = 5
+};
+
+/* What control sees in one cycle when it is modelled cycle by cycle */
+typedef struct {
+  int accepted;      /* the front end accepts a block in this cycle */
+  int block;         /* a valid fe_ctrl_status */
+  int los;           /* STATUS.LOS in this cycle */
+  int los_set;       /* LOS changes from 0 to 1 at the end of this cycle */
+  int commit_done;   /* dm_ctrl_status.commit_done */
+  int scan_done;     /* cdc_ctrl_status.scan_done, with scan_beta */
+  uint32_t scan_beta;
+  int search_busy;   /* foe_ctrl_search_busy */
+  int search_done;   /* foe_ctrl_status.search_done, with freq */
+  uint32_t freq;
+  int same_header;   /* fs_ctrl_status.same_header */
+  int frame_lock;    /* fs_ctrl_status.lock */
+  int header_found;  /* fs_ctrl_status.header_found, with swap and lane_distance */
+  int swap;
+  int lane_distance;
+} fd_ctrl_inputs_t;
+
+/* What control does at the end of the cycle */
+typedef struct {
+  int copy;      /* a commit copies, ctrl_cdc_prepare is high in the next cycle */
+  int automatic; /* the automatic commit, which copies no shadow */
+  int shadows;   /* the copy takes every shadow */
+  int marked;    /* the block accepted in this cycle is the marked block */
+  int done;      /* a commit ends */
+} fd_ctrl_outputs_t;
+
 typedef struct {
   uint32_t offset;
   const char *name;
@@ -97,6 +135,14 @@ typedef struct {
   int acq_correcting;    /* a FRAME correction commit is requested or running */
   int acq_done_pending;  /* DD's commit sets ACQ_DONE when it finishes */
   int acq_release;       /* a write released HOLD or the soft reset at the end of this cycle */
+
+  /* Commit sequencer, when control is modelled cycle by cycle */
+  int commit_state;
+  uint32_t commit_count; /* cycles in START or PREPARE, or in ARMED */
+  int write_held;        /* an APB write waits for the cycle of its access phase */
+  uint32_t write_address;
+  uint32_t write_data;
+  uint32_t write_strobe;
 } fd_ctrl_state_t;
 
 /* Register table, index by fd_reg_index */
@@ -137,6 +183,12 @@ void fd_ctrl_acq_copy(fd_ctrl_state_t *state, int scan);
 void fd_ctrl_acq_commit_done(fd_ctrl_state_t *state);
 uint32_t fd_ctrl_acq_status(const fd_ctrl_state_t *state);
 uint32_t fd_ctrl_acq_restarts(const fd_ctrl_state_t *state);
+
+/* Control cycle by cycle. An APB write is held until the cycle of its access phase, where it
+ * acts after the copy of a commit starting in that cycle and before the sequencer's writes. */
+int fd_ctrl_write_error(uint32_t address);
+void fd_ctrl_write_hold(fd_ctrl_state_t *state, uint32_t address, uint32_t data, uint32_t strobe);
+void fd_ctrl_cycle(fd_ctrl_state_t *state, const fd_ctrl_inputs_t *in, fd_ctrl_outputs_t *out);
 
 /* Loss of signal, one block power or a run of 4,096 idle cycles; returns the LOS change, 0 none */
 int fd_ctrl_los_block(fd_ctrl_state_t *state, uint32_t power);

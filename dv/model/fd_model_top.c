@@ -150,13 +150,105 @@ static int put_frame(uint32_t *words, int lsb, const fd_frame_tag_t *frame) {
 
 /* Control and resets ------------------------------------------------------ */
 
-void fd_top_ctrl_reset(void) {
-  fd_ctrl_reset(&fd_top_ctrl);
-  fd_pm_reset();
-}
 
 /* Commit copies whose marker has not reached the front end yet */
 static int copies_owed;
+
+/* Control modelled cycle by cycle. The chain runs ahead of the slice, so each status it makes
+ * waits here until the cycle in which control sees it. The delays are the units' latencies: the
+ * front end's status and output come together, scan_done follows the compensator's input valid
+ * by one cycle, and the symbol units count from the cycle in which timing recovery emits a block
+ * (17 to its output, 9 each for the equalizer and the estimator, 10 for the frame synchronizer
+ * after its window, 127 for carrier recovery after its delay and 24 to the demapper's
+ * commit_done), plus the cycle in which control registers the status. */
+enum {
+  EVENT_BLOCK,
+  EVENT_SCAN_DONE,
+  EVENT_SEARCH_BUSY,
+  EVENT_SEARCH_DONE,
+  EVENT_SAME_HEADER,
+  EVENT_HEADER,
+  EVENT_LOCK,
+  EVENT_COMMIT_DONE
+};
+
+#define SEEN_BLOCK 1
+#define SEEN_SCAN_DONE 2
+#define SEEN_SEARCH_BUSY (17 + 9 + 2)
+#define SEEN_SEARCH_DONE (17 + 9 + 9 + 1)
+#define SEEN_FRAMESYNC (17 + 9 + 9 + 10 + 1)
+#define SEEN_COMMIT_DONE (17 + 9 + 9 + 10 + 127 + 24 + 1)
+
+typedef struct {
+  int64_t due;
+  int kind;
+  uint32_t value;
+  int32_t extra;
+} ctrl_event_t;
+
+#define EVENT_DEPTH 4096
+static ctrl_event_t events[EVENT_DEPTH];
+static int event_head;
+static int event_count;
+static int cycle_mode;
+static int64_t now_cycle;
+static int64_t ctrl_first_cycle;
+static int64_t events_cut;
+static int frame_lock_seen;
+static int frame_lock_sent;
+static int swap_seen;
+static int lane_distance_seen;
+
+/* Accept cycles of the last marked blocks */
+#define MARKED_DEPTH 16
+static int64_t marked_cycle[MARKED_DEPTH];
+static int marked_next;
+
+static void event_push(int delay, int kind, uint32_t value, int32_t extra) {
+  ctrl_event_t *event;
+  int64_t due = now_cycle + delay;
+  if (events_cut >= 0 && due > events_cut) return;
+  if (event_count == EVENT_DEPTH) {
+    fd_model_error("top: control status queue overflows");
+    return;
+  }
+  /* Delays differ by kind, so keep the queue in order of the cycle due */
+  {
+    int slot = (event_head + event_count) % EVENT_DEPTH;
+    int at = event_count;
+    while (at > 0) {
+      int previous = (event_head + at - 1) % EVENT_DEPTH;
+      if (events[previous].due <= due) break;
+      events[slot] = events[previous];
+      slot = previous;
+      at--;
+    }
+    event = &events[slot];
+  }
+  event_count++;
+  event->due = due;
+  event->kind = kind;
+  event->value = value;
+  event->extra = extra;
+}
+
+static void events_clear(void) {
+  event_head = 0;
+  event_count = 0;
+  events_cut = -1;
+  frame_lock_sent = 0;
+}
+
+void fd_top_ctrl_reset(void) {
+  int i;
+  fd_ctrl_reset(&fd_top_ctrl);
+  fd_pm_reset();
+  events_clear();
+  frame_lock_seen = 0;
+  swap_seen = 0;
+  lane_distance_seen = 0;
+  for (i = 0; i < MARKED_DEPTH; i++) marked_cycle[i] = -1;
+}
 
 void fd_top_datapath_reset(void) {
   fd_fe_cfg_t fe_cfg;
@@ -181,8 +273,9 @@ void fd_top_datapath_reset(void) {
   fd_demapper_reset(&dm_state, &frame_cfg);
   fd_pm_datapath_reset(&frame_cfg);
   queues_clear();
-  /* A reset loses every marker in flight */
+  /* A reset loses every marker and status in flight */
   copies_owed = 0;
+  events_clear();
 }
 
 /* Copy cycle of a commit that control starts for a scan result alone */
@@ -195,7 +288,7 @@ void fd_top_scan_copy(void) {
 
 void fd_top_commit_copy(int automatic) {
   copies_owed++;
-  if (!automatic) fd_ctrl_commit_copy(&fd_top_ctrl);
+  if (!automatic && !cycle_mode) fd_ctrl_commit_copy(&fd_top_ctrl);
   /* Optional trace of the active registers each commit copies */
   if (getenv("FD_TOP_TRACE") != NULL) {
     int i;
@@ -241,6 +334,7 @@ static void demapper_stage(const fd_symbol_block_t *in, const fd_tag_t *tag,
   int gives = fd_demapper_block(&dm_state, in, tag, frame, frame_cfg, &word, &commit_done,
                                 &payload, &pilots, &headers);
   if (commit_done) seen.commit_done = 1;
+  if (commit_done && cycle_mode) event_push(SEEN_COMMIT_DONE, EVENT_COMMIT_DONE, 0, 0);
   if (!gives) return;
   seen.fec_words++;
   words = expect_push(FD_TOP_FEC, tag->seq);
@@ -287,11 +381,14 @@ static void symbol_chain(const fd_symbol_block_t *eq_out, const fd_tag_t *eq_tag
   fd_freq_block(&foe_state, eq_out, eq_tag, &foe_cfg, &foe_out, &nco);
   fd_pm_estimator(nco.freq, foe_state.integrator);
   if (foe_state.status.search_done) {
-    fd_ctrl_search_done(&fd_top_ctrl, nco.freq);
+    if (cycle_mode) event_push(SEEN_SEARCH_DONE, EVENT_SEARCH_DONE, (uint32_t)nco.freq, 0);
+    else fd_ctrl_search_done(&fd_top_ctrl, nco.freq);
     seen.search_done = 1;
   }
-  if (foe_state.search_starts != starts && !(fd_top_ctrl.shadow[fd_reg_index(0x008)] & 1u))
-    fd_top_ctrl.search_busy = 1;
+  if (foe_state.search_starts != starts) {
+    if (cycle_mode) event_push(SEEN_SEARCH_BUSY, EVENT_SEARCH_BUSY, 0, 0);
+    else if (!(fd_top_ctrl.shadow[fd_reg_index(0x008)] & 1u)) fd_top_ctrl.search_busy = 1;
+  }
   words = expect_push(FD_TOP_FOE, eq_tag->seq);
   lsb = put_tag(words, 0, eq_tag);
   lsb = put_nco(words, lsb, &nco);
@@ -312,7 +409,18 @@ static void symbol_chain(const fd_symbol_block_t *eq_out, const fd_tag_t *eq_tag
       }
     }
   }
-  if (fs_state.status.same_header) fd_ctrl_same_header(&fd_top_ctrl);
+  if (cycle_mode) {
+    if (fs_state.status.same_header) event_push(SEEN_FRAMESYNC, EVENT_SAME_HEADER, 0, 0);
+    if (fs_state.status.header_found)
+      event_push(SEEN_FRAMESYNC, EVENT_HEADER, (uint32_t)fs_state.status.swap,
+                 fs_state.status.lane_distance);
+    if (fs_state.status.lock != frame_lock_sent) {
+      frame_lock_sent = fs_state.status.lock;
+      event_push(SEEN_FRAMESYNC, EVENT_LOCK, (uint32_t)frame_lock_sent, 0);
+    }
+  } else if (fs_state.status.same_header) {
+    fd_ctrl_same_header(&fd_top_ctrl);
+  }
   seen.frame_lock = fs_state.status.lock;
   if (fs_state.status.header_found) {
     seen.header_found = 1;
@@ -401,8 +509,10 @@ void fd_top_adc_block(const fd_adc_block_t *block, int commit) {
    * before the marked block loads the units. */
   if (commit) {
     if (copies_owed > 0) copies_owed--;
+    else if (cycle_mode) fd_model_error("top: marked block without a commit copy");
     else if (fd_top_ctrl.reload_pending) fd_ctrl_reload_copy(&fd_top_ctrl);
   }
+  if (cycle_mode) event_push(SEEN_BLOCK, EVENT_BLOCK, 0, 0);
 
   fd_ctrl_fe_cfg(&fd_top_ctrl, &fe_cfg);
   fd_fe_block(&fe_state, &fe_cfg, block, commit, &fe_out, &fe_tag);
@@ -421,7 +531,8 @@ void fd_top_adc_block(const fd_adc_block_t *block, int commit) {
   fd_ctrl_cdc_cfg(&fd_top_ctrl, &cdc_cfg);
   fd_cdc_scan_block(&cdc_state, &cdc_cfg, &fe_tag, &bins);
   if (cdc_state.scan.done) {
-    fd_ctrl_scan_done(&fd_top_ctrl, (uint32_t)cdc_state.scan.beta);
+    if (cycle_mode) event_push(SEEN_SCAN_DONE, EVENT_SCAN_DONE, (uint32_t)cdc_state.scan.beta, 0);
+    else fd_ctrl_scan_done(&fd_top_ctrl, (uint32_t)cdc_state.scan.beta);
     fd_pm_scan_result((uint32_t)cdc_state.scan.beta);
   }
   words = expect_push(FD_TOP_CDC, cdc_tag[slot].seq);
@@ -519,19 +630,29 @@ void fd_top_dpi_ctrl_reset(void) { fd_top_ctrl_reset(); }
 /* A datapath reset is always followed by the automatic commit of the active registers */
 void fd_top_dpi_datapath_reset(void) {
   fd_top_datapath_reset();
-  fd_top_commit_copy(1);
+  if (!cycle_mode) fd_top_commit_copy(1);
 }
 
-void fd_top_dpi_commit_copy(int automatic) { fd_top_commit_copy(automatic); }
+/* Cycle by cycle, control starts and ends every commit itself */
+void fd_top_dpi_commit_copy(int automatic) {
+  if (!cycle_mode) fd_top_commit_copy(automatic);
+}
 
-void fd_top_dpi_commit_done(void) { fd_ctrl_commit_done(&fd_top_ctrl); }
+void fd_top_dpi_commit_done(void) {
+  if (!cycle_mode) fd_ctrl_commit_done(&fd_top_ctrl);
+}
 
 int fd_top_dpi_read(int address, int *error) {
   return (int)fd_ctrl_read(&fd_top_ctrl, (uint32_t)address, error);
 }
 
+/* The testbench reports a write after its access phase. Cycle by cycle the write waits for the
+ * control cycle of that access phase, which the model has not run yet. */
 int fd_top_dpi_write(int address, int data, int strobe) {
-  return fd_ctrl_write(&fd_top_ctrl, (uint32_t)address, (uint32_t)data, (uint32_t)strobe);
+  if (!cycle_mode)
+    return fd_ctrl_write(&fd_top_ctrl, (uint32_t)address, (uint32_t)data, (uint32_t)strobe);
+  fd_ctrl_write_hold(&fd_top_ctrl, (uint32_t)address, (uint32_t)data, (uint32_t)strobe);
+  return fd_ctrl_write_error((uint32_t)address);
 }
 
 int fd_top_dpi_reg_count(void) { return FD_CTRL_REGS; }
@@ -675,24 +796,8 @@ int fd_top_dpi_active(int offset) { return (int)fd_top_ctrl.active[fd_reg_index(
 
 /* Acquisition sequencer ------------------------------------------------------ */
 
-/* One control cycle of the sequencer with what control sees in it */
-void fd_top_dpi_acq_cycle(int block, int los, int los_set, int commit_done, int frame_lock,
-                          int header_found, int swap, int lane_distance, int search_done) {
-  fd_acq_inputs_t in;
-  in.block = block;
-  in.los = los;
-  in.los_set = los_set;
-  in.commit_done = commit_done;
-  in.frame_lock = frame_lock;
-  in.header_found = header_found;
-  in.swap = swap;
-  in.lane_distance = lane_distance;
-  in.search_done = search_done;
-  fd_ctrl_acq_cycle(&fd_top_ctrl, &in);
-}
-
-/* Copy cycle of a commit that control started on its own, seen by its prepare pulse. The
- * automatic commit's copy was made with the datapath reset. A commit for COMMIT_PENDING copies
+/* Copy cycle of a commit in standalone runs. The automatic commit's copy was made with the
+ * datapath reset. A commit for COMMIT_PENDING copies
  * every shadow, one for the scan flag alone only CDC_BETA, and one for the reload flag alone is
  * served on its marked block. */
 void fd_top_dpi_acq_copy(int automatic) {
@@ -706,13 +811,148 @@ void fd_top_dpi_acq_copy(int automatic) {
   fd_ctrl_acq_copy(&fd_top_ctrl, scan);
 }
 
-void fd_top_dpi_acq_commit_done(void) { fd_ctrl_acq_commit_done(&fd_top_ctrl); }
-
 int fd_top_dpi_acq_status(void) { return (int)fd_ctrl_acq_status(&fd_top_ctrl); }
 
 int fd_top_dpi_acq_restarts(void) { return (int)fd_ctrl_acq_restarts(&fd_top_ctrl); }
 
 int fd_top_dpi_shadow(int offset) { return (int)fd_top_ctrl.shadow[fd_reg_index((uint32_t)offset)]; }
+
+/* Control cycle by cycle ----------------------------------------------------- */
+
+void fd_top_dpi_cycle_mode(int on) { cycle_mode = on; }
+
+/* Cycle of the testbench's clock, before the chain takes the units' outputs of that cycle */
+void fd_top_dpi_now(long long cycle) { now_cycle = (int64_t)cycle; }
+
+/* First cycle in which control's synchronized rst_n is high */
+void fd_top_dpi_ctrl_start(long long cycle) { ctrl_first_cycle = (int64_t)cycle; }
+
+/* One control cycle. Returns bit 0 when a commit copies at its end (ctrl_cdc_prepare high in the
+ * next cycle), bit 1 when the block accepted in it is the marked block and bit 2 when a commit
+ * ends at its end. */
+int fd_top_dpi_ctrl_cycle(long long cycle, int accepted, int los, int los_set) {
+  fd_ctrl_inputs_t in;
+  fd_ctrl_outputs_t out;
+  int soft_before = (int)(fd_top_ctrl.shadow[fd_reg_index(0x008)] & 1u);
+  int result = 0;
+  if ((int64_t)cycle < ctrl_first_cycle) return 0;
+  memset(&in, 0, sizeof(in));
+  in.accepted = accepted;
+  in.los = los;
+  in.los_set = los_set;
+  while (event_count > 0 && events[event_head].due <= (int64_t)cycle) {
+    const ctrl_event_t *event = &events[event_head];
+    if (event->due < (int64_t)cycle)
+      fd_model_error("top: control status of cycle %lld taken late", (long long)event->due);
+    switch (event->kind) {
+      case EVENT_BLOCK: in.block = 1; break;
+      case EVENT_SCAN_DONE:
+        in.scan_done = 1;
+        in.scan_beta = event->value;
+        break;
+      case EVENT_SEARCH_BUSY: in.search_busy = 1; break;
+      case EVENT_SEARCH_DONE:
+        in.search_done = 1;
+        in.freq = event->value;
+        break;
+      case EVENT_SAME_HEADER: in.same_header = 1; break;
+      case EVENT_HEADER:
+        in.header_found = 1;
+        swap_seen = (int)event->value;
+        lane_distance_seen = event->extra;
+        break;
+      case EVENT_LOCK: frame_lock_seen = (int)event->value; break;
+      case EVENT_COMMIT_DONE: in.commit_done = 1; break;
+      default: break;
+    }
+    event_head = (event_head + 1) % EVENT_DEPTH;
+    event_count--;
+  }
+  in.frame_lock = frame_lock_seen;
+  in.swap = swap_seen;
+  in.lane_distance = lane_distance_seen;
+
+  fd_ctrl_cycle(&fd_top_ctrl, &in, &out);
+
+  /* A soft reset reaches the units three cycles after its write, so status they would send
+   * after that is lost */
+  if (!soft_before && (fd_top_ctrl.shadow[fd_reg_index(0x008)] & 1u)) {
+    int64_t cut = (int64_t)cycle + 3;
+    int kept = 0;
+    int i;
+    for (i = 0; i < event_count; i++) {
+      ctrl_event_t event = events[(event_head + i) % EVENT_DEPTH];
+      if (event.due <= cut) events[(event_head + kept++) % EVENT_DEPTH] = event;
+    }
+    event_count = kept;
+    if (frame_lock_sent) {
+      int64_t saved = now_cycle;
+      now_cycle = cut;
+      event_push(1, EVENT_LOCK, 0, 0);
+      now_cycle = saved;
+      frame_lock_sent = 0;
+    }
+    events_cut = cut;
+  }
+
+  if (out.copy) {
+    result |= 1;
+    fd_top_commit_copy(out.automatic);
+  }
+  if (out.marked) {
+    result |= 2;
+    marked_cycle[marked_next] = (int64_t)cycle;
+    marked_next = (marked_next + 1) % MARKED_DEPTH;
+  }
+  if (out.done) result |= 4;
+  return result;
+}
+
+/* Whether the block accepted in a cycle is a marked block */
+int fd_top_dpi_marked(long long cycle) {
+  int i;
+  for (i = 0; i < MARKED_DEPTH; i++)
+    if (marked_cycle[i] == (int64_t)cycle) return 1;
+  return 0;
+}
+
+/* Whether a status of a kind is due at control in a cycle, for the testbench's checks */
+int fd_top_dpi_commit_done_due(long long cycle) {
+  int i;
+  for (i = 0; i < event_count; i++) {
+    const ctrl_event_t *event = &events[(event_head + i) % EVENT_DEPTH];
+    if (event->kind == EVENT_COMMIT_DONE && event->due == (int64_t)cycle) return 1;
+  }
+  return 0;
+}
+
+/* Cycle at which control sees the end of the running commit, or -1 when not known yet */
+long long fd_top_dpi_commit_done_cycle(void) {
+  int i;
+  if (fd_top_ctrl.commit_state != FD_COMMIT_MARKED) return -1;
+  for (i = 0; i < event_count; i++) {
+    const ctrl_event_t *event = &events[(event_head + i) % EVENT_DEPTH];
+    if (event->kind == EVENT_COMMIT_DONE) return (long long)event->due;
+  }
+  return -1;
+}
+
+/* Sequencer state the directed tests wait on */
+int fd_top_dpi_acq_requested(void) { return fd_top_ctrl.acq_requested; }
+
+int fd_top_dpi_commit_state(void) { return fd_top_ctrl.commit_state; }
+
+int fd_top_dpi_reload_pending(void) { return fd_top_ctrl.reload_pending; }
+
+/* Cycle at which control sees the oldest same-header report the chain has made, or -1 */
+long long fd_top_dpi_same_header_cycle(void) {
+  int i;
+  for (i = 0; i < event_count; i++) {
+    const ctrl_event_t *event = &events[(event_head + i) % EVENT_DEPTH];
+    if (event->kind == EVENT_SAME_HEADER) return (long long)event->due;
+  }
+  return -1;
+}
 
 /* Standalone acquisition ------------------------------------------------------
  * Control's cycle without a simulator, one call per cycle. A commit copies in the first cycle in

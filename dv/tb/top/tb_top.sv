@@ -99,6 +99,10 @@ module tb_top;
   );
   import "DPI-C" function int fd_top_dpi_pending(input int boundary);
   import "DPI-C" function longint fd_top_dpi_compared(input int boundary);
+  import "DPI-C" function void fd_top_dpi_cycle_mode(input int on);
+  import "DPI-C" function void fd_top_dpi_now(input longint now);
+  import "DPI-C" function void fd_top_dpi_ctrl_start(input longint first_cycle);
+  import "DPI-C" function int fd_top_dpi_marked(input longint accept_cycle);
 
   // Channel generator and FEC checker
   import "DPI-C" function void fd_channel_defaults();
@@ -492,6 +496,7 @@ module tb_top;
   // Boundary monitors ---------------------------------------------------------
 
   bit model_on;
+  bit ctrl_cycle_on;
   int first_mismatch;
   longint first_mismatch_cycle;
   int boundary_failures[BOUNDARIES];
@@ -541,17 +546,22 @@ module tb_top;
     end
   end
 
+  // With control modelled cycle by cycle the model places the marker itself
   always @(negedge clk) begin
+    if (ctrl_cycle_on) fd_top_dpi_now(cycle);
     if (model_on && rst_n === 1'b1) begin
       if (dut.fe_cdc_valid === 1'b1) begin
         if (adc_queue.size() == 0) begin
           check(1'b0, "front end output with no accepted ADC block");
         end else begin
           adc_block_t block;
+          int marked;
           block = adc_queue.pop_front();
           marker_accept_cycle = dut.fe_cdc_tag.commit ? adc_accept_cycle[0] : marker_accept_cycle;
+          marked = ctrl_cycle_on ? fd_top_dpi_marked(adc_accept_cycle[0]) :
+              int'(dut.fe_cdc_tag.commit);
           void'(adc_accept_cycle.pop_front());
-          fd_top_dpi_adc_block(block.xi, block.xq, block.yi, block.yq, int'(dut.fe_cdc_tag.commit));
+          fd_top_dpi_adc_block(block.xi, block.xq, block.yi, block.yq, marked);
           compare(B_FE, WIDE'({dut.fe_cdc_block, dut.fe_cdc_tag}));
         end
       end
@@ -621,7 +631,6 @@ module tb_top;
   // Tests that step acquisition themselves hold the sequencer after every rst_n, before any
   // signal can clear LOS. The write waits out control's reset synchronizer.
   bit acq_hold_on_reset;
-  bit acq_automatic_owed;
 
   task automatic acq_hold();
     apb_write(REG_ACQ_CONTROL, 32'h1);
@@ -637,10 +646,11 @@ module tb_top;
     repeat (cycles) @(negedge clk);
     fd_top_dpi_ctrl_reset();
     fd_top_dpi_datapath_reset();
+    // Control leaves its reset two edges after the pin rises
+    fd_top_dpi_ctrl_start(cycle + 2);
     los_history.delete();
     los_track = 1'b1;
     adc_run = 1'b0;
-    acq_automatic_owed = 1'b1;
     rst_n = 1'b1;
     if (acq_hold_on_reset) begin
       apb_idle(4);
@@ -1113,6 +1123,7 @@ module tb_top;
   `include "tb_top_search.svh"
   `include "tb_top_scan.svh"
   `include "tb_top_acq.svh"
+  `include "tb_top_acq_resets.svh"
   `include "tb_top_reconfig.svh"
   `include "tb_top_blind.svh"
   `include "tb_top_perfmon.svh"
@@ -1156,11 +1167,15 @@ module tb_top;
     // The register test reads the reset values, the readback test has no traffic, and the
     // acquisition tests let the sequencer run from reset
     acq_model_on = test_name == "acq" || test_name == "acq_los" || test_name == "acq_timeout" ||
-        test_name == "acq_noise";
+        test_name == "acq_noise" || test_name == "acq_soft_reset" || test_name == "acq_pin_reset" ||
+        test_name == "acq_write_copy";
+    // These tests compare every commit's start with control modelled cycle by cycle
+    ctrl_cycle_on = acq_model_on || test_name == "e2e_reload";
     acq_hold_on_reset = !(acq_model_on || test_name == "registers" || test_name == "readbacks");
     void'($urandom(seed));
     lanes_ok = fd_top_dpi_init(LANES);
     check(lanes_ok == 0, "model accepts the build size");
+    fd_top_dpi_cycle_mode(int'(ctrl_cycle_on));
     for (int b = 0; b < BOUNDARIES; b++) begin
       check(fd_top_dpi_width(b) <= WIDE, $sformatf(
             "boundary %s fits the compare width", boundary_name[b]));
@@ -1187,6 +1202,7 @@ module tb_top;
         if (!known) scan_run(test_name, known);
         if (!known) e2e64_run(test_name, known);
         if (!known) acq_run(test_name, known);
+        if (!known) acq_resets_run(test_name, known);
         if (!known) reconfig_run(test_name, known);
         if (!known) blind_run(test_name, known);
         if (!known) perfmon_run(test_name, known);

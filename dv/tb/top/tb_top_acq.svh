@@ -1,18 +1,5 @@
 // Acquisition sequencer from reset on the seeded channel, included in tb_top after the scan tests
 
-  import "DPI-C" function void fd_top_dpi_acq_cycle(
-    input int block,
-    input int los,
-    input int los_set,
-    input int commit_done,
-    input int frame_lock,
-    input int header_found,
-    input int swap,
-    input int lane_distance,
-    input int search_done
-  );
-  import "DPI-C" function void fd_top_dpi_acq_copy(input int automatic_commit);
-  import "DPI-C" function void fd_top_dpi_acq_commit_done();
   import "DPI-C" function int fd_top_dpi_acq_status();
   import "DPI-C" function int fd_top_dpi_acq_restarts();
   import "DPI-C" function longint fd_top_dpi_inserts();
@@ -51,11 +38,15 @@
 
   bit acq_model_on;
 
-  // Control's inputs, two falling edges deep, and the model's step per cycle
-  fe_status_t acq_fe_status[2];
-  fs_status_t acq_fs_status[2];
-  logic acq_search_done[2];
-  logic acq_commit_done[2];
+  import "DPI-C" function int fd_top_dpi_ctrl_cycle(
+    input longint cycle,
+    input int accepted,
+    input int los,
+    input int los_set
+  );
+  import "DPI-C" function int fd_top_dpi_commit_done_due(input longint cycle);
+
+  // The model's step per cycle
   int acq_history[longint];
 
   // Step log: entry, the copy that carries the step's fields, its marked block and its end
@@ -79,24 +70,50 @@
   longint acq_fec_words_seen;
   bit acq_lock_seen;
   bit acq_lock_previous;
+  int acq_prepare_failures;
+  int acq_done_failures;
 
   function automatic int acq_los_at(input longint at);
     return los_history.exists(at) ? int'(los_history[at]) : 1;
   endfunction
 
-  // The model acts for control cycle c = cycle - 1 once the prepare pulse of cycle c + 1 shows
-  // whether a commit copied at the end of c, and LOS of cycle c + 1 whether it rose at that edge.
-  // The copy uses the shadows before the sequencer's writes of the edge, and the sequencer sees
-  // its own commit finished from the cycle after the edge that ends it.
+  // Whether the front end accepted a block in a cycle, from the driver's queue
+  function automatic int acq_accepted_at(input longint at);
+    int size;
+    size = adc_accept_cycle.size();
+    if (size > 0 && adc_accept_cycle[size-1] == at) return 1;
+    if (size > 1 && adc_accept_cycle[size-2] == at) return 1;
+    return 0;
+  endfunction
+
+  // Control cycle c = cycle - 1 runs in the model once its APB write and the units' status are
+  // known. The model decides every commit's copy, marked block and end. A copy at the end of c
+  // must show as ctrl_cdc_prepare in this cycle, and a commit_done pulse of the demapper in c
+  // must be one the model expects control to see in c + 1.
   always @(negedge clk) begin
     #2ps;
-    if (acq_model_on && rst_n === 1'b1) begin
+    if (ctrl_cycle_on && rst_n === 1'b1) begin
       int step;
+      int result;
       longint control_cycle;
       control_cycle = cycle - 1;
-      if (dut.ctrl_cdc_prepare === 1'b1) begin
-        fd_top_dpi_acq_copy(int'(acq_automatic_owed));
-        acq_automatic_owed = 1'b0;
+      result = fd_top_dpi_ctrl_cycle(control_cycle, acq_accepted_at(control_cycle),
+                                     acq_los_at(control_cycle),
+                                     int'(acq_los_at(control_cycle + 1) == 1 &&
+                                          acq_los_at(control_cycle) == 0));
+      if ((dut.ctrl_cdc_prepare === 1'b1) != result[0]) begin
+        acq_prepare_failures++;
+        check(1'b0, $sformatf("ctrl_cdc_prepare %0b in cycle %0d, the model copies a commit: %0b",
+                              dut.ctrl_cdc_prepare, cycle, result[0]));
+      end
+      if ((dut.dm_ctrl_status.commit_done === 1'b1) != (fd_top_dpi_commit_done_due(cycle) != 0))
+      begin
+        acq_done_failures++;
+        check(1'b0, $sformatf("commit_done %0b in cycle %0d, the model expects %0b",
+                              dut.dm_ctrl_status.commit_done, cycle,
+                              fd_top_dpi_commit_done_due(cycle) != 0));
+      end
+      if (result[0]) begin
         acq_copies++;
         if (acq_log.size() > 0 && acq_log[$].copy_cycle < 0 && acq_log[$].entry_cycle < control_cycle)
         begin
@@ -105,24 +122,13 @@
           acq_done_owed = 1'b1;
         end
       end
-      fd_top_dpi_acq_cycle(int'(acq_fe_status[1].valid === 1'b1), acq_los_at(control_cycle),
-                           int'(acq_los_at(control_cycle + 1) == 1 && acq_los_at(control_cycle) == 0),
-                           int'(acq_commit_done[1] === 1'b1), int'(acq_fs_status[1].lock === 1'b1),
-                           int'(acq_fs_status[1].header_found === 1'b1),
-                           int'(acq_fs_status[1].swap === 1'b1),
-                           int'($signed(acq_fs_status[1].lane_distance)),
-                           int'(acq_search_done[1] === 1'b1));
-      if (acq_commit_done[1] === 1'b1) begin
-        fd_top_dpi_commit_done();
-        fd_top_dpi_acq_commit_done();
-        if (acq_done_owed && acq_log.size() > 0) begin
-          acq_log[$].done_cycle = control_cycle;
-          acq_done_owed = 1'b0;
-        end
+      if (result[2] && acq_done_owed && acq_log.size() > 0) begin
+        acq_log[$].done_cycle = control_cycle;
+        acq_done_owed = 1'b0;
       end
       acq_history[cycle] = fd_top_dpi_acq_status();
       step = fd_top_dpi_acq_status() & 'hF;
-      if (step != acq_last_step) begin
+      if (acq_model_on && step != acq_last_step) begin
         acq_entry_t entry;
         entry.step = step;
         entry.entry_cycle = control_cycle;
@@ -140,14 +146,6 @@
                    entry.symbols);
       end
     end
-    acq_fe_status[1] = acq_fe_status[0];
-    acq_fs_status[1] = acq_fs_status[0];
-    acq_search_done[1] = acq_search_done[0];
-    acq_commit_done[1] = acq_commit_done[0];
-    acq_fe_status[0] = dut.fe_ctrl_status;
-    acq_fs_status[0] = dut.fs_ctrl_status;
-    acq_search_done[0] = dut.foe_ctrl_status.search_done;
-    acq_commit_done[0] = dut.dm_ctrl_status.commit_done;
   end
 
   // Marked block of each step's commit, frame lock and FEC words

@@ -563,6 +563,9 @@
     longint header_count;
     logic [15:0] guard_count;
     logic [31:0] data;
+    bit meet;
+    bit met;
+    int meet_offset;
     watchdog_limit = cycle + longint'(40) * FRAME_LEN / LANES * 2;
     e2e_same_headers = 0;
     e2e_lagged = 1'b1;
@@ -594,10 +597,17 @@
           $sformatf("no same-header reload before the headers, EQ_SINGULARITY_COUNT 0x%08x", data));
     check(irq === 1'b0, "irq low before the headers");
 
-    // Headers back: a same-header pulse, then control's own commit with the reload
+    // Headers back: a same-header pulse, then control's own commit with the reload. With
+    // +reload_meet a software commit meets the report: one that starts before control sees it
+    // leaves the reload to a commit of its own, one that starts after it carries the reload.
     markers_before = e2e_eq_markers;
     fd_channel_set_seeds(E2E_SEED_X, E2E_SEED_Y);
     reported = 1'b0;
+    meet = $value$plusargs("reload_meet=%d", meet_offset);
+    if (meet) begin
+      reload_meet(meet_offset, cycle + 3 * FRAME_LEN / LANES, met);
+      check(met, "a software commit meets the same-header report");
+    end
     for (int i = 0; i < 3 * FRAME_LEN / LANES / 64 && !reported; i++) begin
       apb_idle(64);
       reported = irq === 1'b1;
@@ -608,7 +618,8 @@
              fd_top_dpi_eq_header_reload_seq());
     check(reported, "irq on EQ_HEADER after the headers return");
     check(e2e_same_headers >= 1, "same-header report from the frame synchronizer");
-    check(e2e_eq_markers - markers_before == 1, "one marked block from control's reload commit");
+    check(e2e_eq_markers - markers_before == (meet && meet_offset >= 0 ? 2 : 1), $sformatf(
+          "%0d marked blocks from the commits around the report", e2e_eq_markers - markers_before));
     check(fd_top_dpi_eq_header_reloads() == 1 &&
               fd_top_dpi_eq_header_reload_seq() == e2e_eq_marker_seq,
           $sformatf("reload taken on the marked block %0d in the model too", e2e_eq_marker_seq));
