@@ -29,17 +29,6 @@ between RTL and model.
 ===========================  ====================================================================
 Test                         Reason
 ===========================  ====================================================================
-timing_8_gains               The strong-gain phase commits an integral shift below the stable
-                             range and expects the integrator to reach both rails under random
-                             tones. With the tone average (``K`` = 4 at LANES = 8) the smallest
-                             effective integral shift is 8, so one block moves the integrator by
-                             at most 32,768 of its 8,388,608 rail, and over 100,000 chunks of 20
-                             blocks it stayed between −342,104 and 2,352,107. RTL and model agree
-                             throughout. ``timing_16_gains`` reaches both rails after 2,819
-                             chunks. The average also smooths the fast drift that once drove the
-                             loop to a rail, so the phase needs another way to hold the tone
-                             error at its extreme. Not in ``make test``, which leaves the unit
-                             testbenches at LANES = 8 out.
 carrier_8_slip_ml_2          The ML-stage slip test at LANES = 8 with seed 2. In the round with
                              N = 7, one ML stage, S = 32 and M = 0, a quarter step at symbol
                              1,965 gives a slip flag on Y but none on X. The RTL and the model

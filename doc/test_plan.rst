@@ -177,7 +177,9 @@ tb_timing      A tone for a known delay and the phase the loop settles to, the
                flag and the marker move, ±100 ppm over 2^20 symbols with evenly
                spread idles checking no overflow and exact sample accounting,
                half a symbol of DGD at several rotations, and strong loop gains
-               that drive the integrator to both rails.
+               with a tone that stays a fifth of a symbol ahead of the loop's own
+               reference, then behind it, and so drives the integrator to both
+               rails under the tone average.
 tb_equalizer   CMA on a rotated Jones matrix, each mode's update delay, DD mode with
                long and bursty idle gaps, freeze, row exchange, tap init, Y-row
                shift and the singularity guard. Centering steps of both signs with

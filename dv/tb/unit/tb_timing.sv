@@ -11,6 +11,7 @@ module tb_timing;
   // The unit adds this to its proportional shifts and twice this to its integral shifts, so the
   // words below subtract it to keep the loop bandwidths the test was written for
   localparam int GAIN_SCALE = (LANES >= 128) ? 0 : 7 - $clog2(LANES);
+  localparam int AVERAGE_SHIFT = GAIN_SCALE;
 
   // Model counters
   localparam int COUNT_DROPS = 0;
@@ -38,6 +39,7 @@ module tb_timing;
   localparam int TONE_RANDOM = 2;
   localparam int TONE_WEAK = 3;
   localparam int TONE_DGD = 4;
+  localparam int TONE_LEAD = 5;
 
   localparam longint WATCHDOG_CYCLES = 4000000;
 
@@ -105,6 +107,9 @@ module tb_timing;
   real tone_alpha;
   real tone_beta;
   real tone_gamma;
+  real tone_lead;
+  real lead_re;
+  real lead_im;
   real dgd_theta;
   real dgd_phi;
   real dgd_symbols;
@@ -270,6 +275,7 @@ module tb_timing;
       return tone;
     end
     tau = tone_delay;
+    if (tone_pattern == TONE_LEAD) return lead_tone(seq);
     if (tone_pattern == TONE_DRIFT) begin
       // The drift rate rises linearly over tone_ramp blocks, then holds
       if (real'(n) < tone_ramp) tau += tone_drift * real'(n) * real'(n) / (2.0 * tone_ramp);
@@ -282,6 +288,47 @@ module tb_timing;
     q_re = $sin(tone_alpha) * $cos(tone_gamma);
     q_im = $sin(tone_alpha) * $sin(tone_gamma);
     // [[p, q], [-q*, p*]] rotated by the sampling phase
+    tone.xx = scaled(p_re, p_im, angle);
+    tone.xy = scaled(q_re, q_im, angle);
+    tone.yx = scaled(-q_re, q_im, angle);
+    tone.yy = scaled(p_re, -p_im, angle);
+    return tone;
+  endfunction
+
+  // Tone that stays tone_lead symbols ahead of the loop's next reference after the average.
+  // The average is a leaky sum of the tones, so the tone's own angle is chosen to put the new sum
+  // on the target angle, and the target moves with the loop. The reference of the next block is
+  // the model's accumulator plus one integrator step, and the proportional part left out of that
+  // is well inside the margin of tone_lead to a quarter symbol.
+  function automatic tone_fb_t lead_tone(input int seq);
+    tone_fb_t tone;
+    real decay;
+    real reference;
+    real target;
+    real rotated_re;
+    real rotated_im;
+    real angle;
+    real p_re;
+    real p_im;
+    real q_re;
+    real q_im;
+    decay = 1.0 - 1.0 / real'(1 << AVERAGE_SHIFT);
+    reference = real'(fd_dpi_tr_count(COUNT_ACCUMULATOR) % 65536)
+        + real'(fd_dpi_tr_count(COUNT_INTEGRATOR)) / 256.0;
+    target = 2.0 * PI * (reference / 131072.0 + tone_lead);
+    rotated_re = decay * (lead_re * $cos(target) + lead_im * $sin(target));
+    rotated_im = decay * (lead_im * $cos(target) - lead_re * $sin(target));
+    if (rotated_im > 0.9) angle = target - PI / 2.0;
+    else if (rotated_im < -0.9) angle = target + PI / 2.0;
+    else angle = target - $asin(rotated_im);
+    lead_re = decay * lead_re + $cos(angle);
+    lead_im = decay * lead_im + $sin(angle);
+    tone.valid = 1'b1;
+    tone.seq = SEQ_W'(seq);
+    p_re = $cos(tone_alpha) * $cos(tone_beta);
+    p_im = $cos(tone_alpha) * $sin(tone_beta);
+    q_re = $sin(tone_alpha) * $cos(tone_gamma);
+    q_im = $sin(tone_alpha) * $sin(tone_gamma);
     tone.xx = scaled(p_re, p_im, angle);
     tone.xy = scaled(q_re, q_im, angle);
     tone.yx = scaled(-q_re, q_im, angle);
@@ -859,13 +906,16 @@ module tb_timing;
 
   // Strong acquisition gains committed in traffic (an effective integral shift of 6 at LANES = 16
   // and 8 at LANES = 8, below the stable range). The loop starts open under a fast drift, so the
-  // first error is many symbols, the integrator runs into its rails with the error still large,
-  // and random tones and centroids follow.
+  // first error is many symbols. Then a tone that keeps a fifth of a symbol ahead of the loop
+  // drives the integrator into one rail and, turned round, into the other. The average would
+  // smooth a plain drift that fast to nothing, so the tone follows the loop instead. Random tones
+  // and centroids close the phase.
   task automatic phase_gains(input tr_cfg_t cfg);
-    int chunks;
     longint integrator;
     longint integrator_top;
     longint integrator_bottom;
+    longint rail_top;
+    longint rail_bottom;
     cfg.loop_enable = 1'b0;
     ctrl_tr_cfg = cfg;
     tone_pattern = TONE_DRIFT;
@@ -884,29 +934,37 @@ module tb_timing;
     commit(cfg);
     integrator_top = 0;
     integrator_bottom = 0;
-    // The centroid no longer enters the loop error, so only the tone errors drive the integrator
-    // to its rails. The tone average leaves the integrator a random walk of at most 2^(23 - 2K)
-    // per block, so the random tones run until both rails are seen, for longer at LANES = 8.
-    chunks = LANES >= 16 ? 20000 : 100000;
-    watchdog_cycles = cycle + longint'(chunks) * 60 + 100000;
-    for (int chunk = 0; chunk < chunks; chunk++) begin
-      if (chunk >= 90 && integrator_top == longint'((1 << 23) - 1) &&
-          integrator_bottom == -longint'(1 << 23)) begin
-        $display("strong gains: both rails after %0d chunks", chunk);
-        break;
+    rail_top = longint'((1 << 23) - 1);
+    rail_bottom = -longint'(1 << 23);
+    watchdog_cycles = cycle + 400000;
+
+    // A fifth of a symbol ahead, then behind
+    tone_pattern = TONE_LEAD;
+    lead_re = 0.0;
+    lead_im = 0.0;
+    for (int side = 0; side < 2; side++) begin
+      tone_lead = side == 0 ? 0.2 : -0.2;
+      for (int chunk = 0; chunk < 200; chunk++) begin
+        traffic(20, 200000, 6);
+        integrator = fd_dpi_tr_count(COUNT_INTEGRATOR);
+        if (integrator > integrator_top) integrator_top = integrator;
+        if (integrator < integrator_bottom) integrator_bottom = integrator;
+        if (side == 0 && integrator_top == rail_top) break;
+        if (side == 1 && integrator_bottom == rail_bottom) break;
       end
-      if (chunk == 10) tone_pattern = TONE_RANDOM;
-      traffic(20, 200000, 6);
-      integrator = fd_dpi_tr_count(COUNT_INTEGRATOR);
-      if (integrator > integrator_top) integrator_top = integrator;
-      if (integrator < integrator_bottom) integrator_bottom = integrator;
+      $display("strong gains: integrator between %0d and %0d with the tone %0.1f symbol ahead",
+               integrator_bottom, integrator_top, tone_lead);
+      traffic(60, 200000, 6);
     end
+
+    tone_pattern = TONE_RANDOM;
+    traffic(400, 200000, 6);
     cfg.track = 1'b1;
     commit(cfg);
     traffic(200, 200000, 6);
     drain();
     $display("strong gains: integrator between %0d and %0d", integrator_bottom, integrator_top);
-    check(integrator_top == longint'((1 << 23) - 1) && integrator_bottom == -longint'(1 << 23),
+    check(integrator_top == rail_top && integrator_bottom == rail_bottom,
           $sformatf("integrator reaches both rails (%0d, %0d)", integrator_bottom, integrator_top));
     check_status("strong gains");
   endtask
@@ -937,6 +995,9 @@ module tb_timing;
     tone_gamma = -1.1;
     tone_drift = 0.0;
     tone_ramp = 0.0;
+    tone_lead = 0.0;
+    lead_re = 0.0;
+    lead_im = 0.0;
     dgd_symbols = 0.5;
     dgd_theta = 0.0;
     dgd_phi = 0.0;
