@@ -390,7 +390,9 @@ restart counters wrap modulo 2^16 and are cleared only by ``rst_n``.
 
 When several of these meet in one cycle, ``HOLD`` comes first, then the
 soft reset, then loss of signal, then the step's own exit and last the
-timeout.
+timeout. A step that ``HOLD``, the soft reset or loss of signal ends in its
+own entry cycle writes nothing and requests no commit, because its writes
+would fall on the same edge as the restart.
 
 After ``rst_n`` the first cycle of DETECT is the first cycle in which
 control's synchronized reset is high, and after a soft reset it is the cycle
