@@ -459,6 +459,8 @@ static void acq_request(fd_ctrl_state_t *state) {
   state->acq_finished = 0;
 }
 
+/* The step changes at the end of a cycle, and its fields are written at the end of the next,
+ * its entry cycle, which is the first cycle that shows it */
 static void acq_enter(fd_ctrl_state_t *state, int step) {
   state->acq_step = step;
   state->acq_blocks = 0;
@@ -468,7 +470,12 @@ static void acq_enter(fd_ctrl_state_t *state, int step) {
   state->acq_search_seen = 0;
   state->acq_correcting = 0;
   state->acq_done_pending = 0;
-  switch (step) {
+  state->acq_entered = 1;
+}
+
+static void acq_entry_writes(fd_ctrl_state_t *state) {
+  state->acq_entered = 0;
+  switch (state->acq_step) {
     case FD_ACQ_SCAN:
       acq_field(state, 0x148, 0x1u, 0x1u);
       acq_request(state);
@@ -549,6 +556,7 @@ void fd_ctrl_acq_cycle(fd_ctrl_state_t *state, const fd_acq_inputs_t *in) {
   if (step == FD_ACQ_OFF) return;
   /* Held until the end of the write that releases HOLD or the soft reset */
   if (state->acq_release) {
+    state->acq_entered = 0;
     state->acq_release = 0;
     return;
   }
@@ -561,6 +569,7 @@ void fd_ctrl_acq_cycle(fd_ctrl_state_t *state, const fd_acq_inputs_t *in) {
     acq_enter(state, FD_ACQ_DETECT);
     return;
   }
+  if (state->acq_entered) acq_entry_writes(state);
 
   switch (step) {
     case FD_ACQ_DETECT: leave = !in->los; break;
@@ -697,7 +706,7 @@ void fd_ctrl_cycle(fd_ctrl_state_t *state, const fd_ctrl_inputs_t *in, fd_ctrl_o
     int soft_before = (int)(state->shadow[fd_reg_index(0x008)] & 1u);
     int soft_after;
     state->write_held = 0;
-    if (go && !out->copy) state->status |= 2u;
+    if (go && !out->shadows) state->status |= 2u;
     (void)fd_ctrl_write(state, state->write_address, state->write_data, state->write_strobe);
     soft_after = (int)(state->shadow[fd_reg_index(0x008)] & 1u);
     if (soft_after && !soft_before) state->commit_state = FD_COMMIT_HOLD;

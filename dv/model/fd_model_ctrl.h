@@ -135,6 +135,7 @@ typedef struct {
   int acq_correcting;    /* a FRAME correction commit is requested or running */
   int acq_done_pending;  /* DD's commit sets ACQ_DONE when it finishes */
   int acq_release;       /* a write released HOLD or the soft reset at the end of this cycle */
+  int acq_entered;       /* the step was entered at the end of the last cycle, its writes are due */
 
   /* Commit sequencer, when control is modelled cycle by cycle */
   int commit_state;

@@ -916,12 +916,13 @@ int fd_top_dpi_marked(long long cycle) {
   return 0;
 }
 
-/* Whether a status of a kind is due at control in a cycle, for the testbench's checks */
+/* Whether the demapper's commit_done pulse is due in a cycle, so that control sees it in the
+ * next, for the testbench's check of the pulse */
 int fd_top_dpi_commit_done_due(long long cycle) {
   int i;
   for (i = 0; i < event_count; i++) {
     const ctrl_event_t *event = &events[(event_head + i) % EVENT_DEPTH];
-    if (event->kind == EVENT_COMMIT_DONE && event->due == (int64_t)cycle) return 1;
+    if (event->kind == EVENT_COMMIT_DONE && event->due == (int64_t)cycle + 1) return 1;
   }
   return 0;
 }
