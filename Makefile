@@ -76,7 +76,9 @@ elab-128:
 TEST_ALL_ONLY := top_search top_acq_8 top_acq_los top_acq_noise top_acq_freq_high \
   top_acq_freq_low top_acq_cd_high top_acq_cd_low top_acq_swap top_acq_dgd_half top_acq_ppm_plus \
   top_acq_ppm_minus top_repacker_pilot top_reconfig top_capture_full \
-  top_perfmon_saturation
+  top_perfmon_saturation top_acq_soft_reset_scan top_acq_soft_reset_search top_acq_soft_reset_frame \
+  top_acq_pin_reset_scan top_acq_pin_reset_search top_acq_pin_reset_frame top_e2e_reload_meet_same \
+  top_e2e_reload_meet_after
 CI_EXCLUDE := ^((cdc|timing|equalizer|centering|carrier)_8(_.*)?|$(subst $(eval) ,|,$(strip $(TEST_ALL_ONLY))))$$
 test:
 	+EXCLUDE='$(CI_EXCLUDE)' scripts/run_tests.sh $(BUILD)

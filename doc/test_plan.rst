@@ -27,6 +27,16 @@ top_acq_*                 Each acquisition from reset takes 270 to 410 s at LANE
                           ``top_acq_noise_short``. The corners, the loss-of-signal restart,
                           noise alone over 2^20 symbols (297 s) and the acquisition at
                           LANES = 8 (``top_acq_8``, 141 s) run outside CI.
+top_acq_*_reset_scan      The soft reset and ``rst_n`` tests, each a reset in one step and
+top_acq_*_reset_search    then a whole acquisition, so the runs in SEARCH and FRAME take up
+top_acq_*_reset_frame     to twice as long as ``top_acq``. Each step has its own test,
+                          because all three resets in one run would pass the runner's limit
+                          of 900 s. CI runs ``top_acq_soft_reset_short`` and
+                          ``top_acq_pin_reset_short``.
+top_e2e_reload_meet_*     ``top_e2e_reload`` again, with the software commit in the cycle in
+                          which control sees the same-header report (``_same``) and one cycle
+                          after it (``_after``). CI runs ``top_e2e_reload_meet``, whose commit
+                          comes 20 cycles before.
 top_repacker_pilot        About 500 s at +100 ppm until seven repacker inserts have
                           happened, three of them holding a pilot.
 top_reconfig              18 commits in traffic over 77,000 cycles take 300 to 590 s.
@@ -66,6 +76,26 @@ top_registers             Reset values, access types, range rules, strobes, unma
 top_interrupts            Enable, status and the ``irq`` level, each one cycle apart.
 top_resets                ``rst_n`` and the soft reset in traffic with an APB access in the
                           first cycle after each, and a soft reset during a commit.
+top_acq_*                 Acquisition from reset by the sequencer on the seeded channel (QPSK
+                          at 12 dB). Control runs in the model cycle by cycle: the model
+                          starts every commit, places its marker and ends it from its own
+                          state and from unit status delayed to the cycle control sees it
+                          (Status timing in the control section), and the test compares
+                          ``ctrl_cdc_prepare`` and the demapper's ``commit_done`` with it in
+                          every cycle. ``ACQ_STATUS`` is compared in every poll, and after
+                          lock the FEC checker holds both polarizations to the QPSK bound.
+top_acq_write_copy        APB writes whose access phase is the copy cycle of a sequencer
+                          commit, which waits behind a software commit so that its copy
+                          cycle is known ahead: a new ``FE_POWER_TARGET`` at CMA's commit
+                          lands with SEARCH's commit, and ``FOE_COMMAND`` written 0 at
+                          SEARCH's commit leaves the search to start all the same.
+top_acq_soft_reset_*      ``CONTROL.SOFT_RESET``, and separately a pulse of ``rst_n``, while
+top_acq_pin_reset_*       the sequencer is in SCAN, SEARCH or FRAME, a random number of blocks
+                          into the step. ``ACQ_STATUS`` is read during the reset and in the
+                          access whose setup phase is the first cycle after the release
+                          (DETECT, count 0, no wait state), no restart is counted, and the
+                          slice then locks within 2^20 symbols of the release. The short
+                          versions reset in two of the first steps and run to SEARCH.
 top_los                   Loss of signal set and cleared, compared cycle by cycle with the
                           rule, and a stopped input.
 top_commit                Marker placement under random idles, pending and merged commits,
@@ -282,7 +312,15 @@ top_e2e_reload              The lagged singularity through CMA with the guard of
                             the ``EQ_HEADER`` interrupt, outputs no longer correlated (below
                             0.1), frame lock and both outputs separate. A software
                             ``EQ_COMMAND.Y_RELOAD`` after lock is served by an ordinary commit,
-                            is not counted, and the slice locks again.
+                            is not counted, and the slice locks again. Control runs in the
+                            model cycle by cycle, as in the acquisition tests.
+top_e2e_reload_meet         ``top_e2e_reload`` with a ``COMMIT.GO`` whose access phase is 20
+top_e2e_reload_meet_same    cycles before, in, and one cycle after the cycle in which control
+top_e2e_reload_meet_after   sees the same-header report. A commit that starts before that cycle
+                            or in it does not serve the report, which takes a reload commit of
+                            its own after it (two marked blocks), and one that starts after it
+                            carries the reload (one marked block). The model names the block of
+                            the reload in every case.
 ==========================  ======================================================================
 
 The same runs can be made on the C model alone, which takes seconds where
