@@ -382,19 +382,6 @@ Same-header reload needs the guard off       ``top_e2e_reload`` reaches the same
                                              early in CMA, and that run locked with or without the
                                              reload. So no channel of the generator is known where
                                              the guard misses a case that the reload cures.
-Same-header requests in the chained model    The model sets its reload request when it runs the
-                                             block through the chain, about 32 cycles before control
-                                             sees the pulse (9 in the equalizer, 12 in the frequency
-                                             estimator, 10 in the frame synchronizer and one in
-                                             control). A software commit whose copy falls in that
-                                             window serves the reload in the model but not in the
-                                             RTL, which then runs a reload commit of its own. The
-                                             end-to-end tests poll too slowly to meet it. The model
-                                             also keeps ``y_reload`` in its active copy after a
-                                             reload commit until the next software copy, because the
-                                             channel tests do not report commit completion to it, so
-                                             a scan-only commit in between would reload again in the
-                                             model only. Neither case is reached by a test.
 Tap centering off at reset                   Tap centering by whole-symbol steps brings taps three
                                              symbols off centre back in three steps in the unit pair
                                              at LANES = 16 (``centering_16``), but only on a
@@ -574,19 +561,32 @@ Unit inputs forced in three top-level tests  ``top_freq``, ``top_framesync`` and
 Icarus cannot read the RTL                   Constant functions that build the interpolator tap tables
                                              stop Icarus. Only the gate-level run needs Icarus, and it
                                              reads the netlist.
-Sequencer model takes the slice's commits    In the ``top_acq*`` tests the model's sequencer runs once
-                                             per cycle on the unit status that control sees, but it
-                                             copies a commit when the slice's ``ctrl_cdc_prepare``
-                                             shows one and ends it on the demapper's ``commit_done``.
-                                             A commit that started a cycle early or late would go
-                                             unnoticed there, and only ``top_commit`` checks the start
-                                             cycle. The model also applies an APB write before a copy
-                                             of the same cycle, so the tests write no shadow register
-                                             while a sequencer commit may copy.
-Soft reset during acquisition untested       No top-level test sets ``CONTROL.SOFT_RESET`` while the
-                                             sequencer runs, so no simulation checks the release cycle
-                                             (the sequencer is held up to the end of the clearing
-                                             write) against the model.
+Control cycle by cycle in part of the tests  Only the ``top_acq*`` tests and ``top_e2e_reload*`` run
+                                             control in the model cycle by cycle, where the model
+                                             starts and ends every commit and places its marker. The
+                                             other top-level tests still give the model the slice's
+                                             marker and copy on the testbench's ``COMMIT.GO``. In those
+                                             the chained model sets its same-header request when it
+                                             runs the block, 46 cycles before control sees it, and
+                                             keeps ``y_reload`` in its active copy after a reload
+                                             commit until the next software copy. None of them meets
+                                             either case. In the tests that run cycle by cycle the
+                                             loss-of-signal rule still takes the block power that the
+                                             slice's front end reports.
+Reset and copy-cycle tests not run in full   The new ``top_acq_*_reset_*``, ``top_acq_write_copy`` and
+                                             ``top_e2e_reload_meet*`` tests were written for this
+                                             landing, but the machine was loaded so heavily that the
+                                             top-level testbench, built at ``-O0`` to fit the time,
+                                             ran at about 10 cycles per second. ``top_acq_timeout``,
+                                             ``top_acq_soft_reset_short`` and ``top_e2e_reload_meet``
+                                             ran to the end and pass with every commit start and end
+                                             matching the model. ``top_acq_pin_reset_short`` passed
+                                             its reset in SCAN and the next TIMING entry in a first
+                                             run that was stopped there. ``top_acq_write_copy``, the
+                                             six resets followed by lock and ``top_acq`` with the
+                                             other ``top_acq*`` tests under the cycle-by-cycle
+                                             control model have not run, nor have the tests that
+                                             keep the old path (``top_commit``, ``top_resets``).
 Lock margin of the default limits            In the C model sweep at LANES = 128 the frequency search
                                              takes 573,000 of the 2^20 symbols and lock comes at about
                                              900,000, so a second pass after any timeout cannot lock in
