@@ -577,16 +577,16 @@ Reset and copy-cycle tests not run in full   The new ``top_acq_*_reset_*``, ``to
                                              ``top_e2e_reload_meet*`` tests were written for this
                                              landing, but the machine was loaded so heavily that the
                                              top-level testbench, built at ``-O0`` to fit the time,
-                                             ran at about 10 cycles per second. ``top_acq_timeout``,
-                                             ``top_acq_soft_reset_short`` and ``top_e2e_reload_meet``
+                                             ran at 10 to 25 cycles per second. ``top_acq_timeout``,
+                                             ``top_acq_soft_reset_short``, ``top_acq_pin_reset_short``,
+                                             ``top_e2e_reload_meet`` and ``top_e2e_reload_meet_same``
                                              ran to the end and pass with every commit start and end
-                                             matching the model. ``top_acq_pin_reset_short`` passed
-                                             its reset in SCAN and the next TIMING entry in a first
-                                             run that was stopped there. ``top_acq_write_copy``, the
-                                             six resets followed by lock and ``top_acq`` with the
-                                             other ``top_acq*`` tests under the cycle-by-cycle
-                                             control model have not run, nor have the tests that
-                                             keep the old path (``top_commit``, ``top_resets``).
+                                             matching the model. ``top_acq_write_copy``,
+                                             ``top_e2e_reload_meet_after``, the six resets followed
+                                             by lock and ``top_acq`` with the other ``top_acq*``
+                                             tests under the cycle-by-cycle control model have not
+                                             run, nor have the tests that keep the old path
+                                             (``top_commit``, ``top_resets``).
 Lock margin of the default limits            In the C model sweep at LANES = 128 the frequency search
                                              takes 573,000 of the 2^20 symbols and lock comes at about
                                              900,000, so a second pass after any timeout cannot lock in
