@@ -7,10 +7,10 @@ gives ``LANES`` output symbols per polarization, one per symbol time. The 60
 taps sit in flops and adapt once per valid block from gradients summed over
 the block, with the constant modulus (CMA) or radius directed (RDE) error
 formed inside the unit, or with the decision error that carrier recovery
-returns (DD). The tap-energy centroid of both rows goes back to timing
-recovery on every valid block, and when timing recovery moves the stream by
-a symbol to centre the taps, the unit moves every tap by two places on the
-same block.
+returns (DD). One gradient engine serves all three modes. The offset of the
+main lobe of the taps goes back to timing recovery on every valid block, and
+when timing recovery moves the stream by a symbol to centre the taps, the
+unit moves every tap by two places on the same block.
 
 Formats
 -------
@@ -90,10 +90,18 @@ For each output symbol ``z`` (``zx[k]`` or ``zy[k]``)::
 
 In CMA mode ``R`` is the dispersion constant of the format, the integer
 nearest E|a|⁴ / E|a|² over the grid of the datapath specification. In RDE
-mode ``R`` is the squared radius of the ring nearest to ``p``, found in the
-squared domain: ``R`` is ring ``i`` for the smallest ``i`` with ``p ≤ T[i]``,
-and the last ring when there is none. ``T[i] = floor((ring[i] + ring[i+1]) /
-2)``, so a tie goes to the inner ring.
+mode ``R`` is the squared radius of a ring, chosen in the squared domain by
+comparing ``p`` with the ring thresholds scaled to the measured output
+power ``W`` of the symbol's own polarization (see Output power)::
+
+   T'[i] = floor(T[i] · W / 2^19)
+
+``R`` is ring ``i`` for the smallest ``i`` with ``p ≤ T'[i]``, and the last
+ring when there is none. ``T[i] = floor((ring[i] + ring[i+1]) / 2)``, so at
+the nominal power ``W = 2^19`` a tie goes to the inner ring. Every format
+has a mean power of about 2^19 at the equalizer output (524410 for 16QAM and
+526848 for 64QAM), so the scaled thresholds follow the output gain while the
+error still pulls ``p`` toward the nominal ring.
 
 =======  =========  ======================================================  ========================================================
 Format   CMA ``R``  Rings (squared radius)                                  Thresholds ``T``
@@ -105,6 +113,38 @@ QPSK     524288     524288                                                  none
 =======  =========  ======================================================  ========================================================
 
 The reserved format code 3 is treated as QPSK.
+
+Output power
+~~~~~~~~~~~~
+
+We decide RDE rings on the power relative to the measured output power,
+because with fixed thresholds RDE has a second stable point. When RDE
+starts with the output gain low (CMA leaves the gain low in noise and swings
+it while it settles), many outer-ring and middle-ring symbols fall below
+their thresholds, and their errors pull the gain lower still until the
+outputs sit on the inner ring. Scaled thresholds classify every symbol on
+its own ring at any gain, so the errors pull the gain back to nominal.
+
+For every valid block ``b`` and output polarization ``P`` (X or Y) the unit
+forms the mean power of the block's outputs and a running average, in every
+mode::
+
+   M_P(b) = floor( Σ_k p_P[k] / LANES )          k = 0 … LANES−1
+   W_P(b) = W_P(b−1) + floor( (M_P(b) − W_P(b−1)) / 64 )
+
+where ``p_P[k]`` is ``p`` of ``zx[k]`` or ``zy[k]`` as above, the sum and
+the division are exact, and ``W_P`` is 2^19 before the first block after
+reset. The thresholds of block ``t`` use ``W_P`` after the valid block 16
+blocks before it (``seq(t) − 16``), or 2^19 when fewer than 16 valid blocks
+have come since reset. The lag of 16 blocks lets the average be formed in a
+pipeline beside the error path. With the average over 64 blocks the
+thresholds follow the gain through 1024 output symbols per polarization at
+LANES = 16, where the loop through the taps needs 32 blocks for one step.
+
+For example, a noiseless 16QAM output at a gain of 0.85 has ``W`` = 378798
+(0.7225 · 2^19), so ``T'`` is (227331, 530440). A middle-ring symbol at
+``p`` = 378886 then takes ring 1 (524410), where the fixed thresholds would
+give ring 0, and its error pulls it outward.
 
 Decision directed
 ~~~~~~~~~~~~~~~~~
@@ -141,6 +181,54 @@ A block in CMA or RDE mode makes a short gradient from its own errors. A
 block in DD mode makes a long gradient when its decision error arrives. A
 block in the reserved mode 3 makes no gradient, and neither does a block in
 DD mode whose error never arrives.
+
+One engine
+~~~~~~~~~~
+
+A block adapts in one mode, so the unit forms every gradient in one engine.
+The engine has two inputs. The short path brings a block's own errors and
+reduced windows 15 cycles after the block entered. The long path brings a
+decision error and the windows read back from the delay line one cycle after
+the error arrives. Eligibility goes by the mode tag that the block carries
+from its own configuration, never by which path holds a block in a cycle:
+
+* a short-path block is taken only if it is tagged CMA or RDE,
+* a long-path block is taken only if it is tagged DD and every valid block
+  that has entered the unit since it, up to and including a block entering
+  in the cycle of the error, is tagged DD.
+
+The second condition is the input side of the rule in Adaptation that
+discards a DD gradient landing on or after a block that leaves DD. It drops
+only gradients that would be discarded there anyway. The rule is fixed in
+block numbers, so idle cycles change neither the set of gradients formed
+nor the set applied.
+
+With this rule the two paths never hold eligible blocks in the same cycle.
+A short-path block ``s`` reaches the engine 15 cycles after it entered, and
+the error of a block ``d`` reaches it much later after ``d`` entered (the
+loop through carrier recovery takes hundreds of cycles). If
+both arrived in one cycle, ``d`` would have entered before ``s``, so the
+non-DD block ``s`` entered after ``d`` and before the error, and ``d`` is
+not eligible. The checker asserts that no cycle offers the engine two
+eligible blocks.
+
+The multipliers of the unit, per build (complex multipliers, each four real
+products):
+
+=============================  ==============  =============  ==============
+Multipliers                    Operands        Before         One engine
+=============================  ==============  =============  ==============
+Filters                        16 × 12 bits    LANES × 60     LANES × 60
+Gradient engines               10 × 8 bits     LANES × 120    LANES × 60
+Guard correlations             8 × 8 bits      LANES × 15     LANES × 15
+Total                                          LANES × 195    LANES × 135
+At LANES = 128                                 24960          17280
+=============================  ==============  =============  ==============
+
+The gradient engines held 62 % of the complex multipliers, and one engine
+removes 31 % of them. The real multipliers of the errors (four per output
+symbol), the centroid squares and the power thresholds are left out of the
+count.
 
 Adaptation
 ----------
@@ -182,6 +270,7 @@ this order, and the steps due on ``t`` are then discarded:
 
 Otherwise, unless ``freeze`` is set in the configuration of block ``t``,
 every tap accumulator becomes ``a = sat(a + ΔS + ΔL, 24)`` per component.
+At most one of ``ΔS`` and ``ΔL`` is non-zero (see below).
 The steps come from the gradients of two earlier blocks, named by ``seq``
 modulo 1024::
 
@@ -191,7 +280,13 @@ modulo 1024::
 per component and per filter and tap. A step whose gradient does not exist
 is zero, and so is a step whose gradient's block ``s`` comes before a
 centering step, that is when one of the blocks ``seq(s) + 1 … seq(t)``
-carries a centering step. Such a gradient was formed for the taps before
+carries a centering step. A long step is also zero when the mode left DD
+after its block, that is when one of the blocks ``seq(s) + 1 … seq(t)`` is
+not in DD mode. When the mode leaves DD at block ``m``, every DD gradient
+that would land on ``m`` or later is therefore discarded (design review case
+DR-13: a rule that went by the path in a cycle adapted blocks twice at the
+change from RDE to DD and gave idle-cycle slots to DD errors of blocks
+before lock). Such a gradient was formed for the taps before
 the move. Timing recovery spaces its steps by 512 blocks, so after a step
 CMA and RDE resume ``DELAY_EQ_SHORT`` blocks later and DD
 ``DELAY_EQ_LONG`` blocks later. ``μS`` is ``mu_shift_cma`` when the short gradient came from a CMA
@@ -201,11 +296,18 @@ block and ``mu_shift_rde`` when it came from an RDE block, and ``μL`` is
 and RDE, or before block ``DELAY_EQ_LONG`` in DD. A gradient due on a frozen
 block or on a block that takes commands is lost.
 
-Only the source block's mode decides which gradient exists. Across a mode
-change both steps can therefore land on one block (for a change from DD to
-CMA, the last DD blocks' long gradients still arrive while the first CMA
-blocks' short gradients come due). Gradients formed before a command still
-land after it, on the filter and tap they were formed for.
+Only the source block's mode decides which short gradient exists, and a
+long gradient needs its whole delay in DD. So a block never takes both
+steps. A short step on ``t`` needs block ``seq(t) − DELAY_EQ_SHORT`` in CMA
+or RDE, and a long step needs every block from ``seq(t) − DELAY_EQ_LONG +
+1`` to ``seq(t)`` in DD, which includes that block. For example, at
+LANES = 16 with the mode changing from DD to CMA on block 1000, the long
+gradients of blocks 763 to 999 are discarded, block 999 takes the last long
+step (from block 762), blocks 1000 to 1031 take no step and block 1032
+takes the first short step. From CMA to DD on block 1000, block 1031 takes
+the last short step (from block 999) and block 1237 the first long step
+(from block 1000). Gradients formed before a command still land after it,
+on the filter and tap they were formed for.
 
 With a step shift μ, a mean gradient of unit size (an error of 256 against
 a reduced sample of 32, that is an output error of one nominal RMS against an
@@ -256,34 +358,60 @@ equalized by adaptation in band.
 Centroid
 --------
 
-The centroid is taken from the coefficients of the taps used for block
+Two offsets are taken from the coefficients of the taps used for block
 ``t``. The tap energies of the two rows are::
 
    EX[j] = cXX[j].re² + cXX[j].im² + cXY[j].re² + cXY[j].im²
    EY[j] = cYX[j].re² + cYX[j].im² + cYY[j].re² + cYY[j].im²
 
-For an energy ``E[j]``, with exact sums::
+Main lobe
+~~~~~~~~~
 
-   D = Σ_j E[j]
-   N = Σ_j (j − 7) · E[j]
-   r = sign(N) · floor(16 · |N| / D)
+Timing recovery needs to know where the main tap sits. With ``E[j] = EX[j]
++ EY[j]``, exact, the unit finds the main tap ``q``, the smallest ``j`` with
+the largest ``E[j]``, and the centroid of the main lobe, the main tap and
+its two neighbours::
 
-``r`` is the distance of the energy centroid from tap 7 in units of 1/32
-symbol, truncated toward zero, and lies in −112 … 112. A positive ``r``
-means the energy sits on the later taps (higher ``j``). The unit forms it
-twice per block:
+   L = E[q − 1]   (0 when q = 0)
+   C = E[q]
+   H = E[q + 1]   (0 when q = 14)
+   f = sign(H − L) · floor(16 · |H − L| / (L + C + H))
+   r = 16 · (q − 7) + f
 
-* ``r`` from ``E[j] = EX[j] + EY[j]``, both rows, goes to timing recovery.
-  With DGD the two rows sit on either side of the mean timing, which is what
-  the determinant tone of timing recovery follows, so their joint centroid
-  stays at the centre while one row alone would sit half the DGD off it.
-* ``rX`` from ``E[j] = EX[j]``, the X row alone, gives the mirror index of a
-  Y-row reload (see Singularity guard).
+``r`` is the offset of the main lobe from tap 7 in units of 1/32 symbol and
+lies in −112 … 112. A positive ``r`` means the lobe sits on the later taps.
+Because ``E[q]`` is the largest, ``f`` lies in −7 … 8, so ``r`` tells the
+main tap's place to within a quarter symbol, and the taps of a lobe
+centred on tap 7 give ``r`` in −7 … 8.
+
+We use the main lobe and not the centroid of all taps, because the whole
+tap shape biases the full centroid. In the C model CMA from the low-pass
+initial taps converged with the full centroid up to 9 units off tap 7, and
+taps moved a symbol or more off centre lose their outer taps at the edge,
+which left the full centroid of taps one symbol off at 8 to 21 units
+(``centering_16_2`` and ``centering_8``). No threshold on the full centroid
+separates those cases. A lobe whose main tap is at 7 gives −7 … 8 whatever
+the shape around it, and one whose main tap is a symbol off (at 9 or 5)
+gives at least 25 or at most −24, so the threshold of timing recovery (24)
+falls between them.
 
 The unit sends ``r`` on every valid block as ``eq_tr_centroid`` with the
-``seq`` of block ``t``, or 0 when ``D`` of both rows is 0 or
-``center_enable`` is clear in the configuration of block ``t``.
-``eq_ctrl_status.centroid`` holds the last value sent. The unit uses no
+``seq`` of block ``t``, or 0 when every ``E[j]`` is 0 or ``center_enable``
+is clear in the configuration of block ``t``. ``eq_ctrl_status.centroid``
+holds the last value sent.
+
+X-row centroid
+~~~~~~~~~~~~~~
+
+The mirror index of a Y-row reload (see Singularity guard) comes from the
+energy centroid of the X row over every tap::
+
+   D  = Σ_j EX[j]
+   N  = Σ_j (j − 7) · EX[j]
+   rX = sign(N) · floor(16 · |N| / D)
+
+``rX`` is the distance of the X row's energy centroid from tap 7 in units of
+1/32 symbol, truncated toward zero, and lies in −112 … 112. The unit uses no
 divide operator. Each quotient is found bit by bit in a pipeline.
 
 Singularity guard
@@ -388,7 +516,9 @@ Long queue             2^ceil(log2(DELAY_EQ_LONG))     one gradient (2160 bits)
 =====================  ==============================  ===========================
 
 The delay line is written with every input block at address ``seq`` and read
-by ``seq`` when an error arrives. Each queue slot has a flag in flops that is
+by ``seq`` when an error arrives. The power averages of the last 32 blocks
+(two of 24 bits per block) sit in flops addressed by ``seq`` modulo 32, so
+that they hold 2^19 from reset. Each queue slot has a flag in flops that is
 set when a gradient is written and cleared when its update block reads it.
 The reload flags and mirror indices sit in flops beside the short queue
 flags.
@@ -397,7 +527,8 @@ Resets
 ------
 
 ``rst_n`` (low during the slice reset and the datapath soft reset) sets the
-taps to their initial values, clears the window history, the guard history and
+taps to their initial values, sets every power average to 2^19, clears the
+window history, the guard history and
 hit count, every queue and reload flag and every valid bit, marks the last
 centering step as older than ``DELAY_EQ_LONG`` blocks, and sets
 ``eq_ctrl_status`` to zero. The configuration copy loads from

@@ -287,13 +287,18 @@ Centroid         ``σ`` and ``A``       Stream                  Taps (equalizer)
 otherwise        0                     unchanged               unchanged
 ===============  ====================  ======================  ======================
 
-A shift of two taps moves the centroid of energy that stays inside the taps
-by exactly 32. The threshold must be above 16, or a step taken just above
-it would land beyond the threshold on the other side and the taps would
-step back and forth. It should not be above 32, so that a step is taken
-whenever the offset reaches one symbol. We use 24, which leaves 8 units of
-margin on both sides. A step from ``c`` = 24 lands at −8, and taps three
-symbols late (``c`` = 96) reach the centre in three steps.
+The offset ``c`` is the centroid of the main lobe of the taps (the main
+tap and its two neighbours), as the equalizer section defines it. A lobe
+whose main tap is tap 7 gives ``c`` in −7 … 8, and one whose main tap is a
+symbol off gives at least 25 or at most −24. A shift of two taps moves the
+main tap by one symbol, so a step from main tap 9 or 5 lands on tap 7 and
+never calls for a step back. The one other case that reaches the threshold
+is main tap 8 with tap 9 as large (``c`` = 24), whose step lands at −8.
+Taps three symbols late (main tap 13, ``c`` about 96) reach the centre in
+three steps. The full energy centroid that
+the loop used before could not do this. The converged shape biases it by up
+to 9 units, and taps a symbol off that lost their outer taps at the edge
+gave 8 to 21, inside any usable threshold.
 
 After a step the loop waits 511 more input blocks (``H``) before it takes
 another. The equalizer's centroid of the first block with the moved taps
@@ -302,6 +307,11 @@ of the mapping below and the pipelines), and the equalizer discards
 gradients that span a step, up to ``DELAY_EQ_LONG`` blocks (278 at
 LANES = 8). The wait covers both, so a step is always decided on taps that
 show the previous one, and at most one step is in flight in the equalizer.
+
+``TR_CONTROL.CENTROID_ENABLE`` resets clear. Centering has run in the
+unit testbench only, and no run through the slice on the seeded channel
+with noise, DGD and a clock offset was available to show that it holds the
+taps still at the centre in traffic, so software sets it after acquisition.
 
 The step does not disturb the tone loop. It moves ``A`` by 2^17, a multiple
 of half a symbol, so the reference ``B`` and the tone error do not change.
