@@ -1,9 +1,9 @@
-// Tap-energy centroids for timing recovery and the Y-row reload. The energy of
-// each tap pair of both rows and its distance-weighted sum are formed from the
-// coefficients. The offset 16·N/D of both rows together goes to timing
-// recovery, and that of the X row alone sets the reload's mirror index. Both
-// are found bit by bit, one quotient bit per stage, because the unit has no
-// divider.
+// Tap offsets for timing recovery and the Y-row reload. Timing recovery gets
+// the centroid of the main lobe of both rows, the largest tap energy and its
+// two neighbours, placed at the main tap; the reload's mirror index comes from
+// the energy centroid of the whole X row. The main tap is found by a compare
+// tree beside the X-row sums, and both quotients are found bit by bit, one
+// quotient bit per stage, because the unit has no divider.
 module fd_eq_centroid
   import fd_pkg::*;
   import fd_equalizer_pkg::*;
@@ -89,12 +89,10 @@ module fd_eq_centroid
     end
   end
 
-  // Distance weights
+  // Distance weights of the X row
   localparam int COLUMN_ENERGY_X = 0;
   localparam int COLUMN_MOMENT_X = 1;
-  localparam int COLUMN_ENERGY_Y = 2;
-  localparam int COLUMN_MOMENT_Y = 3;
-  localparam int COLUMNS = 4;
+  localparam int COLUMNS = 2;
 
   logic [COLUMNS-1:0][TAPS-1:0][WEIGHT_W-1:0] weight_q3;
   logic valid_q3;
@@ -104,14 +102,94 @@ module fd_eq_centroid
   always_ff @(posedge clk) begin
     if (valid_q2) begin
       for (int tap = 0; tap < TAPS; tap++) begin
-        for (int row = 0; row < ROWS; row++) begin
-          weight_q3[2*row][tap] <= WEIGHT_W'(energy_q2[tap][row]);
-          weight_q3[2*row+1][tap] <= WEIGHT_W'($signed(
-              {1'b0, energy_q2[tap][row]}
-          )) * WEIGHT_W'(tap - CENTER_TAP);
-        end
+        weight_q3[COLUMN_ENERGY_X][tap] <= WEIGHT_W'(energy_q2[tap][0]);
+        weight_q3[COLUMN_MOMENT_X][tap] <= WEIGHT_W'($signed(
+            {1'b0, energy_q2[tap][0]}
+        )) * WEIGHT_W'(tap - CENTER_TAP);
       end
       tag_q3 <= tag_q2;
+    end
+  end
+
+  // Main lobe candidates: joint energy, lobe sum and lobe moment of every tap
+  localparam int LOBE_ENERGY_W = ENERGY_W + 1;
+  localparam int LOBE_SUM_W = LOBE_ENERGY_W + 2;
+  localparam int LOBE_MOMENT_W = LOBE_ENERGY_W + 1;
+  localparam int TAP_W = $clog2(TAPS);
+  localparam int CANDIDATES_MID = 4;
+
+  typedef struct packed {
+    logic [LOBE_ENERGY_W-1:0] energy;
+    logic [LOBE_SUM_W-1:0] lobe_sum;
+    logic signed [LOBE_MOMENT_W-1:0] lobe_moment;
+    logic [TAP_W-1:0] tap;
+  } lobe_t;
+
+  // Larger energy wins, the earlier tap on a tie
+  function automatic lobe_t larger(lobe_t early, lobe_t late);
+    return (late.energy > early.energy) ? late : early;
+  endfunction
+
+  // Joint energy with an empty tap on either side
+  logic [TAPS+1:0][LOBE_ENERGY_W-1:0] joint_energy;
+  lobe_t [TAPS-1:0] lobe_q3;
+
+  always_comb begin
+    joint_energy = '0;
+    for (int tap = 0; tap < TAPS; tap++) begin
+      joint_energy[tap+1] = LOBE_ENERGY_W'(energy_q2[tap][0]) + LOBE_ENERGY_W'(energy_q2[tap][1]);
+    end
+  end
+
+  // Lobe register
+  always_ff @(posedge clk) begin
+    if (valid_q2) begin
+      for (int tap = 0; tap < TAPS; tap++) begin
+        lobe_q3[tap].energy <= joint_energy[tap+1];
+        lobe_q3[tap].lobe_sum <= LOBE_SUM_W'(joint_energy[tap]) + LOBE_SUM_W'(joint_energy[tap+1])
+            + LOBE_SUM_W'(joint_energy[tap+2]);
+        lobe_q3[tap].lobe_moment <= $signed(
+            LOBE_MOMENT_W'(joint_energy[tap+2])
+        ) - $signed(
+            LOBE_MOMENT_W'(joint_energy[tap])
+        );
+        lobe_q3[tap].tap <= TAP_W'(tap);
+      end
+    end
+  end
+
+  // Main tap, two compare levels per stage beside the sum tree. The padding
+  // candidate has no energy, so it never wins.
+  localparam int CANDIDATES = 4 * CANDIDATES_MID;
+
+  lobe_t [CANDIDATES-1:0] lobe_padded;
+  lobe_t [CANDIDATES_MID-1:0] lobe_t1;
+  // The winner's energy has served the compare and is not read again.
+  /* verilator lint_off UNUSEDSIGNAL */
+  lobe_t lobe_t2;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [TREE_LATENCY-1:0] tree_valid_q;
+  tag_t [TREE_LATENCY-1:0] tree_tag_q;
+
+  assign lobe_padded = {{(CANDIDATES - TAPS) {lobe_t'('0)}}, lobe_q3};
+
+  always_ff @(posedge clk) begin
+    if (valid_q3) begin
+      for (int index = 0; index < CANDIDATES_MID; index++) begin
+        lobe_t1[index] <= larger(
+            larger(
+                lobe_padded[4*index], lobe_padded[4*index+1]
+            ),
+            larger(
+                lobe_padded[4*index+2], lobe_padded[4*index+3])
+        );
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tree_valid_q[0]) begin
+      lobe_t2 <= larger(larger(lobe_t1[0], lobe_t1[1]), larger(lobe_t1[2], lobe_t1[3]));
     end
   end
 
@@ -134,8 +212,6 @@ module fd_eq_centroid
   );
 
   // Tag beside the tree
-  logic [TREE_LATENCY-1:0] tree_valid_q;
-  tag_t [TREE_LATENCY-1:0] tree_tag_q;
 
   // Tag beside tree
   always_ff @(posedge clk) begin
@@ -154,10 +230,9 @@ module fd_eq_centroid
   logic [SETS-1:0][JOINT_W-1:0] energy;
   logic [SETS-1:0][JOINT_W-1:0] moment_magnitude;
 
-  assign moment[SET_JOINT] = JOINT_W'($signed(sum[COLUMN_MOMENT_X]))
-      + JOINT_W'($signed(sum[COLUMN_MOMENT_Y]));
+  assign moment[SET_JOINT] = JOINT_W'(lobe_t2.lobe_moment);
   assign moment[SET_X] = JOINT_W'($signed(sum[COLUMN_MOMENT_X]));
-  assign energy[SET_JOINT] = JOINT_W'(sum[COLUMN_ENERGY_X]) + JOINT_W'(sum[COLUMN_ENERGY_Y]);
+  assign energy[SET_JOINT] = JOINT_W'(lobe_t2.lobe_sum);
   assign energy[SET_X] = JOINT_W'(sum[COLUMN_ENERGY_X]);
 
   always_comb begin
@@ -173,6 +248,7 @@ module fd_eq_centroid
   logic negative_q[QUOTIENT_W+1][SETS];
   logic [QUOTIENT_W:0] step_valid_q;
   tag_t step_tag_q[QUOTIENT_W+1];
+  logic [TAP_W-1:0] main_tap_q[QUOTIENT_W+1];
 
   // Divider load
   always_ff @(posedge clk) begin
@@ -184,6 +260,7 @@ module fd_eq_centroid
         negative_q[0][set]  <= moment[set][JOINT_W-1];
       end
       step_tag_q[0] <= tree_tag_q[TREE_LATENCY-1];
+      main_tap_q[0] <= lobe_t2.tap;
     end
   end
 
@@ -215,6 +292,7 @@ module fd_eq_centroid
     always_ff @(posedge clk) begin
       if (step_valid_q[step-1]) begin
         step_tag_q[step] <= step_tag_q[step-1];
+        main_tap_q[step] <= main_tap_q[step-1];
       end
     end
   end
@@ -233,7 +311,7 @@ module fd_eq_centroid
       end
     end
 
-    offset = raw_offset[SET_JOINT];
+    offset = OFFSET_W'(16 * (int'(main_tap_q[QUOTIENT_W]) - CENTER_TAP)) + raw_offset[SET_JOINT];
     if (!step_tag_q[QUOTIENT_W].enable || divisor_q[QUOTIENT_W][SET_JOINT] == '0) begin
       offset = '0;
     end

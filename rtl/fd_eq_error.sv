@@ -3,13 +3,15 @@ module fd_eq_error
   import fd_pkg::*;
   import fd_equalizer_pkg::*;
 (
-    input  logic     clk,
-    input  logic     rst_n,
-    input  logic     in_valid,
-    input  cplx_t    in_symbol,
-    input  eq_mode_e in_mode,
-    input  format_e  in_format,
-    output err_t     out_error
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              in_valid,
+    input  cplx_t                             in_symbol,
+    input  eq_mode_e                          in_mode,
+    input  format_e                           in_format,
+    input  ring_thresholds_t                  in_thresholds,
+    output logic             [POWER_SQ_W-1:0] out_power,
+    output err_t                              out_error
 );
 
   // Local widths
@@ -24,7 +26,6 @@ module fd_eq_error
   localparam logic [RINGS_16QAM-1:0][POWER_SQ_W-1:0] RING_16QAM = {
     24'd943938, 24'd524410, 24'd104882
   };
-  localparam logic [RINGS_16QAM-2:0][POWER_SQ_W-1:0] THRESHOLD_16QAM = {24'd734174, 24'd314646};
   localparam logic [RINGS_64QAM-1:0][POWER_SQ_W-1:0] RING_64QAM = {
     24'd1229312,
     24'd928256,
@@ -35,9 +36,6 @@ module fd_eq_error
     24'd225792,
     24'd125440,
     24'd25088
-  };
-  localparam logic [RINGS_64QAM-2:0][POWER_SQ_W-1:0] THRESHOLD_64QAM = {
-    24'd1078784, 24'd827904, 24'd677376, 24'd526848, 24'd376320, 24'd275968, 24'd175616, 24'd75264
   };
 
   // Stage registers
@@ -81,7 +79,9 @@ module fd_eq_error
     end
   end
 
-  // Radius selection
+  assign out_power = power_q2;
+
+  // Radius selection, thresholds scaled to the measured power
   logic [POWER_SQ_W-1:0] radius_cma;
   logic [POWER_SQ_W-1:0] radius_16qam;
   logic [POWER_SQ_W-1:0] radius_64qam;
@@ -100,14 +100,14 @@ module fd_eq_error
 
     radius_16qam = RING_16QAM[RINGS_16QAM-1];
     for (int ring = RINGS_16QAM - 2; ring >= 0; ring--) begin
-      if (power_q2 <= THRESHOLD_16QAM[ring]) begin
+      if (THRESHOLD_W'(power_q2) <= in_thresholds.qam16[ring]) begin
         radius_16qam = RING_16QAM[ring];
       end
     end
 
     radius_64qam = RING_64QAM[RINGS_64QAM-1];
     for (int ring = RINGS_64QAM - 2; ring >= 0; ring--) begin
-      if (power_q2 <= THRESHOLD_64QAM[ring]) begin
+      if (THRESHOLD_W'(power_q2) <= in_thresholds.qam64[ring]) begin
         radius_64qam = RING_64QAM[ring];
       end
     end

@@ -1,5 +1,5 @@
-// Equalizer tap accumulators. The first stage scales the two queued
-// gradients of a block into steps, and the second moves every tap for a
+// Equalizer tap accumulators. The first stage scales the queued gradient due
+// on a block into a step, and the second moves every tap for a
 // centering step and then either applies the block's tap commands in their
 // fixed order or adds the steps, so the taps used for a block are ready in
 // the cycle after it leaves this module.
@@ -17,19 +17,16 @@ module fd_eq_taps
     input  logic signed [         3:0] in_y_shift,
     input  logic                       in_reload,
     input  logic signed [MIRROR_W+1:0] in_mirror,
-    input  logic                       in_short_use,
-    input  logic        [    MU_W-1:0] in_short_mu,
-    input  grad_set_t                  in_short_gradient,
-    input  logic                       in_long_use,
-    input  logic        [    MU_W-1:0] in_long_mu,
-    input  grad_set_t                  in_long_gradient,
+    input  logic                       in_step_use,
+    input  logic        [    MU_W-1:0] in_step_mu,
+    input  grad_set_t                  in_step_gradient,
     output coef_set_t                  out_coef
 );
 
   // Local widths
   localparam int STEP_W = GRAD_W + STEP_UP;
   localparam int SCALED_W = 33;
-  localparam int UPDATE_W = STEP_W + 2;
+  localparam int UPDATE_W = STEP_W + 1;
   localparam logic signed [UPDATE_W-1:0] ACC_MAX = UPDATE_W'((1 << (ACC_W - 1)) - 1);
   localparam logic signed [UPDATE_W-1:0] ACC_MIN = -UPDATE_W'(1 << (ACC_W - 1));
 
@@ -82,9 +79,9 @@ module fd_eq_taps
 
   // Saturating add
   function automatic logic signed [ACC_W-1:0] add_saturate(logic signed [ACC_W-1:0] tap,
-                                                           step_t short_step, step_t long_step);
+                                                           step_t step);
     logic signed [UPDATE_W-1:0] sum;
-    sum = UPDATE_W'(tap) + UPDATE_W'(short_step) + UPDATE_W'(long_step);
+    sum = UPDATE_W'(tap) + UPDATE_W'(step);
     if (sum > ACC_MAX) begin
       return ACC_W'(ACC_MAX);
     end else if (sum < ACC_MIN) begin
@@ -94,8 +91,7 @@ module fd_eq_taps
   endfunction
 
   // Steps
-  step_set_t short_step_q1;
-  step_set_t long_step_q1;
+  step_set_t step_q1;
   logic valid_q1;
   logic tap_init_q1;
   logic row_exchange_q1;
@@ -109,17 +105,11 @@ module fd_eq_taps
     if (in_valid) begin
       for (int filter = 0; filter < FILTERS; filter++) begin
         for (int tap = 0; tap < TAPS; tap++) begin
-          short_step_q1[filter][tap][0] <= in_short_use ? scale_gradient(
-              in_short_gradient[filter][tap].re, in_short_mu
+          step_q1[filter][tap][0] <= in_step_use ? scale_gradient(
+              in_step_gradient[filter][tap].re, in_step_mu
           ) : '0;
-          short_step_q1[filter][tap][1] <= in_short_use ? scale_gradient(
-              in_short_gradient[filter][tap].im, in_short_mu
-          ) : '0;
-          long_step_q1[filter][tap][0] <= in_long_use ? scale_gradient(
-              in_long_gradient[filter][tap].re, in_long_mu
-          ) : '0;
-          long_step_q1[filter][tap][1] <= in_long_use ? scale_gradient(
-              in_long_gradient[filter][tap].im, in_long_mu
+          step_q1[filter][tap][1] <= in_step_use ? scale_gradient(
+              in_step_gradient[filter][tap].im, in_step_mu
           ) : '0;
         end
       end
@@ -226,10 +216,8 @@ module fd_eq_taps
     if (!freeze_q1) begin
       for (int filter = 0; filter < FILTERS; filter++) begin
         for (int tap = 0; tap < TAPS; tap++) begin
-          stepped[filter][tap].re = add_saturate(
-              centred[filter][tap].re, short_step_q1[filter][tap][0], long_step_q1[filter][tap][0]);
-          stepped[filter][tap].im = add_saturate(
-              centred[filter][tap].im, short_step_q1[filter][tap][1], long_step_q1[filter][tap][1]);
+          stepped[filter][tap].re = add_saturate(centred[filter][tap].re, step_q1[filter][tap][0]);
+          stepped[filter][tap].im = add_saturate(centred[filter][tap].im, step_q1[filter][tap][1]);
         end
       end
     end

@@ -1,6 +1,7 @@
 rtl/fd_equalizer_pkg.sv
 rtl/fd_eq_lane.sv
 rtl/fd_eq_error.sv
+rtl/fd_eq_power.sv
 rtl/fd_eq_gradient_lane.sv
 rtl/fd_eq_gradient.sv
 rtl/fd_eq_taps.sv

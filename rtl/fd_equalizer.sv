@@ -1,8 +1,9 @@
 // Adaptive 2x2 butterfly equalizer with 15 T/2-spaced taps per filter and one
 // output per symbol. The taps adapt once per valid block from queued block
-// gradients: CMA and RDE gradients come from the unit's own outputs and land
-// DELAY_EQ_SHORT blocks later, and DD gradients are formed when carrier
-// recovery returns a block's error and land DELAY_EQ_LONG blocks after it. A
+// gradients, all formed in one engine: CMA and RDE gradients come from the
+// unit's own outputs and land DELAY_EQ_SHORT blocks later, and DD gradients
+// are formed when carrier recovery returns a block's error and land
+// DELAY_EQ_LONG blocks after it if the mode stayed DD all that time. A
 // singularity guard on the outputs, or a reload command on a marked block,
 // reloads the Y row with the same short delay. A tap centering step from
 // timing recovery moves every tap by two places on the block it arrives with.
@@ -124,10 +125,12 @@ module fd_equalizer
   logic centroid_valid;
   logic [MIRROR_W-1:0] centroid_mirror;
 
-  // Queue write signals
+  // Engine output and queue write signals
+  logic gradient_valid;
+  grad_tag_t gradient_tag;
+  grad_set_t gradient;
   logic [SHORT_ADDR_W-1:0] own_slot;
   logic short_write;
-  grad_tag_t short_gradient_tag;
   logic [SHORT_ADDR_W-1:0] short_write_addr;
   grad_set_t short_write_gradient;
   logic long_write;
@@ -163,8 +166,8 @@ module fd_equalizer
         mirror_q[centroid.seq[SHORT_ADDR_W-1:0]] <= centroid_mirror;
       end
       if (short_write) begin
-        short_flag_q[short_write_addr] <= short_gradient_tag.apply;
-        short_rde_q[short_write_addr]  <= short_gradient_tag.rde;
+        short_flag_q[short_write_addr] <= gradient_tag.apply;
+        short_rde_q[short_write_addr]  <= gradient_tag.rde;
       end
       if (long_write) begin
         long_flag_q[long_write_addr] <= 1'b1;
@@ -194,6 +197,22 @@ module fd_equalizer
     end else if (tr_eq_valid) begin
       centre_age_q       <= (centre_age == AGE_W'(AGE_MAX)) ? centre_age : centre_age + 1'b1;
       last_centre_step_q <= last_centre_step;
+    end
+  end
+
+  // Consecutive DD blocks up to the newest, saturating. A DD gradient is used
+  // only if every block after its own, up to the one it lands on, is DD.
+  logic [AGE_W-1:0] dd_run_q;
+  logic [AGE_W-1:0] dd_run;
+
+  assign dd_run = !tr_eq_valid ? dd_run_q : (block_cfg.mode != EQ_DD) ? '0
+      : (dd_run_q == AGE_W'(AGE_MAX)) ? dd_run_q : dd_run_q + 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dd_run_q <= '0;
+    end else if (tr_eq_valid) begin
+      dd_run_q <= dd_run;
     end
   end
 
@@ -262,7 +281,8 @@ module fd_equalizer
       mu_dd_q1 <= block_cfg.mu_shift_dd;
       short_use_q1 <= short_flag_q[short_read_addr] && centre_age >= AGE_W'(DELAY_EQ_SHORT);
       short_rde_q1 <= short_rde_q[short_read_addr];
-      long_use_q1 <= long_flag_q[long_read_addr] && centre_age >= AGE_W'(DELAY_EQ_LONG);
+      long_use_q1 <= long_flag_q[long_read_addr] && centre_age >= AGE_W'(DELAY_EQ_LONG)
+          && dd_run >= AGE_W'(DELAY_EQ_LONG);
     end
   end
 
@@ -330,25 +350,31 @@ module fd_equalizer
       .read_data   (long_read_gradient)
   );
 
+  // At most one step is due on a block, so one scaler serves both queues.
+  logic step_use;
+  logic [MU_W-1:0] step_mu;
+  grad_set_t step_gradient;
+
+  assign step_use = short_use_q1 || long_use_q1;
+  assign step_mu = long_use_q1 ? mu_dd_q1 : short_rde_q1 ? mu_rde_q1 : mu_cma_q1;
+  assign step_gradient = long_use_q1 ? long_read_gradient : short_read_gradient;
+
   // Tap accumulators
   fd_eq_taps u_taps (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .in_valid         (valid_q1),
-      .in_centre_step   (centre_step_q1),
-      .in_tap_init      (tap_init_q1),
-      .in_row_exchange  (row_exchange_q1),
-      .in_freeze        (freeze_q1),
-      .in_y_shift       (y_shift_q1),
-      .in_reload        (reload_q1),
-      .in_mirror        (mirror_q1),
-      .in_short_use     (short_use_q1),
-      .in_short_mu      (short_rde_q1 ? mu_rde_q1 : mu_cma_q1),
-      .in_short_gradient(short_read_gradient),
-      .in_long_use      (long_use_q1),
-      .in_long_mu       (mu_dd_q1),
-      .in_long_gradient (long_read_gradient),
-      .out_coef         (coef)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .in_valid        (valid_q1),
+      .in_centre_step  (centre_step_q1),
+      .in_tap_init     (tap_init_q1),
+      .in_row_exchange (row_exchange_q1),
+      .in_freeze       (freeze_q1),
+      .in_y_shift      (y_shift_q1),
+      .in_reload       (reload_q1),
+      .in_mirror       (mirror_q1),
+      .in_step_use     (step_use),
+      .in_step_mu      (step_mu),
+      .in_step_gradient(step_gradient),
+      .out_coef        (coef)
   );
 
   // Filter lanes
@@ -390,27 +416,47 @@ module fd_equalizer
   // CMA and RDE errors
   err_block_t short_error;
   logic [ERROR_LATENCY-1:0] error_valid_q;
+  logic [LANES-1:0][POWER_SQ_W-1:0] power_x;
+  logic [LANES-1:0][POWER_SQ_W-1:0] power_y;
+  ring_thresholds_t thresholds_x;
+  ring_thresholds_t thresholds_y;
+
+  // Output power and ring thresholds
+  fd_eq_power u_power (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .in_valid        (eq_foe_valid),
+      .in_seq          (eq_foe_tag.seq),
+      .in_power_x      (power_x),
+      .in_power_y      (power_y),
+      .out_thresholds_x(thresholds_x),
+      .out_thresholds_y(thresholds_y)
+  );
 
   // Output errors
   for (genvar lane = 0; lane < LANES; lane++) begin : g_error
     fd_eq_error u_error_x (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (eq_foe_valid),
-        .in_symbol(eq_foe_block.x[lane]),
-        .in_mode  (out_ctl.mode),
-        .in_format(out_ctl.format),
-        .out_error(short_error.x[lane])
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .in_valid     (eq_foe_valid),
+        .in_symbol    (eq_foe_block.x[lane]),
+        .in_mode      (out_ctl.mode),
+        .in_format    (out_ctl.format),
+        .in_thresholds(thresholds_x),
+        .out_power    (power_x[lane]),
+        .out_error    (short_error.x[lane])
     );
 
     fd_eq_error u_error_y (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (eq_foe_valid),
-        .in_symbol(eq_foe_block.y[lane]),
-        .in_mode  (out_ctl.mode),
-        .in_format(out_ctl.format),
-        .out_error(short_error.y[lane])
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .in_valid     (eq_foe_valid),
+        .in_symbol    (eq_foe_block.y[lane]),
+        .in_mode      (out_ctl.mode),
+        .in_format    (out_ctl.format),
+        .in_thresholds(thresholds_y),
+        .out_power    (power_y[lane]),
+        .out_error    (short_error.y[lane])
     );
   end
 
@@ -423,7 +469,8 @@ module fd_equalizer
           tag: '{
               seq: ctl_q2.seq,
               apply: (ctl_q2.mode == EQ_CMA) || (ctl_q2.mode == EQ_RDE),
-              rde: ctl_q2.mode == EQ_RDE
+              rde: ctl_q2.mode == EQ_RDE,
+              dd: 1'b0
           },
           samples: red_q2
       };
@@ -441,30 +488,20 @@ module fd_equalizer
       .read_data   (window_delay_read)
   );
 
-  // Short gradient
-  logic short_gradient_valid;
+  // Newest block entered, including one entering now
+  logic [SEQ_W-1:0] last_seq_q;
+  logic seen_block_q;
+  logic [SEQ_W-1:0] newest_seq;
 
-  fd_eq_gradient u_short_gradient (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .in_valid    (error_valid_q[ERROR_LATENCY-1]),
-      .in_tag      (window_delay_read.tag),
-      .in_error    (short_error),
-      .in_samples  (window_delay_read.samples),
-      .out_valid   (short_gradient_valid),
-      .out_tag     (short_gradient_tag),
-      .out_gradient(short_write_gradient)
-  );
-
-  // Short queue write
-  assign short_write      = short_gradient_valid;
-  assign short_write_addr = short_gradient_tag.seq[SHORT_ADDR_W-1:0];
+  assign newest_seq = tr_eq_valid ? tr_eq_tag.seq : last_seq_q;
 
   // DD input delay line
   delay_line_word_t delay_line_read;
   logic dd_valid_q;
+  logic dd_current_q;
   logic [SEQ_W-1:0] dd_seq_q;
   err_block_t dd_error_q;
+  logic [SEQ_W-1:0] error_distance;
 
   fd_ram_1r1w #(
       .WIDTH(1 + RED_BLOCK_W),
@@ -479,10 +516,15 @@ module fd_equalizer
       .read_data   (delay_line_read)
   );
 
+  // An error is current while every block since its own, including one
+  // entering now, is DD
+  assign error_distance = newest_seq - cpr_eq_error.seq;
+
   // DD error register
   always_ff @(posedge clk) begin
     if (cpr_eq_error.valid) begin
       dd_seq_q <= cpr_eq_error.seq;
+      dd_current_q <= SEQ_W'(dd_run) >= error_distance;
       for (int lane = 0; lane < LANES; lane++) begin
         dd_error_q.x[lane] <= reduce_error(cpr_eq_error.error.x[lane]);
         dd_error_q.y[lane] <= reduce_error(cpr_eq_error.error.y[lane]);
@@ -490,45 +532,58 @@ module fd_equalizer
     end
   end
 
-  // Long gradient
-  logic long_gradient_valid;
-  // The RDE bit of the tag has no meaning on the DD path.
-  /* verilator lint_off UNUSEDSIGNAL */
-  grad_tag_t long_gradient_tag;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Engine input. The two paths never offer eligible blocks in one cycle,
+  // because a block that leaves DD makes every earlier DD error stale before
+  // its own errors reach the engine.
+  logic short_eligible;
+  logic long_eligible;
+  logic engine_valid;
+  grad_tag_t engine_tag;
+  err_block_t engine_error;
+  red_block_t engine_samples;
 
-  // Long gradient
-  fd_eq_gradient u_long_gradient (
+  assign short_eligible = error_valid_q[ERROR_LATENCY-1] && window_delay_read.tag.apply;
+  assign long_eligible = dd_valid_q && delay_line_read.dd && dd_current_q;
+  assign engine_valid = short_eligible || long_eligible;
+  assign engine_tag = long_eligible ?
+      '{seq: dd_seq_q, apply: 1'b1, rde: 1'b0, dd: 1'b1}
+      : window_delay_read.tag;
+  assign engine_error = long_eligible ? dd_error_q : short_error;
+  assign engine_samples = long_eligible ? delay_line_read.samples : window_delay_read.samples;
+
+  // Gradient engine
+
+  fd_eq_gradient u_gradient (
       .clk         (clk),
       .rst_n       (rst_n),
-      .in_valid    (dd_valid_q),
-      .in_tag      ('{seq: dd_seq_q, apply: delay_line_read.dd, rde: 1'b0}),
-      .in_error    (dd_error_q),
-      .in_samples  (delay_line_read.samples),
-      .out_valid   (long_gradient_valid),
-      .out_tag     (long_gradient_tag),
-      .out_gradient(long_write_gradient)
+      .in_valid    (engine_valid),
+      .in_tag      (engine_tag),
+      .in_error    (engine_error),
+      .in_samples  (engine_samples),
+      .out_valid   (gradient_valid),
+      .out_tag     (gradient_tag),
+      .out_gradient(gradient)
   );
+
+  // Short queue write
+  assign short_write          = gradient_valid && !gradient_tag.dd;
+  assign short_write_addr     = gradient_tag.seq[SHORT_ADDR_W-1:0];
+  assign short_write_gradient = gradient;
 
   // A gradient whose update block has already entered is dropped, so that it
   // cannot land on the block one queue depth later.
-  logic [SEQ_W-1:0] last_seq_q;
-  logic seen_block_q;
-  logic [SEQ_W-1:0] newest_seq;
   logic [SEQ_W-1:0] long_target_distance;
   logic long_late;
 
   // Long gradient age
-  assign newest_seq = tr_eq_valid ? tr_eq_tag.seq : last_seq_q;
-  assign long_target_distance = long_gradient_tag.seq + SEQ_W'(DELAY_EQ_LONG) - newest_seq;
+  assign long_target_distance = gradient_tag.seq + SEQ_W'(DELAY_EQ_LONG) - newest_seq;
   assign long_late = (seen_block_q || tr_eq_valid)
       && (long_target_distance == '0 || long_target_distance[SEQ_W-1]);
 
   // Long queue write
-  assign long_write = long_gradient_valid && long_gradient_tag.apply && !long_late;
-  assign long_write_addr = long_gradient_tag.seq[LONG_ADDR_W-1:0];
-
-  // Centroid for timing recovery
+  assign long_write = gradient_valid && gradient_tag.dd && !long_late;
+  assign long_write_addr = gradient_tag.seq[LONG_ADDR_W-1:0];
+  assign long_write_gradient = gradient;
 
   // Tap centroids
   fd_eq_centroid u_centroid (

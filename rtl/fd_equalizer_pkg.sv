@@ -36,6 +36,16 @@ package fd_equalizer_pkg;
   localparam int POWER_SQ_W = 2 * DATA_W;
   localparam int RADIUS_W = POWER_SQ_W + 1;
 
+  // Output power average and scaled RDE thresholds
+  localparam int POWER_LAG = 16;
+  localparam int POWER_DEPTH = 32;
+  localparam int POWER_ADDR_W = $clog2(POWER_DEPTH);
+  localparam int POWER_SHIFT = 6;
+  localparam int NOMINAL_POWER_SHIFT = 19;
+  localparam int THRESHOLD_W = 26;
+  localparam int THRESHOLDS_16QAM = 2;
+  localparam int THRESHOLDS_64QAM = 8;
+
   // Gradient and guard tree terms
   localparam int GRAD_COLUMNS = 2 * FILTERS * TAPS;
   localparam int GRAD_TERM_W = ERR_W + RED_W + 1;
@@ -110,7 +120,14 @@ package fd_equalizer_pkg;
     logic [SEQ_W-1:0] seq;
     logic apply;
     logic rde;
+    logic dd;
   } grad_tag_t;
+
+  // Scaled ring thresholds of one polarization
+  typedef struct packed {
+    logic [THRESHOLDS_16QAM-1:0][THRESHOLD_W-1:0] qam16;
+    logic [THRESHOLDS_64QAM-1:0][THRESHOLD_W-1:0] qam64;
+  } ring_thresholds_t;
 
   // sat(round(value, RED_SHIFT), RED_W)
   function automatic red_t reduce_sample(cplx_t sample);

@@ -21,8 +21,11 @@ module fd_equalizer_checker
     input logic          [ LONG_ADDR_W-1:0] long_write_addr,
     input logic          [  LONG_DEPTH-1:0] long_flag_q,
     input logic                             long_gradient_valid,
-    input logic                             long_gradient_apply,
     input logic                             long_late,
+    input logic                             short_eligible,
+    input logic                             long_eligible,
+    input logic                             short_use_q1,
+    input logic                             long_use_q1,
     input logic          [       SEQ_W-1:0] newest_seq,
     input logic                             error_valid_q_last,
     input logic          [       SEQ_W-1:0] window_delay_seq
@@ -109,15 +112,22 @@ module fd_equalizer_checker
 
   // Long error in time
   a_long_in_time :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(long_gradient_valid && long_gradient_apply) || !long_late);
+  assert property (@(posedge clk) disable iff (!rst_n) !long_gradient_valid || !long_late);
+
+  // One gradient engine: the paths never offer two eligible blocks
+  a_engine_one_block :
+  assert property (@(posedge clk) disable iff (!rst_n) !(short_eligible && long_eligible));
+
+  // At most one step lands on a block
+  a_one_step :
+  assert property (@(posedge clk) disable iff (!rst_n) !(short_use_q1 && long_use_q1));
 
   // A centering step is one symbol, and only a removal brings samples
   a_centre_step :
   assert property (@(posedge clk) disable iff (!rst_n) !tr_eq_valid || !$isunknown(
       tr_eq_centre
-  ) && tr_eq_centre.step != -2'sd2
-      && (tr_eq_centre.step == -2'sd1 || (tr_eq_centre.x == '0 && tr_eq_centre.y == '0)));
+  ) && tr_eq_centre.step != -2'sd2 &&
+      (tr_eq_centre.step == -2'sd1 || (tr_eq_centre.x == '0 && tr_eq_centre.y == '0)));
 
   a_error_known :
   assert property (@(posedge clk) disable iff (!rst_n) !cpr_eq_error.valid || !$isunknown(
@@ -140,14 +150,17 @@ bind fd_equalizer fd_equalizer_checker u_equalizer_checker (
     .cpr_eq_error       (cpr_eq_error),
     .short_write        (short_write),
     .short_write_addr   (short_write_addr),
-    .short_gradient_seq (short_gradient_tag.seq),
+    .short_gradient_seq (gradient_tag.seq),
     .short_flag_q       (short_flag_q),
     .long_write         (long_write),
     .long_write_addr    (long_write_addr),
     .long_flag_q        (long_flag_q),
-    .long_gradient_valid(long_gradient_valid),
-    .long_gradient_apply(long_gradient_tag.apply),
+    .long_gradient_valid(gradient_valid && gradient_tag.dd),
     .long_late          (long_late),
+    .short_eligible     (short_eligible),
+    .long_eligible      (long_eligible),
+    .short_use_q1       (short_use_q1 && valid_q1),
+    .long_use_q1        (long_use_q1 && valid_q1),
     .newest_seq         (newest_seq),
     .error_valid_q_last (error_valid_q[ERROR_LATENCY-1]),
     .window_delay_seq   (window_delay_read.tag.seq)
