@@ -130,16 +130,23 @@ forms the mean power of the block's outputs and a running average, in every
 mode::
 
    M_P(b) = floor( Σ_k p_P[k] / LANES )          k = 0 … LANES−1
-   W_P(b) = W_P(b−1) + floor( (M_P(b) − W_P(b−1)) / 64 )
+   W_P(b) = W_P(b−1) + floor( (M_P(b) − W_P(b−1)) / 1024 )
 
 where ``p_P[k]`` is ``p`` of ``zx[k]`` or ``zy[k]`` as above, the sum and
 the division are exact, and ``W_P`` is 2^19 before the first block after
 reset. The thresholds of block ``t`` use ``W_P`` after the valid block 16
 blocks before it (``seq(t) − 16``), or 2^19 when fewer than 16 valid blocks
 have come since reset. The lag of 16 blocks lets the average be formed in a
-pipeline beside the error path. With the average over 64 blocks the
-thresholds follow the gain through 1024 output symbols per polarization at
-LANES = 16, where the loop through the taps needs 32 blocks for one step.
+pipeline beside the error path.
+
+The average is slow on purpose. It carries the gain that CMA leaves into
+RDE, and follows slow changes, but it must not follow the RDE loop itself.
+Thresholds that lag a moving gain put symbols on the ring beyond it, which
+pushes the gain further the same way. In the C model (``fd_e2e_sim``,
+LANES = 16) an average over 64 blocks made 64QAM at 22 dB oscillate in RDE,
+the output power swinging between 0.55 and 1.5 times nominal within two
+frames, where with the average over 1024 blocks it settled within one
+frame and then stayed within 1 %.
 
 For example, a noiseless 16QAM output at a gain of 0.85 has ``W`` = 378798
 (0.7225 · 2^19), so ``T'`` is (227331, 530440). A middle-ring symbol at
