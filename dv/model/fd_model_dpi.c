@@ -146,6 +146,7 @@ int fd_dpi_eq_count(int which) {
     case 7: return (int)eq_state.centre_steps;
     case 8: return (int)eq_state.steps_discarded;
     case 9: return (int)eq_state.reloads_moved;
+    case 10: return (int)eq_state.long_discarded;
     default: return -1;
   }
 }

@@ -16,7 +16,7 @@ int32_t fd_eq_dispersion_constant(uint32_t format) {
   return 524288;
 }
 
-int32_t fd_eq_ring(uint32_t format, int64_t power) {
+int32_t fd_eq_ring(uint32_t format, int64_t power, int64_t average) {
   const int64_t *rings;
   const int64_t *thresholds;
   int count;
@@ -33,7 +33,7 @@ int32_t fd_eq_ring(uint32_t format, int64_t power) {
     return 524288;
   }
   for (i = 0; i < count - 1; i++)
-    if (power <= thresholds[i]) return (int32_t)rings[i];
+    if (power <= fd_rshift(thresholds[i] * average, 19)) return (int32_t)rings[i];
   return (int32_t)rings[count - 1];
 }
 
@@ -59,7 +59,16 @@ void fd_eq_reset(fd_eq_state_t *state, const fd_eq_cfg_t *active_cfg) {
   uint32_t centre_steps = state->centre_steps;
   uint32_t steps_discarded = state->steps_discarded;
   uint32_t reloads_moved = state->reloads_moved;
+  uint32_t long_discarded = state->long_discarded;
+  int s;
   memset(state, 0, sizeof(*state));
+  state->long_discarded = long_discarded;
+  state->power_average[0] = FD_EQ_POWER_NOMINAL;
+  state->power_average[1] = FD_EQ_POWER_NOMINAL;
+  for (s = 0; s < FD_SEQ_MOD; s++) {
+    state->power_at[s][0] = FD_EQ_POWER_NOMINAL;
+    state->power_at[s][1] = FD_EQ_POWER_NOMINAL;
+  }
   state->centre_steps = centre_steps;
   state->steps_discarded = steps_discarded;
   state->reloads_moved = reloads_moved;
@@ -106,11 +115,38 @@ static int32_t centroid_raw(const fd_eq_state_t *state, int *zero_energy) {
   return centroid_of(state, FD_EQ_XX, 2, zero_energy);
 }
 
-/* Both rows, for timing recovery */
+/* Main lobe of both rows for timing recovery: the main tap and its two neighbours */
+static int32_t main_lobe(const fd_eq_state_t *state) {
+  int64_t energy[FD_EQ_TAPS];
+  int64_t low;
+  int64_t centre;
+  int64_t high;
+  int64_t difference;
+  int64_t fraction;
+  int main_tap = 0;
+  int f;
+  int j;
+  for (j = 0; j < FD_EQ_TAPS; j++) {
+    energy[j] = 0;
+    for (f = 0; f < FD_EQ_FILTERS; f++) {
+      int64_t re = coefficient(state->taps[f][j].re);
+      int64_t im = coefficient(state->taps[f][j].im);
+      energy[j] += re * re + im * im;
+    }
+    if (energy[j] > energy[main_tap]) main_tap = j;
+  }
+  if (energy[main_tap] == 0) return 0;
+  low = main_tap > 0 ? energy[main_tap - 1] : 0;
+  centre = energy[main_tap];
+  high = main_tap < FD_EQ_TAPS - 1 ? energy[main_tap + 1] : 0;
+  difference = high - low;
+  fraction = (16 * (difference < 0 ? -difference : difference)) / (low + centre + high);
+  if (difference < 0) fraction = -fraction;
+  return (int32_t)(16 * (main_tap - FD_EQ_CENTRE) + fraction);
+}
+
 int32_t fd_eq_centroid(const fd_eq_state_t *state) {
-  int zero_energy;
-  int32_t value = centroid_of(state, FD_EQ_XX, FD_EQ_FILTERS, &zero_energy);
-  return state->cfg.center_enable ? value : 0;
+  return state->cfg.center_enable ? main_lobe(state) : 0;
 }
 
 static void apply_step(fd_eq_state_t *state, const fd_eq_gradient_t *gradient, uint32_t shift) {
@@ -128,6 +164,13 @@ static int last_step_within(const fd_eq_state_t *state, uint32_t seq, int count)
   int k;
   for (k = 0; k < count; k++)
     if (state->step_at[fd_seq_add(seq, -k)] != 0) return state->step_at[fd_seq_add(seq, -k)];
+  return 0;
+}
+
+static int any_not_dd_within(const fd_eq_state_t *state, uint32_t seq, int count) {
+  int k;
+  for (k = 0; k < count; k++)
+    if (!state->dd_at[fd_seq_add(seq, -k)]) return 1;
   return 0;
 }
 
@@ -153,6 +196,14 @@ static void adapt(fd_eq_state_t *state, uint32_t seq) {
     long_gradient->valid = 0;
     state->steps_discarded++;
   }
+
+  /* A DD gradient needs its whole delay in DD (DR-13) */
+  if (long_gradient->valid && any_not_dd_within(state, seq, fd_delay_eq_long())) {
+    long_gradient->valid = 0;
+    state->long_discarded++;
+  }
+  if (short_gradient->valid && long_gradient->valid)
+    fd_model_error("equalizer: short and long steps on block seq %u", seq);
   if (!state->cfg.freeze) {
     if (short_gradient->valid) {
       uint32_t shift = short_gradient->mode == FD_EQ_RDE ? state->cfg.mu_shift_rde
@@ -261,9 +312,10 @@ static void gradient_form(const fd_cplx_t *error_x, const fd_cplx_t *error_y,
   }
 }
 
-static fd_cplx_t blind_error(fd_cplx_t z, uint32_t mode, uint32_t format) {
+static fd_cplx_t blind_error(fd_cplx_t z, uint32_t mode, uint32_t format, int64_t average) {
   int64_t power = (int64_t)z.re * z.re + (int64_t)z.im * z.im;
-  int64_t radius = mode == FD_EQ_RDE ? fd_eq_ring(format, power) : fd_eq_dispersion_constant(format);
+  int64_t radius =
+      mode == FD_EQ_RDE ? fd_eq_ring(format, power, average) : fd_eq_dispersion_constant(format);
   int64_t difference = radius - power;
   fd_cplx_t e;
   e.re = (int32_t)fd_sat(fd_round(z.re * difference, 19), FD_EQ_ERROR_W);
@@ -363,6 +415,7 @@ void fd_eq_block(fd_eq_state_t *state, const fd_eq_cfg_t *active_cfg, const fd_s
     state->centre_steps++;
   }
   if (in_tag->commit) state->cfg = *active_cfg;
+  state->dd_at[seq] = state->cfg.mode == FD_EQ_DD;
   marked_command = in_tag->commit && (state->cfg.tap_init || state->cfg.row_exchange || state->cfg.y_shift != 0);
   reload_due = state->reload_due[seq];
   if (marked_command || reload_due) {
@@ -456,16 +509,38 @@ void fd_eq_block(fd_eq_state_t *state, const fd_eq_cfg_t *active_cfg, const fd_s
     fd_cplx_t error_x[FD_LANES_MAX];
     fd_cplx_t error_y[FD_LANES_MAX];
     fd_eq_gradient_t *gradient = &state->short_queue[seq];
+    int64_t average_x = FD_EQ_POWER_NOMINAL;
+    int64_t average_y = FD_EQ_POWER_NOMINAL;
+    if (state->blocks_since_reset >= FD_EQ_POWER_LAG) {
+      average_x = state->power_at[fd_seq_add(seq, -FD_EQ_POWER_LAG)][0];
+      average_y = state->power_at[fd_seq_add(seq, -FD_EQ_POWER_LAG)][1];
+    }
     for (k = 0; k < fd_lanes; k++) {
-      error_x[k] = blind_error(out->x[k], state->cfg.mode, state->cfg.format);
-      error_y[k] = blind_error(out->y[k], state->cfg.mode, state->cfg.format);
+      error_x[k] = blind_error(out->x[k], state->cfg.mode, state->cfg.format, average_x);
+      error_y[k] = blind_error(out->y[k], state->cfg.mode, state->cfg.format, average_y);
     }
     gradient_form(error_x, error_y, entry, gradient);
     gradient->mode = state->cfg.mode;
     gradient->valid = 1;
   }
 
-  /* Centroid of the taps used for this block */
+  /* Output power averages, in every mode */
+  {
+    int64_t sum[2] = {0, 0};
+    int p;
+    for (k = 0; k < fd_lanes; k++) {
+      sum[0] += (int64_t)out->x[k].re * out->x[k].re + (int64_t)out->x[k].im * out->x[k].im;
+      sum[1] += (int64_t)out->y[k].re * out->y[k].re + (int64_t)out->y[k].im * out->y[k].im;
+    }
+    for (p = 0; p < 2; p++) {
+      int64_t mean = sum[p] >> fd_lane_w;
+      state->power_average[p] += fd_rshift(mean - state->power_average[p], FD_EQ_POWER_AVERAGE_SHIFT);
+      state->power_at[seq][p] = state->power_average[p];
+    }
+    state->blocks_since_reset++;
+  }
+
+  /* Main lobe of the taps used for this block */
   centroid->valid = 1;
   centroid->seq = seq;
   centroid->offset = fd_eq_centroid(state);

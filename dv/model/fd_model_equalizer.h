@@ -18,6 +18,9 @@ extern "C" {
 #define FD_EQ_ERROR_W 10
 #define FD_EQ_GRADIENT_W 18
 #define FD_EQ_WINDOW_MAX (FD_SPB_MAX + FD_EQ_HISTORY)
+#define FD_EQ_POWER_NOMINAL (1 << 19)
+#define FD_EQ_POWER_AVERAGE_SHIFT 10 /* running average over 1024 blocks */
+#define FD_EQ_POWER_LAG 16          /* RDE thresholds use the average of block seq - 16 */
 
 enum { FD_EQ_XX = 0, FD_EQ_XY = 1, FD_EQ_YX = 2, FD_EQ_YY = 3 };
 
@@ -52,6 +55,11 @@ typedef struct {
   fd_cplx_t history_x[FD_EQ_HISTORY_KEPT];
   fd_cplx_t history_y[FD_EQ_HISTORY_KEPT];
   int step_at[FD_SEQ_MOD]; /* centering step carried by the last block of each seq */
+  int dd_at[FD_SEQ_MOD];   /* the last block of each seq was in DD mode */
+  /* Output power averages of X and Y, running and after the last block of each seq */
+  int64_t power_average[2];
+  int64_t power_at[FD_SEQ_MOD][2];
+  uint32_t blocks_since_reset;
   fd_eq_delay_entry_t delay_line[FD_SEQ_MOD];
   fd_eq_gradient_t short_queue[FD_SEQ_MOD];
   fd_eq_gradient_t long_queue[FD_SEQ_MOD];
@@ -68,6 +76,7 @@ typedef struct {
   uint32_t centre_steps;
   uint32_t steps_discarded; /* gradient steps zeroed because they span a centering step */
   uint32_t reloads_moved;   /* reloads whose mirror index moved with a centering step */
+  uint32_t long_discarded;  /* DD gradients discarded because the mode left DD before they landed */
 } fd_eq_state_t;
 
 void fd_eq_reset(fd_eq_state_t *state, const fd_eq_cfg_t *active_cfg);
@@ -78,7 +87,8 @@ void fd_eq_block(fd_eq_state_t *state, const fd_eq_cfg_t *active_cfg, const fd_s
 /* Decision error of an earlier output block, in the order it reaches the unit */
 void fd_eq_error(fd_eq_state_t *state, const fd_error_fb_t *error);
 int32_t fd_eq_dispersion_constant(uint32_t format);
-int32_t fd_eq_ring(uint32_t format, int64_t power);
+/* Ring of a symbol of power p against the thresholds scaled to the output power average */
+int32_t fd_eq_ring(uint32_t format, int64_t power, int64_t average);
 int32_t fd_eq_centroid(const fd_eq_state_t *state);
 
 #ifdef __cplusplus
