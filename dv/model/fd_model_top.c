@@ -55,8 +55,8 @@ static int tag_bits(void) { return FD_SEQ_W + 2; }
 int fd_top_width(int boundary) {
   switch (boundary) {
     case FD_TOP_FE:
-    case FD_TOP_CDC:
-    case FD_TOP_TR: return tag_bits() + fd_sample_block_bits();
+    case FD_TOP_CDC: return tag_bits() + fd_sample_block_bits();
+    case FD_TOP_TR: return tag_bits() + fd_sample_block_bits() + fd_centre_shift_bits();
     case FD_TOP_TONE: return fd_tone_fb_bits();
     case FD_TOP_EQ: return tag_bits() + fd_symbol_block_bits();
     case FD_TOP_CENTROID: return fd_centroid_fb_bits();
@@ -367,7 +367,10 @@ static void timing_output(const fd_tr_output_t *out) {
 
   words = expect_push(FD_TOP_TR, out->tag.seq);
   lsb = put_tag(words, 0, &out->tag);
-  put_sample_block(words, lsb, &out->block);
+  lsb = put_sample_block(words, lsb, &out->block);
+  memset(scratch, 0, sizeof(scratch));
+  fd_centre_shift_pack(&out->centre, scratch);
+  put_part(words, lsb, scratch, fd_centre_shift_bits());
 
   fd_ctrl_eq_cfg(&fd_top_ctrl, &eq_cfg);
   memset(&centroid, 0, sizeof(centroid));

@@ -16,7 +16,7 @@ enum {
   FD_TOP_FE = 0,       /* fe_cdc: tag, block */
   FD_TOP_CDC = 1,      /* cdc_tr: tag, block */
   FD_TOP_TONE = 2,     /* cdc_tr_tone */
-  FD_TOP_TR = 3,       /* tr_eq: tag, block */
+  FD_TOP_TR = 3,       /* tr_eq: tag, block, centering step */
   FD_TOP_EQ = 4,       /* eq_foe: tag, block */
   FD_TOP_CENTROID = 5, /* eq_tr_centroid */
   FD_TOP_FOE = 6,      /* foe_fs: tag, nco, block */

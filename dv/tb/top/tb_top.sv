@@ -3,7 +3,7 @@
 module tb_top;
   import fd_pkg::*;
 
-  localparam int WIDE = $bits(sample_block_t) + 64;
+  localparam int WIDE = $bits(sample_block_t) + $bits(centre_shift_t) + 64;
   localparam int CLOCK_HALF_PS = 1500;
 
   // Boundaries of the chained model
@@ -558,7 +558,8 @@ module tb_top;
       if (dut.cdc_tr_valid === 1'b1) compare(B_CDC, WIDE'({dut.cdc_tr_block, dut.cdc_tr_tag}));
       if (dut.cdc_tr_tone.valid === 1'b1) compare(B_TONE, WIDE'(dut.cdc_tr_tone));
       fd_top_dpi_timing_cycle(int'(dut.cdc_tr_valid === 1'b1));
-      if (dut.tr_eq_valid === 1'b1) compare(B_TR, WIDE'({dut.tr_eq_block, dut.tr_eq_tag}));
+      if (dut.tr_eq_valid === 1'b1)
+        compare(B_TR, WIDE'({dut.tr_eq_centre, dut.tr_eq_block, dut.tr_eq_tag}));
       if (dut.eq_foe_valid === 1'b1) compare(B_EQ, WIDE'({dut.eq_foe_block, dut.eq_foe_tag}));
       if (dut.eq_tr_centroid.valid === 1'b1) compare(B_CENTROID, WIDE'(dut.eq_tr_centroid));
       if (dut.foe_fs_valid === 1'b1)
@@ -1110,6 +1111,7 @@ module tb_top;
   // End-to-end channel tests
   `include "tb_top_e2e.svh"
   `include "tb_top_e2e64.svh"
+  `include "tb_top_centering.svh"
   `include "tb_top_search.svh"
   `include "tb_top_scan.svh"
   `include "tb_top_acq.svh"
@@ -1186,6 +1188,7 @@ module tb_top;
         if (!known) search_run(test_name, known);
         if (!known) scan_run(test_name, known);
         if (!known) e2e64_run(test_name, known);
+        if (!known) centering_run(test_name, known);
         if (!known) acq_run(test_name, known);
         if (!known) reconfig_run(test_name, known);
         if (!known) blind_run(test_name, known);
