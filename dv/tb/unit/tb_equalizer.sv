@@ -494,6 +494,49 @@ module tb_equalizer;
     drain();
   endtask
 
+  // Every mode change in both directions, with idle cycles and long gaps around each marker and
+  // decision errors sent for every block, so that late DD errors meet blocks of other modes
+  task automatic mode_tour(inout eq_cfg_t cfg);
+    eq_mode_e tour[$];
+    int discarded_before;
+    int long_before;
+    int short_before;
+    tour = '{EQ_RDE, EQ_DD, EQ_RDE, EQ_CMA, EQ_DD, EQ_CMA, EQ_RDE, EQ_DD, EQ_DD, EQ_CMA, EQ_DD};
+    discarded_before = fd_dpi_eq_count(10);
+    long_before = fd_dpi_eq_count(1);
+    short_before = fd_dpi_eq_count(0);
+    errors_enable = 1'b1;
+    error_delay_max = DELAY_EQ_LONG;
+    idle_percent = 50;
+    long_gap_percent = 2;
+    foreach (tour[i]) begin
+      cfg.mode = tour[i];
+      commit(cfg);
+      // The DD visit at index 8 repeats the mode, and index 9 leaves DD after only a few blocks
+      if (i == 8) traffic(DELAY_EQ_LONG / 2);
+      else if (i == 9) traffic(20);
+      else traffic(DELAY_EQ_LONG + 40);
+    end
+
+    // Leave DD for the reserved mode and come back inside one long delay
+    cfg.mode = eq_mode_e'(2'd3);
+    commit(cfg);
+    traffic(30);
+    cfg.mode = EQ_DD;
+    commit(cfg);
+    traffic(DELAY_EQ_LONG + 40);
+    idle_percent = 20;
+    long_gap_percent = 0;
+    $display("mode tour: %0d DD gradients discarded on leaving DD, %0d long and %0d short steps",
+             fd_dpi_eq_count(10) - discarded_before, fd_dpi_eq_count(1) - long_before,
+             fd_dpi_eq_count(0) - short_before);
+    check(fd_dpi_eq_count(10) - discarded_before > 4 * DELAY_EQ_LONG / 2, $sformatf(
+          "DD gradients in flight are discarded when the mode leaves DD (%0d)",
+          fd_dpi_eq_count(10) - discarded_before));
+    check(fd_dpi_eq_count(1) > long_before && fd_dpi_eq_count(0) > short_before,
+          "both kinds of step taken in the tour");
+  endtask
+
   initial begin
     eq_cfg_t cfg;
     real modulus_start;
@@ -592,7 +635,14 @@ module tb_equalizer;
     commit(cfg);
     traffic(80);
 
-    // DD to CMA lands both steps on the same blocks
+    // DD to CMA discards the DD gradients still in flight
+    cfg.mode = EQ_CMA;
+    commit(cfg);
+    errors_enable = 1'b0;
+    traffic(DELAY_EQ_LONG + 40);
+
+    // Every mode change with idle cycles, then back to CMA without errors
+    mode_tour(cfg);
     cfg.mode = EQ_CMA;
     commit(cfg);
     errors_enable = 1'b0;
