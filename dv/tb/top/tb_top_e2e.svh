@@ -44,6 +44,7 @@
   localparam logic [11:0] REG_E2E_EQ_CENTROID = 12'h314;
   localparam logic [11:0] REG_E2E_EQ_SINGULARITY_COUNT = 12'h318;
   localparam logic [11:0] REG_E2E_FS_STATUS = 12'h320;
+  localparam logic [11:0] REG_E2E_ACQ_LIMIT_RDE = 12'h0BC;
   localparam int E2E_STATUS_FRAME_LOCK = 3;
   localparam int E2E_STATUS_RELOAD_PENDING = 5;
   localparam int E2E_IRQ_FRAME_UNLOCK = 3;
@@ -235,12 +236,13 @@
              $signed(centroid), fs_status[15:0]);
   endtask
 
-  // Software-stepped acquisition: dispersion, CMA and the frequency word, then DD. 16QAM goes
-  // from CMA straight to DD, because RDE after CMA at 16 dB pulls the outputs onto the inner
-  // ring (known issues).
+  // Software-stepped acquisition: dispersion, CMA and the frequency word, then DD. 16QAM and
+  // 64QAM pass through RDE between them for the sequencer's RDE dwell (ACQ_LIMIT_RDE blocks), as
+  // the sequencer runs them. QPSK has one ring, where RDE is CMA.
   task automatic e2e_acquire(input int format, input int beta, input real frequency,
                              output bit locked);
     int corrections;
+    logic [31:0] dwell;
     apb_write(REG_CDC_BETA, beta);
     apb_write(REG_E2E_FOE_FREQ_BASE, 32'(longint'(frequency * 4294967296.0)));
     apb_write(REG_E2E_EQ_CONTROL, 32'h0000_0060);
@@ -250,6 +252,13 @@
     e2e_wait_lock(12, locked, corrections);
     check(locked, $sformatf("frame lock after CMA with format %0d", format));
     if (!locked || $test$plusargs("e2e_cma_only")) return;
+    if (format == 1 || format == 2) begin
+      apb_read(REG_E2E_ACQ_LIMIT_RDE, dwell);
+      apb_write(REG_E2E_EQ_CONTROL, 32'h0000_0061);
+      e2e_commit();
+      apb_idle(int'(dwell[23:0]));
+      e2e_show_state("after RDE");
+    end
     apb_write(REG_E2E_EQ_CONTROL, 32'h0000_0062);
     apb_write(REG_E2E_TR_CONTROL, E2E_TR_TRACK);
     e2e_commit();
