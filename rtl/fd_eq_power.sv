@@ -1,6 +1,6 @@
 // Output power averages and the RDE ring thresholds scaled to them. Every
 // block's mean output power per polarization updates a running average over
-// 64 blocks, which is kept for the last 32 blocks by seq. A block's thresholds
+// 1024 blocks, which is kept for the last 32 blocks by seq. A block's thresholds
 // come from the average after the block 16 before it, so the average can be
 // formed beside the error pipeline and reach the ring decision in time.
 module fd_eq_power

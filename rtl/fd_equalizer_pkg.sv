@@ -40,7 +40,7 @@ package fd_equalizer_pkg;
   localparam int POWER_LAG = 16;
   localparam int POWER_DEPTH = 32;
   localparam int POWER_ADDR_W = $clog2(POWER_DEPTH);
-  localparam int POWER_SHIFT = 6;
+  localparam int POWER_SHIFT = 10;
   localparam int NOMINAL_POWER_SHIFT = 19;
   localparam int THRESHOLD_W = 26;
   localparam int THRESHOLDS_16QAM = 2;
