@@ -552,7 +552,6 @@ module fd_equalizer
   assign engine_samples = long_eligible ? delay_line_read.samples : window_delay_read.samples;
 
   // Gradient engine
-
   fd_eq_gradient u_gradient (
       .clk         (clk),
       .rst_n       (rst_n),
