@@ -118,12 +118,12 @@ Output power
 ~~~~~~~~~~~~
 
 We decide RDE rings on the power relative to the measured output power,
-because with fixed thresholds RDE has a second stable point. When RDE
-starts with the output gain low (CMA leaves the gain low in noise and swings
-it while it settles), many outer-ring and middle-ring symbols fall below
-their thresholds, and their errors pull the gain lower still until the
-outputs sit on the inner ring. Scaled thresholds classify every symbol on
-its own ring at any gain, so the errors pull the gain back to nominal.
+because with fixed thresholds RDE has a second stable point with every
+output on the inner ring. CMA leaves the output gain off nominal in noise
+and swings it while it settles, so when RDE starts, many symbols sit nearer
+to a wrong ring, and their errors can pull the whole output inward. Scaled
+thresholds put every symbol on its own ring at the gain CMA left, so the
+errors pull the gain back to nominal.
 
 For every valid block ``b`` and output polarization ``P`` (X or Y) the unit
 forms the mean power of the block's outputs and a running average, in every
@@ -139,19 +139,36 @@ blocks before it (``seq(t) − 16``), or 2^19 when fewer than 16 valid blocks
 have come since reset. The lag of 16 blocks lets the average be formed in a
 pipeline beside the error path.
 
-The average is slow on purpose. It carries the gain that CMA leaves into
-RDE, and follows slow changes, but it must not follow the RDE loop itself.
-Thresholds that lag a moving gain put symbols on the ring beyond it, which
-pushes the gain further the same way. In the C model (``fd_e2e_sim``,
-LANES = 16) an average over 64 blocks made 64QAM at 22 dB oscillate in RDE,
-the output power swinging between 0.55 and 1.5 times nominal within two
-frames, where with the average over 1024 blocks it settled within one
-frame and then stayed within 1 %.
-
 For example, a noiseless 16QAM output at a gain of 0.85 has ``W`` = 378798
 (0.7225 · 2^19), so ``T'`` is (227331, 530440). A middle-ring symbol at
 ``p`` = 378886 then takes ring 1 (524410), where the fixed thresholds would
 give ring 0, and its error pulls it outward.
+
+The average is slow on purpose. It carries the gain that CMA leaves into
+RDE, and follows slow changes, but it must not follow the RDE loop itself.
+Thresholds that lag a moving gain put symbols on the ring beyond it, which
+pushes the gain further the same way.
+
+These runs of the C model chose the design (``fd_e2e_sim`` at LANES = 16 on
+the seeded channel, CMA until lock, RDE, then two frames of DD and three
+measured, with RDE also run for 64QAM):
+
+=======================================  ==================  =====================  ==============
+Case                                     Fixed thresholds    Average of 64 blocks   1024 blocks
+=======================================  ==================  =====================  ==============
+16QAM, 16 dB, CMA shift 7, 6 frames RDE  X collapsed at 3    none collapsed (9)     none collapsed
+                                         of 9 start symbols                         (5, with the 3)
+16QAM, 16 dB, reset shifts, 2 frames     none collapsed (12) not run                none collapsed (9)
+64QAM, 22 dB, reset shifts, 2 frames     none collapsed (5)  unstable at 6 of 6     none collapsed (6)
+64QAM, 22 dB, CMA shift 7, 6 frames RDE  not run             not run                none collapsed (5)
+=======================================  ==================  =====================  ==============
+
+A collapsed output ended RDE at 0.15 to 0.55 of the nominal power with a bit
+error ratio above 0.2. The unstable runs swung the power between 0.55 and
+1.5 of nominal and ended with a bit error ratio above 0.1 on one output or
+both. Every other run met the bit error ratios of the fixed thresholds
+without a collapse (3.5e-3 to 4.0e-3 for 16QAM and 8.7e-3 to 9.6e-3 for
+64QAM, after two frames of DD).
 
 Decision directed
 ~~~~~~~~~~~~~~~~~
