@@ -185,7 +185,12 @@ tb_equalizer   CMA on a rotated Jones matrix, each mode's update delay, DD mode 
                exchange, Y-row shifts and a tap init, inside a reload's window, on
                its due block and on its marked block, two of opposite sign in one
                window, in DD with long gradients in flight, and on the last block
-               before a reset and the first after it.
+               before a reset and the first after it. A tour through every mode
+               change in both directions (CMA, RDE and DD, a DD visit of a few
+               blocks, a repeated DD commit and DD to the reserved mode and back
+               inside one long delay) with half the input cycles idle, long gaps
+               and a decision error for every block. The model must discard the
+               DD gradients in flight at each change out of DD.
 tb_centering   Timing recovery and the equalizer in a closed loop on QPSK through a
                rotation, with the reset gains. After CMA converges, commands move
                the taps of both rows three symbols late and tap centering is
@@ -237,8 +242,11 @@ then polls ``STATUS`` and ``FS_STATUS``. A header pair reported swapped is
 answered with ``EQ_COMMAND.ROW_EXCHANGE`` and one with a lane distance ``d``
 with ``EQ_COMMAND.Y_SHIFT = d``, each with a commit and a frame of settling
 before the pair fields are read again. After lock the test switches the
-equalizer to DD and the timing loop to its tracking gains. Step sizes and
-loop gains are the reset values.
+equalizer to DD and the timing loop to its tracking gains. In 16QAM and
+64QAM the equalizer first runs RDE for the sequencer's RDE dwell
+(``ACQ_LIMIT_RDE`` blocks, 4,096 at LANES = 16), so these formats go
+through CMA, RDE and DD as the sequencer runs them. QPSK has one ring, on
+which RDE is CMA. Step sizes and loop gains are the reset values.
 
 ==========================  ======================================================================
 Test                        What it covers
@@ -250,7 +258,7 @@ top_e2e_qpsk                QPSK at 9 dB with dispersion, a frequency offset, la
                             static rotation and 20 ppm, tracked over three frames. Lock, exact
                             accounting and a bit error ratio within the AWGN theory at 1 dB less
                             SNR on each polarization.
-top_e2e_16qam               The same in 16QAM at 16 dB, from CMA straight to DD.
+top_e2e_16qam               The same in 16QAM at 16 dB, through CMA, RDE and DD.
 top_e2e_overflow            QPSK at 12 dB and 100 ppm. The idle cycles are then removed, so the
                             repacker drops a block: the interrupt, the overflow count, one
                             damaged frame with one block of symbols lost, and clean frames after.
@@ -264,6 +272,20 @@ top_e2e_rotation_dgd        the guard on, each from reset, at 12 dB. Each acquir
 top_e2e_rotation_dgd_half   within eight frames, and both outputs carry their own polarization
                             (one clean frame, bit error ratio below 1e-2 on each). The three
                             tests run with no DGD, one symbol and half a symbol of DGD.
+top_centre_early            Tap centering through the slice. QPSK at 12 dB with dispersion, a
+                            frequency offset, laser linewidth, a rotation, one symbol of DGD and
+                            20 ppm. Right after the first commit, commands move both rows three
+                            symbols early, and the slice acquires with them there. Once DD has
+                            run two frames and the FEC checker is running, a commit sets
+                            ``TR_CONTROL.CENTROID_ENABLE``. Over four frames the timing output
+                            must carry exactly three steps of +1 and none of −1, ``EQ_CENTROID``
+                            must stay within a quarter symbol (8) of the centre over the last two,
+                            and lock, exact accounting and a bit error ratio within the AWGN
+                            theory at 1 dB less SNR must hold. ``tr_eq_centre`` is compared with
+                            the model on every block.
+top_centre_reset            The same channel with the taps centred and centering on from the first
+                            commit, as if ``CENTROID_ENABLE`` reset set. No step may come while
+                            the checker runs, and lock, accounting and the bound must hold.
 top_e2e_reload              The lagged singularity through CMA with the guard off, at 12 dB. The
                             testbench builds it at the ADC from a channel with no rotation: at
                             first both tributary pairs carry the X source, the Y pair one symbol

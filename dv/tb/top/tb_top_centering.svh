@@ -7,7 +7,6 @@
   localparam real CENTRE_FREQUENCY = 0.002;
   localparam int CENTRE_SHIFT = -3;
   localparam int CENTRE_UNITS = 32;
-  localparam int CENTRE_THRESHOLD = 24;
   localparam int CENTRE_QUARTER = 8;
   localparam logic [31:0] CENTRE_TR_ACQUIRE = 32'h0000_0005;
   localparam logic [31:0] CENTRE_TR_TRACK = 32'h0000_0007;
