@@ -406,21 +406,29 @@ Same-header requests in the chained model    The model sets its reload request w
                                              channel tests do not report commit completion to it, so
                                              a scan-only commit in between would reload again in the
                                              model only. Neither case is reached by a test.
-Tap centering off at reset                   Tap centering by whole-symbol steps brings taps three
-                                             symbols off centre back in three steps in the unit pair
-                                             at LANES = 16 (``centering_16``), but only on a
-                                             noiseless QPSK signal through a rotation, and with the
-                                             low-pass initial taps it stops a step short at seed 3
-                                             and at LANES = 8 (``centering_16_2``, ``centering_8``). No
-                                             top-level test sets ``CENTROID_ENABLE``, so centering
-                                             has not run through the slice on the seeded channel with
-                                             noise, DGD or a clock offset, and ``TR_CONTROL`` still
-                                             resets with it clear.
-Centering step at the slice level            The chained model of the top-level testbench compares the
-                                             timing output's tag and block but not ``tr_eq_centre``.
-                                             With centering off the step is always 0, so nothing is
-                                             missed today, but a top-level test that enables centering
-                                             must add that field to the timing boundary.
+Tap centering off at reset                   ``TR_CONTROL.CENTROID_ENABLE`` resets clear. The main lobe
+                                             offset brings taps three symbols early back to the centre
+                                             through the slice in the C model (the chain behind the
+                                             seeded channel at 12 dB with one symbol of DGD and 20 ppm,
+                                             seeds 1 to 3): three steps, an offset of 3 after them,
+                                             lock held, exact accounting and the bit error bound met.
+                                             ``top_centre_early`` makes that run in RTL and has not
+                                             been run yet. With centering on from the first commit on
+                                             the same channel and the taps centred, the model took 5 to
+                                             14 steps in about nine frames at seeds 1 to 6, going back
+                                             and forth. The main lobe follows the larger of the two
+                                             rows, and with one symbol of DGD their main taps sit two
+                                             taps apart, so the offset moved between about ±2 and ±30
+                                             and crossed the threshold both ways. Every step kept lock
+                                             and exact accounting and the bit error ratio stayed inside
+                                             the bound, but each discarded the gradients in flight
+                                             (2,182 in all at seed 3). With no DGD or half a symbol of
+                                             it no step came (seeds 1 to 3). With the full centroid of
+                                             both rows the runs at seeds 1 to 3 took no step.
+                                             ``top_centre_reset`` makes the run from reset in RTL,
+                                             requires no step while the checker runs and has not been
+                                             run yet. Until a rule holds still with DGD, software
+                                             should set the bit only after acquisition.
 Adaptation pause after a centering step      The equalizer discards every gradient formed before a
                                              centering step, because it was formed for the taps
                                              before the move. After each step CMA and RDE take no step
@@ -438,18 +446,20 @@ Edge taps lost on a centering step           The two taps that a centering step 
                                              symbol or more late they are the earliest taps 0 and 1.
                                              The symbol count is exact either way. How much energy
                                              they hold on the channel tests has not been measured.
-RDE after CMA on 16QAM                       At the former CMA step shift of 7 the output gain swung
-                                             by about ±25 % through CMA, and RDE started from there
-                                             put many middle-ring and outer-ring symbols on the ring
-                                             inside, until every symbol sat on the inner ring (gain
-                                             about 0.4). In the C model at 16 dB on the seeded channel
-                                             this happened at 5 of 9 start symbols. With the reset
-                                             shift of 8 for CMA and RDE, CMA, two frames of RDE and
-                                             then DD converged at seeds 1 to 3 (3.5e-3 to 3.8e-3
-                                             against the bound of 4.5e-3), where the shift of 7 with
-                                             the low-pass initial taps still collapsed X at seed 1.
-                                             ``top_e2e_16qam`` goes from CMA straight to DD, so RDE
-                                             has no test through the slice.
+RDE in the channel tests                     ``top_e2e_16qam`` and ``top_e2e_64qam`` run RDE between
+                                             CMA and DD for the sequencer's dwell of 4,096 blocks, with
+                                             the thresholds scaled to the output power. In the chained
+                                             C model behind their channels (the acquisition of
+                                             ``fd_e2e_sim`` with 4,096 blocks of RDE) 16QAM gave 3.7e-3
+                                             to 4.0e-3 at seeds 1 to 3 against the bound of 4.5e-3.
+                                             64QAM converged in RDE at every seed, but gave 4.22e-3 and
+                                             4.16e-3 (seed 1), 4.32e-3 and 4.33e-3, 4.19e-3 and
+                                             3.98e-3, and 3.91e-3 and 3.91e-3 (seed 4) against
+                                             4.185e-3, where CMA straight to DD gave 4.0e-3 and 3.8e-3
+                                             at seed 1 and 4.07e-3 and 4.27e-3 at seed 4. RDE moves
+                                             64QAM across a bound that it already meets only narrowly
+                                             (see the margin below). Neither test has been run in RTL
+                                             with RDE yet.
 Equalizer convergence at LANES = 128         The update delays and step sizes count blocks, and a
                                              block holds LANES symbols, so CMA and DD take 8 times as
                                              many symbols at LANES = 128 as at 16. In the C model
