@@ -1,11 +1,10 @@
 // Adaptive 2x2 butterfly equalizer with 15 T/2-spaced taps per filter and one
-// output per symbol. The taps adapt once per valid block from queued block
-// gradients, all formed in one engine: CMA and RDE gradients come from the
-// unit's own outputs and land DELAY_EQ_SHORT blocks later, and DD gradients
-// are formed when carrier recovery returns a block's error and land
-// DELAY_EQ_LONG blocks after it if the mode stayed DD all that time. A
-// singularity guard on the outputs, or a reload command on a marked block,
-// reloads the Y row with the same short delay. A tap centering step from
+// output per symbol. The taps adapt once per valid block from block gradients
+// formed in one engine: CMA and RDE gradients come from the unit's own outputs
+// and land DELAY_EQ_SHORT blocks later, and DD gradients are formed when
+// carrier recovery returns a block's error and land DELAY_EQ_LONG blocks later
+// if the mode stayed DD. A singularity guard on the outputs, or a reload
+// command, reloads the Y row with the short delay. A tap centering step from
 // timing recovery moves every tap by two places on the block it arrives with.
 module fd_equalizer
   import fd_pkg::*;
