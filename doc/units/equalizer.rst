@@ -333,6 +333,19 @@ the last short step (from block 999) and block 1237 the first long step
 (from block 1000). Gradients formed before a command still land after it,
 on the filter and tap they were formed for.
 
+The cost of a centering step was measured in C model runs (``fd_e2e_sim``
+at LANES = 16, 16QAM at 16 dB on the seeded channel, start symbol 100): CMA
+until lock, every tap moved three symbols late or early by row exchanges and
+Y-row shifts, then centering on through CMA. Three steps brought the main
+lobe offset from 95 to −2 (and from −95 to 2), one step per 512 blocks.
+The two edge taps moved out held 0.05 % to 0.11 % of the tap energy on each
+step (−33 to −29.5 dB), so the block of a step is within that of the old
+output. The pause cost nothing measurable in CMA. Keeping the gradients
+that span a step, moved by two taps, instead of discarding them, gave the
+same steps on the same blocks and the same bit error ratio after two frames
+of DD (3.86e-3 on X either way). The longer DD pause (``DELAY_EQ_LONG`` of
+every 512 blocks while steps are taken) has not been measured.
+
 With a step shift μ, a mean gradient of unit size (an error of 256 against
 a reduced sample of 32, that is an output error of one nominal RMS against an
 input of one nominal RMS) moves a tap by 2^(−1−μ).
