@@ -334,13 +334,14 @@ the last short step (from block 999) and block 1237 the first long step
 on the filter and tap they were formed for.
 
 The cost of a centering step was measured in C model runs (``fd_e2e_sim``
-at LANES = 16, 16QAM at 16 dB on the seeded channel, start symbol 100): CMA
-until lock, every tap moved three symbols late or early by row exchanges and
-Y-row shifts, then centering on through CMA. Three steps brought the main
+at LANES = 16 with a tap move added to its steps, 16QAM at 16 dB on the
+seeded channel, start symbol 100): CMA until lock, every tap moved three
+symbols late or early by row exchanges and Y-row shifts, then centering on
+through CMA. Three steps brought the main
 lobe offset from 95 to −2 (and from −95 to 2), one step per 512 blocks.
 The two edge taps moved out held 0.05 % to 0.11 % of the tap energy on each
-step (−33 to −29.5 dB), so the block of a step is within that of the old
-output. The pause cost nothing measurable in CMA. Keeping the gradients
+step (−33 to −29.5 dB), so the output of the block of a step differs from
+what the old taps would give by about that fraction of its power. The pause cost nothing measurable in CMA. Keeping the gradients
 that span a step, moved by two taps, instead of discarding them, gave the
 same steps on the same blocks and the same bit error ratio after two frames
 of DD (3.86e-3 on X either way). The longer DD pause (``DELAY_EQ_LONG`` of
