@@ -413,18 +413,22 @@ Tap centering off at reset                   ``TR_CONTROL.CENTROID_ENABLE`` rese
                                              seeds 1 to 3): three steps, an offset of 3 after them,
                                              lock held, exact accounting and the bit error bound met.
                                              ``top_centre_early`` makes that run in RTL and has not
-                                             been run yet. With centering on from the first commit on
-                                             the same channel and the taps centred, the model took 5 to
-                                             14 steps in about nine frames at seeds 1 to 6, going back
-                                             and forth. The main lobe follows the larger of the two
-                                             rows, and with one symbol of DGD their main taps sit two
-                                             taps apart, so the offset moved between about ±2 and ±30
-                                             and crossed the threshold both ways. Every step kept lock
-                                             and exact accounting and the bit error ratio stayed inside
-                                             the bound, but each discarded the gradients in flight
-                                             (2,182 in all at seed 3). With no DGD or half a symbol of
-                                             it no step came (seeds 1 to 3). With the full centroid of
-                                             both rows the runs at seeds 1 to 3 took no step.
+                                             been run yet. Taps moved three symbols late before
+                                             acquisition did not lock at seeds 1 and 3, because the
+                                             Y-row shift that corrects the DGD's lane distance pushes
+                                             the Y row past the last tap, so the test starts from taps
+                                             early. With centering on from the first commit on the same
+                                             channel and the taps centred, the model took 5 to 14 steps
+                                             in about nine frames at seeds 1 to 6, going back and
+                                             forth. The main lobe follows the larger of the two rows,
+                                             and with one symbol of DGD their main taps sit two taps
+                                             apart, so the offset moved between about ±2 and ±30 and
+                                             crossed the threshold both ways. Every step kept lock and
+                                             exact accounting and the bit error ratio stayed inside the
+                                             bound, but each discarded the gradients in flight (2,182
+                                             in all at seed 3). With no DGD or half a symbol of it no
+                                             step came (seeds 1 to 3). With the full centroid of both
+                                             rows the runs at seeds 1 to 3 took no step.
                                              ``top_centre_reset`` makes the run from reset in RTL,
                                              requires no step while the checker runs and has not been
                                              run yet. Until a rule holds still with DGD, software
