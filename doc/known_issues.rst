@@ -425,19 +425,23 @@ Adaptation pause after a centering step      The equalizer discards every gradie
                                              centering step, because it was formed for the taps
                                              before the move. After each step CMA and RDE take no step
                                              for 32 blocks and DD for ``DELAY_EQ_LONG`` blocks (204,
-                                             237 and 278 at LANES = 128, 16 and 8). Steps are at
-                                             least 512 blocks apart, so while the taps are being
-                                             centred DD adapts on only about half of the blocks at
-                                             LANES = 8. Moving the queued gradients by two taps
-                                             instead would keep them, at the cost of a multiplexer on
-                                             each tap's step inputs. Its effect on convergence has not
-                                             been measured.
+                                             237 and 278 at LANES = 128, 16 and 8). In CMA the pause
+                                             cost nothing measurable in the C model (equalizer
+                                             specification, Adaptation). While the taps are being
+                                             centred in DD, DD adapts on only about half of the
+                                             blocks at LANES = 8, and that has not been measured.
 Edge taps lost on a centering step           The two taps that a centering step moves out of the filter
-                                             are lost, so the block of the step is exactly the old
-                                             output only when those taps are zero. With the taps a
-                                             symbol or more late they are the earliest taps 0 and 1.
-                                             The symbol count is exact either way. How much energy
-                                             they hold on the channel tests has not been measured.
+                                             are lost. In the C model they held 0.05 % to 0.11 % of
+                                             the tap energy on each of six steps (16QAM at 16 dB, taps
+                                             three symbols late and early). The symbol count is exact
+                                             either way.
+Main lobe offset with a large DGD            The centering offset places the main tap of both rows
+                                             together. With one symbol of DGD the rows' main taps sit a
+                                             tap either side of the centre and the offset stays inside
+                                             the threshold, but at two symbols or more they sit two
+                                             taps off, and the offset follows whichever row is
+                                             stronger, so a step could be taken toward one row. No
+                                             test runs centering at more than one symbol of DGD.
 RDE after CMA on 16QAM                       At the former CMA step shift of 7 the output gain swung
                                              by about ±25 % through CMA, and RDE started from there
                                              put many middle-ring and outer-ring symbols on the ring

@@ -428,10 +428,10 @@ initial taps converged with the full centroid up to 9 units off tap 7, and
 taps moved a symbol or more off centre lose their outer taps at the edge,
 which left the full centroid of taps one symbol off at 8 to 21 units
 (``centering_16_2`` and ``centering_8``). No threshold on the full centroid
-separates those cases. A lobe whose main tap is at 7 gives −7 … 8 whatever
-the shape around it, and one whose main tap is a symbol off (at 9 or 5)
-gives at least 25 or at most −24, so the threshold of timing recovery (24)
-falls between them.
+separates those cases. The main lobe moves by exactly 32 on a centering
+step whatever the shape around it. Converged taps settle with the lobe
+anywhere within about half a symbol of tap 7, so timing recovery steps on a
+threshold with hysteresis (see the timing recovery section, Tap centering).
 
 The unit sends ``r`` on every valid block as ``eq_tr_centroid`` with the
 ``seq`` of block ``t``, or 0 when every ``E[j]`` is 0 or ``center_enable``

@@ -107,7 +107,8 @@ Loop
 ----
 
 Input blocks are numbered ``n = 0, 1, …`` from reset. The loop keeps ``A``,
-``I`` and the centering hold count ``H`` (9 bits), all 0 after reset, and
+``I``, the centering hold count ``H`` (9 bits) and the last centering step
+``L`` (−1, 0 or +1), all 0 after reset, and
 for each valid input block ``n``, in order:
 
 1. The copy is loaded if the block is marked.
@@ -119,11 +120,13 @@ for each valid input block ``n``, in order:
    the error is taken modulo half a symbol and lies in −1/4 … 1/4 symbol.
    A noisy tone that jumps by half a symbol then gives the same error as
    its neighbours instead of pulling the loop by half a symbol.
-3. The centering step ``σ_n`` is −1 when ``c_n ≥ 24``, +1 when ``c_n ≤
-   −24`` and 0 otherwise, where ``c_n`` is the centroid offset (see Tap
-   centering). It is 0 whenever ``centroid_enable`` or ``loop_enable`` is
-   clear, the centroid input is not warm or ``H_(n−1)`` is not 0. Then ``H_n =
-   511`` if ``σ_n ≠ 0`` and ``H_n = max(H_(n−1) − 1, 0)`` otherwise.
+3. The centering step ``σ_n`` is −1 when ``c_n ≥ T(−1)``, +1 when ``c_n ≤
+   −T(+1)`` and 0 otherwise, where ``c_n`` is the centroid offset (see Tap
+   centering) and ``T(s)`` is 16 when ``L_(n−1) = s`` and 24 otherwise. It is
+   0 whenever ``centroid_enable`` or ``loop_enable`` is clear, the centroid
+   input is not warm or ``H_(n−1)`` is not 0. Then ``H_n = 511`` if ``σ_n ≠
+   0`` and ``H_n = max(H_(n−1) − 1, 0)`` otherwise, and the last step ``L_n``
+   is ``σ_n`` if ``σ_n ≠ 0`` and ``L_(n−1)`` otherwise.
 4. The shifts are ``kp = kp_shift_trk + K`` and ``ki = ki_shift_trk + 2·K``
    when ``track`` is set, and ``kp = kp_shift_acq + K`` and ``ki =
    ki_shift_acq + 2·K`` otherwise. They reach 39 at most.
@@ -282,20 +285,27 @@ The gain is one symbol per step and the sign is set by the centroid offset
 ===============  ====================  ======================  ======================
 Centroid         ``σ`` and ``A``       Stream                  Taps (equalizer)
 ===============  ====================  ======================  ======================
-``c ≥ 24``       −1, ``A`` − 2^17      one symbol removed      tap ``j`` takes ``j + 2``
-``c ≤ −24``      +1, ``A`` + 2^17      one symbol repeated     tap ``j`` takes ``j − 2``
+``c ≥ T(−1)``    −1, ``A`` − 2^17      one symbol removed      tap ``j`` takes ``j + 2``
+``c ≤ −T(+1)``   +1, ``A`` + 2^17      one symbol repeated     tap ``j`` takes ``j − 2``
 otherwise        0                     unchanged               unchanged
 ===============  ====================  ======================  ======================
 
 The offset ``c`` is the centroid of the main lobe of the taps (the main
-tap and its two neighbours), as the equalizer section defines it. A lobe
-whose main tap is tap 7 gives ``c`` in −7 … 8, and one whose main tap is a
-symbol off gives at least 25 or at most −24. A shift of two taps moves the
-main tap by one symbol, so a step from main tap 9 or 5 lands on tap 7 and
-never calls for a step back. The one other case that reaches the threshold
-is main tap 8 with tap 9 as large (``c`` = 24), whose step lands at −8.
-Taps three symbols late (main tap 13, ``c`` about 96) reach the centre in
-three steps. The full energy centroid that
+tap and its two neighbours), as the equalizer section defines it. A shift
+of two taps moves the main lobe by one symbol, so ``c`` moves by exactly 32
+on a step. Converged taps do not sit exactly on tap 7. The tone loop fixes
+the sampling phase only modulo half a symbol, and CMA settles the main lobe
+anywhere within about half a symbol of the centre (``c`` of −13 and 11 in
+the unit testbench at LANES = 16). So a lobe that settled at −13 and then
+moved a symbol late reads 19, inside the first threshold of 24.
+
+The threshold therefore has hysteresis. The first step, and a step against
+the last one, needs ``|c| ≥ 24``. A further step in the direction of the
+last one needs only ``|c| ≥ 16``, so a run of steps continues until the
+lobe is within half a symbol of tap 7. A step taken at ``c ≥ 16`` lands at
+``c ≥ −16``, and a step back needs ``c ≤ −24``, so the taps never step back
+and forth. For example, taps three symbols late from a lobe that settled
+at −13 read 83, then 51, 19 and −13 after three steps, and stop. The full energy centroid that
 the loop used before could not do this. The converged shape biases it by up
 to 9 units, and taps a symbol off that lost their outer taps at the edge
 gave 8 to 21, inside any usable threshold.
