@@ -56,6 +56,7 @@ module fd_tr_loop
   localparam int CENTROID_DEPTH = 128;
   localparam int CENTROID_ADDR_W = $clog2(CENTROID_DEPTH);
   localparam int CENTRE_THRESHOLD = 24;
+  localparam int CENTRE_THRESHOLD_ONWARD = 16;
   localparam int CENTRE_HOLD = 512;
   localparam int HOLD_W = $clog2(CENTRE_HOLD);
   localparam int AGE_W = 5;
@@ -242,17 +243,25 @@ module fd_tr_loop
   logic [SEQ_W-1:0] centroid_stored_seq_q;
   logic [SEQ_W-1:0] centroid_expected_seq_q;
 
-  // Centering step, at most one per CENTRE_HOLD blocks
+  // Centering step, at most one per CENTRE_HOLD blocks. A step in the
+  // direction of the last one takes the lower threshold.
   logic signed [1:0] centre_step;
   logic [HOLD_W-1:0] hold_q;
+  logic signed [1:0] last_step_q;
+  logic signed [7:0] threshold_down;
+  logic signed [7:0] threshold_up;
   logic signed [STAGES-1:3][1:0] centre_step_q;
+
+  assign threshold_down = (last_step_q == -2'sd1) ? 8'(CENTRE_THRESHOLD_ONWARD)
+      : 8'(CENTRE_THRESHOLD);
+  assign threshold_up = (last_step_q == 2'sd1) ? 8'(CENTRE_THRESHOLD_ONWARD) : 8'(CENTRE_THRESHOLD);
 
   always_comb begin
     centre_step = '0;
     if (centroid_use_q && cfg_q[2].loop_enable && hold_q == '0) begin
-      if (centroid_read.offset >= 8'(CENTRE_THRESHOLD)) begin
+      if ($signed(centroid_read.offset) >= threshold_down) begin
         centre_step = -2'sd1;
-      end else if (centroid_read.offset <= -8'(CENTRE_THRESHOLD)) begin
+      end else if ($signed(centroid_read.offset) <= -threshold_up) begin
         centre_step = 2'sd1;
       end
     end
@@ -262,9 +271,11 @@ module fd_tr_loop
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_q <= '0;
+      last_step_q <= '0;
     end else if (valid_q[2]) begin
       if (centre_step != '0) begin
         hold_q <= HOLD_W'(CENTRE_HOLD - 1);
+        last_step_q <= centre_step;
       end else if (hold_q != '0) begin
         hold_q <= hold_q - 1'b1;
       end
@@ -413,7 +424,9 @@ module fd_tr_loop
       end
       accumulator_q <= accumulator_q + PHASE_ACC_W'(integrator_q >>> INTEGRATOR_SHIFT)
           + PHASE_ACC_W'(proportional_increment_q)
-          + (PHASE_ACC_W'($signed(centre_step_q[STAGES-2])) <<< SYMBOL_FRAC);
+          + (PHASE_ACC_W'($signed(
+          centre_step_q[STAGES-2]
+      )) <<< SYMBOL_FRAC);
     end
   end
 
@@ -426,8 +439,11 @@ module fd_tr_loop
   assign whole_step = accumulator_q[SYMBOL_FRAC+1:SYMBOL_FRAC] - last_whole_q
       - centre_step_q[STAGES-1];
   assign position_write = valid_q[STAGES-1];
-  assign position_d = position_q + POSITION_W'(SPB)
-      + POSITION_W'($signed(whole_step) * 2) + POSITION_W'($signed(centre_step_q[STAGES-1]) * 2);
+  assign position_d = position_q + POSITION_W'(SPB) + POSITION_W'($signed(
+      whole_step
+  ) * 2) + POSITION_W'($signed(
+      centre_step_q[STAGES-1]
+  ) * 2);
   assign reference_write = valid_q[STAGES-1];
 
   // Whole step register
