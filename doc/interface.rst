@@ -415,7 +415,7 @@ Register           Reset                LANES 128   LANES 16    LANES 8
 =================  ===================  ==========  ==========  ==========
 ACQ_LIMIT_TIMING   2^16 / LANES         0x00000200  0x00001000  0x00002000
 ACQ_LIMIT_CMA      2^17 / LANES         0x00000400  0x00002000  0x00004000
-ACQ_LIMIT_SEARCH   2 · SEARCH_BLOCKS    0x000021E2  0x00010B90  0x000216A0
+ACQ_LIMIT_SEARCH   2 · SEARCH_BLOCKS    0x000004B2  0x00002210  0x000043A0
 ACQ_LIMIT_FRAME    8 · 16384 / LANES    0x00000400  0x00002000  0x00004000
 ACQ_LIMIT_PILOT    16384 / LANES        0x00000080  0x00000400  0x00000800
 ACQ_LIMIT_RDE      2^16 / LANES         0x00000200  0x00001000  0x00002000
@@ -706,10 +706,10 @@ Write to ``LOS_*`` during a run           used from the next block, the run coun
 Search result and a write to              the result wins, in the shadow and in the active copy
 ``FOE_FREQ_BASE`` or a commit copy in
 the same cycle
-Commit whose marked block enters the      the estimator loads the old base from the active copy and the
-estimator after the search's landing      result is lost from the datapath, although ``FOE_FREQ_BASE``
-block and before the copy (at most the    then holds it. Software avoids this by not committing while
-estimator's latency plus one cycle)       ``STATUS.SEARCH_BUSY`` is set.
+Commit whose marked block enters the      the estimator keeps the result pending until the copy is
+estimator after the search's landing      visible and loads it in place of the old base, so the result
+block and before the copy (at most 10     is kept. The commit's other fields load as usual.
+cycles)
 Scan result and a write to ``CDC_BETA``   the scan result wins, in the shadow and in the active copy
 in the copy cycle that serves it
 Second scan result before the first is    the later result replaces the earlier one, and one commit

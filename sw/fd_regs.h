@@ -100,7 +100,7 @@
 #define FD_ACQ_LIMIT_DETECT_RESET      0x00000000u
 #define FD_ACQ_LIMIT_SCAN_RESET        0x00001000u
 /* Sequencer limits that scale with the build */
-#define FD_SEARCH_BLOCKS(lanes)              (128u / (lanes) + 1068u * 512u / (lanes) + 64u)
+#define FD_SEARCH_BLOCKS(lanes)              (128u / (lanes) + 134u * 512u / (lanes) + 64u)
 #define FD_ACQ_LIMIT_TIMING_RESET(lanes)     (0x10000u / (lanes))
 #define FD_ACQ_LIMIT_CMA_RESET(lanes)        (0x20000u / (lanes))
 #define FD_ACQ_LIMIT_SEARCH_RESET(lanes)     (2u * FD_SEARCH_BLOCKS(lanes))

@@ -61,9 +61,11 @@ The unit keeps two state values, the integrator ``I`` and the phase
 accumulator ``A``. Both are 0 after reset. For each valid input block, in
 order:
 
-1. The copy is loaded if the block is marked. On the landing block of a
-   search, ``freq_base`` of the copy then takes the search result, so the
-   result wins over a commit on the same block.
+1. The copy is loaded if the block is marked, with ``freq_base`` taken
+   from the search result instead while a landed result is pending (see
+   "Result and commits that meet"). On the landing block of a search,
+   ``freq_base`` of the copy then takes the search result, so the result
+   wins over a commit on the same block.
 2. The applied error ``e`` is found (see Feedback below).
 3. The integrator is updated::
 
@@ -211,54 +213,158 @@ never worse than ``c*`` on the capture at the fine angles.
 
 The result lands on search block ``SEARCH_BLOCKS``::
 
-   SEARCH_BLOCKS = 128 / LANES + 1068 · 512 / LANES + 64
+   SEARCH_BLOCKS = 128 / LANES + 134 · 512 / LANES + 64
 
-which is 4337, 34248 and 68432 at LANES = 128, 16 and 8. On the landing
-block the copy's ``freq_base`` takes ``R`` and the integrator is cleared,
-so that block's word is ``f = R`` (steps 1 and 3 above). From then on the
-tracking loop works around ``R`` as it does around a configured base. A
-later commit loads ``freq_base`` from ``FOE_FREQ_BASE`` again, so software
-should copy ``FOE_FREQ`` into ``FOE_FREQ_BASE`` after the search, before its
-next commit.
+which is 601, 4360 and 8656 at LANES = 128, 16 and 8. At LANES = 128 the
+whole search, capture included, therefore takes 76,928 symbols, about 7% of
+the 2^20 that acquisition may take. On the landing block the copy's
+``freq_base`` takes ``R`` and the integrator is cleared, so that block's
+word is ``f = R`` (steps 1 and 3 above). From then on the tracking loop
+works around ``R`` as it does around a configured base. Control copies
+``R`` into ``FOE_FREQ_BASE`` when it sees ``search_done``, so a later
+commit keeps it.
 
 Blocks arrive at most one per cycle, so ``SEARCH_BLOCKS`` is at least the
 engine's cycle count below plus the capture, and the result is always ready
 when the landing block arrives, whatever the valid pattern.
 
+Result and commits that meet
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Control's copy into ``FOE_FREQ_BASE`` comes a few cycles after the landing
+block, because it follows ``search_done`` at the output. A marked block
+that enters in between would load the old base from ``ctrl_foe_cfg``, so
+the unit keeps the result pending until the copy is visible.
+
+The pending flag is set at the end of the cycle of the landing block. In
+every later cycle, with or without a valid block, the flag is cleared at
+the end of the first cycle in which ``ctrl_foe_cfg.freq_base`` equals
+``R``. A marked block loaded while the flag is set takes ``R`` as
+``freq_base`` in place of ``ctrl_foe_cfg.freq_base``, and its other fields
+from ``ctrl_foe_cfg`` as usual. The flag is compared before it is cleared,
+so a marked block in the cycle that clears it also takes ``R``, which is
+then the same value. Reset and soft reset clear the flag.
+
+Every order of a landing block and a marked block therefore keeps ``R``:
+
+==========================================  =================================================
+Marked block enters the estimator           Base of the blocks from the later of the two on
+==========================================  =================================================
+before the landing block                    ``R``, taken on the landing block, with the
+                                            commit's other fields
+on the landing block itself                 ``R``, the result wins over the commit (step 1)
+after the landing block, while the result   ``R`` from the pending flag, with the commit's
+is pending                                  other fields
+after control's copy is visible             ``R`` from ``ctrl_foe_cfg``, unless software has
+                                            since written ``FOE_FREQ_BASE`` and committed it
+==========================================  =================================================
+
+In the RTL the copy is visible 11 cycles after the landing block enters
+(9 cycles to ``search_done`` at the output, one for control's status
+register and one for the copy itself), so the flag is set for at most 10
+cycles. The checker asserts this bound and that a marked block loaded
+while the flag is set holds ``R`` afterwards.
+
+Accuracy and pull-in range
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The search only has to leave a residual ``δ = R − w`` (``w`` the offset of
+the received signal as a frequency word) that the pilot tracking loop of
+carrier recovery can pull in. That loop sums wrapped phase differences of
+consecutive references, so its error has the sign of ``δ`` as long as no
+difference wraps. Each reference is averaged with ``M`` neighbours on each
+side, spaced up to ``S`` symbols apart, and the average keeps the phase of
+its centre reference while every member lies within a quarter turn of it.
+With ``δ`` in turns per symbol the loop therefore pulls in when::
+
+   M · S · |δ| < 1/4     (M ≥ 1)
+   S · |δ|     < 1/2     (M = 0)
+
+In frequency-word units this is ``|δ| < 2^30 / (M · S)``, or ``2^31 / S``
+for M = 0. At the defaults (S = 32, M = 1) the range is ±2^25, about
+±333 MHz at 42.67 GBd, and at the largest legal values (S = 128, M = 2) it
+is ±2^22 = ±4,194,304, about ±41.7 MHz or 9.26 default fine steps. The
+error saturates at ``|δ| = 2^30 / S``, which lies outside both ranges, so
+saturation only slows the pull-in.
+
+We design for the smaller range. The capture length of 128 symbols and the
+32 fine angles are kept because they meet it at the acquisition SNR with a
+wide margin, and a longer capture would cost the search time in direct
+proportion.
+
+The sweep of ``make targets`` checks this on the model's search alone. It
+draws at least 1,000 captures, each with:
+
+* an offset ``ν`` uniform over ±4 GHz at 42.67 GBd (±0.09375 turns per
+  symbol) and ``w = round(ν · 2^32)``;
+* a start phase uniform over the full turn;
+* independent uniform QPSK symbols ``512 · (±1 ± j)``, turned by
+  ``2π · (ν · n + phase)``;
+* complex Gaussian noise at Es/N0 = 12 dB, that is a standard deviation of
+  ``512 / sqrt(10^1.2)`` (about 128.6) per component;
+* each component rounded to the nearest integer and saturated to 12 bits.
+
+It runs the search with the default steps (``C`` = 0x451EB5, ``F`` =
+0x06E978). A capture passes when ``|c* − w| < C`` (one of the two coarse
+trials around the offset won) and ``|R − w| < 2^22``. The sweep passes
+only when every capture passes, and it reports the worst ``|R − w|`` in
+fine steps and the worst ``|c* − w|`` in coarse steps.
+
 Engine
 ~~~~~~
 
-The engine has ``P = LANES / 4`` symbol paths (32, 4 and 2). It scores one
-test angle of one trial in a pass of ``128 / P`` beats, and in each beat
-path ``k`` handles symbol ``n = beat · P + k``. Passes run back to back in
-the order of trials and, within a trial, of ``b``, one beat per cycle. The
-capture sits in flops as ``128 / P`` rows of ``P`` symbols and rotates by
-one row per beat, so no path selects among stored symbols.
+The engine evaluates ``E = 8`` trial-and-angle pairs on ``Q = LANES / 4``
+symbols per cycle, so it has ``8 · Q = 2 · LANES`` symbol paths (256, 32
+and 16). One pass covers all 128 symbols for eight pairs in ``128 / Q =
+512 / LANES`` beats (4, 32 and 64). In beat ``t`` the paths of row ``k``
+handle symbol ``n = t · Q + k`` for all eight columns. The capture sits in
+flops as ``128 / Q`` rows of ``Q`` symbols and rotates by one row per beat,
+so no path selects among stored symbols.
+
+The pairs are placed in the columns in the order of trials and angles:
+
+* A coarse pass ``p = 0 … 89`` holds coarse trial ``2p`` in columns 0 to 3
+  and trial ``2p + 1`` in columns 4 to 7, column ``c`` at angle
+  ``b = c mod 4``. Trial 179 does not exist, so columns 4 to 7 of pass 89
+  are ignored.
+* A fine pass ``p = 0 … 43`` holds fine trial ``j = ⌊p / 4⌋`` in all eight
+  columns, column ``c`` at angle ``b = 8 · (p mod 4) + c``.
+
+There are 90 + 44 = 134 passes, issued back to back, one beat per cycle,
+except that the fine passes wait for ``c*`` to leave the pipeline. Each
+column keeps its own pass sum. After a coarse pass the least of columns 0
+to 3 and of columns 4 to 7 are the metrics of its two trials, and the
+earlier trial wins a tie between them before the pair meets the best so
+far. After a fine pass the least of its eight sums joins the least of the
+trial's earlier passes, and after the fourth the trial meets the best so
+far. Every comparison is strict, so the earlier trial keeps a tie as the
+ranking above requires.
 
 ======  ===========================================================
 Stage   Work
 ======  ===========================================================
-e0      trial word, beat and angle from the sequencer
-e1      ramp base ``beat · P · w`` and path offsets ``k · w``
-e2      ramp phases ``r`` plus the test angle
+e0      pass, beat, trial words and column angles from the sequencer
+e1      ramp bases ``t · Q · w`` and row offsets ``k · w`` of both words
+e2      ramp phases ``r`` plus the column's test angle
 e3      sine and cosine, capture row
 e4      complex products
 e5      sums, rounding and saturation
 e6      ``|v| − 512`` per component
 e7      squares
 e8      distance
-e9 …    adder tree over the paths, two levels per stage
-then    pass sum, least over angles, trial ranking
+e9 …    adder tree over the rows of each column, two levels per stage
+then    pass sums, then least over the columns in three compare
+        stages, the least over a fine trial's passes and the ranking
 ======  ===========================================================
 
-The coarse trials take 179 · 4 = 716 passes and the fine trials 11 · 32 =
-352, so issue takes 1068 · 128 / P cycles, and the fine trials wait for
-``c*`` to leave the pipeline. The result is ready 1068 · 512 / LANES + 25 +
-2 · (T − 1) cycles after the cycle of the capture's last block, where T is
-the number of register stages of the adder tree (3 at LANES = 128, 1 at 16
-and 8). That is 4301, 34201 and 68377 cycles at LANES = 128, 16 and 8,
-within the
-``SEARCH_BLOCKS − 128 / LANES`` blocks that the landing rule allows.
+The two words of a coarse pass are ``(2p − 89) · C`` and that plus ``C``.
+The two words of a fine pass are both ``c* + (j − 5) · F``.
+
+Issue takes 134 · 512 / LANES cycles (536, 4288 and 8576), and each of the
+two waits for the pipeline adds its depth, so the result is ready well
+within the ``SEARCH_BLOCKS − 128 / LANES`` blocks that the landing rule
+allows at every size. The checker asserts that the result is written
+before the landing block arrives.
 
 Example
 ~~~~~~~
@@ -313,7 +419,8 @@ Reset
 Reset clears every valid, the integrator, the phase accumulator, every
 pending flag of the feedback buffer and the status. It also aborts a
 running search, which then produces no result and no ``search_done``, and
-the soft reset does the same because it holds the unit in reset. The configuration copy
+the soft reset does the same because it holds the unit in reset. Both
+also clear the pending flag of a landed result. The configuration copy
 loads from ``ctrl_foe_cfg`` while reset is held. Data pipeline registers, the
 capture and the buffer's stored errors are not reset, because their valids,
 flags and search state are.
