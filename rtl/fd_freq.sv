@@ -86,6 +86,8 @@ module fd_freq
   logic search_start;
   logic search_land;
   logic signed [NCO_W-1:0] search_result;
+  logic result_pending_q;
+  logic result_copied;
 
   // Stage registers
   logic valid_q1;
@@ -157,9 +159,23 @@ module fd_freq
   // Configuration copy load
   assign settings_load = !rst_n || (eq_foe_valid && eq_foe_tag.commit);
 
-  // A search result landing on a marked block replaces the base.
+  // Landed result pending until control's copy shows on ctrl_foe_cfg
+  assign result_copied = ctrl_foe_cfg.freq_base == search_result;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_pending_q <= 1'b0;
+    end else if (search_land) begin
+      result_pending_q <= 1'b1;
+    end else if (result_copied) begin
+      result_pending_q <= 1'b0;
+    end
+  end
+
+  // A search result landing on a marked block replaces the base, and a
+  // commit that meets a pending result keeps it.
   always_ff @(posedge clk) begin
-    if (search_land) begin
+    if (search_land || (settings_load && result_pending_q)) begin
       settings_q.freq_base <= search_result;
     end else if (settings_load) begin
       settings_q.freq_base <= ctrl_foe_cfg.freq_base;

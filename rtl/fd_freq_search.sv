@@ -1,41 +1,45 @@
 // Minimum-distance frequency search. A start captures 128 X symbols, then the
-// engine scores every trial word on the capture, one test angle of one trial
-// per pass, with LANES/4 paths that each derotate one symbol per cycle and
-// measure its distance to the QPSK grid. The least metric over the coarse
-// trials centres the fine trials, and the fine winner is handed to the NCO
-// on the landing block, a fixed number of blocks after the start.
+// engine scores eight trial-and-angle pairs per pass on the capture, with
+// LANES/4 symbol rows in each of eight columns, and the ranking picks the
+// coarse winner, centres the fine trials on it and keeps the fine winner. The
+// result is handed to the NCO on the landing block, a fixed number of blocks
+// after the start.
 module fd_freq_search
   import fd_pkg::*;
 (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  logic                          block_valid,
-    input  logic                          block_start,
-    input  symbol_vec_t                   block_x,
-    input  logic        [ FOE_STEP_W-1:0] cfg_coarse,
-    input  logic        [ FOE_STEP_W-1:0] cfg_fine,
-    output logic                          search_land,
-    output logic                          search_busy,
-    output logic signed [      NCO_W-1:0] search_result
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         block_valid,
+    input  logic                         block_start,
+    input  symbol_vec_t                  block_x,
+    input  logic        [FOE_STEP_W-1:0] cfg_coarse,
+    input  logic        [FOE_STEP_W-1:0] cfg_fine,
+    output logic                         search_land,
+    output logic                         search_busy,
+    output logic signed [     NCO_W-1:0] search_result
 );
 
-  localparam int PATHS = FOE_PATHS;
+  localparam int ROWS = FOE_ROWS;
+  localparam int COLUMNS = FOE_COLUMNS;
+  localparam int WORDS = 2;
+  localparam int COLUMNS_PER_WORD = COLUMNS / WORDS;
   localparam int BEATS = FOE_PASS_BEATS;
   localparam int BEAT_W = $clog2(BEATS);
-  localparam int PATH_SHIFT = $clog2(PATHS);
-  localparam int ROWS_PER_BLOCK = LANES / PATHS;
+  localparam int ROW_SHIFT = $clog2(ROWS);
+  localparam int ROWS_PER_BLOCK = LANES / ROWS;
   localparam int CAPTURE_BLOCKS = FOE_CAPTURE_LEN / LANES;
   localparam int COUNT_W = $clog2(FOE_SEARCH_BLOCKS + 1);
-  localparam int TRIAL_W = $clog2(FOE_COARSE_TRIALS);
-  localparam int ANGLE_W = FOE_ANGLE_W;
+  localparam int PASS_W = FOE_PASS_W;
+  localparam int COLUMN_W = $clog2(COLUMNS);
   localparam int COARSE_ANGLE_SHIFT = PHASE_W - 2 - $clog2(FOE_COARSE_ANGLES);
-  localparam int FINE_ANGLE_SHIFT = PHASE_W - 2 - ANGLE_W;
-  localparam int TREE_W = FOE_DIST_W + PATH_SHIFT;
+  localparam int FINE_ANGLE_SHIFT = PHASE_W - 2 - $clog2(FOE_FINE_ANGLES);
+  localparam int FINE_PASS_SHIFT = $clog2(FOE_FINE_ANGLES / COLUMNS);
+  localparam int TREE_W = FOE_DIST_W + $clog2(ROWS);
   localparam int COARSE_HALF = (FOE_COARSE_TRIALS - 1) / 2;
   localparam int FINE_HALF = (FOE_FINE_TRIALS - 1) / 2;
 
   typedef logic signed [NCO_W-1:0] word_t;
-  typedef cplx_t [PATHS-1:0] row_t;
+  typedef cplx_t [ROWS-1:0] row_t;
 
   typedef enum logic [2:0] {
     IDLE,
@@ -59,62 +63,53 @@ module fd_freq_search
   // Capture and steps
   row_t [BEATS-1:0] rows_q;
   word_t coarse_step_q;
+  word_t coarse_double_q;
   word_t fine_step_q;
   word_t coarse_first_q;
   word_t fine_back_q;
 
-  // Sequencer signals
+  // Sequencer
   logic issue_valid;
   logic issue_last_beat;
-  logic issue_last_angle;
-  logic issue_last_trial;
-  word_t step_q;
-  word_t word_q;
+  logic issue_last_pass;
+  logic issue_trial_end;
+  logic coarse_begin;
+  logic fine_begin;
   logic [BEAT_W-1:0] beat_q;
-  logic [ANGLE_W-1:0] angle_q;
-  logic [ANGLE_W-1:0] angle_last_q;
-  logic [PHASE_W-1:0] angle_offset;
-  logic [TRIAL_W-1:0] trial_q;
-  logic [TRIAL_W-1:0] trial_last_q;
+  logic [PASS_W-1:0] pass_q;
+  logic [PASS_W-1:0] pass_last_q;
+  word_t [WORDS-1:0] word_q;
+  logic [COLUMNS-1:0][PHASE_W-1:0] column_angle;
 
   // Ramp phases
   logic valid_e1;
   logic valid_e2;
-  word_t ramp_base_e1;
-  word_t [PATHS-1:0] path_offset_e1;
-  logic [PHASE_W-1:0] angle_offset_e1;
-  word_t [PATHS-1:0] path_sum;
-  logic [PATHS-1:0][PHASE_W-1:0] path_phase_e2;
+  word_t [WORDS-1:0] ramp_base_e1;
+  word_t [WORDS-1:0][ROWS-1:0] row_offset_e1;
+  logic [COLUMNS-1:0][PHASE_W-1:0] column_angle_e1;
+  logic [WORDS-1:0][ROWS-1:0][PHASE_W-1:0] ramp_phase;
+  logic [COLUMNS-1:0][ROWS-1:0][PHASE_W-1:0] path_phase_e2;
 
-  // Paths and tree
+  // Paths and trees
   logic valid_e3;
   logic valid_e4;
   logic valid_e5;
   logic valid_e6;
   logic valid_e7;
   logic valid_e8;
-  logic [PATHS-1:0][FOE_DIST_W-1:0] distance_e8;
+  logic [COLUMNS-1:0][ROWS-1:0][FOE_DIST_W-1:0] distance_e8;
   logic tree_valid;
-  logic [TREE_W-1:0] tree_sum;
+  logic [COLUMNS-1:0][TREE_W-1:0] tree_sum;
 
-  // Metrics and ranking
+  // Pass sums
   logic [BEAT_W-1:0] sum_beat_q;
-  logic [FOE_METRIC_W-1:0] pass_sum_q;
+  logic [COLUMNS-1:0][FOE_METRIC_W-1:0] pass_sum_q;
   logic pass_done_q;
-  logic [ANGLE_W-1:0] min_angle_q;
-  logic [FOE_METRIC_W-1:0] metric_q;
-  logic trial_done_q;
-  logic [TRIAL_W-1:0] rank_trial_q;
-  word_t rank_word_q;
-  logic [FOE_METRIC_W-1:0] best_metric_q;
-  word_t best_word_q;
-  logic phase_done_q;
-  logic result_load;
-  word_t result_q;
+  logic phase_done;
+  word_t best_word;
 
   // Start, block count and landing
-  assign search_land = block_valid && running_q
-      && (block_count_q == COUNT_W'(FOE_SEARCH_BLOCKS));
+  assign search_land = block_valid && running_q && (block_count_q == COUNT_W'(FOE_SEARCH_BLOCKS));
   assign start_accept = block_valid && block_start && (!running_q || search_land);
   assign capture_shift = start_accept
       || (block_valid && running_q && !search_land && (block_count_q < COUNT_W'(CAPTURE_BLOCKS)));
@@ -139,6 +134,7 @@ module fd_freq_search
   always_ff @(posedge clk) begin
     if (start_accept) begin
       coarse_step_q <= word_t'(cfg_coarse);
+      coarse_double_q <= word_t'(cfg_coarse) <<< 1;
       fine_step_q <= word_t'(cfg_fine);
       coarse_first_q <= -(word_t'(cfg_coarse) * word_t'(COARSE_HALF));
       fine_back_q <= word_t'(cfg_fine) * word_t'(FINE_HALF);
@@ -152,7 +148,7 @@ module fd_freq_search
         if (row < BEATS - ROWS_PER_BLOCK) begin
           rows_q[row] <= rows_q[row+ROWS_PER_BLOCK];
         end else begin
-          rows_q[row] <= block_x[(row-(BEATS-ROWS_PER_BLOCK))*PATHS+:PATHS];
+          rows_q[row] <= block_x[(row-(BEATS-ROWS_PER_BLOCK))*ROWS+:ROWS];
         end
       end
     end else if (valid_e2) begin
@@ -165,15 +161,16 @@ module fd_freq_search
   // Sequencer state machine
   assign issue_valid = (state_q == COARSE) || (state_q == FINE);
   assign issue_last_beat = beat_q == BEAT_W'(BEATS - 1);
-  assign issue_last_angle = angle_q == angle_last_q;
-  assign issue_last_trial = trial_q == trial_last_q;
+  assign issue_last_pass = pass_q == pass_last_q;
+  assign coarse_begin = (state_q == CAPTURE) && capture_full;
+  assign fine_begin = (state_q == COARSE_WAIT) && phase_done;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= IDLE;
       beat_q <= '0;
-      angle_q <= '0;
-      trial_q <= '0;
+      pass_q <= '0;
+      pass_last_q <= '0;
     end else if (start_accept) begin
       state_q <= CAPTURE;
     end else if (search_land) begin
@@ -184,33 +181,29 @@ module fd_freq_search
           if (capture_full) begin
             state_q <= COARSE;
             beat_q <= '0;
-            angle_q <= '0;
-            trial_q <= '0;
+            pass_q <= '0;
+            pass_last_q <= PASS_W'(FOE_COARSE_PASSES - 1);
           end
         end
         COARSE, FINE: begin
           beat_q <= beat_q + 1'b1;
           if (issue_last_beat) begin
-            angle_q <= angle_q + 1'b1;
-            if (issue_last_angle) begin
-              angle_q <= '0;
-              trial_q <= trial_q + 1'b1;
-              if (issue_last_trial) begin
-                state_q <= (state_q == COARSE) ? COARSE_WAIT : FINE_WAIT;
-              end
+            pass_q <= pass_q + 1'b1;
+            if (issue_last_pass) begin
+              state_q <= (state_q == COARSE) ? COARSE_WAIT : FINE_WAIT;
             end
           end
         end
         COARSE_WAIT: begin
-          if (phase_done_q) begin
+          if (phase_done) begin
             state_q <= FINE;
             beat_q <= '0;
-            angle_q <= '0;
-            trial_q <= '0;
+            pass_q <= '0;
+            pass_last_q <= PASS_W'(FOE_FINE_PASSES - 1);
           end
         end
         FINE_WAIT: begin
-          if (phase_done_q) begin
+          if (phase_done) begin
             state_q <= READY;
           end
         end
@@ -220,28 +213,40 @@ module fd_freq_search
     end
   end
 
-  // Trial words and steps
+  // Trial words. A coarse pass holds two neighbouring trials and a fine pass
+  // a quarter of one trial's angles, so the fine word steps every fourth pass.
+  assign issue_trial_end = issue_valid && issue_last_beat
+      && ((state_q == COARSE) || (pass_q[FINE_PASS_SHIFT-1:0] == '1));
+
   always_ff @(posedge clk) begin
-    if ((state_q == CAPTURE) && capture_full) begin
-      step_q <= coarse_step_q;
-      word_q <= coarse_first_q;
-      trial_last_q <= TRIAL_W'(FOE_COARSE_TRIALS - 1);
-      angle_last_q <= ANGLE_W'(FOE_COARSE_ANGLES - 1);
-    end else if ((state_q == COARSE_WAIT) && phase_done_q) begin
-      step_q <= fine_step_q;
-      word_q <= best_word_q - fine_back_q;
-      trial_last_q <= TRIAL_W'(FOE_FINE_TRIALS - 1);
-      angle_last_q <= ANGLE_W'(FOE_FINE_ANGLES - 1);
-    end else if (issue_valid && issue_last_beat && issue_last_angle) begin
-      word_q <= word_q + step_q;
+    if (coarse_begin) begin
+      word_q[0] <= coarse_first_q;
+      word_q[1] <= coarse_first_q + coarse_step_q;
+    end else if (fine_begin) begin
+      word_q[0] <= best_word - fine_back_q;
+      word_q[1] <= best_word - fine_back_q;
+    end else if (issue_trial_end) begin
+      for (int word = 0; word < WORDS; word++) begin
+        word_q[word] <= word_q[word] + ((state_q == COARSE) ? coarse_double_q : fine_step_q);
+      end
     end
   end
 
-  // Test angle, 1/16 turn apart for coarse trials and 1/128 for fine ones
-  assign angle_offset = (state_q == FINE) ? (PHASE_W'(angle_q) << FINE_ANGLE_SHIFT)
-      : (PHASE_W'(angle_q) << COARSE_ANGLE_SHIFT);
+  // Column test angles, 1/16 turn apart within a coarse trial and 1/128 turn
+  // apart across the four passes of a fine trial
+  always_comb begin
+    for (int column = 0; column < COLUMNS; column++) begin
+      if (state_q == FINE) begin
+        column_angle[column] = PHASE_W'({
+          pass_q[FINE_PASS_SHIFT-1:0], COLUMN_W'(column)
+        }) << FINE_ANGLE_SHIFT;
+      end else begin
+        column_angle[column] = PHASE_W'(column % COLUMNS_PER_WORD) << COARSE_ANGLE_SHIFT;
+      end
+    end
+  end
 
-  // Ramp base and path offsets
+  // Stage valids
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_e1 <= 1'b0;
@@ -264,47 +269,58 @@ module fd_freq_search
     end
   end
 
+  // Ramp bases and row offsets
   always_ff @(posedge clk) begin
     if (issue_valid) begin
-      ramp_base_e1 <= (word_q * word_t'(beat_q)) <<< PATH_SHIFT;
-      for (int path = 0; path < PATHS; path++) begin
-        path_offset_e1[path] <= word_q * word_t'(path);
+      for (int word = 0; word < WORDS; word++) begin
+        ramp_base_e1[word] <= (word_q[word] * word_t'(beat_q)) <<< ROW_SHIFT;
+        for (int row = 0; row < ROWS; row++) begin
+          row_offset_e1[word][row] <= word_q[word] * word_t'(row);
+        end
       end
-      angle_offset_e1 <= angle_offset;
+      column_angle_e1 <= column_angle;
     end
   end
 
-  // Ramp phases with test angle
+  // Ramp phases with the column's test angle
   always_comb begin
-    for (int path = 0; path < PATHS; path++) begin
-      path_sum[path] = ramp_base_e1 + path_offset_e1[path];
+    for (int word = 0; word < WORDS; word++) begin
+      for (int row = 0; row < ROWS; row++) begin
+        ramp_phase[word][row] = PHASE_W'((ramp_base_e1[word] + row_offset_e1[word][row])
+                                         >> (NCO_W - PHASE_W));
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_e1) begin
-      for (int path = 0; path < PATHS; path++) begin
-        path_phase_e2[path] <= path_sum[path][NCO_W-1-:PHASE_W] + angle_offset_e1;
+      for (int column = 0; column < COLUMNS; column++) begin
+        for (int row = 0; row < ROWS; row++) begin
+          path_phase_e2[column][row] <= ramp_phase[column/COLUMNS_PER_WORD][row]
+              + column_angle_e1[column];
+        end
       end
     end
   end
 
   // Symbol paths
-  for (genvar path = 0; path < PATHS; path++) begin : g_path
-    fd_freq_search_path u_path (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .in_valid    (valid_e2),
-        .in_phase    (path_phase_e2[path]),
-        .in_symbol   (rows_q[0][path]),
-        .out_distance(distance_e8[path])
-    );
+  for (genvar column = 0; column < COLUMNS; column++) begin : g_column
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      fd_freq_search_path u_path (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .in_valid    (valid_e2),
+          .in_phase    (path_phase_e2[column][row]),
+          .in_symbol   (rows_q[0][row]),
+          .out_distance(distance_e8[column][row])
+      );
+    end
   end
 
-  // Adder tree over the paths
+  // Adder trees over the rows of each column
   fd_adder_tree #(
-      .COLUMNS(1),
-      .N      (PATHS),
+      .COLUMNS(COLUMNS),
+      .N      (ROWS),
       .IN_W   (FOE_DIST_W),
       .SIGNED (1'b0)
   ) u_tree (
@@ -319,76 +335,45 @@ module fd_freq_search
   // Pass sums
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sum_beat_q <= '0;
+      sum_beat_q  <= '0;
       pass_done_q <= 1'b0;
-      min_angle_q <= '0;
-      trial_done_q <= 1'b0;
-      phase_done_q <= 1'b0;
     end else begin
       if (tree_valid) begin
         sum_beat_q <= sum_beat_q + 1'b1;
       end
       pass_done_q <= tree_valid && (sum_beat_q == BEAT_W'(BEATS - 1));
-      if (pass_done_q) begin
-        min_angle_q <= (min_angle_q == angle_last_q) ? '0 : min_angle_q + 1'b1;
-      end
-      trial_done_q <= pass_done_q && (min_angle_q == angle_last_q);
-      phase_done_q <= trial_done_q && (rank_trial_q == trial_last_q);
     end
   end
 
   always_ff @(posedge clk) begin
     if (tree_valid) begin
-      if (sum_beat_q == '0) begin
-        pass_sum_q <= FOE_METRIC_W'(tree_sum);
-      end else begin
-        pass_sum_q <= pass_sum_q + FOE_METRIC_W'(tree_sum);
+      for (int column = 0; column < COLUMNS; column++) begin
+        if (sum_beat_q == '0) begin
+          pass_sum_q[column] <= FOE_METRIC_W'(tree_sum[column]);
+        end else begin
+          pass_sum_q[column] <= pass_sum_q[column] + FOE_METRIC_W'(tree_sum[column]);
+        end
       end
     end
   end
 
-  // Least pass sum
-  always_ff @(posedge clk) begin
-    if (pass_done_q) begin
-      if ((min_angle_q == '0) || (pass_sum_q < metric_q)) begin
-        metric_q <= pass_sum_q;
-      end
-    end
-  end
+  // Least sums and trial ranking
+  fd_freq_search_rank u_rank (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .pass_valid  (pass_done_q),
+      .pass_sums   (pass_sum_q),
+      .coarse_begin(coarse_begin),
+      .fine_begin  (fine_begin),
+      .coarse_first(coarse_first_q),
+      .coarse_step (coarse_step_q),
+      .fine_back   (fine_back_q),
+      .fine_step   (fine_step_q),
+      .phase_done  (phase_done),
+      .best_word   (best_word),
+      .result      (search_result)
+  );
 
-  // Trial ranking, ties keep earlier
-  assign result_load = (state_q == FINE_WAIT) && phase_done_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rank_trial_q <= '0;
-    end else if (((state_q == CAPTURE) && capture_full) || ((state_q == COARSE_WAIT) && phase_done_q)) begin
-      rank_trial_q <= '0;
-    end else if (trial_done_q) begin
-      rank_trial_q <= rank_trial_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if ((state_q == CAPTURE) && capture_full) begin
-      rank_word_q <= coarse_first_q;
-    end else if ((state_q == COARSE_WAIT) && phase_done_q) begin
-      rank_word_q <= best_word_q - fine_back_q;
-    end else if (trial_done_q) begin
-      rank_word_q <= rank_word_q + step_q;
-    end
-
-    if (trial_done_q && ((rank_trial_q == '0) || (metric_q < best_metric_q))) begin
-      best_metric_q <= metric_q;
-      best_word_q <= rank_word_q;
-    end
-
-    if (result_load) begin
-      result_q <= best_word_q;
-    end
-  end
-
-  assign search_result = result_q;
   assign search_busy = running_q;
 
 endmodule

@@ -215,16 +215,19 @@ package fd_pkg;
 
   // Frequency search
   localparam int FOE_CAPTURE_LEN = 128;
-  localparam int FOE_PATHS = LANES / 4;
+  localparam int FOE_ROWS = LANES / 4;
+  localparam int FOE_COLUMNS = 8;
   localparam int FOE_COARSE_ANGLES = 4;
   localparam int FOE_FINE_ANGLES = 32;
-  localparam int FOE_ANGLE_W = $clog2(FOE_FINE_ANGLES);
   localparam int FOE_COARSE_TRIALS = 179;
   localparam int FOE_FINE_TRIALS = 11;
-  localparam int FOE_PASS_BEATS = FOE_CAPTURE_LEN / FOE_PATHS;
+  localparam int FOE_PASS_BEATS = FOE_CAPTURE_LEN / FOE_ROWS;
+  localparam int FOE_COARSE_PASSES =
+      (FOE_COARSE_TRIALS * FOE_COARSE_ANGLES + FOE_COLUMNS - 1) / FOE_COLUMNS;
+  localparam int FOE_FINE_PASSES = FOE_FINE_TRIALS * FOE_FINE_ANGLES / FOE_COLUMNS;
+  localparam int FOE_PASS_W = $clog2(FOE_COARSE_PASSES);
   localparam int FOE_SEARCH_BLOCKS = FOE_CAPTURE_LEN / LANES
-      + (FOE_COARSE_TRIALS * FOE_COARSE_ANGLES + FOE_FINE_TRIALS * FOE_FINE_ANGLES) * FOE_PASS_BEATS
-      + 64;
+      + (FOE_COARSE_PASSES + FOE_FINE_PASSES) * FOE_PASS_BEATS + 64;
   localparam int FOE_DIST_W = 23;
   localparam int FOE_METRIC_W = 30;
   localparam int FOE_STEP_W = 24;

@@ -261,9 +261,10 @@ after control's copy is visible             ``R`` from ``ctrl_foe_cfg``, unless 
 
 In the RTL the copy is visible 11 cycles after the landing block enters
 (9 cycles to ``search_done`` at the output, one for control's status
-register and one for the copy itself), so the flag is set for at most 10
-cycles. The checker asserts this bound and that a marked block loaded
-while the flag is set holds ``R`` afterwards.
+register and one for the copy itself). The flag is therefore high for 11
+cycles, and only marked blocks in the 10 cycles before the last of them
+would have lost the result. The checker asserts this bound and that a
+marked block loaded while the flag is set holds ``R`` afterwards.
 
 Accuracy and pull-in range
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -2,31 +2,39 @@
 module fd_freq_checker
   import fd_pkg::*;
 (
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic                            eq_foe_valid,
-    input logic          [      SEQ_W-1:0] eq_foe_seq,
-    input logic                            feedback_valid,
-    input logic          [      SEQ_W-1:0] feedback_seq,
-    input logic                            foe_fs_valid,
-    input symbol_block_t                   foe_fs_block,
-    input block_tag_t                      foe_fs_tag,
-    input nco_tag_t                        foe_fs_nco,
-    input foe_status_t                     foe_ctrl_status,
-    input logic                            search_start,
-    input logic                            search_land,
-    input logic                            capture_shift,
-    input logic                            rotate,
-    input logic                            issue_valid,
-    input logic                            result_write,
-    input logic                            search_busy,
-    input logic          [FOE_ANGLE_W-1:0] angle,
-    input logic          [FOE_ANGLE_W-1:0] angle_last
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           eq_foe_valid,
+    input logic          [     SEQ_W-1:0] eq_foe_seq,
+    input logic                           feedback_valid,
+    input logic          [     SEQ_W-1:0] feedback_seq,
+    input logic                           foe_fs_valid,
+    input symbol_block_t                  foe_fs_block,
+    input block_tag_t                     foe_fs_tag,
+    input nco_tag_t                       foe_fs_nco,
+    input foe_status_t                    foe_ctrl_status,
+    input logic                           search_start,
+    input logic                           search_land,
+    input logic                           capture_shift,
+    input logic                           rotate,
+    input logic                           issue_valid,
+    input logic                           result_write,
+    input logic                           search_busy,
+    input logic          [FOE_PASS_W-1:0] pass,
+    input logic          [FOE_PASS_W-1:0] pass_last,
+    input logic                           settings_load,
+    input logic signed   [     NCO_W-1:0] settings_freq_base,
+    input logic signed   [     NCO_W-1:0] search_result,
+    input logic signed   [     NCO_W-1:0] cfg_freq_base,
+    input logic                           result_pending
 );
 
   localparam int LATENCY = 9;
   localparam int CAPTURE_BLOCKS = FOE_CAPTURE_LEN / LANES;
   localparam int CAPTURE_COUNT_W = $clog2(CAPTURE_BLOCKS + 2);
+  // Control's copy of a result shows on ctrl_foe_cfg 11 cycles after the landing block
+  localparam int PENDING_MAX = LATENCY + 2;
+  localparam int PENDING_W = $clog2(PENDING_MAX + 2);
 
   logic [LATENCY-1:0] valid_delay_q;
   logic seen_q;
@@ -39,6 +47,7 @@ module fd_freq_checker
   logic [CAPTURE_COUNT_W-1:0] captured_q;
   logic [1:0] results_q;
   logic begin_search;
+  logic [PENDING_W-1:0] pending_cycles_q;
 
   // Latency and seen tracking
   always_ff @(posedge clk or negedge rst_n) begin
@@ -88,16 +97,16 @@ module fd_freq_checker
   // Own search model
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      started_q <= 1'b0;
-      running_q <= 1'b0;
+      started_q  <= 1'b0;
+      running_q  <= 1'b0;
       captured_q <= '0;
-      results_q <= '0;
+      results_q  <= '0;
     end else begin
       if (begin_search) begin
-        started_q <= 1'b1;
-        running_q <= 1'b1;
+        started_q  <= 1'b1;
+        running_q  <= 1'b1;
         captured_q <= CAPTURE_COUNT_W'(1);
-        results_q <= '0;
+        results_q  <= '0;
       end else begin
         if (search_land) begin
           running_q <= 1'b0;
@@ -147,37 +156,70 @@ module fd_freq_checker
   a_busy_is_running :
   assert property (@(posedge clk) disable iff (!rst_n) search_busy == running_q);
 
-  // Legal trial angle count
-  a_angle_last_legal :
+  // Legal pass count
+  a_pass_last_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !issue_valid || (angle_last == FOE_ANGLE_W'(FOE_COARSE_ANGLES - 1))
-      || (angle_last == FOE_ANGLE_W'(FOE_FINE_ANGLES - 1)));
+      !issue_valid || (pass_last == FOE_PASS_W'(FOE_COARSE_PASSES - 1))
+      || (pass_last == FOE_PASS_W'(FOE_FINE_PASSES - 1)));
 
-  a_angle_in_trial :
-  assert property (@(posedge clk) disable iff (!rst_n) !issue_valid || (angle <= angle_last));
+  a_pass_in_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) !issue_valid || (pass <= pass_last));
+
+  // Pending result until control's copy
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_cycles_q <= '0;
+    end else if (!result_pending) begin
+      pending_cycles_q <= '0;
+    end else if (pending_cycles_q != '1) begin
+      pending_cycles_q <= pending_cycles_q + 1'b1;
+    end
+  end
+
+  a_pending_after_land :
+  assert property (@(posedge clk) disable iff (!rst_n) search_land |=> result_pending);
+
+  a_pending_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !result_pending || (pending_cycles_q < PENDING_W'(PENDING_MAX)));
+
+  a_pending_until_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_pending && (cfg_freq_base != search_result) |=> result_pending);
+
+  a_commit_keeps_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      settings_load && (result_pending || search_land) |=> settings_freq_base == $past(
+      search_result
+  ));
 
 endmodule
 
 // Checker binding
 bind fd_freq fd_freq_checker u_fd_freq_checker (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .eq_foe_valid   (eq_foe_valid),
-    .eq_foe_seq     (eq_foe_tag.seq),
-    .feedback_valid (cpr_foe_freq.valid),
-    .feedback_seq   (cpr_foe_freq.seq),
-    .foe_fs_valid   (foe_fs_valid),
-    .foe_fs_block   (foe_fs_block),
-    .foe_fs_tag     (foe_fs_tag),
-    .foe_fs_nco     (foe_fs_nco),
-    .foe_ctrl_status(foe_ctrl_status),
-    .search_start   (search_start),
-    .search_land    (search_land),
-    .capture_shift  (u_search.capture_shift),
-    .rotate         (u_search.valid_e2),
-    .issue_valid    (u_search.issue_valid),
-    .result_write   (u_search.result_load),
-    .search_busy    (foe_ctrl_search_busy),
-    .angle          (u_search.angle_q),
-    .angle_last     (u_search.angle_last_q)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .eq_foe_valid      (eq_foe_valid),
+    .eq_foe_seq        (eq_foe_tag.seq),
+    .feedback_valid    (cpr_foe_freq.valid),
+    .feedback_seq      (cpr_foe_freq.seq),
+    .foe_fs_valid      (foe_fs_valid),
+    .foe_fs_block      (foe_fs_block),
+    .foe_fs_tag        (foe_fs_tag),
+    .foe_fs_nco        (foe_fs_nco),
+    .foe_ctrl_status   (foe_ctrl_status),
+    .search_start      (search_start),
+    .search_land       (search_land),
+    .capture_shift     (u_search.capture_shift),
+    .rotate            (u_search.valid_e2),
+    .issue_valid       (u_search.issue_valid),
+    .result_write      (u_search.u_rank.result_load),
+    .search_busy       (foe_ctrl_search_busy),
+    .pass              (u_search.pass_q),
+    .pass_last         (u_search.pass_last_q),
+    .settings_load     (settings_load),
+    .settings_freq_base(settings_q.freq_base),
+    .search_result     (search_result),
+    .cfg_freq_base     (ctrl_foe_cfg.freq_base),
+    .result_pending    (result_pending_q)
 );
