@@ -333,29 +333,27 @@ Carrier stages not yet timed                 The back end's record compare now t
                                              look-ahead covers, so the new assertion has not been
                                              driven to its limit.
 Frequency search accuracy                    The coarse trials test four angles and the fine trials 32,
-                                             1/128 turn apart. On 1,288 captures of random QPSK across
-                                             ±4 GHz in the C model the result lies within one fine step
-                                             of the offset when noise-free (worst 0.83 fine steps) and
-                                             at 30 dB (worst 0.90), with no wrong coarse trial. The 128
-                                             symbols of the capture limit it at lower SNR: at 20 dB 2%
-                                             of the captures miss by more than one fine step (worst
-                                             1.44) and at 10 dB 26% (worst 3.8). The Cramér-Rao bound
-                                             of a 128-symbol capture at 10 dB is already about 0.8 fine
-                                             steps RMS, so no metric can hold one fine step there. The
-                                             right trial can still sit up to 1/256 turn from its best
-                                             test angle, which costs about as much metric as the ramp of
-                                             a neighbour one fine step away, so the margin is small and
-                                             noise decides between the two. 64 fine angles would give a
-                                             clear margin for a third more search time. The search takes
-                                             4337 blocks at LANES = 128, about 555,000 of the 2^20
-                                             symbols that acquisition may take.
+                                             1/128 turn apart, on a capture of 128 symbols. The result
+                                             must land within the pull-in range of the pilot tracking
+                                             loop at the largest legal pilot spacing and averaging
+                                             (±2^22, about ±41.7 MHz) with no wrong coarse trial. The
+                                             sweep of ``make targets`` that checks this rule at 12 dB has
+                                             not yet been run on this tree, so no worst case is given
+                                             here. Within that range the 128 symbols of the capture still
+                                             limit the fine accuracy at low SNR, and the right trial can
+                                             sit up to 1/256 turn from its best test angle, so the fine
+                                             winner is often one fine step off. The search takes 601
+                                             blocks at LANES = 128 (76,928 symbols), 4360 at 16 and 8656
+                                             at 8.
 Search and scan results in control           Control copies the search result into ``FOE_FREQ_BASE``,
                                              shows ``STATUS.SEARCH_BUSY`` and applies a scan result with
                                              a commit of its own. ``top_search`` and ``top_scan`` check
-                                             them. A commit whose marked block reaches the estimator in
-                                             the few cycles between a landing block and the copy loses
-                                             the result from the datapath (interface specification,
-                                             requests that meet).
+                                             them. A commit whose marked block reaches the estimator
+                                             between a landing block and the copy now keeps the result,
+                                             because the estimator holds it pending until the copy shows
+                                             (interface specification, requests that meet). The
+                                             checker asserts the rule, and no directed top-level test
+                                             has yet made the two meet on neighbouring cycles.
 Dispersion scan resolution at small sizes    The scan window holds LANES/2 bin pairs, 4 at LANES = 8.
                                              Neighbouring default fine candidates differ by 1/1024 turn
                                              per bin, which is also the step of the sine table, so at
