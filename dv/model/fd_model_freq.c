@@ -31,10 +31,13 @@ static int64_t sat32(int64_t x) { return fd_sat(x, 32); }
 
 #define SEARCH_COARSE_ANGLES 4
 #define SEARCH_FINE_ANGLES 32
+#define SEARCH_COLUMNS 8
 
+/* Eight trial-and-angle columns per pass: two coarse trials, or a quarter of a fine trial */
 int fd_freq_search_blocks(void) {
-  int passes = FD_SEARCH_COARSE_TRIALS * SEARCH_COARSE_ANGLES +
-               FD_SEARCH_FINE_TRIALS * SEARCH_FINE_ANGLES;
+  int coarse_per_pass = SEARCH_COLUMNS / SEARCH_COARSE_ANGLES;
+  int passes = (FD_SEARCH_COARSE_TRIALS + coarse_per_pass - 1) / coarse_per_pass +
+               FD_SEARCH_FINE_TRIALS * SEARCH_FINE_ANGLES / SEARCH_COLUMNS;
   return FD_SEARCH_SYMBOLS / fd_lanes + passes * 512 / fd_lanes + 64;
 }
 
@@ -105,14 +108,25 @@ void fd_freq_block(fd_freq_state_t *state, const fd_symbol_block_t *in, const fd
   uint32_t word;
   uint32_t start;
 
-  /* copy load, then the search result on its landing block */
-  if (tag->commit) state->cfg = *active;
+  /* copy load, with a landed result that control has not copied yet in place of the base */
+  if (tag->commit) {
+    state->cfg = *active;
+    if (state->result_pending) {
+      state->cfg.freq_base = state->landed_result;
+      state->pending_loads++;
+    }
+  }
+  if (state->result_pending && active->freq_base == state->landed_result) state->result_pending = 0;
+
+  /* the search result on its landing block */
   if (state->search_running) {
     state->search_block++;
     if (state->search_block == fd_freq_search_blocks()) {
       landing = 1;
       state->search_running = 0;
       state->cfg.freq_base = state->search_result;
+      state->landed_result = state->search_result;
+      state->result_pending = 1;
       state->search_landings++;
     }
   }
@@ -163,6 +177,11 @@ void fd_freq_block(fd_freq_state_t *state, const fd_symbol_block_t *in, const fd
   nco->freq = word;
   state->status.search_done = landing;
   state->status.freq = word;
+}
+
+/* Control's copy of the result is visible from this cycle on, with or without a block */
+void fd_freq_copy_seen(fd_freq_state_t *state, const fd_foe_cfg_t *active) {
+  if (state->result_pending && active->freq_base == state->landed_result) state->result_pending = 0;
 }
 
 uint64_t fd_foe_status_pack(const fd_foe_status_t *status) {

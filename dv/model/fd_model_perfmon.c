@@ -70,6 +70,11 @@ void fd_pm_datapath_reset(const fd_frame_cfg_t *active) {
   estimator_count = 0;
 }
 
+void fd_pm_discard(void) {
+  block_count = 0;
+  estimator_count = 0;
+}
+
 void fd_pm_measure(const fd_symbol_block_t *block, const fd_frame_tag_t *frame,
                    const fd_frame_cfg_t copy[2], fd_pm_values_t *increment) {
   int lane;

@@ -43,6 +43,8 @@ void fd_pm_datapath_reset(const fd_frame_cfg_t *active);
 void fd_pm_tap(const fd_symbol_block_t *block, const fd_tag_t *tag, const fd_frame_tag_t *frame,
                const fd_frame_cfg_t *active, int slip_x, int slip_y);
 void fd_pm_estimator(uint32_t freq, uint32_t integrator);
+/* Drops what the chain queued, for standalone runs that have no cycle side */
+void fd_pm_discard(void);
 
 /* Pilot measurement of one block with the tap's copies, without side effects */
 void fd_pm_measure(const fd_symbol_block_t *block, const fd_frame_tag_t *frame,

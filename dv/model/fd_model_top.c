@@ -26,6 +26,14 @@ static fd_tr_state_t tr_state;
 static fd_eq_state_t eq_state;
 static fd_freq_state_t foe_state;
 static int freq_feedback_held;
+
+/* Control's copy of a search result. Under a simulator it waits for the slice to present the
+ * landing block at the estimator's output, and the testbench makes it in control's copy cycle. */
+static int search_copy_by_slice;
+static int search_copy_owed;
+static int search_copy_presented;
+static uint64_t search_copy_entry;
+static uint32_t search_copy_value;
 static fd_framesync_state_t fs_state;
 static fd_carrier_state_t cpr_state;
 static fd_demapper_state_t dm_state;
@@ -181,8 +189,9 @@ void fd_top_datapath_reset(void) {
   fd_demapper_reset(&dm_state, &frame_cfg);
   fd_pm_datapath_reset(&frame_cfg);
   queues_clear();
-  /* A reset loses every marker in flight */
+  /* A reset loses every marker in flight, and a landing block still inside the slice */
   copies_owed = 0;
+  search_copy_owed = 0;
 }
 
 /* Copy cycle of a commit that control starts for a scan result alone */
@@ -287,7 +296,13 @@ static void symbol_chain(const fd_symbol_block_t *eq_out, const fd_tag_t *eq_tag
   fd_freq_block(&foe_state, eq_out, eq_tag, &foe_cfg, &foe_out, &nco);
   fd_pm_estimator(nco.freq, foe_state.integrator);
   if (foe_state.status.search_done) {
-    fd_ctrl_search_done(&fd_top_ctrl, nco.freq);
+    if (search_copy_by_slice) {
+      search_copy_owed = 1;
+      search_copy_entry = expect[FD_TOP_FOE].compared + (uint64_t)expect[FD_TOP_FOE].count;
+      search_copy_value = nco.freq;
+    } else {
+      fd_ctrl_search_done(&fd_top_ctrl, nco.freq);
+    }
     seen.search_done = 1;
   }
   if (foe_state.search_starts != starts && !(fd_top_ctrl.shadow[fd_reg_index(0x008)] & 1u))
@@ -495,6 +510,10 @@ int fd_top_compare(int boundary, const uint32_t *words) {
              (unsigned)fd_bits_get(words, 0, tag_bits()));
     printf("\n");
   }
+  if (boundary == FD_TOP_FOE && search_copy_owed && queue->compared == search_copy_entry) {
+    search_copy_owed = 0;
+    search_copy_presented = 1;
+  }
   queue->head = (queue->head + 1) % EXPECT_DEPTH;
   queue->count--;
   queue->compared++;
@@ -505,6 +524,8 @@ int fd_top_compare(int boundary, const uint32_t *words) {
 
 int fd_top_dpi_init(int lanes) {
   if (fd_set_lanes(lanes) != 0) return -1;
+  search_copy_by_slice = 1;
+  search_copy_presented = 0;
   fd_top_ctrl_reset();
   fd_top_datapath_reset();
   return 0;
@@ -623,6 +644,29 @@ int fd_top_dpi_search_coarse_word(void) { return foe_state.search_coarse_word; }
 
 int fd_top_dpi_foe_freq(void) { return (int)foe_state.status.freq; }
 
+int fd_top_dpi_search_pending_loads(void) { return foe_state.pending_loads; }
+
+int fd_top_dpi_search_landed(void) { return foe_state.landed_result; }
+
+/* 1 once, in the cycle in which the slice presents the landing block at the estimator's output */
+int fd_top_dpi_search_presented(void) {
+  int presented = search_copy_presented;
+  search_copy_presented = 0;
+  return presented;
+}
+
+/* Control's copy of the presented result, made after the APB accesses of its cycle so that the
+ * result wins over a write or commit copy in the same cycle. A search that has started since
+ * keeps the busy flag. */
+void fd_top_dpi_search_copy(void) {
+  fd_foe_cfg_t foe_cfg;
+  fd_ctrl_search_done(&fd_top_ctrl, search_copy_value);
+  if (foe_state.search_running && !(fd_top_ctrl.shadow[fd_reg_index(0x008)] & 1u))
+    fd_top_ctrl.search_busy = 1;
+  fd_ctrl_foe_cfg(&fd_top_ctrl, &foe_cfg);
+  fd_freq_copy_seen(&foe_state, &foe_cfg);
+}
+
 /* Feedback the testbench drives in place of carrier recovery's own. The chain runs ahead of
  * the slice, so results it has made but the slice has not sent yet are withdrawn, both the
  * expectations and their pending entries in the estimator's buffer. */
@@ -726,6 +770,7 @@ static int standalone_prepare_left;
 static int standalone_los;
 
 void fd_top_standalone_reset(void) {
+  search_copy_by_slice = 0;
   fd_top_ctrl_reset();
   fd_top_datapath_reset();
   fd_top_commit_copy(1);
@@ -742,6 +787,7 @@ static void standalone_drain(void) {
   for (b = 0; b < FD_TOP_BOUNDARIES; b++)
     while (fd_top_pop(b, NULL)) {
     }
+  fd_pm_discard();
 }
 
 void fd_top_standalone_cycle(const fd_adc_block_t *block, fd_top_standalone_t *out) {

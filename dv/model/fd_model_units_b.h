@@ -69,10 +69,16 @@ typedef struct {
   int32_t search_result;
   int search_starts;
   int search_landings;
+  /* landed result kept for marked blocks until control's copy is visible */
+  int result_pending;
+  int32_t landed_result;
+  int pending_loads;
 } fd_freq_state_t;
 
 /* Blocks from a search start to the block that takes the result */
 int fd_freq_search_blocks(void);
+/* Clears the pending result once the active base holds it, in a cycle without a block */
+void fd_freq_copy_seen(fd_freq_state_t *state, const fd_foe_cfg_t *active);
 /* Metric M of one trial word on a capture */
 uint32_t fd_freq_search_metric(const fd_cplx_t *capture, int32_t word);
 /* Winning coarse word and search result of a capture */
