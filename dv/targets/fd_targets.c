@@ -229,6 +229,9 @@ static int acquire(int argc, char **argv) {
   int last_step = -1;
   int previous_lock = 0;
   uint32_t noise_state;
+  fd_top_units_t units;
+  int64_t first_search_word = INT64_MIN;
+  int64_t first_search_coarse = INT64_MIN;
 
   for (int i = 1; i < argc; i++) {
     const char *name = argv[i];
@@ -264,6 +267,7 @@ static int acquire(int argc, char **argv) {
   noise_state = 0x9E3779B9u ^ (uint32_t)opt.seed;
 
   fd_top_standalone_reset();
+  fd_top_units(&units);
   while (sent < opt.symbols) {
     int valid = fd_channel_next_block(xi, xq, yi, yq);
     if (valid) {
@@ -285,6 +289,10 @@ static int acquire(int argc, char **argv) {
     }
     fd_top_standalone_cycle(valid ? &block : NULL, &out);
     cycles++;
+    if (((const fd_freq_state_t *)units.foe)->search_landings > 0 && first_search_word == INT64_MIN) {
+      first_search_word = ((const fd_freq_state_t *)units.foe)->search_result;
+      first_search_coarse = ((const fd_freq_state_t *)units.foe)->search_coarse_word;
+    }
     /* Lock counts once the sequencer has taken it, which is FRAME's exit */
     if (out.frame_lock && !previous_lock && first_lock_symbols < 0) first_lock_symbols = sent;
     previous_lock = out.frame_lock;
@@ -304,11 +312,149 @@ static int acquire(int argc, char **argv) {
   }
   printf("lanes=%d seed=%d noise=%d first_lock_symbols=%lld lock_symbols=%lld lock_cycles=%lld "
          "dd_symbols=%lld done_symbols=%lld timeouts=%d los_restarts=%d fec_words=%lld step=%d "
-         "symbols=%lld inserts=%lld model_errors=%d\n",
+         "symbols=%lld inserts=%lld offset_word=%lld first_search_coarse=%lld "
+         "first_search_word=%lld model_errors=%d\n",
          opt.lanes, opt.seed, opt.noise, (long long)first_lock_symbols, (long long)lock_symbols,
          (long long)lock_cycles,
          (long long)dd_symbols, (long long)done_symbols, out.timeouts, out.los_restarts,
-         (long long)out.fec_words, out.step, (long long)sent, fd_top_dpi_inserts(), fd_model_errors);
+         (long long)out.fec_words, out.step, (long long)sent, fd_top_dpi_inserts(),
+         llround(opt.freq * 4294967296.0),
+         first_search_coarse == INT64_MIN ? -1LL : (long long)first_search_coarse,
+         first_search_word == INT64_MIN ? -1LL : (long long)first_search_word, fd_model_errors);
+  return fd_model_errors != 0;
+}
+
+/* Frequency search on random captures ------------------------------------------
+ * fd_targets --search [--lanes L] [--captures N] [--snr DB] [--seed S] [--first K]
+ *   [--range TURNS] [--pull-in WORD] [--coarse C] [--fine F]
+ * runs the estimator's search on N captures of random QPSK, each with its own offset drawn
+ * evenly from -range to +range turns per symbol, a start phase drawn over the full turn and
+ * complex AWGN at the given Es/N0. Capture k draws from seed S and index K + k, so one capture
+ * can be run again alone. A capture fails when neither coarse trial around its offset won or the
+ * result misses the pull-in range. Prints a line per failing capture and a summary. */
+
+typedef struct {
+  uint64_t state;
+} sweep_rng_t;
+
+static uint64_t sweep_next(sweep_rng_t *rng) {
+  uint64_t z = (rng->state += 0x9E3779B97F4A7C15u);
+  z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9u;
+  z = (z ^ (z >> 27)) * 0x94D049BB133111EBu;
+  return z ^ (z >> 31);
+}
+
+static double sweep_uniform(sweep_rng_t *rng) {
+  return (double)(sweep_next(rng) >> 11) / 9007199254740992.0;
+}
+
+static double sweep_gauss(sweep_rng_t *rng) {
+  double u = sweep_uniform(rng);
+  double v = sweep_uniform(rng);
+  if (u < 1e-300) u = 1e-300;
+  return sqrt(-2.0 * log(u)) * cos(2.0 * PI * v);
+}
+
+static int32_t sweep_quantize(double value) {
+  long rounded = lround(value);
+  if (rounded > 2047) rounded = 2047;
+  if (rounded < -2048) rounded = -2048;
+  return (int32_t)rounded;
+}
+
+static int search_sweep(int argc, char **argv) {
+  int lanes = 128;
+  int captures = 1024;
+  int first = 0;
+  int seed = 1;
+  double snr_db = 12.0;
+  double range = 0.09375;
+  int64_t pull_in = -1;
+  uint32_t coarse = 0x451EB5u;
+  uint32_t fine = 0x06E978u;
+  static fd_cplx_t capture[FD_SEARCH_SYMBOLS];
+  int64_t worst = -1;
+  int64_t worst_coarse = -1;
+  int worst_index = -1;
+  int worst_coarse_index = -1;
+  int64_t worst_offset = 0;
+  int64_t worst_result = 0;
+  double sum_square = 0.0;
+  int outside = 0;
+  int wrong_coarse = 0;
+
+  for (int i = 1; i < argc; i++) {
+    const char *name = argv[i];
+    const char *value = i + 1 < argc ? argv[i + 1] : NULL;
+    if (!value) usage();
+    i++;
+    if (!strcmp(name, "--lanes")) lanes = atoi(value);
+    else if (!strcmp(name, "--captures")) captures = atoi(value);
+    else if (!strcmp(name, "--first")) first = atoi(value);
+    else if (!strcmp(name, "--seed")) seed = atoi(value);
+    else if (!strcmp(name, "--snr")) snr_db = atof(value);
+    else if (!strcmp(name, "--range")) range = atof(value);
+    else if (!strcmp(name, "--pull-in")) pull_in = atoll(value);
+    else if (!strcmp(name, "--coarse")) coarse = (uint32_t)strtoul(value, NULL, 0);
+    else if (!strcmp(name, "--fine")) fine = (uint32_t)strtoul(value, NULL, 0);
+    else usage();
+  }
+  if (fd_set_lanes(lanes) != 0) return 2;
+  if (pull_in <= 0 || captures <= 0 || coarse == 0 || fine == 0) {
+    fprintf(stderr, "fd_targets --search: needs --pull-in, captures and steps above 0\n");
+    return 2;
+  }
+
+  for (int k = 0; k < captures; k++) {
+    int index = first + k;
+    sweep_rng_t rng = {(uint64_t)seed * 0x100000001B3u + (uint64_t)index};
+    double sigma = FD_UNIT_QPSK / sqrt(pow(10.0, snr_db / 10.0));
+    double offset = (2.0 * sweep_uniform(&rng) - 1.0) * range;
+    double phase = sweep_uniform(&rng);
+    int64_t offset_word = llround(offset * 4294967296.0);
+    int32_t coarse_word;
+    int64_t result;
+    int64_t error;
+    int64_t coarse_error;
+
+    /* 512 (+-1 +-j), turned by the offset from the start phase, and noise */
+    for (int n = 0; n < FD_SEARCH_SYMBOLS; n++) {
+      double angle = 2.0 * PI * (offset * n + phase);
+      double re = (sweep_next(&rng) & 1u) ? FD_UNIT_QPSK : -FD_UNIT_QPSK;
+      double im = (sweep_next(&rng) & 1u) ? FD_UNIT_QPSK : -FD_UNIT_QPSK;
+      capture[n].re = sweep_quantize(re * cos(angle) - im * sin(angle) + sigma * sweep_gauss(&rng));
+      capture[n].im = sweep_quantize(re * sin(angle) + im * cos(angle) + sigma * sweep_gauss(&rng));
+    }
+
+    result = fd_freq_search(capture, coarse, fine, &coarse_word);
+    error = llabs(result - offset_word);
+    coarse_error = llabs((int64_t)coarse_word - offset_word);
+    sum_square += (double)error * (double)error;
+    if (coarse_error >= (int64_t)coarse) wrong_coarse++;
+    if (error >= pull_in) outside++;
+    if (error >= pull_in || coarse_error >= (int64_t)coarse)
+      printf("capture %d: offset %lld coarse %d result %lld\n", index, (long long)offset_word,
+             coarse_word, (long long)result);
+    if (error > worst) {
+      worst = error;
+      worst_index = index;
+      worst_offset = offset_word;
+      worst_result = result;
+    }
+    if (coarse_error > worst_coarse) {
+      worst_coarse = coarse_error;
+      worst_coarse_index = index;
+    }
+  }
+
+  printf("search lanes=%d captures=%d snr_db=%.1f seed=%d first=%d range_turns=%.6f coarse=%u "
+         "fine=%u pull_in=%lld outside=%d wrong_coarse=%d rms_error=%.0f worst_error=%lld "
+         "worst_fine_steps=%.3f worst_capture=%d worst_offset=%lld worst_result=%lld "
+         "worst_coarse_error=%lld worst_coarse_steps=%.3f worst_coarse_capture=%d model_errors=%d\n",
+         lanes, captures, snr_db, seed, first, range, coarse, fine, (long long)pull_in, outside,
+         wrong_coarse, sqrt(sum_square / captures), (long long)worst, (double)worst / fine,
+         worst_index, (long long)worst_offset, (long long)worst_result, (long long)worst_coarse,
+         (double)worst_coarse / coarse, worst_coarse_index, fd_model_errors);
   return fd_model_errors != 0;
 }
 
@@ -332,6 +478,7 @@ int main(int argc, char **argv) {
   double level_scale;
 
   if (argc > 1 && !strcmp(argv[1], "--acquire")) return acquire(argc - 1, argv + 1);
+  if (argc > 1 && !strcmp(argv[1], "--search")) return search_sweep(argc - 1, argv + 1);
   parse(argc, argv);
   if (fd_set_lanes(options.lanes) != 0) return 2;
   bits_per_symbol = fd_channel_label_bits(options.format);

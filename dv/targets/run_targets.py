@@ -6,6 +6,7 @@ import os
 import re
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
 
 import numpy as np
@@ -45,6 +46,14 @@ ACQ_CORNERS = [
     ("clock -100 ppm", dict(ppm=-100.0)),
 ]
 ACQ_SNR_DB = 12.0
+
+# Frequency search on random captures of QPSK at the acquisition SNR across +-4 GHz: every result
+# inside the pull-in range of the pilot-difference loop, in frequency word units, and no wrong
+# coarse winner. The seeded case is the corner whose first search once returned a wrong word.
+SEARCH_CAPTURES = 1024
+SEARCH_RANGE_TURNS = 0.09375
+PULL_IN_WORD = 1 << 22
+ACQ_SEEDED = [("dispersion at the low end, seed 5", dict(beta=-1990000), 5)]
 
 # Blind mode: bit error ratio after differential decoding over that of the same symbols decided
 # against the point sent, with the 64QAM settings above, 0.25 dB above the theory's threshold
@@ -119,6 +128,56 @@ def acquisition(driver, seed, jobs):
     return rows
 
 
+def search_sweep(driver, seed):
+    """One row for the sweep over random captures, with its worst capture and run time"""
+    name = "Frequency search, %d captures of QPSK at %.0f dB across +-4 GHz" % (SEARCH_CAPTURES, ACQ_SNR_DB)
+    if PULL_IN_WORD is None:
+        return (name, "no pull-in range given", "FAIL")
+    command = [driver, "--search", "--lanes", "128", "--captures", str(SEARCH_CAPTURES), "--snr",
+               "%.1f" % ACQ_SNR_DB, "--seed", str(seed), "--range", repr(SEARCH_RANGE_TURNS),
+               "--pull-in", str(PULL_IN_WORD)]
+    start = time.monotonic()
+    result = subprocess.run(command, capture_output=True, text=True)
+    seconds = time.monotonic() - start
+    line = result.stdout.strip().splitlines()[-1] if result.stdout.strip() else ""
+    fields = dict(re.findall(r"(\w+)=(\S+)", line))
+    if result.returncode != 0 or "worst_error" not in fields:
+        print("fd_targets --search failed: %s %s" % (line, result.stderr.strip()), file=sys.stderr)
+        return (name, "did not run", "FAIL")
+    for miss in result.stdout.strip().splitlines()[:-1]:
+        print("  " + miss)
+    worst = int(fields["worst_error"])
+    ok = int(fields["outside"]) == 0 and int(fields["wrong_coarse"]) == 0
+    detail = ("worst |R - w| %d (%s fine steps, %.2f MHz, %.0f%% of the pull-in range) at capture %s, "
+              "worst |c* - w| %s coarse steps, RMS %s, %s outside, %s wrong coarse winners, %.0f s" % (
+                  worst, fields["worst_fine_steps"], worst / 2.0 ** 32 * SYMBOL_RATE / 1e6,
+                  100.0 * worst / PULL_IN_WORD, fields["worst_capture"], fields["worst_coarse_steps"],
+                  fields["rms_error"], fields["outside"], fields["wrong_coarse"], seconds))
+    return (name, detail, "pass" if ok else "FAIL")
+
+
+def seeded_acquisition(driver):
+    """Fixed-seed corners: lock within 2^20 symbols and a first search result inside the pull-in range"""
+    rows = []
+    for name, change, seed in ACQ_SEEDED:
+        try:
+            fields = run_acquire(driver, dict(ACQ_NOMINAL, **change), seed, False, 2 * LOCK_SYMBOLS)
+        except RuntimeError as error:
+            print(error, file=sys.stderr)
+            rows.append((name, "did not run", "FAIL"))
+            continue
+        lock = int(fields["lock_symbols"])
+        word = int(fields["first_search_word"])
+        offset = int(fields["offset_word"])
+        landed = int(fields["first_search_coarse"]) != -1
+        inside = PULL_IN_WORD is not None and landed and abs(word - offset) < PULL_IN_WORD
+        ok = inside and 0 <= lock <= LOCK_SYMBOLS
+        detail = "first search %s against %d, FRAME left on lock at %s symbols, %s timeouts" % (
+            word if landed else "never landed", offset, lock if lock >= 0 else "never", fields["timeouts"])
+        rows.append((name, detail, "pass" if ok else "FAIL"))
+    return rows
+
+
 def crossing(snrs, bers):
     """SNR where log BER crosses the target, by linear interpolation between bracketing points"""
     logs = np.log10(np.maximum(bers, 1e-9))
@@ -156,21 +215,27 @@ def main():
     parser.add_argument("--slip-symbols", type=int, default=1 << 22)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--only", choices=["accuracy", "acquisition"], default=None)
+    parser.add_argument("--only", choices=["accuracy", "acquisition", "search"], default=None)
     args = parser.parse_args()
     os.makedirs(args.work, exist_ok=True)
 
-    acquisition_rows = [] if args.only == "accuracy" else acquisition(args.driver, args.seed, args.jobs)
+    acquisition_rows = []
+    if args.only in (None, "search"):
+        acquisition_rows.append(search_sweep(args.driver, args.seed))
+    if args.only in (None, "acquisition", "search"):
+        acquisition_rows += seeded_acquisition(args.driver)
+    if args.only in (None, "acquisition"):
+        acquisition_rows += acquisition(args.driver, args.seed, args.jobs)
     acquisition_failed = sum(row[-1] != "pass" for row in acquisition_rows)
     acquisition_lines = []
     if acquisition_rows:
         header = ("Acquisition case", "Figures", "Result")
         widths = [max(len(str(row[k])) for row in acquisition_rows + [header]) for k in range(3)]
-        acquisition_lines.append("Acquisition from reset, LANES = 128, QPSK at %.0f dB, limit 2^20 symbols, seeds from %d"
-                                 % (ACQ_SNR_DB, args.seed))
+        acquisition_lines.append("Frequency search and acquisition from reset, LANES = 128, QPSK at %.0f dB, "
+                                 "limit 2^20 symbols, seeds from %d" % (ACQ_SNR_DB, args.seed))
         for row in [header] + acquisition_rows:
             acquisition_lines.append("  ".join(str(cell).ljust(width) for cell, width in zip(row, widths)))
-    if args.only == "acquisition":
+    if args.only in ("acquisition", "search"):
         report = "\n".join(acquisition_lines)
         print(report)
         with open(os.path.join(args.work, "report.txt"), "w") as handle:
