@@ -93,6 +93,18 @@ top_freq                  NCO wrap at the +4 GHz and −4 GHz words, the trackin
                           gains with commits, the word crossing ±2^31, search fields ignored,
                           eight resets with results in flight, tracking switched off again.
                           Each word step is also checked against ``round(e, ki_shift)``.
+top_search_meet           Commits that meet a search landing, on a channel without idle
+                          cycles so that one block enters the estimator per cycle. A probe
+                          commit gives the delay from ``COMMIT.GO`` to its marked block at
+                          the estimator, and each case then places a marked block 1 cycle
+                          before the landing block, on it, and 1, 2, 10 and 11 cycles after
+                          it, each with an ``FOE_FREQ_BASE`` write 1 cycle before, in or 1
+                          cycle after control's copy cycle, and finally a ``COMMIT.GO`` in
+                          each of those three cycles. Every case writes its own base first,
+                          so a lost result would show. The word must be the result in every
+                          case, ``FOE_FREQ_BASE`` must hold the result or the later write,
+                          and every boundary matches the model, whose control copy is made
+                          in the slice's copy cycle.
 top_framesync             Lock at header lanes 0, 1, LANES − 1 and random lanes with K = 1
                           and 2 and random quadrants, other seeds, drops keeping lock and
                           advancing the index, loss and regain, noise never locking, swapped
@@ -303,6 +315,10 @@ Unwrapped phase crossing ±π between lane LANES − 1 and lane 0  tb_carrier (`
 Slip corrected at the next pilot, burst inside one interval    tb_carrier (``slip``)
 Slip near a block edge at N = 15, two ML stages, S = 128       tb_carrier (``dr11``)
 NCO wrap at the edge of the offset range                       top_freq, top_search (word held at both edges)
+Marked block on, just before and just after a search landing   top_search_meet
+Write or commit copy in control's copy of a search result      top_search_meet
+Search at the low end of the dispersion scan range             top_acq_cd_low_5, and the seeded case of
+                                                               ``make targets``
 Header starting on the last lane of a block                    top_framesync
 Drop of the last block of a frame                              top_demapper
 Repacker insert on the same cycle as a pilot                   Not covered yet (needs the top level)
@@ -336,6 +352,16 @@ Slips                                  2^22 symbols of DP-64QAM at 1 dB above th
                                        threshold. Runs of symbols turned by a quarter against the
                                        transmitted ones (16-symbol sliding sums) must be no longer
                                        than S, and none may cover a pilot.
+Frequency search                       the model's search alone on 1,024 random QPSK captures at
+                                       12 dB across ±4 GHz, drawn as the frequency estimator's
+                                       specification gives. Every result must lie within 2^22
+                                       words of the offset and every coarse winner must be one of
+                                       the two trials around it. The sweep takes about 10 s.
+Low-end dispersion corner              acquisition from reset at LANES = 128 with the dispersion
+                                       at the low end of the scan range and seed 5, which once
+                                       gave a wrong first search word. The first result must lie
+                                       within 2^22 words of the offset and FRAME must end on lock
+                                       within 2^20 symbols.
 =====================================  ==========================================================
 
 The report in ``build/targets/report.txt`` lists the settings that were run.

@@ -319,12 +319,40 @@
     if (!$value$plusargs("acq_ppm=%f", acq_ppm)) acq_ppm = 20.0;
   endfunction
 
+  // First search result of a run, against the channel's offset and the pull-in range of the
+  // pilot tracking loop at the largest pilot spacing and average
+  localparam longint ACQ_PULL_IN = 64'd1 << 22;
+  bit acq_first_search_seen;
+  logic [31:0] acq_first_search;
+
+  always @(negedge clk) begin
+    if (acq_model_on && rst_n === 1'b1 && dut.foe_fs_valid === 1'b1 &&
+        dut.foe_ctrl_status.search_done === 1'b1 && !acq_first_search_seen) begin
+      acq_first_search_seen = 1'b1;
+      acq_first_search = dut.foe_fs_nco.freq;
+    end
+  end
+
+  task automatic acq_check_first_search();
+    longint offset;
+    longint error;
+    offset = longint'(acq_frequency * 4294967296.0);
+    error = longint'(signed'(acq_first_search)) - offset;
+    check(acq_first_search_seen, "a frequency search lands");
+    $display("acq: first search result %0d against the offset %0d", signed'(acq_first_search),
+             offset);
+    check(error < ACQ_PULL_IN && -error < ACQ_PULL_IN, $sformatf(
+          "first search result %0d within 2^22 of the offset %0d", signed'(acq_first_search),
+          offset));
+  endtask
+
   task automatic acq_test();
     bit locked;
     acq_arguments();
     watchdog_limit = cycle + 4 * ACQ_LOCK_SYMBOLS / LANES;
     acq_start(acq_beta, acq_frequency, acq_theta, acq_dgd, acq_ppm);
     acq_lock_and_track(12.0, 3, 0, locked);
+    acq_check_first_search();
     acq_check_restarts(0, 0);
     e2e_active = 1'b0;
   endtask

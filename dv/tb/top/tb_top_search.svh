@@ -17,7 +17,16 @@
   localparam logic [11:0] REG_SEARCH_FOE_FREQ = 12'h31C;
   localparam int IRQ_FOE_SEARCH_DONE = 9;
   localparam int ST_SEARCH_BUSY = 6;
-  localparam int SEARCH_BLOCKS = 128 / LANES + (179 * 4 + 11 * 32) * 512 / LANES + 64;
+  import "DPI-C" function int fd_top_dpi_search_presented();
+  import "DPI-C" function void fd_top_dpi_search_copy();
+  import "DPI-C" function int fd_top_dpi_search_pending_loads();
+  import "DPI-C" function int fd_top_dpi_search_landed();
+  import "DPI-C" function int fd_top_dpi_shadow(input int offset);
+
+  // Two coarse trials or a quarter of a fine trial per pass
+  localparam int SEARCH_PASSES = (179 + 1) / 2 + 11 * 32 / 8;
+  localparam int SEARCH_BLOCKS = 128 / LANES + SEARCH_PASSES * 512 / LANES + 64;
+  localparam int FOE_LATENCY = 9;
   localparam longint SEARCH_FINE_STEP = 64'h6E978;
 
   // Output-side view of a search, from the ports alone
@@ -52,6 +61,24 @@
       end
     end else if (rst_n === 1'b1 && dut.foe_ctrl_status.search_done !== 1'b0) begin
       check(1'b0, "search_done only with a valid output block");
+    end
+  end
+
+  // Control copies a result into FOE_FREQ_BASE in the cycle after the landing block leaves the
+  // estimator. The model makes that copy after the APB accesses of the cycle have reached it, so
+  // the result wins over a write or a commit copy in the same cycle.
+  longint search_copy_cycle = -1;
+
+  always @(negedge clk) begin
+    #1ps;
+    if (rst_n !== 1'b1) begin
+      search_copy_cycle = -1;
+    end else if (model_on) begin
+      if (search_copy_cycle >= 0 && cycle == search_copy_cycle + 1) begin
+        fd_top_dpi_search_copy();
+        search_copy_cycle = -1;
+      end
+      if (fd_top_dpi_search_presented() != 0) search_copy_cycle = cycle + 1;
     end
   end
 
@@ -285,10 +312,222 @@
     apb_idle(400);
   endtask
 
+  // Commits that meet a landing ---------------------------------------------------------------
+  // Traffic without idle cycles, so a block enters the estimator in every cycle and the landing
+  // block enters SEARCH_BLOCKS cycles after block 0. A commit's marked block is placed on a chosen
+  // cycle from the delay between the COMMIT.GO call and its marked block at the estimator, which a
+  // probe commit measures first. Each case writes a base of its own before the commit, so a lost
+  // result would show as that base in the word.
+
+  longint meet_marker_cycle;
+  longint meet_done_cycle;
+  int meet_markers;
+
+  always @(negedge clk) begin
+    if (rst_n === 1'b1 && dut.eq_foe_valid === 1'b1 && dut.eq_foe_tag.commit === 1'b1) begin
+      meet_marker_cycle = cycle;
+      meet_markers++;
+    end
+    if (rst_n === 1'b1 && dut.foe_ctrl_status.search_done === 1'b1) meet_done_cycle = cycle;
+  end
+
+  task automatic meet_wait_until(input longint target);
+    check(cycle < target, $sformatf("case scheduled for cycle %0d, already at %0d", target, cycle));
+    while (cycle < target) @(negedge clk);
+  endtask
+
+  // Commit whose COMMIT.GO call is made at a given cycle
+  task automatic meet_commit_at(input longint call_cycle, output longint access_cycle);
+    meet_wait_until(call_cycle);
+    apb_write(REG_COMMIT, 32'h1);
+    access_cycle = apb_last_access_cycle;
+    fd_top_dpi_commit_copy(0);
+  endtask
+
+  task automatic meet_commit_end();
+    bit reached;
+    wait_status_bit(ST_BUSY, 1'b0, 4000, reached);
+    check(reached, "commit completes");
+    fd_top_dpi_commit_done();
+  endtask
+
+  // Marked block of a commit that the caller has just started at the estimator input
+  task automatic meet_marker_after(input int markers_before, output longint marker_cycle);
+    for (int i = 0; i < 100000 && meet_markers == markers_before; i++) @(negedge clk);
+    check(meet_markers == markers_before + 1, "marked block reaches the estimator");
+    marker_cycle = meet_marker_cycle;
+  endtask
+
+  // marker: the marked block's cycle relative to the landing block, write: an FOE_FREQ_BASE
+  // write's access cycle relative to control's copy cycle, go: the COMMIT.GO access cycle
+  // relative to the copy cycle. A field of 99 leaves that request out.
+  typedef struct {
+    int marker;
+    int write;
+    int go;
+  } meet_case_t;
+
+  task automatic search_meet_test();
+    int marker_offsets[6] = '{-1, 0, 1, 2, 10, 11};
+    meet_case_t cases[$];
+    string only;
+    longint probe_call;
+    longint call_delay;
+    longint access_delay;
+    longint block0_cycle;
+    longint marker_cycle;
+    longint access_cycle;
+    longint go_access;
+    logic [31:0] data;
+    int markers;
+    int kept;
+
+    if (!$value$plusargs("meet_only=%s", only)) only = "all";
+    if (only == "all" || only == "marker") begin
+      foreach (marker_offsets[i]) begin
+        meet_case_t entry;
+        entry.marker = marker_offsets[i];
+        entry.write = i % 3 - 1;
+        entry.go = 99;
+        cases.push_back(entry);
+      end
+    end
+    if (only == "all" || only == "copy") begin
+      for (int i = -1; i <= 1; i++) begin
+        meet_case_t entry;
+        entry.marker = 99;
+        entry.write = 99;
+        entry.go = i;
+        cases.push_back(entry);
+      end
+    end
+    check(cases.size() > 0, $sformatf("meet_only=%s names a set of cases", only));
+
+    model_on = 1'b1;
+    apb_idle_percent = 0;
+    fd_channel_defaults();
+    fd_channel_set_snr_db(30.0);
+    fd_channel_set_idle_ppm(0.0);
+    fd_channel_set_freq_offset(0.0313);
+    check(fd_channel_init(LANES, seed) == 0, "channel generator accepts the build size");
+    adc_stimulus = STIM_CHANNEL;
+    watchdog_limit = cycle + longint'(cases.size() + 2) * (SEARCH_BLOCKS + 4000) + 8 * FRAME_LEN / LANES;
+
+    apb_write(REG_SEARCH_FOE_CONTROL, 32'h0000_0800);
+    start_traffic();
+    apb_idle(FRAME_LEN / LANES);
+    search_commit();
+
+    // Probe: delay from the COMMIT.GO call to its access phase and to its marked block
+    markers = meet_markers;
+    probe_call = cycle + 1;
+    meet_commit_at(probe_call, access_cycle);
+    meet_marker_after(markers, marker_cycle);
+    call_delay = marker_cycle - probe_call;
+    access_delay = access_cycle - probe_call;
+    meet_commit_end();
+    $display("search_meet: COMMIT.GO access to marked block at the estimator %0d cycles",
+             marker_cycle - access_cycle);
+
+    // First search
+    apb_write(REG_SEARCH_FOE_COMMAND, 32'h1);
+    markers = meet_markers;
+    meet_commit_at(cycle + 1, access_cycle);
+    meet_marker_after(markers, block0_cycle);
+    meet_commit_end();
+
+    kept = 0;
+    foreach (cases[k]) begin
+      longint landing;
+      longint copy;
+      longint marker_seen;
+      logic [31:0] base;
+      logic [31:0] written;
+      logic [31:0] result;
+      bit started;
+
+      landing = block0_cycle + SEARCH_BLOCKS;
+      copy = landing + FOE_LATENCY + 1;
+      base = 32'h0100_0000 * (k + 1);
+      written = 32'h0280_0000 + 32'(k);
+      apb_write(REG_SEARCH_FOE_FREQ_BASE, base);
+      apb_write(REG_SEARCH_FOE_COMMAND, 32'h1);
+
+      // The commit, timed by its marked block or by its access phase
+      markers = meet_markers;
+      if (cases[k].marker != 99) begin
+        meet_commit_at(landing + cases[k].marker - call_delay, go_access);
+      end
+      if (cases[k].write != 99) begin
+        meet_wait_until(copy + cases[k].write - access_delay);
+        apb_write(REG_SEARCH_FOE_FREQ_BASE, written);
+        check(apb_last_access_cycle == copy + cases[k].write, $sformatf(
+              "FOE_FREQ_BASE write in cycle %0d, planned for %0d", apb_last_access_cycle,
+              copy + cases[k].write));
+      end
+      if (cases[k].go != 99) begin
+        meet_commit_at(copy + cases[k].go - access_delay, go_access);
+        check(go_access == copy + cases[k].go, $sformatf(
+              "COMMIT.GO in cycle %0d, planned for %0d", go_access, copy + cases[k].go));
+      end
+      meet_marker_after(markers, marker_seen);
+      meet_commit_end();
+      apb_idle(2 * FOE_LATENCY);
+
+      // Where the requests fell, from the slice's own landing
+      check(meet_done_cycle == landing + FOE_LATENCY, $sformatf(
+            "landing block leaves the estimator in cycle %0d, planned for %0d", meet_done_cycle,
+            landing + FOE_LATENCY));
+      result = 32'(fd_top_dpi_search_landed());
+      $display("search_meet: case %0d marked block at landing %0d, write at copy %0d, GO at copy %0d, result %0d, base %0d",
+               k, marker_seen - (meet_done_cycle - FOE_LATENCY),
+               cases[k].write == 99 ? 0 : cases[k].write, cases[k].go == 99 ? 0 : cases[k].go,
+               signed'(result), signed'(base));
+
+      // The result is never lost: the word is the result, with tracking off
+      apb_read(REG_SEARCH_FOE_FREQ, data);
+      check(data == result, $sformatf("case %0d: FOE_FREQ %0d holds the result %0d", k, signed'(data),
+                                      signed'(result)));
+      check(fd_top_dpi_foe_freq() == int'(result), $sformatf("case %0d: model word is the result", k));
+      check(fd_top_dpi_active(32'h200) == int'(result), $sformatf(
+            "case %0d: model active FOE_FREQ_BASE holds the result", k));
+      if (data == result) kept++;
+
+      // A write in or before the copy cycle loses to the result, a later one stays in the shadow
+      apb_read(REG_SEARCH_FOE_FREQ_BASE, data);
+      check(data == 32'(fd_top_dpi_shadow(32'h200)), $sformatf(
+            "case %0d: FOE_FREQ_BASE 0x%08x, the model gives 0x%08x", k, data, fd_top_dpi_shadow(32'h200)));
+      if (cases[k].write != 99)
+        check(data == (cases[k].write <= 0 ? result : written), $sformatf(
+              "case %0d: FOE_FREQ_BASE 0x%08x after a write at copy %0d", k, data, cases[k].write));
+      else
+        check(data == result, $sformatf("case %0d: FOE_FREQ_BASE 0x%08x holds the result", k, data));
+
+      // The next search starts from this case's commit when its marked block came on or after the
+      // landing block, and from a commit of its own otherwise
+      started = cases[k].marker == 99 || cases[k].marker >= 0;
+      if (started) begin
+        block0_cycle = marker_seen;
+      end else begin
+        apb_write(REG_SEARCH_FOE_COMMAND, 32'h1);
+        markers = meet_markers;
+        meet_commit_at(cycle + 1, access_cycle);
+        meet_marker_after(markers, block0_cycle);
+        meet_commit_end();
+      end
+    end
+    check(kept == cases.size(), $sformatf("result kept in %0d of %0d cases", kept, cases.size()));
+    $display("search_meet: %0d cases, %0d marked blocks took the pending result in the model", cases.size(),
+             fd_top_dpi_search_pending_loads());
+    adc_run = 1'b0;
+    apb_idle(400);
+  endtask
+
   task automatic search_run(input string name, output bit known);
     known = 1'b1;
     case (name)
       "search": search_test();
+      "search_meet": search_meet_test();
       default: known = 1'b0;
     endcase
   endtask
