@@ -179,11 +179,19 @@ Lock within 2^20 symbols, no false lock   Not met at one corner. The acquisition
                                           so the margin is only about 120,000 symbols. At the low end of
                                           the scan range (seed 5) the first search returns a wrong word
                                           (−213,808,683 against 85,899,346), FRAME times out, and the run
-                                          restarts twice without lock in 2^21 symbols. The tree before the
-                                          low-pass initial taps and the CMA step shift of 8 gives the same
-                                          steps and timeouts (its first search returns 290,363,064), so
-                                          the cause lies in the search, not in the equalizer. Not
-                                          resolved. Noise alone gives no frame lock and no FEC word in
+                                          restarts twice without lock in 2^21 symbols. The cause lies
+                                          ahead of the search. The scan result is right (−1,990,656
+                                          against −1,990,000), but the equalized X symbols at this corner
+                                          stay poor: the fourth-power coherence of a block at the
+                                          estimator input averages about 0.38 while the search starts,
+                                          against 0.75 at the nominal corner, and it is 0.09 on the block
+                                          that the first search captures, where the fourth-power
+                                          estimator also misses the offset. The capture of the second
+                                          search reaches 0.55 and gives 85,614,071. Doubling the TIMING
+                                          or the CMA dwell gives other wrong words. Whether the residual
+                                          comes from the compensator at the end of its overlap or from
+                                          the equalizer's convergence has not been found, and no unit has
+                                          been changed for it. Not resolved. Noise alone gives no frame lock and no FEC word in
                                           2^20 symbols. These figures come from the driver run case by
                                           case, because the Python part of ``make targets`` needs SciPy,
                                           which this machine lacks. Through the slice the ``top_acq*``
