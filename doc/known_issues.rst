@@ -179,14 +179,23 @@ Lock within 2^20 symbols, no false lock   Not met at one corner. The acquisition
                                           so the margin is only about 120,000 symbols. At the low end of
                                           the scan range (seed 5) the first search returns a wrong word
                                           (−213,808,683 against 85,899,346), FRAME times out, and the run
-                                          restarts twice without lock in 2^21 symbols. The tree before the
-                                          low-pass initial taps and the CMA step shift of 8 gives the same
-                                          steps and timeouts (its first search returns 290,363,064), so
-                                          the cause lies in the search, not in the equalizer. Not
-                                          resolved. Noise alone gives no frame lock and no FEC word in
-                                          2^20 symbols. These figures come from the driver run case by
-                                          case, because the Python part of ``make targets`` needs SciPy,
-                                          which this machine lacks. Through the slice the ``top_acq*``
+                                          restarts twice without lock in 2^21 symbols. With the search of
+                                          601 blocks the word is the same and the run times out four
+                                          times without lock in 2^21 symbols (the seeded case of ``make
+                                          targets``, run alone). The capture itself is not QPSK there: its magnitudes
+                                          range from 115 to 1,116 (500 to 880 at the nominal corner), and
+                                          the metric has no minimum at the offset (19.49 · 10^6 at the
+                                          offset's word, 18.78 · 10^6 at the winner, where a good capture
+                                          gives 5.4 · 10^6 at the offset and 8 to 13 · 10^6 beside it).
+                                          The scan result is right (−1,990,656 for −1,990,000), so the
+                                          cause lies in the equalizer's output at the capture, before
+                                          the search. With seed 1 at the same dispersion the search word
+                                          is right (86,067,055) and FRAME still times out once within
+                                          700,000 symbols. Not resolved. Noise alone gives no frame
+                                          lock and no FEC word in 2^20 symbols. These figures come from
+                                          the driver run case by case, because the Python part of
+                                          ``make targets`` needs SciPy, which this machine lacks.
+                                          Through the slice the ``top_acq*``
                                           tests at LANES = 16 lock after 780,656 to 811,120 symbols, and
                                           ``top_acq_8`` after 777,433 (``make test-all``), before this
                                           change.
@@ -337,9 +346,13 @@ Frequency search accuracy                    The coarse trials test four angles 
                                              must land within the pull-in range of the pilot tracking
                                              loop at the largest legal pilot spacing and averaging
                                              (±2^22, about ±41.7 MHz) with no wrong coarse trial. The
-                                             sweep of ``make targets`` that checks this rule at 12 dB has
-                                             not yet been run on this tree, so no worst case is given
-                                             here. Within that range the 128 symbols of the capture still
+                                             sweep of ``make targets`` (run alone with ``--only search``)
+                                             meets it on 1,024 captures at 12 dB: the worst result lies
+                                             1,078,049 words (2.38 fine steps, 10.7 MHz, 26% of the
+                                             range) from the offset, the RMS error is 321,119 words, and
+                                             the worst coarse winner lies 0.66 coarse steps away. The
+                                             sweep takes 7 to 36 s of wall time on one loaded core.
+                                             Within that range the 128 symbols of the capture still
                                              limit the fine accuracy at low SNR, and the right trial can
                                              sit up to 1/256 turn from its best test angle, so the fine
                                              winner is often one fine step off. The search takes 601
