@@ -73,7 +73,7 @@ elab-128:
 # testbenches at LANES = 8, whose builds alone would take about twelve
 # minutes of a two-core run, and the tests below, and test-all runs them as
 # well. Each of these is named with its reason in the test plan.
-TEST_ALL_ONLY := top_search top_acq_8 top_acq_los top_acq_noise top_acq_freq_high \
+TEST_ALL_ONLY := top_search top_search_meet top_acq_8 top_acq_los top_acq_noise top_acq_freq_high \
   top_acq_freq_low top_acq_cd_high top_acq_cd_low top_acq_cd_low_5 top_acq_swap top_acq_dgd_half top_acq_ppm_plus \
   top_acq_ppm_minus top_repacker_pilot top_reconfig top_capture_full \
   top_perfmon_saturation

@@ -21,6 +21,9 @@ Test                      Why it runs outside CI
 ========================  =================================================================
 top_search                The frequency search over ±4 GHz takes 425 s at LANES = 16 on
                           a two-core run. ``top_search_8`` runs the same checks in CI.
+top_search_meet           Nine searches of 4360 blocks each at LANES = 16, about 50,000
+                          cycles, which at the simulation speed of ``top_search`` is about
+                          two and a half minutes.
 top_acq_*                 Each acquisition from reset takes 270 to 410 s at LANES = 16,
                           because the frequency search alone is 34,248 blocks. CI runs
                           ``top_acq`` at the nominal channel, ``top_acq_timeout`` and
