@@ -179,23 +179,28 @@ Lock within 2^20 symbols, no false lock   Not met at one corner. The acquisition
                                           so the margin is only about 120,000 symbols. At the low end of
                                           the scan range (seed 5) the first search returns a wrong word
                                           (−213,808,683 against 85,899,346), FRAME times out, and the run
-                                          restarts twice without lock in 2^21 symbols. With the search of
-                                          601 blocks the word is the same and the run times out four
-                                          times without lock in 2^21 symbols (the seeded case of ``make
-                                          targets``, run alone). The capture itself is not QPSK there: its magnitudes
-                                          range from 115 to 1,116 (500 to 880 at the nominal corner), and
-                                          the metric has no minimum at the offset (19.49 · 10^6 at the
-                                          offset's word, 18.78 · 10^6 at the winner, where a good capture
-                                          gives 5.4 · 10^6 at the offset and 8 to 13 · 10^6 beside it).
-                                          The scan result is right (−1,990,656 for −1,990,000), so the
-                                          cause lies in the equalizer's output at the capture, before
-                                          the search. With seed 1 at the same dispersion the search word
-                                          is right (86,067,055) and FRAME still times out once within
-                                          700,000 symbols. Not resolved. Noise alone gives no frame
-                                          lock and no FEC word in 2^20 symbols. These figures come from
-                                          the driver run case by case, because the Python part of
-                                          ``make targets`` needs SciPy, which this machine lacks.
-                                          Through the slice the ``top_acq*``
+                                          restarts twice without lock in 2^21 symbols. The cause lies
+                                          ahead of the search. The scan result is right (−1,990,656
+                                          against −1,990,000), but the equalized X symbols at this corner
+                                          stay poor: the fourth-power coherence of a block at the
+                                          estimator input averages about 0.38 while the search starts,
+                                          against 0.75 at the nominal corner, and it is 0.09 on the block
+                                          that the first search captures, where the fourth-power
+                                          estimator also misses the offset. The capture of the second
+                                          search reaches 0.55 and gives 85,614,071. Doubling the TIMING
+                                          or the CMA dwell gives other wrong words. Whether the residual
+                                          comes from the compensator at the end of its overlap or from
+                                          the equalizer's convergence has not been found, and no unit has
+                                          been changed for it. With the search of 601 blocks the first
+                                          word is the same and the run times out four times without
+                                          lock in 2^21 symbols (the seeded case of ``make targets``, run
+                                          alone), and with seed 1 at the same dispersion the first word
+                                          is right (86,067,055) but FRAME still times out once within
+                                          700,000 symbols. Not resolved. Noise alone gives no frame lock
+                                          and no FEC word in 2^20 symbols. These figures come from the
+                                          driver run case by case, because the Python part of ``make
+                                          targets`` needs SciPy, which this machine lacks. Through the
+                                          slice the ``top_acq*``
                                           tests at LANES = 16 lock after 780,656 to 811,120 symbols, and
                                           ``top_acq_8`` after 777,433 (``make test-all``), before this
                                           change.
@@ -365,8 +370,12 @@ Search and scan results in control           Control copies the search result in
                                              between a landing block and the copy now keeps the result,
                                              because the estimator holds it pending until the copy shows
                                              (interface specification, requests that meet). The
-                                             checker asserts the rule, and no directed top-level test
-                                             has yet made the two meet on neighbouring cycles.
+                                             checker asserts the rule. ``top_search_meet`` places a
+                                             marked block from 1 cycle before to 11 cycles after the
+                                             landing block and an ``FOE_FREQ_BASE`` write or a
+                                             ``COMMIT.GO`` in and beside control's copy cycle, but it
+                                             has not yet run on this RTL, because its build did not
+                                             finish in time.
 Dispersion scan resolution at small sizes    The scan window holds LANES/2 bin pairs, 4 at LANES = 8.
                                              Neighbouring default fine candidates differ by 1/1024 turn
                                              per bin, which is also the step of the sine table, so at
