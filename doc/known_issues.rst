@@ -180,10 +180,16 @@ Lock within 2^20 symbols, no false lock   Not met at one corner. The acquisition
                                           or the CMA dwell gives other wrong words. Whether the residual
                                           comes from the compensator at the end of its overlap or from
                                           the equalizer's convergence has not been found, and no unit has
-                                          been changed for it. Not resolved. Noise alone gives no frame lock and no FEC word in
-                                          2^20 symbols. These figures come from the driver run case by
-                                          case, because the Python part of ``make targets`` needs SciPy,
-                                          which this machine lacks. Through the slice the ``top_acq*``
+                                          been changed for it. With the search of 601 blocks the first
+                                          word is the same and the run times out four times without
+                                          lock in 2^21 symbols (the seeded case of ``make targets``, run
+                                          alone), and with seed 1 at the same dispersion the first word
+                                          is right (86,067,055) but FRAME still times out once within
+                                          700,000 symbols. Not resolved. Noise alone gives no frame lock
+                                          and no FEC word in 2^20 symbols. These figures come from the
+                                          driver run case by case, because the Python part of ``make
+                                          targets`` needs SciPy, which this machine lacks. Through the
+                                          slice the ``top_acq*``
                                           tests at LANES = 16 lock after 780,656 to 811,120 symbols, and
                                           ``top_acq_8`` after 777,433 (``make test-all``), before this
                                           change.
@@ -336,9 +342,13 @@ Frequency search accuracy                    The coarse trials test four angles 
                                              must land within the pull-in range of the pilot tracking
                                              loop at the largest legal pilot spacing and averaging
                                              (±2^22, about ±41.7 MHz) with no wrong coarse trial. The
-                                             sweep of ``make targets`` that checks this rule at 12 dB has
-                                             not yet been run on this tree, so no worst case is given
-                                             here. Within that range the 128 symbols of the capture still
+                                             sweep of ``make targets`` (run alone with ``--only search``)
+                                             meets it on 1,024 captures at 12 dB: the worst result lies
+                                             1,078,049 words (2.38 fine steps, 10.7 MHz, 26% of the
+                                             range) from the offset, the RMS error is 321,119 words, and
+                                             the worst coarse winner lies 0.66 coarse steps away. The
+                                             sweep takes 7 to 36 s of wall time on one loaded core.
+                                             Within that range the 128 symbols of the capture still
                                              limit the fine accuracy at low SNR, and the right trial can
                                              sit up to 1/256 turn from its best test angle, so the fine
                                              winner is often one fine step off. The search takes 601
@@ -351,8 +361,12 @@ Search and scan results in control           Control copies the search result in
                                              between a landing block and the copy now keeps the result,
                                              because the estimator holds it pending until the copy shows
                                              (interface specification, requests that meet). The
-                                             checker asserts the rule, and no directed top-level test
-                                             has yet made the two meet on neighbouring cycles.
+                                             checker asserts the rule. ``top_search_meet`` places a
+                                             marked block from 1 cycle before to 11 cycles after the
+                                             landing block and an ``FOE_FREQ_BASE`` write or a
+                                             ``COMMIT.GO`` in and beside control's copy cycle, but it
+                                             has not yet run on this RTL, because its build did not
+                                             finish in time.
 Dispersion scan resolution at small sizes    The scan window holds LANES/2 bin pairs, 4 at LANES = 8.
                                              Neighbouring default fine candidates differ by 1/1024 turn
                                              per bin, which is also the step of the sine table, so at
