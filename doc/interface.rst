@@ -531,7 +531,7 @@ clears at the same edge.
 Register, field              Bits   Meaning
 ===========================  =====  ==============================================
 FOE_FREQ_BASE                31:0   base frequency word, signed
-FOE_CONTROL.TRACK_ENABLE     0      pilot tracking loop on
+FOE_CONTROL.TRACK_ENABLE     0      frequency tracking loop on
 FOE_CONTROL.KI_SHIFT         12:8   tracking loop gain shift
 FOE_SEARCH_COARSE            23:0   coarse search step, unsigned word
 FOE_SEARCH_FINE              23:0   fine search step, unsigned word
@@ -552,7 +552,7 @@ FS_LOCK.UNLOCK_MISSES        11:8   consecutive misses to unlock (M), 1 to 15
 FS_LOCK.THRESHOLD            23:16  header detection threshold
 FRAME_FORMAT.FORMAT          1:0    0 QPSK, 1 16QAM, 2 64QAM
 FRAME_FORMAT.SPACING         15:8   pilot spacing S, 16 to 128
-FRAME_FORMAT.BLIND           16     blind mode, change only while unlocked
+FRAME_FORMAT.BLIND           16     blind mode, may change in traffic
 FRAME_SEED_X                 14:0   X polarization PRBS seed
 FRAME_SEED_Y                 14:0   Y polarization PRBS seed
 FRAME_CPR.AVG_M              1:0    pilot reference averaging M, 0 to 2

@@ -27,8 +27,10 @@ below explains.
 
 The unit also returns two results upstream. The decision error of every
 symbol, rotated back into the equalizer's frame, goes to the equalizer
-(``cpr_eq_error``), and a frequency error from the phase steps between
-references goes to the frequency offset estimator (``cpr_foe_freq``).
+(``cpr_eq_error``), and a frequency error goes to the frequency offset
+estimator (``cpr_foe_freq``). The frequency error comes from the phase steps
+between references, or in blind mode from the advance of the unwrapped
+blind phase.
 
 Formats
 -------
@@ -126,20 +128,22 @@ spacing limits a block holds at most ``CPR_REFS_MAX`` references.
 
 The references of the locked blocks form one stream per polarization, in
 arrival order and lane order. A lock interval is a run of valid locked
-blocks between unlocked ones. Each reference ``j`` is averaged with its
-neighbours using the M of its own lane::
+blocks between unlocked ones. A reference interval is a run of consecutive
+lanes of one lock interval that are not blind lanes (see Blind mode), so
+without blind lanes it is the whole lock interval. Each reference ``j`` is
+averaged with its neighbours using the M of its own lane::
 
    A_j = Σ r_k        k = j − M … j + M
 
-where a reference outside the lock interval of ``j`` counts as zero. The
+where a reference outside the reference interval of ``j`` counts as zero. The
 reference phase ``Φ_j`` is the angle output of ``fd_cordic`` with
 ``IN_W = 20`` for ``(A_j.re, A_j.im)``.
 
 Symbol phase
 ------------
 
-Each lane of a locked block gets a phase from the two references around it
-in its lock interval:
+Each lane of a locked block that is not blind gets a phase from the two
+references around it in its reference interval:
 
 * ``P`` is the last reference at or before the lane (earlier lanes of the
   block, the lane itself, or an earlier block);
@@ -152,7 +156,9 @@ When both exist::
    d  = min((i − pos_P) mod 16384, g)
    w  = d · RS[g]
    Δ  = wrap(Φ_F − Φ_P, 16)
-   φ  = (Φ_P + round(Δ · w, 16)) mod 65536
+   n  = floor((|Δ| + 4096) / 16384) · sgn(Δ)
+   Δq = Δ − 16384 · n
+   φ  = (Φ_P + round(Δq · w, 16)) mod 65536
 
 with the reciprocal table ``RS[0] = 0`` and
 ``RS[g] = floor((131072 + g) / (2g))``, which is ``65536 / g`` rounded half
@@ -161,15 +167,38 @@ it is elaborated. Because Δ is the wrapped difference, the phase takes the
 short way between the references, and a crossing of ±π anywhere, including
 between lane LANES−1 and the next block's lane 0, needs no special case.
 
-When only ``P`` exists the phase is ``Φ_P``. When only ``F`` exists it is
-``Φ_F``. When neither exists (a lock interval without references) it is 0.
-At a reference lane ``d = 0``, so the lane gets exactly that reference's
-phase. The distance ``g`` is clamped only when references go missing
-around a dropped block.
+The pilot quarter count ``n`` of the interval is 0 while ``|Δ|`` is below
+3/8 of a turn (12288), ±1 up to 7/8 of a half turn and ±2 beyond, so
+``|Δq| ≤ 12288``. Only ``Δq`` is interpolated, and the phase then steps by
+``16384 · n`` (plus ``Δq`` rounding) at ``F``. The reason is the quarter-turn
+step of a slip between two pilots. Interpolating all of ``Δ ≈ ±16384``
+turns the pilot phase by a quarter turn across one interval, which the
+symbols do not follow, so the windows of the search see their own phase
+spread by up to ``(2N + 1) / S`` of a quarter turn (42° at N = 7 and
+S = 32). With 64QAM such a window has a second minimum on the other side
+of zero, the search took it on one polarization, the ML stage followed,
+and the count missed the fold (``carrier_8_slip_ml_2``). With ``Δq`` the
+pilot phase stays level across a step, the search sees no ramp, and the
+unwrapping rule below compares the count with ``n`` at ``F``. A phase that
+really turns by more than 3/8 of a turn between two pilots is rare at the
+specified linewidths, and the count then follows the rest of it.
+
+When only ``P`` exists the phase is ``Φ_P``, and ``n = 0``. When only ``F``
+exists it is ``Φ_F``. When neither exists (a reference interval without
+references) it is 0. A blind lane has ``φ = 0``. At a reference lane
+``d = 0``, so the lane gets exactly that reference's phase. The distance
+``g`` is clamped only when references go missing around a dropped block.
+
+Every reference ``Q`` carries the ``n`` of the interval that ends at it,
+``n(Q)``, which is 0 for the first reference of a reference interval. Every
+lane carries a flag ``h``, which is 1 when both ``P`` and ``F`` exist and
+``2 · d ≥ g``, that is in the half of the interval nearer to ``F``.
 
 For example at S = 16, with ``Φ_P = 0xFF00`` at index 80 and
 ``Φ_F = 0x0100`` at index 96, the symbol at index 84 has ``g = 16``,
-``d = 4``, ``w = 16384``, ``Δ = 512`` and ``φ = 0xFF80``.
+``d = 4``, ``w = 16384``, ``Δ = 512``, ``n = 0`` and ``φ = 0xFF80``. With
+``Φ_F = 0x4100`` instead, ``Δ = 16896``, ``n = 1``, ``Δq = 512`` and the
+phase is again 0xFF80, and the reference at 96 has ``n(Q) = 1``.
 
 
 Pilot-derotated symbols
@@ -350,8 +379,9 @@ quarter turns, and any quarter turns that the first ML stage took from
    r(i) = ((ψ(i) + 8192) mod 16384) − 8192        (−π/4 ≤ r < π/4)
 
 The count ``c`` (2 bits, modulo 4) is unwrapped along the lane stream of
-each polarization. It restarts at 0 at every reference lane and at the first
-symbol of a lock interval (the anchors). On every other symbol::
+each polarization. It restarts at 0 at every reference lane, at the first
+symbol of a lock interval and at the first lane of a reference interval
+that follows a blind lane (the anchors). On every other symbol::
 
    δ    = r(i) − r(i − 1)
    c(i) = (c(i − 1) + 1) mod 4    when δ < −8192
@@ -362,14 +392,38 @@ which is the usual rule that keeps the offset continuous across symbols,
 blocks and the ±π crossing between lane LANES−1 and the next block's lane 0.
 
 At a reference lane ``Q`` the count is first taken by the rule above as if
-``Q`` were not an anchor, giving ``q = c_run(Q)``. The pilot phase is
-absolute at a reference, so the offset there should need no quarter turn,
-and ``q ≠ 0`` is a slip of ``q`` quarter turns. The crossing point ``x`` is
-the symbol after the last symbol between the anchor before ``Q`` and ``Q``
-(anchor included, ``Q`` excluded) whose count differs from ``q``. The count
-of every symbol from ``x`` to ``Q``, both included, is corrected to 0, and
-the count of ``Q`` then restarts at 0 as an anchor. Symbols after the last
-reference of a lock interval are never corrected.
+``Q`` were not an anchor, giving ``c_run(Q)``. The pilot phase is absolute
+at a reference and steps by ``n(Q)`` quarter turns there, so the symbols
+before ``Q`` continue into ``Q`` without a quarter turn when
+``c_run(Q) = n(Q)``. Otherwise::
+
+   q = (c_run(Q) − n(Q)) mod 4
+
+is a correction of ``q`` quarter turns. The crossing point ``x`` is the
+symbol after the last symbol between the anchor before ``Q`` and ``Q``
+(anchor included, ``Q`` excluded) that differs, where a symbol differs
+when its count is not ``c_run(Q)``, and also, when ``c_run(Q) = 0``, when
+its ``h`` is 0. The anchor always differs, because its count is 0 and its
+``h`` is 0. The count of every symbol from ``x`` to ``Q``, both included, is
+corrected by ``q``, and the count of ``Q`` then restarts at 0 as an anchor.
+Symbols after the last reference of a reference interval are never
+corrected.
+
+So when the count follows a quarter step between two pilots, the correction
+starts where the count crossed the fold, as before. When it stays level
+(``c_run(Q) = 0`` and ``n(Q) = ±1``), a step that the grids cannot see is
+placed at the middle of the interval, and the half nearer to ``Q`` is
+corrected. A reference is not checked (no correction, whatever ``q``) when
+it is the first lane of a lock interval, or when it lies in the header of
+the first frame after a change from blind to pilot mode (see Mode changes).
+
+A slip is a correction that leaves the output symbols turned against the
+symbol path's own quadrant and in line with a quarter step of the pilot
+phase, which is a correction with ``n(Q) ≠ 0``. Only these are reported
+(see Slip status). A correction with ``n(Q) = 0`` takes back a fold
+crossing of the symbol path itself, most often one that noise causes near
+±π/4 with ML stages, and the symbols leave at the quadrant of their pilot
+phase as if the count had not moved. It is applied but not reported.
 
 The output phase is::
 
@@ -430,34 +484,41 @@ one, and its data is not defined while it is not valid.
 Frequency error
 ~~~~~~~~~~~~~~~
 
-For a locked block, a pair is two consecutive references of one lock
-interval whose later reference lies in the block. With ``Δx`` and ``Δy`` the
-wrapped phase differences ``wrap(Φ_later − Φ_earlier, 16)`` of a pair in the
-two polarizations::
+For a locked block, a pair is two consecutive references of one reference
+interval whose later reference lies in the block. With ``Δx`` and ``Δy``
+the wrapped phase differences ``wrap(Φ_later − Φ_earlier, 16)`` of a pair in
+the two polarizations, and ``ux`` and ``uy`` the blind advances of the
+block's lanes (see Blind mode)::
 
-   cpr_foe_freq.error = sat((Σ_pairs (Δx + Δy)) · 2^8, 24)
+   cpr_foe_freq.error = sat((Σ_pairs (Δx + Δy) + Σ_lanes (ux + uy)) · 2^8, 24)
 
-at every build size. The phase advance between references adds up to
+at every build size. Only a blind lane has an advance other than 0 and only
+a reference interval has pairs, so a block uses one sum or the other, except
+the block in which ``blind`` changes. The phase advance between references adds up to
 LANES symbols per block, so over 128 symbols the results add up to the
 residual frequency in frequency word units, averaged over both
 polarizations, and the tracking loop sees the same error per symbol at
 LANES = 128, 16 and 8. One pair can reach S·f per polarization (``f`` the
 residual phase step per symbol in 16-bit units), so the result saturates
 only beyond ``|f| = 2^14 / S``, which is 128 at S = 128 (about ±83 MHz at
-42.67 GBd) at every size. A locked block without a pair sends 0.
-``cpr_foe_freq`` is valid once for every locked block with the block's
-``seq``, and never for an unlocked one.
+42.67 GBd) at every size. A locked block without a pair and without a blind
+advance sends 0.
 
-Neither feedback output needs to appear in the cycle of its ``cpr_dm``
-block. Each is valid at most once per block, in block order.
+``cpr_foe_freq`` is valid once for every locked block, in the cycle in which
+the block leaves on ``cpr_dm_valid``, with the block's ``seq``. It is never
+valid for an unlocked block, and its data is not defined while it is not
+valid. The estimator applies it ``DELAY_FREQ`` blocks later by ``seq`` in
+both modes.
 
 Slip status
 ~~~~~~~~~~~
 
 ``cpr_ctrl_status.slip_x`` is asserted for one cycle, together with
 ``cpr_dm_valid``, for every output block that holds a reference of X at
-which a slip was found, and ``slip_y`` likewise for Y. A block with two
-slipped references of one polarization asserts its bit once. Control counts
+which a slip was found (a correction with ``n(Q) ≠ 0``), and ``slip_y``
+likewise for Y. A correction with ``n(Q) = 0`` is not a slip and asserts
+neither bit. A block with two slipped references of one polarization
+asserts its bit once. Control counts
 the cycles of each bit in ``CPR_SLIP_COUNT`` and raises ``CPR_SLIP``. Both
 bits are 0 for an unlocked block.
 
@@ -486,11 +547,17 @@ diagonal, and the nearest test angle is 11.25°).
 For the unwrapping take S = 16 with references at indices 64 and 80 and
 offsets whose folded parts ``r`` are 0 at 64, rise to 8000 at 70, read
 −8100 at 71 and settle back to 200 at 80. At 71 the step is −16100, so
-``c`` goes from 0 to 1 and stays there, and at 80 ``q = 1``. The last
-symbol with a count other than 1 is 70, so ``x = 71``: symbols 71 to 80
-leave as ``z'' · j``, which is the same as derotating them by
-``φ + r`` without the extra quarter turn, and symbols 64 to 70 are
-unchanged. The block that holds index 80 asserts ``slip_x``.
+``c`` goes from 0 to 1 and stays there, and ``c_run(80) = 1``. If the
+pilot phases at 64 and 80 are 0x0200 and 0x0300, then ``n(80) = 0`` and
+``q = 1``. The last symbol with a count other than 1 is 70, so ``x = 71``:
+symbols 71 to 80 leave as ``z'' · j``, which is the same as derotating them
+by ``φ + r`` without the extra quarter turn, and symbols 64 to 70 are
+unchanged. This is a fold crossing of the symbol path, so ``slip_x`` stays
+0. If instead the pilot phase at 80 is 0x4300 (a quarter step, ``n(80) = 1``)
+and the offsets stay near 0 (``c_run(80) = 0``), then ``q = 3``, no symbol
+differs by its count, and the first symbol with ``h = 1`` is 72
+(``2 · 8 ≥ 16``), so ``x = 72``. Symbols 72 to 80 leave as ``z'' · j³`` and
+the block that holds index 80 asserts ``slip_x``.
 
 Blind mode
 ----------
@@ -561,18 +628,78 @@ because only the one payload symbol at the slip decodes wrongly.
 Frequency error in blind mode
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A blind block has no reference pairs, so ``cpr_foe_freq`` sends 0 for it
-and the tracking integrator of the frequency offset estimator holds its
-value. A residual frequency is then followed by the phase search and the
-unwrapping as a phase ramp, which works while the phase step per symbol
-stays well inside the unwrapping range.
+A blind block has no reference pairs, so its frequency error comes from the
+blind phase ``r + 16384 · c``. That phase is unwrapped symbol by symbol, and
+the header anchor only resets its quadrant, so we take the advance of every
+symbol from the folded offsets alone, before any anchor. For a blind lane
+``i`` whose previous lane ``i − 1`` in the lane stream is a blind lane of
+the same lock interval, with ``δ`` of the unwrapping section::
+
+   u(i) = δ + 16384    when δ < −8192
+          δ − 16384    when δ ≥ 8192
+          δ            otherwise
+
+so ``−8192 ≤ u < 8192``. Every other lane (not blind, the first lane of a
+lock interval, or the first blind lane after a lane that is not blind) has
+``u = 0``. The advances of a block add up to the change of the unwrapped
+phase across its LANES symbols, which may be more than a turn, and the
+frequency error formula above scales them like the pilot pairs, so one
+integrator gain serves both modes. At LANES = 128 the sum saturates beyond
+``|f| = 128`` per symbol, as the pilot error does at S = 128.
+
+For example, with LANES = 8 and the folded offsets of X on a blind block
+(after a last offset of 8000 on the previous block) at 8100, 8180, −8140,
+−8060, −7990, −7900, −7820, −7750, the advances are 100, 80, 64, 80, 70,
+90, 80 and 70, 634 in all. A crossing of the fold gives an advance of 64,
+not −16320. With Y the same, the error is ``2 · 634 · 256`` = 324,608.
+
+The estimator holds its integrator at zero and ignores this error until
+acquisition has let the search result land and the frame synchronizer
+lock, as for the pilot error (control section, step PILOT). Without that a
+blind error measured on the full offset before the search would be
+integrated and then added to the search result.
 
 Mode changes
 ~~~~~~~~~~~~
 
-``blind`` must only change while the frame synchronizer is unlocked. The
-slip check at the first reference after blind lanes would look back to the
-start of the lock interval, which is beyond the depth of the back.
+``blind`` may change in traffic, in either direction. A commit lands on the
+first symbol of a frame (index 0), so one block holds the last lanes in the
+old mode and the first lanes in the new one. The change is hitless: lock,
+the frame count and the output stream run on, and no slip is flagged for it.
+
+* Pilot to blind. The reference interval ends with the last lane before
+  index 0. Its last references are averaged with zeros after them, its last
+  symbols take ``φ = Φ_P`` and are never checked, and its pairs end there.
+  The lane at index 0 is a blind header anchor, so the blind count starts
+  from the header as in a frame of a blind lock interval.
+* Blind to pilot. A new reference interval starts at index 0. The count
+  restarts at 0 on that lane, which is an anchor like the first lane of a
+  lock interval, and the symbols before the first reference (index 15) take
+  ``φ = Φ_F``. The slip check is suspended for the four header references
+  of that frame (indices 15, 31, 47 and 63): each of them restarts the count
+  as an anchor but gives no slip and no correction. The first reference
+  that is checked is the pilot at index 64.
+
+The suspension is needed because the windows of the search and the ML
+stages run on across the change. A lane's offset depends on the lanes up to
+``(1 + L) · N`` (at most 45) on either side of it, so the offsets of that
+many lanes before and after index 0 mix symbols derotated in the two modes
+(by ``φ`` on one side and by 0 on the other) and are not reliable. A
+quarter turn that the count takes there is not a slip. In the new pilot
+frame the header references restart the count, and the one at index 47 is
+the first whose offset depends only on the new frame. In the new blind
+frame such a quarter turn stays until the next header anchor, and the
+differential code limits its cost to the first payload symbol, which the
+demapper decodes against its fixed reference (demapper section,
+"Differential code"). The last payload symbols of the old frame, up to
+``(1 + L) · N`` of them, can be decided at a wrong offset. They are never
+turned by a slip correction, because no reference of their interval follows
+them.
+
+The blind advance ``u`` starts at the second blind lane after a change, and
+the pilot pairs start with the second reference of the new interval, so the
+frequency error of the change block holds the part of each kind that lies
+in one mode.
 
 Microarchitecture
 -----------------
@@ -605,10 +732,29 @@ count of the previous block added at the end. The first ML stage turns its
 products at the input of its window, in the cycle in which ``c0`` is
 complete.
 
+The phase stage gives every lane its flag ``h`` and, on a reference lane,
+``n(Q)`` of both polarizations, which travel with the lane information
+through the window steps to the unwrapping. The crossing scan looks for
+the last differing lane for each of the four values of ``c_run``. The
+reference path treats a block whose lanes are all blind like an unlocked
+block, so a reference interval ends and starts at block edges as a lock
+interval does. A block that holds a change of ``blind`` keeps its
+references in the lanes that are not blind, and the blind lanes of such a
+block have their segments cleared, which gives ``φ = 0``.
+
+The pilot part of the frequency error leaves the phase stage with the
+front's block and waits, first in a delay and then for ``CPR_HALO_BLOCKS``
+blocks, until that block is finished. The unwrapping sums the blind
+advances ``u`` of its lanes in two parts, those before and those from the
+realignment point, so that each finished block takes one part from each of
+two front blocks. The two sums travel with the finished block through the
+back, where the error is scaled and saturated as the block leaves.
+
 The back compares every slip record with every lane of the block it
 reads. It first makes the record's crossing point and reference position
 relative to the block's first lane, so that in the next cycle each lane
-compares them with its own constant lane number.
+compares them with its own constant lane number. A record carries whether
+it is reported, and the status bits take only those.
 
 ==================  ==========================================================
 Storage             Content
@@ -678,15 +824,15 @@ Latency
 -------
 
 Block ``m − K`` appears on ``cpr_dm_valid`` a fixed number of cycles after
-block ``m`` enters, together with its decision error and slip status. The
-frequency error leaves from the front, so it belongs to block ``m − K_f``.
+block ``m`` enters, together with its decision error, frequency error and
+slip status.
 
 ==============================  ======  ==============
 Path                            Cycles  Block
 ==============================  ======  ==============
 Input to ``cpr_dm_valid``       127     ``m − K``
 Input to ``cpr_eq_error``       127     ``m − K``
-Input to ``cpr_foe_freq``       30      ``m − K_f``
+Input to ``cpr_foe_freq``       127     ``m − K``
 ==============================  ======  ==============
 
 The figures are the same at every build size and are within ``LAT_CPR``.
@@ -700,6 +846,8 @@ Reset
 Reset clears every valid, the block count, the delay line pointers, the
 lane history, the reference history, the phase queue, the window halos and
 the histories of the lane shifts, the unwrapping counts and carried
-positions, the slip records and the symbol path state. Both configuration copies load
+positions, the carried blind advance and pilot errors, the blind and
+mode-change state of the last lane, the slip records and the symbol path
+state. Both configuration copies load
 from ``ctrl_cpr_frame_cfg`` while reset is held. Data registers and the
 delay line content are not reset, because their valids and pointers are.

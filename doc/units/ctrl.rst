@@ -219,8 +219,8 @@ Step   Name      Shadow fields written on entry, then a commit           Leaves 
 =====  ========  ======================================================  ==========================  ========
 0      OFF       none, the sequencer is held                             ``HOLD`` clears             none
 1      DETECT    none                                                    ``STATUS.LOS`` is 0         timeout
-2      SCAN      ``CDC_COMMAND.SCAN_START`` = 1                          the commit that applies     timeout
-                                                                         the scan result finishes
+2      SCAN      ``CDC_COMMAND.SCAN_START`` = 1,                         the commit that applies     timeout
+                 ``FOE_CONTROL.TRACK_ENABLE`` = 0                        the scan result finishes
 3      TIMING    ``TR_CONTROL.LOOP_ENABLE`` = 1, ``TRACK`` = 0,          limit reached               dwell
                  ``EQ_CONTROL.FREEZE`` = 1, ``EQ_COMMAND.TAP_INIT`` = 1
 4      CMA       ``EQ_CONTROL.MODE`` = CMA, ``FREEZE`` = 0               limit reached               dwell
@@ -235,6 +235,23 @@ Step   Name      Shadow fields written on entry, then a commit           Leaves 
 
 Every field the table does not name keeps the value software wrote, so
 gains, step sizes and search steps stay under software control.
+
+PILOT is the tracking step. It writes ``FOE_CONTROL.TRACK_ENABLE`` = 1 and
+nothing else, and it is entered only after SEARCH has seen the search result
+land and FRAME has seen the frame synchronizer lock. In blind mode it starts
+tracking on the blind phase in the same way, although the step keeps its
+name. Before it, tracking is off from the commit of SCAN on, because SCAN is
+the first step of every pass after DETECT. So every restart (timeout, loss
+of signal, soft reset or a release of ``HOLD``) clears tracking again before
+the slice can lock, and while ``TRACK_ENABLE`` is 0 the estimator holds its
+integrator at zero and ignores the frequency error of carrier recovery.
+Without this a blind frequency error that is measured before the search
+would be collected by the integrator, and the NCO would end at twice the
+offset once the search result is added (design review case DR-14).
+``FOE_CONTROL`` still resets to ``TRACK_ENABLE`` = 1 for software that steps
+acquisition itself. Whatever the integrator collects between ``rst_n`` and
+the commit of SCAN is cleared when that commit lands, before the search
+starts.
 
 The sequencer changes step at the end of a cycle. The entry cycle e of a
 step is the first cycle in which ``ACQ_STATUS`` shows it, and the block

@@ -222,6 +222,12 @@ dropped block needs no special case, because the frame is marked damaged.
 Both polarizations decode in the same way, each with its own quadrants and
 magnitudes.
 
+``blind`` may change in traffic. The change lands on frame index 0, so the
+first blind payload symbol after a change from pilot mode is the one of
+index 65, which is decoded against the fixed reference, and the payload
+symbols of the last blind frame before a change to pilot mode are decoded
+as usual. No other state is needed for the change.
+
 A quarter-turn error of the carrier phase turns ``R`` of a symbol and of
 its reference alike, so it costs nothing, and a slip between two symbols
 costs the quadrant bits of one symbol. The magnitude LLR ``μ`` is the

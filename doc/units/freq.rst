@@ -6,7 +6,8 @@ equalizer. A 32-bit NCO advances by one frequency word per symbol, so each
 block gets LANES phases, and both polarizations of a lane are derotated by
 that lane's phase with the shared sine and cosine table. The frequency word
 is a configured base plus a tracking integrator that carrier recovery drives
-with its pilot frequency error. One block is accepted per cycle with a fixed
+with its frequency error, taken from the pilots or, in blind mode, from the
+advance of the blind phase. One block is accepted per cycle with a fixed
 latency.
 
 For acquisition the unit also has a minimum-distance frequency search. A
@@ -103,8 +104,8 @@ to ``freq_base`` before it clears ``track_enable``.
 Feedback
 --------
 
-Carrier recovery sends one ``freq_fb_t`` per block it measures, tagged with
-that block's ``seq``. The error is a frequency correction in frequency-word
+Carrier recovery sends one ``freq_fb_t`` per locked block, tagged with that
+block's ``seq``, in pilot and in blind mode alike. The error is a frequency correction in frequency-word
 units. It is positive when the residual carrier phase advances from symbol
 to symbol, because the unit adds it to the NCO.
 
