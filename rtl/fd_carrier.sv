@@ -32,7 +32,7 @@ module fd_carrier
   localparam int SYMBOL_READ_STAGE = 8;
   localparam int FRONT_STAGE = 10;
   localparam int LANE_FIRST_STAGE = 3;
-  localparam int FREQ_STAGE = 5;
+  localparam int FREQ_STAGE = 4;
   localparam int FINAL_STAGE = FRONT_STAGE + FRONT_LAT;
   localparam int FINISHED_STAGE = FINAL_STAGE + OUTPUT_LAT + 1;
   // A block is written MASK_LAT after entry, and its symbols are read
@@ -46,7 +46,6 @@ module fd_carrier
   localparam int TAG_DEPTH = CPR_LOOKAHEAD_BLOCKS + REFS_LAT + FINISHED_STAGE + 2;
   localparam int TAG_ADDR_W = $clog2(TAG_DEPTH);
   localparam int LOOKAHEAD_W = $clog2(CPR_FRONT_BLOCKS + 1);
-  localparam int REALIGN = CPR_HALO_BLOCKS * LANES - HALO_MAX;
   localparam int HALO_COUNT_W = $clog2(CPR_HALO_BLOCKS + 1);
   localparam int BACK_COUNT_W = $clog2(CPR_BACK_BLOCKS + 1);
 
@@ -241,10 +240,56 @@ module fd_carrier
   assign known_pilot = {LANES{aligned_lock}} & pilot & ~aligned.blind;
 
   // Blind header anchors
+  logic [LANES-1:0] frame_zero;
+
   for (genvar lane = 0; lane < LANES; lane++) begin : g_anchor
-    assign header_anchor[lane] = aligned_lock && aligned.blind[lane]
-        && (aligned.frame.index == INDEX_W'(-lane));
+    assign frame_zero[lane] = aligned.frame.index == INDEX_W'(-lane);
+    assign header_anchor[lane] = aligned_lock && aligned.blind[lane] && frame_zero[lane];
   end
+
+  // Blind bit changes. A lane in pilot mode after a blind lane starts a
+  // reference interval, and the header references of its frame are not checked.
+  logic last_blind_q;
+  logic zero_restart_q;
+  logic [LANES-1:0] restart;
+  logic [LANES-1:0] zero_seen;
+  logic [LANES-1:0] unchecked;
+  logic zero_restart;
+  logic refs_lock;
+
+  always_comb begin
+    logic seen;
+    seen = 1'b0;
+    zero_restart = 1'b0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      restart[lane] = aligned_lock && !aligned.blind[lane]
+          && ((lane == 0) ? last_blind_q : aligned.blind[(lane==0)?0 : lane-1]);
+      seen = seen || frame_zero[lane];
+      zero_seen[lane] = seen;
+      zero_restart = zero_restart || (frame_zero[lane] && restart[lane]);
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      unchecked[lane] = known_group_end[lane] && (zero_seen[lane] ? zero_restart : zero_restart_q);
+    end
+  end
+
+  // Last lane mode
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_blind_q <= 1'b0;
+      zero_restart_q <= 1'b0;
+    end else if (aligned_valid) begin
+      last_blind_q <= aligned_lock && aligned.blind[LANES-1];
+      if (!aligned_lock) begin
+        zero_restart_q <= 1'b0;
+      end else if (|frame_zero) begin
+        zero_restart_q <= zero_restart;
+      end
+    end
+  end
+
+  // A block of blind lanes ends a reference interval like an unlocked block.
+  assign refs_lock = aligned_lock && !(&aligned.blind);
 
   // Known symbol pairs
   for (genvar lane = 0; lane < LANES; lane++) begin : g_known
@@ -261,7 +306,7 @@ module fd_carrier
       .clk         (clk),
       .rst_n       (rst_n),
       .in_valid    (aligned_valid),
-      .in_lock     (aligned_lock),
+      .in_lock     (refs_lock),
       .in_index    (aligned.frame.index),
       .in_block    (aligned.block),
       .in_known    (known),
@@ -286,7 +331,7 @@ module fd_carrier
           nco: aligned.nco,
           frame: aligned.frame,
           ref_mask: known_group_end | known_pilot,
-          blind: |aligned.blind
+          blind: aligned.blind
       };
   // Lock interval start
   logic previous_lock_q;
@@ -302,6 +347,8 @@ module fd_carrier
           ref_mask: known_group_end | known_pilot,
           blind: aligned.blind,
           anchor: header_anchor,
+          restart: restart,
+          unchecked: unchecked,
           start: aligned_lock && !previous_lock_q
       };
 
@@ -378,6 +425,7 @@ module fd_carrier
     logic [SEQ_W-1:0]   seq;
     nco_tag_t           nco;
     logic [INDEX_W-1:0] index;
+    logic [LANES-1:0]   blind;
     line_addr_t         address;
   } early_t;
 
@@ -392,6 +440,8 @@ module fd_carrier
     logic [LANES-1:0] ref_mask;
     logic [LANES-1:0] blind;
     logic [LANES-1:0] anchor;
+    logic [LANES-1:0] restart;
+    logic [LANES-1:0] unchecked;
     symbol_block_t block;
   } late_t;
 
@@ -422,6 +472,7 @@ module fd_carrier
         seq: control_read_data.tag.seq,
         nco: control_read_data.nco,
         index: control_read_data.frame.index,
+        blind: control_read_data.blind,
         address: read_addr_q0
     };
     late_q[SYMBOL_READ_STAGE] = '{
@@ -435,6 +486,8 @@ module fd_carrier
         ref_mask: symbol_read_data.ref_mask,
         blind: symbol_read_data.blind,
         anchor: symbol_read_data.anchor,
+        restart: symbol_read_data.restart,
+        unchecked: symbol_read_data.unchecked,
         block: symbol_read_data.block
     };
   end
@@ -468,8 +521,10 @@ module fd_carrier
   logic [REF_COUNT_W-1:0] pop_count;
   logic segment_valid;
   segment_t [LANES-1:0] segment;
+  logic [LANES-1:0][1:0] quarter_x;
+  logic [LANES-1:0][1:0] quarter_y;
   logic freq_valid;
-  logic signed [23:0] freq_error;
+  logic signed [FREQ_SUM_W-1:0] pilot_sum;
 
   // Phase queue
   fd_carrier_queue u_queue (
@@ -484,21 +539,23 @@ module fd_carrier
       .head      (queue_head)
   );
 
-  // Segments and frequency error
+  // Segments and pilot frequency sum. Blocks of blind lanes have no references.
   fd_carrier_phase u_phase (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (side_valid_q[0]),
-      .in_lock    (control_read_data.frame.lock),
-      .in_ref_mask(control_read_data.ref_mask),
-      .queue_count(queue_count),
-      .queue_head (queue_head),
-      .pop_valid  (pop_valid),
-      .pop_count  (pop_count),
-      .out_valid  (segment_valid),
-      .out_segment(segment),
-      .freq_valid (freq_valid),
-      .freq_error (freq_error)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (side_valid_q[0]),
+      .in_lock      (control_read_data.frame.lock && !(&control_read_data.blind)),
+      .in_ref_mask  (control_read_data.ref_mask),
+      .queue_count  (queue_count),
+      .queue_head   (queue_head),
+      .pop_valid    (pop_valid),
+      .pop_count    (pop_count),
+      .out_valid    (segment_valid),
+      .out_segment  (segment),
+      .out_quarter_x(quarter_x),
+      .out_quarter_y(quarter_y),
+      .freq_valid   (freq_valid),
+      .freq_sum     (pilot_sum)
   );
 
   // Pilot stage lanes
@@ -509,9 +566,21 @@ module fd_carrier
   logic [LANES-1:0][PHASE_W-1:0] return_x;
   logic [LANES-1:0][PHASE_W-1:0] return_y;
 
+  // Lane interval flags to the front
+  typedef struct packed {
+    logic half;
+    logic [1:0] quarter_x;
+    logic [1:0] quarter_y;
+  } interval_lane_t;
+
+  interval_lane_t [LANES-1:0] interval_lane;
+  interval_lane_t [LANES-1:0] interval_front;
+
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     logic [INDEX_W-1:0] lane_index;
+    logic [INDEX_W-1:0] distance;
     logic [PHASE_W-1:0] nco_offset_q;
+    segment_t lane_segment;
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the top bits of the lane offset reach the 16-bit phase.
     logic [  NCO_W-1:0] nco_offset;
@@ -519,6 +588,18 @@ module fd_carrier
 
     assign lane_index = early_q[LANE_FIRST_STAGE].index + INDEX_W'(lane);
     assign nco_offset = NCO_W'(lane) * early_q[LANE_FIRST_STAGE].nco.freq;
+
+    // A blind lane has pilot phase 0, also next to lanes in pilot mode.
+    assign lane_segment = early_q[LANE_FIRST_STAGE].blind[lane] ? '0 : segment[lane];
+
+    // Half of the interval nearer to the next reference
+    assign distance = lane_index - segment[lane].position;
+    assign interval_lane[lane] = '{
+            half: (segment[lane].gap != '0)
+                && ({distance, 1'b0} >= (INDEX_W + 1)'(segment[lane].gap)),
+            quarter_x: quarter_x[lane],
+            quarter_y: quarter_y[lane]
+        };
 
     always_ff @(posedge clk) begin
       if (side_valid_q[LANE_FIRST_STAGE]) begin
@@ -529,7 +610,7 @@ module fd_carrier
     fd_carrier_lane u_lane (
         .clk          (clk),
         .stage_valid  (side_valid_q[FRONT_STAGE-1:LANE_FIRST_STAGE]),
-        .in_segment   (segment[lane]),
+        .in_segment   (lane_segment),
         .in_lane_index(lane_index),
         .in_nco_phase (early_q[LANE_FIRST_STAGE].nco.phase),
         .in_nco_offset(nco_offset_q),
@@ -543,6 +624,17 @@ module fd_carrier
         .out_return_y (return_y[lane])
     );
   end
+
+  // Interval flags to the front stage
+  fd_carrier_delay #(
+      .WIDTH (LANES * $bits(interval_lane_t)),
+      .CYCLES(FRONT_STAGE - LANE_FIRST_STAGE)
+  ) u_interval_delay (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data (interval_lane),
+      .out_data(interval_front)
+  );
 
   // Search, ML and unwrapping
   lane_info_t [LANES-1:0] front_info;
@@ -568,7 +660,13 @@ module fd_carrier
             start: (lane == 0) && front_side.start,
             anchor: front_side.anchor[lane],
             known_x: front_side.known_x[lane],
-            known_y: front_side.known_y[lane]
+            known_y: front_side.known_y[lane],
+            blind: front_side.blind[lane],
+            restart: front_side.restart[lane],
+            unchecked: front_side.unchecked[lane],
+            half: interval_front[lane].half,
+            quarter_x: interval_front[lane].quarter_x,
+            quarter_y: interval_front[lane].quarter_y
         };
     assign final_lane[lane] = '{
             symbol_x: front_side.block.x[lane],
@@ -589,6 +687,8 @@ module fd_carrier
   logic [POSITION_W-1:0] front_position;
   unwrap_lane_t [LANES-1:0] unwrap_x;
   unwrap_lane_t [LANES-1:0] unwrap_y;
+  logic signed [ADVANCE_SUM_W:0] advance_low;
+  logic signed [ADVANCE_SUM_W:0] advance_high;
 
   // Phase search and unwrapping
   fd_carrier_front u_front (
@@ -599,7 +699,59 @@ module fd_carrier
       .out_valid   (front_valid),
       .out_position(front_position),
       .out_lane_x  (unwrap_x),
-      .out_lane_y  (unwrap_y)
+      .out_lane_y  (unwrap_y),
+      .out_advance_low (advance_low),
+      .out_advance_high(advance_high)
+  );
+
+  // Frequency sums of the finished block. The pilot sum of a front block waits
+  // until its front output, then CPR_HALO_BLOCKS blocks until the block is
+  // finished. The blind advances of a finished block lie in the upper lanes of
+  // one front block and the lower lanes of the next.
+  logic signed [FREQ_SUM_W-1:0] pilot_front;
+  logic signed [FREQ_SUM_W-1:0] pilot_history_q[CPR_HALO_BLOCKS];
+  logic signed [ADVANCE_SUM_W:0] advance_high_q;
+  logic signed [FREQ_SUM_W-1:0] block_freq;
+  logic signed [FREQ_SUM_W-1:0] finished_freq;
+
+  fd_carrier_delay #(
+      .WIDTH (FREQ_SUM_W),
+      .CYCLES(FRONT_STAGE + FRONT_LAT - FREQ_STAGE)
+  ) u_pilot_delay (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data (pilot_sum),
+      .out_data(pilot_front)
+  );
+
+  // Pilot sums by front block
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int block = 0; block < CPR_HALO_BLOCKS; block++) begin
+        pilot_history_q[block] <= '0;
+      end
+      advance_high_q <= '0;
+    end else if (front_valid) begin
+      pilot_history_q[0] <= pilot_front;
+      for (int block = 1; block < CPR_HALO_BLOCKS; block++) begin
+        pilot_history_q[block] <= pilot_history_q[block-1];
+      end
+      advance_high_q <= advance_high;
+    end
+  end
+
+  assign block_freq = pilot_history_q[CPR_HALO_BLOCKS-1] + FREQ_SUM_W'(advance_high_q)
+      + FREQ_SUM_W'(advance_low);
+
+  // Block sum to the finished block
+  fd_carrier_delay #(
+      .WIDTH (FREQ_SUM_W),
+      .CYCLES(OUTPUT_LAT + 1)
+  ) u_freq_delay (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data (block_freq),
+      .out_data(finished_freq)
   );
 
   // Final lanes in offset frame
@@ -671,11 +823,13 @@ module fd_carrier
   for (genvar lane = 0; lane < LANES; lane++) begin : g_output
     assign slip_x_lanes[lane] = '{
             slip: unwrap_x[lane].slip,
+            report: unwrap_x[lane].report,
             turns: unwrap_x[lane].turns,
             crossing: unwrap_x[lane].crossing
         };
     assign slip_y_lanes[lane] = '{
             slip: unwrap_y[lane].slip,
+            report: unwrap_y[lane].report,
             turns: unwrap_y[lane].turns,
             crossing: unwrap_y[lane].crossing
         };
@@ -721,7 +875,7 @@ module fd_carrier
   // Realignment to input blocks
   fd_carrier_shift #(
       .WIDTH($bits(back_lane_t)),
-      .SHIFT(REALIGN)
+      .SHIFT(CPR_REALIGN)
   ) u_realign (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -734,7 +888,7 @@ module fd_carrier
   // Finished block position
   always_ff @(posedge clk) begin
     if (output_valid[OUTPUT_LAT]) begin
-      finished_position_q <= output_position - POSITION_W'(REALIGN);
+      finished_position_q <= output_position - POSITION_W'(CPR_REALIGN);
     end
   end
 
@@ -760,6 +914,7 @@ module fd_carrier
 
   // Slip correction
   logic back_valid;
+  logic signed [FREQ_SUM_W-1:0] back_freq;
   cplx_t [LANES-1:0] back_symbol_x;
   cplx_t [LANES-1:0] back_symbol_y;
   cplx_t [LANES-1:0] back_error_x;
@@ -774,13 +929,15 @@ module fd_carrier
       .in_read     (back_read),
       .in_position (finished_position_q),
       .in_lane     (finished_lane),
+      .in_freq     (finished_freq),
       .out_valid   (back_valid),
       .out_symbol_x(back_symbol_x),
       .out_symbol_y(back_symbol_y),
       .out_error_x (back_error_x),
       .out_error_y (back_error_y),
       .out_slip_x  (back_slip_x),
-      .out_slip_y  (back_slip_y)
+      .out_slip_y  (back_slip_y),
+      .out_freq    (back_freq)
   );
 
   // Output block tags
@@ -866,9 +1023,24 @@ module fd_carrier
   assign cpr_eq_error.seq = out_tag.tag.seq;
   assign cpr_eq_error.error = '{x: back_error_x, y: back_error_y};
 
-  // Frequency error feedback
-  assign cpr_foe_freq.valid = freq_valid;
-  assign cpr_foe_freq.seq = early_q[FREQ_STAGE].seq;
+  // Frequency error feedback, scaled and saturated
+  logic signed [FREQ_SUM_W+FREQ_SHIFT-1:0] freq_scaled;
+  logic signed [FREQ_W-1:0] freq_error;
+
+  assign freq_scaled = (FREQ_SUM_W + FREQ_SHIFT)'(back_freq) <<< FREQ_SHIFT;
+
+  always_comb begin
+    if (freq_scaled > (FREQ_SUM_W + FREQ_SHIFT)'(2 ** (FREQ_W - 1) - 1)) begin
+      freq_error = FREQ_W'(2 ** (FREQ_W - 1) - 1);
+    end else if (freq_scaled < -(FREQ_SUM_W + FREQ_SHIFT)'(2 ** (FREQ_W - 1))) begin
+      freq_error = FREQ_W'(-(2 ** (FREQ_W - 1)));
+    end else begin
+      freq_error = FREQ_W'(freq_scaled);
+    end
+  end
+
+  assign cpr_foe_freq.valid = back_valid && out_lock;
+  assign cpr_foe_freq.seq = out_tag.tag.seq;
   assign cpr_foe_freq.error = freq_error;
 
   // Status outputs
@@ -879,7 +1051,7 @@ module fd_carrier
   // The mask, PRBS and segment valids equal aligned_valid, so they are not used.
   logic unused_valids;
   assign unused_valids = mask_valid ^ prbs_x_valid ^ prbs_y_valid ^ segment_valid
-      ^ tag_valid_q[BACK_LAT-1];
+      ^ tag_valid_q[BACK_LAT-1] ^ freq_valid;
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

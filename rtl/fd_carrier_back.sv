@@ -3,7 +3,8 @@
 // after each of its symbols has been checked. Slips found meanwhile are kept in
 // a short window of records (reference position, crossing point, quarter
 // turns). A lane between a record's crossing point and its reference leaves
-// turned back by the record's quarter turns.
+// turned back by the record's quarter turns. The block's frequency sum travels
+// with it.
 module fd_carrier_back
   import fd_pkg::*;
   import fd_carrier_pkg::*;
@@ -15,13 +16,15 @@ module fd_carrier_back
     input  logic                              in_read,
     input  logic         [POSITION_W-1:0]     in_position,
     input  back_lane_t   [LANES-1:0]          in_lane,
+    input  logic signed  [FREQ_SUM_W-1:0]     in_freq,
     output logic                              out_valid,
     output cplx_t        [LANES-1:0]          out_symbol_x,
     output cplx_t        [LANES-1:0]          out_symbol_y,
     output cplx_t        [LANES-1:0]          out_error_x,
     output cplx_t        [LANES-1:0]          out_error_y,
     output logic                              out_slip_x,
-    output logic                              out_slip_y
+    output logic                              out_slip_y,
+    output logic signed  [FREQ_SUM_W-1:0]     out_freq
 );
 
   // Correction line sizes
@@ -36,6 +39,7 @@ module fd_carrier_back
 
   typedef struct packed {
     logic [POSITION_W-1:0] position;
+    logic [FREQ_SUM_W-1:0] freq;
     back_lane_t [LANES-1:0] lane;
   } line_word_t;
 
@@ -85,7 +89,7 @@ module fd_carrier_back
   line_word_t write_word;
   line_word_t read_word;
 
-  assign write_word = '{position: in_position, lane: in_lane};
+  assign write_word = '{position: in_position, freq: in_freq, lane: in_lane};
 
   // Correction line write address
   always_ff @(posedge clk or negedge rst_n) begin
@@ -127,7 +131,10 @@ module fd_carrier_back
   // Slip records per lane
   for (genvar pol = 0; pol < 2; pol++) begin : g_records
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      /* verilator lint_off UNUSEDSIGNAL */
+      // The report bit leaves with the block, not with the record.
       slip_lane_t found;
+      /* verilator lint_on UNUSEDSIGNAL */
 
       assign found = (pol == 0) ? in_lane[lane].slip_x : in_lane[lane].slip_y;
       assign slip[pol][lane] = found.slip;
@@ -311,11 +318,13 @@ module fd_carrier_back
         out_error_x[lane] <= check_word_q.lane[lane].error_x;
         out_error_y[lane] <= check_word_q.lane[lane].error_y;
       end
+      out_freq <= check_word_q.freq;
+      // Only reported corrections are slips.
       out_slip_x <= 1'b0;
       out_slip_y <= 1'b0;
       for (int lane = 0; lane < LANES; lane++) begin
-        if (check_word_q.lane[lane].slip_x.slip) out_slip_x <= 1'b1;
-        if (check_word_q.lane[lane].slip_y.slip) out_slip_y <= 1'b1;
+        if (check_word_q.lane[lane].slip_x.report) out_slip_x <= 1'b1;
+        if (check_word_q.lane[lane].slip_y.report) out_slip_y <= 1'b1;
       end
     end
   end

@@ -15,7 +15,10 @@ module fd_carrier_front
     output logic                                      out_valid,
     output logic        [POSITION_W-1:0]              out_position,
     output unwrap_lane_t [LANES-1:0]                  out_lane_x,
-    output unwrap_lane_t [LANES-1:0]                  out_lane_y
+    output unwrap_lane_t [LANES-1:0]                  out_lane_y,
+    // Blind advances of both polarizations, before and from the realignment point
+    output logic signed [ADVANCE_SUM_W:0]             out_advance_low,
+    output logic signed [ADVANCE_SUM_W:0]             out_advance_high
 );
 
   // Sizes and step times
@@ -696,13 +699,24 @@ module fd_carrier_front
   logic [LANES-1:0] reference_3;
   logic [LANES-1:0] start_3;
   logic [LANES-1:0] anchor_3;
+  logic [LANES-1:0] unchecked_3;
+  logic [LANES-1:0] half_3;
+  logic [LANES-1:0] blind_3;
+  logic [1:0][LANES-1:0][1:0] quarter_3;
   unwrap_lane_t [1:0][LANES-1:0] unwrap_lane;
+  logic signed [ADVANCE_SUM_W-1:0] advance_low[2];
+  logic signed [ADVANCE_SUM_W-1:0] advance_high[2];
 
-  // Reference lanes
+  // Reference lanes. A reference interval after blind lanes starts like a lock interval.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_unwrap_lane
     assign reference_3[lane] = info_3_66[lane].ref_lane;
-    assign start_3[lane] = info_3_66[lane].start;
+    assign start_3[lane] = info_3_66[lane].start || info_3_66[lane].restart;
     assign anchor_3[lane] = info_3_66[lane].anchor;
+    assign unchecked_3[lane] = info_3_66[lane].unchecked;
+    assign half_3[lane] = info_3_66[lane].half;
+    assign blind_3[lane] = info_3_66[lane].blind && info_3_66[lane].lock;
+    assign quarter_3[0][lane] = info_3_66[lane].quarter_x;
+    assign quarter_3[1][lane] = info_3_66[lane].quarter_y;
   end
 
   // Unwrapping per polarization
@@ -710,25 +724,33 @@ module fd_carrier_front
     logic [LANES-1:0][PHASE_W-1:0] offset;
     logic [LANES-1:0][1:0] count;
     logic [LANES-1:0] slip;
+    logic [LANES-1:0] report;
     logic [LANES-1:0][1:0] turns;
     logic [LANES-1:0][POSITION_W-1:0] crossing;
 
     fd_carrier_unwrap u_unwrap (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .in_valid    (valid[T_ML2]),
-        .in_start    (start_3),
-        .in_reference(reference_3),
-        .in_anchor   (anchor_3),
-        .in_anchor_angle(anchor_angle_3[pol]),
-        .in_offset   (unwrap_offset[pol]),
-        .out_valid   (unwrap_valid[pol]),
-        .out_position(unwrap_position[pol]),
-        .out_offset  (offset),
-        .out_count   (count),
-        .out_slip    (slip),
-        .out_turns   (turns),
-        .out_crossing(crossing)
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .in_valid        (valid[T_ML2]),
+        .in_start        (start_3),
+        .in_reference    (reference_3),
+        .in_unchecked    (unchecked_3),
+        .in_quarter      (quarter_3[pol]),
+        .in_half         (half_3),
+        .in_blind        (blind_3),
+        .in_anchor       (anchor_3),
+        .in_anchor_angle (anchor_angle_3[pol]),
+        .in_offset       (unwrap_offset[pol]),
+        .out_valid       (unwrap_valid[pol]),
+        .out_position    (unwrap_position[pol]),
+        .out_offset      (offset),
+        .out_count       (count),
+        .out_slip        (slip),
+        .out_report      (report),
+        .out_turns       (turns),
+        .out_crossing    (crossing),
+        .out_advance_low (advance_low[pol]),
+        .out_advance_high(advance_high[pol])
     );
 
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
@@ -736,11 +758,17 @@ module fd_carrier_front
               offset: offset[lane],
               count: count[lane],
               slip: slip[lane],
+              report: report[lane],
               turns: turns[lane],
               crossing: crossing[lane]
           };
     end
   end
+
+  // Blind advances of both polarizations
+  assign out_advance_low = (ADVANCE_SUM_W + 1)'(advance_low[0]) + (ADVANCE_SUM_W + 1)'(advance_low[1]);
+  assign out_advance_high = (ADVANCE_SUM_W + 1)'(advance_high[0])
+      + (ADVANCE_SUM_W + 1)'(advance_high[1]);
 
   // Output assignments
   assign out_valid = unwrap_valid[0];

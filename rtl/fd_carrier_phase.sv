@@ -6,19 +6,22 @@ module fd_carrier_phase
   import fd_pkg::*;
   import fd_carrier_pkg::*;
 (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  logic                             in_valid,
-    input  logic                             in_lock,
-    input  logic         [        LANES-1:0] in_ref_mask,
-    input  logic         [QUEUE_COUNT_W-1:0] queue_count,
-    input  phase_entry_t [           REFS:0] queue_head,
-    output logic                             pop_valid,
-    output logic         [  REF_COUNT_W-1:0] pop_count,
-    output logic                             out_valid,
-    output segment_t     [        LANES-1:0] out_segment,
-    output logic                             freq_valid,
-    output logic signed  [             23:0] freq_error
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  in_valid,
+    input  logic                                  in_lock,
+    input  logic         [        LANES-1:0]      in_ref_mask,
+    input  logic         [QUEUE_COUNT_W-1:0]      queue_count,
+    input  phase_entry_t [           REFS:0]      queue_head,
+    output logic                                  pop_valid,
+    output logic         [  REF_COUNT_W-1:0]      pop_count,
+    output logic                                  out_valid,
+    output segment_t     [        LANES-1:0]      out_segment,
+    // Pilot quarter count of the segment that ends at each reference lane
+    output logic         [        LANES-1:0][1:0] out_quarter_x,
+    output logic         [        LANES-1:0][1:0] out_quarter_y,
+    output logic                                  freq_valid,
+    output logic signed  [   FREQ_SUM_W-1:0]      freq_sum
 );
 
   // Local sizes
@@ -29,9 +32,8 @@ module fd_carrier_phase
   localparam int GROUPS = (SEGMENTS + 3) / 4;
   localparam int GROUP_W = PAIR_W + 2;
   localparam int TOTAL_W = PAIR_W + $clog2(SEGMENTS + 1);
-  localparam int FREQ_W = 24;
-  localparam int SCALED_W = TOTAL_W + FREQ_SHIFT;
   localparam int TABLE_SIZE = 1 << GAP_W;
+  localparam int SIXTEENTH = 1 << (PHASE_W - 4);
 
   // Spacing reciprocal table
   typedef logic [TABLE_SIZE-1:0][RECIP_W-1:0] recip_table_t;
@@ -47,6 +49,23 @@ module fd_carrier_phase
   endfunction
 
   localparam recip_table_t RECIP = recip_table();
+
+  // Pilot quarter count n of a wrapped step, 0 below 3/8 of a turn
+  function automatic logic signed [2:0] step_quarters(logic signed [PHASE_W-1:0] delta);
+    logic [PHASE_W:0] magnitude;
+    logic [2:0] count;
+    magnitude = (delta < 0) ? -(PHASE_W + 1)'(delta) : (PHASE_W + 1)'(delta);
+    count = 3'((magnitude + (PHASE_W + 1)'(SIXTEENTH)) >> (PHASE_W - 2));
+    return (delta < 0) ? -count : count;
+  endfunction
+
+  // Step left for interpolation, within 3/8 of a turn. It is exact modulo a
+  // turn, so only the low bits of the quarter count matter.
+  function automatic logic signed [PHASE_W-1:0] step_rest(logic signed [PHASE_W-1:0] delta);
+    logic [1:0] quarters;
+    quarters = 2'(step_quarters(delta));
+    return delta - {quarters, {(PHASE_W - 2) {1'b0}}};
+  endfunction
 
   // Stage 1 references before lane
   logic valid_q1;
@@ -92,12 +111,15 @@ module fd_carrier_phase
   phase_entry_t previous_q;
   logic previous_lock_q;
   logic valid_q2;
-  logic lock_q2;
   logic [LANES-1:0][REF_COUNT_W-1:0] before_q2;
   segment_t [SEGMENTS-1:0] segment_q2;
   pair_t [SEGMENTS-1:0] pair_q2;
+  logic [SEGMENTS-1:0][1:0] quarter_x_q2;
+  logic [SEGMENTS-1:0][1:0] quarter_y_q2;
   segment_t [SEGMENTS-1:0] segment;
   pair_t [SEGMENTS-1:0] pair;
+  logic [SEGMENTS-1:0][1:0] quarter_x;
+  logic [SEGMENTS-1:0][1:0] quarter_y;
 
   // Segment candidates
   always_comb begin
@@ -110,6 +132,8 @@ module fd_carrier_phase
       logic start_exists;
       logic stop_exists;
       logic [INDEX_W-1:0] distance;
+      logic signed [PHASE_W-1:0] step_x;
+      logic signed [PHASE_W-1:0] step_y;
 
       start = (index == 0) ? previous_q : queue_head[(index==0)?0 : index-1];
       stop = queue_head[index];
@@ -117,13 +141,19 @@ module fd_carrier_phase
       stop_exists = (REF_COUNT_W'(index) < total_q1)
           || ((queue_count > QUEUE_COUNT_W'(index)) && !stop.last);
       distance = stop.position - start.position;
+      step_x = stop.phase_x - start.phase_x;
+      step_y = stop.phase_y - start.phase_y;
 
       segment[index] = '0;
+      quarter_x[index] = '0;
+      quarter_y[index] = '0;
       if (start_exists && stop_exists) begin
         segment[index].base_x = start.phase_x;
         segment[index].base_y = start.phase_y;
-        segment[index].delta_x = stop.phase_x - start.phase_x;
-        segment[index].delta_y = stop.phase_y - start.phase_y;
+        segment[index].delta_x = step_rest(step_x);
+        segment[index].delta_y = step_rest(step_y);
+        quarter_x[index] = 2'(step_quarters(step_x));
+        quarter_y[index] = 2'(step_quarters(step_y));
         segment[index].position = start.position;
         segment[index].gap = (distance > INDEX_W'(TABLE_SIZE - 1)) ? GAP_W'(TABLE_SIZE - 1)
                                                                     : GAP_W'(distance);
@@ -138,7 +168,7 @@ module fd_carrier_phase
       // Pair ends in this block
       pair[index] = '0;
       if (lock_q1 && start_exists && (REF_COUNT_W'(index) < total_q1)) begin
-        pair[index] = PAIR_W'(segment[index].delta_x) + PAIR_W'(segment[index].delta_y);
+        pair[index] = PAIR_W'(step_x) + PAIR_W'(step_y);
       end
     end
   end
@@ -180,16 +210,16 @@ module fd_carrier_phase
   // Stage 2 registers
   always_ff @(posedge clk) begin
     if (valid_q1) begin
-      lock_q2 <= lock_q1;
       before_q2 <= before_q1;
       segment_q2 <= segment;
       pair_q2 <= pair;
+      quarter_x_q2 <= quarter_x;
+      quarter_y_q2 <= quarter_y;
     end
   end
 
   // Stage 3 segment and reciprocal
   logic valid_q3;
-  logic lock_q3;
   group_t [GROUPS-1:0] group_q3;
   segment_t [SEGMENTS-1:0] segment_recip;
   group_t [GROUPS-1:0] group_sum;
@@ -226,12 +256,18 @@ module fd_carrier_phase
   // Stage 3 registers
   always_ff @(posedge clk) begin
     if (valid_q2) begin
-      lock_q3 <= lock_q2;
       for (int lane = 0; lane < LANES; lane++) begin
-        out_segment[lane] <= segment_recip[0];
+        out_segment[lane]   <= segment_recip[0];
+        out_quarter_x[lane] <= quarter_x_q2[0];
+        out_quarter_y[lane] <= quarter_y_q2[0];
         for (int index = 1; index < SEGMENTS; index++) begin
           if (before_q2[lane] == REF_COUNT_W'(index)) begin
             out_segment[lane] <= segment_recip[index];
+          end
+          // A reference lane ends the segment before its own.
+          if (before_q2[lane] == REF_COUNT_W'(index + 1)) begin
+            out_quarter_x[lane] <= quarter_x_q2[index];
+            out_quarter_y[lane] <= quarter_y_q2[index];
           end
         end
       end
@@ -241,21 +277,14 @@ module fd_carrier_phase
 
   assign out_valid = valid_q3;
 
-  // Frequency error stages
-  logic valid_q4;
-  logic lock_q4;
+  // Frequency sum stage. An unlocked block has no pairs, so its sum is 0.
   logic signed [TOTAL_W-1:0] total;
-  logic signed [TOTAL_W-1:0] total_q4;
-  logic signed [SCALED_W-1:0] scaled;
 
-  // Stage 4 valid
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_q4   <= 1'b0;
       freq_valid <= 1'b0;
     end else begin
-      valid_q4   <= valid_q3;
-      freq_valid <= valid_q4 && lock_q4;
+      freq_valid <= valid_q3;
     end
   end
 
@@ -267,26 +296,9 @@ module fd_carrier_phase
     end
   end
 
-  // Stage 4 registers
   always_ff @(posedge clk) begin
     if (valid_q3) begin
-      lock_q4  <= lock_q3;
-      total_q4 <= total;
-    end
-  end
-
-  assign scaled = SCALED_W'(total_q4) <<< FREQ_SHIFT;
-
-  // Frequency error register
-  always_ff @(posedge clk) begin
-    if (valid_q4) begin
-      if (scaled > SCALED_W'(2 ** (FREQ_W - 1) - 1)) begin
-        freq_error <= FREQ_W'(2 ** (FREQ_W - 1) - 1);
-      end else if (scaled < -SCALED_W'(2 ** (FREQ_W - 1))) begin
-        freq_error <= FREQ_W'(-(2 ** (FREQ_W - 1)));
-      end else begin
-        freq_error <= FREQ_W'(scaled);
-      end
+      freq_sum <= FREQ_SUM_W'(total);
     end
   end
 

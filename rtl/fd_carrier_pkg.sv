@@ -21,8 +21,12 @@ package fd_carrier_pkg;
   localparam int SIDE_DEPTH = CORDIC_LAT + 2;
   localparam int SIDE_ADDR_W = $clog2(SIDE_DEPTH);
 
-  // Frequency error scale
+  // Frequency error scale and sums
   localparam int FREQ_SHIFT = 8;
+  localparam int FREQ_W = 24;
+  localparam int FREQ_SUM_W = PHASE_W + LANE_W + 2;
+  localparam int ADVANCE_W = PHASE_W - 2;
+  localparam int ADVANCE_SUM_W = ADVANCE_W + LANE_W;
 
   // Window prefix stages
   localparam int WINDOW_N_W = 4;
@@ -59,6 +63,10 @@ package fd_carrier_pkg;
   localparam int ANCHOR_PRODUCT_W = 14;
   localparam int UNWRAP_SCAN_STAGES = ($clog2(128) + 1) / 2;
   localparam int UNWRAP_LAT = 2 * UNWRAP_SCAN_STAGES + 3;
+
+  // Realignment of finished blocks, and the first front lane of the next block
+  localparam int CPR_REALIGN = CPR_HALO_BLOCKS * LANES - HALO_MAX;
+  localparam int ADVANCE_SPLIT = LANES - CPR_REALIGN;
 
   // Output lanes and slip correction
   localparam int OUTPUT_LAT = 7;
@@ -173,6 +181,12 @@ package fd_carrier_pkg;
     logic anchor;
     known_bits_t known_x;
     known_bits_t known_y;
+    logic blind;
+    logic restart;
+    logic unchecked;
+    logic half;
+    logic [1:0] quarter_x;
+    logic [1:0] quarter_y;
   } lane_info_t;
 
   // Lane after unwrapping
@@ -180,6 +194,7 @@ package fd_carrier_pkg;
     logic [PHASE_W-1:0] offset;
     logic [1:0] count;
     logic slip;
+    logic report;
     logic [1:0] turns;
     logic [POSITION_W-1:0] crossing;
   } unwrap_lane_t;
@@ -187,6 +202,7 @@ package fd_carrier_pkg;
   // Slip at reference lane
   typedef struct packed {
     logic slip;
+    logic report;
     logic [1:0] turns;
     logic [POSITION_W-1:0] crossing;
   } slip_lane_t;
@@ -207,7 +223,7 @@ package fd_carrier_pkg;
     nco_tag_t nco;
     frame_tag_t frame;
     logic [LANES-1:0] ref_mask;
-    logic blind;
+    logic [LANES-1:0] blind;
   } control_word_t;
 
   // Back end word
@@ -222,6 +238,8 @@ package fd_carrier_pkg;
     logic [LANES-1:0] ref_mask;
     logic [LANES-1:0] blind;
     logic [LANES-1:0] anchor;
+    logic [LANES-1:0] restart;
+    logic [LANES-1:0] unchecked;
     logic start;
   } symbol_word_t;
 

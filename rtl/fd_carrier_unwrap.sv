@@ -1,9 +1,11 @@
 // Quarter-turn unwrapping of one polarization. Each lane's offset is folded
 // into a quarter turn, and the count of quarter turns follows the steps between
-// neighbouring lanes, restarting at every reference, at the start of a lock
-// interval and, in blind mode, at the first header symbol's anchor angle. The
-// count and the crossing point of a slip come from segmented prefix scans, with
-// the previous block's state carried in at the end.
+// neighbouring lanes, restarting at every reference, at the start of a lock or
+// reference interval and, in blind mode, at the first header symbol's anchor
+// angle. At a reference the count is compared with the pilot quarter count.
+// The count and the crossing point of a correction come from segmented prefix
+// scans, with the previous block's state carried in at the end. The blind
+// phase advances are summed on either side of the realignment point.
 module fd_carrier_unwrap
   import fd_pkg::*;
   import fd_carrier_pkg::*;
@@ -11,9 +13,16 @@ module fd_carrier_unwrap
     input  logic                                  clk,
     input  logic                                  rst_n,
     input  logic                                  in_valid,
-    // Lock interval first lane
+    // Lock or reference interval first lane
     input  logic        [LANES-1:0]               in_start,
     input  logic        [LANES-1:0]               in_reference,
+    // Reference whose check is suspended
+    input  logic        [LANES-1:0]               in_unchecked,
+    // Pilot quarter count at a reference, and the half nearer the next reference
+    input  logic        [LANES-1:0][1:0]          in_quarter,
+    input  logic        [LANES-1:0]               in_half,
+    // Locked blind lane
+    input  logic        [LANES-1:0]               in_blind,
     // Blind anchor and its angle
     input  logic        [LANES-1:0]               in_anchor,
     input  logic        [PHASE_W-1:0]             in_anchor_angle,
@@ -24,8 +33,12 @@ module fd_carrier_unwrap
     output logic        [LANES-1:0][PHASE_W-1:0]  out_offset,
     output logic        [LANES-1:0][1:0]          out_count,
     output logic        [LANES-1:0]               out_slip,
+    output logic        [LANES-1:0]               out_report,
     output logic        [LANES-1:0][1:0]          out_turns,
-    output logic        [LANES-1:0][POSITION_W-1:0] out_crossing
+    output logic        [LANES-1:0][POSITION_W-1:0] out_crossing,
+    // Blind advances of the lanes before and from the realignment point
+    output logic signed [ADVANCE_SUM_W-1:0]       out_advance_low,
+    output logic signed [ADVANCE_SUM_W-1:0]       out_advance_high
 );
 
   // Local widths
@@ -35,7 +48,8 @@ module fd_carrier_unwrap
   localparam int SCAN_STAGES = UNWRAP_SCAN_STAGES;
   localparam int COUNT_STAGE = 1 + SCAN_STAGES;
   localparam int LAST_STAGE = UNWRAP_LAT;
-  localparam int VALUES = 3;
+  localparam int VALUES = 4;
+  localparam int TREE_LAT = adder_tree_latency(LANES);
 
   // Scan types
   typedef logic signed [FOLD_W-1:0] fold_t;
@@ -128,10 +142,14 @@ module fd_carrier_unwrap
   logic [LANES-1:0] header_q1;
   logic [1:0] header_count_q1;
   logic [LANES-1:0] check_q1;
+  logic [LANES-1:0][1:0] quarter_q1;
+  logic [LANES-1:0] half_q1;
   logic [POSITION_W-1:0] position_q1;
   fold_t [LANES-1:0] fold;
   logic [LANES-1:0][1:0] step;
   logic [LANES-1:0] anchor;
+  logic last_blind_q;
+  logic [1:0][LANES-1:0][ADVANCE_W-1:0] advance;
   fold_t header_fold;
   /* verilator lint_off UNUSEDSIGNAL */
   // Anchor quarter turns only
@@ -147,10 +165,11 @@ module fd_carrier_unwrap
     header_turns = in_anchor_angle - PHASE_W'(header_fold) + PHASE_W'(1 << (FOLD_W - 1));
   end
 
-  // Folds and steps per lane
+  // Folds, steps and blind advances per lane
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       logic signed [STEP_W-1:0] delta;
+      logic previous_blind;
       fold[lane] = fold_t'(in_offset[lane][FOLD_W-1:0]);
       delta = STEP_W'(fold[lane]) - STEP_W'((lane == 0) ? last_fold_q : fold[(lane==0)?0 : lane-1]);
       if (delta < -STEP_W'(1 << (FOLD_W - 1))) begin
@@ -161,6 +180,16 @@ module fd_carrier_unwrap
         step[lane] = 2'd0;
       end
       anchor[lane] = in_reference[lane] || in_start[lane] || in_anchor[lane];
+
+      // Only a blind lane after a blind lane of its lock interval advances. The
+      // step taken by the count is a quarter turn, so the advance is the step
+      // modulo a quarter turn, its low bits.
+      previous_blind = (lane == 0) ? last_blind_q : in_blind[(lane==0)?0 : lane-1];
+      advance[0][lane] = '0;
+      advance[1][lane] = '0;
+      if (in_blind[lane] && previous_blind && !in_start[lane]) begin
+        advance[(lane < ADVANCE_SPLIT) ? 0 : 1][lane] = ADVANCE_W'(delta);
+      end
     end
   end
 
@@ -175,6 +204,47 @@ module fd_carrier_unwrap
     end
   end
 
+  // Last lane blind flag
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_blind_q <= 1'b0;
+    end else if (in_valid) begin
+      last_blind_q <= in_blind[LANES-1];
+    end
+  end
+
+  // Blind advance sums, split at the realignment point
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The sums are delayed by a fixed count of cycles
+  logic advance_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [1:0][ADVANCE_SUM_W-1:0] advance_sum;
+
+  fd_adder_tree #(
+      .COLUMNS(2),
+      .N      (LANES),
+      .IN_W   (ADVANCE_W),
+      .SIGNED (1'b1)
+  ) u_advance (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (in_valid),
+      .in_data  (advance),
+      .out_valid(advance_valid),
+      .out_sum  (advance_sum)
+  );
+
+  // Advance sums to the output stage
+  fd_carrier_delay #(
+      .WIDTH (2 * ADVANCE_SUM_W),
+      .CYCLES(LAST_STAGE - TREE_LAT)
+  ) u_advance_delay (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data ({advance_sum[0], advance_sum[1]}),
+      .out_data({out_advance_low, out_advance_high})
+  );
+
   // Stage 1 registers
   always_ff @(posedge clk) begin
     if (in_valid) begin
@@ -183,7 +253,9 @@ module fd_carrier_unwrap
       anchor_q1 <= anchor;
       header_q1 <= in_anchor;
       header_count_q1 <= header_turns[PHASE_W-1-:2];
-      check_q1 <= in_reference & ~in_start;
+      check_q1 <= in_reference & ~in_start & ~in_unchecked;
+      quarter_q1 <= in_quarter;
+      half_q1 <= in_half;
       position_q1 <= position_q;
     end
   end
@@ -194,6 +266,8 @@ module fd_carrier_unwrap
     logic [LANES-1:0][1:0] step;
     logic [LANES-1:0] anchor;
     logic [LANES-1:0] check;
+    logic [LANES-1:0][1:0] quarter;
+    logic [LANES-1:0] half;
     logic [POSITION_W-1:0] position;
   } count_side_t;
 
@@ -214,6 +288,8 @@ module fd_carrier_unwrap
         step: step_q1,
         anchor: anchor_q1,
         check: check_q1,
+        quarter: quarter_q1,
+        half: half_q1,
         position: position_q1
     };
   end
@@ -272,7 +348,8 @@ module fd_carrier_unwrap
     end
   end
 
-  // Last lane since the anchor whose count differs from 1, 2 and 3
+  // Last lane since the anchor that differs from each count. For a count of 0
+  // a lane in the half nearer the earlier reference also differs.
   last_scan_t last_scan_q[SCAN_STAGES+1];
   logic [LANES-1:0][1:0] count_l_q[SCAN_STAGES+1];
   logic [LANES-1:0][1:0] turns_l_q[SCAN_STAGES+1];
@@ -284,7 +361,7 @@ module fd_carrier_unwrap
       for (int lane = 0; lane < LANES; lane++) begin
         last_scan_q[0][item][lane] = '{
             anchor: side_c_q.anchor[lane],
-            found: count_c_q[lane] != 2'(item + 1),
+            found: (count_c_q[lane] != 2'(item)) || ((item == 0) && !side_c_q.half[lane]),
             lane: LANE_W'(lane)
         };
       end
@@ -349,26 +426,30 @@ module fd_carrier_unwrap
     if (valid_q[LAST_STAGE-1]) begin
       out_position <= side_o.position;
       for (int lane = 0; lane < LANES; lane++) begin
+        logic [1:0] running;
         logic [1:0] lane_turns;
         logic [1:0] lane_count;
         /* verilator lint_off UNUSEDSIGNAL */
-        // The anchor differs from every non-zero count, so a slip always finds its change.
+        // The anchor always differs, so a correction always finds its change.
         last_t previous_change;
         /* verilator lint_on UNUSEDSIGNAL */
-        lane_turns = turns_l_q[SCAN_STAGES][lane];
+        running = turns_l_q[SCAN_STAGES][lane];
+        lane_turns = running - side_o.quarter[lane];
         previous_change = '0;
         for (int item = 0; item < VALUES; item++) begin
-          if (lane_turns == 2'(item + 1)) begin
+          if (running == 2'(item)) begin
             previous_change = (lane == 0) ? carry_last_q[item] : last[item][(lane==0)?0 : lane-1];
           end
         end
-        // A reference keeps its running count here, and the restart applies
-        // only to the next lane.
+        // A checked reference takes its running count less the pilot step
+        // here, and the restart applies only to the next lane.
         lane_count = side_o.check[lane] ? lane_turns : count_l_q[SCAN_STAGES][lane];
         out_offset[lane] <= {lane_count, {FOLD_W{1'b0}}} + PHASE_W'(side_o.fold[lane]);
         out_count[lane] <= lane_count;
         out_turns[lane] <= lane_turns;
         out_slip[lane] <= side_o.check[lane] && (lane_turns != 2'd0);
+        out_report[lane] <= side_o.check[lane] && (lane_turns != 2'd0)
+            && (side_o.quarter[lane] != 2'd0);
         out_crossing[lane] <= previous_change.position + POSITION_W'(1);
       end
     end

@@ -221,7 +221,11 @@ module fd_ctrl_acq
     acq_cfg_fields = '0;
     acq_cfg_fields.mode = EQ_CMA;
     unique case (step_q)
-      ACQ_SCAN: acq_cfg_fields.scan_start = 1'b1;
+      // Tracking stays off from the first commit of every pass until PILOT.
+      ACQ_SCAN: begin
+        acq_cfg_fields.scan_start = 1'b1;
+        acq_cfg_fields.foe_track_write = 1'b1;
+      end
       ACQ_TIMING: begin
         acq_cfg_fields.timing_loop = 1'b1;
         acq_cfg_fields.timing_track_write = 1'b1;
@@ -256,7 +260,7 @@ module fd_ctrl_acq
         acq_cfg_fields.timing_track_write = 1'b1;
         acq_cfg_fields.timing_track = 1'b1;
       end
-      default:  ;
+      default: ;
     endcase
   end
 

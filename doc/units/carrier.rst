@@ -404,8 +404,11 @@ symbol after the last symbol between the anchor before ``Q`` and ``Q``
 (anchor included, ``Q`` excluded) that differs, where a symbol differs
 when its count is not ``c_run(Q)``, and also, when ``c_run(Q) = 0``, when
 its ``h`` is 0. The anchor always differs, because its count is 0 and its
-``h`` is 0. The count of every symbol from ``x`` to ``Q``, both included, is
-corrected by ``q``, and the count of ``Q`` then restarts at 0 as an anchor.
+``h`` is 0. The count of a checked reference ``Q`` itself is ``c(Q) = q``,
+because its pilot phase already holds the step of ``n(Q)`` quarter turns.
+The count of every symbol from ``x`` to ``Q``, both included, is corrected
+by ``q``, and the count after ``Q`` then restarts from 0 as at an anchor. A
+reference that is not checked has ``c(Q) = 0``.
 Symbols after the last reference of a reference interval are never
 corrected.
 

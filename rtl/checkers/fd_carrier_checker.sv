@@ -348,7 +348,7 @@ bind fd_carrier fd_carrier_checker #(
     .pop_count      (pop_count),
     .pop_lock       (u_phase.lock_q1),
     .control_valid  (side_valid_q[0]),
-    .control_blind  (control_read_data.blind),
+    .control_blind  (&control_read_data.blind),
     .queue_count    (queue_count),
     .head_last      (queue_head[0].last),
     .compact_valid  (u_refs.compact_valid),
