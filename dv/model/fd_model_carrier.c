@@ -72,13 +72,13 @@ static void cpr_phase(fd_carrier_state_t *state, int64_t id, uint32_t phase[2]) 
   for (int64_t k = id - ref->m; k <= id + ref->m; k++) {
     fd_cpr_ref_t *neighbour;
     if (k >= state->ref_total) {
-      if (ref->interval > state->closed_interval)
+      if (ref->rinterval > state->closed_rinterval)
         fd_model_error("carrier look-ahead misses reference %lld", (long long)k);
       continue;
     }
     if (!cpr_ref_exists(state, k)) continue;
     neighbour = cpr_ref(state, k);
-    if (neighbour->interval != ref->interval) continue;
+    if (neighbour->rinterval != ref->rinterval) continue;
     for (int p = 0; p < 2; p++) {
       sum[p][0] += neighbour->r[p][0];
       sum[p][1] += neighbour->r[p][1];
@@ -147,7 +147,28 @@ static const int32_t cpr_sin_table[9] = {0, 25, 50, 74, 98, 121, 142, 162, 181};
 
 static int32_t cpr_test_angle(int j) { return j < 8 ? 1024 * j : 1024 * (j - 16); }
 
-/* Symbol phase by interpolation between the references around the lane */
+/* Pilot quarter count of a wrapped phase difference, 0 below 3/8 of a turn */
+static int cpr_quarter_count(int64_t delta) {
+  int64_t magnitude = delta < 0 ? -delta : delta;
+  int64_t n = (magnitude + 4096) / 16384;
+  return (int)(delta < 0 ? -n : n);
+}
+
+/* n(Q) of a reference lane: the quarter count of the interval that ends at it */
+static int cpr_reference_quarters(fd_carrier_state_t *state, int64_t k, int p) {
+  fd_cpr_lane_t *lane = cpr_lane(state, k);
+  int64_t id = lane->ref_last;
+  uint32_t phase_q[2];
+  uint32_t phase_p[2];
+  if (!lane->reference) fd_model_error("carrier lane %lld is not a reference", (long long)k);
+  if (!cpr_ref_exists(state, id - 1) || cpr_ref(state, id - 1)->rinterval != lane->rinterval) return 0;
+  cpr_phase(state, id, phase_q);
+  cpr_phase(state, id - 1, phase_p);
+  return cpr_quarter_count(fd_wrap((int64_t)phase_q[p] - (int64_t)phase_p[p], 16));
+}
+
+/* Symbol phase by interpolation between the references around the lane, of the quarter-folded
+ * difference */
 static void cpr_symbol_phase(fd_carrier_state_t *state, int64_t k) {
   fd_cpr_lane_t *lane = cpr_lane(state, k);
   int64_t prev_id = -1;
@@ -158,6 +179,7 @@ static void cpr_symbol_phase(fd_carrier_state_t *state, int64_t k) {
 
   if (lane->have_phase) return;
   if (lane->interval < 0) fd_model_error("carrier searches an unlocked lane");
+  lane->half = 0;
   if (lane->blind) {
     for (int p = 0; p < 2; p++) {
       lane->phase[p] = 0;
@@ -167,11 +189,11 @@ static void cpr_symbol_phase(fd_carrier_state_t *state, int64_t k) {
     return;
   }
 
-  if (cpr_ref_exists(state, last_ref) && cpr_ref(state, last_ref)->interval == lane->interval)
+  if (cpr_ref_exists(state, last_ref) && cpr_ref(state, last_ref)->rinterval == lane->rinterval)
     prev_id = last_ref;
   if (last_ref + 1 < state->ref_total) {
-    if (cpr_ref(state, last_ref + 1)->interval == lane->interval) next_id = last_ref + 1;
-  } else if (lane->interval > state->closed_interval) {
+    if (cpr_ref(state, last_ref + 1)->rinterval == lane->rinterval) next_id = last_ref + 1;
+  } else if (lane->rinterval > state->closed_rinterval) {
     fd_model_error("carrier look-ahead has no reference after lane %lld", (long long)k);
   }
 
@@ -190,9 +212,11 @@ static void cpr_symbol_phase(fd_carrier_state_t *state, int64_t k) {
     d = (int64_t)((index + FD_FRAME_LEN - p_ref->pos) % FD_FRAME_LEN);
     if (d > g) d = g;
     w = d * (int64_t)fd_cpr_rs((int)g);
+    lane->half = 2 * d >= g;
     for (int p = 0; p < 2; p++) {
       int64_t delta = fd_wrap((int64_t)phase_n[p] - (int64_t)phase_p[p], 16);
-      phi[p] = (uint32_t)((int64_t)phase_p[p] + fd_round(delta * w, 16)) & 0xFFFF;
+      int64_t folded = delta - 16384 * (int64_t)cpr_quarter_count(delta);
+      phi[p] = (uint32_t)((int64_t)phase_p[p] + fd_round(folded * w, 16)) & 0xFFFF;
     }
   } else if (prev_id >= 0) {
     cpr_phase(state, prev_id, phi);
@@ -403,6 +427,14 @@ static int cpr_anchor(fd_carrier_state_t *state, int64_t k, int p) {
   return (int)((((int64_t)angle - cpr_folded(state, k, p) + 8192) & 0xFFFF) >> 14);
 }
 
+/* Whether lane m ends the crossing search of a reference whose running count is run */
+static int cpr_differs(fd_carrier_state_t *state, int64_t m, int p, int run) {
+  fd_cpr_lane_t *lane = cpr_lane(state, m);
+  if (lane->reference || lane->first || lane->ranchor || lane->rinterval < 0) return 1;
+  if (lane->carry[p] != run) return 1;
+  return run == 0 && !lane->half;
+}
+
 /* Quarter counts up to lane i, with the slip check at every reference on the way */
 static void cpr_count(fd_carrier_state_t *state, int64_t i) {
   int64_t start = i;
@@ -422,15 +454,27 @@ static void cpr_count(fd_carrier_state_t *state, int64_t i) {
         if (step >= 8192) run = (run + 3) & 3;
       }
       if (lane->blind && lane->known && lane->index == 0) run = cpr_anchor(state, k, p);
+      if (lane->ranchor) run = 0;
       lane->count[p] = run;
       lane->carry[p] = lane->reference ? 0 : run;
-      lane->slip[p] = lane->reference && run != 0;
-      if (lane->slip[p]) {
-        int64_t x = k;
-        while (cpr_lane(state, x - 1)->carry[p] == run) x--;
-        if (x < state->lane_released)
-          fd_model_error("carrier slip at lane %lld reaches a lane that has left", (long long)k);
-        for (int64_t m = x; m <= k; m++) cpr_lane(state, m)->turn[p] = run;
+      lane->slip[p] = 0;
+      if (lane->reference && !lane->unchecked) {
+        int n = cpr_reference_quarters(state, k, p);
+        int q = (run - n) & 3;
+        lane->quarters[p] = n;
+        if (q != 0) {
+          int64_t x = k;
+          while (!cpr_differs(state, x - 1, p, run)) x--;
+          if (x < state->lane_released)
+            fd_model_error("carrier slip at lane %lld reaches a lane that has left", (long long)k);
+          for (int64_t m = x; m <= k; m++) cpr_lane(state, m)->turn[p] = q;
+          /* only a correction in line with a quarter step of the pilot phase is a slip */
+          lane->slip[p] = n != 0;
+          if (n != 0)
+            state->corrections_slip++;
+          else
+            state->corrections_fold++;
+        }
       }
     }
     lane->have_count = 1;
@@ -482,6 +526,27 @@ static void cpr_enter(fd_carrier_state_t *state, fd_cpr_block_t *entry, const fd
     lane->stages = copy->ml_stages > FD_ML_STAGES_MAX ? FD_ML_STAGES_MAX : (int)copy->ml_stages;
     lane->triangular = copy->triangular != 0;
     lane->blind = copy->blind != 0;
+
+    /* reference intervals: runs of locked lanes that are not blind */
+    if (locked && !lane->blind) {
+      if (!state->rinterval_open) {
+        state->rinterval++;
+        lane->ranchor = !lane->first;
+        state->suspend = lane->ranchor;
+      }
+      state->rinterval_open = 1;
+      lane->rinterval = state->rinterval;
+      /* after blind lanes the header references of the next frame start go unchecked */
+      if (state->suspend && index < FD_HEADER_LEN)
+        state->suspend = 2;
+      else if (state->suspend == 2)
+        state->suspend = 0;
+    } else {
+      if (state->rinterval_open) state->closed_rinterval = state->rinterval;
+      state->rinterval_open = 0;
+      state->suspend = 0;
+      lane->rinterval = -1;
+    }
     role = locked ? fd_lane_role(index, &lane_cfg) : 0;
     lane->known = role != 0;
     if (role != 0) {
@@ -501,6 +566,7 @@ static void cpr_enter(fd_carrier_state_t *state, fd_cpr_block_t *entry, const fd
       fd_cpr_ref_t *ref = cpr_ref(state, state->ref_total);
       memset(ref, 0, sizeof(*ref));
       ref->interval = state->interval;
+      ref->rinterval = lane->rinterval;
       ref->pos = index;
       ref->m = (int)lane_cfg.avg_m;
       ref->lane = state->lane_total;
@@ -515,6 +581,7 @@ static void cpr_enter(fd_carrier_state_t *state, fd_cpr_block_t *entry, const fd
         }
       }
       lane->reference = 1;
+      lane->unchecked = lane->first || state->suspend == 2;
       entry->ref_count++;
       state->ref_total++;
     }
@@ -571,8 +638,8 @@ static void cpr_leave(fd_carrier_state_t *state, fd_cpr_block_t *entry, fd_symbo
       check = -1;
     } else if (check < 0 && lane->ref_last + 1 < state->ref_total) {
       fd_cpr_ref_t *next = cpr_ref(state, lane->ref_last + 1);
-      if (next->interval == lane->interval) check = next->lane;
-    } else if (check < 0 && lane->interval > state->closed_interval) {
+      if (next->rinterval == lane->rinterval) check = next->lane;
+    } else if (check < 0 && lane->rinterval > state->closed_rinterval) {
       fd_model_error("carrier look-ahead has no reference after lane %lld", (long long)k);
     }
     cpr_count(state, check >= 0 ? check : k);
@@ -616,9 +683,10 @@ static void cpr_leave(fd_carrier_state_t *state, fd_cpr_block_t *entry, fd_symbo
   error->valid = 1;
 }
 
-/* Frequency error of a block read by the front, from the pairs that end in it */
+/* Frequency error of the leaving block: the pilot pairs that end in it and the blind advances of
+ * its lanes */
 static void cpr_frequency(fd_carrier_state_t *state, const fd_cpr_block_t *entry, fd_freq_fb_t *freq) {
-  int64_t pair_sum = 0;
+  int64_t sum = 0;
   freq->valid = 0;
   freq->seq = entry->tag.seq;
   freq->error = 0;
@@ -629,12 +697,26 @@ static void cpr_frequency(fd_carrier_state_t *state, const fd_cpr_block_t *entry
     uint32_t phase_l[2];
     uint32_t phase_e[2];
     if (!cpr_ref_exists(state, earlier)) continue;
-    if (cpr_ref(state, earlier)->interval != cpr_ref(state, later)->interval) continue;
+    if (cpr_ref(state, earlier)->rinterval != cpr_ref(state, later)->rinterval) continue;
     cpr_phase(state, later, phase_l);
     cpr_phase(state, earlier, phase_e);
-    for (int p = 0; p < 2; p++) pair_sum += fd_wrap((int64_t)phase_l[p] - (int64_t)phase_e[p], 16);
+    for (int p = 0; p < 2; p++) sum += fd_wrap((int64_t)phase_l[p] - (int64_t)phase_e[p], 16);
   }
-  freq->error = (int32_t)fd_sat(pair_sum * 256, 24);
+  for (int l = 0; l < fd_lanes; l++) {
+    int64_t k = entry->lane_first + l;
+    fd_cpr_lane_t *lane = cpr_lane(state, k);
+    fd_cpr_lane_t *before;
+    if (!lane->blind || lane->first) continue;
+    before = cpr_lane(state, k - 1);
+    if (!before->blind || before->interval != lane->interval) continue;
+    for (int p = 0; p < 2; p++) {
+      int64_t step = (int64_t)cpr_folded(state, k, p) - cpr_folded(state, k - 1, p);
+      if (step < -8192) step += 16384;
+      if (step >= 8192) step -= 16384;
+      sum += step;
+    }
+  }
+  freq->error = (int32_t)fd_sat(sum * 256, 24);
   freq->valid = 1;
 }
 
@@ -661,14 +743,11 @@ int fd_carrier_block(fd_carrier_state_t *state, const fd_symbol_block_t *in, con
   freq->valid = 0;
   state->status.slip_x = 0;
   state->status.slip_y = 0;
-  if (state->queue_count > fd_cpr_front_blocks()) {
-    int front = (state->queue_head + state->queue_count - 1 - fd_cpr_front_blocks()) % FD_CPR_BLOCKS_MAX;
-    cpr_frequency(state, &state->queue[front], freq);
-  }
   if (state->queue_count <= lookahead) return 0;
 
   entry = &state->queue[state->queue_head];
   cpr_leave(state, entry, out, error);
+  cpr_frequency(state, entry, freq);
   *out_tag = entry->tag;
   *out_frame = entry->frame;
   state->queue_head = (state->queue_head + 1) % FD_CPR_BLOCKS_MAX;

@@ -161,6 +161,7 @@ void fd_known_signs(uint32_t seed, uint32_t index, int *a, int *b);
 
 typedef struct {
   int interval;
+  int rinterval;    /* reference interval */
   uint32_t pos;
   int m;
   int64_t r[2][2];  /* [pol][re, im] */
@@ -175,6 +176,9 @@ typedef struct {
   uint32_t index;     /* frame index */
   int interval;       /* -1 for an unlocked block */
   int first;          /* first lane of its lock interval */
+  int rinterval;      /* reference interval, -1 for a blind or unlocked lane */
+  int ranchor;        /* first lane of a reference interval after a blind lane */
+  int unchecked;      /* reference whose slip check is suspended */
   int format;
   int known;
   int known_value[2][2];
@@ -187,6 +191,8 @@ typedef struct {
   /* derived on demand, flags cover both polarizations */
   int have_phase;
   uint32_t phase[2];
+  int half;           /* h, in the half of its pilot interval nearer to F */
+  int quarters[2];    /* n(Q) of a reference lane */
   fd_cplx_t derotated[2];
   int have_metric;
   uint32_t metric[2][FD_CPR_ANGLES];
@@ -203,7 +209,7 @@ typedef struct {
   int have_count;
   int count[2];       /* before correction */
   int carry[2];       /* count handed to the next lane, 0 after an anchor */
-  int slip[2];        /* a slip found at this reference */
+  int slip[2];        /* a reported slip at this reference, n(Q) not 0 */
   int turn[2];        /* quarter turns applied at the output */
   int blind;          /* no reference, pilot phase 0, count set at the header */
 } fd_cpr_lane_t;
@@ -229,6 +235,10 @@ typedef struct {
   fd_cpr_ref_t ref[FD_CPR_REF_RING];
   int64_t ref_total;     /* references made since reset */
   int closed_interval;   /* highest interval id known to have ended */
+  int rinterval;         /* id of the current reference interval */
+  int rinterval_open;    /* last lane was a locked lane that is not blind */
+  int closed_rinterval;  /* highest reference interval id known to have ended */
+  int suspend;           /* header references of a frame after blind lanes go unchecked */
   fd_cpr_lane_t lane[FD_CPR_STREAM];
   int64_t lane_total;    /* lanes of valid blocks since reset */
   int64_t lane_released; /* lanes that have left */
@@ -236,12 +246,14 @@ typedef struct {
   int queue_head;
   int queue_count;
   fd_cpr_status_t status; /* of the last block that left */
+  /* corrections since reset, for the slip target: reported slips and fold crossings */
+  int64_t corrections_slip;
+  int64_t corrections_fold;
 } fd_carrier_state_t;
 
 void fd_carrier_reset(fd_carrier_state_t *state, const fd_frame_cfg_t *active);
-/* Returns 1 when block m − K leaves, with its decision error; its slip status is in
- * state->status. freq holds the frequency error of block m − K_f, K_f = CPR_FRONT_BLOCKS,
- * valid when that block is locked, whether or not a block leaves. */
+/* Returns 1 when block m − K leaves, with its decision and frequency errors, each valid when
+ * that block is locked; its slip status is in state->status. */
 int fd_carrier_block(fd_carrier_state_t *state, const fd_symbol_block_t *in, const fd_tag_t *tag,
                      const fd_nco_tag_t *nco, const fd_frame_tag_t *frame,
                      const fd_frame_cfg_t *active, fd_symbol_block_t *out, fd_tag_t *out_tag,
