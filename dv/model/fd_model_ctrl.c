@@ -470,6 +470,7 @@ static void acq_enter(fd_ctrl_state_t *state, int step) {
   switch (step) {
     case FD_ACQ_SCAN:
       acq_field(state, 0x148, 0x1u, 0x1u);
+      acq_field(state, 0x204, 0x1u, 0x0u);
       acq_request(state);
       break;
     case FD_ACQ_TIMING:
