@@ -481,7 +481,7 @@ int main(int argc, char **argv) {
            (long long)(blocks * options.lanes), options.snr_db, (long long)(bits[0] + bits[1]),
            (long long)(errors[0] + errors[1]), ber, bits[0] ? (double)errors[0] / bits[0] : 1.0,
            bits[1] ? (double)errors[1] / bits[1] : 1.0);
-    printf(" slips=%lld", (long long)slips);
+    printf(" slips=%lld fold_crossings=%lld", (long long)slips, (long long)carrier.corrections_fold);
     printf(" plain_bits=%lld plain_errors=%lld ber_plain=%.6e", (long long)plain_bits,
            (long long)plain_errors, plain_bits > 0 ? (double)plain_errors / plain_bits : 1.0);
     printf(" runs=%lld longest_run=%lld runs_over_pilot=%lld model_errors=%d\n",

@@ -206,8 +206,10 @@ def main():
     try:
         fields = run_model(args.driver, case, snr, args.slip_symbols, args.seed + 100)
         ok = int(fields["runs_over_pilot"]) == 0 and int(fields["longest_run"]) <= case["spacing"]
-        detail = "%s slips, %s quarter-turn runs, longest %s symbols, %s past a pilot" % (
-            fields.get("slips", "?"), fields["runs"], fields["longest_run"], fields["runs_over_pilot"])
+        detail = ("%s slips (quarter-turn corrections applied to output symbols), %s fold crossings "
+                  "taken back, %s quarter-turn runs, longest %s symbols, %s past a pilot") % (
+            fields.get("slips", "?"), fields.get("fold_crossings", "?"), fields["runs"], fields["longest_run"],
+            fields["runs_over_pilot"])
     except RuntimeError as error:
         print(error, file=sys.stderr)
         ok = False
