@@ -13,7 +13,7 @@ module tb_carrier;
   localparam int FREQ_W = $bits(freq_fb_t);
   // Latencies of the unit section, plusargs override them only to study a failure
   int latency_block = 127;
-  int latency_freq = 30;
+  int latency_freq = 127;
   int latency_error = 127;
   localparam int BLOCKS_PER_FRAME = FRAME_LEN / LANES;
   localparam longint WATCHDOG_CYCLES = 64'd12 * BLOCKS_PER_FRAME + 64'd80000;
@@ -302,14 +302,12 @@ module tb_carrier;
           out_freq
       );
 
-      // the frequency error belongs to the block the front reads
+      // the frequency error leaves with its block
       freq = freq_fb_t'(out_freq);
-      if (freq.valid && blind_mode)
-        check(freq.error == '0, $sformatf("frequency error %0d of blind seq %0d", freq.error, freq.seq));
       if (freq.valid) begin
         freq_queue.push_back('{freq, cycle + longint'(latency_freq)});
         if (locked_at[freq.seq] && run_at[freq.seq] > steady_needed &&
-            locked_run == run_at[freq.seq] + CPR_FRONT_BLOCKS) begin
+            locked_run == run_at[freq.seq] + CPR_LOOKAHEAD_BLOCKS) begin
           freq_sum += real'(freq.error);
           freq_count++;
         end
@@ -798,10 +796,10 @@ module tb_carrier;
   endtask
 
   // Rounds without ML stages, then a commit inside a slip interval (slip), or rounds with one
-  // and two ML stages (slip_ml)
+  // and two ML stages and a drawn round with none (slip_ml, also run as a seed sweep)
   task automatic test_slip(input bit ml);
     // window N, ML stages, S, M, format, triangular
-    int rounds[10][6] = '{
+    int rounds[11][6] = '{
         '{4, 0, 64, 0, FORMAT_16QAM, 0},
         '{10, 0, 64, 0, FORMAT_QPSK, 1},
         '{15, 0, 128, 0, FORMAT_16QAM, 0},
@@ -811,7 +809,8 @@ module tb_carrier;
         '{11, 2, 32, 1, FORMAT_64QAM, 1},
         '{15, 2, 64, 2, FORMAT_QPSK, 0},
         '{0, 1, 0, 0, 0, 0},
-        '{0, 2, 0, 0, 0, 0}
+        '{0, 2, 0, 0, 0, 0},
+        '{0, 0, 0, 0, 0, 0}
     };
     frame_cfg_t cfg;
     int spacing;
@@ -821,7 +820,7 @@ module tb_carrier;
     fdb_gen_phase(0.03, 0.0, 0.0);
     injected_freq = 0.0;
 
-    // the last two rounds draw N, S, M, format and shape
+    // the last three rounds draw N, S, M, format and shape
     for (int round = 8; round < 10; round++) begin
       rounds[round][0] = $urandom_range(7, 15);
       rounds[round][2] = $urandom_range(32, 128);
@@ -830,9 +829,18 @@ module tb_carrier;
       rounds[round][5] = $urandom_range(0, 1);
     end
 
-    for (int round = 0; round < 10; round++) begin
+    for (int round = 0; round < 11; round++) begin
       int pilot;
-      if ((rounds[round][1] != 0) != ml) continue;
+      if (ml ? round < 3 : round > 2) continue;
+      // The round without ML stages draws last, so the earlier rounds keep the stimulus of
+      // their seeds
+      if (round == 10) begin
+        rounds[round][0] = $urandom_range(7, 15);
+        rounds[round][2] = $urandom_range(32, 128);
+        rounds[round][3] = $urandom_range(0, 2);
+        rounds[round][4] = $urandom_range(0, 2);
+        rounds[round][5] = $urandom_range(0, 1);
+      end
       spacing = rounds[round][2];
       search = '{window_n: rounds[round][0], ml_stages: rounds[round][1], bps_16: 1'b1,
                  triangular: 1'(rounds[round][5])};
@@ -957,6 +965,8 @@ module tb_carrier;
       if (search.ml_stages == 0) phase_bound += 1.0 / (8.0 * (search.bps_16 ? 16.0 : 8.0));
       relock_at($urandom_range(0, FRAME_LEN - 1), cfg);
       run_blocks(BLOCKS_PER_FRAME + 100);
+      // the blind advances add up to the injected ramp like the pilot pairs
+      freq_report($sformatf("blind round %0d", round));
     end
 
     // Lock on the header symbol at index 0 itself, and with index 0 on the last lane of the
@@ -987,6 +997,26 @@ module tb_carrier;
       burst_check_on = 1'b0;
       check(burst_inside > inside_before + 2 * (FRAME_LEN - step_index) - 64, $sformatf(
             "step %0d: %0d symbols turned until the header", step_index, burst_inside - inside_before));
+    end
+
+    // Blind mode on and off in traffic, each commit landing at a frame start while locked, alone
+    // and with a format change. The slip check is suspended across each change, so no slip flag
+    // may come from it.
+    fdb_gen_phase(0.03, 1.0 / 65536.0, 0.00002);
+    injected_freq = 1.0 / 65536.0;
+    for (int round = 0; round < 4; round++) begin
+      search = '{window_n: 5 + 3 * round, ml_stages: round % 3, bps_16: 1'(round != 1),
+                 triangular: 1'(round == 2)};
+      blind_mode = 1'b0;
+      cfg = make_cfg(round < 2 ? FORMAT_16QAM : FORMAT_QPSK, 32, round % 3);
+      relock_at($urandom_range(0, FRAME_LEN - 1), cfg);
+      run_blocks(BLOCKS_PER_FRAME / 2);
+      blind_mode = 1'b1;
+      commit_block(make_cfg(round % 2 == 0 ? FORMAT_16QAM : FORMAT_64QAM, 32, round % 3));
+      run_blocks(BLOCKS_PER_FRAME + BLOCKS_PER_FRAME / 2);
+      blind_mode = 1'b0;
+      commit_block(make_cfg(FORMAT_16QAM, 32, round % 3));
+      run_blocks(BLOCKS_PER_FRAME + CPR_LOOKAHEAD_BLOCKS + 4);
     end
 
     blind_mode = 1'b0;
