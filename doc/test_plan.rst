@@ -36,6 +36,14 @@ top_capture_full          ``top_capture`` with every entry of each capture read 
                           each polarization per capture and runs in CI.
 top_perfmon_saturation    About 66,000 blocks until the slip counts pass 2^16 − 1, 67,846
                           cycles in 215 s of CPU time at LANES = 16.
+carrier_16_slip_ml_s*     The seed sweep of the ML slip test, 20 seeds at LANES = 16. Each
+                          seed runs eight rounds of two quarter-turn steps, about 17 frames,
+                          so the sweep would add more to a CI run than all the other carrier
+                          tests together. ``carrier_16_slip_ml`` runs the same checks in CI,
+                          and the 20 seeds at LANES = 8 (``carrier_8_slip_ml_s*``) go to
+                          ``make test-all`` with the other unit tests at that size.
+top_acq_blind_*           Blind-mode acquisition from reset at ±3.97 GHz, as long as the
+                          other acquisition corners.
 ========================  =================================================================
 
 Top-level tests
@@ -214,7 +222,10 @@ tb_carrier     Pilots on lane 0 and lane LANES − 1, S = 16 and 128, a pilot ri
                requires every turned symbol inside that pilot interval and one slip
                flag per step and polarization, and ends with a commit from QPSK to
                64QAM inside the interval of a slip; ``slip_ml`` does the same with one
-               and two ML stages, N = 7 to 15, S = 32 to 128 and M = 0 to 2;
+               and two ML stages, N = 7 to 15, S = 32 to 128 and M = 0 to 2, and
+               ends with a round of drawn settings and no ML stage, so every seed
+               covers zero, one and two stages (20 seeds at each of LANES = 16 and
+               8 in ``carrier_*_slip_ml_s*``);
                ``dr11`` is design review case DR-11 with three quarter-turn steps
                near a block edge and two ML stages, each flagged;
                ``targets`` measures the bit error ratio of DP-64QAM and DP-16QAM at
@@ -281,7 +292,36 @@ top_e2e_reload              The lagged singularity through CMA with the guard of
                             0.1), frame lock and both outputs separate. A software
                             ``EQ_COMMAND.Y_RELOAD`` after lock is served by an ordinary commit,
                             is not counted, and the slice locks again.
+top_blind                   DP-64QAM in blind mode at 21 dB: accounting, no slip flag, and the
+                            differential-coding factor against the plain decisions.
+top_blind_drift             DP-16QAM in blind mode at 16 dB with the tracking loop on. After
+                            lock the channel's offset drifts linearly by 40 MHz over eight
+                            frames and then holds for four. The frequency word must have moved
+                            by the drift within 10%, lock is held and no slip is flagged.
+top_reconfig_blind          QPSK at 30 dB locked in pilot mode, then four commits in traffic:
+                            ``FRAME_FORMAT.BLIND`` on and off in QPSK, then on with a change to
+                            16QAM and off again. Each commit lands on the frame it names with
+                            lock held, no flush or damaged frame, exact accounting, no slip
+                            flag and no bit error, and every boundary is bit-exact with the
+                            chained model.
 ==========================  ======================================================================
+
+Blind mode has two bounds of its own. The bit error bound of
+``top_blind_drift`` (and of the blind acquisition runs) is twice the AWGN
+bit error ratio of the format at 1 dB below the channel's SNR. The 1 dB is
+the implementation margin that the other channel tests allow. The factor
+of two covers the differential code, because a decoded quadrant bit is
+wrong only when the quadrant decision of the symbol or of its reference is,
+so by the union bound its error ratio is at most twice that of a plain sign
+decision, and the magnitude bits are not changed. For 16QAM at 16 dB that
+is 9.0e-3. The 10% bound on the frequency word follows from the loop. With
+``KI_SHIFT`` = 8 the integrator moves by 1/2048 of the residual word per
+block at LANES = 16, a time constant of 32,768 symbols or two frames. A
+linear drift of Δ over eight frames therefore leaves a lag of Δ/4 at its
+end, which decays to 3.4% of Δ over the four frames of hold, and the rest
+of the 10% is left for the noise of the integrator. A loop that held its
+integrator, as blind mode did before its frequency error, would show no
+movement at all.
 
 The same runs can be made on the C model alone, which takes seconds where
 the RTL takes minutes. ``dv/model/sim/fd_e2e_sim.c`` chains the model behind

@@ -35,6 +35,12 @@
   localparam int ST_ACQ_FRAME_LOCK = 3;
   localparam longint ACQ_LOCK_SYMBOLS = 64'd1 << 20;
   localparam logic signed [31:0] ACQ_FREQ_WORD_4GHZ = 32'sd402622394;
+  localparam logic [11:0] REG_ACQ_FRAME_FORMAT = 12'h244;
+  localparam logic [11:0] REG_ACQ_FOE_FREQ = 12'h31C;
+  localparam logic [11:0] REG_ACQ_SLIP_COUNT = 12'h324;
+  localparam int ACQ_BLIND_BIT = 16;
+  // One step of the fine search, in frequency word units
+  localparam longint ACQ_FINE_STEP = 64'h6E978;
 
   string acq_step_name[ACQ_STEPS] = '{
       "OFF",
@@ -50,6 +56,8 @@
   };
 
   bit acq_model_on;
+  // Blind mode from the first commit of the sequencer (+acq_blind)
+  bit acq_blind;
 
   // Control's inputs, two falling edges deep, and the model's step per cycle
   fe_status_t acq_fe_status[2];
@@ -213,6 +221,7 @@
     start_symbol = int'($urandom_range(FRAME_LEN - 1));
     fd_channel_defaults();
     fd_channel_set_format(0);
+    fd_channel_set_blind(int'(acq_blind));
     fd_channel_set_spacing(E2E_SPACING);
     fd_channel_set_start_symbol(start_symbol);
     fd_channel_set_snr_db(snr_db);
@@ -276,7 +285,9 @@
     apb_idle((frames + 1) * FRAME_LEN / LANES);
     e2e_monitor = 1'b0;
     fd_fec_check_report();
-    bound = fd_channel_theory_ber(0, snr_db - 1.0);
+    // A decoded quadrant bit is wrong only when the symbol or its reference is, so the
+    // differential code at most doubles the bit error ratio
+    bound = fd_channel_theory_ber(0, snr_db - 1.0) * (acq_blind ? 2.0 : 1.0);
     ber[0] = fd_fec_check_ber(0);
     ber[1] = fd_fec_check_ber(1);
     check(fd_fec_check_count(FEC_SYNCS) == 1, "FEC checker found the transmitted frames once");
@@ -290,6 +301,7 @@
     apb_read(REG_STATUS, data);
     check(data[ST_ACQ_FRAME_LOCK] && data[11:8] == 4'(ACQ_DD), $sformatf(
           "frame lock held in DD: STATUS 0x%08x", data));
+    if (acq_blind) acq_check_blind();
   endtask
 
   task automatic acq_start(input real beta, input real frequency, input real theta,
@@ -300,6 +312,12 @@
     apb_read(REG_STATUS, data);
     check(data[11:8] == 4'(ACQ_DETECT), $sformatf("STATUS shows DETECT: 0x%08x", data));
     acq_channel(12.0, beta, frequency, theta, dgd, ppm);
+    // The sequencer's first commit takes the blind bit with every other shadow
+    if (acq_blind) begin
+      data = {16'h0, 8'(E2E_SPACING), 8'h0};
+      data[ACQ_BLIND_BIT] = 1'b1;
+      apb_write(REG_ACQ_FRAME_FORMAT, data);
+    end
     apb_write(REG_IRQ_ENABLE, 32'(1 << IRQ_ACQ_DONE) | 32'(1 << IRQ_ACQ_TIMEOUT));
     e2e_start();
   endtask
@@ -317,7 +335,27 @@
     if (!$value$plusargs("acq_theta=%f", acq_theta)) acq_theta = 0.4;
     if (!$value$plusargs("acq_dgd=%f", acq_dgd)) acq_dgd = 0.0;
     if (!$value$plusargs("acq_ppm=%f", acq_ppm)) acq_ppm = 20.0;
+    acq_blind = $test$plusargs("acq_blind");
   endfunction
+
+  // Blind mode after lock: no slip flag, and the word on the channel's offset. A tracking
+  // integrator that took the offset in before the search had landed would leave the word near
+  // twice the offset (design review case DR-14).
+  task automatic acq_check_blind();
+    logic [31:0] data;
+    longint offset;
+    longint expected;
+    apb_read(REG_ACQ_SLIP_COUNT, data);
+    check(data == 32'h0, $sformatf("no slip flagged in blind mode, CPR_SLIP_COUNT 0x%08x", data));
+    apb_read(REG_ACQ_FOE_FREQ, data);
+    expected = longint'(acq_frequency * 4294967296.0);
+    offset = longint'($signed(data)) - expected;
+    $display("acq: blind word 0x%08x, %0d from the channel's offset", data, offset);
+    check(data == 32'(fd_top_dpi_foe_freq()), $sformatf("FOE_FREQ 0x%08x, the model gives 0x%08x",
+                                                        data, fd_top_dpi_foe_freq()));
+    check(offset >= -ACQ_FINE_STEP && offset <= ACQ_FINE_STEP, $sformatf(
+          "FOE_FREQ 0x%08x within one fine step of the offset word 0x%08x", data, 32'(expected)));
+  endtask
 
   task automatic acq_test();
     bit locked;

@@ -156,10 +156,127 @@
     e2e_active = 1'b0;
   endtask
 
+  // DP-16QAM in blind mode with the tracking loop on. After lock the channel's offset drifts by
+  // BLIND_DRIFT turns per symbol over BLIND_DRIFT_FRAMES frames and then holds. The integrator
+  // must take the drift in, with lock held, exact accounting, no slip flag and bit errors within
+  // the bound of the test plan.
+  localparam real BLIND_DRIFT_OFFSET = 0.002;
+  // 40 MHz at 42.67 GBd
+  localparam real BLIND_DRIFT = 40.0e6 / 42.67e9;
+  localparam int BLIND_DRIFT_FRAMES = 8;
+  localparam int BLIND_HOLD_FRAMES = 4;
+  localparam real BLIND_DRIFT_SNR_DB = 16.0;
+  localparam real BLIND_DRIFT_TOLERANCE = 0.1;
+  // Tracking on at KI_SHIFT = 8, the reset value
+  localparam logic [31:0] BLIND_FOE_TRACK = 32'h0000_0801;
+  localparam logic [31:0] BLIND_FOE_HOLD = 32'h0000_0800;
+  localparam int BLIND_IRQ_FRAME_UNLOCK = 3;
+
+  task automatic blind_drift();
+    bit locked;
+    int start_symbol;
+    int corrections;
+    int steps;
+    longint step_cycles;
+    longint base;
+    longint moved;
+    real bound;
+    real ber[2];
+    logic [31:0] data;
+    start_symbol = int'($urandom_range(FRAME_LEN - 1));
+    $display("blind: drift, channel seed %0d, first symbol %0d, %.1f dB", seed, start_symbol,
+             BLIND_DRIFT_SNR_DB);
+    fd_channel_defaults();
+    fd_channel_set_format(1);
+    fd_channel_set_blind(1);
+    fd_channel_set_spacing(E2E_SPACING);
+    fd_channel_set_start_symbol(start_symbol);
+    fd_channel_set_snr_db(BLIND_DRIFT_SNR_DB);
+    fd_channel_set_clock_ppm(20.0);
+    fd_channel_set_cd_beta(4000000.0);
+    fd_channel_set_freq_offset(BLIND_DRIFT_OFFSET);
+    fd_channel_set_linewidth(1.0e-5, 1.0e-5);
+    fd_channel_set_jones(0.4, 0.3, 0.0);
+    fd_channel_set_idle_ppm(400.0);
+    void'(fd_channel_init(LANES, seed));
+    watchdog_limit = cycle + longint'(BLIND_DRIFT_FRAMES + BLIND_HOLD_FRAMES + 30) * FRAME_LEN /
+        LANES * 2;
+    e2e_start();
+
+    // Acquisition with the loop held, then tracking with the loop on
+    base = longint'(BLIND_DRIFT_OFFSET * 4294967296.0);
+    apb_write(REG_SEARCH_FOE_CONTROL, BLIND_FOE_HOLD);
+    apb_write(REG_CDC_BETA, 4000000);
+    apb_write(REG_E2E_FOE_FREQ_BASE, 32'(base));
+    apb_write(REG_E2E_EQ_CONTROL, 32'h0000_0060);
+    apb_write(REG_E2E_TR_CONTROL, E2E_TR_ACQUIRE);
+    apb_write(REG_E2E_FRAME_FORMAT, blind_frame_format(1));
+    apb_write(REG_BLIND_FRAME_CPR, BLIND_CPR);
+    e2e_commit();
+    e2e_wait_lock(12, locked, corrections);
+    check(locked, "frame lock in blind mode with 16QAM");
+    if (!locked) return;
+    apb_write(REG_E2E_EQ_CONTROL, 32'h0000_0062);
+    apb_write(REG_E2E_TR_CONTROL, E2E_TR_TRACK);
+    apb_write(REG_SEARCH_FOE_CONTROL, BLIND_FOE_TRACK);
+    e2e_commit();
+    apb_idle(2 * FRAME_LEN / LANES);
+    e2e_show_state("tracking in blind mode");
+    apb_write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+
+    fd_fec_check_init(LANES);
+    e2e_monitor = 1'b1;
+    apb_idle(FRAME_LEN / LANES);
+
+    // A linear drift in steps of 64 cycles, phase-continuous in the channel
+    step_cycles = 64;
+    steps = int'(longint'(BLIND_DRIFT_FRAMES) * FRAME_LEN / LANES / step_cycles);
+    for (int k = 1; k <= steps; k++) begin
+      apb_idle(int'(step_cycles));
+      fd_channel_set_freq_offset(BLIND_DRIFT_OFFSET + BLIND_DRIFT * real'(k) / real'(steps));
+    end
+    apb_idle(BLIND_HOLD_FRAMES * FRAME_LEN / LANES);
+    e2e_monitor = 1'b0;
+    fd_fec_check_report();
+
+    apb_read(REG_SEARCH_FOE_FREQ, data);
+    moved = longint'($signed(data)) - base;
+    $display("blind: word 0x%08x, moved %0d of %0d by the drift", data, moved,
+             longint'(BLIND_DRIFT * 4294967296.0));
+    check(data == 32'(fd_top_dpi_foe_freq()), $sformatf("FOE_FREQ 0x%08x, the model gives 0x%08x",
+                                                        data, fd_top_dpi_foe_freq()));
+    check(real'(moved) >= (1.0 - BLIND_DRIFT_TOLERANCE) * BLIND_DRIFT * 4294967296.0 &&
+              real'(moved) <= (1.0 + BLIND_DRIFT_TOLERANCE) * BLIND_DRIFT * 4294967296.0,
+          $sformatf("the integrator follows the drift: %0d of %0d", moved,
+                    longint'(BLIND_DRIFT * 4294967296.0)));
+
+    // A decoded quadrant bit is wrong only when the symbol or its reference is, so the
+    // differential code at most doubles the bit error ratio of the AWGN theory at 1 dB less SNR
+    bound = 2.0 * fd_channel_theory_ber(1, BLIND_DRIFT_SNR_DB - 1.0);
+    ber[0] = fd_fec_check_ber(0);
+    ber[1] = fd_fec_check_ber(1);
+    check(ber[0] <= bound, $sformatf("BER X %.3e within bound %.3e", ber[0], bound));
+    check(ber[1] <= bound, $sformatf("BER Y %.3e within bound %.3e", ber[1], bound));
+    check(fd_fec_check_count(FEC_SYNCS) == 1, "FEC checker found the transmitted frames once");
+    check(fd_fec_check_count(FEC_ACCOUNTING_ERRORS) == 0, "symbol accounting");
+    check(fd_fec_check_errors() == 0, "FEC word format");
+    check(fd_fec_check_count(FEC_FLUSHES) == 0, "no flush while tracking");
+    check(fd_fec_check_count(FEC_FRAMES_CLEAN) >= longint'(BLIND_DRIFT_FRAMES + BLIND_HOLD_FRAMES),
+          $sformatf("%0d clean frames checked", fd_fec_check_count(FEC_FRAMES_CLEAN)));
+    apb_read(REG_BLIND_SLIP_COUNT, data);
+    check(data == 32'h0, $sformatf("no slip flagged in blind mode, CPR_SLIP_COUNT 0x%08x", data));
+    apb_read(REG_IRQ_STATUS, data);
+    check(!data[BLIND_IRQ_FRAME_UNLOCK], "frame lock never lost during the drift");
+    apb_read(REG_STATUS, data);
+    check(data[E2E_STATUS_FRAME_LOCK], "frame lock held");
+    e2e_active = 1'b0;
+  endtask
+
   task automatic blind_run(input string name, output bit known);
     known = 1'b1;
     case (name)
       "blind": blind_qam64();
+      "blind_drift": blind_drift();
       default: known = 1'b0;
     endcase
   endtask

@@ -12,6 +12,7 @@
   localparam int FEC_BITS_Y = 12;
   localparam int FEC_BIT_ERRORS_X = 13;
   localparam int FEC_BIT_ERRORS_Y = 14;
+  localparam int RECONFIG_BLIND_BIT = 16;
 
   localparam real RECONFIG_SNR_DB = 30.0;
   localparam int RECONFIG_BETA = 4000000;
@@ -27,6 +28,7 @@
     int spacing;
     logic [31:0] cpr;
     int beta;
+    bit blind;
   } reconfig_t;
 
   reconfig_t reconfig_now;
@@ -93,11 +95,14 @@
     frame = fd_channel_tx_frames() + 1;
     apb_read(REG_RECONFIG_SLIP_COUNT, slips_before);
     errors_before = reconfig_bit_errors();
-    apb_write(REG_E2E_FRAME_FORMAT, {16'h0, 8'(next.spacing), 6'h0, 2'(next.format)});
+    data = {16'h0, 8'(next.spacing), 6'h0, 2'(next.format)};
+    data[RECONFIG_BLIND_BIT] = next.blind;
+    apb_write(REG_E2E_FRAME_FORMAT, data);
     apb_write(REG_RECONFIG_FRAME_CPR, next.cpr);
     apb_write(REG_CDC_BETA, next.beta);
     fd_channel_set_format(next.format);
     fd_channel_set_spacing(next.spacing);
+    fd_channel_set_blind(int'(next.blind));
     if (step) begin
       apb_write(REG_IRQ_STATUS, 32'(1 << RECONFIG_IRQ_SLIP));
       fd_channel_set_phase_step(RECONFIG_STEP_INDEX, 0.25);
@@ -107,8 +112,8 @@
     apb_write(REG_COMMIT, 32'h1);
     fd_top_dpi_commit_copy(0);
     reconfig_commits++;
-    $display("reconfig: %s, format %0d, S %0d, FRAME_CPR 0x%04x, beta %0d from frame %0d at cycle %0d",
-             what, next.format, next.spacing, next.cpr[15:0], next.beta, frame, cycle);
+    $display("reconfig: %s, format %0d, S %0d, blind %0d, FRAME_CPR 0x%04x, beta %0d from frame %0d at cycle %0d",
+             what, next.format, next.spacing, next.blind, next.cpr[15:0], next.beta, frame, cycle);
 
     // Two whole frames in the new configuration
     while (fd_channel_tx_frames() < frame + 2 && cycle < limit + 4 * FRAME_LEN / LANES)
@@ -154,7 +159,8 @@
     apb_write(REG_RECONFIG_FRAME_CPR, RECONFIG_CPR);
     e2e_acquire(0, RECONFIG_BETA, RECONFIG_FREQUENCY, locked);
     if (!locked) return;
-    reconfig_now = '{format: 0, spacing: E2E_SPACING, cpr: RECONFIG_CPR, beta: RECONFIG_BETA};
+    reconfig_now = '{format: 0, spacing: E2E_SPACING, cpr: RECONFIG_CPR, beta: RECONFIG_BETA,
+                     blind: 1'b0};
     reconfig_commits = 0;
     apb_write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
 
@@ -223,10 +229,70 @@
     e2e_active = 1'b0;
   endtask
 
+  // Blind mode switched on and off in traffic, alone and together with a format change. Each
+  // commit must be hitless: lock held, exact accounting, no flush, no slip flag, since the slip
+  // check is suspended across the change, and no bit error at this SNR, since the first blind
+  // payload symbol of the frame is decoded against the restarted differential reference.
+  task automatic reconfig_blind_run();
+    bit locked;
+    longint errors;
+    logic [31:0] slips_before;
+    logic [31:0] slips_after;
+    reconfig_t next;
+    // QPSK into blind and back, then 16QAM into blind with the format and back
+    int formats[4] = '{0, 0, 1, 1};
+    bit blinds[4] = '{1'b1, 1'b0, 1'b1, 1'b0};
+    reconfig_channel();
+    watchdog_limit = cycle + longint'(40) * FRAME_LEN / LANES * 2;
+    e2e_start();
+    apb_write(REG_RECONFIG_FRAME_CPR, RECONFIG_CPR);
+    e2e_acquire(0, RECONFIG_BETA, RECONFIG_FREQUENCY, locked);
+    if (!locked) return;
+    reconfig_now = '{format: 0, spacing: E2E_SPACING, cpr: RECONFIG_CPR, beta: RECONFIG_BETA,
+                     blind: 1'b0};
+    reconfig_commits = 0;
+    apb_write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+
+    fd_fec_check_init(LANES);
+    e2e_monitor = 1'b1;
+    apb_idle(2 * FRAME_LEN / LANES);
+    reconfig_check_state("before the first step");
+
+    for (int k = 0; k < 4; k++) begin
+      string what;
+      next = reconfig_now;
+      next.format = formats[k];
+      next.blind = blinds[k];
+      what = $sformatf("blind %0d to %0d, format %0d to %0d", reconfig_now.blind, blinds[k],
+                       reconfig_now.format, formats[k]);
+      apb_read(REG_RECONFIG_SLIP_COUNT, slips_before);
+      errors = reconfig_bit_errors();
+      reconfig_step(next, 1'b0, what);
+      apb_read(REG_RECONFIG_SLIP_COUNT, slips_after);
+      check(slips_after == slips_before, $sformatf(
+            "%s: no slip flag across the change, CPR_SLIP_COUNT 0x%08x then 0x%08x", what,
+            slips_before, slips_after));
+      check(reconfig_bit_errors() == errors, $sformatf("%s: %0d bit errors", what,
+                                                       reconfig_bit_errors() - errors));
+    end
+    apb_idle(FRAME_LEN / LANES);
+    e2e_monitor = 1'b0;
+    fd_fec_check_report();
+    $display("reconfig: %0d commits, %0d bits, %0d bit errors", reconfig_commits,
+             fd_fec_check_count(FEC_BITS_X) + fd_fec_check_count(FEC_BITS_Y), reconfig_bit_errors());
+    check(fd_fec_check_count(FEC_SYNCS) == 1, "FEC checker found the transmitted frames once");
+    check(fd_fec_check_count(FEC_FRAMES_CLEAN) >= longint'(2 * reconfig_commits),
+          $sformatf("%0d clean frames checked", fd_fec_check_count(FEC_FRAMES_CLEAN)));
+    check(fd_fec_check_errors() == 0, "FEC word format");
+    reconfig_check_state("end of the run");
+    e2e_active = 1'b0;
+  endtask
+
   task automatic reconfig_run(input string name, output bit known);
     known = 1'b1;
     case (name)
       "reconfig": reconfig_run_all();
+      "reconfig_blind": reconfig_blind_run();
       default: known = 1'b0;
     endcase
   endtask
