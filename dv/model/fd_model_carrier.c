@@ -458,10 +458,13 @@ static void cpr_count(fd_carrier_state_t *state, int64_t i) {
       lane->count[p] = run;
       lane->carry[p] = lane->reference ? 0 : run;
       lane->slip[p] = 0;
+      /* a reference's own count is its correction, since its pilot phase holds the step */
+      if (lane->reference) lane->count[p] = 0;
       if (lane->reference && !lane->unchecked) {
         int n = cpr_reference_quarters(state, k, p);
         int q = (run - n) & 3;
         lane->quarters[p] = n;
+        lane->count[p] = q;
         if (q != 0) {
           int64_t x = k;
           while (!cpr_differs(state, x - 1, p, run)) x--;
