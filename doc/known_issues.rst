@@ -294,26 +294,23 @@ test. None corrupts data in the tests that run today.
 ===========================================  ==========================================================
 Weakness                                     Detail
 ===========================================  ==========================================================
-Quarter-turn steps with ML stages            The first ML stage sums its window in the quadrant frame
-                                             of the search count, so a quarter-turn step between two
-                                             pilots is flagged and corrected with one and two ML stages
-                                             as well (``carrier_*_slip_ml``, ``carrier_16_dr11``). That
-                                             stimulus is harsh, because the pilot phase ramps by a
-                                             quarter turn across one interval, and at S = 32 a window
-                                             of 15 symbols spans 42° of it. With 64QAM, N = 7 and one
-                                             ML stage, seed 8 of ``carrier_8_slip`` (before the ML
-                                             rounds had their own test) left the step of one
-                                             polarization unflagged. Its search offsets lagged the ramp
-                                             by 10° to 15°, crossed the fold and came back, so that
-                                             polarization's symbols between the step and the next pilot
-                                             were off by tens of degrees, but none after that pilot.
-                                             The seeds in the test list pass. With ML stages the slip
-                                             count also counts fold crossings that noise causes near
-                                             ±π/4, each corrected at its pilot. In the C model DP-16QAM
-                                             at a linewidth-symbol-time product of 1e-4 and 13.7 dB
-                                             gave 40 slip flags in 2^18 symbols, where the earlier rule
-                                             gave none, with no quarter-turned run and a bit error
-                                             ratio 1.4% higher.
+Quarter-turn steps between pilots            A quarter step between two pilots is read from the pilot
+                                             phases themselves: the pilot phase is interpolated only within
+                                             3/8 of a turn, and the slip check compares the count with the
+                                             pilot quarter count. The grids cannot see where in the interval
+                                             the step fell, so when the count stays level the correction
+                                             starts at the middle of the interval, and the symbols between
+                                             the step and the middle leave turned. A phase that really turns
+                                             by more than 3/8 of a turn between two pilots must be followed
+                                             by the count. At S = 128 and a linewidth-symbol-time product of
+                                             1e-4 that is a 4-sigma step, and no test drives it.
+Blind bit change in the windows              A change of ``FRAME_FORMAT.BLIND`` in traffic is hitless for
+                                             lock, frame count and slips, but the windows of the search and
+                                             the ML stages run across it. Up to (1 + L) · N symbols (at
+                                             most 45) on either side of the frame start mix the two modes,
+                                             so the last payload symbols of the old frame can be decided at
+                                             a wrong offset, and in a new blind frame the first payload
+                                             symbol can decode wrongly.
 Carrier loop delays grew                     The complete search and ML pipeline needs 127 cycles, so
                                              ``LAT_CPR`` went from 48 to 128 and the look-ahead from 6,
                                              36 and 71 blocks to 7, 37 and 74 (LANES = 128, 16, 8).
@@ -602,17 +599,6 @@ Lock margin of the default limits            In the C model sweep at LANES = 128
                                              takes 573,000 of the 2^20 symbols and lock comes at about
                                              900,000, so a second pass after any timeout cannot lock in
                                              time. The limits have not been tuned for margin.
-Blind frequency tracking                     A blind block has no reference pairs, so carrier recovery
-                                             sends a frequency error of 0 and the tracking integrator
-                                             of the frequency offset estimator holds. A laser that
-                                             drifts after lock is followed only by the phase search and
-                                             the unwrapping, as a phase ramp. No test drifts the
-                                             frequency in blind mode.
-Blind bit in traffic                         ``FRAME_FORMAT.BLIND`` must only change while the frame
-                                             synchronizer is unlocked, because the slip check at the
-                                             first reference after blind lanes would look back further
-                                             than the back of carrier recovery holds. Control commits
-                                             it like any other frame field and does not enforce this.
 Blind header anchor                          The quarter turn of each frame comes from the header
                                              symbol at index 0 alone. A symbol error there turns the
                                              first payload symbol of the frame, and before the first
