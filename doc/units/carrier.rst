@@ -420,13 +420,12 @@ corrected. A reference is not checked (no correction, whatever ``q``) when
 it is the first lane of a lock interval, or when it lies in the header of
 the first frame after a change from blind to pilot mode (see Mode changes).
 
-A slip is a correction that leaves the output symbols turned against the
-symbol path's own quadrant and in line with a quarter step of the pilot
-phase, which is a correction with ``n(Q) ≠ 0``. Only these are reported
-(see Slip status). A correction with ``n(Q) = 0`` takes back a fold
-crossing of the symbol path itself, most often one that noise causes near
-±π/4 with ML stages, and the symbols leave at the quadrant of their pilot
-phase as if the count had not moved. It is applied but not reported.
+Every correction (``q ≠ 0``) turns output symbols and is reported as a
+slip (see Slip status). With M = 0 a quarter step between two pilots gives
+``n(Q) = ±1``, and a correction with ``n(Q) = 0`` takes back a fold
+crossing of the symbol path itself. With M > 0 the averaging spreads a
+pilot step over 2M + 1 intervals, so ``n(Q)`` is 0 for a real step as well
+and cannot tell the two apart, which is why both are reported.
 
 The output phase is::
 
@@ -518,10 +517,9 @@ Slip status
 
 ``cpr_ctrl_status.slip_x`` is asserted for one cycle, together with
 ``cpr_dm_valid``, for every output block that holds a reference of X at
-which a slip was found (a correction with ``n(Q) ≠ 0``), and ``slip_y``
-likewise for Y. A correction with ``n(Q) = 0`` is not a slip and asserts
-neither bit. A block with two slipped references of one polarization
-asserts its bit once. Control counts
+which a slip was found (a correction, ``q ≠ 0``), and ``slip_y`` likewise
+for Y. A block with two slipped references of one polarization asserts its
+bit once. Control counts
 the cycles of each bit in ``CPR_SLIP_COUNT`` and raises ``CPR_SLIP``. Both
 bits are 0 for an unlocked block.
 
@@ -555,8 +553,7 @@ pilot phases at 64 and 80 are 0x0200 and 0x0300, then ``n(80) = 0`` and
 ``q = 1``. The last symbol with a count other than 1 is 70, so ``x = 71``:
 symbols 71 to 80 leave as ``z'' · j``, which is the same as derotating them
 by ``φ + r`` without the extra quarter turn, and symbols 64 to 70 are
-unchanged. This is a fold crossing of the symbol path, so ``slip_x`` stays
-0. If instead the pilot phase at 80 is 0x4300 (a quarter step, ``n(80) = 1``)
+unchanged, and the block that holds index 80 asserts ``slip_x``. If instead the pilot phase at 80 is 0x4300 (a quarter step, ``n(80) = 1``)
 and the offsets stay near 0 (``c_run(80) = 0``), then ``q = 3``, no symbol
 differs by its count, and the first symbol with ``h = 1`` is 72
 (``2 · 8 ≥ 16``), so ``x = 72``. Symbols 72 to 80 leave as ``z'' · j³`` and
@@ -756,8 +753,7 @@ back, where the error is scaled and saturated as the block leaves.
 The back compares every slip record with every lane of the block it
 reads. It first makes the record's crossing point and reference position
 relative to the block's first lane, so that in the next cycle each lane
-compares them with its own constant lane number. A record carries whether
-it is reported, and the status bits take only those.
+compares them with its own constant lane number.
 
 ==================  ==========================================================
 Storage             Content
