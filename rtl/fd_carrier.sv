@@ -823,13 +823,11 @@ module fd_carrier
   for (genvar lane = 0; lane < LANES; lane++) begin : g_output
     assign slip_x_lanes[lane] = '{
             slip: unwrap_x[lane].slip,
-            report: unwrap_x[lane].report,
             turns: unwrap_x[lane].turns,
             crossing: unwrap_x[lane].crossing
         };
     assign slip_y_lanes[lane] = '{
             slip: unwrap_y[lane].slip,
-            report: unwrap_y[lane].report,
             turns: unwrap_y[lane].turns,
             crossing: unwrap_y[lane].crossing
         };

@@ -131,10 +131,7 @@ module fd_carrier_back
   // Slip records per lane
   for (genvar pol = 0; pol < 2; pol++) begin : g_records
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-      /* verilator lint_off UNUSEDSIGNAL */
-      // The report bit leaves with the block, not with the record.
       slip_lane_t found;
-      /* verilator lint_on UNUSEDSIGNAL */
 
       assign found = (pol == 0) ? in_lane[lane].slip_x : in_lane[lane].slip_y;
       assign slip[pol][lane] = found.slip;
@@ -319,12 +316,11 @@ module fd_carrier_back
         out_error_y[lane] <= check_word_q.lane[lane].error_y;
       end
       out_freq <= check_word_q.freq;
-      // Only reported corrections are slips.
       out_slip_x <= 1'b0;
       out_slip_y <= 1'b0;
       for (int lane = 0; lane < LANES; lane++) begin
-        if (check_word_q.lane[lane].slip_x.report) out_slip_x <= 1'b1;
-        if (check_word_q.lane[lane].slip_y.report) out_slip_y <= 1'b1;
+        if (check_word_q.lane[lane].slip_x.slip) out_slip_x <= 1'b1;
+        if (check_word_q.lane[lane].slip_y.slip) out_slip_y <= 1'b1;
       end
     end
   end

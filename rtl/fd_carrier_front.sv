@@ -724,7 +724,6 @@ module fd_carrier_front
     logic [LANES-1:0][PHASE_W-1:0] offset;
     logic [LANES-1:0][1:0] count;
     logic [LANES-1:0] slip;
-    logic [LANES-1:0] report;
     logic [LANES-1:0][1:0] turns;
     logic [LANES-1:0][POSITION_W-1:0] crossing;
 
@@ -746,7 +745,6 @@ module fd_carrier_front
         .out_offset      (offset),
         .out_count       (count),
         .out_slip        (slip),
-        .out_report      (report),
         .out_turns       (turns),
         .out_crossing    (crossing),
         .out_advance_low (advance_low[pol]),
@@ -758,7 +756,6 @@ module fd_carrier_front
               offset: offset[lane],
               count: count[lane],
               slip: slip[lane],
-              report: report[lane],
               turns: turns[lane],
               crossing: crossing[lane]
           };

@@ -194,7 +194,6 @@ package fd_carrier_pkg;
     logic [PHASE_W-1:0] offset;
     logic [1:0] count;
     logic slip;
-    logic report;
     logic [1:0] turns;
     logic [POSITION_W-1:0] crossing;
   } unwrap_lane_t;
@@ -202,7 +201,6 @@ package fd_carrier_pkg;
   // Slip at reference lane
   typedef struct packed {
     logic slip;
-    logic report;
     logic [1:0] turns;
     logic [POSITION_W-1:0] crossing;
   } slip_lane_t;

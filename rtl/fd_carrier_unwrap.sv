@@ -33,7 +33,6 @@ module fd_carrier_unwrap
     output logic        [LANES-1:0][PHASE_W-1:0]  out_offset,
     output logic        [LANES-1:0][1:0]          out_count,
     output logic        [LANES-1:0]               out_slip,
-    output logic        [LANES-1:0]               out_report,
     output logic        [LANES-1:0][1:0]          out_turns,
     output logic        [LANES-1:0][POSITION_W-1:0] out_crossing,
     // Blind advances of the lanes before and from the realignment point
@@ -448,8 +447,6 @@ module fd_carrier_unwrap
         out_count[lane] <= lane_count;
         out_turns[lane] <= lane_turns;
         out_slip[lane] <= side_o.check[lane] && (lane_turns != 2'd0);
-        out_report[lane] <= side_o.check[lane] && (lane_turns != 2'd0)
-            && (side_o.quarter[lane] != 2'd0);
         out_crossing[lane] <= previous_change.position + POSITION_W'(1);
       end
     end
