@@ -304,6 +304,15 @@ Quarter-turn steps between pilots            A quarter step between two pilots i
                                              by more than 3/8 of a turn between two pilots must be followed
                                              by the count. At S = 128 and a linewidth-symbol-time product of
                                              1e-4 that is a 4-sigma step, and no test drives it.
+Slip count with ML stages                    Every correction is reported as a slip, so with ML stages the
+                                             count and ``CPR_SLIP`` can still include corrections of the
+                                             symbol path's own fold crossings near ±π/4 (40 in 2^18
+                                             symbols of DP-16QAM at 13.7 dB in the C model with the older
+                                             slip rule). With M = 0 the pilot quarter count ``n`` at the
+                                             reference separates them, but averaging spreads a pilot step
+                                             over 2M + 1 intervals, where ``n`` is 0 for a real step too.
+                                             A rule that sums the pilot steps over that span would
+                                             separate them at any M, and is not built.
 Blind bit change in the windows              A change of ``FRAME_FORMAT.BLIND`` in traffic is hitless for
                                              lock, frame count and slips, but the windows of the search and
                                              the ML stages run across it. Up to (1 + L) · N symbols (at
