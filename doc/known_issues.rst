@@ -40,12 +40,6 @@ timing_8_gains               The strong-gain phase commits an integral shift bel
                              loop to a rail, so the phase needs another way to hold the tone
                              error at its extreme. Not in ``make test``, which leaves the unit
                              testbenches at LANES = 8 out.
-carrier_8_slip_ml_2          The ML-stage slip test at LANES = 8 with seed 2. In the round with
-                             N = 7, one ML stage, S = 32 and M = 0, a quarter step at symbol
-                             1,965 gives a slip flag on Y but none on X. The RTL and the model
-                             agree bit for bit, and no turned symbol leaves the pilot interval.
-                             The same setup lost a flag with seed 8 of the older slip test
-                             (weaknesses, "Quarter-turn steps with ML stages"). Not resolved.
 centering_16_2, centering_8  Tap centering from taps three symbols late and three early, seed
                              3 at LANES = 16 and seed 2 at LANES = 8. Both passed with the
                              centre-spike initial taps. With the low-pass initial taps CMA
