@@ -153,6 +153,49 @@ issues.
        top level on the channel: the overflow, its interrupt and the damaged
        frame are seen and the clean frames after it meet their bit error
        bound.
+   * - DR-13
+     - A gradient engine shared by cycle adapts blocks twice at the RDE to DD
+       change and hands idle-cycle slots to CMA-era blocks with an unlocked
+       carrier's DD error. Which DD blocks survive a change out of DD depends
+       on where the idle cycles fell.
+     - High
+     - One engine, with eligibility by the block's own mode tag (short path
+       CMA or RDE only, long path DD only). On leaving DD at block m every DD
+       gradient that would land at m or later is discarded, so the discarded
+       set is fixed in block numbers.
+     - ``equalizer_16``: a tour through every mode change in both directions
+       with half the cycles idle and long gaps, bit-exact with the model, and
+       the checker's one-engine-per-cycle and one-step-per-block assertions
+       in every equalizer run.
+   * - DR-14
+     - A blind frequency error reaches the tracking integrator before the
+       search has landed, so the integrator holds the offset when the search
+       returns it and the NCO runs at twice the offset.
+     - Medium
+     - The dispersion scan step writes ``FOE_CONTROL.TRACK_ENABLE`` clear, so
+       every pass after a restart holds the integrator at zero and ignores the
+       error, and the pilot step sets it after the search result has landed
+       and the frame synchronizer has locked.
+     - ``top_acq_blind_high`` and ``top_acq_blind_low`` (``make test-all``):
+       blind acquisition from reset near both ends of the offset range, the
+       word within one fine step of the offset. ``top_blind_drift``: blind
+       mode with a frequency drift after lock.
+   * - DR-15
+     - The monitor's SNR from grouped header references reads 5.2 dB high at
+       S = 128 and 1.5 dB high at S = 16 at LANES = 16 on the same channel.
+     - Medium
+     - The monitor takes per-symbol products from carrier recovery, never the
+       grouped or averaged references.
+     - Not built yet. The monitor still forms its own per-symbol pilot
+       products from its own frame mask and reference generators (known
+       issues), so it uses no grouped reference, but no test compares its SNR
+       with the channel's at S = 16 and 128.
+   * - DR-16
+     - The layout estimate of the equalizer counted the filters only.
+     - Low
+     - 960 complex multiplies at LANES = 8 with one gradient engine, split by
+       tap for layout.
+     - Not run. ``make pnr`` lays out only the control unit (known issues).
    * - SR-1
      - The summed clock tone X·X* + Y·Y* vanishes at half a symbol of DGD at
        any rotation, so timing cannot lock and a drifting DGD flips the loop
