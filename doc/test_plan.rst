@@ -37,11 +37,12 @@ top_capture_full          ``top_capture`` with every entry of each capture read 
 top_perfmon_saturation    About 66,000 blocks until the slip counts pass 2^16 − 1, 67,846
                           cycles in 215 s of CPU time at LANES = 16.
 carrier_16_slip_ml_s*     The seed sweep of the ML slip test, 20 seeds at LANES = 16. Each
-                          seed runs eight rounds of two quarter-turn steps, about 17 frames,
-                          so the sweep would add more to a CI run than all the other carrier
-                          tests together. ``carrier_16_slip_ml`` runs the same checks in CI,
-                          and the 20 seeds at LANES = 8 (``carrier_8_slip_ml_s*``) go to
-                          ``make test-all`` with the other unit tests at that size.
+                          seed runs eight rounds of two quarter-turn steps, about 16,000
+                          blocks and 25 s of CPU time, so the sweep adds about 9 minutes of
+                          CPU time, for which a two-core CI run has no margin left.
+                          ``carrier_16_slip_ml`` runs the same checks in CI, and the 20 seeds
+                          at LANES = 8 (``carrier_8_slip_ml_s*``) go to ``make test-all``
+                          with the other unit tests at that size.
 top_acq_blind_*           Blind-mode acquisition from reset at ±3.97 GHz, as long as the
                           other acquisition corners.
 ========================  =================================================================
