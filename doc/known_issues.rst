@@ -80,6 +80,14 @@ top_reconfig                 Commits in traffic through the slice at 30 dB: the 
                              one. The rest follow the carrier settings: 7 with no ML stage, 2
                              with one, and 50 with N = 3. This run was started by hand from the
                              testbench binary, outside ``make test-all``.
+top_acq_blind_high,          Blind-mode acquisition from reset at ±3.97 GHz, blind mode with a
+top_acq_blind_low,           40 MHz drift after lock that the tracking integrator must follow,
+top_blind_drift,             and ``FRAME_FORMAT.BLIND`` committed in traffic in both directions.
+top_reconfig_blind           They are written against the specification of the blind frequency
+                             error, the tracking step and the blind bit in traffic, but have not
+                             run against the RTL yet, because the top-level testbench did not
+                             finish building on the loaded machine. They keep the status
+                             ``known`` until a run shows them passing.
 ===========================  ====================================================================
 
 After the change to the equalizer's initial taps and the CMA and RDE step
