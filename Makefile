@@ -76,7 +76,8 @@ elab-128:
 TEST_ALL_ONLY := top_search top_acq_8 top_acq_los top_acq_noise top_acq_freq_high \
   top_acq_freq_low top_acq_cd_high top_acq_cd_low top_acq_swap top_acq_dgd_half top_acq_ppm_plus \
   top_acq_ppm_minus top_repacker_pilot top_reconfig top_capture_full \
-  top_perfmon_saturation carrier_16_slip_ml_s[0-9]+ top_acq_blind_high top_acq_blind_low
+  top_perfmon_saturation carrier_16_slip_ml_s[0-9]+ top_acq_blind_high top_acq_blind_low \
+  top_blind_drift top_reconfig_blind
 CI_EXCLUDE := ^((cdc|timing|equalizer|centering|carrier)_8(_.*)?|$(subst $(eval) ,|,$(strip $(TEST_ALL_ONLY))))$$
 test:
 	+EXCLUDE='$(CI_EXCLUDE)' scripts/run_tests.sh $(BUILD)

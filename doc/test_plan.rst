@@ -44,7 +44,13 @@ carrier_16_slip_ml_s*     The seed sweep of the ML slip test, 20 seeds at LANES 
                           at LANES = 8 (``carrier_8_slip_ml_s*``) go to ``make test-all``
                           with the other unit tests at that size.
 top_acq_blind_*           Blind-mode acquisition from reset at ±3.97 GHz, as long as the
-                          other acquisition corners.
+                          other acquisition corners. Each also checks the frequency word
+                          against the channel's offset within one fine search step, and no
+                          slip flag.
+top_blind_drift           About 30 frames at LANES = 16 (acquisition, the eight frames of
+                          drift and four of hold), the length of ``top_reconfig``.
+top_reconfig_blind        About 20 frames at LANES = 16, four commits of two and a half
+                          frames each after acquisition.
 ========================  =================================================================
 
 Top-level tests
