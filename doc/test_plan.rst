@@ -239,7 +239,12 @@ tb_carrier     Pilots on lane 0 and lane LANES − 1, S = 16 and 128, a pilot ri
                1 dB above the AWGN threshold against 2e-2 and the quarter-turn runs
                against one pilot interval; ``wiener`` runs
                Wiener phase noise with a residual frequency and requires no slip and
-               the phase of every steady block within the testbench's bound.
+               the phase of every steady block within the testbench's bound;
+               ``blind`` runs blind mode in the three formats with a phase ramp, where
+               the mean frequency error must match the ramp as in pilot mode,
+               quarter-turn steps that stay until the next header, four rounds that
+               switch ``blind`` on and off while locked, alone and with a format
+               change, with no slip flag, and a return to pilot mode while unlocked.
 =============  ======================================================================
 
 Top-level channel tests
