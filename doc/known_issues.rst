@@ -40,12 +40,21 @@ timing_8_gains               The strong-gain phase commits an integral shift bel
                              loop to a rail, so the phase needs another way to hold the tone
                              error at its extreme. Not in ``make test``, which leaves the unit
                              testbenches at LANES = 8 out.
-carrier_8_slip_ml_2          The ML-stage slip test at LANES = 8 with seed 2. In the round with
-                             N = 7, one ML stage, S = 32 and M = 0, a quarter step at symbol
-                             1,965 gives a slip flag on Y but none on X. The RTL and the model
-                             agree bit for bit, and no turned symbol leaves the pilot interval.
-                             The same setup lost a flag with seed 8 of the older slip test
-                             (weaknesses, "Quarter-turn steps with ML stages"). Not resolved.
+carrier_16_slip_ml,          The ML slip tests and their seed sweep. Every quarter step between
+carrier_8_slip_ml,           two pilots is corrected at the next pilot (no turned symbol leaves
+carrier_8_slip_ml_2,         its pilot interval), and RTL and model agree on every block, but no
+carrier_*_slip_ml_s*         slip is flagged in a round with M = 1 or 2. The averaging spreads
+                             the quarter step of the references over 2M + 1 of them, so no
+                             wrapped difference between neighbouring reference phases reaches
+                             12,288, every pilot quarter count ``n(Q)`` is 0, and the rule of the
+                             unit section takes the correction for a fold crossing of the symbol
+                             path, which it does not report. The rounds with M = 0 flag one
+                             slip per step and polarization with zero, one and two ML stages,
+                             including the step at symbol 1,965 of ``carrier_8_slip_ml_2``
+                             that used to lose its X flag. Three fixed rounds of the test have
+                             M = 1 or 2, so every seed fails until the quarter count covers the
+                             averaging span. The seeds at LANES = 16 run in ``make test-all``
+                             only, like those at LANES = 8.
 centering_16_2, centering_8  Tap centering from taps three symbols late and three early, seed
                              3 at LANES = 16 and seed 2 at LANES = 8. Both passed with the
                              centre-spike initial taps. With the low-pass initial taps CMA
@@ -302,26 +311,20 @@ test. None corrupts data in the tests that run today.
 ===========================================  ==========================================================
 Weakness                                     Detail
 ===========================================  ==========================================================
-Quarter-turn steps with ML stages            The first ML stage sums its window in the quadrant frame
-                                             of the search count, so a quarter-turn step between two
-                                             pilots is flagged and corrected with one and two ML stages
-                                             as well (``carrier_*_slip_ml``, ``carrier_16_dr11``). That
-                                             stimulus is harsh, because the pilot phase ramps by a
-                                             quarter turn across one interval, and at S = 32 a window
-                                             of 15 symbols spans 42° of it. With 64QAM, N = 7 and one
-                                             ML stage, seed 8 of ``carrier_8_slip`` (before the ML
-                                             rounds had their own test) left the step of one
-                                             polarization unflagged. Its search offsets lagged the ramp
-                                             by 10° to 15°, crossed the fold and came back, so that
-                                             polarization's symbols between the step and the next pilot
-                                             were off by tens of degrees, but none after that pilot.
-                                             The seeds in the test list pass. With ML stages the slip
-                                             count also counts fold crossings that noise causes near
-                                             ±π/4, each corrected at its pilot. In the C model DP-16QAM
-                                             at a linewidth-symbol-time product of 1e-4 and 13.7 dB
-                                             gave 40 slip flags in 2^18 symbols, where the earlier rule
-                                             gave none, with no quarter-turned run and a bit error
-                                             ratio 1.4% higher.
+Slips are not reported at M = 1 or 2        A correction counts as a slip only when the pilot quarter
+                                             count ``n(Q)`` of its reference is not 0. Averaging over
+                                             2M + 1 references spreads a quarter step of the channel
+                                             so that no single reference interval reaches ``n = ±1``,
+                                             so at M = 1 or 2 a real slip is corrected but neither
+                                             counted nor raised as an interrupt (tests that fail,
+                                             ``carrier_*_slip_ml``). The accuracy targets run at M = 1.
+                                             In the C model the 2^22-symbol slip run of DP-64QAM gave
+                                             no slip and 9 fold crossings taken back, where the earlier
+                                             rule flagged 9 slips, and DP-16QAM at a linewidth-symbol
+                                             time product of 1e-4 and 13.7 dB gave no slip and 24 fold
+                                             crossings in 2^18 symbols, where the earlier rule flagged
+                                             40. At M = 1 this rule cannot tell the two kinds apart, so
+                                             these zeros do not show that no slip happened.
 Carrier loop delays grew                     The complete search and ML pipeline needs 127 cycles, so
                                              ``LAT_CPR`` went from 48 to 128 and the look-ahead from 6,
                                              36 and 71 blocks to 7, 37 and 74 (LANES = 128, 16, 8).
