@@ -322,7 +322,7 @@ Slips are not reported at M = 1 or 2        A correction counts as a slip only w
                                              no slip and 9 fold crossings taken back, where the earlier
                                              rule flagged 9 slips, and DP-16QAM at a linewidth-symbol
                                              time product of 1e-4 and 13.7 dB gave no slip and 24 fold
-                                             crossings in 2^18 symbols, where the earlier rule flagged
+                                             crossings in 2^18 symbols at LANES = 8, where the earlier rule flagged
                                              40. At M = 1 this rule cannot tell the two kinds apart, so
                                              these zeros do not show that no slip happened.
 Carrier loop delays grew                     The complete search and ML pipeline needs 127 cycles, so
