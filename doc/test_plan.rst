@@ -313,9 +313,13 @@ top_blind_drift             DP-16QAM in blind mode at 16 dB with the tracking lo
 top_reconfig_blind          QPSK at 30 dB locked in pilot mode, then four commits in traffic:
                             ``FRAME_FORMAT.BLIND`` on and off in QPSK, then on with a change to
                             16QAM and off again. Each commit lands on the frame it names with
-                            lock held, no flush or damaged frame, exact accounting, no slip
-                            flag and no bit error, and every boundary is bit-exact with the
-                            chained model.
+                            lock held, no flush or damaged frame, exact accounting and no slip
+                            flag, and every boundary is bit-exact with the chained model. The
+                            bit errors of each commit are bounded by what the unit section
+                            allows at a change: the last (1 + L)·N = 45 payload symbols of the
+                            old frame per polarization in the old format, whose windows mix
+                            the two modes, and in a change to blind mode the first payload
+                            symbol of the new frame.
 ==========================  ======================================================================
 
 Blind mode has two bounds of its own. The bit error bound of

@@ -230,14 +230,22 @@
   endtask
 
   // Blind mode switched on and off in traffic, alone and together with a format change. Each
-  // commit must be hitless: lock held, exact accounting, no flush, no slip flag, since the slip
-  // check is suspended across the change, and no bit error at this SNR, since the first blind
-  // payload symbol of the frame is decoded against the restarted differential reference.
+  // commit must be hitless: lock held, exact accounting, no flush and no slip flag, since the slip
+  // check is suspended across the change. At this SNR the only bit errors the change may cost are
+  // those of the last (1 + L) N payload symbols of the old frame, whose windows mix the two modes,
+  // and of the first payload symbol of a blind frame, decoded against the fixed reference.
+  localparam int RECONFIG_BLIND_MIXED = (1 + 2) * 15;
+
+  function automatic int reconfig_bits(input int format);
+    return format == 2 ? 6 : format == 1 ? 4 : 2;
+  endfunction
+
   task automatic reconfig_blind_run();
     bit locked;
     longint errors;
     logic [31:0] slips_before;
     logic [31:0] slips_after;
+    int allowed;
     reconfig_t next;
     // QPSK into blind and back, then 16QAM into blind with the format and back
     int formats[4] = '{0, 0, 1, 1};
@@ -265,6 +273,8 @@
       next.blind = blinds[k];
       what = $sformatf("blind %0d to %0d, format %0d to %0d", reconfig_now.blind, blinds[k],
                        reconfig_now.format, formats[k]);
+      allowed = 2 * (RECONFIG_BLIND_MIXED * reconfig_bits(reconfig_now.format) +
+                     (blinds[k] ? reconfig_bits(formats[k]) : 0));
       apb_read(REG_RECONFIG_SLIP_COUNT, slips_before);
       errors = reconfig_bit_errors();
       reconfig_step(next, 1'b0, what);
@@ -272,8 +282,9 @@
       check(slips_after == slips_before, $sformatf(
             "%s: no slip flag across the change, CPR_SLIP_COUNT 0x%08x then 0x%08x", what,
             slips_before, slips_after));
-      check(reconfig_bit_errors() == errors, $sformatf("%s: %0d bit errors", what,
-                                                       reconfig_bit_errors() - errors));
+      check(reconfig_bit_errors() - errors <= longint'(allowed), $sformatf(
+            "%s: %0d bit errors, at most %0d at the change", what, reconfig_bit_errors() - errors,
+            allowed));
     end
     apb_idle(FRAME_LEN / LANES);
     e2e_monitor = 1'b0;
