@@ -311,20 +311,32 @@ test. None corrupts data in the tests that run today.
 ===========================================  ==========================================================
 Weakness                                     Detail
 ===========================================  ==========================================================
-Slips are not reported at M = 1 or 2        A correction counts as a slip only when the pilot quarter
-                                             count ``n(Q)`` of its reference is not 0. Averaging over
-                                             2M + 1 references spreads a quarter step of the channel
-                                             so that no single reference interval reaches ``n = ±1``,
-                                             so at M = 1 or 2 a real slip is corrected but neither
-                                             counted nor raised as an interrupt (tests that fail,
-                                             ``carrier_*_slip_ml``). The accuracy targets run at M = 1.
-                                             In the C model the 2^22-symbol slip run of DP-64QAM gave
-                                             no slip and 9 fold crossings taken back, where the earlier
-                                             rule flagged 9 slips, and DP-16QAM at a linewidth-symbol
-                                             time product of 1e-4 and 13.7 dB gave no slip and 24 fold
-                                             crossings in 2^18 symbols at LANES = 8, where the earlier rule flagged
-                                             40. At M = 1 this rule cannot tell the two kinds apart, so
-                                             these zeros do not show that no slip happened.
+Quarter-turn steps between pilots            A quarter step between two pilots is read from the pilot
+                                             phases themselves: the pilot phase is interpolated only within
+                                             3/8 of a turn, and the slip check compares the count with the
+                                             pilot quarter count. The grids cannot see where in the interval
+                                             the step fell, so when the count stays level the correction
+                                             starts at the middle of the interval, and the symbols between
+                                             the step and the middle leave turned. A phase that really turns
+                                             by more than 3/8 of a turn between two pilots must be followed
+                                             by the count. At S = 128 and a linewidth-symbol-time product of
+                                             1e-4 that is a 4-sigma step, and no test drives it.
+Slip count with ML stages                    Every correction is reported as a slip, so with ML stages the
+                                             count and ``CPR_SLIP`` can still include corrections of the
+                                             symbol path's own fold crossings near ±π/4 (40 in 2^18
+                                             symbols of DP-16QAM at 13.7 dB in the C model with the older
+                                             slip rule). With M = 0 the pilot quarter count ``n`` at the
+                                             reference separates them, but averaging spreads a pilot step
+                                             over 2M + 1 intervals, where ``n`` is 0 for a real step too.
+                                             A rule that sums the pilot steps over that span would
+                                             separate them at any M, and is not built.
+Blind bit change in the windows              A change of ``FRAME_FORMAT.BLIND`` in traffic is hitless for
+                                             lock, frame count and slips, but the windows of the search and
+                                             the ML stages run across it. Up to (1 + L) · N symbols (at
+                                             most 45) on either side of the frame start mix the two modes,
+                                             so the last payload symbols of the old frame can be decided at
+                                             a wrong offset, and in a new blind frame the first payload
+                                             symbol can decode wrongly.
 Carrier loop delays grew                     The complete search and ML pipeline needs 127 cycles, so
                                              ``LAT_CPR`` went from 48 to 128 and the look-ahead from 6,
                                              36 and 71 blocks to 7, 37 and 74 (LANES = 128, 16, 8).
@@ -613,17 +625,6 @@ Lock margin of the default limits            In the C model sweep at LANES = 128
                                              takes 573,000 of the 2^20 symbols and lock comes at about
                                              900,000, so a second pass after any timeout cannot lock in
                                              time. The limits have not been tuned for margin.
-Blind frequency tracking                     A blind block has no reference pairs, so carrier recovery
-                                             sends a frequency error of 0 and the tracking integrator
-                                             of the frequency offset estimator holds. A laser that
-                                             drifts after lock is followed only by the phase search and
-                                             the unwrapping, as a phase ramp. No test drifts the
-                                             frequency in blind mode.
-Blind bit in traffic                         ``FRAME_FORMAT.BLIND`` must only change while the frame
-                                             synchronizer is unlocked, because the slip check at the
-                                             first reference after blind lanes would look back further
-                                             than the back of carrier recovery holds. Control commits
-                                             it like any other frame field and does not enforce this.
 Blind header anchor                          The quarter turn of each frame comes from the header
                                              symbol at index 0 alone. A symbol error there turns the
                                              first payload symbol of the frame, and before the first
