@@ -40,21 +40,16 @@ timing_8_gains               The strong-gain phase commits an integral shift bel
                              loop to a rail, so the phase needs another way to hold the tone
                              error at its extreme. Not in ``make test``, which leaves the unit
                              testbenches at LANES = 8 out.
-carrier_16_slip_ml,          The ML slip tests and their seed sweep. Every quarter step between
-carrier_8_slip_ml,           two pilots is corrected at the next pilot (no turned symbol leaves
-carrier_8_slip_ml_2,         its pilot interval), and RTL and model agree on every block, but no
-carrier_*_slip_ml_s*         slip is flagged in a round with M = 1 or 2. The averaging spreads
-                             the quarter step of the references over 2M + 1 of them, so no
-                             wrapped difference between neighbouring reference phases reaches
-                             12,288, every pilot quarter count ``n(Q)`` is 0, and the rule of the
-                             unit section takes the correction for a fold crossing of the symbol
-                             path, which it does not report. The rounds with M = 0 flag one
-                             slip per step and polarization with zero, one and two ML stages,
-                             including the step at symbol 1,965 of ``carrier_8_slip_ml_2``
-                             that used to lose its X flag. Three fixed rounds of the test have
-                             M = 1 or 2, so every seed fails until the quarter count covers the
-                             averaging span. The seeds at LANES = 16 run in ``make test-all``
-                             only, like those at LANES = 8.
+carrier_*_slip_ml_s*         The seed sweep of the ML slip test, 20 seeds at each of LANES = 16
+                             and 8, has not run against the RTL that reports every correction
+                             as a slip. Under the earlier rule, which reported a correction only
+                             with a pilot quarter count ``n(Q)`` other than 0, seeds 1 to 4 at
+                             LANES = 16 and 1 and 2 at LANES = 8 corrected every step inside its
+                             pilot interval and flagged it in every round with M = 0, but no
+                             round with M = 1 or 2, and RTL and model agreed on every block.
+                             ``carrier_16_slip_ml`` and ``carrier_8_slip_ml_2`` pass with the
+                             current rule. The seeds keep the status ``known`` until they have
+                             run.
 centering_16_2, centering_8  Tap centering from taps three symbols late and three early, seed
                              3 at LANES = 16 and seed 2 at LANES = 8. Both passed with the
                              centre-spike initial taps. With the low-pass initial taps CMA

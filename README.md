@@ -186,7 +186,7 @@ bit-exact with the RTL at the sizes simulated (LANES = 16 and 8).
 | DP-16QAM at 16 dB and DP-64QAM at 22 dB through the seeded channel at LANES = 16, against the AWGN theory at 1 dB less SNR | `make test` (`top_e2e_16qam`, `top_e2e_64qam`) | 3.6e-3 and 4.0e-3 against 4.5e-3 (16QAM), 3.9e-3 and 3.9e-3 against 4.2e-3 (64QAM), exact accounting, lock held |
 | DP-64QAM, two 100 kHz lasers, required SNR at BER 2e-2 (S = 32, M = 1, N = 15, two ML stages) | `make targets` | 18.69 dB: 0.27 dB above AWGN theory (18.43 dB, target 1.0 dB) and 0.06 dB above the floating-point model (18.64 dB, target 0.3 dB) |
 | DP-16QAM, linewidth-symbol-time product 1e-4 (S = 32, M = 1, N = 10, one ML stage) | `make targets` | 13.13 dB: 0.42 dB above theory (12.71 dB) and 0.05 dB above the floating-point model (13.08 dB) |
-| Slips over 2^22 symbols of DP-64QAM at 1 dB above the threshold | `make targets` (slip point, driver run on its own at 19.43 dB) | no slip (no quarter-turn correction in line with a step of the pilot phase) and 9 fold crossings taken back at their next pilot, not reported, with no quarter-turned run in the output. The earlier rule flagged 9 slips on the same run. At M = 1 the new rule reports no slip at all, even for a real quarter step (known issues), so the 0 shows only that every correction was taken back |
+| Slips over 2^22 symbols of DP-64QAM at 1 dB above the threshold | `make targets` (slip point, driver run on its own at 19.43 dB) | 9 quarter-turn corrections, each at its next pilot, all 9 with a pilot quarter count of 0, and no quarter-turned run in the output. The run was made while only corrections with a non-zero pilot quarter count were reported, so it counted them as 0 slips and 9 fold crossings. Every correction is now reported as a slip, which makes them 9 slips; the run has not been repeated since |
 | Lock from reset within 2^20 symbols at nine channel corners (±3.95 GHz, both ends of the scan range, a swap, half a symbol of DGD, ±100 ppm), QPSK at 12 dB, and no lock on noise alone | `make targets` (acquisition cases, driver run case by case) | fails at the low end of the scan range, where the frequency search returns a wrong word and FRAME times out (known issues). The other eight lock after 891,520 to 926,720 symbols with the default limits, no timeout; noise alone gives no lock and no FEC word in 2^20 symbols. Control is emulated at the model's latencies |
 | Acquisition from reset through the slice at LANES = 16 | `make test` (`top_acq`) | every step lands on a marked block, frame lock after 792,556 symbols, exact accounting, bit error ratio 7.3e-5 and 6.3e-5 |
 | DP-64QAM blind-mode differential-coding factor (target 1.43 ± 15%) | `make targets` | 1.53 (±0.5% at 95%), 3.02e-2 after differential decoding against 1.98e-2 at 18.68 dB over 2^20 symbols; `top_blind` (`make test`, LANES = 16, 21 dB) measures 1.54 (±2.1%) |
