@@ -40,16 +40,12 @@ timing_8_gains               The strong-gain phase commits an integral shift bel
                              loop to a rail, so the phase needs another way to hold the tone
                              error at its extreme. Not in ``make test``, which leaves the unit
                              testbenches at LANES = 8 out.
-carrier_*_slip_ml_s*         The seed sweep of the ML slip test, 20 seeds at each of LANES = 16
-                             and 8, has not run against the RTL that reports every correction
-                             as a slip. Under the earlier rule, which reported a correction only
-                             with a pilot quarter count ``n(Q)`` other than 0, seeds 1 to 4 at
-                             LANES = 16 and 1 and 2 at LANES = 8 corrected every step inside its
-                             pilot interval and flagged it in every round with M = 0, but no
-                             round with M = 1 or 2, and RTL and model agreed on every block.
-                             ``carrier_16_slip_ml`` and ``carrier_8_slip_ml_2`` pass with the
-                             current rule. The seeds keep the status ``known`` until they have
-                             run.
+carrier_16_slip_ml_s09 to    The rest of the seed sweep of the ML slip test has not run against
+s20, carrier_8_slip_ml_s08   the RTL that reports every correction as a slip. Seeds 1 to 8 at
+to s20                       LANES = 16 and 1 to 7 at LANES = 8 pass, each correcting and
+                             flagging every step with zero, one and two ML stages, with RTL and
+                             model agreeing on every block. The others keep the status
+                             ``known`` until they have run.
 centering_16_2, centering_8  Tap centering from taps three symbols late and three early, seed
                              3 at LANES = 16 and seed 2 at LANES = 8. Both passed with the
                              centre-spike initial taps. With the low-pass initial taps CMA
