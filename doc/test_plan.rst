@@ -50,13 +50,20 @@ top_capture_full          ``top_capture`` with every entry of each capture read 
 top_perfmon_saturation    About 66,000 blocks until the slip counts pass 2^16 − 1, 67,846
                           cycles in 215 s of CPU time at LANES = 16.
 carrier_16_slip_ml_s*     The seed sweep of the ML slip test, 20 seeds at LANES = 16. Each
-                          seed runs eight rounds of two quarter-turn steps, about 17 frames,
-                          so the sweep would add more to a CI run than all the other carrier
-                          tests together. ``carrier_16_slip_ml`` runs the same checks in CI,
-                          and the 20 seeds at LANES = 8 (``carrier_8_slip_ml_s*``) go to
-                          ``make test-all`` with the other unit tests at that size.
+                          seed runs eight rounds of two quarter-turn steps, about 16,000
+                          blocks and 25 s of CPU time, so the sweep adds about 9 minutes of
+                          CPU time, for which a two-core CI run has no margin left.
+                          ``carrier_16_slip_ml`` runs the same checks in CI, and the 20 seeds
+                          at LANES = 8 (``carrier_8_slip_ml_s*``) go to ``make test-all``
+                          with the other unit tests at that size.
 top_acq_blind_*           Blind-mode acquisition from reset at ±3.97 GHz, as long as the
-                          other acquisition corners.
+                          other acquisition corners. Each also checks the frequency word
+                          against the channel's offset within one fine search step, and no
+                          slip flag.
+top_blind_drift           About 30 frames at LANES = 16 (acquisition, the eight frames of
+                          drift and four of hold), the length of ``top_reconfig``.
+top_reconfig_blind        About 20 frames at LANES = 16, four commits of two and a half
+                          frames each after acquisition.
 ========================  =================================================================
 
 Top-level tests
@@ -284,7 +291,12 @@ tb_carrier     Pilots on lane 0 and lane LANES − 1, S = 16 and 128, a pilot ri
                1 dB above the AWGN threshold against 2e-2 and the quarter-turn runs
                against one pilot interval; ``wiener`` runs
                Wiener phase noise with a residual frequency and requires no slip and
-               the phase of every steady block within the testbench's bound.
+               the phase of every steady block within the testbench's bound;
+               ``blind`` runs blind mode in the three formats with a phase ramp, where
+               the mean frequency error must match the ramp as in pilot mode,
+               quarter-turn steps that stay until the next header, four rounds that
+               switch ``blind`` on and off while locked, alone and with a format
+               change, with no slip flag, and a return to pilot mode while unlocked.
 =============  ======================================================================
 
 Top-level channel tests
@@ -378,9 +390,13 @@ top_blind_drift             DP-16QAM in blind mode at 16 dB with the tracking lo
 top_reconfig_blind          QPSK at 30 dB locked in pilot mode, then four commits in traffic:
                             ``FRAME_FORMAT.BLIND`` on and off in QPSK, then on with a change to
                             16QAM and off again. Each commit lands on the frame it names with
-                            lock held, no flush or damaged frame, exact accounting, no slip
-                            flag and no bit error, and every boundary is bit-exact with the
-                            chained model.
+                            lock held, no flush or damaged frame, exact accounting and no slip
+                            flag, and every boundary is bit-exact with the chained model. The
+                            bit errors of each commit are bounded by what the unit section
+                            allows at a change: the last (1 + L)·N = 45 payload symbols of the
+                            old frame per polarization in the old format, whose windows mix
+                            the two modes, and in a change to blind mode the first payload
+                            symbol of the new frame.
 ==========================  ======================================================================
 
 Blind mode has two bounds of its own. The bit error bound of

@@ -471,8 +471,8 @@ static void cpr_count(fd_carrier_state_t *state, int64_t i) {
           if (x < state->lane_released)
             fd_model_error("carrier slip at lane %lld reaches a lane that has left", (long long)k);
           for (int64_t m = x; m <= k; m++) cpr_lane(state, m)->turn[p] = q;
-          /* only a correction in line with a quarter step of the pilot phase is a slip */
-          lane->slip[p] = n != 0;
+          /* every correction is reported, since averaging hides the pilot step at M > 0 */
+          lane->slip[p] = 1;
           if (n != 0)
             state->corrections_slip++;
           else

@@ -215,7 +215,7 @@ typedef struct {
   int have_count;
   int count[2];       /* before correction */
   int carry[2];       /* count handed to the next lane, 0 after an anchor */
-  int slip[2];        /* a reported slip at this reference, n(Q) not 0 */
+  int slip[2];        /* a correction at this reference, reported as a slip */
   int turn[2];        /* quarter turns applied at the output */
   int blind;          /* no reference, pilot phase 0, count set at the header */
 } fd_cpr_lane_t;
@@ -252,7 +252,7 @@ typedef struct {
   int queue_head;
   int queue_count;
   fd_cpr_status_t status; /* of the last block that left */
-  /* corrections since reset, for the slip target: reported slips and fold crossings */
+  /* corrections since reset, for the slip target: with a pilot quarter count and without */
   int64_t corrections_slip;
   int64_t corrections_fold;
 } fd_carrier_state_t;
