@@ -3,7 +3,6 @@
   import "DPI-C" function longint fd_top_dpi_commit_done_cycle();
   import "DPI-C" function int fd_top_dpi_commit_state();
   import "DPI-C" function int fd_top_dpi_acq_requested();
-  import "DPI-C" function int fd_top_dpi_shadow(input int offset);
   import "DPI-C" function longint fd_top_dpi_same_header_cycle();
 
   localparam logic [11:0] REG_RESETS_FE_POWER_TARGET = 12'h10C;
