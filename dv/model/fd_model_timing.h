@@ -39,6 +39,7 @@ typedef struct {
   int64_t accumulator;
   int64_t integrator;
   int hold;                           /* H, blocks until the next centering step may be taken */
+  int last_step;                      /* L, the last centering step taken (-1, 0 or +1) */
   int step;                           /* sigma of the last block */
   int64_t reference_used[FD_SEQ_MOD]; /* B = wrap(A, 16) by input block */
   int64_t whole_symbols;

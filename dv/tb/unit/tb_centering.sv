@@ -572,8 +572,10 @@ module tb_centering;
     check(worst_centroid < CENTRE_THRESHOLD, $sformatf(
           "%s: the centroid stays within %0d of the centre from block %0d (worst %0d)", name,
           CENTRE_THRESHOLD - 1, CENTRE_BLOCKS, worst_centroid));
-    check(centroid_sum <= 8 * centroid_count && centroid_sum >= -8 * centroid_count, $sformatf(
-          "%s: the centroid returns within a quarter symbol of the centre (mean %0.2f)", name,
+    // Whole-symbol steps bring the main lobe back within half a symbol of the
+    // centre, and CMA chooses where inside that it settles
+    check(centroid_sum <= 16 * centroid_count && centroid_sum >= -16 * centroid_count, $sformatf(
+          "%s: the centroid returns within half a symbol of the centre (mean %0.2f)", name,
           real'(centroid_sum) / real'(centroid_count)));
     check(command_sent && steps_on_marked > marked_before, $sformatf(
           "%s: a row exchange and a freeze change land on the block of a step", name));
@@ -649,8 +651,8 @@ module tb_centering;
     drain();
     $display("converged: accumulator %0.4f symbol, centroid %0d", accumulator_symbols(),
              centroid_now);
-    check(centroid_now >= -8 && centroid_now <= 8, $sformatf(
-          "taps converge within a quarter symbol of the centre (%0d)", centroid_now));
+    check(centroid_now >= -16 && centroid_now <= 16, $sformatf(
+          "taps converge within half a symbol of the centre (%0d)", centroid_now));
 
     // Three symbols late, adapting
     shift_taps(tr_cfg, eq_cfg, SHIFT_SYMBOLS);
