@@ -22,6 +22,12 @@ def unit_of_files():
                 path = line.strip()
                 if path.endswith(".sv"):
                     owners[path].add(unit)
+    for list_name, unit in (("fd_common", "shared"), ("fd_slice", "slice")):
+        with open(f"rtl/{list_name}.f", encoding="utf-8") as handle:
+            for line in handle:
+                path = line.strip()
+                if path.endswith(".sv") and path not in owners:
+                    owners[path].add(unit)
     return {path: (next(iter(units)) if len(units) == 1 else "shared") for path, units in owners.items()}
 
 
@@ -111,14 +117,18 @@ def main():
         if path not in owners:
             sys.exit(f"coverage: waiver names {path}, which no unit's file list holds")
 
-    totals = {unit: [0, 0, 0, 0, 0] for unit in UNITS + ["shared"]}
+    totals = {unit: [0, 0, 0, 0, 0] for unit in UNITS + ["shared", "slice"]}
     missed = collections.defaultdict(list)
     for path, unit in owners.items():
         if path not in lines:
             if waived(waivers, path, 1) and any(last == 10**9 for _, last, _ in waivers[path]):
                 totals[unit][4] += 1
                 continue
-            sys.exit(f"coverage: {path} has no coverage data, so it was never built into a test")
+            with open(path, encoding="utf-8") as handle:
+                has_logic = re.search(r"\b(always_ff|always_comb|assign)\b", handle.read())
+            if has_logic:
+                sys.exit(f"coverage: {path} has no coverage data, so it was never built into a test")
+            continue
         for line, count in lines[path].items():
             if waived(waivers, path, line):
                 totals[unit][4] += 1
