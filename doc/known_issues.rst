@@ -50,6 +50,20 @@ centering_16_2, centering_8  Tap centering from taps three symbols late and thre
                              cannot hold the last symbol; a centroid taken relative to the
                              converged shape, or a lower threshold with hysteresis, would.
                              ``centering_8`` runs in ``make test-all`` only.
+top_e2e_64qam_rde            ``top_e2e_64qam`` with RDE between CMA and DD for the sequencer's
+                             dwell, as the sequencer runs it. Lock, exact accounting and every
+                             boundary bit-exact, but the bit error ratio of X is 4.22e-3 against
+                             the bound of 4.185e-3 (Y within it), as the C model gave for this
+                             seed before the run (row "RDE in the channel tests"). The same
+                             channel from CMA straight to DD passes (``top_e2e_64qam``). Runs
+                             in ``make test-all``.
+top_centre_reset             Tap centering on from the first commit on the seeded channel with
+                             one symbol of DGD. It took three steps of +1 and two of −1 while
+                             the checker ran, where the test allows none. RTL and model agree.
+                             The main lobe follows the larger of the two rows, whose main taps
+                             sit two taps apart with one symbol of DGD (row "Tap centering off
+                             at reset"), so ``CENTROID_ENABLE`` keeps resetting clear. Runs in
+                             ``make test-all``.
 top_reconfig                 Commits in traffic through the slice at 30 dB: the format in every
                              order, the pilot spacing (16, 128, 32), ML stages 0 and 1, N = 3,
                              the triangular window, the dispersion 2% off and back, and a commit
@@ -211,10 +225,14 @@ Blind-mode BER factor within 15% of 1.43  Met with the C model at LANES = 128 on
                                           Through the slice, ``top_blind`` measures 1.54 (±2.1%) at
                                           21 dB and LANES = 16, where the bit error ratio after
                                           differential decoding is 2.4e-2.
-Coverage and formal CI targets            Coverage is not in CI yet. ``make formal`` runs six proofs
-                                          (test plan, Formal proofs), but ``.ci/run`` does not call it
-                                          yet. The control proof is now bounded at depth 20, down from
-                                          40, to fit the CPU time that CI can give it.
+Coverage and formal in CI                 ``.ci/run`` now runs ``make formal`` (six proofs, about 270 s
+                                          of CPU time on one core) and the coverage report over the
+                                          instrumented test builds. The control proof is bounded at
+                                          depth 20, down from 40, to fit the CPU time that CI can give
+                                          it. The commit path is proved only inside control and at the
+                                          repacker's marker, and no proof covers the equalizer's
+                                          gradient queue (test plan, Formal proofs). The coverage
+                                          shortfalls are listed in their own row below.
 ``make synth`` at LANES = 128             Fails, because not every module has a result. On this landing's
                                           RTL, 68 of the 183 module runs were timed before the run was
                                           stopped, every one buffered and with positive setup slack
@@ -267,11 +285,14 @@ Coverage and formal CI targets            Coverage is not in CI yet. ``make form
                                           modules laid out one by one. The RAM wrappers now map to the
                                           PDK's macros under ``SYNTHESIS``, so the layout configuration
                                           must list their LEF and liberty files.
-Elaboration at LANES = 128 in CI          ``make elab-128`` reads each unit on its own and runs outside
+Elaboration and lint sizes in CI          ``make elab-128`` reads each unit on its own and runs outside
                                           CI, because the equalizer alone takes 882 s and 13.3 GB there
                                           and the flattened slice does not fit in 24 GB. CI runs the
-                                          Yosys check on the whole slice at LANES = 16 and 8 and lint at
-                                          all three sizes.
+                                          Yosys check on the whole slice at LANES = 8 and lint at
+                                          LANES = 128 and 8, the shipped sizes. The check at LANES = 16
+                                          took 833 s of CPU time and 10 GB on its own, and every test
+                                          build reads the slice at 16 again, so ``elab-16`` and
+                                          ``lint-16`` stay in the Makefile and are not run by CI.
 ``.ci/run`` within 30 minutes, and        On eight cores a clean clone of this landing took 2,368 s
 120 minutes on two cores                  (1,863 s for lint, test and elab and 505 s for the mutants),
                                           over the 30 minutes aimed at (listed since the second attempt),

@@ -64,6 +64,11 @@ top_blind_drift           About 30 frames at LANES = 16 (acquisition, the eight 
                           drift and four of hold), the length of ``top_reconfig``.
 top_reconfig_blind        About 20 frames at LANES = 16, four commits of two and a half
                           frames each after acquisition.
+top_e2e_64qam_rde         A known failure (known issues), about 70 s at LANES = 16.
+                          ``top_e2e_64qam`` runs the same channel from CMA straight to DD
+                          in CI, and ``top_e2e_16qam`` runs RDE there.
+top_centre_reset          A known failure (known issues), about 45 s at LANES = 16.
+                          ``top_centre_early`` runs centering through the slice in CI.
 ========================  =================================================================
 
 Top-level tests

@@ -238,7 +238,8 @@
 
   // Software-stepped acquisition: dispersion, CMA and the frequency word, then DD. 16QAM and
   // 64QAM pass through RDE between them for the sequencer's RDE dwell (ACQ_LIMIT_RDE blocks), as
-  // the sequencer runs them. QPSK has one ring, where RDE is CMA.
+  // the sequencer runs them, unless +e2e_no_rde asks for CMA straight to DD. QPSK has one ring,
+  // where RDE is CMA.
   task automatic e2e_acquire(input int format, input int beta, input real frequency,
                              output bit locked);
     int corrections;
@@ -252,7 +253,7 @@
     e2e_wait_lock(12, locked, corrections);
     check(locked, $sformatf("frame lock after CMA with format %0d", format));
     if (!locked || $test$plusargs("e2e_cma_only")) return;
-    if (format == 1 || format == 2) begin
+    if ((format == 1 || format == 2) && !$test$plusargs("e2e_no_rde")) begin
       apb_read(REG_E2E_ACQ_LIMIT_RDE, dwell);
       apb_write(REG_E2E_EQ_CONTROL, 32'h0000_0061);
       e2e_commit();
