@@ -445,8 +445,8 @@ Tap centering off at reset                   ``TR_CONTROL.CENTROID_ENABLE`` rese
                                              seeded channel at 12 dB with one symbol of DGD and 20 ppm,
                                              seeds 1 to 3): three steps, an offset of 3 after them,
                                              lock held, exact accounting and the bit error bound met.
-                                             ``top_centre_early`` makes that run in RTL and has not
-                                             been run yet. Taps moved three symbols late before
+                                             ``top_centre_early`` makes that run in RTL and passes
+                                             (``make test``). Taps moved three symbols late before
                                              acquisition did not lock at seeds 1 and 3, because the
                                              Y-row shift that corrects the DGD's lane distance pushes
                                              the Y row past the last tap, so the test starts from taps
@@ -463,8 +463,8 @@ Tap centering off at reset                   ``TR_CONTROL.CENTROID_ENABLE`` rese
                                              step came (seeds 1 to 3). With the full centroid of both
                                              rows the runs at seeds 1 to 3 took no step.
                                              ``top_centre_reset`` makes the run from reset in RTL,
-                                             requires no step while the checker runs and has not been
-                                             run yet. Until a rule holds still with DGD, software
+                                             requires no step while the checker runs and fails with
+                                             five steps (tests that fail). Until a rule holds still with DGD, software
                                              should set the bit only after acquisition.
 Adaptation pause after a centering step      The equalizer discards every gradient formed before a
                                              centering step, because it was formed for the taps
