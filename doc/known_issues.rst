@@ -64,6 +64,15 @@ top_centre_reset             Tap centering on from the first commit on the seede
                              sit two taps apart with one symbol of DGD (row "Tap centering off
                              at reset"), so ``CENTROID_ENABLE`` keeps resetting clear. Runs in
                              ``make test-all``.
+top_acq_write_copy           APB writes that meet a sequencer commit's copy cycle, against the
+                             rule of the control section (the write lands in the shadow only and
+                             waits for the next commit). Its first run on the merged tree failed
+                             four of its own checks: the commits of CMA and SEARCH did not wait
+                             behind the software commit that the test started, and SEARCH's
+                             commit did not carry the power target written in its copy cycle
+                             (``FOE_COMMAND`` read 0 where 1 was expected). It has not been
+                             analysed yet, so whether the RTL or the test departs from the
+                             specification is open.
 top_reconfig                 Commits in traffic through the slice at 30 dB: the format in every
                              order, the pilot spacing (16, 128, 32), ML stages 0 and 1, N = 3,
                              the triangular window, the dispersion 2% off and back, and a commit
