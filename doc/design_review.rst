@@ -31,10 +31,10 @@ issues.
        6,666 cycles), not only meet the rate.
      - ``timing_16`` and ``timing_8``: ±100 ppm over 2^20 symbols with evenly
        spread idles, no overflow and exact sample accounting.
-       ``top_e2e_ppm_plus`` and ``top_e2e_ppm_minus``: the whole slice on the
-       channel at +100 and −100 ppm with 200 ppm of idle cycles over 64
-       frames after lock, checked for no overflow, no lock loss and exact
-       symbol accounting. ``make synth`` times the modules at 2.99 ns, with the
+       ``top_e2e_ppm_plus`` and ``top_e2e_ppm_minus`` (``make test-all``): the
+       whole slice on the channel at +100 and −100 ppm with 200 ppm of idle
+       cycles over 64 frames after lock, checked for no overflow, no lock loss
+       and exact symbol accounting. ``make synth`` times the modules at 2.99 ns, with the
        run incomplete (known issues).
    * - DR-2
      - A two-block frame synchronizer window cannot hold a 64-symbol header
@@ -222,8 +222,8 @@ issues.
        ADC with the guard off and shows the same-header report, control's
        reload commit and the outputs separating at the top level. The report
        itself is compared
-       with the model in ``top_framesync``. ``top_e2e_rotation`` and
-       ``top_e2e_rotation_dgd`` sweep eight rotations through CMA with the
+       with the model in ``top_framesync``. ``top_e2e_rotation`` (``make
+       test-all``) and ``top_e2e_rotation_dgd`` sweep eight rotations through CMA with the
        guard on, and ``equalizer_16_lagged`` and ``equalizer_8_lagged``
        provoke the lagged case and show the guard separate the outputs.
    * - SR-3

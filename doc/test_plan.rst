@@ -64,6 +64,12 @@ top_blind_drift           About 30 frames at LANES = 16 (acquisition, the eight 
                           drift and four of hold), the length of ``top_reconfig``.
 top_reconfig_blind        About 20 frames at LANES = 16, four commits of two and a half
                           frames each after acquisition.
+top_e2e_ppm_plus          Each runs 2^20 symbols after lock, about 320 s at LANES = 16 on a
+top_e2e_ppm_minus         loaded machine. ``timing_16_ppm`` runs ±100 ppm over 2^20 symbols
+                          through timing recovery in CI, and ``top_acq`` locks at 20 ppm.
+top_e2e_rotation          Eight acquisitions from reset each, about 165 s each at LANES = 16.
+top_e2e_rotation_dgd_     ``top_e2e_rotation_dgd`` runs the same sweep with one symbol of
+half                      DGD and the Y-row shift in CI.
 top_e2e_64qam_rde         A known failure (known issues), about 70 s at LANES = 16.
                           ``top_e2e_64qam`` runs the same channel from CMA straight to DD
                           in CI, and ``top_e2e_16qam`` runs RDE there.
