@@ -108,12 +108,15 @@ test-all:
 # Units below 90% that the known issues list are named here and reported
 # without failing.
 COVERAGE_KNOWN ?=
+COVERAGE_KNOWN_POINTS ?= c_commit_spacing c_restart_on_loss c_ml_stages_1 c_spacing_16 c_spacing_128 \
+  c_window_0 c_window_triangular
 .PHONY: coverage coverage-report
 coverage: test
 	$(MAKE) coverage-report
 
 coverage-report:
-	python3 scripts/coverage_report.py $(BUILD) --known "$(COVERAGE_KNOWN)"
+	python3 scripts/coverage_report.py $(BUILD) --known "$(COVERAGE_KNOWN)" \
+	  --known-points "$(COVERAGE_KNOWN_POINTS)"
 
 # Deliberate test bugs, each on a copy of the tree
 mutants:

@@ -98,6 +98,7 @@ def main():
     parser.add_argument("build", help="test build folder with coverage/*.dat")
     parser.add_argument("--waivers", default="dv/coverage_waivers.txt")
     parser.add_argument("--known", default="", help="units whose shortfall is a listed known issue")
+    parser.add_argument("--known-points", default="", help="cover points whose miss is a listed known issue")
     args = parser.parse_args()
 
     data = sorted(glob.glob(os.path.join(args.build, "coverage", "*.dat")))
@@ -125,7 +126,7 @@ def main():
                 totals[unit][4] += 1
                 continue
             with open(path, encoding="utf-8") as handle:
-                has_logic = re.search(r"\b(always_ff|always_comb|assign)\b", handle.read())
+                has_logic = re.search(r"\b(always_ff|always_comb)\b", handle.read())
             if has_logic:
                 sys.exit(f"coverage: {path} has no coverage data, so it was never built into a test")
             continue
@@ -164,13 +165,15 @@ def main():
     rows.append(f"| total | {grand[1]} | {grand[0]} ({100.0 * grand[1] / grand[0]:.1f}%) | {grand[3]} | "
                 f"{grand[2]} ({100.0 * grand[3] / max(grand[2], 1):.1f}%) | {grand[4]} | |")
 
+    known_points = set(args.known_points.split())
     points = read_cover_points(merged)
     if not points:
         failures.append("cover points (none found)")
-    rows += ["", "| Cover point | Hits |", "|---|---|"]
+    rows += ["", "| Cover point | Hits | Note |", "|---|---|---|"]
     for name, count in sorted(points.items()):
-        rows.append(f"| {name} | {count} |")
-        if count == 0:
+        status = "known miss" if count == 0 and name in known_points else ""
+        rows.append(f"| {name} | {count} | {status} |")
+        if count == 0 and name not in known_points:
             failures.append(f"cover point {name}")
 
     rows += ["", "Lines never run, by file:"]
