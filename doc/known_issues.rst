@@ -102,6 +102,18 @@ top_reconfig_blind           They are written against the specification of the b
                              ``known`` until a run shows them passing.
 ===========================  ====================================================================
 
+On this landing's merged tree every test of ``make test`` was run (the unit
+tests at LANES = 16 and the top-level tests, the latter before four of them
+moved to ``make test-all``), and of the rest only ``centering_8`` and
+``timing_8_centroid``. These rows of ``dv/tests.txt`` have not run against
+this tree's RTL: ``top_search``, ``top_search_meet``, ``top_acq_cd_low_5``
+(expected to fail, row "Lock within 2^20 symbols"), the other ``top_acq*``
+corners, the six reset-then-lock runs ``top_acq_soft_reset_*`` and
+``top_acq_pin_reset_*`` of ``make test-all``, ``top_e2e_reload_meet_same``
+and ``_after``, the seed sweeps of the ML slip test beyond the seeds named
+above, the blind acquisition, drift and reconfiguration runs, and every
+unit test at LANES = 8 except the two named.
+
 After the change to the equalizer's initial taps and the CMA and RDE step
 shift, every test of ``make test`` ran on a clean clone of the merged tree,
 ``top_reconfig`` was run by hand (its row above), and of the rest of
@@ -242,6 +254,21 @@ Coverage and formal in CI                 ``.ci/run`` now runs ``make formal`` (
                                           repacker's marker, and no proof covers the equalizer's
                                           gradient queue (test plan, Formal proofs). The coverage
                                           shortfalls are listed in their own row below.
+Cover points missed by ``make test``      On the merged tree ``make coverage`` reached 98.6% of lines and
+                                          98.7% of branches, every unit at 95.8% or more, after waiving
+                                          the constant functions of ``fd_prbs_lanes`` and
+                                          ``fd_adder_tree`` and the generated sine table
+                                          (``dv/coverage_waivers.txt``). Seven cover points had no hit and
+                                          are named in ``COVERAGE_KNOWN_POINTS``, so they are reported
+                                          and do not fail the target. ``c_commit_spacing`` and
+                                          ``c_restart_on_loss`` are reached only by ``top_reconfig`` and
+                                          ``top_acq_los`` in ``make test-all``. ``c_ml_stages_1``,
+                                          ``c_spacing_16``, ``c_spacing_128``, ``c_window_0`` and
+                                          ``c_window_triangular`` are settings that ``tb_carrier`` sweeps,
+                                          but its file list did not bind the cover checker in that run,
+                                          and the list now does. The insert of a repacker block on a
+                                          pilot cycle has no cover point yet, because the two events meet
+                                          in different units.
 ``make synth`` at LANES = 128             Fails, because not every module has a result. On this landing's
                                           RTL, 68 of the 183 module runs were timed before the run was
                                           stopped, every one buffered and with positive setup slack
@@ -302,30 +329,26 @@ Elaboration and lint sizes in CI          ``make elab-128`` reads each unit on i
                                           took 833 s of CPU time and 10 GB on its own, and every test
                                           build reads the slice at 16 again, so ``elab-16`` and
                                           ``lint-16`` stay in the Makefile and are not run by CI.
-``.ci/run`` within 30 minutes, and        On eight cores a clean clone of this landing took 2,368 s
-120 minutes on two cores                  (1,863 s for lint, test and elab and 505 s for the mutants),
-                                          over the 30 minutes aimed at (listed since the second attempt),
-                                          for 13,843 s of CPU time, with other test builds on the machine
-                                          for part of the run. Half that CPU time, about 6,900 s, is
-                                          inside the 120 minutes of a two-core run with almost no margin,
-                                          and this tree has not been timed on two cores. The previous
-                                          landing took 1,920 s for 12,550 s of CPU. Verilator now runs
-                                          without deduplication, which took about two thirds of its time
-                                          (``tb_top`` at LANES = 8: 234 s of CPU with it, 74 s without),
-                                          but the performance monitor's and tap centering's tests and
-                                          builds cost more than that saved. The tree before the previous
-                                          landing, pinned to two cores while other work loaded the
-                                          machine, took 7,557 s, because the first mutant copy of each
-                                          testbench compiled nearly every object: Python sets
-                                          ``LC_CTYPE`` for its children when it starts in the C locale,
-                                          and the object cache hashes the locale. The test runner now
-                                          fixes the locale. The top-level testbench's tasks cannot be
-                                          kept out of line to split its initial process, because
-                                          Verilator 5.052 rejects ``no_inline_task`` on a task that reads
-                                          a variable of its module (``IMPURE``), as every task of
-                                          ``tb_top`` does. A CI run once stopped in its mutant phase when
-                                          a write failed with an I/O error, most likely a full disk, so
-                                          every copy's build is deleted after its test.
+``.ci/run`` within 100 minutes on two     Not measured on this landing. A run of the CI changes pinned to
+cores and 30 on eight                     two cores (before the unit work was merged) shared the machine
+                                          with eight engineers' builds, compiled at about 6 s of CPU time
+                                          per MB of C++ (``tb_top`` at LANES = 16: 2,083 s), twice the rate
+                                          of an idle machine, and was stopped after 67 minutes while still
+                                          compiling. An estimate from the parts measured on the merged
+                                          tree: about 1,140 MB of C++ in the eight test builds at about
+                                          3.2 s per MB (3,700 s), 600 s of Verilator, 1,060 s for lint at
+                                          128 and 8 and elaboration at 8, about 2,900 s of test runs (the
+                                          top-level tests of ``make test`` took 3,660 s of wall time on the
+                                          loaded machine before four of them moved to ``make test-all``),
+                                          280 s for the proofs and the coverage report, and the mutant
+                                          phase, which is 10,000 to 12,000 s of CPU time in all. That is
+                                          90 to 105 minutes on two cores with perfect packing, so the
+                                          target is not shown to be met. The changes of this landing cut
+                                          the lint and elaboration at LANES = 16 (833 s of CPU time for
+                                          the elaboration alone), stop each deliberate test bug at its
+                                          first failing test, and keep coverage to the RTL, where it adds
+                                          13% of C++. The wider frequency search shortened the
+                                          acquisition tests (``top_acq`` 186 s against 326 s).
 ========================================  ===============================================================
 
 Weaknesses found by review

@@ -179,65 +179,60 @@ modules.
 
 ## Measured results
 
-Figures from this landing, each with the target that measured it. The
-accuracy figures are taken at LANES = 128 with the C model, which is
-bit-exact with the RTL at the sizes simulated (LANES = 16 and 8).
+Each figure names the target that measured it and the tree it was taken
+on. The accuracy figures are taken at LANES = 128 with the C model, which
+is bit-exact with the RTL at the sizes simulated (LANES = 16 and 8). Rows
+marked "earlier tree" were not run again on this landing's RTL.
 
 | Check | Target | Result |
 |---|---|---|
-| Verilator `-Wall` and slang, whole slice with checkers | `make lint` | clean at LANES = 128, 16 and 8 |
-| Yosys elaboration (latches, loops, undriven, multiple drivers) | `make elab` | clean for the whole slice at LANES = 16 and 8; at 128 each unit is read on its own outside CI |
-| Unit and top-level tests, bit-exact against the C model on every unit boundary | `make test` | 64 tests (55 at LANES = 16, 9 top-level at LANES = 8); `centering_16_2` is a known failure (known issues), the other 63 pass on a clean clone of this landing. `make test-all` adds 37 tests: the unit tests at LANES = 8 and the long top-level runs the test plan names (acquisition corners, loss of signal, noise alone over 2^20 symbols, LANES = 8 acquisition, reconfiguration in traffic, the full capture read-back, the slip count saturation). Of those, `timing_8_centroid` passes and `centering_8` fails on this landing's tree, `timing_8_gains`, `carrier_8_slip_ml_2` and `top_reconfig` are known failures, and the others passed as listed on the branches where they were written, not as one set |
-| DP-16QAM at 16 dB and DP-64QAM at 22 dB through the seeded channel at LANES = 16, against the AWGN theory at 1 dB less SNR | `make test` (`top_e2e_16qam`, `top_e2e_64qam`) | 3.6e-3 and 4.0e-3 against 4.5e-3 (16QAM), 3.9e-3 and 3.9e-3 against 4.2e-3 (64QAM), exact accounting, lock held |
-| DP-64QAM, two 100 kHz lasers, required SNR at BER 2e-2 (S = 32, M = 1, N = 15, two ML stages) | `make targets` | 18.69 dB: 0.27 dB above AWGN theory (18.43 dB, target 1.0 dB) and 0.06 dB above the floating-point model (18.64 dB, target 0.3 dB) |
-| DP-16QAM, linewidth-symbol-time product 1e-4 (S = 32, M = 1, N = 10, one ML stage) | `make targets` | 13.13 dB: 0.42 dB above theory (12.71 dB) and 0.05 dB above the floating-point model (13.08 dB) |
-| Slips over 2^22 symbols of DP-64QAM at 1 dB above the threshold | `make targets` (slip point, driver run on its own at 19.43 dB) | 9 quarter-turn corrections, each at its next pilot, all 9 with a pilot quarter count of 0, and no quarter-turned run in the output. The run was made while only corrections with a non-zero pilot quarter count were reported, so it counted them as 0 slips and 9 fold crossings. Every correction is now reported as a slip, which makes them 9 slips; the run has not been repeated since |
-| Lock from reset within 2^20 symbols at nine channel corners (±3.95 GHz, both ends of the scan range, a swap, half a symbol of DGD, ±100 ppm), QPSK at 12 dB, and no lock on noise alone | `make targets` (acquisition cases, driver run case by case) | fails at the low end of the scan range, where the frequency search returns a wrong word and FRAME times out (known issues). The other eight lock after 891,520 to 926,720 symbols with the default limits, no timeout; noise alone gives no lock and no FEC word in 2^20 symbols. Control is emulated at the model's latencies |
-| Acquisition from reset through the slice at LANES = 16 | `make test` (`top_acq`) | every step lands on a marked block, frame lock after 792,556 symbols, exact accounting, bit error ratio 7.3e-5 and 6.3e-5 |
-| DP-64QAM blind-mode differential-coding factor (target 1.43 ± 15%) | `make targets` | 1.53 (±0.5% at 95%), 3.02e-2 after differential decoding against 1.98e-2 at 18.68 dB over 2^20 symbols; `top_blind` (`make test`, LANES = 16, 21 dB) measures 1.54 (±2.1%) |
-| Short accuracy measurement at LANES = 16, DP-64QAM and DP-16QAM at 1 dB above the threshold | `make test` (`carrier_16_targets`) | bit error ratio 1.33e-2 (64QAM) and 1.42e-2 (16QAM) against 2e-2, no quarter-turned run |
-| Deliberate test bugs of the units whose tests pass | `make mutants` | 30 drawn faults, each on a copy (unit rows against their LANES = 16 tests, the others at LANES = 8). On a clean clone of this landing all 26 simulated rows were killed by their test and the 4 eqy proofs passed (known issues) |
-| SymbiYosys proofs at LANES = 8: control and sequencer checkers (depth 20), capture RAM (unbounded), repacker samples and accounting, demapper packing and frame mask (bounded, test plan) | `make formal` | all six pass, 298 s of CPU time in total on one core |
-| Synthesis and setup timing at LANES = 128, ASAP7 slow corner, 2.99 ns, before placement | `make synth` | fails: not every module has a result. On this landing's RTL 68 of 183 module runs were timed, all buffered and all with positive slack (worst +776 ps, `fd_demapper_lane`), including the unit tops `fd_frontend`, `fd_timing`, `fd_freq` and `fd_demapper` (+1,728 ps). One Yosys run went past its memory limit and the other 114 were not reached in the time given. The modules that the acquisition sequencer, blind mode and the tone average changed, timed again on their own, have +1,310 to +1,890 ps, and the carrier modules timed again on their own have +1,135 ps (`fd_carrier_front`) to +2,264 ps, while `fd_carrier_back` and `fd_carrier_window` have no result; the performance monitor's modules have +1,354 to +2,045 ps, and the modules that tap centering changed have not been timed since (known issues) |
-| Layout of `fd_ctrl` at LANES = 8, ASAP7, 2.99 ns, slow and fast corners | `make pnr` | 7,177 cells, every net routed, 0 router DRC violations, setup slack +833 ps, hold slack +3 ps |
+| Verilator `-Wall` and slang, whole slice with checkers | `make lint` | clean at LANES = 8 (Verilator and slang) and 16 and 128 (slang) on this landing's merged tree; Verilator at 128: see the known issues |
+| Yosys elaboration (latches, loops, undriven, multiple drivers) | `make elab` | see the known issues for this landing; at 128 each unit is read on its own outside CI |
+| Unit and top-level tests, bit-exact against the C model on every unit boundary | `make test` | on this landing's merged tree every unit test at LANES = 16 passes (23, `centering_16` and `centering_16_2` with tap centering's new rule) and 44 of the 47 top-level tests that ran pass; the three failures are handled as the known issues say (`top_e2e_64qam` is back on CMA straight to DD, `top_acq_write_copy` and `top_centre_reset` are known failures) |
+| DP-16QAM at 16 dB through CMA, RDE and DD on the seeded channel at LANES = 16, against the AWGN theory at 1 dB less SNR | `make test` (`top_e2e_16qam`) | 3.62e-3 and 3.57e-3 against 4.5e-3, exact accounting, lock held |
+| DP-64QAM at 22 dB on the same channel | `make test` (`top_e2e_64qam`, CMA to DD) and `make test-all` (`top_e2e_64qam_rde`) | through RDE 4.22e-3 and 4.16e-3 against 4.185e-3, a known failure; from CMA straight to DD 3.9e-3 and 3.9e-3 (earlier tree) |
+| Tap centering through the slice from taps three symbols early, 12 dB, one symbol of DGD, 20 ppm | `make test` (`top_centre_early`) | three steps, lock held, exact accounting, bit error bound met |
+| Frequency search, 1,024 random captures of QPSK at 12 dB across ±4 GHz | `fd_targets --search` (the sweep of `make targets`, driver run on its own) | every result within the pull-in range of 2^22: worst 2.38 fine steps (10.7 MHz), worst coarse 0.655 steps, no wrong coarse trial. The search lands after 601 blocks at LANES = 128, 76,928 symbols with its capture, against 4,337 blocks before |
+| Acquisition from reset through the slice at LANES = 16, nominal channel | `make test` (`top_acq`) | every step lands on a marked block and every sequencer commit starts and ends on the model's cycle, lock and exact accounting, 186 s of simulation against 326 s before the search was widened |
+| Lock from reset within 2^20 symbols at the channel corners, and no lock on noise alone | `make targets` (acquisition cases) | not run on this tree; the earlier tree failed at the low end of the dispersion scan range, where the first search returns a wrong word, and the cause lies ahead of the search (known issues) |
+| DP-64QAM, two 100 kHz lasers, required SNR at BER 2e-2 (S = 32, M = 1, N = 15, two ML stages) | `make targets` (earlier tree) | 18.69 dB: 0.27 dB above AWGN theory (18.43 dB, target 1.0 dB) and 0.06 dB above the floating-point model (18.64 dB, target 0.3 dB) |
+| DP-16QAM, linewidth-symbol-time product 1e-4 (S = 32, M = 1, N = 10, one ML stage) | `make targets` (earlier tree) | 13.13 dB: 0.42 dB above theory (12.71 dB) and 0.05 dB above the floating-point model (13.08 dB) |
+| Slips over 2^22 symbols of DP-64QAM at 1 dB above the threshold | `make targets` (slip point, driver run on its own, earlier carrier rule) | 9 quarter-turn corrections, each at its next pilot, and no quarter-turned run in the output; under the present rule each is reported as a slip; not repeated since |
+| DP-64QAM blind-mode differential-coding factor (target 1.43 ± 15%) | `make targets` (earlier tree) | 1.53 (±0.5% at 95%); `top_blind` (`make test`, LANES = 16, 21 dB) measured 1.54 (±2.1%) on the earlier tree |
+| Short accuracy measurement at LANES = 16, DP-64QAM and DP-16QAM at 1 dB above the threshold | `make test` (`carrier_16_targets`) | passes on this tree (bit error ratio below 2e-2, no quarter-turned run) |
+| Line and branch coverage of the RTL and the test plan's cover points over `make test` | `make coverage` | on this landing's merged tree, 98.6% of lines and 98.7% of branches in total, every unit at 95.8% or more; 7 of 55 cover points are not reached by `make test` and are listed (known issues) |
+| SymbiYosys proofs at LANES = 8: control and sequencer checkers (depth 20), capture RAM (unbounded), repacker samples and accounting, demapper packing and frame mask (bounded, test plan) | `make formal` | all six pass on this landing's merged tree, about 270 s of CPU time in total on one core |
+| Deliberate test bugs | `make mutants` | MUTANTS_RESULT |
+| Synthesis and setup timing at LANES = 128, ASAP7 slow corner, 2.99 ns, before placement | `make synth` (earlier tree) | fails: 196 of 215 module runs timed in one run, 195 with positive slack; one adder tree timed unbuffered at −9,057 ps and 19 runs without a result (known issues) |
+| Layout of `fd_ctrl` at LANES = 8, ASAP7, 2.99 ns, slow and fast corners | `make pnr` (earlier tree) | 7,177 cells, every net routed, 0 router DRC violations, setup slack +833 ps, hold slack +3 ps |
 
 The layout figure comes from the flow settings of `make pnr` run by hand on
 the control unit before the target was written. The other units are past
 40,000 cells at LANES = 8, so they have not been laid out.
 
-`.ci/run` runs lint, elaboration and the tests under one job pool that it
-sizes from `nproc` and the free memory, so the testbenches build while lint
-at LANES = 128 (about 580 s and 7.7 GB on its own) runs. The tests are the
-pool's second goal, and the test runner builds and runs the top level before
-the unit testbenches, because the top-level build and `top_acq` (about
-326 s) are the longest chain. Tests start as their testbench is ready, and
-Verilator's objects are cached with ccache in the build folder under one
-fixed locale, so every mutant copy compiles only the files its fault changes
-(1 to 8 objects). The mutant runner starts the faults that run the most
-tests first, and each copy's build is deleted once its test has run.
+`.ci/run` runs lint, elaboration, the tests and the proofs under one job
+pool that it sizes from `nproc` and the free memory, so the testbenches
+build while lint at LANES = 128 (about 7 GB on its own) runs, then the
+coverage report and the deliberate test bugs. The test runner builds and
+runs the top level before the unit testbenches, because the top-level build
+and the acquisition runs are the longest chain. Verilator's objects are
+cached with ccache in the build folder under one fixed locale, so every
+mutant copy compiles only the files its fault changes. A fault's tests run
+one after another and stop at the first failure, and its copy builds a
+second testbench only when the tests before it passed.
 
-Most of the CPU time goes to Verilator and gcc. With an empty cache,
-`tb_top` at LANES = 16 took 176 s in Verilator and 953 s in gcc for 294 MB
-of C++ (131 MB of it carrier recovery), and `tb_carrier` at LANES = 16 took
-136 s and 425 s. Verilator's deduplication of identical logic took about
-two thirds of its time and merged 76 signals, so the runner turns it off:
-`tb_top` at LANES = 8 verilated in 234 s of CPU with it and 74 s without,
-with 0.05% more C++, on a machine loaded by other work. That saves roughly
-100 s in each of the 13 mutant copies of a control row, which verilate
-`tb_top` at LANES = 8 again. With this setting the LANES = 8 top-level
-tests of CI pass (all nine). The other
-CI tests have not yet been run with it, because the builds did not finish
-on the loaded machine.
-
-A clean clone of this landing (before its last test-list change, which made
-`centering_16_2` a known failure) took 2,368 s on eight cores: 1,863 s for
-lint, test and elab and 505 s for the mutants (26 killed, 4 proved
-equivalent), for 13,843 s of CPU time, while other test builds shared the
-machine for part of the run. Half that CPU time is about 6,900 s, inside the
-120 minutes of a two-core run with almost no margin; the tree has not been
-timed on two cores. The previous landing took 1,920 s for 12,550 s of CPU,
-so the performance monitor's and tap centering's tests and builds cost more
-than turning deduplication off saved.
+Most of the CPU time goes to gcc. The test builds carry line coverage of
+the RTL, which adds about 13% of C++ (`tb_top` at LANES = 16: 332 MB
+against 294 MB), after the generated sine table, which held about 60% of
+the coverage points, was left out of the instrumented builds with its
+reason in `dv/coverage_waivers.txt`. Leaving the LANES = 16 lint and
+elaboration to `make lint` and `make elab` saves about 1,000 s of CPU time,
+and the widened frequency search cuts `top_acq` from 326 s to 186 s. The
+whole of `.ci/run` has not been timed on two cores on this landing: a run
+pinned to two cores while the rest of the machine was loaded by other
+builds compiled at about 6 s of CPU time per MB of C++, twice the rate of
+an idle machine, and was stopped after 67 minutes, still compiling. The
+known issues give the estimate.
 
 The open items, missed targets and features not yet built are listed in
 `doc/known_issues.rst`.
