@@ -35,21 +35,6 @@ to s20                       LANES = 16 and 1 to 7 at LANES = 8 pass, each corre
                              flagging every step with zero, one and two ML stages, with RTL and
                              model agreeing on every block. The others keep the status
                              ``known`` until they have run.
-centering_16_2, centering_8  Tap centering from taps three symbols late and three early, seed
-                             3 at LANES = 16 and seed 2 at LANES = 8. Both passed with the
-                             centre-spike initial taps. With the low-pass initial taps CMA
-                             settles with the centroid 9 units (of 32 per symbol) off the
-                             centre before the taps are moved (-9 at seed 3, +9 at LANES = 8),
-                             so the test's start check (a quarter symbol, 8 units) fails, and
-                             the late and early runs stop after two steps of the three at
-                             centroids of 20 and -11 (seed 3) and 8 and -21 (LANES = 8),
-                             inside the step threshold of ±24. RTL and model agree on every
-                             block and no output symbol is lost or repeated. ``centering_16``
-                             (seed 1) passes. The step threshold sits on a centroid that the
-                             converged taps themselves bias by up to 9 units, so the rule
-                             cannot hold the last symbol; a centroid taken relative to the
-                             converged shape, or a lower threshold with hysteresis, would.
-                             ``centering_8`` runs in ``make test-all`` only.
 top_e2e_64qam_rde            ``top_e2e_64qam`` with RDE between CMA and DD for the sequencer's
                              dwell, as the sequencer runs it. Lock, exact accounting and every
                              boundary bit-exact, but the bit error ratio of X is 4.22e-3 against
@@ -105,7 +90,7 @@ top_reconfig_blind           They are written against the specification of the b
 On this landing's merged tree every test of ``make test`` was run (the unit
 tests at LANES = 16 and the top-level tests, the latter before four of them
 moved to ``make test-all``), and of the rest only ``centering_8`` and
-``timing_8_centroid``. These rows of ``dv/tests.txt`` have not run against
+``timing_8_centroid``, which pass. These rows of ``dv/tests.txt`` have not run against
 this tree's RTL: ``top_search``, ``top_search_meet``, ``top_acq_cd_low_5``
 (expected to fail, row "Lock within 2^20 symbols"), the other ``top_acq*``
 corners, the six reset-then-lock runs ``top_acq_soft_reset_*`` and

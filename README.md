@@ -188,9 +188,9 @@ marked "earlier tree" were not run again on this landing's RTL.
 |---|---|---|
 | Verilator `-Wall` and slang, whole slice with checkers | `make lint` | clean at LANES = 8 (Verilator and slang) and 16 and 128 (slang) on this landing's merged tree; Verilator at 128: see the known issues |
 | Yosys elaboration (latches, loops, undriven, multiple drivers) | `make elab` (`elab-8` in CI) | clean for the whole slice at LANES = 8 on this landing's merged tree; at 16 on the earlier tree, and at 128 each unit is read on its own outside CI |
-| Unit and top-level tests, bit-exact against the C model on every unit boundary | `make test` | on this landing's merged tree every unit test at LANES = 16 passes (23, `centering_16` and `centering_16_2` with tap centering's new rule) and 44 of the 47 top-level tests that ran pass; the three failures are handled as the known issues say (`top_e2e_64qam` is back on CMA straight to DD, `top_acq_write_copy` and `top_centre_reset` are known failures) |
+| Unit and top-level tests, bit-exact against the C model on every unit boundary | `make test` | on this landing's merged tree every unit test at LANES = 16 passes (23, `centering_16` and `centering_16_2` with tap centering's new rule, and `centering_8` and `timing_8_centroid` of `make test-all` too) and 44 of the 47 top-level tests that ran pass; the three failures are handled as the known issues say (`top_e2e_64qam` is back on CMA straight to DD, `top_acq_write_copy` and `top_centre_reset` are known failures) |
 | DP-16QAM at 16 dB through CMA, RDE and DD on the seeded channel at LANES = 16, against the AWGN theory at 1 dB less SNR | `make test` (`top_e2e_16qam`) | 3.62e-3 and 3.57e-3 against 4.5e-3, exact accounting, lock held |
-| DP-64QAM at 22 dB on the same channel | `make test` (`top_e2e_64qam`, CMA to DD) and `make test-all` (`top_e2e_64qam_rde`) | through RDE 4.22e-3 and 4.16e-3 against 4.185e-3, a known failure; from CMA straight to DD 3.9e-3 and 3.9e-3 (earlier tree) |
+| DP-64QAM at 22 dB on the same channel | `make test` (`top_e2e_64qam`, CMA to DD) and `make test-all` (`top_e2e_64qam_rde`) | through RDE 4.22e-3 and 4.16e-3 against 4.185e-3, a known failure; from CMA straight to DD 3.94e-3 and 3.92e-3, exact accounting, lock held |
 | Tap centering through the slice from taps three symbols early, 12 dB, one symbol of DGD, 20 ppm | `make test` (`top_centre_early`) | three steps, lock held, exact accounting, bit error bound met |
 | Frequency search, 1,024 random captures of QPSK at 12 dB across ±4 GHz | `fd_targets --search` (the sweep of `make targets`, driver run on its own) | every result within the pull-in range of 2^22: worst 2.38 fine steps (10.7 MHz), worst coarse 0.655 steps, no wrong coarse trial. The search lands after 601 blocks at LANES = 128, 76,928 symbols with its capture, against 4,337 blocks before |
 | Acquisition from reset through the slice at LANES = 16, nominal channel | `make test` (`top_acq`) | every step lands on a marked block and every sequencer commit starts and ends on the model's cycle, lock and exact accounting, 186 s of simulation against 326 s before the search was widened |
