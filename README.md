@@ -186,7 +186,7 @@ marked "earlier tree" were not run again on this landing's RTL.
 
 | Check | Target | Result |
 |---|---|---|
-| Verilator `-Wall` and slang, whole slice with checkers | `make lint` | clean at LANES = 8 (Verilator and slang) and 16 and 128 (slang) on this landing's merged tree; Verilator at 128: see the known issues |
+| Verilator `-Wall` and slang, whole slice with checkers | `make lint` (`lint-128` and `lint-8` in CI) | clean at LANES = 128 and 8 (Verilator and slang) and at 16 (slang) on this landing's merged tree |
 | Yosys elaboration (latches, loops, undriven, multiple drivers) | `make elab` (`elab-8` in CI) | clean for the whole slice at LANES = 8 on this landing's merged tree; at 16 on the earlier tree, and at 128 each unit is read on its own outside CI |
 | Unit and top-level tests, bit-exact against the C model on every unit boundary | `make test` | on this landing's merged tree every unit test at LANES = 16 passes (23, `centering_16` and `centering_16_2` with tap centering's new rule, and `centering_8` and `timing_8_centroid` of `make test-all` too) and 44 of the 47 top-level tests that ran pass; the three failures are handled as the known issues say (`top_e2e_64qam` is back on CMA straight to DD, `top_acq_write_copy` and `top_centre_reset` are known failures) |
 | DP-16QAM at 16 dB through CMA, RDE and DD on the seeded channel at LANES = 16, against the AWGN theory at 1 dB less SNR | `make test` (`top_e2e_16qam`) | 3.62e-3 and 3.57e-3 against 4.5e-3, exact accounting, lock held |
