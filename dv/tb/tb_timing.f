@@ -4,3 +4,4 @@
 dv/tb/unit/fd_model_dpi_pkg.sv
 dv/tb/unit/tb_timing.sv
 rtl/checkers/fd_timing_checker.sv
+rtl/checkers/fd_timing_cover_checker.sv
