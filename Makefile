@@ -108,8 +108,7 @@ test-all:
 # Units below 90% that the known issues list are named here and reported
 # without failing.
 COVERAGE_KNOWN ?=
-COVERAGE_KNOWN_POINTS ?= c_commit_spacing c_restart_on_loss c_ml_stages_1 c_spacing_16 c_spacing_128 \
-  c_window_0 c_window_triangular
+COVERAGE_KNOWN_POINTS ?= c_commit_spacing c_restart_on_loss c_spacing_16
 .PHONY: coverage coverage-report
 coverage: test
 	$(MAKE) coverage-report

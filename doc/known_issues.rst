@@ -240,20 +240,19 @@ Coverage and formal in CI                 ``.ci/run`` now runs ``make formal`` (
                                           gradient queue (test plan, Formal proofs). The coverage
                                           shortfalls are listed in their own row below.
 Cover points missed by ``make test``      On the merged tree ``make coverage`` reached 98.6% of lines and
-                                          98.7% of branches, every unit at 95.8% or more, after waiving
-                                          the constant functions of ``fd_prbs_lanes`` and
-                                          ``fd_adder_tree`` and the generated sine table
-                                          (``dv/coverage_waivers.txt``). Seven cover points had no hit and
-                                          are named in ``COVERAGE_KNOWN_POINTS``, so they are reported
-                                          and do not fail the target. ``c_commit_spacing`` and
-                                          ``c_restart_on_loss`` are reached only by ``top_reconfig`` and
-                                          ``top_acq_los`` in ``make test-all``. ``c_ml_stages_1``,
-                                          ``c_spacing_16``, ``c_spacing_128``, ``c_window_0`` and
-                                          ``c_window_triangular`` are settings that ``tb_carrier`` sweeps,
-                                          but its file list did not bind the cover checker in that run,
-                                          and the list now does. The insert of a repacker block on a
-                                          pilot cycle has no cover point yet, because the two events meet
-                                          in different units.
+                                          98.7% of branches over the tests of ``make test``, every unit at
+                                          95.8% or more, after waiving the constant functions of
+                                          ``fd_prbs_lanes`` and ``fd_adder_tree`` and the generated sine
+                                          table (``dv/coverage_waivers.txt``). Three of the 55 cover
+                                          points had no hit and are named in ``COVERAGE_KNOWN_POINTS``,
+                                          so they are reported and do not fail the target.
+                                          ``c_commit_spacing`` and ``c_restart_on_loss`` are reached only
+                                          by ``top_reconfig`` and ``top_acq_los`` in ``make test-all``.
+                                          ``c_spacing_16`` had no hit because ``carrier_16``, whose base
+                                          case uses S = 16, ran before its file list bound the cover
+                                          checker, and it has not run since. The insert of a repacker
+                                          block on a pilot cycle has no cover point yet, because the two
+                                          events meet in different units.
 ``make synth`` at LANES = 128             Fails, because not every module has a result. On this landing's
                                           RTL, 68 of the 183 module runs were timed before the run was
                                           stopped, every one buffered and with positive setup slack

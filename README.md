@@ -200,7 +200,7 @@ marked "earlier tree" were not run again on this landing's RTL.
 | Slips over 2^22 symbols of DP-64QAM at 1 dB above the threshold | `make targets` (slip point, driver run on its own, earlier carrier rule) | 9 quarter-turn corrections, each at its next pilot, and no quarter-turned run in the output; under the present rule each is reported as a slip; not repeated since |
 | DP-64QAM blind-mode differential-coding factor (target 1.43 ± 15%) | `make targets` (earlier tree) | 1.53 (±0.5% at 95%); `top_blind` (`make test`, LANES = 16, 21 dB) measured 1.54 (±2.1%) on the earlier tree |
 | Short accuracy measurement at LANES = 16, DP-64QAM and DP-16QAM at 1 dB above the threshold | `make test` (`carrier_16_targets`) | passes on this tree (bit error ratio below 2e-2, no quarter-turned run) |
-| Line and branch coverage of the RTL and the test plan's cover points over `make test` | `make coverage` | on this landing's merged tree, 98.6% of lines and 98.7% of branches in total, every unit at 95.8% or more; 7 of 55 cover points are not reached by `make test` and are listed (known issues) |
+| Line and branch coverage of the RTL and the test plan's cover points over `make test` | `make coverage` | on this landing's merged tree, 98.6% of lines and 98.7% of branches in total, every unit at 95.8% or more; 3 of 55 cover points are not reached by the runs made and are listed (known issues) |
 | SymbiYosys proofs at LANES = 8: control and sequencer checkers (depth 20), capture RAM (unbounded), repacker samples and accounting, demapper packing and frame mask (bounded, test plan) | `make formal` | all six pass on this landing's merged tree, about 270 s of CPU time in total on one core |
 | Deliberate test bugs | `make mutants` | MUTANTS_RESULT |
 | Synthesis and setup timing at LANES = 128, ASAP7 slow corner, 2.99 ns, before placement | `make synth` (earlier tree) | fails: 196 of 215 module runs timed in one run, 195 with positive slack; one adder tree timed unbuffered at −9,057 ps and 19 runs without a result (known issues) |
