@@ -24,8 +24,9 @@ top_search                The frequency search over ±4 GHz takes 425 s at LANES
 top_search_meet           Nine searches of 4360 blocks each at LANES = 16, about 50,000
                           cycles, which at the simulation speed of ``top_search`` is about
                           two and a half minutes.
-top_acq_*                 Each acquisition from reset takes 270 to 410 s at LANES = 16,
-                          because the frequency search alone is 34,248 blocks. CI runs
+top_acq_*                 Each acquisition from reset took 270 to 410 s at LANES = 16 with
+                          the search of 34,248 blocks, and ``top_acq`` takes 186 s with the
+                          search of 4,360 blocks on a loaded machine. CI runs
                           ``top_acq`` at the nominal channel, ``top_acq_timeout`` and
                           ``top_acq_noise_short``. The corners, the loss-of-signal restart,
                           noise alone over 2^20 symbols (297 s) and the acquisition at
