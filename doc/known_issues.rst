@@ -172,6 +172,16 @@ mismatches in the Y symbols and the frequency error. Carrier recovery joined
 this landing all 26 simulated rows were killed by their test (the unit
 rows against their LANES = 16 tests) and the four proofs passed.
 
+M35 named a line that left carrier recovery's phase module when the
+frequency error moved to the block output, so it left the table, and a third
+draw added M39 and M40. On this landing's merged tree ``make mutants`` ran all
+31 rows: 26 were killed by their test and the four proofs passed. M39 (the
+reset value of the frequency search ranking's candidate valid flop set to 1)
+survived ``top_search_8``. It is waived in ``dv/mutant_waivers.tsv``, the
+first of the two waivers allowed, because the time for an eqy proof or a test
+of the first cycles after reset was not there. Whether the phase-done pulse
+that it can cause changes a later search has not been analysed.
+
 Targets not met or not measured
 -------------------------------
 

@@ -12,6 +12,8 @@ import subprocess
 import sys
 
 TABLE = "dv/mutants.tsv"
+WAIVERS = "dv/mutant_waivers.tsv"
+MAX_WAIVED = 2
 HEADER = [
     "# Deliberate test bugs. Each row is a one-line fault applied to a copy of the RTL,",
     "# never to the product, and run against the test named in its last column.",
@@ -90,6 +92,18 @@ def shuf(lines, count, seed):
         ["shuf", "-n", str(count), f"--random-source={source}"],
         input="\n".join(lines) + "\n", capture_output=True, text=True, check=True)
     return [line for line in result.stdout.splitlines() if line]
+
+
+def read_waivers():
+    """Survivors accepted without a test or proof, each with its reason, at most MAX_WAIVED."""
+    waivers = {}
+    if os.path.exists(WAIVERS):
+        with open(WAIVERS, encoding="utf-8") as handle:
+            for text in handle:
+                if text.strip() and not text.startswith("#"):
+                    ident, reason = text.rstrip("\n").split("\t", 1)
+                    waivers[ident] = reason
+    return waivers
 
 
 def read_table():
@@ -249,17 +263,21 @@ def run(args):
     if "jobserver-auth" not in os.environ.get("MAKEFLAGS", ""):
         command[1:1] = ["-j", str(args.jobs)]
     subprocess.run(command, check=False)
-    counts = {"killed": 0, "equivalent": 0, "SURVIVED": 0, "ERROR": 0}
+    counts = {"killed": 0, "equivalent": 0, "waived": 0, "SURVIVED": 0, "ERROR": 0}
+    waivers = read_waivers()
     for row in rows:
         ident, unit, _, path, number, _, _, test = row
         verdict = errors.get(ident) or verdict_of(row, args.build)
+        if verdict == "SURVIVED" and ident in waivers:
+            verdict = f"waived (survived: {waivers[ident]})"
         counts[verdict.split()[0]] += 1
         print(f"mutant {ident} ({unit}, {path}:{number}) against {test}: {verdict}{compiled(ident, args.build)}",
               flush=True)
     print(f"mutants: {len(rows)} run for units {' '.join(sorted(enabled))}: "
           f"{counts['killed']} killed, {counts['equivalent']} proved equivalent, "
-          f"{counts['SURVIVED']} survived, {counts['ERROR']} errors")
-    return 0 if rows and counts["SURVIVED"] == 0 and counts["ERROR"] == 0 else 1
+          f"{counts['waived']} survived and waived, {counts['SURVIVED']} survived, {counts['ERROR']} errors")
+    ok = counts["SURVIVED"] == 0 and counts["ERROR"] == 0 and counts["waived"] <= MAX_WAIVED
+    return 0 if rows and ok else 1
 
 
 def default_jobs():

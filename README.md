@@ -202,7 +202,7 @@ marked "earlier tree" were not run again on this landing's RTL.
 | Short accuracy measurement at LANES = 16, DP-64QAM and DP-16QAM at 1 dB above the threshold | `make test` (`carrier_16_targets`) | passes on this tree (bit error ratio below 2e-2, no quarter-turned run) |
 | Line and branch coverage of the RTL and the test plan's cover points over `make test` | `make coverage` | on this landing's merged tree, 98.6% of lines and 98.7% of branches in total, every unit at 95.8% or more; 3 of 55 cover points are not reached by the runs made and are listed (known issues) |
 | SymbiYosys proofs at LANES = 8: control and sequencer checkers (depth 20), capture RAM (unbounded), repacker samples and accounting, demapper packing and frame mask (bounded, test plan) | `make formal` | all six pass on this landing's merged tree, about 270 s of CPU time in total on one core |
-| Deliberate test bugs | `make mutants` | MUTANTS_RESULT |
+| Deliberate test bugs (one-line faults applied to copies, never to the product) | `make mutants` | 31 rows on this landing's merged tree: 26 killed by their test (each stopping at its first failing test), 4 proved equivalent with eqy, and M39, drawn this landing, survived `top_search_8` and is waived with its reason in `dv/mutant_waivers.tsv` (known issues) |
 | Synthesis and setup timing at LANES = 128, ASAP7 slow corner, 2.99 ns, before placement | `make synth` (earlier tree) | fails: 196 of 215 module runs timed in one run, 195 with positive slack; one adder tree timed unbuffered at −9,057 ps and 19 runs without a result (known issues) |
 | Layout of `fd_ctrl` at LANES = 8, ASAP7, 2.99 ns, slow and fast corners | `make pnr` (earlier tree) | 7,177 cells, every net routed, 0 router DRC violations, setup slack +833 ps, hold slack +3 ps |
 
