@@ -106,10 +106,12 @@ stall:
 | `dv/model/` | C reference model, one block function per unit, called over DPI |
 | `dv/tb/` | unit testbenches of the hardest units and the top-level testbench, `dv/tests.txt` lists every test |
 | `dv/targets/` | the accuracy and slip target sweep: C driver, NumPy and SciPy floating-point model and theory curves |
-| `dv/mutants.tsv` | deliberate test bugs and the test that must catch each |
+| `dv/mutants.tsv`, `dv/mutant_waivers.tsv` | deliberate test bugs and the test that must catch each, and the waived survivors with their reasons |
+| `dv/coverage_waivers.txt` | the lines left out of the coverage figures, with their reasons |
+| `dv/formal/` | SymbiYosys proofs and their harnesses, and the eqy proofs of equivalent test bugs |
 | `doc/` | interface and datapath specifications, design review, known issues |
 | `syn/` | elaboration check, synthesis and timing scripts, OpenROAD flow configuration and SDC |
-| `scripts/` | the trig table generator, test runner, mutant runner and synthesis driver |
+| `scripts/` | the trig table generator, test runner, coverage report, mutant runner and synthesis driver |
 
 ## Use
 
