@@ -263,8 +263,17 @@ Cover points missed by ``make test``      On the merged tree ``make coverage`` r
                                           checker, and it has not run since. The insert of a repacker
                                           block on a pilot cycle has no cover point yet, because the two
                                           events meet in different units.
-``make synth`` at LANES = 128             Fails, because not every module has a result. On this landing's
-                                          RTL, 68 of the 183 module runs were timed before the run was
+``make synth`` at LANES = 128             Fails, because not every module has a result. A run of ``make synth``
+                                          on the RTL before this landing's unit work, started in the background
+                                          with two jobs and stopped after 3 hours 40 minutes, timed 196 of its
+                                          215 module runs. 195 have positive slack and one adder tree
+                                          (COLUMNS = 6, IN_W = 24, N = 256) timed unbuffered at −9,057 ps,
+                                          pessimistic because gain buffering ran past its limit. Yosys went past
+                                          3 GB or its time on fd_carrier_window (both sets), fd_carrier_back,
+                                          fd_demapper_noise and fd_demapper_pack, fd_cdc_tone and two FFT sets
+                                          had no timing result, and eleven unit tops were not reached. Before
+                                          that, on the RTL of the previous
+                                          landing, 68 of the 183 module runs were timed before the run was
                                           stopped, every one buffered and with positive setup slack
                                           (worst +776 ps, fd_demapper_lane, from the level products input
                                           to a product register), so no path is listed as failing.
