@@ -89,8 +89,14 @@ if [[ "${1:-}" == --step ]]; then
     compile)
       [[ -f "$build/stop" ]] && exit 0
       dir="$build/$item"
+      # Most unit testbenches run for seconds but hold a third of the C++,
+      # so they compile at -O0, in half the time of -O1. Their code runs six
+      # to nine times slower there, which only the top level and carrier
+      # recovery would feel.
+      level=$opt_unit
+      [[ " $opt_tbs " == *" ${item%_*} "* ]] && level=$opt_fast
       if [[ -f "$dir/verilated" ]] &&
-        make -C "$dir" -f "V${item%_*}.mk" OPT_FAST="$opt_fast" >>"$build/logs/build_$item.log" 2>&1; then
+        make -C "$dir" -f "V${item%_*}.mk" OPT_FAST="$level" >>"$build/logs/build_$item.log" 2>&1; then
         touch "$dir/built"
         # The object cache keeps the objects, so a rebuild relinks from it
         find "$dir" -name '*.o' -delete
@@ -133,9 +139,11 @@ if [[ -z "${JOBS:-}" ]]; then
   ((JOBS < 1)) && JOBS=1
 fi
 
-# -O1 rather than Verilator's -Os: about 15% less compile time on the
-# generated C++, and the tests run for seconds
+# The top level compiles at -O1 rather than Verilator's -Os, for about 15%
+# less compile time and tests that still run at full speed
 opt_fast=${OPT_FAST:--O1}
+opt_unit=${OPT_UNIT:--O0}
+opt_tbs=${OPT_TBS:-tb_top tb_carrier}
 
 # Object cache shared with the mutant copies. Paths below the tree are made
 # relative, so a copy elsewhere hits the same entries.
@@ -148,7 +156,7 @@ if command -v ccache >/dev/null; then
   export CCACHE_NOHASHDIR=true
   export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
 fi
-export build opt_fast
+export build opt_fast opt_unit opt_tbs
 
 # Reference model library
 model_dir="$build/model"
