@@ -12,7 +12,7 @@ import shutil
 import subprocess
 import sys
 import time
-from concurrent.futures import ThreadPoolExecutor, as_completed
+from concurrent.futures import FIRST_COMPLETED, ThreadPoolExecutor, as_completed, wait
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -88,6 +88,46 @@ def read_children(path, headers):
     return [(name, tuple(sorted(overrides.items()))) for name, overrides in children]
 
 
+def read_instances(path, headers):
+    """Child instances of one module as instance name to node name."""
+    instances = {}
+    current = None
+    for line in path.read_text().splitlines():
+        line = line.strip()
+        cell = re.match(r"cell \\(fd_\w+) \\?(\S+)", line)
+        if cell:
+            current = [cell.group(1), {}, cell.group(2)]
+            continue
+        parameter = re.match(r"parameter (?:signed )?\\(\w+) (\S+)", line)
+        if parameter and current is not None:
+            if parameter.group(1) in headers.get(current[0], []):
+                current[1][parameter.group(1)] = sv_value(parameter.group(2))
+        elif line == "end" and current is not None:
+            instances[current[2]] = node_name(current[0], tuple(sorted(current[1].items())))
+            current = None
+    return instances
+
+
+def read_loads(path):
+    """Pin loads of one module as port name to capacitance."""
+    loads = {}
+    for line in path.read_text().splitlines():
+        fields = line.split()
+        if len(fields) == 3 and fields[0] == "load":
+            loads[fields[1]] = float(fields[2])
+        elif fields:
+            raise ValueError(f"unparsed line in {path}: {line}")
+    return loads
+
+
+def netlist_ports(path):
+    """Port names of a flat Verilog netlist."""
+    ports = []
+    for match in re.finditer(r"^\s*(?:input|output)\s+(?:\[[^\]]*\]\s*)?\\?(\S+?)\s*;", path.read_text(), flags=re.M):
+        ports.append(match.group(1))
+    return ports
+
+
 def group_memory(group):
     """Resident bytes of every process in one process group."""
     total = 0
@@ -118,6 +158,7 @@ class Flow:
         self.libs = []
         self.macro_libs = []
         self.lefs = []
+        self.nodes = {}
 
     def prepare(self):
         lib_dir = self.build / "lib"
@@ -271,6 +312,9 @@ class Flow:
                 nodes[name]["represents"] = []
             for index, name in enumerate(rest):
                 nodes[chosen[min(int(index / step), len(chosen) - 1)]]["represents"].append(name)
+        for name, node in nodes.items():
+            for other in node.get("represents", []):
+                nodes[other]["representative"] = name
         for node in nodes.values():
             node["synthesized"] = "represents" in node
             node["weight"] = sum(nodes[name]["instances"] for name in node.get("represents", []))
@@ -278,7 +322,7 @@ class Flow:
     def synthesize(self, name, node, memory_gb, timeout):
         folder = Path(node["folder"])
         started = time.time()
-        stale_files = ["status", "paths.txt", "timing.rpt"]
+        stale_files = ["status", "paths.txt", "timing.rpt", "pin_loads.txt", "cell_loads.txt", "loads.txt"]
         if not self.args.sta_only:
             stale_files.append("stat.txt")
         for stale in stale_files:
@@ -287,8 +331,16 @@ class Flow:
             status = 0
         else:
             status = self.yosys(folder, node["module"], False, memory_gb, timeout)
+        unloaded = []
+        if status == 0 and not (folder / "children.json").exists():
+            unloaded = ["no child map"]
+            shutil.copyfile(folder / "timing.v", folder / "timing_loaded.v")
+            (folder / "pin_loads.txt").write_text("")
+        elif status == 0:
+            unloaded = self.pin_loads(folder, node)
         if status == 0:
-            env = {"DESIGN_NAME": node["module"], "SYNTH_NETLIST": str(folder / "timing.v"),
+            env = {"DESIGN_NAME": node["module"], "SYNTH_NETLIST": str(folder / "timing_loaded.v"),
+                   "SYNTH_PIN_LOADS": str(folder / "pin_loads.txt"),
                    "SYNTH_LIBS": " ".join(map(str, self.libs + self.macro_libs)),
                    "SYNTH_LEFS": " ".join(map(str, self.lefs)), "SYNTH_OUT": str(folder)}
             command = [self.args.openroad, "-no_splash", "-exit", str(ROOT / "syn" / "sta_module.tcl")]
@@ -298,12 +350,120 @@ class Flow:
             if status == "timeout":
                 status = self.run(command, folder / "sta.log", memory_gb, timeout, dict(env, SYNTH_BUFFER="0"))
             step = "sta"
+            if status == 0:
+                self.name_pins(folder)
+            if status == 0 and (folder / "children.json").exists():
+                unfound = self.write_loads(folder, node)
+                if unfound:
+                    unloaded.append(f"{unfound} inputs unfound")
         else:
             step = "yosys"
             buffered = False
         result = ("ok" if buffered else "ok unbuffered") if status == 0 else f"{step} failed ({status})"
+        if status == 0 and unloaded:
+            result += " without child loads (" + ", ".join(sorted(unloaded)) + ")"
         (folder / "status").write_text(f"{result}\n{time.time() - started:.0f}\n")
         return result
+
+    def child_pins(self, folder, module):
+        """Every child input pin bit of one module with its net bit and load,
+        the module's own port bits, and the children without a load file."""
+        data = json.loads((folder / "children.json").read_text())["modules"][module]
+        instances = read_instances(folder / "children.il", self.headers)
+        own = {}
+        for name, port in data["ports"].items():
+            offset = data["netnames"].get(name, {}).get("offset", 0)
+            for index, bit in enumerate(port["bits"]):
+                if isinstance(bit, int):
+                    text = name if len(port["bits"]) == 1 else f"{name}[{index + offset}]"
+                    own.setdefault(bit, []).append((text, port["direction"]))
+        pins = {}
+        unloaded = set()
+        load_files = {}
+        for cell_name, cell in data["cells"].items():
+            node = self.nodes.get(instances.get(cell_name, ""))
+            if node is None:
+                unloaded.add(cell_name)
+                continue
+            node = self.nodes[node.get("representative", instances[cell_name])]
+            loads_file = Path(node["folder"]) / "loads.txt"
+            if not loads_file.exists():
+                unloaded.add(node["module"])
+                continue
+            if loads_file not in load_files:
+                load_files[loads_file] = read_loads(loads_file)
+            loads = load_files[loads_file]
+            for port, bits in cell["connections"].items():
+                if cell.get("port_directions", {}).get(port) != "input":
+                    continue
+                for index, bit in enumerate(bits):
+                    pin = port if len(bits) == 1 else f"{port}[{index}]"
+                    if isinstance(bit, int) and pin in loads:
+                        pins.setdefault(bit, []).append((f"{cell_name}.{pin}", loads[pin]))
+        return own, pins, unloaded
+
+    def pin_loads(self, folder, node):
+        """One output port per child input pin, buffered from the net that
+        drives the pin in the timing netlist and loaded by the child's own
+        cells on that pin, so every pin is an endpoint behind its own load."""
+        own, pins, unloaded = self.child_pins(folder, node["module"])
+        kept = set(netlist_ports(folder / "timing.v"))
+        names = []
+        declarations = []
+        loads = []
+        for bit, bit_pins in sorted(pins.items()):
+            candidates = [name for name, _ in bit_pins] + [name for name, _ in own.get(bit, [])]
+            target = next((name for name in candidates if name in kept), None)
+            if target is None:
+                continue
+            for pin, load in bit_pins:
+                number = len(loads)
+                names.append(f"synth_pin_{number}")
+                declarations.append(f"  output synth_pin_{number};\n"
+                                    f"  BUFx2_ASAP7_75t_R synth_pin_buffer_{number} "
+                                    f"(.A(\\{target} ), .Y(synth_pin_{number}));\n")
+                loads.append(f"port synth_pin_{number} {load:.4f} {pin}\n")
+        text = (folder / "timing.v").read_text()
+        header = text.index(");", text.index("module "))
+        end = text.rindex("endmodule")
+        text = (text[:header] + "".join(f", {name}" for name in names) + text[header:end]
+                + "".join(declarations) + text[end:])
+        (folder / "timing_loaded.v").write_text(text)
+        (folder / "pin_loads.txt").write_text("".join(loads))
+        return sorted(unloaded)
+
+    def name_pins(self, folder):
+        """Child pin names for the added ports in the path summary."""
+        names = {}
+        for line in (folder / "pin_loads.txt").read_text().splitlines():
+            fields = line.split()
+            names[fields[1]] = fields[3]
+        paths = folder / "paths.txt"
+        lines = []
+        for line in paths.read_text().splitlines():
+            fields = line.split()
+            if fields[:1] == ["path"] and len(fields) == 4:
+                fields = fields[:2] + [names.get(field, field) for field in fields[2:]]
+            lines.append(" ".join(fields))
+        paths.write_text("".join(f"{line}\n" for line in lines))
+
+    def write_loads(self, folder, node):
+        """Input loads of one module for its parents: its own cells plus the
+        children's pins on the same net."""
+        own, pins, _ = self.child_pins(folder, node["module"])
+        cell_loads = {}
+        for line in (folder / "cell_loads.txt").read_text().splitlines():
+            fields = line.split()
+            if len(fields) == 3 and fields[0] == "load":
+                cell_loads[fields[1]] = float(fields[2])
+        lines = []
+        for bit, names in own.items():
+            for name, direction in names:
+                if direction == "input" and name not in ("clk", "rst_n"):
+                    load = cell_loads.get(name, 0.0) + sum(load for _, load in pins.get(bit, []))
+                    lines.append(f"load {name} {load:.4f}")
+        (folder / "loads.txt").write_text("".join(f"{line}\n" for line in lines))
+        return (folder / "cell_loads.txt").read_text().count("unfound ")
 
     def synthesize_all(self, nodes):
         todo = [name for name, node in nodes.items() if node["synthesized"] and not node["unread"]
@@ -314,16 +474,33 @@ class Flow:
             only = self.args.only.split(",")
             todo = [name for name in todo if nodes[name]["module"] in only]
             todo.sort(key=lambda name: only.index(nodes[name]["module"]))
+        # A parent starts once its children in the list are done, because its
+        # timing run reads their pin loads.
         retry = []
+        pending = list(todo)
+        running = {}
         with ThreadPoolExecutor(max_workers=self.args.jobs) as pool:
-            futures = {pool.submit(self.synthesize, name, nodes[name], self.args.memory,
-                                   self.args.first_timeout): name for name in todo}
-            for future in as_completed(futures):
-                name = futures[future]
-                result = future.result()
-                print(f"synth: {name} {result}", flush=True)
-                if not result.startswith("ok"):
-                    retry.append(name)
+            while pending or running:
+                busy = set(pending) | set(running.values())
+                for name in list(pending):
+                    if len(running) >= self.args.jobs:
+                        break
+                    children = {nodes[child].get("representative", child) for child in nodes[name]["children"]}
+                    if children & busy:
+                        continue
+                    pending.remove(name)
+                    future = pool.submit(self.synthesize, name, nodes[name], self.args.memory,
+                                         self.args.first_timeout)
+                    running[future] = name
+                if not running:
+                    sys.exit("synth: no module is ready, the hierarchy has a loop")
+                finished, _ = wait(running, return_when=FIRST_COMPLETED)
+                for future in finished:
+                    name = running.pop(future)
+                    result = future.result()
+                    print(f"synth: {name} {result}", flush=True)
+                    if not result.startswith("ok"):
+                        retry.append(name)
         for name in sorted(retry, key=lambda name: (nodes[name]["depth"], name)):
             result = self.synthesize(name, nodes[name], self.args.big_memory, self.args.timeout)
             print(f"synth: {name} {result} (alone)", flush=True)
@@ -355,6 +532,7 @@ def main():
     plan = flow.build / "plan.json"
     nodes = flow.discover(args.top)
     flow.choose(nodes)
+    flow.nodes = nodes
     used = instantiated(flow.files) | {args.top}
     plan.write_text(json.dumps({"lanes": args.lanes, "top": args.top,
                                 "modules": sorted(name for name in flow.headers if name in used),

@@ -94,8 +94,14 @@ def main():
             start = end = "-"
             slack_text = "no paths"
         text = label(node, name) + (f" [{sets} sets]" if sets > 1 else "")
-        if status == "ok unbuffered":
+        if status.startswith("ok unbuffered"):
             text += " (unbuffered)"
+        # Timed without the load of some children's pins, so the fanout into
+        # them is missing from the slack
+        unloaded = re.search(r"without child loads \((.*)\)", status)
+        if unloaded:
+            text += f" (no load from {unloaded.group(1)})"
+            problems.append(f"{name}: timed without the pin loads of {unloaded.group(1)}")
         rows.append([text, str(instances), str(cells), f"{area:.1f}", slack_text, start, end])
         violations = [path for path in paths if path[0] < 0]
         if violations:

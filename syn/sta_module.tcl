@@ -41,6 +41,67 @@ if {[llength $child_pins] > 0} {
   set_false_path -to $child_pins
 }
 
+# Every child input pin has its own output port here, added by the driver
+# behind a buffer on the pin's net and loaded with the capacitance that the
+# child's own cells put on that pin. The fanout into many lane modules then
+# shows after buffering, at one endpoint per pin.
+if {[info exists ::env(SYNTH_PIN_LOADS)] && [file exists $::env(SYNTH_PIN_LOADS)]} {
+  set handle [open $::env(SYNTH_PIN_LOADS)]
+  array set by_load {}
+  foreach line [split [read $handle] "\n"] {
+    if {[llength $line] == 4 && [lindex $line 0] eq "port"} {
+      lappend by_load([format %.1f [lindex $line 2]]) [lindex $line 1]
+    }
+  }
+  close $handle
+  set loaded 0
+  foreach load [array names by_load] {
+    set ports [get_ports $by_load($load)]
+    set_load -pin_load $load $ports
+    incr loaded [llength $ports]
+  }
+  puts "synth: loads on $loaded child pins"
+}
+
+# Load of every input on this module's own cells, followed through the
+# buffers and inverters of synthesis, for the parents' timing runs
+proc leaf_load {net} {
+  set total 0.0
+  foreach pin [get_pins -quiet -of_objects $net] {
+    if {[get_property $pin direction] ne "input"} {
+      continue
+    }
+    set cell [get_cells -of_objects $pin]
+    if {[string match synth_pin_buffer* [get_full_name $cell]]} {
+      continue
+    }
+    if {[regexp {^(BUF|INV|HB)} [get_property $cell ref_name]]} {
+      foreach output [get_pins -quiet -of_objects $cell] {
+        if {[get_property $output direction] eq "output"} {
+          set total [expr {$total + [leaf_load [get_nets -of_objects $output]]}]
+        }
+      }
+    } else {
+      set total [expr {$total + [get_property [$pin liberty_port] capacitance]}]
+    }
+  }
+  return $total
+}
+set cell_loads [open $out/cell_loads.txt w]
+foreach port [all_inputs] {
+  set name [get_full_name $port]
+  if {$name eq "clk" || $name eq "rst_n"} {
+    continue
+  }
+  set net [get_nets -quiet $name]
+  if {[llength $net] == 1} {
+    puts $cell_loads "load $name [leaf_load $net]"
+  } else {
+    puts $cell_loads "unfound $name"
+  }
+}
+close $cell_loads
+
 # Synthesis leaves enables and selects of thousands of loads unbuffered.
 # Gain-based buffering stands in for the buffer trees of placement, so the
 # paths below are logic depth, not fanout. It can take hours on some

@@ -73,6 +73,13 @@ foreach lib $macro_libs {
 yosys tee -q -o $out/stat.txt stat {*}$stat_args -top $top
 yosys write_verilog -noattr -noexpr $out/netlist.v
 
+# Child pins and the module ports on one map, with a number per net bit.
+# Expose keeps one port for pins on the same signal, so the driver reads the
+# child pins from here to load each of them in the timing run.
+yosys select $top/t:fd_* $top/x:*
+yosys write_json -selected $out/children.json
+yosys select -clear
+
 # Child pins become ports, so paths into and out of a child are timed to
 # its registered boundary with the same port delays as the module own ports.
 yosys expose -evert $top/t:fd_*
