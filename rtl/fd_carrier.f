@@ -5,6 +5,7 @@ rtl/fd_carrier_queue.sv
 rtl/fd_carrier_phase.sv
 rtl/fd_carrier_lane.sv
 rtl/fd_carrier_search_lane.sv
+rtl/fd_carrier_window_sum.sv
 rtl/fd_carrier_window.sv
 rtl/fd_carrier_select.sv
 rtl/fd_carrier_search_count.sv

@@ -1,0 +1,182 @@
+// Window sums of one value over the lane stream. The block is joined with the
+// last 2 * WINDOW_N_MAX lanes before it, a prefix sum P and its prefix PP are
+// built in Kogge-Stone stages of two levels, and each lane picks its terms:
+//   rect = P[c + N] - P[c - N - 1]
+//   tri  = PP[c + N] - 2 PP[c - 1] + PP[c - N - 2]
+// The window shapes come from the parent at the two selection stages, and
+// every sum wraps at WIDTH bits, which is exact because every result fits.
+module fd_carrier_window_sum
+  import fd_pkg::*;
+  import fd_carrier_pkg::*;
+#(
+    parameter int WIDTH = 8
+) (
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             in_valid,
+    input  logic [LANES-1:0][     WIDTH-1:0] in_value,
+    input  logic [LANES-1:0][WINDOW_N_W-1:0] in_rect_window_n,
+    input  logic [LANES-1:0][WINDOW_N_W-1:0] in_select_window_n,
+    input  logic [LANES-1:0]                 in_select_triangular,
+    output logic [LANES-1:0][     WIDTH-1:0] out_sum
+);
+
+  // Local sizes
+  localparam int HALO = WINDOW_N_MAX;
+  localparam int HISTORY = 2 * HALO;
+  localparam int EXT = LANES + HISTORY;
+  localparam int LEVELS = $clog2(EXT);
+  localparam int PREFIX_STAGES = WINDOW_PREFIX_STAGES;
+  localparam int SPAN = WINDOW_N_MAX + 1;
+  localparam int RECT_STAGE = PREFIX_STAGES;
+  localparam int SELECT_STAGE = 2 * PREFIX_STAGES;
+
+  typedef logic [WIDTH-1:0] value_t;
+  typedef value_t [EXT-1:0] ext_t;
+
+  // Stage valids
+  logic [SELECT_STAGE+1:0] valid_replica_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_replica_q <= '0;
+    end else begin
+      valid_replica_q <= {valid_replica_q[SELECT_STAGE:0], in_valid};
+    end
+  end
+
+  // History join. The history is reset because lanes before the first block
+  // count as zero.
+  value_t [HISTORY-1:0] history_q;
+  ext_t ext_in;
+  ext_t ext_q0;
+
+  assign ext_in = {in_value, history_q};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      history_q <= '0;
+    end else if (in_valid) begin
+      history_q <= ext_in[EXT-1-:HISTORY];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      ext_q0 <= ext_in;
+    end
+  end
+
+  // Prefix sum P, then PP, two levels per stage
+  ext_t prefix_q[2*PREFIX_STAGES+1];
+
+  assign prefix_q[0] = ext_q0;
+
+  for (genvar stage = 0; stage < 2 * PREFIX_STAGES; stage++) begin : g_prefix
+    localparam int FIRST_LEVEL = 2 * (stage % PREFIX_STAGES);
+    ext_t level_value[3];
+
+    assign level_value[0] = prefix_q[stage];
+
+    for (genvar step = 0; step < 2; step++) begin : g_level
+      localparam int LEVEL = FIRST_LEVEL + step;
+      localparam int DISTANCE = 1 << LEVEL;
+
+      for (genvar position = 0; position < EXT; position++) begin : g_position
+        if (LEVEL < LEVELS && position >= DISTANCE) begin : g_add
+          assign level_value[step+1][position] = level_value[step][position]
+              + level_value[step][position-DISTANCE];
+        end else begin : g_pass
+          assign level_value[step+1][position] = level_value[step][position];
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (valid_replica_q[stage]) begin
+        prefix_q[stage+1] <= level_value[2];
+      end
+    end
+  end
+
+  // Rectangular and triangular selection
+  value_t [LANES-1:0] rect_high_q;
+  value_t [LANES-1:0] rect_low_q;
+  value_t [LANES-1:0] rect_q[2:PREFIX_STAGES];
+  value_t [LANES-1:0] rect_s_q;
+  value_t [LANES-1:0] high_s_q;
+  value_t [LANES-1:0] middle_s_q;
+  value_t [LANES-1:0] low_s_q;
+  logic [LANES-1:0] triangular_s_q;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_select
+    value_t [SPAN-1:0] rect_high_choice;
+    value_t [SPAN-1:0] rect_low_choice;
+    value_t [SPAN-1:0] high_choice;
+    value_t [SPAN-1:0] low_choice;
+
+    for (genvar n = 0; n < SPAN; n++) begin : g_span
+      assign rect_high_choice[n] = prefix_q[PREFIX_STAGES][lane+HALO+n];
+      assign high_choice[n] = prefix_q[2*PREFIX_STAGES][lane+HALO+n];
+
+      if (lane + HALO - n - 1 >= 0) begin : g_rect_low
+        assign rect_low_choice[n] = prefix_q[PREFIX_STAGES][lane+HALO-n-1];
+      end else begin : g_rect_zero
+        assign rect_low_choice[n] = '0;
+      end
+
+      if (lane + HALO - n - 2 >= 0) begin : g_low
+        assign low_choice[n] = prefix_q[2*PREFIX_STAGES][lane+HALO-n-2];
+      end else begin : g_zero
+        assign low_choice[n] = '0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (valid_replica_q[RECT_STAGE]) begin
+        rect_high_q[lane] <= rect_high_choice[in_rect_window_n[lane]];
+        rect_low_q[lane]  <= rect_low_choice[in_rect_window_n[lane]];
+      end
+      if (valid_replica_q[SELECT_STAGE]) begin
+        middle_s_q[lane] <= prefix_q[2*PREFIX_STAGES][lane+HALO-1];
+        triangular_s_q[lane] <= in_select_triangular[lane];
+        high_s_q[lane] <= high_choice[in_select_window_n[lane]];
+        low_s_q[lane] <= low_choice[in_select_window_n[lane]];
+      end
+    end
+  end
+
+  // Rectangular sum delay
+  always_ff @(posedge clk) begin
+    if (valid_replica_q[RECT_STAGE+1]) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        rect_q[2][lane] <= rect_high_q[lane] - rect_low_q[lane];
+      end
+    end
+  end
+
+  for (genvar stage = 3; stage <= PREFIX_STAGES; stage++) begin : g_rect
+    always_ff @(posedge clk) begin
+      if (valid_replica_q[RECT_STAGE+stage-1]) begin
+        rect_q[stage] <= rect_q[stage-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_replica_q[SELECT_STAGE]) begin
+      rect_s_q <= rect_q[PREFIX_STAGES];
+    end
+  end
+
+  // Window sums
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_sum
+    always_ff @(posedge clk) begin
+      if (valid_replica_q[SELECT_STAGE+1]) begin
+        out_sum[lane] <= triangular_s_q[lane] ?
+            high_s_q[lane] - (middle_s_q[lane] << 1) + low_s_q[lane] : rect_s_q[lane];
+      end
+    end
+  end
+
+endmodule
