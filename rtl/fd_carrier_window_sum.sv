@@ -74,27 +74,31 @@ module fd_carrier_window_sum
 
   for (genvar stage = 0; stage < 2 * PREFIX_STAGES; stage++) begin : g_prefix
     localparam int FIRST_LEVEL = 2 * (stage % PREFIX_STAGES);
-    ext_t level_value[3];
-
-    assign level_value[0] = prefix_q[stage];
 
     for (genvar step = 0; step < 2; step++) begin : g_level
       localparam int LEVEL = FIRST_LEVEL + step;
       localparam int DISTANCE = 1 << LEVEL;
+      ext_t previous;
+      ext_t value;
+
+      if (step == 0) begin : g_first
+        assign previous = prefix_q[stage];
+      end else begin : g_second
+        assign previous = g_level[0].value;
+      end
 
       for (genvar position = 0; position < EXT; position++) begin : g_position
         if (LEVEL < LEVELS && position >= DISTANCE) begin : g_add
-          assign level_value[step+1][position] = level_value[step][position]
-              + level_value[step][position-DISTANCE];
+          assign value[position] = previous[position] + previous[position-DISTANCE];
         end else begin : g_pass
-          assign level_value[step+1][position] = level_value[step][position];
+          assign value[position] = previous[position];
         end
       end
     end
 
     always_ff @(posedge clk) begin
       if (valid_replica_q[stage]) begin
-        prefix_q[stage+1] <= level_value[2];
+        prefix_q[stage+1] <= g_level[1].value;
       end
     end
   end
