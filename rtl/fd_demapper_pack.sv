@@ -41,21 +41,6 @@ module fd_demapper_pack
     payload_t payload;
   } item_t;
 
-  // Network level
-  function automatic item_t [SPAN-1:0] network_level(item_t [SPAN-1:0] items, int level);
-    item_t [SPAN-1:0] moved;
-    for (int position = 0; position < SPAN; position++) begin
-      moved[position] = items[position];
-      moved[position].keep = items[position].keep && !items[position].move[level];
-      if (position + (1 << level) < SPAN) begin
-        if (items[position+(1<<level)].keep && items[position+(1<<level)].move[level]) begin
-          moved[position] = items[position+(1<<level)];
-        end
-      end
-    end
-    return moved;
-  endfunction
-
   // Stage 1 offset and distances
   // Lane l starts at LANES + l and moves down by LANES - offset plus the
   // non-payload lanes before it.
@@ -90,7 +75,7 @@ module fd_demapper_pack
   end
 
   // Packing offset
-  assign filled = COUNT_W'(offset_q) + in_count;
+  assign filled   = COUNT_W'(offset_q) + in_count;
   assign offset_d = in_flush ? '0 : filled[LANE_W-1:0];
 
   // Stage valids and offset
@@ -111,11 +96,11 @@ module fd_demapper_pack
   // Stage 1 register
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      items_q1  <= items_d1;
+      items_q1 <= items_d1;
       offset_q1 <= offset_q;
-      count_q1  <= in_count;
-      flush_q1  <= in_flush;
-      drop_q1   <= in_drop;
+      count_q1 <= in_count;
+      flush_q1 <= in_flush;
+      drop_q1 <= in_drop;
       unlocked_q1 <= in_unlocked;
     end
   end
@@ -136,34 +121,60 @@ module fd_demapper_pack
   logic unlocked_q2;
   logic unlocked_q3;
 
-  // Network levels
-  always_comb begin
-    items_d2 = items_q1;
-    for (int level = 0; level < FIRST_LEVELS; level++) begin
-      items_d2 = network_level(items_d2, level);
+  // Network levels. Each level moves an item down by 2^level when its move
+  // distance has that bit set.
+  for (genvar level = 0; level < LEVELS; level++) begin : g_level
+    localparam int DISTANCE = 1 << level;
+    item_t [SPAN-1:0] items_in;
+    item_t [SPAN-1:0] items_out;
+
+    if (level == 0) begin : g_first
+      assign items_in = items_q1;
+    end else if (level == FIRST_LEVELS) begin : g_second
+      assign items_in = items_q2;
+    end else begin : g_chain
+      assign items_in = g_level[level-1].items_out;
     end
-    items_d3 = items_q2;
-    for (int level = FIRST_LEVELS; level < LEVELS; level++) begin
-      items_d3 = network_level(items_d3, level);
+
+    for (genvar position = 0; position < SPAN; position++) begin : g_position
+      item_t stay;
+
+      assign stay = '{
+              keep: items_in[position].keep && !items_in[position].move[level],
+              move: items_in[position].move,
+              payload: items_in[position].payload
+          };
+
+      if (position + DISTANCE < SPAN) begin : g_pull
+        item_t above;
+
+        assign above = items_in[position+DISTANCE];
+        assign items_out[position] = (above.keep && above.move[level]) ? above : stay;
+      end else begin : g_keep
+        assign items_out[position] = stay;
+      end
     end
   end
+
+  assign items_d2 = g_level[FIRST_LEVELS-1].items_out;
+  assign items_d3 = g_level[LEVELS-1].items_out;
 
   // Stage 2 register
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
-      items_q2  <= items_d2;
+      items_q2 <= items_d2;
       offset_q2 <= offset_q1;
-      count_q2  <= count_q1;
-      flush_q2  <= flush_q1;
-      drop_q2   <= drop_q1;
+      count_q2 <= count_q1;
+      flush_q2 <= flush_q1;
+      drop_q2 <= drop_q1;
       unlocked_q2 <= unlocked_q1;
     end
     if (valid_q[1]) begin
-      items_q3  <= items_d3;
+      items_q3 <= items_d3;
       offset_q3 <= offset_q2;
-      count_q3  <= count_q2;
-      flush_q3  <= flush_q2;
-      drop_q3   <= drop_q2;
+      count_q3 <= count_q2;
+      flush_q3 <= flush_q2;
+      drop_q3 <= drop_q2;
       unlocked_q3 <= unlocked_q2;
     end
   end
@@ -219,7 +230,10 @@ module fd_demapper_pack
 
   // Differential decoding. The first payload symbol of a frame, or after an
   // unlocked block or reset, is decoded against the fixed reference.
-  localparam differential_t FIXED_REFERENCE = '{quadrant: 2'd0, magnitude: MAGNITUDE_W'(MAGNITUDE_MAX)};
+  localparam differential_t FIXED_REFERENCE = '{
+      quadrant: 2'd0,
+      magnitude: MAGNITUDE_W'(MAGNITUDE_MAX)
+  };
 
   // Differential decoder
   function automatic llr_symbol_t decode(llr_symbol_t fields, logic [1:0] format,
@@ -228,8 +242,7 @@ module fd_demapper_pack
     logic [MAGNITUDE_W-1:0] magnitude;
     llr_t positive;
     difference = symbol.quadrant - reference.quadrant;
-    magnitude = (symbol.magnitude < reference.magnitude) ? symbol.magnitude
-                                                         : reference.magnitude;
+    magnitude = (symbol.magnitude < reference.magnitude) ? symbol.magnitude : reference.magnitude;
     positive = LLR_W'(magnitude);
     decode = fields;
     decode[0] = (difference[1] ^ difference[0]) ? -positive : positive;
@@ -258,10 +271,10 @@ module fd_demapper_pack
       decoded_x[lane] = word[lane].x;
       decoded_y[lane] = word[lane].y;
       if (word[lane].blind) begin
-        decoded_x[lane] = decode(word[lane].x, word[lane].format, word[lane].differential_x,
-                                 reference_x);
-        decoded_y[lane] = decode(word[lane].y, word[lane].format, word[lane].differential_y,
-                                 reference_y);
+        decoded_x[lane] =
+            decode(word[lane].x, word[lane].format, word[lane].differential_x, reference_x);
+        decoded_y[lane] =
+            decode(word[lane].y, word[lane].format, word[lane].differential_y, reference_y);
       end
     end
   end
