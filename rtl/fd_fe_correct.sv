@@ -30,6 +30,8 @@ module fd_fe_correct
   // Local sizes
   localparam int DC_FRAC = 8;
   localparam int DC_HALF = 1 << (DC_FRAC - 1);
+  localparam int GROUP_SAMPLES = 2;
+  localparam int GROUPS = SPB / GROUP_SAMPLES;
 
   // Stage registers
   logic [4:0] valid_q;
@@ -69,22 +71,38 @@ module fd_fe_correct
     end
   end
 
-  // Correction per sample
-  for (genvar n = 0; n < SPB; n++) begin : g_sample
-    fd_fe_correct_sample u_sample (
-        .clk        (clk),
-        .stage_valid({valid_q[3:0], in_valid}),
-        .in_i       (in_i[n]),
-        .in_q       (in_q[n]),
-        .dc_i       (dc_used_i),
-        .dc_q       (dc_used_q),
-        .gain_i     (gain_i_q),
-        .gain_q     (gain_q_q7),
-        .rho        (rho_q),
-        .free_i     (free_i[n]),
-        .free_q     (free_q[n]),
-        .out_sample (out_samples[n])
-    );
+  // Correction per sample. Every pair of samples has its own copy of the valid
+  // pipeline, so one flop enables about 150 register bits instead of the
+  // whole block. The synthesis flow keeps every *_replica_q flop apart.
+  for (genvar group = 0; group < GROUPS; group++) begin : g_group
+    logic [3:0] valid_replica_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        valid_replica_q <= '0;
+      end else begin
+        valid_replica_q <= {valid_replica_q[2:0], in_valid};
+      end
+    end
+
+    for (genvar slot = 0; slot < GROUP_SAMPLES; slot++) begin : g_sample
+      localparam int N = group * GROUP_SAMPLES + slot;
+
+      fd_fe_correct_sample u_sample (
+          .clk        (clk),
+          .stage_valid({valid_replica_q, in_valid}),
+          .in_i       (in_i[N]),
+          .in_q       (in_q[N]),
+          .dc_i       (dc_used_i),
+          .dc_q       (dc_used_q),
+          .gain_i     (gain_i_q),
+          .gain_q     (gain_q_q7),
+          .rho        (rho_q),
+          .free_i     (free_i[N]),
+          .free_q     (free_q[N]),
+          .out_sample (out_samples[N])
+      );
+    end
   end
 
   // Output assignments

@@ -26,6 +26,8 @@ module fd_fe_deskew
   localparam int HISTORY = SKEW_MAX + TAPS - 1;
   localparam int EXTENDED = HISTORY + SPB;
   localparam int WINDOW = SPB + TAPS - 1;
+  localparam int GROUP_SAMPLES = 2;
+  localparam int GROUPS = SPB / GROUP_SAMPLES;
 
   typedef logic signed [TAP_W-1:0] tap_t;
   typedef tap_t [TAPS-1:0] tap_set_t;
@@ -94,15 +96,30 @@ module fd_fe_deskew
     end
   end
 
-  // Filter per output sample
-  for (genvar n = 0; n < SPB; n++) begin : g_sample
-    fd_fe_deskew_tap u_tap (
-        .clk        (clk),
-        .stage_valid(valid_q[1:0]),
-        .in_taps    (taps_q),
-        .in_window  (window_q[n+:TAPS]),
-        .out_sample (out_samples[n])
-    );
+  // Filter per output sample. Every pair of outputs has its own copy of the
+  // two filter stage valids, so one flop enables about 200 register bits.
+  for (genvar group = 0; group < GROUPS; group++) begin : g_group
+    logic [1:0] valid_replica_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        valid_replica_q <= '0;
+      end else begin
+        valid_replica_q <= {valid_replica_q[0], in_valid};
+      end
+    end
+
+    for (genvar slot = 0; slot < GROUP_SAMPLES; slot++) begin : g_sample
+      localparam int N = group * GROUP_SAMPLES + slot;
+
+      fd_fe_deskew_tap u_tap (
+          .clk        (clk),
+          .stage_valid(valid_replica_q),
+          .in_taps    (taps_q),
+          .in_window  (window_q[N+:TAPS]),
+          .out_sample (out_samples[N])
+      );
+    end
   end
 
   assign out_valid = valid_q[2];

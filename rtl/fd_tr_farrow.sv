@@ -93,10 +93,21 @@ module fd_tr_farrow
     end
   end
 
-  // Filter per output sample
+  // Filter per output sample. Every output has its own copy of the three
+  // filter stage valids, because one output holds about 400 register bits.
+  // The synthesis flow keeps every *_replica_q flop apart.
   for (genvar i = 0; i < OUTPUTS; i++) begin : g_output
+    logic [2:0] valid_replica_q;
     comp_t [COMPONENTS-1:0][TAPS-1:0] window;
     comp_t [COMPONENTS-1:0] result;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        valid_replica_q <= '0;
+      end else begin
+        valid_replica_q <= {valid_replica_q[1:0], valid_q[0]};
+      end
+    end
 
     // Output sample filters
     always_comb begin
@@ -107,7 +118,7 @@ module fd_tr_farrow
 
     fd_tr_farrow_output u_output (
         .clk        (clk),
-        .stage_valid(valid_q[3:1]),
+        .stage_valid(valid_replica_q),
         .in_taps    (taps_q),
         .in_window  (window),
         .out_result (result)
