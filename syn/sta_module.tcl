@@ -54,9 +54,18 @@ if {[info exists ::env(SYNTH_PIN_LOADS)] && [file exists $::env(SYNTH_PIN_LOADS)
     }
   }
   close $handle
+  # Names are looked up in one table, because a pattern per name scans
+  # every port of a module with 50,000 of them
+  set output_ports [dict create]
+  foreach port [all_outputs] {
+    dict set output_ports [get_full_name $port] $port
+  }
   set loaded 0
   foreach load [array names by_load] {
-    set ports [get_ports $by_load($load)]
+    set ports {}
+    foreach name $by_load($load) {
+      lappend ports [dict get $output_ports $name]
+    }
     set_load -pin_load $load $ports
     incr loaded [llength $ports]
   }
@@ -87,15 +96,18 @@ proc leaf_load {net} {
   }
   return $total
 }
+set nets [dict create]
+foreach net [get_nets -quiet *] {
+  dict set nets [get_full_name $net] $net
+}
 set cell_loads [open $out/cell_loads.txt w]
 foreach port [all_inputs] {
   set name [get_full_name $port]
   if {$name eq "clk" || $name eq "rst_n"} {
     continue
   }
-  set net [get_nets -quiet $name]
-  if {[llength $net] == 1} {
-    puts $cell_loads "load $name [leaf_load $net]"
+  if {[dict exists $nets $name]} {
+    puts $cell_loads "load $name [leaf_load [dict get $nets $name]]"
   } else {
     puts $cell_loads "unfound $name"
   }
