@@ -30,18 +30,24 @@ module fd_carrier_window_sum
   localparam int SPAN = WINDOW_N_MAX + 1;
   localparam int RECT_STAGE = PREFIX_STAGES;
   localparam int SELECT_STAGE = 2 * PREFIX_STAGES;
+  localparam int GROUP_POSITIONS = 8;
+  localparam int GROUPS = (EXT + GROUP_POSITIONS - 1) / GROUP_POSITIONS;
 
   typedef logic [WIDTH-1:0] value_t;
   typedef value_t [EXT-1:0] ext_t;
 
-  // Stage valids
-  logic [SELECT_STAGE+1:0] valid_replica_q;
+  // Stage valids. Every group of eight positions has its own copy, so one
+  // flop enables about 200 register bits. The synthesis flow keeps every
+  // *_replica_q flop apart.
+  logic [GROUPS-1:0][SELECT_STAGE+1:0] valid_replica_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_replica_q <= '0;
     end else begin
-      valid_replica_q <= {valid_replica_q[SELECT_STAGE:0], in_valid};
+      for (int group = 0; group < GROUPS; group++) begin
+        valid_replica_q[group] <= {valid_replica_q[group][SELECT_STAGE:0], in_valid};
+      end
     end
   end
 
@@ -96,9 +102,11 @@ module fd_carrier_window_sum
       end
     end
 
-    always_ff @(posedge clk) begin
-      if (valid_replica_q[stage]) begin
-        prefix_q[stage+1] <= g_level[1].value;
+    for (genvar position = 0; position < EXT; position++) begin : g_register
+      always_ff @(posedge clk) begin
+        if (valid_replica_q[position/GROUP_POSITIONS][stage]) begin
+          prefix_q[stage+1][position] <= g_level[1].value[position];
+        end
       end
     end
   end
@@ -114,6 +122,7 @@ module fd_carrier_window_sum
   logic [LANES-1:0] triangular_s_q;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_select
+    localparam int GROUP = lane / GROUP_POSITIONS;
     value_t [SPAN-1:0] rect_high_choice;
     value_t [SPAN-1:0] rect_low_choice;
     value_t [SPAN-1:0] high_choice;
@@ -136,47 +145,38 @@ module fd_carrier_window_sum
       end
     end
 
+    // Selection registers
     always_ff @(posedge clk) begin
-      if (valid_replica_q[RECT_STAGE]) begin
+      if (valid_replica_q[GROUP][RECT_STAGE]) begin
         rect_high_q[lane] <= rect_high_choice[in_rect_window_n[lane]];
         rect_low_q[lane]  <= rect_low_choice[in_rect_window_n[lane]];
       end
-      if (valid_replica_q[SELECT_STAGE]) begin
+      if (valid_replica_q[GROUP][SELECT_STAGE]) begin
         middle_s_q[lane] <= prefix_q[2*PREFIX_STAGES][lane+HALO-1];
         triangular_s_q[lane] <= in_select_triangular[lane];
         high_s_q[lane] <= high_choice[in_select_window_n[lane]];
         low_s_q[lane] <= low_choice[in_select_window_n[lane]];
       end
     end
-  end
 
-  // Rectangular sum delay
-  always_ff @(posedge clk) begin
-    if (valid_replica_q[RECT_STAGE+1]) begin
-      for (int lane = 0; lane < LANES; lane++) begin
+    // Rectangular sum delay
+    always_ff @(posedge clk) begin
+      if (valid_replica_q[GROUP][RECT_STAGE+1]) begin
         rect_q[2][lane] <= rect_high_q[lane] - rect_low_q[lane];
       end
-    end
-  end
-
-  for (genvar stage = 3; stage <= PREFIX_STAGES; stage++) begin : g_rect
-    always_ff @(posedge clk) begin
-      if (valid_replica_q[RECT_STAGE+stage-1]) begin
-        rect_q[stage] <= rect_q[stage-1];
+      for (int stage = 3; stage <= PREFIX_STAGES; stage++) begin
+        if (valid_replica_q[GROUP][RECT_STAGE+stage-1]) begin
+          rect_q[stage][lane] <= rect_q[stage-1][lane];
+        end
+      end
+      if (valid_replica_q[GROUP][SELECT_STAGE]) begin
+        rect_s_q[lane] <= rect_q[PREFIX_STAGES][lane];
       end
     end
-  end
 
-  always_ff @(posedge clk) begin
-    if (valid_replica_q[SELECT_STAGE]) begin
-      rect_s_q <= rect_q[PREFIX_STAGES];
-    end
-  end
-
-  // Window sums
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_sum
+    // Window sum
     always_ff @(posedge clk) begin
-      if (valid_replica_q[SELECT_STAGE+1]) begin
+      if (valid_replica_q[GROUP][SELECT_STAGE+1]) begin
         out_sum[lane] <= triangular_s_q[lane] ?
             high_s_q[lane] - (middle_s_q[lane] << 1) + low_s_q[lane] : rect_s_q[lane];
       end
