@@ -206,6 +206,12 @@ top_capture_resets        A monitor read with its setup phase 0 to 3 cycles afte
 top_perfmon_saturation    Both slip bits driven high at the monitor's input on every block until
                           the slip counts pass 2^16 − 1: ``PM_SLIP_COUNT`` saturates and a
                           clear restarts it.
+top_perfmon_snr_16        QPSK at 12 dB through the seeded channel with S = 16 (``_128``:
+top_perfmon_snr_128       S = 128), committed before lock. Every snapshot register is compared
+                          with the monitor model, and the SNR ``(signal − error) / error`` of
+                          each polarization, over at least 2,048 pilots, must lie within the
+                          bound of the monitor section (Signal-to-noise ratio) around the
+                          channel's SNR.
 ========================  =================================================================
 
 The top-level tests run at LANES = 16. ``top_frontend``, ``top_freq``,

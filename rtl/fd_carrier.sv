@@ -25,7 +25,8 @@ module fd_carrier
     output frame_tag_t    cpr_dm_frame,
     output error_fb_t     cpr_eq_error,
     output freq_fb_t      cpr_foe_freq,
-    output cpr_status_t   cpr_ctrl_status
+    output cpr_status_t   cpr_ctrl_status,
+    output pilot_refs_t   cpr_pm_pilots
 );
 
   localparam int COPIES = 2;
@@ -942,6 +943,7 @@ module fd_carrier
   typedef struct packed {
     block_tag_t tag;
     frame_tag_t frame;
+    pilot_refs_t pilots;
   } tag_word_t;
 
   // Tag line addressing
@@ -956,7 +958,12 @@ module fd_carrier
   tag_word_t tag_write;
   tag_word_t tag_read_data;
 
-  assign tag_write = '{tag: aligned.tag, frame: aligned.frame};
+  // The monitor measures every pilot, blind lanes included, against these bits.
+  assign tag_write = '{
+          tag: aligned.tag,
+          frame: aligned.frame,
+          pilots: '{pilot: pilot, x_re: bit_x_re, x_im: bit_x_im, y_re: bit_y_re, y_im: bit_y_im}
+      };
   tag_word_t tag_q[1:BACK_LAT-1];
   logic [BACK_LAT-1:0] tag_valid_q;
 
@@ -1015,6 +1022,7 @@ module fd_carrier
   assign cpr_dm_block = '{x: back_symbol_x, y: back_symbol_y};
   assign cpr_dm_tag = out_tag.tag;
   assign cpr_dm_frame = out_tag.frame;
+  assign cpr_pm_pilots = out_tag.pilots;
 
   // Equalizer error feedback
   assign cpr_eq_error.valid = back_valid && out_lock;

@@ -1,27 +1,25 @@
 // Performance monitor. It taps the corrected blocks at the carrier recovery
-// output, finds the pilots with the shared frame mask and PRBS modules, and
-// adds their signal and error energies, decision errors and the slips into
-// saturating live values that software snapshots in one write. The first
-// lanes of each block also feed the capture buffer.
+// output together with the pilot flags and known bits that carrier recovery
+// hands over with each block, and adds the pilots' signal and error energies,
+// decision errors and the slips into saturating live values that software
+// snapshots in one write. The first lanes of each block also feed the capture
+// buffer.
 module fd_perfmon
   import fd_pkg::*;
   import fd_perfmon_pkg::*;
 (
     input  logic                 clk,
     input  logic                 rst_n,
-    // The synchronized datapath reset also loads the configuration copies as data
-    /* verilator lint_off SYNCASYNCNET */
     input  logic                 datapath_rst_n,
-    /* verilator lint_on SYNCASYNCNET */
     input  logic                 cpr_pm_valid,
     input  symbol_block_t        cpr_pm_block,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the commit marker of the tag is needed
+    // Only the commit marker, the lock and the frame index are needed
     input  block_tag_t           cpr_pm_tag,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  frame_tag_t           cpr_pm_frame,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  cpr_status_t          cpr_pm_status,
-    input  frame_cfg_t           ctrl_pm_frame_cfg,
+    input  pilot_refs_t          cpr_pm_pilots,
     /* verilator lint_off UNUSEDSIGNAL */
     // The event bits of these structs go to control instead
     input  foe_status_t          foe_pm_status,
@@ -45,42 +43,16 @@ module fd_perfmon
     output pm_word_t             pm_ctrl_data
 );
 
-  localparam int COPIES = 2;
-  localparam int MASK_LAT = 5;
   localparam int PILOT_LAT = 6;
-  localparam int SIDE_STAGES = MASK_LAT + PILOT_LAT;
-
-  // Configuration copies, loaded as the demapper loads its own
-  frame_cfg_t [COPIES-1:0] copy_q;
-
-  always_ff @(posedge clk) begin
-    if (!datapath_rst_n) begin
-      copy_q <= {COPIES{ctrl_pm_frame_cfg}};
-    end else if (cpr_pm_valid && cpr_pm_tag.commit) begin
-      copy_q[cpr_pm_frame.cfg_epoch] <= ctrl_pm_frame_cfg;
-    end
-  end
-
-  logic [COPIES-1:0][SPACING_W-1:0] copy_spacing;
-  logic [COPIES-1:0][PRBS_W-1:0] copy_seed_x;
-  logic [COPIES-1:0][PRBS_W-1:0] copy_seed_y;
-
-  always_comb begin
-    for (int copy = 0; copy < COPIES; copy++) begin
-      copy_spacing[copy] = copy_q[copy].spacing;
-      copy_seed_x[copy]  = copy_q[copy].seed_x;
-      copy_seed_y[copy]  = copy_q[copy].seed_y;
-    end
-  end
 
   // Input registers
   typedef struct packed {
     logic [INDEX_W-1:0] index;
-    logic [LANES-1:0] epoch;
     logic lock;
     logic commit;
     logic slip_x;
     logic slip_y;
+    pilot_refs_t pilots;
   } side_t;
 
   logic in_valid_q;
@@ -99,123 +71,45 @@ module fd_perfmon
     if (cpr_pm_valid) begin
       in_block_q <= cpr_pm_block;
       in_side_q.index <= cpr_pm_frame.index;
-      in_side_q.epoch <= cpr_pm_frame.epoch;
       in_side_q.lock <= cpr_pm_frame.lock;
       in_side_q.commit <= cpr_pm_tag.commit;
       in_side_q.slip_x <= cpr_pm_status.slip_x;
       in_side_q.slip_y <= cpr_pm_status.slip_y;
+      in_side_q.pilots <= cpr_pm_pilots;
     end
   end
 
-  // Masks and known bits
-  logic mask_valid;
-  logic prbs_x_valid;
-  logic prbs_y_valid;
-  logic [LANES-1:0] pilot;
-  logic [LANES-1:0] bit_x_re;
-  logic [LANES-1:0] bit_x_im;
-  logic [LANES-1:0] bit_y_re;
-  logic [LANES-1:0] bit_y_im;
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  // Header symbols are not measured
-  fd_frame_mask u_mask (
-      .clk          (clk),
-      .rst_n        (datapath_rst_n),
-      .in_valid     (in_valid_q),
-      .in_index     (in_side_q.index),
-      .in_epoch     (in_side_q.epoch),
-      .in_spacing   (copy_spacing),
-      .out_valid    (mask_valid),
-      .out_header   (),
-      .out_group_end(),
-      .out_pilot    (pilot)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  fd_prbs_lanes u_prbs_x (
-      .clk       (clk),
-      .rst_n     (datapath_rst_n),
-      .in_valid  (in_valid_q),
-      .in_index  (in_side_q.index),
-      .in_epoch  (in_side_q.epoch),
-      .in_seed   (copy_seed_x),
-      .out_valid (prbs_x_valid),
-      .out_bit_re(bit_x_re),
-      .out_bit_im(bit_x_im)
-  );
-
-  fd_prbs_lanes u_prbs_y (
-      .clk       (clk),
-      .rst_n     (datapath_rst_n),
-      .in_valid  (in_valid_q),
-      .in_index  (in_side_q.index),
-      .in_epoch  (in_side_q.epoch),
-      .in_seed   (copy_seed_y),
-      .out_valid (prbs_y_valid),
-      .out_bit_re(bit_y_re),
-      .out_bit_im(bit_y_im)
-  );
-
-  // Block alongside the masks
-  logic [MASK_LAT-1:0] align_valid_q;
-  symbol_block_t align_block_q[MASK_LAT];
+  // Slips alongside the pilot pipeline
+  logic [PILOT_LAT-1:0] slip_x_q;
+  logic [PILOT_LAT-1:0] slip_y_q;
 
   always_ff @(posedge clk or negedge datapath_rst_n) begin
     if (!datapath_rst_n) begin
-      align_valid_q <= '0;
-    end else begin
-      align_valid_q <= {align_valid_q[MASK_LAT-2:0], in_valid_q};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (in_valid_q) begin
-      align_block_q[0] <= in_block_q;
-    end
-    for (int stage = 1; stage < MASK_LAT; stage++) begin
-      if (align_valid_q[stage-1]) begin
-        align_block_q[stage] <= align_block_q[stage-1];
-      end
-    end
-  end
-
-  // Lock alongside the masks and slips alongside the whole pilot pipeline
-  logic [MASK_LAT-1:0] lock_q;
-  logic [SIDE_STAGES-1:0] slip_x_q;
-  logic [SIDE_STAGES-1:0] slip_y_q;
-
-  always_ff @(posedge clk or negedge datapath_rst_n) begin
-    if (!datapath_rst_n) begin
-      lock_q   <= '0;
       slip_x_q <= '0;
       slip_y_q <= '0;
     end else begin
-      lock_q   <= {lock_q[MASK_LAT-2:0], in_valid_q && in_side_q.lock};
-      slip_x_q <= {slip_x_q[SIDE_STAGES-2:0], in_valid_q && in_side_q.slip_x};
-      slip_y_q <= {slip_y_q[SIDE_STAGES-2:0], in_valid_q && in_side_q.slip_y};
+      slip_x_q <= {slip_x_q[PILOT_LAT-2:0], in_valid_q && in_side_q.slip_x};
+      slip_y_q <= {slip_y_q[PILOT_LAT-2:0], in_valid_q && in_side_q.slip_y};
     end
   end
 
   // Pilot measurements per polarization
   logic [LANES-1:0] locked_pilot;
-  symbol_block_t mask_block;
   logic pilot_x_valid;
   logic pilot_y_valid;
   pilot_sums_t pilot_x;
   pilot_sums_t pilot_y;
 
-  assign mask_block   = align_block_q[MASK_LAT-1];
-  assign locked_pilot = lock_q[MASK_LAT-1] ? pilot : '0;
+  assign locked_pilot = in_side_q.lock ? in_side_q.pilots.pilot : '0;
 
   fd_perfmon_pilot u_pilot_x (
       .clk      (clk),
       .rst_n    (datapath_rst_n),
-      .in_valid (mask_valid),
-      .in_symbol(mask_block.x),
+      .in_valid (in_valid_q),
+      .in_symbol(in_block_q.x),
       .in_pilot (locked_pilot),
-      .in_bit_re(bit_x_re),
-      .in_bit_im(bit_x_im),
+      .in_bit_re(in_side_q.pilots.x_re),
+      .in_bit_im(in_side_q.pilots.x_im),
       .out_valid(pilot_x_valid),
       .out_sums (pilot_x)
   );
@@ -223,11 +117,11 @@ module fd_perfmon
   fd_perfmon_pilot u_pilot_y (
       .clk      (clk),
       .rst_n    (datapath_rst_n),
-      .in_valid (mask_valid),
-      .in_symbol(mask_block.y),
+      .in_valid (in_valid_q),
+      .in_symbol(in_block_q.y),
       .in_pilot (locked_pilot),
-      .in_bit_re(bit_y_re),
-      .in_bit_im(bit_y_im),
+      .in_bit_re(in_side_q.pilots.y_re),
+      .in_bit_im(in_side_q.pilots.y_im),
       .out_valid(pilot_y_valid),
       .out_sums (pilot_y)
   );
@@ -267,8 +161,8 @@ module fd_perfmon
       .pilot_valid       (pilot_x_valid),
       .pilot_x           (pilot_x),
       .pilot_y           (pilot_y),
-      .slip_x            (slip_x_q[SIDE_STAGES-1]),
-      .slip_y            (slip_y_q[SIDE_STAGES-1]),
+      .slip_x            (slip_x_q[PILOT_LAT-1]),
+      .slip_y            (slip_y_q[PILOT_LAT-1]),
       .readbacks         (readbacks),
       .regs_snapshot     (regs_snapshot),
       .regs_clear        (regs_clear),

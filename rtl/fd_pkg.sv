@@ -300,6 +300,15 @@ package fd_pkg;
     logic slip_y;
   } cpr_status_t;
 
+  // Pilot flags and known bits that come with each carrier recovery output block
+  typedef struct packed {
+    logic [LANES-1:0] pilot;
+    logic [LANES-1:0] x_re;
+    logic [LANES-1:0] x_im;
+    logic [LANES-1:0] y_re;
+    logic [LANES-1:0] y_im;
+  } pilot_refs_t;
+
   typedef struct packed {
     logic commit_done;
     logic frame_out;

@@ -80,6 +80,7 @@ module fd_slice
   logic foe_ctrl_search_busy;
   fs_status_t fs_ctrl_status;
   cpr_status_t cpr_ctrl_status;
+  pilot_refs_t cpr_pm_pilots;
   dm_status_t dm_ctrl_status;
   logic [NCO_W-1:0] foe_pm_integrator;
 
@@ -312,7 +313,8 @@ module fd_slice
       .cpr_dm_frame      (cpr_dm_frame),
       .cpr_eq_error      (cpr_eq_error),
       .cpr_foe_freq      (cpr_foe_freq),
-      .cpr_ctrl_status   (cpr_ctrl_status)
+      .cpr_ctrl_status   (cpr_ctrl_status),
+      .cpr_pm_pilots     (cpr_pm_pilots)
   );
 
   // Demapper unit
@@ -343,7 +345,7 @@ module fd_slice
       .cpr_pm_tag          (cpr_dm_tag),
       .cpr_pm_frame        (cpr_dm_frame),
       .cpr_pm_status       (cpr_ctrl_status),
-      .ctrl_pm_frame_cfg   (ctrl_frame_cfg),
+      .cpr_pm_pilots       (cpr_pm_pilots),
       .foe_pm_status       (foe_ctrl_status),
       .cdc_pm_status       (cdc_ctrl_status),
       .foe_pm_integrator   (foe_pm_integrator),

@@ -450,6 +450,12 @@ is the input block unchanged, bit for bit. ``cpr_dm_tag`` and
 ``cpr_dm_frame`` are the input tag and frame tag of the block unchanged, in
 both cases.
 
+``cpr_pm_pilots`` comes with the same block for the performance monitor.
+It holds the pilot mask of ``fd_frame_mask`` and the PRBS bits of both
+polarizations from ``fd_prbs_lanes`` for every lane, as found when the block
+entered, stored with its tags and not masked by ``lock``. These are the
+flags and bits of single symbols, never the grouped or averaged references.
+
 Decision error
 ~~~~~~~~~~~~~~
 

@@ -21,23 +21,44 @@ Tap
 The monitor takes the carrier recovery output as the demapper does:
 ``cpr_dm_valid``, ``cpr_dm_block``, ``cpr_dm_tag``, ``cpr_dm_frame`` and the
 slip bits of ``cpr_ctrl_status``, which are asserted with ``cpr_dm_valid``.
-It keeps two copies of ``frame_cfg_t`` and loads and selects them as the
-demapper does (Configuration in the demapper section). From a copy it uses
-``spacing``, ``seed_x`` and ``seed_y``.
+With the same block comes ``cpr_pm_pilots`` (``pilot_refs_t``), which
+carries for every lane the pilot flag and the known bits that carrier
+recovery found for that symbol:
+
+============  =========  ==========================================================
+Field         Width      Meaning
+============  =========  ==========================================================
+``pilot``     LANES      the lane is a pilot by the rule of the carrier recovery
+                         section (Known symbols), with the spacing of the lane's copy
+``x_re``      LANES      PRBS bit ``bre`` of the X polarization for the lane's index
+``x_im``      LANES      PRBS bit ``bim`` of the X polarization
+``y_re``      LANES      PRBS bit ``bre`` of the Y polarization
+``y_im``      LANES      PRBS bit ``bim`` of the Y polarization
+============  =========  ==========================================================
+
+Carrier recovery takes these from its own frame mask and PRBS modules when
+the block enters, with its own configuration copies, and stores them with
+the block's tags, so they are presented in the cycle of the block itself.
+The monitor therefore keeps no copy of the configuration and builds no
+frame mask or PRBS generator. The flags and bits are those of single
+symbols. The grouped header references and the averaged pilot references
+of carrier recovery are never used, because a group of g symbols carries
+g² times the signal power of one symbol but only g times its noise, so an
+SNR formed from them would read high by a factor that depends on the
+spacing.
 
 A block presented on these ports in cycle t is called block t below.
 
 Pilot measurements
 ------------------
 
-Only pilot symbols are measured. A lane is a pilot when its block has
-``lock`` set and the lane is a pilot by the rule of the carrier recovery
-section (Known symbols), with the spacing of the lane's own copy. Header
-symbols are not measured. Blind lanes are measured like any other, because
-their pilots stay QPSK symbols with their PRBS values.
+Only pilot symbols are measured. A lane is measured when its block has
+``lock`` set and its ``pilot`` flag is set. Header symbols are not
+measured. Blind lanes are measured like any other, because their pilots
+stay QPSK symbols with their PRBS values.
 
 For a pilot lane with symbol ``z`` (12-bit components) and known sign pair
-``(a, b)`` from the PRBS bits ``(bre, bim)`` of its polarization and copy,
+``(a, b)`` from the PRBS bits ``(bre, bim)`` of its polarization,
 ``a = 1 − 2·bre`` and ``b = 1 − 2·bim``, the monitor forms::
 
    e.re = z.re − UNIT_QPSK · a          13 bits signed
@@ -74,10 +95,37 @@ snapshot as ``(signal − error) / error``, or against the nominal pilot power
 as ``2 · UNIT_QPSK² · pilots / error``, and the pilot symbol error ratio as
 ``decision errors / pilots``. The divisions are left to software.
 
+Signal-to-noise ratio
+~~~~~~~~~~~~~~~~~~~~~
+
+On a channel with additive white Gaussian noise the pilot symbol is
+``z = k + n``, with ``k`` the known point and ``n`` complex Gaussian noise of
+variance ``σ²``. Then ``p`` estimates ``σ²`` and ``s − p`` estimates ``|k|²``,
+so ``(signal − error) / error`` estimates the SNR per symbol, Es/N0, at the
+carrier recovery output. It does not depend on the gain of the chain. For N
+pilots ``|n|²`` is exponential, so ``error`` has a relative standard
+deviation of 1/√N. ``signal − error`` adds ``sqrt(2/SNR)/√N``, which is
+below 0.4/√N at 12 dB, so the estimate has a relative standard deviation of
+at most 1.1/√N there.
+
+The top-level tests ``top_perfmon_snr_16`` and ``top_perfmon_snr_128``
+compare this estimate with the channel's SNR at S = 16 and S = 128, at
+LANES = 16 and 12 dB, over at least N = 2,048 pilots per polarization. The
+estimate ``R`` of each polarization must satisfy::
+
+   SNR · 10^(−0.1) · (1 − 5/√N)  ≤  R  ≤  SNR · (1 + 5/√N)
+
+The factor 5/√N is about 4.5 standard deviations. The 1 dB below the
+channel is the implementation margin that the other channel tests allow.
+The upper bound has no margin beyond the statistical one, because the chain
+cannot remove noise. At N = 2,048 it lies 0.46 dB above the channel, so an
+estimate from grouped references, 1.5 dB high at S = 16 and 5.2 dB high at
+S = 128 (design review, DR-15), fails it.
+
 Timing
 ~~~~~~
 
-Block t updates the live values at the end of cycle t + 12. Idle cycles
+Block t updates the live values at the end of cycle t + 7. Idle cycles
 change nothing.
 
 Snapshot and clear
@@ -248,13 +296,12 @@ The monitor's registers, its live values, its snapshot and the capture
 state are in control's reset domain. ``rst_n`` sets them to 0 and the
 capture to IDLE. The RAM is not reset, and ``COUNT`` = 0 hides its content.
 
-The tap pipeline, from the input registers to the accumulator inputs, and
-the two configuration copies are in the datapath's reset domain, as the
-units whose output they take. A soft reset clears its valids, so the blocks
-inside it are not counted and not captured, and both copies load from the
-active configuration while the reset is held. The datapath reset is asserted
+The tap pipeline, from the input registers to the accumulator inputs, is
+in the datapath's reset domain, as the units whose output it takes. A soft
+reset clears its valids, so the blocks inside it are not counted and not
+captured. The datapath reset is asserted
 at the edge that sets ``CONTROL.SOFT_RESET``, the end of the write's access
-phase w. A block whose live update (end of cycle t + 12) or RAM write (end
+phase w. A block whose live update (end of cycle t + 7) or RAM write (end
 of cycle t + 1) falls at the end of cycle w or earlier is kept, and every
 later one is lost. A soft reset does not clear
 the live values, the snapshot or the capture RAM, and the monitor's APB
@@ -267,16 +314,20 @@ Pipeline
 =====  ===============================================================
 Cycle  Work
 =====  ===============================================================
-0      block t on the carrier recovery output, copy load
+0      block t and its pilot flags on the carrier recovery output
 1      input registers, capture trigger and RAM write
-2…6    pilot masks and PRBS bits (``fd_frame_mask``, ``fd_prbs_lanes``)
-7      pilot select: at most one pilot in each group of 16 lanes
-8      pilot errors and decision errors
-9      squares
-10     ``s`` and ``p`` per group
-11     sums over groups, two adder levels
-12     last adder level, live values updated at the end of the cycle
+2      pilot select: at most one pilot in each group of 16 lanes
+3      pilot errors and decision errors
+4      squares
+5      ``s`` and ``p`` per group
+6      sums over groups, two adder levels
+7      last adder level, live values updated at the end of the cycle
 =====  ===============================================================
+
+The bound checker asserts the six cycles from the input registers to the
+accumulator inputs, and that the pilot flags of every block presented fit
+its frame index: no pilot in the header and at most one in each aligned
+group of 16 lanes.
 
 Because the spacing is at least 16 and the header is 64 symbols long, no two
 pilots are closer than 16 symbols, so an aligned group of 16 lanes holds at

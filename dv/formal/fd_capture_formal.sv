@@ -13,7 +13,7 @@ module fd_capture_formal
     input block_tag_t           cpr_pm_tag,
     input frame_tag_t           cpr_pm_frame,
     input cpr_status_t          cpr_pm_status,
-    input frame_cfg_t           ctrl_pm_frame_cfg,
+    input pilot_refs_t          cpr_pm_pilots,
     input foe_status_t          foe_pm_status,
     input cdc_status_t          cdc_pm_status,
     input logic          [31:0] foe_pm_integrator,

@@ -133,6 +133,13 @@ typedef struct {
   int cfg_epoch;
 } fd_frame_tag_t;
 
+/* Pilot flags and known bits (bit_re << 1 | bit_im) that carrier recovery hands to the monitor
+ * with each output block, pilots of locked blocks only */
+typedef struct {
+  uint8_t pilot[FD_LANES_MAX];
+  uint8_t bits[2][FD_LANES_MAX];
+} fd_pilot_refs_t;
+
 typedef enum { FD_FMT_QPSK = 0, FD_FMT_16QAM = 1, FD_FMT_64QAM = 2 } fd_format_e;
 
 typedef enum { FD_EQ_CMA = 0, FD_EQ_RDE = 1, FD_EQ_DD = 2 } fd_eq_mode_e;

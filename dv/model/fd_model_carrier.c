@@ -507,6 +507,7 @@ static void cpr_enter(fd_carrier_state_t *state, fd_cpr_block_t *entry, const fd
   entry->ref_first = state->ref_total;
   entry->ref_count = 0;
   entry->lane_first = state->lane_total;
+  memset(&entry->pilots, 0, sizeof(entry->pilots));
 
   for (int l = 0; l < fd_lanes; l++) {
     const fd_frame_cfg_t *copy = &state->copy[frame->epoch[l] & 1];
@@ -560,6 +561,10 @@ static void cpr_enter(fd_carrier_state_t *state, fd_cpr_block_t *entry, const fd
         fd_known_signs(lane_cfg.seed[p], index, &a, &b);
         lane->known_value[p][0] = a * FD_UNIT_QPSK;
         lane->known_value[p][1] = b * FD_UNIT_QPSK;
+        if (role == 2) {
+          entry->pilots.pilot[l] = 1;
+          entry->pilots.bits[p][l] = (uint8_t)(((a < 0) << 1) | (b < 0));
+        }
         q[p][0] = (int64_t)a * z->re + (int64_t)b * z->im;
         q[p][1] = (int64_t)a * z->im - (int64_t)b * z->re;
       }
@@ -751,6 +756,7 @@ int fd_carrier_block(fd_carrier_state_t *state, const fd_symbol_block_t *in, con
   entry = &state->queue[state->queue_head];
   cpr_leave(state, entry, out, error);
   cpr_frequency(state, entry, freq);
+  state->pilots = entry->pilots;
   *out_tag = entry->tag;
   *out_frame = entry->frame;
   state->queue_head = (state->queue_head + 1) % FD_CPR_BLOCKS_MAX;

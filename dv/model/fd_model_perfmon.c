@@ -12,8 +12,6 @@
 
 /* Chain side ---------------------------------------------------------------- */
 
-static fd_frame_cfg_t tap_copy[2];
-
 #define BLOCK_QUEUE 4096
 static fd_pm_block_t block_queue[BLOCK_QUEUE];
 static int block_head;
@@ -29,41 +27,11 @@ static estimator_record_t estimator_queue[ESTIMATOR_QUEUE];
 static int estimator_head;
 static int estimator_count;
 
-/* Known pilot bits per seed, one frame each, filled on first use */
-#define SEED_CACHE 4
-static uint32_t cache_seed[SEED_CACHE];
-static int cache_valid[SEED_CACHE];
-static uint8_t cache_bits[SEED_CACHE][FD_FRAME_LEN];
-static int cache_next;
-
-static uint32_t pilot_bits(uint32_t seed, uint32_t index) {
-  int slot;
-  for (slot = 0; slot < SEED_CACHE; slot++)
-    if (cache_valid[slot] && cache_seed[slot] == seed) return cache_bits[slot][index];
-  slot = cache_next;
-  cache_next = (cache_next + 1) % SEED_CACHE;
-  {
-    fd_prbs_t prbs;
-    uint32_t i;
-    fd_prbs_init(&prbs, seed);
-    for (i = 0; i < FD_FRAME_LEN; i++) {
-      int bit_re = fd_prbs_step(&prbs);
-      int bit_im = fd_prbs_step(&prbs);
-      cache_bits[slot][i] = (uint8_t)((bit_re << 1) | bit_im);
-    }
-  }
-  cache_seed[slot] = seed;
-  cache_valid[slot] = 1;
-  return cache_bits[slot][index];
-}
-
 int fd_pm_capture_lanes(void) {
   return fd_lanes < FD_PM_CAPTURE_LANES_MAX ? fd_lanes : FD_PM_CAPTURE_LANES_MAX;
 }
 
-void fd_pm_datapath_reset(const fd_frame_cfg_t *active) {
-  tap_copy[0] = *active;
-  tap_copy[1] = *active;
+void fd_pm_datapath_reset(void) {
   block_head = 0;
   block_count = 0;
   estimator_head = 0;
@@ -76,21 +44,16 @@ void fd_pm_discard(void) {
 }
 
 void fd_pm_measure(const fd_symbol_block_t *block, const fd_frame_tag_t *frame,
-                   const fd_frame_cfg_t copy[2], fd_pm_values_t *increment) {
+                   const fd_pilot_refs_t *pilots, fd_pm_values_t *increment) {
   int lane;
   memset(increment, 0, sizeof(*increment));
   if (!frame->lock) return;
   for (lane = 0; lane < fd_lanes; lane++) {
-    const fd_frame_cfg_t *cfg = &copy[frame->epoch[lane] & 1];
-    uint32_t spacing = cfg->spacing < FD_SPACING_MIN   ? FD_SPACING_MIN
-                       : cfg->spacing > FD_SPACING_MAX ? FD_SPACING_MAX
-                                                       : cfg->spacing;
-    uint32_t index = (frame->index + (uint32_t)lane) % FD_FRAME_LEN;
     int pol;
-    if (fd_frame_role(index, spacing) != 2) continue;
+    if (!pilots->pilot[lane]) continue;
     for (pol = 0; pol < 2; pol++) {
       fd_cplx_t z = pol == 0 ? block->x[lane] : block->y[lane];
-      uint32_t bits = pilot_bits(pol == 0 ? cfg->seed_x : cfg->seed_y, index);
+      uint32_t bits = pilots->bits[pol][lane];
       int bit_re = (int)((bits >> 1) & 1u);
       int bit_im = (int)(bits & 1u);
       int64_t error_re = (int64_t)z.re - (bit_re ? -FD_UNIT_QPSK : FD_UNIT_QPSK);
@@ -104,17 +67,16 @@ void fd_pm_measure(const fd_symbol_block_t *block, const fd_frame_tag_t *frame,
 }
 
 void fd_pm_tap(const fd_symbol_block_t *block, const fd_tag_t *tag, const fd_frame_tag_t *frame,
-               const fd_frame_cfg_t *active, int slip_x, int slip_y) {
+               const fd_pilot_refs_t *pilots, int slip_x, int slip_y) {
   fd_pm_block_t *record;
   int lane;
-  if (tag->commit) tap_copy[frame->cfg_epoch & 1] = *active;
   if (block_count == BLOCK_QUEUE) {
     fd_model_error("perfmon: block queue overflows");
     return;
   }
   record = &block_queue[(block_head + block_count) % BLOCK_QUEUE];
   block_count++;
-  fd_pm_measure(block, frame, tap_copy, &record->increment);
+  fd_pm_measure(block, frame, pilots, &record->increment);
   record->increment.slips[0] = slip_x ? 1u : 0u;
   record->increment.slips[1] = slip_y ? 1u : 0u;
   record->slip = slip_x || slip_y;

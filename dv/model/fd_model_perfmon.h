@@ -10,7 +10,7 @@
 extern "C" {
 #endif
 
-#define FD_PM_UPDATE_DELAY 12
+#define FD_PM_UPDATE_DELAY 7
 #define FD_PM_CAPTURE_ENTRIES 4096
 #define FD_PM_CAPTURE_LANES_MAX 16
 
@@ -39,16 +39,16 @@ typedef struct {
 int fd_pm_capture_lanes(void);
 
 /* Chain side, in the datapath's reset domain */
-void fd_pm_datapath_reset(const fd_frame_cfg_t *active);
+void fd_pm_datapath_reset(void);
 void fd_pm_tap(const fd_symbol_block_t *block, const fd_tag_t *tag, const fd_frame_tag_t *frame,
-               const fd_frame_cfg_t *active, int slip_x, int slip_y);
+               const fd_pilot_refs_t *pilots, int slip_x, int slip_y);
 void fd_pm_estimator(uint32_t freq, uint32_t integrator);
 /* Drops what the chain queued, for standalone runs that have no cycle side */
 void fd_pm_discard(void);
 
-/* Pilot measurement of one block with the tap's copies, without side effects */
+/* Pilot measurement of one block against carrier recovery's pilot flags and known bits */
 void fd_pm_measure(const fd_symbol_block_t *block, const fd_frame_tag_t *frame,
-                   const fd_frame_cfg_t copy[2], fd_pm_values_t *increment);
+                   const fd_pilot_refs_t *pilots, fd_pm_values_t *increment);
 
 /* Cycle side, in control's reset domain */
 void fd_pm_reset(void);

@@ -279,7 +279,7 @@ void fd_top_datapath_reset(void) {
   fd_framesync_reset(&fs_state, &fs_cfg, &frame_cfg);
   fd_carrier_reset(&cpr_state, &frame_cfg);
   fd_demapper_reset(&dm_state, &frame_cfg);
-  fd_pm_datapath_reset(&frame_cfg);
+  fd_pm_datapath_reset();
   queues_clear();
   /* A reset loses every marker and status in flight, and a landing block still inside the slice */
   copies_owed = 0;
@@ -470,7 +470,7 @@ static void symbol_chain(const fd_symbol_block_t *eq_out, const fd_tag_t *eq_tag
     put_part(words, 0, scratch, fd_error_fb_bits());
     fd_eq_error(&eq_state, &error);
   }
-  fd_pm_tap(&cpr_out, &cpr_tag, &cpr_frame, &frame_cfg, cpr_state.status.slip_x,
+  fd_pm_tap(&cpr_out, &cpr_tag, &cpr_frame, &cpr_state.pilots, cpr_state.status.slip_x,
             cpr_state.status.slip_y);
   words = expect_push(FD_TOP_CPR, cpr_tag.seq);
   lsb = put_tag(words, 0, &cpr_tag);

@@ -230,6 +230,7 @@ typedef struct {
   /* references whose lane lies in this block, ids into the ring */
   int64_t ref_first;
   int ref_count;
+  fd_pilot_refs_t pilots;
 } fd_cpr_block_t;
 
 typedef struct {
@@ -252,6 +253,7 @@ typedef struct {
   int queue_head;
   int queue_count;
   fd_cpr_status_t status; /* of the last block that left */
+  fd_pilot_refs_t pilots; /* of the last block that left */
   /* corrections since reset, for the slip target: with a pilot quarter count and without */
   int64_t corrections_slip;
   int64_t corrections_fold;

@@ -6,11 +6,10 @@ module fd_perfmon_checker
     input logic                              clk,
     input logic                              rst_n,
     input logic                              datapath_rst_n,
+    input logic                              cpr_pm_valid,
+    input logic           [     INDEX_W-1:0] frame_index,
+    input logic           [       LANES-1:0] pilot,
     input logic                              in_valid,
-    input logic                              mask_valid,
-    input logic                              prbs_x_valid,
-    input logic                              prbs_y_valid,
-    input logic                              align_valid,
     input logic                              pilot_x_valid,
     input logic                              pilot_y_valid,
     input logic                              ram_enable,
@@ -35,16 +34,37 @@ module fd_perfmon_checker
     input logic                              data_valid
 );
 
-  // Mask, PRBS and block pipelines run in step
-  a_mask_in_step :
-  assert property (@(posedge clk) disable iff (!datapath_rst_n)
-      mask_valid == prbs_x_valid && mask_valid == prbs_y_valid && mask_valid == align_valid);
+  localparam int PILOT_LAT = 6;
 
+  // Pilot flags that fit the block's frame index. The pilot select ORs each
+  // aligned group of lanes, so a second pilot in a group would corrupt the sums.
+  logic [LANES-1:0] header_pilot;
+  logic [PILOT_GROUPS-1:0] crowded_group;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      header_pilot[lane] = pilot[lane] && ((frame_index + INDEX_W'(lane)) < INDEX_W'(HEADER_LEN));
+    end
+    for (int group = 0; group < PILOT_GROUPS; group++) begin
+      crowded_group[group] = !$onehot0(pilot[group*PILOT_GROUP+:PILOT_GROUP]);
+    end
+  end
+
+  a_pilot_outside_header :
+  assert property (@(posedge clk) disable iff (!datapath_rst_n)
+      cpr_pm_valid |-> header_pilot == '0);
+
+  a_one_pilot_per_group :
+  assert property (@(posedge clk) disable iff (!datapath_rst_n)
+      cpr_pm_valid |-> crowded_group == '0);
+
+  // Pilot pipeline
   a_pilots_in_step :
   assert property (@(posedge clk) disable iff (!datapath_rst_n) pilot_x_valid == pilot_y_valid);
 
   a_pilot_latency :
-  assert property (@(posedge clk) disable iff (!datapath_rst_n) in_valid |-> ##11 pilot_x_valid);
+  assert property (@(posedge clk) disable iff (!datapath_rst_n)
+      in_valid |-> ##PILOT_LAT pilot_x_valid);
 
   // The single RAM port never reads and writes in one cycle
   a_ram_read_or_write :
@@ -149,11 +169,10 @@ bind fd_perfmon fd_perfmon_checker u_fd_perfmon_checker (
     .clk            (clk),
     .rst_n          (rst_n),
     .datapath_rst_n (datapath_rst_n),
+    .cpr_pm_valid   (cpr_pm_valid),
+    .frame_index    (cpr_pm_frame.index),
+    .pilot          (cpr_pm_pilots.pilot),
     .in_valid       (in_valid_q),
-    .mask_valid     (mask_valid),
-    .prbs_x_valid   (prbs_x_valid),
-    .prbs_y_valid   (prbs_y_valid),
-    .align_valid    (align_valid_q[MASK_LAT-1]),
     .pilot_x_valid  (pilot_x_valid),
     .pilot_y_valid  (pilot_y_valid),
     .ram_enable     (u_capture.ram_enable),

@@ -19,6 +19,11 @@
   localparam logic [11:0] REG_PM_DECISION_ERRORS_X = 12'h424;
   localparam logic [11:0] REG_PM_PILOTS_Y = 12'h440;
   localparam logic [11:0] REG_PM_DECISION_ERRORS_Y = 12'h444;
+  localparam logic [11:0] REG_PM_FRAME_FORMAT = 12'h244;
+  localparam int PM_POL_STRIDE = 'h20;
+  localparam int PM_SNR_PILOTS = 2048;
+  localparam real PM_SNR_MARGIN_DB = 1.0;
+  localparam real PM_SNR_SIGMAS = 5.0;
   localparam logic [11:0] REG_CAPTURE_CONTROL = 12'h480;
   localparam logic [11:0] REG_CAPTURE_STATUS = 12'h484;
   localparam logic [11:0] REG_CAPTURE_FIRST = 12'h488;
@@ -499,11 +504,82 @@
     check(data == 0 && !error, $sformatf("CAPTURE_DATA after rst_n: 0x%08x", data));
   endtask
 
+  // SNR from the snapshot against the channel's, at the pilot spacing of +spacing. The bound is
+  // derived in the monitor's section of the specification (Signal-to-noise ratio).
+  task automatic pm_snr();
+    int spacing;
+    int frames;
+    real snr_db;
+    longint go_cycle;
+    bit reached;
+    if (!$value$plusargs("spacing=%d", spacing)) spacing = 16;
+    snr_db = 12.0;
+    void'($value$plusargs("snr=%f", snr_db));
+    // Enough frames for PM_SNR_PILOTS pilots per polarization
+    frames = (PM_SNR_PILOTS * spacing + FRAME_LEN - HEADER_LEN - 1) / (FRAME_LEN - HEADER_LEN) + 1;
+    watchdog_limit = cycle + longint'(frames + 40) * FRAME_LEN / LANES;
+    $display("perfmon: SNR at S = %0d, %.1f dB, %0d frames", spacing, snr_db, frames);
+
+    fd_channel_defaults();
+    fd_channel_set_snr_db(snr_db);
+    fd_channel_set_spacing(spacing);
+    check(fd_channel_init(LANES, seed) == 0, "channel generator accepts the build size");
+    model_on = 1'b1;
+    pm_check_slips = 1'b1;
+    adc_stimulus = STIM_CHANNEL;
+    apb_write(REG_PM_FRAME_FORMAT, 32'(spacing) << 8);
+    start_traffic();
+    commit_when_idle(go_cycle);
+    wait_status_bit(ST_BUSY, 1'b0, 4000, reached);
+    check(reached, "commit of the pilot spacing finishes");
+    fd_top_dpi_commit_done();
+    wait_status_bit(ST_FRAME_LOCK, 1'b1, 2000, reached);
+    check(reached, $sformatf("frame lock at S = %0d", spacing));
+    apb_idle(fd_cpr_lookahead_blocks() + 200);
+
+    pm_snapshot(PM_SNAPSHOT | PM_CLEAR);
+    apb_idle(frames * FRAME_LEN / LANES);
+    pm_snapshot(PM_SNAPSHOT);
+
+    for (int pol = 0; pol < 2; pol++) begin
+      logic [31:0] words[6];
+      real signal;
+      real error;
+      real pilots;
+      real measured;
+      real channel;
+      real spread;
+      real low;
+      real high;
+      for (int i = 0; i < 6; i++)
+        pm_read(12'(int'(REG_PM_PILOTS_X) + pol * PM_POL_STRIDE + 4 * i), words[i]);
+      pilots = real'(words[0]);
+      signal = real'({words[3], words[2]});
+      error = real'({words[5], words[4]});
+      channel = 10.0 ** (snr_db / 10.0);
+      measured = error > 0.0 ? (signal - error) / error : 0.0;
+      spread = pilots > 0.0 ? PM_SNR_SIGMAS / $sqrt(pilots) : 1.0;
+      low = channel * 10.0 ** (-PM_SNR_MARGIN_DB / 10.0) * (1.0 - spread);
+      high = channel * (1.0 + spread);
+      $display("perfmon: S = %0d, %s: %0d pilots, %0d decision errors, SNR %.2f dB, bounds %.2f to %.2f dB",
+               spacing, pol == 0 ? "X" : "Y", words[0], words[1], 10.0 * $log10(measured),
+               10.0 * $log10(low), 10.0 * $log10(high));
+      check(pilots >= real'(PM_SNR_PILOTS), $sformatf("S = %0d: %0d pilots, at least %0d", spacing,
+                                                      words[0], PM_SNR_PILOTS));
+      check(measured >= low && measured <= high, $sformatf(
+            "S = %0d, polarization %0d: SNR %.2f dB outside %.2f to %.2f dB", spacing, pol,
+            10.0 * $log10(measured), 10.0 * $log10(low), 10.0 * $log10(high)));
+    end
+    adc_run = 1'b0;
+    apb_idle(400);
+  endtask
+
   task automatic perfmon_run(input string name, output bit known);
     known = 1'b1;
     case (name)
       "perfmon": pm_counters();
       "perfmon_saturation": pm_saturation();
+      "perfmon_snr": pm_snr();
       "capture": pm_capture();
       "capture_resets": pm_capture_resets();
       default: known = 1'b0;
