@@ -25,6 +25,8 @@ module fd_cdc_bin #(
   localparam int PRODUCT_W = DATA_W + COEFF_W;
   localparam int WIDE_W = PRODUCT_W + 1;
 
+  typedef fd_math_pkg::fixed_t fixed_t;
+
   typedef struct packed {
     logic signed [DATA_W-1:0] re;
     logic signed [DATA_W-1:0] im;
@@ -44,6 +46,7 @@ module fd_cdc_bin #(
 
   localparam coeff_t FLAT = '{re: FLAT_RE, im: FLAT_IM};
 
+  // Partial products
   function automatic products_t multiply(input value_t value, input coeff_t coeff);
     products_t products;
     products.rr = PRODUCT_W'(value.re) * PRODUCT_W'(coeff.re);
@@ -53,14 +56,21 @@ module fd_cdc_bin #(
     return products;
   endfunction
 
+  // Rounded product
   function automatic value_t finish(input products_t products);
+    fd_math_pkg::fixed_cplx_t rounded;
     value_t value;
-    value.re =
-        DATA_W'(fd_math_pkg::round_saturate(WIDE_W'(WIDE_W'(products.rr) - WIDE_W'(products.ii)),
-                                            WIDE_W, DATA_W, COEFF_FRAC));
-    value.im =
-        DATA_W'(fd_math_pkg::round_saturate(WIDE_W'(WIDE_W'(products.ri) + WIDE_W'(products.ir)),
-                                            WIDE_W, DATA_W, COEFF_FRAC));
+    rounded = fd_math_pkg::product_round_saturate(
+        fixed_t'(products.rr),
+        fixed_t'(products.ii),
+        fixed_t'(products.ri),
+        fixed_t'(products.ir),
+        WIDE_W,
+        DATA_W,
+        COEFF_FRAC
+    );
+    value.re = DATA_W'(rounded.re);
+    value.im = DATA_W'(rounded.im);
     return value;
   endfunction
 
@@ -82,6 +92,7 @@ module fd_cdc_bin #(
     end
   end
 
+  // Bank select
   assign coeff = bank_q[select];
 
   // Bin products

@@ -429,51 +429,38 @@ module fd_cdc_scan
     );
   end
 
-  // Adder tree over paths
-  for (genvar level = 0; level <= TREE_LEVELS; level++) begin : g_level
-    localparam int COUNT = SCAN_PATHS >> level;
-    scan_sum_set_t [COUNT-1:0] value;
+  // Adder tree over paths. The exact sums are cut to SCAN_SUM_W bits.
+  localparam int COMPONENTS = 8;
+  localparam int TREE_SUM_W = SCAN_TERM_W + TREE_LEVELS;
 
-    // Tree leaves
-    if (level == 0) begin : g_leaf
-      for (genvar node = 0; node < COUNT; node++) begin : g_node
-        assign value[node].xx.re = SCAN_SUM_W'(terms[node].xx.re);
-        assign value[node].xx.im = SCAN_SUM_W'(terms[node].xx.im);
-        assign value[node].xy.re = SCAN_SUM_W'(terms[node].xy.re);
-        assign value[node].xy.im = SCAN_SUM_W'(terms[node].xy.im);
-        assign value[node].yx.re = SCAN_SUM_W'(terms[node].yx.re);
-        assign value[node].yx.im = SCAN_SUM_W'(terms[node].yx.im);
-        assign value[node].yy.re = SCAN_SUM_W'(terms[node].yy.re);
-        assign value[node].yy.im = SCAN_SUM_W'(terms[node].yy.im);
-      end
-    end else begin : g_add
-      scan_sum_set_t [COUNT-1:0] sum;
-      for (genvar node = 0; node < COUNT; node++) begin : g_node
-        assign sum[node].xx.re = g_level[level-1].value[2*node].xx.re + g_level[level-1].value[2*node+1].xx.re;
-        assign sum[node].xx.im = g_level[level-1].value[2*node].xx.im + g_level[level-1].value[2*node+1].xx.im;
-        assign sum[node].xy.re = g_level[level-1].value[2*node].xy.re + g_level[level-1].value[2*node+1].xy.re;
-        assign sum[node].xy.im = g_level[level-1].value[2*node].xy.im + g_level[level-1].value[2*node+1].xy.im;
-        assign sum[node].yx.re = g_level[level-1].value[2*node].yx.re + g_level[level-1].value[2*node+1].yx.re;
-        assign sum[node].yx.im = g_level[level-1].value[2*node].yx.im + g_level[level-1].value[2*node+1].yx.im;
-        assign sum[node].yy.re = g_level[level-1].value[2*node].yy.re + g_level[level-1].value[2*node+1].yy.re;
-        assign sum[node].yy.im = g_level[level-1].value[2*node].yy.im + g_level[level-1].value[2*node+1].yy.im;
-      end
+  logic [COMPONENTS-1:0][SCAN_PATHS-1:0][SCAN_TERM_W-1:0] tree_terms;
+  logic [COMPONENTS-1:0][TREE_SUM_W-1:0] tree_sums;
+  logic [COMPONENTS-1:0][SCAN_SUM_W-1:0] path_sums;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The issue valids already time the sums
+  logic tree_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-      // Tree register levels
-      if ((level % 2 == 0) || (level == TREE_LEVELS)) begin : g_register
-        localparam int RANK = PATH_STAGES + (level + 1) / 2;
-        scan_sum_set_t [COUNT-1:0] sum_q;
-        always_ff @(posedge clk) begin
-          if (issue_valid_q[RANK-2]) begin
-            sum_q <= sum;
-          end
-        end
-        assign value = sum_q;
-      end else begin : g_pass
-        assign value = sum;
-      end
+  for (genvar component = 0; component < COMPONENTS; component++) begin : g_component
+    for (genvar path = 0; path < SCAN_PATHS; path++) begin : g_path_term
+      assign tree_terms[component][path] = terms[path][component*SCAN_TERM_W+:SCAN_TERM_W];
     end
+    assign path_sums[component] = SCAN_SUM_W'($signed(tree_sums[component]));
   end
+
+  fd_adder_tree #(
+      .COLUMNS(COMPONENTS),
+      .N      (SCAN_PATHS),
+      .IN_W   (SCAN_TERM_W),
+      .SIGNED (1'b1)
+  ) u_tree (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (issue_valid_q[PATH_STAGES-1]),
+      .in_data  (tree_terms),
+      .out_valid(tree_valid),
+      .out_sum  (tree_sums)
+  );
 
   // Score and ranking
   fd_cdc_scan_score u_score (
@@ -482,7 +469,7 @@ module fd_cdc_scan
       .in_valid    (issue_valid_q[ISSUE_STAGES-1]),
       .in_beat     (issue_beat_q[ISSUE_STAGES-1]),
       .in_candidate(issue_candidate_q[ISSUE_STAGES-1]),
-      .in_sums     (g_level[TREE_LEVELS].value[0]),
+      .in_sums     (scan_sum_set_t'(path_sums)),
       .pass_done   (pass_done),
       .pass_beta   (pass_beta)
   );

@@ -22,21 +22,11 @@ module fd_cdc_tone
   localparam int TREE_RANKS = (LEVELS + 1) / 2;
   localparam int RANKS = 2 + TREE_RANKS;
 
-  // Sum type and adder
-  typedef scan_product_set_t sums_t;
+  localparam int COMPONENTS = 8;
+  localparam int COMPONENT_W = $bits(tone_t) / 2;
+  localparam int TREE_SUM_W = COMPONENT_W + LEVELS;
 
-  function automatic sums_t add(input sums_t left, input sums_t right);
-    sums_t sum;
-    sum.xx.re = left.xx.re + right.xx.re;
-    sum.xx.im = left.xx.im + right.xx.im;
-    sum.xy.re = left.xy.re + right.xy.re;
-    sum.xy.im = left.xy.im + right.xy.im;
-    sum.yx.re = left.yx.re + right.yx.re;
-    sum.yx.im = left.yx.im + right.yx.im;
-    sum.yy.re = left.yy.re + right.yy.re;
-    sum.yy.im = left.yy.im + right.yy.im;
-    return sum;
-  endfunction
+  typedef scan_product_set_t sums_t;
 
   // Valid and sequence pipeline
   logic [RANKS-1:0] valid_q;
@@ -82,42 +72,45 @@ module fd_cdc_tone
     );
   end
 
-  // Adder tree
-  for (genvar level = 0; level <= LEVELS; level++) begin : g_level
-    localparam int COUNT = PAIRS >> level;
-    sums_t [COUNT-1:0] value;
+  // Adder tree over pairs. The sums wrap at the component width.
+  logic [COMPONENTS-1:0][PAIRS-1:0][COMPONENT_W-1:0] tree_leaves;
+  logic [COMPONENTS-1:0][TREE_SUM_W-1:0] tree_sums;
+  logic [COMPONENTS-1:0][COMPONENT_W-1:0] pair_sums;
+  sums_t total;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The rank valids already time the sums
+  logic tree_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-    // Tree leaves
-    if (level == 0) begin : g_leaf
-      assign value = leaf;
-    end else begin : g_add
-      sums_t [COUNT-1:0] sum;
-      for (genvar node = 0; node < COUNT; node++) begin : g_node
-        assign sum[node] = add(g_level[level-1].value[2*node], g_level[level-1].value[2*node+1]);
-      end
-
-      // Tree register levels
-      if ((level % 2 == 0) || (level == LEVELS)) begin : g_register
-        localparam int RANK = 1 + (level + 1) / 2;
-        sums_t [COUNT-1:0] sum_q;
-        always_ff @(posedge clk) begin
-          if (valid_q[RANK-1]) begin
-            sum_q <= sum;
-          end
-        end
-        assign value = sum_q;
-      end else begin : g_pass
-        assign value = sum;
-      end
+  for (genvar component = 0; component < COMPONENTS; component++) begin : g_component
+    for (genvar pair = 0; pair < PAIRS; pair++) begin : g_pair_leaf
+      assign tree_leaves[component][pair] = leaf[pair][component*COMPONENT_W+:COMPONENT_W];
     end
+    assign pair_sums[component] = COMPONENT_W'(tree_sums[component]);
   end
+
+  assign total = sums_t'(pair_sums);
+
+  fd_adder_tree #(
+      .COLUMNS(COMPONENTS),
+      .N      (PAIRS),
+      .IN_W   (COMPONENT_W),
+      .SIGNED (1'b1)
+  ) u_tree (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (valid_q[1]),
+      .in_data  (tree_leaves),
+      .out_valid(tree_valid),
+      .out_sum  (tree_sums)
+  );
 
   // Tone output
   assign tone.valid = valid_q[RANKS-1];
   assign tone.seq = seq_q[RANKS-1];
-  assign tone.xx = g_level[LEVELS].value[0].xx;
-  assign tone.xy = g_level[LEVELS].value[0].xy;
-  assign tone.yx = g_level[LEVELS].value[0].yx;
-  assign tone.yy = g_level[LEVELS].value[0].yy;
+  assign tone.xx = total.xx;
+  assign tone.xy = total.xy;
+  assign tone.yx = total.yx;
+  assign tone.yy = total.yy;
 
 endmodule

@@ -24,7 +24,8 @@ module fd_fft_butterfly #(
   localparam int PRODUCT_W = SUM_W + TWIDDLE_W;
   localparam int WIDE_W = PRODUCT_W + 2;
   localparam int PRODUCT_SHIFT = TWIDDLE_FRAC + SHIFT;
-  localparam logic signed [WIDE_W-1:0] PRODUCT_HALF = WIDE_W'(1) <<< (PRODUCT_SHIFT - 1);
+
+  typedef fd_math_pkg::fixed_t fixed_t;
   localparam logic signed [TWIDDLE_W-1:0] UNIT = TWIDDLE_W'(1) <<< TWIDDLE_FRAC;
   localparam bit TWIDDLE_ONE = (TWIDDLE_RE == UNIT) && (TWIDDLE_IM == 0);
   localparam bit TWIDDLE_MINUS_J = (TWIDDLE_RE == 0) && (TWIDDLE_IM == -UNIT);
@@ -38,9 +39,11 @@ module fd_fft_butterfly #(
   value_t top;
   value_t bottom;
 
+  // Operands
   assign top = top_in;
   assign bottom = bottom_in;
 
+  // One rank, twiddle of 1, -j or +j
   if (RANKS == 1) begin : g_direct
     value_t top_q1;
     value_t bottom_q1;
@@ -63,6 +66,7 @@ module fd_fft_butterfly #(
       assign rotated_im = WIDE_W'(top.re) - WIDE_W'(bottom.re);
     end
 
+    // Sum and rotated difference
     always_ff @(posedge clk) begin
       if (load[0]) begin
         top_q1.re <= DATA_W'(fd_math_pkg::round_saturate(
@@ -92,8 +96,7 @@ module fd_fft_butterfly #(
     logic signed [PRODUCT_W-1:0] product_ii_q2;
     logic signed [PRODUCT_W-1:0] product_ri_q2;
     logic signed [PRODUCT_W-1:0] product_ir_q2;
-    logic signed [WIDE_W-1:0] rotated_re;
-    logic signed [WIDE_W-1:0] rotated_im;
+    fd_math_pkg::fixed_cplx_t rotated;
     value_t top_q3;
     value_t bottom_q3;
 
@@ -123,10 +126,15 @@ module fd_fft_butterfly #(
     end
 
     // Final add, rounding and saturation
-    assign rotated_re = (WIDE_W'(product_rr_q2) - WIDE_W'(product_ii_q2) + PRODUCT_HALF)
-        >>> PRODUCT_SHIFT;
-    assign rotated_im = (WIDE_W'(product_ri_q2) + WIDE_W'(product_ir_q2) + PRODUCT_HALF)
-        >>> PRODUCT_SHIFT;
+    assign rotated = fd_math_pkg::product_round_saturate(
+        fixed_t'(product_rr_q2),
+        fixed_t'(product_ii_q2),
+        fixed_t'(product_ri_q2),
+        fixed_t'(product_ir_q2),
+        WIDE_W,
+        DATA_W,
+        PRODUCT_SHIFT
+    );
 
     always_ff @(posedge clk) begin
       if (load[2]) begin
@@ -136,8 +144,8 @@ module fd_fft_butterfly #(
         top_q3.im <= DATA_W'(fd_math_pkg::round_saturate(
             WIDE_W'(sum_q2.im), WIDE_W, DATA_W, SHIFT
         ));
-        bottom_q3.re <= DATA_W'(fd_math_pkg::saturate(rotated_re, DATA_W));
-        bottom_q3.im <= DATA_W'(fd_math_pkg::saturate(rotated_im, DATA_W));
+        bottom_q3.re <= DATA_W'(rotated.re);
+        bottom_q3.im <= DATA_W'(rotated.im);
       end
     end
 

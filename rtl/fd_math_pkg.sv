@@ -32,6 +32,21 @@ package fd_math_pkg;
     return saturate(rounded >>> shift, out_w);
   endfunction
 
+  // Complex product from its partial products, re = rr - ii and im = ri + ir,
+  // each part rounded and clamped as in round_saturate
+  typedef struct packed {
+    fixed_t re;
+    fixed_t im;
+  } fixed_cplx_t;
+
+  function automatic fixed_cplx_t product_round_saturate(
+      fixed_t rr, fixed_t ii, fixed_t ri, fixed_t ir, int in_w, int out_w, int shift);
+    fixed_cplx_t result;
+    result.re = round_saturate(rr - ii, in_w, out_w, shift);
+    result.im = round_saturate(ri + ir, in_w, out_w, shift);
+    return result;
+  endfunction
+
   // Quotient rounded half away from zero, for constant tables only
   function automatic longint round_ratio(longint numerator, longint denominator);
     longint magnitude;
