@@ -51,6 +51,7 @@ module fd_cdc
       TABLE_PEAK
   };
 
+  // Size checks
   if (UNIT_LAT > TAG_DEPTH) begin : g_tag_depth_check
     $error("tag delay RAM is shallower than the unit latency");
   end
@@ -59,6 +60,7 @@ module fd_cdc
     $error("unit latency exceeds LAT_CDC");
   end
 
+  // Frame and tag types
   typedef struct packed {
     logic signed [FFT_W-1:0] re;
     logic signed [FFT_W-1:0] im;
@@ -72,6 +74,7 @@ module fd_cdc
     logic [SEQ_W-1:0] seq;
   } forward_tag_t;
 
+  // Input scaling
   function automatic value_t widen(input cplx_t source);
     value_t value;
     value.re = FFT_W'(source.re) <<< INPUT_SHIFT;
@@ -95,6 +98,7 @@ module fd_cdc
     end
   end
 
+  // Previous and current block
   for (genvar index = 0; index < SPB; index++) begin : g_frame
     assign frame_x[index] = widen(history_q.x[index]);
     assign frame_x[SPB+index] = widen(fe_cdc_block.x[index]);

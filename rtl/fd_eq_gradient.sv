@@ -21,6 +21,7 @@ module fd_eq_gradient
   localparam int LANE_LATENCY = 2;
   localparam int TREE_LATENCY = (LANE_W + 1) / 2;
   localparam int TAG_LATENCY = LANE_LATENCY + TREE_LATENCY;
+
   // Lane products
   logic [LANES-1:0][GRAD_COLUMNS-1:0][GRAD_TERM_W-1:0] lane_term;
   logic [GRAD_COLUMNS-1:0][LANES-1:0][GRAD_TERM_W-1:0] column_term;
@@ -37,6 +38,7 @@ module fd_eq_gradient
         .out_term    (lane_term[lane])
     );
 
+    // Lane terms by column
     for (genvar column = 0; column < GRAD_COLUMNS; column++) begin : g_column
       assign column_term[column][lane] = lane_term[lane][column];
     end

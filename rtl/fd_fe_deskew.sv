@@ -52,6 +52,7 @@ module fd_fe_deskew
   adc_t [WINDOW-1:0] window_q;
   tap_set_t taps_q;
 
+  // Stage valids
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
@@ -79,6 +80,7 @@ module fd_fe_deskew
     end
   end
 
+  // Whole-sample shift
   assign shift = (in_skew_int > 3'(SKEW_MAX)) ? 3'(SKEW_MAX) : in_skew_int;
 
   always_comb begin
@@ -87,6 +89,7 @@ module fd_fe_deskew
     end
   end
 
+  // Window and taps register
   always_ff @(posedge clk) begin
     if (in_valid) begin
       window_q <= window;

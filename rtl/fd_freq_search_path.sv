@@ -33,6 +33,7 @@ module fd_freq_search_path
     return magnitude - GRID;
   endfunction
 
+  // Squared error
   function automatic logic [SQUARE_W-1:0] square(input logic signed [ERROR_W-1:0] error);
     // The error lies within -512 ... 1536, so the top product bits are always 0
     /* verilator lint_off UNUSEDSIGNAL */
@@ -60,6 +61,7 @@ module fd_freq_search_path
   logic [SQUARE_W-1:0] square_re_e7;
   logic [SQUARE_W-1:0] square_im_e7;
 
+  // Ramp phase lookup
   fd_trig u_trig (
       .phase (in_phase),
       .cosine(table_cosine),
@@ -122,6 +124,7 @@ module fd_freq_search_path
     end
   end
 
+  // Squares
   always_ff @(posedge clk) begin
     if (valid_e6) begin
       square_re_e7 <= square(error_re_e6);
@@ -129,6 +132,7 @@ module fd_freq_search_path
     end
   end
 
+  // Distance
   always_ff @(posedge clk) begin
     if (valid_e7) begin
       out_distance <= FOE_DIST_W'(square_re_e7) + FOE_DIST_W'(square_im_e7);

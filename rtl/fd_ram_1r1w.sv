@@ -23,6 +23,7 @@ module fd_ram_1r1w #(
   localparam bit USE_MACRO = 1'b0;
 `endif
 
+  // Macro tiling
   if (USE_MACRO) begin : g_macro
     localparam fd_ram_pkg::macro_e MACRO = fd_ram_pkg::smallest_tiling(DEPTH, WIDTH, 1'b0);
     localparam int WORDS = fd_ram_pkg::MACRO_DEPTH[MACRO];
@@ -45,6 +46,7 @@ module fd_ram_1r1w #(
     assign read_addr_padded  = PADDED_ADDR_W'(read_addr);
     assign write_data_padded = (COLUMNS * BITS)'(write_data);
 
+    // Bank select
     if (BANKS > 1) begin : g_banks
       assign write_bank = BANK_W'(write_addr_padded[PADDED_ADDR_W-1:MACRO_ADDR_W]);
       assign read_bank  = BANK_W'(read_addr_padded[PADDED_ADDR_W-1:MACRO_ADDR_W]);

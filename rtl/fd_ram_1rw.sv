@@ -22,6 +22,7 @@ module fd_ram_1rw #(
   localparam bit USE_MACRO = 1'b0;
 `endif
 
+  // Macro tiling
   if (USE_MACRO) begin : g_macro
     localparam fd_ram_pkg::macro_e MACRO = fd_ram_pkg::smallest_tiling(DEPTH, WIDTH, 1'b1);
     localparam int WORDS = fd_ram_pkg::MACRO_DEPTH[MACRO];
@@ -41,6 +42,7 @@ module fd_ram_1rw #(
     assign addr_padded = PADDED_ADDR_W'(addr);
     assign write_data_padded = (COLUMNS * BITS)'(write_data);
 
+    // Bank select
     if (BANKS > 1) begin : g_banks
       assign bank_select = BANK_W'(addr_padded[PADDED_ADDR_W-1:MACRO_ADDR_W]);
     end else begin : g_one_bank
@@ -109,6 +111,7 @@ module fd_ram_1rw #(
   end else begin : g_array
     logic [WIDTH-1:0] mem_q[DEPTH];
 
+    // Read or write
     always_ff @(posedge clk) begin
       if (enable) begin
         if (write_enable) begin

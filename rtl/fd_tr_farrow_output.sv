@@ -21,6 +21,7 @@ module fd_tr_farrow_output
   localparam int PAIR_W = PRODUCT_W + 1;
   localparam int SUM_W = PRODUCT_W + 2;
 
+  // Stage types
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [PAIR_W-1:0] pair_t;
   typedef logic signed [SUM_W-1:0] sum_t;
