@@ -184,12 +184,14 @@ issues.
      - The monitor's SNR from grouped header references reads 5.2 dB high at
        S = 128 and 1.5 dB high at S = 16 at LANES = 16 on the same channel.
      - Medium
-     - The monitor takes per-symbol products from carrier recovery, never the
-       grouped or averaged references.
-     - Not built yet. The monitor still forms its own per-symbol pilot
-       products from its own frame mask and reference generators (known
-       issues), so it uses no grouped reference, but no test compares its SNR
-       with the channel's at S = 16 and 128.
+     - The monitor takes the pilot flag and known bits of every single
+       symbol from carrier recovery with each output block, never the grouped
+       or averaged references, and measures the corrected symbol against
+       them.
+     - ``top_perfmon_snr_16`` and ``top_perfmon_snr_128``: the SNR from the
+       monitor's registers against the channel's at 12 dB, within the bound of
+       the monitor section (Signal-to-noise ratio), which a reading 1.5 dB
+       high fails. Both are in the known issues until they have run.
    * - DR-16
      - The layout estimate of the equalizer counted the filters only.
      - Low

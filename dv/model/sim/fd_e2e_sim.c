@@ -9,6 +9,7 @@
 #include "fd_model.h"
 #include "fd_model_ctrl.h"
 #include "fd_model_equalizer.h"
+#include "fd_model_perfmon.h"
 #include "fd_model_timing.h"
 #include "fd_model_top.h"
 #include "fd_model_units_b.h"
@@ -55,6 +56,7 @@ typedef struct {
   int lagged_delay;
   int no_reload;
   int dd_frames;
+  int spacing;
 } options_t;
 
 static options_t options;
@@ -170,6 +172,41 @@ static void extract(const uint32_t *words, int lsb, int width, uint32_t *part) {
   for (int bit = 0; bit < width; bit += 32) {
     int chunk = width - bit < 32 ? width - bit : 32;
     fd_bits_put(part, bit, chunk, fd_bits_get(words, lsb + bit, chunk));
+  }
+}
+
+/* Pilot SNR at the carrier output while monitoring, (signal - error) / error per polarization,
+ * against the known symbols of the transmitted frame */
+static double pilot_signal[2];
+static double pilot_error[2];
+static int64_t pilot_count[2];
+
+static void measure_pilots(const uint32_t *words) {
+  static uint32_t frame_part[64];
+  static uint32_t block_part[FD_LANES_MAX * 2];
+  fd_frame_tag_t frame;
+  fd_symbol_block_t block;
+  int lsb = FD_SEQ_W + 2;
+
+  if (!known_ready) known_table();
+  extract(words, lsb, fd_frame_tag_bits(), frame_part);
+  fd_frame_tag_unpack(frame_part, &frame);
+  lsb += fd_frame_tag_bits();
+  extract(words, lsb, fd_symbol_block_bits(), block_part);
+  fd_symbol_block_unpack(block_part, &block);
+  if (!frame.lock) return;
+  for (int lane = 0; lane < fd_lanes; lane++) {
+    uint32_t index = (frame.index + (uint32_t)lane) % FD_FRAME_LEN;
+    const fd_cplx_t *z[2] = {&block.x[lane], &block.y[lane]};
+    if (fd_frame_role(index, (uint32_t)options.spacing) != 2) continue;
+    for (int pol = 0; pol < 2; pol++) {
+      const fd_cplx_t *known = &known_symbol[pol][index];
+      double error_re = (double)z[pol]->re - known->re;
+      double error_im = (double)z[pol]->im - known->im;
+      pilot_signal[pol] += (double)z[pol]->re * z[pol]->re + (double)z[pol]->im * z[pol]->im;
+      pilot_error[pol] += error_re * error_re + error_im * error_im;
+      pilot_count[pol]++;
+    }
   }
 }
 
@@ -311,13 +348,16 @@ static void step(void) {
   fd_top_timing_cycle(valid);
   if (cycles == commit_done_at) fd_ctrl_commit_done(&fd_top_ctrl);
   for (b = 0; b < FD_TOP_BOUNDARIES; b++) {
-    int keep = b == FD_TOP_FEC || (options.trace && (b == FD_TOP_CPR || b == FD_TOP_EQ));
+    int keep = b == FD_TOP_FEC || b == FD_TOP_CPR || (options.trace && b == FD_TOP_EQ);
     while (fd_top_pop(b, keep ? words : NULL)) {
       if (b == FD_TOP_FEC && monitor) check_fec(words);
+      if (b == FD_TOP_CPR && monitor) measure_pilots(words);
       if (b == FD_TOP_CPR && options.trace) trace_carrier(words);
       if (b == FD_TOP_EQ && options.trace) trace_equalizer(words);
     }
   }
+  /* No cycle side here, so the monitor's records are dropped */
+  fd_pm_discard();
   if (monitor && last_lock && !framesync()->lock) lock_losses++;
   if (monitor) {
     int64_t integrator = timing()->integrator;
@@ -389,7 +429,7 @@ static int wait_lock(int frames) {
 
 static void usage(void) {
   fprintf(stderr,
-          "usage: fd_e2e_sim [--lanes N] [--format F] [--snr DB] [--frames N] [--seed S]\n"
+          "usage: fd_e2e_sim [--lanes N] [--format F] [--snr DB] [--frames N] [--seed S] [--spacing S]\n"
           "  [--beta B] [--freq F] [--ppm P] [--idle-ppm P] [--linewidth L] [--theta T]\n"
           "  [--phi P] [--dgd D] [--dgd-axis A] [--rolloff R] [--adc-rms R] [--no-noise]\n"
           "  [--eq-mu HEX] [--tr-gain HEX] [--frame-cpr HEX] [--tr-control HEX] [--eq-control HEX]\n"
@@ -424,6 +464,7 @@ static void parse(int argc, char **argv) {
   options.eq_final = 0x62;
   options.foe_control = -1;
   options.dd_frames = 2;
+  options.spacing = 32;
   for (i = 1; i < argc; i++) {
     const char *name = argv[i];
     const char *value = i + 1 < argc ? argv[i + 1] : NULL;
@@ -443,6 +484,7 @@ static void parse(int argc, char **argv) {
       else if (!strcmp(name, "--format")) options.format = atoi(value);
       else if (!strcmp(name, "--snr")) options.snr_db = atof(value);
       else if (!strcmp(name, "--frames")) options.frames = atoi(value);
+      else if (!strcmp(name, "--spacing")) options.spacing = atoi(value);
       else if (!strcmp(name, "--acquire-frames")) options.acquire_frames = atoi(value);
       else if (!strcmp(name, "--dd-frames")) options.dd_frames = atoi(value);
       else if (!strcmp(name, "--settle-frames")) options.settle_frames = atoi(value);
@@ -492,7 +534,7 @@ int main(int argc, char **argv) {
   /* Channel */
   fd_channel_defaults();
   fd_channel_set_format(options.format);
-  fd_channel_set_spacing(32);
+  fd_channel_set_spacing(options.spacing);
   srand((unsigned)options.seed);
   fd_channel_set_start_symbol(options.start_symbol >= 0 ? options.start_symbol : rand() % FD_FRAME_LEN);
   if (options.noise) fd_channel_set_snr_db(options.snr_db);
@@ -524,7 +566,7 @@ int main(int argc, char **argv) {
   if (options.frame_cpr >= 0) write_register(0x250, (uint32_t)options.frame_cpr);
   if (options.foe_control >= 0) write_register(0x204, (uint32_t)options.foe_control);
   for (int w = 0; w < options.writes; w++) write_register(options.write_address[w], options.write_data[w]);
-  write_register(0x244, (32u << 8) | (uint32_t)options.format);
+  write_register(0x244, ((uint32_t)options.spacing << 8) | (uint32_t)options.format);
   if (options.lagged) {
     /* Headers hidden while CMA learns one source on both outputs and the second fades in */
     fd_channel_set_seeds(0x1234, 0x4321);
@@ -628,6 +670,11 @@ int main(int argc, char **argv) {
     printf("demapper gain X %u Y %u (copy 0), X %u Y %u (copy 1), zero LLRs %lld\n", demapper->gain[0][0],
            demapper->gain[0][1], demapper->gain[1][0], demapper->gain[1][1],
            (long long)fd_fec_check_count(FD_FEC_ZERO_LLRS));
+  }
+  for (int pol = 0; pol < 2; pol++) {
+    double error = pilot_error[pol];
+    printf("pilot SNR %c: %lld pilots, %.2f dB\n", pol == 0 ? 'X' : 'Y', (long long)pilot_count[pol],
+           error > 0.0 ? 10.0 * log10((pilot_signal[pol] - error) / error) : 0.0);
   }
   printf("clock range %.1f to %.1f ppm\n", (double)integrator_min * 1e6 / (33554432.0 * options.lanes),
          (double)integrator_max * 1e6 / (33554432.0 * options.lanes));
