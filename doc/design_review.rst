@@ -191,7 +191,9 @@ issues.
      - ``top_perfmon_snr_16`` and ``top_perfmon_snr_128``: the SNR from the
        monitor's registers against the channel's at 12 dB, within the bound of
        the monitor section (Signal-to-noise ratio), which a reading 1.5 dB
-       high fails. Both are in the known issues until they have run.
+       high fails. At seed 1 they read 11.29 and 11.34 dB (X and Y) over
+       4,136 pilots at S = 16, and 11.08 and 11.25 dB over 2,310 pilots at
+       S = 128, inside 10.65 to 12.33 dB and 10.52 to 12.43 dB.
    * - DR-16
      - The layout estimate of the equalizer counted the filters only.
      - Low
