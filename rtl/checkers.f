@@ -3,6 +3,7 @@ rtl/checkers/fd_carrier_checker.sv
 rtl/checkers/fd_cdc_checker.sv
 rtl/checkers/fd_ctrl_checker.sv
 rtl/checkers/fd_ctrl_acq_checker.sv
+rtl/checkers/fd_ctrl_acq_commit_checker.sv
 rtl/checkers/fd_demapper_checker.sv
 rtl/checkers/fd_equalizer_checker.sv
 rtl/checkers/fd_framesync_checker.sv

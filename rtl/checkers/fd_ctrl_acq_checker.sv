@@ -13,11 +13,8 @@ module fd_ctrl_acq_checker
     input logic                           regs_acq_soft_reset_d,
     input logic                           los_acq_set,
     input logic                           fe_acq_block,
-    input logic                           commit_acq_copy,
-    input logic                           commit_acq_finish,
     input logic                           acq_cfg_write,
     input logic                           acq_commit_request,
-    input logic                           acq_irq_done,
     input logic                           acq_irq_timeout,
     input logic                           hold_q,
     input acq_step_e                      step_q,
@@ -50,11 +47,6 @@ module fd_ctrl_acq_checker
   logic [ACQ_LIMIT_W-1:0] count_past_q;
   event_count_t timeout_count_past_q;
   event_count_t los_count_past_q;
-  logic fields_unserved_q;
-  logic commit_running_q;
-  logic step_wrote_q;
-  logic own_commit_done;
-  logic leave_ready_q;
 
   // Own hold write and restarts
   assign hold_write = apb_acq_write && (apb_acq_addr == ADDR_ACQ_CONTROL) && apb_acq_hold_strobe;
@@ -98,33 +90,6 @@ module fd_ctrl_acq_checker
     end
   end
 
-  // Own commit, from the commit rules of the specification. A write leaves
-  // fields that only a copy in a later cycle serves, and a copy that serves
-  // them starts the commit that must finish. A restart keeps both, and the
-  // soft reset ends the running commit but keeps the pending request.
-  assign own_commit_done = !fields_unserved_q && !commit_running_q
-      && (step_wrote_q || !writing_step);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fields_unserved_q <= 1'b0;
-      commit_running_q <= 1'b0;
-      step_wrote_q <= 1'b0;
-      leave_ready_q <= 1'b0;
-    end else begin
-      fields_unserved_q <= acq_cfg_write || (fields_unserved_q && !commit_acq_copy);
-      if (regs_acq_soft_reset_d) begin
-        commit_running_q <= 1'b0;
-      end else if (commit_acq_copy) begin
-        commit_running_q <= fields_unserved_q;
-      end else if (commit_acq_finish) begin
-        commit_running_q <= 1'b0;
-      end
-      step_wrote_q  <= acq_cfg_write || (step_wrote_q && !entered);
-      leave_ready_q <= own_commit_done;
-    end
-  end
-
   // Step order
   step_in_range :
   assert property (@(posedge clk) !checking_q || step_q <= ACQ_DD);
@@ -135,10 +100,6 @@ module fd_ctrl_acq_checker
 
   off_exactly_when_held :
   assert property (@(posedge clk) !checking_q || hold_q == (step_q == ACQ_OFF));
-
-  leave_after_own_commit :
-  assert property (@(posedge clk) !checking_q || !advance || step_past_q == ACQ_DETECT
-                   || leave_ready_q);
 
   // Restart event precedence
   hold_comes_first :
@@ -163,14 +124,6 @@ module fd_ctrl_acq_checker
   request_only_on_entry_or_frame :
   assert property (@(posedge clk) !checking_q || !acq_commit_request
                    || (entered && writing_step) || step_q == ACQ_FRAME);
-
-  one_request_per_entry :
-  assert property (@(posedge clk) !checking_q || !acq_commit_request || entered
-                   || !step_wrote_q || step_q == ACQ_FRAME);
-
-  frame_corrections_one_at_a_time :
-  assert property (@(posedge clk) !checking_q || !acq_commit_request || step_q != ACQ_FRAME
-                   || (!fields_unserved_q && !commit_running_q));
 
   no_write_while_held :
   assert property (@(posedge clk) !checking_q || !acq_cfg_write || (!hold_d && !soft_reset_held));
@@ -204,10 +157,6 @@ module fd_ctrl_acq_checker
                    || los_count_q == los_count_past_q
                       + EVENT_COUNT_W'(los_event_q && !hold_next_q && !soft_reset_held_q));
 
-  done_at_dd_finish :
-  assert property (@(posedge clk) !checking_q
-                   || acq_irq_done == (step_q == ACQ_DD && commit_acq_finish && commit_running_q));
-
 endmodule
 
 // Checker binding
@@ -221,11 +170,8 @@ bind fd_ctrl_acq fd_ctrl_acq_checker u_acq_checker (
     .regs_acq_soft_reset_d(regs_acq_soft_reset_d),
     .los_acq_set          (los_acq_set),
     .fe_acq_block         (fe_acq_block),
-    .commit_acq_copy      (commit_acq_copy),
-    .commit_acq_finish    (commit_acq_finish),
     .acq_cfg_write        (acq_cfg_write),
     .acq_commit_request   (acq_commit_request),
-    .acq_irq_done         (acq_irq_done),
     .acq_irq_timeout      (acq_irq_timeout),
     .hold_q               (hold_q),
     .step_q               (step_q),
