@@ -121,19 +121,22 @@
            (fd_top_dpi_acq_status() >> 8) + 300 < int'(limit))
       apb_idle(16);
 
-    // Commits back to back: a GO whenever none is pending
+    // Commits back to back: a GO whenever none is pending. The next step writes its fields at
+    // the end of its entry cycle, so no request shows in that cycle yet.
     while (1) begin
       int step;
+      bit entry;
       @(negedge clk);
       #3ps;
       step = fd_top_dpi_acq_status() & 'hF;
+      entry = acq_history.exists(cycle - 1) && (acq_history[cycle-1] & 'hF) == from_step;
       if (step == from_step + 1 && fd_top_dpi_acq_requested() != 0 &&
           fd_top_dpi_commit_done_cycle() >= cycle + 2) begin
         copy_cycle = fd_top_dpi_commit_done_cycle() + 1;
         break;
       end
       if (step != from_step && step != from_step + 1) break;
-      if (step == from_step + 1 && fd_top_dpi_acq_requested() == 0) break;
+      if (step == from_step + 1 && fd_top_dpi_acq_requested() == 0 && !entry) break;
       status = 32'(fd_top_dpi_read(int'(REG_STATUS), error));
       if (step == from_step && !status[ST_PENDING]) apb_write(REG_COMMIT, 32'h1);
     end
