@@ -106,6 +106,10 @@ top_registers             Reset values, access types, range rules, strobes, unma
 top_interrupts            Enable, status and the ``irq`` level, each one cycle apart.
 top_resets                ``rst_n`` and the soft reset in traffic with an APB access in the
                           first cycle after each, and a soft reset during a commit.
+                          From the first edge after each release the frequency search
+                          ranking's checker asserts that no candidate or phase-done pulse
+                          comes without a pass before it, which is how this test kills
+                          deliberate test bug M39.
 top_acq_*                 Acquisition from reset by the sequencer on the seeded channel (QPSK
                           at 12 dB). Control runs in the model cycle by cycle: the model
                           starts every commit, places its marker and ends it from its own
@@ -575,14 +579,25 @@ depth 12 checks the words of six blocks, which covers every offset, a full
 and a partial buffer and a flush. The frame mask has no state across blocks
 and depth 10 checks the outputs of three blocks, so that proof is complete.
 
-The acquisition sequencer checker follows the sequencer's own commit from
-the rules of the control specification (Acquisition sequencer, Writes and
-commits), not from the sequencer's logic. A write is served by the first
-copy in a later cycle, the commit of a served write runs until a commit
-ends, a restart keeps both, and the soft reset ends the running commit and
-keeps the request. Unlike the sequencer it does not forget a commit on a
-step change, so a fault that the two shared would show. ``ACQ_DONE`` must
-be set exactly when the DD step's own commit ends.
+The sequencer's own commits are checked by ``fd_ctrl_acq_commit_checker``,
+which is bound to ``fd_ctrl`` and written from the commit rules of the
+control specification (Commit sequence, and Writes and commits under
+Acquisition sequencer) rather than from the sequencer's logic. It decodes
+the copy cycle from the commit sequencer's state, ``COMMIT_PENDING`` and a
+``COMMIT.GO`` write, and the end of a commit from ``commit_done`` seen in
+MARKED, and it checks that the sequencer's copy and finish strobes agree.
+Fields written at the end of a cycle are served by the first copy in a
+later cycle, so a write in the copy cycle waits for the next commit. That
+commit then runs until it ends, and a step may only advance once it has
+ended. In the cycle after the serving copy the active set must hold the
+step's fields from the step table (or the correction that the header report
+asked for in FRAME), unless software wrote one of the sequencer's registers
+between the write and the copy. So a fault in which the sequencer and its
+strobes agree but a step's fields miss their commit still fails.
+``ACQ_DONE`` must be set exactly when DD's own commit ends. Within the
+control proof's depth of 20 a sequencer write, the copy that serves it and
+the check of its fields are reached, but a step that leaves after its own
+commit is not, so that property is checked in simulation only.
 
 The equalizer's gradient queue has no proof yet, because its RTL is being
 rewritten. The commit path is proved in parts only (known issues).
@@ -591,7 +606,7 @@ rewritten. The commit path is proved in parts only (known issues).
 Proof           Simulation twins (bound checker)
 ==============  ================================================================
 ctrl            The same checkers (``fd_ctrl_checker``, ``fd_apb_checker``,
-                ``fd_ctrl_acq_checker``)
+                ``fd_ctrl_acq_checker``, ``fd_ctrl_acq_commit_checker``)
 capture         ``fd_perfmon_checker``: ``a_ram_read_or_write``,
                 ``a_ram_write_enabled``, ``a_read_when_idle``,
                 ``a_refused_in_capture``, ``a_no_wait_in_capture``,
@@ -622,13 +637,13 @@ total is what the target adds to a CI run on one core.
 ==============  ==============  ============
 Proof           Engine          CPU time (s)
 ==============  ==============  ============
-ctrl            smtbmc, yices   74.9
+ctrl            smtbmc, yices   42.7
 capture         abc pdr         2.8
 repacker        smtbmc, yices   76.4
 repacker_count  smtbmc, yices   60.5
 demapper        smtbmc, yices   82.0
 frame_mask      smtbmc, yices   1.3
-Total                           297.9
+Total                           265.7
 ==============  ==============  ============
 
 Performance targets
