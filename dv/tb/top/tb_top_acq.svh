@@ -257,14 +257,15 @@
       check(seen[s] >= 1, $sformatf("step %s entered", acq_step_name[s]));
   endfunction
 
-  // Lock from reset, then tracking: accounting and the QPSK bit error bound
+  // Lock from reset, then tracking: accounting and the QPSK bit error bound. The step log is
+  // checked from entry first_entry on, or from the next entry when it is negative.
   task automatic acq_lock_and_track(input real snr_db, input int frames, input longint start_symbols,
-                                    output bit locked);
+                                    output bit locked, input int first_entry = -1);
     logic [31:0] data;
     real bound;
     real ber[2];
     int from;
-    from = acq_log.size();
+    from = first_entry >= 0 ? first_entry : acq_log.size();
     acq_lock_seen = 1'b0;
     acq_wait_step(ACQ_DD, cycle + 2 * ACQ_LOCK_SYMBOLS / LANES, locked);
     check(locked, "the sequencer reaches DD");

@@ -67,6 +67,7 @@
     bit reached;
     bit locked;
     longint release_symbols;
+    int release_entry;
     acq_arguments();
     if (!$value$plusargs("reset_steps=%s", steps)) steps = "256";
     if (!$value$plusargs("reset_lock=%d", lock)) lock = 1;
@@ -84,12 +85,15 @@
       $display("acq: %s in %s, %0d cycles after it was seen, model step %s", pin ? "rst_n" :
                    "soft reset", acq_step_name[step], delay,
                acq_step_name[fd_top_dpi_acq_status() & 'hF]);
+      // The soft reset leaves loss of signal as it was, so SCAN can be entered before the pulse
+      // task returns
+      release_entry = acq_log.size();
       if (pin) acq_pin_reset_pulse();
       else acq_soft_reset_pulse();
     end
     release_symbols = fd_channel_tx_symbols();
     if (lock != 0) begin
-      acq_lock_and_track(12.0, 2, release_symbols, locked);
+      acq_lock_and_track(12.0, 2, release_symbols, locked, release_entry);
     end else begin
       // The first steps again after the last release, each commit checked as it starts
       acq_wait_step(ACQ_SEARCH, cycle + ACQ_LOCK_SYMBOLS / LANES, reached);
