@@ -1,9 +1,4 @@
-// Acquisition sequencer's own commits, tracked from the commit rules of the
-// control specification. The copy and the end of a commit are decoded from the
-// commit sequencer's state and the registered unit status, not taken from the
-// sequencer's copy and finish strobes, and each copy that serves a step must
-// show that step's fields in the active set. So a fault shared by the
-// sequencer and its strobes cannot hide behind the tracker.
+// Sequencer's own commits, tracked from the commit rules rather than its strobes
 module fd_ctrl_acq_commit_checker
   import fd_pkg::*;
   import fd_ctrl_pkg::*;
@@ -70,9 +65,7 @@ module fd_ctrl_acq_commit_checker
   logic signed [3:0] correction_shift_q;
   logic fields_match;
 
-  // A commit copies the shadows at the end of a cycle in which the sequencer is
-  // IDLE and COMMIT.GO completes or COMMIT_PENDING is set. It ends at the edge
-  // at which control sees commit_done in MARKED.
+  // Copy and end of a commit
   assign go_write = apb_regs_write && (apb_regs_addr == ADDR_COMMIT) && apb_go_strobe && apb_go_data;
   assign copy = (commit_state == COMMIT_IDLE) && (go_write || commit_regs_pending);
   assign finish = (commit_state == COMMIT_MARKED) && dm_commit_done_q;
