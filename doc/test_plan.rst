@@ -121,8 +121,10 @@ top_acq_*                 Acquisition from reset by the sequencer on the seeded 
 top_acq_write_copy        APB writes whose access phase is the copy cycle of a sequencer
                           commit, which waits behind a software commit so that its copy
                           cycle is known ahead: a new ``FE_POWER_TARGET`` at CMA's commit
-                          lands with SEARCH's commit, and ``FOE_COMMAND`` written 0 at
-                          SEARCH's commit leaves the search to start all the same.
+                          stays out of that commit and is active by the time SEARCH's commit
+                          has copied (software commits in CMA carry it first), and
+                          ``FOE_COMMAND`` written 0 at SEARCH's commit leaves the search to
+                          start all the same.
 top_acq_soft_reset_*      ``CONTROL.SOFT_RESET``, and separately a pulse of ``rst_n``, while
 top_acq_pin_reset_*       the sequencer is in SCAN, SEARCH or FRAME, a random number of blocks
                           into the step. ``ACQ_STATUS`` is read during the reset and in the
