@@ -221,12 +221,16 @@ module fd_ctrl_acq
     acq_cfg_fields = '0;
     acq_cfg_fields.mode = EQ_CMA;
     unique case (step_q)
-      // Tracking stays off from the first commit of every pass until PILOT.
+      // Tracking stays off from the first commit of every pass until PILOT. The timing loop
+      // stops while the scan runs, because the clock tone is noise until the dispersion is
+      // compensated, and it starts again on TIMING's commit.
       ACQ_SCAN: begin
         acq_cfg_fields.scan_start = 1'b1;
+        acq_cfg_fields.timing_loop_write = 1'b1;
         acq_cfg_fields.foe_track_write = 1'b1;
       end
       ACQ_TIMING: begin
+        acq_cfg_fields.timing_loop_write = 1'b1;
         acq_cfg_fields.timing_loop = 1'b1;
         acq_cfg_fields.timing_track_write = 1'b1;
         acq_cfg_fields.freeze_write = 1'b1;

@@ -33,6 +33,7 @@ package fd_ctrl_acq_pkg;
   // Sequencer shadow writes
   typedef struct packed {
     logic scan_start;
+    logic timing_loop_write;
     logic timing_loop;
     logic timing_track_write;
     logic timing_track;

@@ -287,8 +287,8 @@ module fd_ctrl_cfg
       if (acq_cfg_fields.scan_start) begin
         shadow_d.cdc.scan_start = 1'b1;
       end
-      if (acq_cfg_fields.timing_loop) begin
-        shadow_d.tr.loop_enable = 1'b1;
+      if (acq_cfg_fields.timing_loop_write) begin
+        shadow_d.tr.loop_enable = acq_cfg_fields.timing_loop;
       end
       if (acq_cfg_fields.timing_track_write) begin
         shadow_d.tr.track = acq_cfg_fields.timing_track;

@@ -427,6 +427,10 @@ module fd_tr_loop
           + (PHASE_ACC_W'($signed(
           centre_step_q[STAGES-2]
       )) <<< SYMBOL_FRAC);
+    end else if (valid_q[5]) begin
+      // A stopped loop drops its clock estimate, so that it starts again from zero once the tone
+      // can be trusted. The tone of a block whose dispersion is not compensated yet is noise.
+      integrator_q <= '0;
     end
   end
 

@@ -264,7 +264,8 @@ Step   Name      Shadow fields written on entry, then a commit           Leaves 
 0      OFF       none, the sequencer is held                             ``HOLD`` clears             none
 1      DETECT    none                                                    ``STATUS.LOS`` is 0         timeout
 2      SCAN      ``CDC_COMMAND.SCAN_START`` = 1,                         the commit that applies     timeout
-                 ``FOE_CONTROL.TRACK_ENABLE`` = 0                        the scan result finishes
+                 ``TR_CONTROL.LOOP_ENABLE`` = 0,                         the scan result finishes
+                 ``FOE_CONTROL.TRACK_ENABLE`` = 0
 3      TIMING    ``TR_CONTROL.LOOP_ENABLE`` = 1, ``TRACK`` = 0,          limit reached               dwell
                  ``EQ_CONTROL.FREEZE`` = 1, ``EQ_COMMAND.TAP_INIT`` = 1
 4      CMA       ``EQ_CONTROL.MODE`` = CMA, ``FREEZE`` = 0               limit reached               dwell
@@ -279,6 +280,15 @@ Step   Name      Shadow fields written on entry, then a commit           Leaves 
 
 Every field the table does not name keeps the value software wrote, so
 gains, step sizes and search steps stay under software control.
+
+SCAN stops the timing loop, and TIMING starts it again once the scan result
+is applied. Until then the compensator's table does not match the fibre, and
+near the ends of the scan range the dispersion cancels the clock tone, so
+the loop would integrate noise. A stopped loop clears its integrator (timing
+recovery specification, Loop), so TIMING always starts from a clock offset
+of zero. The loop still runs in DETECT after ``rst_n``, because
+``TR_CONTROL`` resets with ``LOOP_ENABLE`` = 1 for software that steps
+acquisition itself.
 
 PILOT is the tracking step. It writes ``FOE_CONTROL.TRACK_ENABLE`` = 1 and
 nothing else, and it is entered only after SEARCH has seen the search result

@@ -135,9 +135,21 @@ for each valid input block ``n``, in order:
       I_n = sat(I_(n−1) + rshift(e · 2^8, ki), 24)
       A_n = wrap(A_(n−1) + rshift(I_(n−1), 8) + sat(rshift(e, kp), 16) + σ_n · 2^17, 32)
 
-   and otherwise ``I_n = I_(n−1)`` and ``A_n = A_(n−1)``. Note that ``A``
+   and otherwise ``I_n = 0`` and ``A_n = A_(n−1)``. Note that ``A``
    takes the integrator of the previous block.
 6. The block stores its reference ``B_n = wrap(A_n, 16)``.
+
+A stopped loop clears its integrator, so it starts again from a clock offset
+of zero, as after reset. We need this for acquisition. Until the dispersion
+compensator holds the right table, the clock tone at the ends of the scan
+range is cancelled by the dispersion itself, and a running loop integrates
+noise. In the C model at the low end of the scan range (QPSK at 12 dB,
+LANES = 128) the integrator random-walked to about 0.02 symbol per block
+during the scan. Once the table was right, the loop did not pull that
+offset back in but ran further away, to 0.05 symbol per block, and the
+equalizer never converged on the sliding stream. The acquisition sequencer
+therefore stops the loop for the scan and starts it on the commit of TIMING
+(control specification, Acquisition sequencer).
 
 Both loop terms of the ``A`` step are below a quarter symbol, so ``A``
 moves by less than half a symbol per block apart from a centering step. The integrator covers ±1/4 symbol per

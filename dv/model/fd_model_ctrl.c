@@ -478,6 +478,7 @@ static void acq_entry_writes(fd_ctrl_state_t *state) {
   switch (state->acq_step) {
     case FD_ACQ_SCAN:
       acq_field(state, 0x148, 0x1u, 0x1u);
+      acq_field(state, 0x180, 0x1u, 0x0u);
       acq_field(state, 0x204, 0x1u, 0x0u);
       acq_request(state);
       break;

@@ -239,6 +239,8 @@ static void loop_update(fd_tr_state_t *state, uint32_t block_index) {
     state->accumulator = fd_wrap(state->accumulator + fd_rshift(integrator_previous, 8) +
                                      fd_sat(fd_rshift(error, (int)kp), 16) + (int64_t)step * (1 << 17),
                                  32);
+  } else {
+    state->integrator = 0;
   }
   state->reference_used[block_index] = fd_wrap(state->accumulator, 16);
   if (getenv("FD_MODEL_TRACE"))
