@@ -664,7 +664,18 @@ Low-end dispersion corner              acquisition from reset at LANES = 128 wit
                                        at the low end of the scan range and seed 5, which once
                                        gave a wrong first search word. The first result must lie
                                        within 2^22 words of the offset and FRAME must end on lock
-                                       within 2^20 symbols.
+                                       within 786,432 symbols.
+Acquisition sweep                      acquisition from reset at LANES = 128 with the default
+                                       limits, QPSK at 12 dB, three seeds at each corner: offsets
+                                       of ±3.99 GHz and 21 MHz, dispersion at both ends of the
+                                       scan range, a polarization swap and 45°, half a symbol of
+                                       DGD, ±100 ppm, and a loss of signal after lock, counted
+                                       from the signal's return. FRAME must end on lock within
+                                       three quarters of 2^20 symbols (786,432) on every seed, so
+                                       that the spread between seeds stays inside the
+                                       requirement, and ``ACQ_DONE`` must follow. Three runs of
+                                       2^20 symbols of noise alone must give no frame lock and no
+                                       FEC word.
 =====================================  ==========================================================
 
 The report in ``build/targets/report.txt`` lists the settings that were run.

@@ -197,9 +197,12 @@ static void frame_cfg(fd_frame_cfg_t *cfg) {
 /* Acquisition from reset through the chained model ------------------------------
  * fd_targets --acquire [--lanes L] [--seed S] [--symbols COUNT] [--snr DB] [--beta B]
  *   [--freq TURNS] [--theta RAD] [--dgd SYMBOLS] [--ppm PPM] [--noise 0|1]
+ *   [--los 0|1]
  * prints the symbols sent at the first frame lock, at the lock that ends FRAME, at DD and at
  * ACQ_DONE, the restarts and the FEC words. With noise the input is uniform noise of about the
- * channel's level, and nothing may lock. */
+ * channel's level, and nothing may lock. With --los the run locks, the input then turns to zeros
+ * until the sequencer has gone back to DETECT, and the channel returns. The figures of the second
+ * lock then count from the first symbol after the return. */
 
 typedef struct {
   int lanes;
@@ -212,10 +215,15 @@ typedef struct {
   double dgd;
   double ppm;
   int noise;
+  int los;
 } acquire_options_t;
 
+/* Zero blocks that follow a lock in a run from loss of signal, after the sequencer is back in
+ * DETECT */
+#define LOS_QUIET_BLOCKS 1024
+
 static int acquire(int argc, char **argv) {
-  acquire_options_t opt = {128, 1, INT64_C(1) << 21, 12.0, 62500.0, 0.02, 0.4, 0.0, 20.0, 0};
+  acquire_options_t opt = {128, 1, INT64_C(1) << 21, 12.0, 62500.0, 0.02, 0.4, 0.0, 20.0, 0, 0};
   static int xi[FD_SPB_MAX], xq[FD_SPB_MAX], yi[FD_SPB_MAX], yq[FD_SPB_MAX];
   static fd_adc_block_t block;
   fd_top_standalone_t out;
@@ -232,6 +240,13 @@ static int acquire(int argc, char **argv) {
   fd_top_units_t units;
   int64_t first_search_word = INT64_MIN;
   int64_t first_search_coarse = INT64_MIN;
+  int los_phase = 0;
+  int64_t quiet_blocks = 0;
+  int64_t origin = 0;
+  int landings_at_return = 0;
+  int64_t step_entry = 0;
+  int64_t step_symbols[10] = {0};
+  int64_t lock_step_symbols[10] = {0};
 
   for (int i = 1; i < argc; i++) {
     const char *name = argv[i];
@@ -248,6 +263,7 @@ static int acquire(int argc, char **argv) {
     else if (!strcmp(name, "--dgd")) opt.dgd = atof(value);
     else if (!strcmp(name, "--ppm")) opt.ppm = atof(value);
     else if (!strcmp(name, "--noise")) opt.noise = atoi(value);
+    else if (!strcmp(name, "--los")) opt.los = atoi(value);
     else usage();
   }
   if (fd_set_lanes(opt.lanes) != 0) return 2;
@@ -270,6 +286,21 @@ static int acquire(int argc, char **argv) {
   fd_top_units(&units);
   while (sent < opt.symbols) {
     int valid = fd_channel_next_block(xi, xq, yi, yq);
+    if (valid && los_phase == 1) {
+      /* Signal lost: zeros until the sequencer waits in DETECT, then the channel again */
+      memset(xi, 0, sizeof(xi));
+      memset(xq, 0, sizeof(xq));
+      memset(yi, 0, sizeof(yi));
+      memset(yq, 0, sizeof(yq));
+      if (last_step == 1 && ++quiet_blocks >= LOS_QUIET_BLOCKS) {
+        los_phase = 2;
+        origin = sent + opt.lanes;
+        landings_at_return = ((const fd_freq_state_t *)units.foe)->search_landings;
+        first_lock_symbols = lock_symbols = dd_symbols = done_symbols = -1;
+        lock_cycles = 0;
+        first_search_word = first_search_coarse = INT64_MIN;
+      }
+    }
     if (valid) {
       for (int i = 0; i < 2 * opt.lanes; i++) {
         if (opt.noise) {
@@ -289,38 +320,60 @@ static int acquire(int argc, char **argv) {
     }
     fd_top_standalone_cycle(valid ? &block : NULL, &out);
     cycles++;
-    if (((const fd_freq_state_t *)units.foe)->search_landings > 0 && first_search_word == INT64_MIN) {
+    if (((const fd_freq_state_t *)units.foe)->search_landings > landings_at_return &&
+        first_search_word == INT64_MIN) {
       first_search_word = ((const fd_freq_state_t *)units.foe)->search_result;
       first_search_coarse = ((const fd_freq_state_t *)units.foe)->search_coarse_word;
     }
     /* Lock counts once the sequencer has taken it, which is FRAME's exit */
-    if (out.frame_lock && !previous_lock && first_lock_symbols < 0) first_lock_symbols = sent;
-    previous_lock = out.frame_lock;
-    if (out.step == 7 && lock_symbols < 0) {
-      lock_symbols = sent;
-      lock_cycles = cycles;
+    if (los_phase != 1) {
+      if (out.frame_lock && !previous_lock && first_lock_symbols < 0) first_lock_symbols = sent - origin;
+      if (out.step == 7 && lock_symbols < 0) {
+        lock_symbols = sent - origin;
+        lock_cycles = cycles;
+      }
+      if (out.step == 9 && dd_symbols < 0) dd_symbols = sent - origin;
+      if ((out.irq_status & (1u << FD_IRQ_ACQ_DONE)) && done_symbols < 0) {
+        done_symbols = sent - origin;
+        fd_ctrl_write(&fd_top_ctrl, 0x044, 1u << FD_IRQ_ACQ_DONE, 0xFu);
+      }
     }
-    if (out.step == 9 && dd_symbols < 0) dd_symbols = sent;
-    if ((out.irq_status & (1u << FD_IRQ_ACQ_DONE)) && done_symbols < 0) done_symbols = sent;
+    previous_lock = out.frame_lock;
+    /* Symbols spent in each step of the pass that reaches PILOT */
+    if (out.step != last_step) {
+      if (last_step >= 0 && last_step < 10) step_symbols[last_step] = sent - step_entry;
+      if (out.step == 1)
+        for (int k = 0; k < 10; k++) step_symbols[k] = 0;
+      if (out.step == 7 && los_phase != 1) memcpy(lock_step_symbols, step_symbols, sizeof(step_symbols));
+      step_entry = sent;
+    }
     if (out.step != last_step && getenv("FD_ACQ_TRACE") != NULL)
       printf("step %d at %lld symbols: CDC_BETA %d FOE_FREQ_BASE %d (offset %d) EQ_CONTROL 0x%x\n",
              out.step, (long long)sent, (int32_t)fd_top_ctrl.active[fd_reg_index(0x140)],
              (int32_t)fd_top_ctrl.active[fd_reg_index(0x200)],
              (int32_t)llround(opt.freq * 4294967296.0), fd_top_ctrl.active[fd_reg_index(0x1C0)]);
     last_step = out.step;
-    if (done_symbols >= 0 && !opt.noise && sent > done_symbols + 4 * FD_FRAME_LEN) break;
+    if (done_symbols >= 0 && !opt.noise && sent - origin > done_symbols + 4 * FD_FRAME_LEN) {
+      if (!opt.los || los_phase == 2) break;
+      los_phase = 1;
+    }
   }
   printf("lanes=%d seed=%d noise=%d first_lock_symbols=%lld lock_symbols=%lld lock_cycles=%lld "
          "dd_symbols=%lld done_symbols=%lld timeouts=%d los_restarts=%d fec_words=%lld step=%d "
          "symbols=%lld inserts=%lld offset_word=%lld first_search_coarse=%lld "
-         "first_search_word=%lld model_errors=%d\n",
+         "first_search_word=%lld los_return_symbols=%lld step_symbols=%lld/%lld/%lld/%lld/%lld/%lld "
+         "model_errors=%d\n",
          opt.lanes, opt.seed, opt.noise, (long long)first_lock_symbols, (long long)lock_symbols,
          (long long)lock_cycles,
          (long long)dd_symbols, (long long)done_symbols, out.timeouts, out.los_restarts,
          (long long)out.fec_words, out.step, (long long)sent, fd_top_dpi_inserts(),
          llround(opt.freq * 4294967296.0),
          first_search_coarse == INT64_MIN ? -1LL : (long long)first_search_coarse,
-         first_search_word == INT64_MIN ? -1LL : (long long)first_search_word, fd_model_errors);
+         first_search_word == INT64_MIN ? -1LL : (long long)first_search_word,
+         opt.los ? (long long)origin : -1LL, (long long)lock_step_symbols[1],
+         (long long)lock_step_symbols[2], (long long)lock_step_symbols[3],
+         (long long)lock_step_symbols[4], (long long)lock_step_symbols[5],
+         (long long)lock_step_symbols[6], fd_model_errors);
   return fd_model_errors != 0;
 }
 

@@ -29,22 +29,30 @@ CASES = [
 STEPS_DB = np.arange(-0.25, 2.01, 0.25)
 
 # Acquisition from reset at LANES = 128: frame lock within 2^20 symbols at each corner, and no
-# lock on noise over the same span. Dispersion is in CDC_BETA units of the 512-point FFT, whose
-# scan range is -2^30/512 to 31 * 2^25/512, and the frequency offset in turns per symbol
-# (4 GHz is 0.0937 at 42.67 GBd).
+# lock on noise over the same span. The sequencer's default limits leave a quarter of that span
+# for seed-to-seed spread, so every seed of every corner must lock by three quarters of it.
+# Dispersion is in CDC_BETA units of the 512-point FFT, whose scan range is -2^30/512 to
+# 31 * 2^25/512, and the frequency offset in turns per symbol (4 GHz is 0.0937 at 42.67 GBd).
+# The last corner loses the signal after lock and counts from its return.
 LOCK_SYMBOLS = 1 << 20
-ACQ_NOMINAL = dict(beta=62500, freq=0.02, theta=0.4, dgd=0.0, ppm=20.0)
+LOCK_MARGIN_SYMBOLS = 3 * LOCK_SYMBOLS // 4
+ACQ_NOMINAL = dict(beta=62500, freq=0.02, theta=0.4, dgd=0.0, ppm=20.0, los=0)
 ACQ_CORNERS = [
     ("nominal", {}),
-    ("offset +3.95 GHz", dict(freq=0.0925)),
-    ("offset -3.95 GHz", dict(freq=-0.0925)),
+    ("offset +3.99 GHz", dict(freq=0.0935)),
+    ("offset -3.99 GHz", dict(freq=-0.0935)),
+    ("offset +21 MHz", dict(freq=0.0005)),
     ("dispersion at the high end", dict(beta=1930000)),
     ("dispersion at the low end", dict(beta=-1990000)),
     ("polarization swap", dict(theta=1.5708)),
+    ("polarization at 45 degrees", dict(theta=0.7854)),
     ("half a symbol of DGD", dict(dgd=0.5)),
     ("clock +100 ppm", dict(ppm=100.0)),
     ("clock -100 ppm", dict(ppm=-100.0)),
+    ("from loss of signal", dict(los=1)),
 ]
+ACQ_SEEDS = 3
+NOISE_SEEDS = 3
 ACQ_SNR_DB = 12.0
 
 # Frequency search on random captures of QPSK at the acquisition SNR across +-4 GHz: every result
@@ -85,6 +93,7 @@ def run_acquire(driver, settings, seed, noise, symbols):
                "--noise", str(int(noise)), "--symbols", str(symbols)]
     for key in ("beta", "freq", "theta", "dgd", "ppm"):
         command += ["--" + key, repr(settings[key])]
+    command += ["--los", str(settings["los"])]
     result = subprocess.run(command, capture_output=True, text=True)
     line = result.stdout.strip().splitlines()[-1] if result.stdout.strip() else ""
     fields = dict(re.findall(r"(\w+)=(\S+)", line))
@@ -94,36 +103,56 @@ def run_acquire(driver, settings, seed, noise, symbols):
 
 
 def acquisition(driver, seed, jobs):
-    """One row per corner and one for noise, each with its figures and result"""
-    runs = [(name, dict(ACQ_NOMINAL, **change), False) for name, change in ACQ_CORNERS]
-    runs.append(("noise only", dict(ACQ_NOMINAL), True))
+    """One row per corner with the worst of its seeds, and one for noise"""
+    runs = []
+    for k, (name, change) in enumerate(ACQ_CORNERS):
+        for j in range(ACQ_SEEDS):
+            runs.append((name, dict(ACQ_NOMINAL, **change), False, seed + 16 * j + k))
+    for j in range(NOISE_SEEDS):
+        runs.append(("noise only", dict(ACQ_NOMINAL), True, seed + 16 * j + len(ACQ_CORNERS)))
 
     def one(k):
-        name, settings, noise = runs[k]
+        name, settings, noise, run_seed = runs[k]
         try:
-            return run_acquire(driver, settings, seed + k, noise, 2 * LOCK_SYMBOLS if not noise else LOCK_SYMBOLS)
+            return run_acquire(driver, settings, run_seed, noise, 2 * LOCK_SYMBOLS if not noise else LOCK_SYMBOLS)
         except RuntimeError as error:
             print(error, file=sys.stderr)
             return None
 
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         results = list(pool.map(one, range(len(runs))))
+    # Symbols of each step of the pass that locked, DETECT to FRAME, for the limits
+    for (name, _, noise, run_seed), fields in zip(runs, results):
+        if fields is not None and not noise:
+            print("  %s, seed %d: lock %s, steps %s, first search %s against %s" % (
+                name, run_seed, fields["lock_symbols"], fields["step_symbols"],
+                fields["first_search_word"], fields["offset_word"]))
     rows = []
-    for (name, settings, noise), fields in zip(runs, results):
-        if fields is None:
-            rows.append((name, "did not run", "FAIL"))
+    names = [name for name, _ in ACQ_CORNERS] + ["noise only"]
+    for name in names:
+        members = [(run, fields) for run, fields in zip(runs, results) if run[0] == name]
+        noise = members[0][0][2]
+        seeds = ", ".join(str(run[3]) for run, _ in members)
+        if any(fields is None for _, fields in members):
+            rows.append((name, "seeds %s, a run did not finish" % seeds, "FAIL"))
             continue
-        lock = int(fields["lock_symbols"])
         if noise:
-            first = int(fields["first_lock_symbols"])
-            ok = first < 0 and lock < 0 and int(fields["fec_words"]) == 0
-            detail = "%s symbols, %s, %s FEC words, %s timeouts" % (
-                fields["symbols"], "no frame lock" if first < 0 else "frame lock at %d" % first,
-                fields["fec_words"], fields["timeouts"])
+            ok = all(int(f["first_lock_symbols"]) < 0 and int(f["lock_symbols"]) < 0 and
+                     int(f["fec_words"]) == 0 for _, f in members)
+            detail = "seeds %s, %s symbols each, frame locks %s, FEC words %s, timeouts %s" % (
+                seeds, members[0][1]["symbols"],
+                "/".join("none" if int(f["first_lock_symbols"]) < 0 else f["first_lock_symbols"]
+                         for _, f in members),
+                "/".join(f["fec_words"] for _, f in members), "/".join(f["timeouts"] for _, f in members))
         else:
-            ok = 0 <= lock <= LOCK_SYMBOLS and int(fields["done_symbols"]) >= 0
-            detail = "FRAME left on lock at %s symbols, ACQ_DONE at %s, %s timeouts" % (
-                fields["lock_symbols"] if lock >= 0 else "never", fields["done_symbols"], fields["timeouts"])
+            locks = [int(f["lock_symbols"]) for _, f in members]
+            dones = [int(f["done_symbols"]) for _, f in members]
+            ok = all(0 <= lock <= LOCK_MARGIN_SYMBOLS for lock in locks) and all(done >= 0 for done in dones)
+            worst = max(locks) if all(lock >= 0 for lock in locks) else -1
+            detail = "seeds %s, FRAME left on lock at %s symbols (worst %s), ACQ_DONE at %s, timeouts %s" % (
+                seeds, "/".join(str(lock) if lock >= 0 else "never" for lock in locks),
+                worst if worst >= 0 else "never", "/".join(str(done) for done in dones),
+                "/".join(f["timeouts"] for _, f in members))
         rows.append((name, detail, "pass" if ok else "FAIL"))
     return rows
 
@@ -171,7 +200,7 @@ def seeded_acquisition(driver):
         offset = int(fields["offset_word"])
         landed = int(fields["first_search_coarse"]) != -1
         inside = PULL_IN_WORD is not None and landed and abs(word - offset) < PULL_IN_WORD
-        ok = inside and 0 <= lock <= LOCK_SYMBOLS
+        ok = inside and 0 <= lock <= LOCK_MARGIN_SYMBOLS
         detail = "first search %s against %d, FRAME left on lock at %s symbols, %s timeouts" % (
             word if landed else "never landed", offset, lock if lock >= 0 else "never", fields["timeouts"])
         rows.append((name, detail, "pass" if ok else "FAIL"))
@@ -232,7 +261,7 @@ def main():
         header = ("Acquisition case", "Figures", "Result")
         widths = [max(len(str(row[k])) for row in acquisition_rows + [header]) for k in range(3)]
         acquisition_lines.append("Frequency search and acquisition from reset, LANES = 128, QPSK at %.0f dB, "
-                                 "limit 2^20 symbols, seeds from %d" % (ACQ_SNR_DB, args.seed))
+                                 "lock by %d symbols (3/4 of 2^20), seeds from %d" % (ACQ_SNR_DB, LOCK_MARGIN_SYMBOLS, args.seed))
         for row in [header] + acquisition_rows:
             acquisition_lines.append("  ".join(str(cell).ljust(width) for cell, width in zip(row, widths)))
     if args.only in ("acquisition", "search"):
