@@ -414,7 +414,7 @@ LANES, or to twice the frequency search's ``SEARCH_BLOCKS``:
 Register           Reset                LANES 128   LANES 16    LANES 8
 =================  ===================  ==========  ==========  ==========
 ACQ_LIMIT_TIMING   2^16 / LANES         0x00000200  0x00001000  0x00002000
-ACQ_LIMIT_CMA      2^17 / LANES         0x00000400  0x00002000  0x00004000
+ACQ_LIMIT_CMA      2^18 / LANES         0x00000800  0x00004000  0x00008000
 ACQ_LIMIT_SEARCH   2 · SEARCH_BLOCKS    0x000004B2  0x00002210  0x000043A0
 ACQ_LIMIT_FRAME    8 · 16384 / LANES    0x00000400  0x00002000  0x00004000
 ACQ_LIMIT_PILOT    16384 / LANES        0x00000080  0x00000400  0x00000800
@@ -584,7 +584,7 @@ Register, field                  Bits   Meaning
 FE_POWER                         31:0   power of the last block the front end reported
 CDC_STATUS.BANK_READY            0      the idle coefficient bank is filled
 CDC_SCAN_BETA                    31:0   best dispersion of the last scan, signed
-TR_CLOCK_OFFSET                  31:0   timing loop integrator, signed
+TR_CLOCK_OFFSET                  31:0   timing loop integrator, signed, 0 while the loop is off
 TR_OVERFLOW_COUNT                15:0   repacker overflows
 EQ_CENTROID                      31:0   main lobe offset of the taps, signed, 1/32 symbol
 EQ_SINGULARITY_COUNT.GUARD       15:0   reloads triggered by the singularity guard

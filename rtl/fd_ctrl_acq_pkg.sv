@@ -56,7 +56,7 @@ package fd_ctrl_acq_pkg;
       ACQ_LIMIT_W'((1 << 14) / LANES),
       ACQ_LIMIT_W'(8 * (1 << 14) / LANES),
       ACQ_LIMIT_W'(2 * FOE_SEARCH_BLOCKS),
-      ACQ_LIMIT_W'((1 << 17) / LANES),
+      ACQ_LIMIT_W'((1 << 18) / LANES),
       ACQ_LIMIT_W'((1 << 16) / LANES),
       ACQ_LIMIT_W'(4096),
       ACQ_LIMIT_W'(0)

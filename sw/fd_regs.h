@@ -102,7 +102,7 @@
 /* Sequencer limits that scale with the build */
 #define FD_SEARCH_BLOCKS(lanes)              (128u / (lanes) + 134u * 512u / (lanes) + 64u)
 #define FD_ACQ_LIMIT_TIMING_RESET(lanes)     (0x10000u / (lanes))
-#define FD_ACQ_LIMIT_CMA_RESET(lanes)        (0x20000u / (lanes))
+#define FD_ACQ_LIMIT_CMA_RESET(lanes)        (0x40000u / (lanes))
 #define FD_ACQ_LIMIT_SEARCH_RESET(lanes)     (2u * FD_SEARCH_BLOCKS(lanes))
 #define FD_ACQ_LIMIT_FRAME_RESET(lanes)      (8u * 16384u / (lanes))
 #define FD_ACQ_LIMIT_PILOT_RESET(lanes)      (16384u / (lanes))

@@ -110,7 +110,7 @@ uint32_t fd_reg_reset(int index) {
   switch (fd_reg_table[index].offset) {
     case 0x004: return (uint32_t)fd_lanes;
     case 0x0A8: return 0x10000u / lanes;
-    case 0x0AC: return 0x20000u / lanes;
+    case 0x0AC: return 0x40000u / lanes;
     case 0x0B0: return 2u * (uint32_t)fd_freq_search_blocks();
     case 0x0B4: return 8u * 16384u / lanes;
     case 0x0B8: return 16384u / lanes;
