@@ -433,6 +433,52 @@ reset then ends it like any commit in progress, with no prepare pulse.
 2^24 − 1, and ``STATUS`` shows the step again in bits 11:8. After ``rst_n``
 the step is DETECT with its count at 0.
 
+Default limits
+~~~~~~~~~~~~~~
+
+The limits reset to values that let every corner of the acquisition sweep
+of ``make targets`` end FRAME on lock within three quarters of 2^20
+symbols, so that the spread between seeds stays inside the requirement of
+2^20. A dwell is the time its step needs to settle. A timeout lies well
+above the longest time its step took in the sweep: at least 1.5 times it
+for a step whose time is fixed by a block count (SCAN, SEARCH), and at
+least twice it for a step whose time varies with the channel (FRAME). A
+timeout only costs time once its step has failed, but then it costs a whole
+pass, so lock within the margin is reached only on a pass without a
+timeout, and the lock time is the sum of the step times below.
+
+The table gives the symbols each step of the locking pass took at
+LANES = 128 in that sweep (C model, QPSK at 12 dB, three seeds at each of
+eleven corners from reset, ``make targets``). SEARCH takes the same time on
+every run, because its work is counted in blocks. FRAME is shortest at
+small offsets, where the frame synchronizer locks before the search result
+lands.
+
+======  =============================================  =================  ===========================
+Step    What sets its time                             Measured           Default limit (LANES 128)
+======  =============================================  =================  ===========================
+DETECT  ``LOS_COUNT`` blocks of signal                 8,192              none
+SCAN    scan blocks, ``SCAN_WAIT``, bank prepare, two  97,024 to 112,128  timeout 4,096 blocks
+        commits                                                           (524,288)
+TIMING  dwell for the timing loop's pull-in from zero  65,664             dwell 2^16 / LANES
+                                                                          (65,536)
+CMA     dwell for the equalizer's convergence          262,272            dwell 2^18 / LANES
+                                                                          (262,144)
+SEARCH  ``SEARCH_BLOCKS``, the start commit's          94,592             timeout 2 · SEARCH_BLOCKS
+        prepare, control's copy of the result                             (153,856)
+FRAME   two headers on one symbol, one more frame per  128 to 65,024      timeout 8 · 16384 / LANES
+        correction                                                        (131,072)
+======  =============================================  =================  ===========================
+
+CMA's dwell was 2^17 / LANES before. Near both ends of the dispersion scan
+range the equalizer needs longer on some seeds, and a search on an output
+that has not converged yet can return a wrong word and cost a restart. The
+dwell is doubled for that, which adds 131,072 symbols to every lock, and
+the sweep still ends FRAME within 593,152 symbols, and within 529,024
+after a loss of signal, counted from the signal's return. The timeouts keep
+their values, which meet the rule above. PILOT and RDE come after lock and
+do not count.
+
 Loss of signal
 --------------
 
