@@ -33,6 +33,7 @@ package fd_ctrl_acq_pkg;
   // Sequencer shadow writes
   typedef struct packed {
     logic scan_start;
+    logic timing_loop_write;
     logic timing_loop;
     logic timing_track_write;
     logic timing_track;
@@ -55,7 +56,7 @@ package fd_ctrl_acq_pkg;
       ACQ_LIMIT_W'((1 << 14) / LANES),
       ACQ_LIMIT_W'(8 * (1 << 14) / LANES),
       ACQ_LIMIT_W'(2 * FOE_SEARCH_BLOCKS),
-      ACQ_LIMIT_W'((1 << 17) / LANES),
+      ACQ_LIMIT_W'((1 << 18) / LANES),
       ACQ_LIMIT_W'((1 << 16) / LANES),
       ACQ_LIMIT_W'(4096),
       ACQ_LIMIT_W'(0)

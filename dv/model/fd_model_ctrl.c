@@ -110,7 +110,7 @@ uint32_t fd_reg_reset(int index) {
   switch (fd_reg_table[index].offset) {
     case 0x004: return (uint32_t)fd_lanes;
     case 0x0A8: return 0x10000u / lanes;
-    case 0x0AC: return 0x20000u / lanes;
+    case 0x0AC: return 0x40000u / lanes;
     case 0x0B0: return 2u * (uint32_t)fd_freq_search_blocks();
     case 0x0B4: return 8u * 16384u / lanes;
     case 0x0B8: return 16384u / lanes;
@@ -478,6 +478,7 @@ static void acq_entry_writes(fd_ctrl_state_t *state) {
   switch (state->acq_step) {
     case FD_ACQ_SCAN:
       acq_field(state, 0x148, 0x1u, 0x1u);
+      acq_field(state, 0x180, 0x1u, 0x0u);
       acq_field(state, 0x204, 0x1u, 0x0u);
       acq_request(state);
       break;
