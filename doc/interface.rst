@@ -479,7 +479,7 @@ Register, field              Bits   Meaning
 ===========================  =====  ==============================================
 TR_CONTROL.LOOP_ENABLE       0      timing loop on
 TR_CONTROL.TRACK             1      tracking gains instead of acquisition gains
-TR_CONTROL.CENTROID_ENABLE   2      whole-symbol tap centering from the equalizer main lobe
+TR_CONTROL.CENTROID_ENABLE   2      whole-symbol tap centering from the equalizer main lobes
 TR_GAIN.KP_SHIFT_ACQ         4:0    proportional gain shift, acquisition
 TR_GAIN.KI_SHIFT_ACQ         12:8   integral gain shift, acquisition
 TR_GAIN.KP_SHIFT_TRK         20:16  proportional gain shift, tracking
@@ -586,7 +586,7 @@ CDC_STATUS.BANK_READY            0      the idle coefficient bank is filled
 CDC_SCAN_BETA                    31:0   best dispersion of the last scan, signed
 TR_CLOCK_OFFSET                  31:0   timing loop integrator, signed
 TR_OVERFLOW_COUNT                15:0   repacker overflows
-EQ_CENTROID                      31:0   main lobe offset of the taps, signed, 1/32 symbol
+EQ_CENTROID                      31:0   midpoint of the rows' main lobes, signed, 1/32 symbol
 EQ_SINGULARITY_COUNT.GUARD       15:0   reloads triggered by the singularity guard
 EQ_SINGULARITY_COUNT.HEADER      31:16  same-header reloads taken by a commit
 FOE_FREQ                         31:0   frequency word in use, signed

@@ -361,13 +361,15 @@ top_centre_early            Tap centering through the slice. QPSK at 12 dB with 
                             run two frames and the FEC checker is running, a commit sets
                             ``TR_CONTROL.CENTROID_ENABLE``. Over four frames the timing output
                             must carry exactly three steps of +1 and none of −1, ``EQ_CENTROID``
-                            must stay within a quarter symbol (8) of the centre over the last two,
-                            and lock, exact accounting and a bit error ratio within the AWGN
+                            must stay within a quarter symbol (8) of ±16 over the last two (the
+                            midpoint of two rows a symbol apart sits half a symbol off the centre
+                            tap), and lock, exact accounting and a bit error ratio within the AWGN
                             theory at 1 dB less SNR must hold. ``tr_eq_centre`` is compared with
                             the model on every block.
 top_centre_reset            The same channel with the taps centred and centering on from the first
                             commit, as if ``CENTROID_ENABLE`` reset set. No step may come while
-                            the checker runs, and lock, accounting and the bound must hold.
+                            the checker runs, ``EQ_CENTROID`` must stay within 8 of ±16 over the
+                            last two frames, and lock, accounting and the bound must hold.
 top_e2e_reload              The lagged singularity through CMA with the guard off, at 12 dB. The
                             testbench builds it at the ADC from a channel with no rotation: at
                             first both tributary pairs carry the X source, the Y pair one symbol

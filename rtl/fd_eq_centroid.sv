@@ -1,9 +1,10 @@
 // Tap offsets for timing recovery and the Y-row reload. Timing recovery gets
-// the centroid of the main lobe of both rows, the largest tap energy and its
-// two neighbours, placed at the main tap; the reload's mirror index comes from
-// the energy centroid of the whole X row. The main tap is found by a compare
-// tree beside the X-row sums, and both quotients are found bit by bit, one
-// quotient bit per stage, because the unit has no divider.
+// the midpoint of the two rows' main lobes, each the largest tap energy of its
+// row and its two neighbours, placed at the row's main tap; the reload's
+// mirror index comes from the energy centroid of the whole X row. The main
+// taps are found by compare trees beside the X-row sums, and the three
+// quotients are found bit by bit, one quotient bit per stage, because the
+// unit has no divider.
 module fd_eq_centroid
   import fd_pkg::*;
   import fd_equalizer_pkg::*;
@@ -36,9 +37,10 @@ module fd_eq_centroid
   localparam int COMPONENTS = 4;
 
   // Quotient sets
-  localparam int SET_JOINT = 0;
-  localparam int SET_X = 1;
-  localparam int SETS = 2;
+  localparam int SET_LOBE_X = 0;
+  localparam int SET_LOBE_Y = 1;
+  localparam int SET_X = 2;
+  localparam int SETS = 3;
 
   // Sideband type
   typedef struct packed {
@@ -111,8 +113,8 @@ module fd_eq_centroid
     end
   end
 
-  // Main lobe candidates: joint energy, lobe sum and lobe moment of every tap
-  localparam int LOBE_ENERGY_W = ENERGY_W + 1;
+  // Main lobe candidates of each row: energy, lobe sum and lobe moment of every tap
+  localparam int LOBE_ENERGY_W = ENERGY_W;
   localparam int LOBE_SUM_W = LOBE_ENERGY_W + 2;
   localparam int LOBE_MOMENT_W = LOBE_ENERGY_W + 1;
   localparam int TAP_W = $clog2(TAPS);
@@ -130,66 +132,79 @@ module fd_eq_centroid
     return (late.energy > early.energy) ? late : early;
   endfunction
 
-  // Joint energy with an empty tap on either side
-  logic [TAPS+1:0][LOBE_ENERGY_W-1:0] joint_energy;
-  lobe_t [TAPS-1:0] lobe_q3;
+  // Row energy with an empty tap on either side
+  logic [ROWS-1:0][TAPS+1:0][LOBE_ENERGY_W-1:0] row_energy;
+  lobe_t [ROWS-1:0][TAPS-1:0] lobe_q3;
 
   always_comb begin
-    joint_energy = '0;
-    for (int tap = 0; tap < TAPS; tap++) begin
-      joint_energy[tap+1] = LOBE_ENERGY_W'(energy_q2[tap][0]) + LOBE_ENERGY_W'(energy_q2[tap][1]);
+    row_energy = '0;
+    for (int row = 0; row < ROWS; row++) begin
+      for (int tap = 0; tap < TAPS; tap++) begin
+        row_energy[row][tap+1] = energy_q2[tap][row];
+      end
     end
   end
 
   // Lobe register
   always_ff @(posedge clk) begin
     if (valid_q2) begin
-      for (int tap = 0; tap < TAPS; tap++) begin
-        lobe_q3[tap].energy <= joint_energy[tap+1];
-        lobe_q3[tap].lobe_sum <= LOBE_SUM_W'(joint_energy[tap]) + LOBE_SUM_W'(joint_energy[tap+1])
-            + LOBE_SUM_W'(joint_energy[tap+2]);
-        lobe_q3[tap].lobe_moment <= $signed(
-            LOBE_MOMENT_W'(joint_energy[tap+2])
-        ) - $signed(
-            LOBE_MOMENT_W'(joint_energy[tap])
-        );
-        lobe_q3[tap].tap <= TAP_W'(tap);
+      for (int row = 0; row < ROWS; row++) begin
+        for (int tap = 0; tap < TAPS; tap++) begin
+          lobe_q3[row][tap].energy <= row_energy[row][tap+1];
+          lobe_q3[row][tap].lobe_sum <= LOBE_SUM_W'(row_energy[row][tap])
+              + LOBE_SUM_W'(row_energy[row][tap+1]) + LOBE_SUM_W'(row_energy[row][tap+2]);
+          lobe_q3[row][tap].lobe_moment <= $signed(
+              LOBE_MOMENT_W'(row_energy[row][tap+2])
+          ) - $signed(
+              LOBE_MOMENT_W'(row_energy[row][tap])
+          );
+          lobe_q3[row][tap].tap <= TAP_W'(tap);
+        end
       end
     end
   end
 
-  // Main tap, two compare levels per stage beside the sum tree. The padding
+  // Main taps, two compare levels per stage beside the sum tree. The padding
   // candidate has no energy, so it never wins.
   localparam int CANDIDATES = 4 * CANDIDATES_MID;
 
-  lobe_t [CANDIDATES-1:0] lobe_padded;
-  lobe_t [CANDIDATES_MID-1:0] lobe_t1;
+  lobe_t [ROWS-1:0][CANDIDATES-1:0] lobe_padded;
+  lobe_t [ROWS-1:0][CANDIDATES_MID-1:0] lobe_t1;
   // The winner's energy has served the compare and is not read again.
   /* verilator lint_off UNUSEDSIGNAL */
-  lobe_t lobe_t2;
+  lobe_t [ROWS-1:0] lobe_t2;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [TREE_LATENCY-1:0] tree_valid_q;
   tag_t [TREE_LATENCY-1:0] tree_tag_q;
 
-  assign lobe_padded = {{(CANDIDATES - TAPS) {lobe_t'('0)}}, lobe_q3};
+  always_comb begin
+    for (int row = 0; row < ROWS; row++) begin
+      lobe_padded[row] = {{(CANDIDATES - TAPS) {lobe_t'('0)}}, lobe_q3[row]};
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (valid_q3) begin
-      for (int index = 0; index < CANDIDATES_MID; index++) begin
-        lobe_t1[index] <= larger(
-            larger(
-                lobe_padded[4*index], lobe_padded[4*index+1]
-            ),
-            larger(
-                lobe_padded[4*index+2], lobe_padded[4*index+3])
-        );
+      for (int row = 0; row < ROWS; row++) begin
+        for (int index = 0; index < CANDIDATES_MID; index++) begin
+          lobe_t1[row][index] <= larger(
+              larger(
+                  lobe_padded[row][4*index], lobe_padded[row][4*index+1]
+              ),
+              larger(
+                  lobe_padded[row][4*index+2], lobe_padded[row][4*index+3])
+          );
+        end
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (tree_valid_q[0]) begin
-      lobe_t2 <= larger(larger(lobe_t1[0], lobe_t1[1]), larger(lobe_t1[2], lobe_t1[3]));
+      for (int row = 0; row < ROWS; row++) begin
+        lobe_t2[row] <= larger(larger(lobe_t1[row][0], lobe_t1[row][1]),
+                               larger(lobe_t1[row][2], lobe_t1[row][3]));
+      end
     end
   end
 
@@ -212,8 +227,6 @@ module fd_eq_centroid
   );
 
   // Tag beside the tree
-
-  // Tag beside tree
   always_ff @(posedge clk) begin
     if (valid_q3) begin
       tree_tag_q[0] <= tag_q3;
@@ -230,9 +243,11 @@ module fd_eq_centroid
   logic [SETS-1:0][JOINT_W-1:0] energy;
   logic [SETS-1:0][JOINT_W-1:0] moment_magnitude;
 
-  assign moment[SET_JOINT] = JOINT_W'(lobe_t2.lobe_moment);
+  assign moment[SET_LOBE_X] = JOINT_W'(lobe_t2[0].lobe_moment);
+  assign moment[SET_LOBE_Y] = JOINT_W'(lobe_t2[1].lobe_moment);
   assign moment[SET_X] = JOINT_W'($signed(sum[COLUMN_MOMENT_X]));
-  assign energy[SET_JOINT] = JOINT_W'(lobe_t2.lobe_sum);
+  assign energy[SET_LOBE_X] = JOINT_W'(lobe_t2[0].lobe_sum);
+  assign energy[SET_LOBE_Y] = JOINT_W'(lobe_t2[1].lobe_sum);
   assign energy[SET_X] = JOINT_W'(sum[COLUMN_ENERGY_X]);
 
   always_comb begin
@@ -248,7 +263,7 @@ module fd_eq_centroid
   logic negative_q[QUOTIENT_W+1][SETS];
   logic [QUOTIENT_W:0] step_valid_q;
   tag_t step_tag_q[QUOTIENT_W+1];
-  logic [TAP_W-1:0] main_tap_q[QUOTIENT_W+1];
+  logic [ROWS-1:0][TAP_W-1:0] main_tap_q[QUOTIENT_W+1];
 
   // Divider load
   always_ff @(posedge clk) begin
@@ -260,7 +275,9 @@ module fd_eq_centroid
         negative_q[0][set]  <= moment[set][JOINT_W-1];
       end
       step_tag_q[0] <= tree_tag_q[TREE_LATENCY-1];
-      main_tap_q[0] <= lobe_t2.tap;
+      for (int row = 0; row < ROWS; row++) begin
+        main_tap_q[0][row] <= lobe_t2[row].tap;
+      end
     end
   end
 
@@ -299,6 +316,9 @@ module fd_eq_centroid
 
   // Signs, enable, empty rows
   logic [SETS-1:0][OFFSET_W-1:0] raw_offset;
+  logic [ROWS-1:0][OFFSET_W-1:0] lobe_offset;
+  logic [ROWS-1:0] lobe_empty;
+  logic [OFFSET_W:0] lobe_sum;
   logic [OFFSET_W-1:0] offset;
   logic [OFFSET_W-1:0] rounded_offset;
   logic [MIRROR_W-1:0] mirror;
@@ -311,8 +331,21 @@ module fd_eq_centroid
       end
     end
 
-    offset = OFFSET_W'(16 * (int'(main_tap_q[QUOTIENT_W]) - CENTER_TAP)) + raw_offset[SET_JOINT];
-    if (!step_tag_q[QUOTIENT_W].enable || divisor_q[QUOTIENT_W][SET_JOINT] == '0) begin
+    // Midpoint of the row lobes, or the one row that has energy
+    for (int row = 0; row < ROWS; row++) begin
+      lobe_offset[row] = OFFSET_W'(16 * (int'(main_tap_q[QUOTIENT_W][row]) - CENTER_TAP))
+          + raw_offset[SET_LOBE_X+row];
+      lobe_empty[row] = divisor_q[QUOTIENT_W][SET_LOBE_X+row] == '0;
+    end
+    lobe_sum = {lobe_offset[0][OFFSET_W-1], lobe_offset[0]}
+        + {lobe_offset[1][OFFSET_W-1], lobe_offset[1]};
+    offset = OFFSET_W'($signed(lobe_sum) >>> 1);
+    if (lobe_empty[0]) begin
+      offset = lobe_offset[1];
+    end else if (lobe_empty[1]) begin
+      offset = lobe_offset[0];
+    end
+    if (!step_tag_q[QUOTIENT_W].enable || (lobe_empty[0] && lobe_empty[1])) begin
       offset = '0;
     end
 

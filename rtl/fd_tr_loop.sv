@@ -56,7 +56,7 @@ module fd_tr_loop
   localparam int CENTROID_DEPTH = 128;
   localparam int CENTROID_ADDR_W = $clog2(CENTROID_DEPTH);
   localparam int CENTRE_THRESHOLD = 24;
-  localparam int CENTRE_THRESHOLD_ONWARD = 16;
+  localparam int CENTRE_THRESHOLD_ONWARD = 15;
   localparam int CENTRE_HOLD = 512;
   localparam int HOLD_W = $clog2(CENTRE_HOLD);
   localparam int AGE_W = 5;

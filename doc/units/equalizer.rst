@@ -405,38 +405,58 @@ Two offsets are taken from the coefficients of the taps used for block
 Main lobe
 ~~~~~~~~~
 
-Timing recovery needs to know where the main tap sits. With ``E[j] = EX[j]
-+ EY[j]``, exact, the unit finds the main tap ``q``, the smallest ``j`` with
-the largest ``E[j]``, and the centroid of the main lobe, the main tap and
-its two neighbours::
+Timing recovery needs to know where the main taps sit. Each row has its own
+main lobe. For row ``P`` (X or Y) with energies ``EP[j]`` the unit finds the
+main tap ``q``, the smallest ``j`` with the largest ``EP[j]``, and the
+centroid of the main lobe, the main tap and its two neighbours::
 
-   L = E[q − 1]   (0 when q = 0)
-   C = E[q]
-   H = E[q + 1]   (0 when q = 14)
-   f = sign(H − L) · floor(16 · |H − L| / (L + C + H))
-   r = 16 · (q − 7) + f
+   L  = EP[q − 1]   (0 when q = 0)
+   C  = EP[q]
+   H  = EP[q + 1]   (0 when q = 14)
+   f  = sign(H − L) · floor(16 · |H − L| / (L + C + H))
+   rP = 16 · (q − 7) + f
 
-``r`` is the offset of the main lobe from tap 7 in units of 1/32 symbol and
-lies in −112 … 112. A positive ``r`` means the lobe sits on the later taps.
-Because ``E[q]`` is the largest, ``f`` lies in −7 … 8, so ``r`` tells the
-main tap's place to within a quarter symbol, and the taps of a lobe
-centred on tap 7 give ``r`` in −7 … 8.
+``rP`` is the offset of the row's main lobe from tap 7 in units of 1/32
+symbol and lies in −112 … 112. A positive value means the lobe sits on the
+later taps. Because ``EP[q]`` is the largest, ``f`` lies in −7 … 8, so ``rP``
+tells the main tap's place to within a quarter symbol, and the taps of a
+lobe centred on tap 7 give ``rP`` in −7 … 8. The offset sent to timing
+recovery is the midpoint of the two lobes::
 
-We use the main lobe and not the centroid of all taps, because the whole
+   r = floor((rX + rY) / 2)
+
+or ``rY`` when every ``EX[j]`` is 0, and ``rX`` when every ``EY[j]`` is 0.
+
+We use the main lobes and not the centroid of all taps, because the whole
 tap shape biases the full centroid. In the C model CMA from the low-pass
 initial taps converged with the full centroid up to 9 units off tap 7, and
 taps moved a symbol or more off centre lose their outer taps at the edge,
 which left the full centroid of taps one symbol off at 8 to 21 units
 (``centering_16_2`` and ``centering_8``). No threshold on the full centroid
-separates those cases. The main lobe moves by exactly 32 on a centering
-step whatever the shape around it. Converged taps settle with the lobe
-anywhere within about half a symbol of tap 7, so timing recovery steps on a
-threshold with hysteresis (see the timing recovery section, Tap centering).
+separates those cases. A main lobe moves by exactly 32 on a centering step
+whatever the shape around it.
+
+We take the midpoint of the rows, and not the main lobe of the summed
+energy of both rows, because of DGD. With one symbol of DGD the two rows
+sit a symbol apart, and the acquisition's Y-row shift can leave them so as
+well. On the seeded channel of ``top_centre_reset`` the C model gave ``rX``
+= 0 and ``rY`` = 32 at seeds 1 to 6. The lobe of the summed energy then
+follows whichever row is stronger at the moment, so it jumped between about
+±2 and ±30 and timing recovery stepped back and forth (5 to 14 steps in
+nine frames). The midpoint sat at 16 on every block of the same runs, and
+no step came. A step moves both rows, so the midpoint moves by exactly 32
+as well. With the rows ``d`` symbols apart, the best whole-symbol placement
+leaves the midpoint half a symbol (16) off tap 7 when ``d`` is odd and on it
+when ``d`` is even. When the DGD is split over both rows (a rotation near
+45°), each row holds both delays and its main tap can move between them, so
+the midpoint can move by up to ``16·d``. Timing recovery's thresholds (see
+the timing recovery section, Tap centering) hold it still up to ``d`` = 1,
+the largest DGD of the channel tests.
 
 The unit sends ``r`` on every valid block as ``eq_tr_centroid`` with the
-``seq`` of block ``t``, or 0 when every ``E[j]`` is 0 or ``center_enable``
-is clear in the configuration of block ``t``. ``eq_ctrl_status.centroid``
-holds the last value sent.
+``seq`` of block ``t``, or 0 when every ``EX[j]`` and ``EY[j]`` is 0 or
+``center_enable`` is clear in the configuration of block ``t``.
+``eq_ctrl_status.centroid`` holds the last value sent.
 
 X-row centroid
 ~~~~~~~~~~~~~~

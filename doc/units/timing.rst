@@ -122,7 +122,7 @@ for each valid input block ``n``, in order:
    its neighbours instead of pulling the loop by half a symbol.
 3. The centering step ``σ_n`` is −1 when ``c_n ≥ T(−1)``, +1 when ``c_n ≤
    −T(+1)`` and 0 otherwise, where ``c_n`` is the centroid offset (see Tap
-   centering) and ``T(s)`` is 16 when ``L_(n−1) = s`` and 24 otherwise. It is
+   centering) and ``T(s)`` is 15 when ``L_(n−1) = s`` and 24 otherwise. It is
    0 whenever ``centroid_enable`` or ``loop_enable`` is clear, the centroid
    input is not warm or ``H_(n−1)`` is not 0. Then ``H_n = 511`` if ``σ_n ≠
    0`` and ``H_n = max(H_(n−1) − 1, 0)`` otherwise, and the last step ``L_n``
@@ -290,25 +290,47 @@ Centroid         ``σ`` and ``A``       Stream                  Taps (equalizer)
 otherwise        0                     unchanged               unchanged
 ===============  ====================  ======================  ======================
 
-The offset ``c`` is the centroid of the main lobe of the taps (the main
-tap and its two neighbours), as the equalizer section defines it. A shift
-of two taps moves the main lobe by one symbol, so ``c`` moves by exactly 32
-on a step. Converged taps do not sit exactly on tap 7. The tone loop fixes
-the sampling phase only modulo half a symbol, and CMA settles the main lobe
-anywhere within about half a symbol of the centre (``c`` of −13 and 11 in
-the unit testbench at LANES = 16). So a lobe that settled at −13 and then
-moved a symbol late reads 19, inside the first threshold of 24.
+The offset ``c`` is the midpoint of the main lobes of the two rows of taps
+(each the main tap and its two neighbours), as the equalizer section
+defines it. A shift of two taps moves both lobes by one symbol, so ``c``
+moves by exactly 32 on a step. Converged taps do not sit exactly on tap 7,
+and the rule must hold still wherever they settle:
 
-The threshold therefore has hysteresis. The first step, and a step against
-the last one, needs ``|c| ≥ 24``. A further step in the direction of the
-last one needs only ``|c| ≥ 16``, so a run of steps continues until the
-lobe is within half a symbol of tap 7. A step taken at ``c ≥ 16`` lands at
-``c ≥ −16``, and a step back needs ``c ≤ −24``, so the taps never step back
-and forth. For example, taps three symbols late from a lobe that settled
-at −13 read 83, then 51, 19 and −13 after three steps, and stop. The full energy centroid that
-the loop used before could not do this. The converged shape biases it by up
-to 9 units, and taps a symbol off that lost their outer taps at the edge
-gave 8 to 21, inside any usable threshold.
+* The tone loop fixes the sampling phase only modulo half a symbol, and CMA
+  settles a lobe anywhere within about half a symbol of the centre (``c`` of
+  −13 and 11 in the unit testbench at LANES = 16, where both rows coincide).
+* With one symbol of DGD the two rows sit a symbol apart, so the best
+  placement leaves their midpoint half a symbol off tap 7. On the channel of
+  ``top_centre_reset`` the C model read the lobes at 0 and 32 and ``c`` at 16
+  on every block at seeds 1 to 6. Both placements (16 and −16) are equally
+  good.
+
+So a lobe that settled at −13 and then moved a symbol late reads 19, and
+the DGD midpoint reads 16. Both must stay still from rest, and both must be
+stepped past on the way back from three symbols off. The threshold therefore
+has hysteresis. The first step, and a step against the last one, needs
+``|c| ≥ 24``, which no settled offset reaches. A further step in the
+direction of the last one needs only ``|c| ≥ 15``:
+
+* A run of steps continues until ``|c|`` drops below 15, so a single lobe that
+  settled within ±14 comes back to where it settled, with exactly as many
+  steps as it was moved.
+* A step taken at ``c ≥ 15`` lands at ``c ≥ −17``, and a step back needs
+  ``c ≤ −24``, so the taps never step back and forth.
+* The DGD midpoint at ±16 is crossed, so a run ends on the far side of it.
+  With 16 instead of 15 the run would stop or go on by noise, because the
+  midpoint reads 15 or 16 there (in the C model at seed 1 the X lobe moved
+  between −30 and −31 with the Y lobe at 0 on the block before the third
+  step).
+
+For example, taps three symbols late from a lobe that settled at −13 read
+83, then 51, 19 and −13 after three steps, and stop. Taps three symbols
+early with one symbol of DGD read −80, then −48, −16 and 16, and stop. The
+same taps three symbols late take a fourth step, from 16 to −16, which is
+as good a placement. The full energy centroid that the loop used before
+could not do this. The converged shape biases it by up to 9 units, and taps
+a symbol off that lost their outer taps at the edge gave 8 to 21, inside
+any usable threshold.
 
 After a step the loop waits 511 more input blocks (``H``) before it takes
 another. The equalizer's centroid of the first block with the moved taps

@@ -115,8 +115,8 @@ static int32_t centroid_raw(const fd_eq_state_t *state, int *zero_energy) {
   return centroid_of(state, FD_EQ_XX, 2, zero_energy);
 }
 
-/* Main lobe of both rows for timing recovery: the main tap and its two neighbours */
-static int32_t main_lobe(const fd_eq_state_t *state) {
+/* Main lobe of one row: the main tap and its two neighbours. Sets *empty when the row has no energy. */
+static int32_t main_lobe_of(const fd_eq_state_t *state, int first_filter, int filters, int *empty) {
   int64_t energy[FD_EQ_TAPS];
   int64_t low;
   int64_t centre;
@@ -128,14 +128,15 @@ static int32_t main_lobe(const fd_eq_state_t *state) {
   int j;
   for (j = 0; j < FD_EQ_TAPS; j++) {
     energy[j] = 0;
-    for (f = 0; f < FD_EQ_FILTERS; f++) {
+    for (f = first_filter; f < first_filter + filters; f++) {
       int64_t re = coefficient(state->taps[f][j].re);
       int64_t im = coefficient(state->taps[f][j].im);
       energy[j] += re * re + im * im;
     }
     if (energy[j] > energy[main_tap]) main_tap = j;
   }
-  if (energy[main_tap] == 0) return 0;
+  *empty = energy[main_tap] == 0;
+  if (*empty) return 0;
   low = main_tap > 0 ? energy[main_tap - 1] : 0;
   centre = energy[main_tap];
   high = main_tap < FD_EQ_TAPS - 1 ? energy[main_tap + 1] : 0;
@@ -143,6 +144,17 @@ static int32_t main_lobe(const fd_eq_state_t *state) {
   fraction = (16 * (difference < 0 ? -difference : difference)) / (low + centre + high);
   if (difference < 0) fraction = -fraction;
   return (int32_t)(16 * (main_tap - FD_EQ_CENTRE) + fraction);
+}
+
+/* Midpoint of the two rows' main lobes for timing recovery, or the lobe of the one row with energy */
+static int32_t main_lobe(const fd_eq_state_t *state) {
+  int empty_x;
+  int empty_y;
+  int32_t lobe_x = main_lobe_of(state, FD_EQ_XX, 2, &empty_x);
+  int32_t lobe_y = main_lobe_of(state, FD_EQ_YX, 2, &empty_y);
+  if (empty_x) return lobe_y;
+  if (empty_y) return lobe_x;
+  return (int32_t)fd_rshift(lobe_x + lobe_y, 1);
 }
 
 int32_t fd_eq_centroid(const fd_eq_state_t *state) {

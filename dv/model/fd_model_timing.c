@@ -216,10 +216,10 @@ static void loop_update(fd_tr_state_t *state, uint32_t block_index) {
   }
 
   /* Whole-symbol centering step, then the hold count */
-  /* The threshold is 16 for a step in the direction of the last one and 24 otherwise */
+  /* The threshold is 15 for a step in the direction of the last one and 24 otherwise */
   if (state->cfg.centroid_enable && state->cfg.loop_enable && state->warm && state->hold == 0) {
-    if (centroid >= (state->last_step == -1 ? 16 : 24)) step = -1;
-    if (centroid <= -(state->last_step == 1 ? 16 : 24)) step = 1;
+    if (centroid >= (state->last_step == -1 ? FD_TR_CENTRE_ONWARD : FD_TR_CENTRE_FIRST)) step = -1;
+    if (centroid <= -(state->last_step == 1 ? FD_TR_CENTRE_ONWARD : FD_TR_CENTRE_FIRST)) step = 1;
   }
   if (step != 0) state->last_step = step;
   if (step != 0)

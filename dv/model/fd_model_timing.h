@@ -10,6 +10,8 @@ extern "C" {
 
 #define FD_TR_HISTORY 6
 #define FD_TR_CENTROID_LAG 16
+#define FD_TR_CENTRE_FIRST 24
+#define FD_TR_CENTRE_ONWARD 15
 #define FD_TR_STREAM_MAX (3 * FD_SPB_MAX + 8)
 
 typedef struct {

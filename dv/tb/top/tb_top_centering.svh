@@ -91,13 +91,16 @@
   // Tracking with the FEC checker. With shift set the taps start that many symbols off centre and
   // centering is enabled once the checker runs, so every step lands in checked traffic. It must
   // take exactly |shift| steps of the sign that brings them back, and the offset must end within
-  // a quarter symbol of the centre. From reset the taps start centred, centering runs through
-  // acquisition, and no step may come while the checker runs.
+  // a quarter symbol of its best placement. The offset is the midpoint of the two rows' main
+  // lobes, and with one symbol of DGD the rows sit a symbol apart, so the best whole-symbol
+  // placement leaves the midpoint half a symbol off the centre tap. From reset the taps start
+  // centred, centering runs through acquisition, and no step may come while the checker runs.
   task automatic centre_tracking(input int shift, input bit from_reset);
     int frames;
     int expected_up;
     int expected_down;
     int worst;
+    int placement;
     int offset;
     real bound;
     bit locked;
@@ -128,12 +131,14 @@
 
     // The steps are 512 blocks apart, so every one has landed after two frames at LANES = 16
     worst = 0;
+    placement = int'(CENTRE_DGD * real'(CENTRE_UNITS) / 2.0);
     for (int part = 0; part < 4 * (frames + 1); part++) begin
       apb_idle(FRAME_LEN / LANES / 4);
       apb_read(REG_E2E_EQ_CENTROID, data);
       offset = centre_offset(data);
       $display("centre: cycle %0d, offset %0d, steps +1 %0d, -1 %0d", cycle, offset, centre_steps[0],
                centre_steps[1]);
+      offset = (offset < 0 ? -offset : offset) - placement;
       if (part >= 4 * (frames - 1)) worst = offset < 0 ? (-offset > worst ? -offset : worst) :
           (offset > worst ? offset : worst);
     end
@@ -148,8 +153,8 @@
           "centering steps: %0d of +1 and %0d of -1, expected %0d and %0d", centre_steps[0],
           centre_steps[1], expected_up, expected_down));
     check(worst <= CENTRE_QUARTER, $sformatf(
-          "main lobe within a quarter symbol of the centre over the last two frames (worst %0d)",
-          worst));
+          "lobe midpoint within a quarter symbol of %0d over the last two frames (worst %0d)",
+          placement, worst));
     bound = fd_channel_theory_ber(0, CENTRE_SNR_DB - 1.0);
     check(fd_fec_check_count(FEC_SYNCS) == 1, "FEC checker found the transmitted frames once");
     check(fd_fec_check_count(FEC_ACCOUNTING_ERRORS) == 0, "symbol accounting");
