@@ -265,7 +265,7 @@ Offset  Name                    Access  Reset        Shadowed
 0x180   TR_CONTROL              RW      0x00000001   yes
 0x184   TR_GAIN                 RW      0x0C050803   yes
 0x1C0   EQ_CONTROL              RW      0x00000060   yes
-0x1C4   EQ_MU                   RW      0x000A0808   yes
+0x1C4   EQ_MU                   RW      0x000B0808   yes
 0x1C8   EQ_GUARD                RW      0x00408000   yes
 0x1CC   EQ_COMMAND              RW      0x00000000   yes
 0x200   FOE_FREQ_BASE           RW      0x00000000   yes

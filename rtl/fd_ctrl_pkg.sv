@@ -191,7 +191,7 @@ package fd_ctrl_pkg;
       y_reload: 1'b0,
       mu_shift_cma: 5'd8,
       mu_shift_rde: 5'd8,
-      mu_shift_dd: 5'd10,
+      mu_shift_dd: 5'd11,
       guard_enable: 1'b1,
       guard_threshold: 16'h8000,
       guard_blocks: 8'd64,

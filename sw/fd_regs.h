@@ -122,7 +122,7 @@
 #define FD_TR_CONTROL_RESET            0x00000001u
 #define FD_TR_GAIN_RESET               0x0C050803u
 #define FD_EQ_CONTROL_RESET            0x00000060u
-#define FD_EQ_MU_RESET                 0x000A0808u
+#define FD_EQ_MU_RESET                 0x000B0808u
 #define FD_EQ_GUARD_RESET              0x00408000u
 #define FD_EQ_COMMAND_RESET            0x00000000u
 #define FD_FOE_FREQ_BASE_RESET         0x00000000u

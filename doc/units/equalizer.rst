@@ -153,15 +153,15 @@ These runs of the C model chose the design (``fd_e2e_sim`` at LANES = 16 on
 the seeded channel, CMA until lock, RDE, then two frames of DD and three
 measured, with RDE also run for 64QAM):
 
-=======================================  ==================  =====================  ==============
-Case                                     Fixed thresholds    Average of 64 blocks   1024 blocks
-=======================================  ==================  =====================  ==============
-16QAM, 16 dB, CMA shift 7, 6 frames RDE  X collapsed at 3    none collapsed (9)     none collapsed
+=======================================  ===================  ====================  ==================
+Case                                     Fixed thresholds     Average of 64 blocks  1024 blocks
+=======================================  ===================  ====================  ==================
+16QAM, 16 dB, CMA shift 7, 6 frames RDE  X collapsed at 3     none collapsed (9)    none collapsed
                                          of 9 start symbols                         (5, with the 3)
-16QAM, 16 dB, reset shifts, 2 frames     none collapsed (12) not run                none collapsed (9)
-64QAM, 22 dB, reset shifts, 2 frames     none collapsed (5)  unstable at 6 of 6     none collapsed (6)
-64QAM, 22 dB, CMA shift 7, 6 frames RDE  not run             not run                none collapsed (5)
-=======================================  ==================  =====================  ==============
+16QAM, 16 dB, reset shifts, 2 frames     none collapsed (12)  not run               none collapsed (9)
+64QAM, 22 dB, reset shifts, 2 frames     none collapsed (5)   unstable at 6 of 6    none collapsed (6)
+64QAM, 22 dB, CMA shift 7, 6 frames RDE  not run              not run               none collapsed (5)
+=======================================  ===================  ====================  ==================
 
 A collapsed output ended RDE at 0.15 to 0.55 of the nominal power with a bit
 error ratio above 0.2. The unstable runs swung the power between 0.55 and
@@ -359,7 +359,70 @@ formats, and RDE started from there can collapse 16QAM onto the inner ring. At 8
 gain holds within a few percent, so the reset value of both shifts is 8.
 Decision-directed steps land ``DELAY_EQ_LONG`` blocks after their block. At
 LANES = 16 (237 blocks) the output gain swings with a growing amplitude at
-``mu_shift_dd`` = 8, and it holds steady at 10, so the reset value is 10.
+``mu_shift_dd`` = 8, and it holds steady at 10 and above.
+
+The reset value of ``mu_shift_dd`` is 11, because 64QAM at 20 ppm needs the
+smaller step to meet its bound at every seed. We found this with the
+sequence of ``top_e2e_64qam_rde`` (``fd_e2e_sim --format 2 --snr 22 --rde``
+with the 64QAM carrier settings, LANES = 16): CMA until lock, RDE for the
+sequencer's dwell of 4,096 blocks, two frames of DD and three measured,
+against the bound of 4.185e-3:
+
+===========================================  ==========================  =================
+Case                                         Bit error ratio, X and Y    Seeds
+===========================================  ==========================  =================
+DD shift 10                                  3.65e-3 to 4.33e-3          1 to 6, four miss
+DD shift 10, RDE shift 10                    4.03e-3 to 4.38e-3          1 to 3, all miss
+DD shift 10, CMA for the dwell instead       4.06e-3 to 4.36e-3          1 to 3, all miss
+DD shift 10, four frames of DD               3.86e-3 to 4.46e-3          1 to 3, one misses
+DD shift 11                                  3.51e-3 to 4.08e-3          1 to 6, none miss
+===========================================  ==========================  =================
+
+RDE does not leave 64QAM worse. A dwell of the same length in CMA gives the
+same bit error ratios within 2 %, and a smaller RDE step does not help. The
+loss comes from where DD starts and is measured, 4,096 blocks later than
+from CMA straight to DD (3.8e-3 to 4.15e-3 at seeds 1 to 3), and more DD
+does not remove it. Without the clock offset the same dwell moved the bit
+error ratios by up to 8 % either way (3.16e-3 to 3.53e-3 before, 3.38e-3
+to 3.49e-3 after, seeds 1 and 2), so the 20 ppm offset is the likely cause.
+Its sampling phase turns once in about 1,560 blocks, and a DD loop that
+follows the interpolator's phase-dependent response 237 blocks late leaves
+an error that depends on the phase. That is a likely cause, not a shown
+one. The smaller step follows less of it and met the bound at every seed.
+At LANES = 16 shift 11 cost nothing measurable in the other formats (seeds
+1 and 2). QPSK at 9 dB gave 3.19e-3 to 3.38e-3 against 3.16e-3 to 3.49e-3
+at shift 10, and 16QAM at 16 dB through RDE gave 3.57e-3 to 3.84e-3
+against 3.68e-3 to 3.96e-3.
+
+Convergence at LANES = 128
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The update delays and step sizes count blocks, and a block holds LANES
+symbols, so in symbols every mode adapts 8 times more slowly at LANES = 128
+than at 16. We measured the convergence of DD with the C model
+(``fd_e2e_sim --lanes 128 --frame-report``, seed 1, DD from lock, the bit
+error ratio of every frame, LANES = 128):
+
+========================================================  =============  ==============================================
+Channel                                                   DD shift       Frames of DD to the bound, and after
+========================================================  =============  ==============================================
+64QAM at 22 dB, no clock offset and no laser linewidth    10             6 (768 blocks), then 2.7e-3 to 3.8e-3
+64QAM at 22 dB, no clock offset                           10             none in 30, 5.0e-3 to 6.5e-3 from frame 10
+64QAM at 22 dB, the test's channel                        10             none in 60, 5.3e-3 to 7.1e-3 from frame 8
+64QAM at 22 dB, the test's channel                        11             none in 60, 5.2e-3 to 7.1e-3 from frame 30
+16QAM at 16 dB, the test's channel                        10             about 15, then 3.5e-3 to 4.9e-3, 4 of 25 miss
+========================================================  =============  ==============================================
+
+The bounds are 4.185e-3 for 64QAM and 4.465e-3 for 16QAM, and a frame is
+128 blocks. So DD converges at LANES = 128 in about six frames (2^16.6
+symbols) when the channel holds still, and the bound of 64QAM is missed by
+a floor that the laser linewidth sets, not by the time to converge. Neither
+more frames nor the smaller step lowers the floor. A step that scales with
+LANES would need a shift 3 lower at LANES = 128 than at 16. The DD update
+delay there is 204 blocks, close to the 237 of LANES = 16, where a shift of
+8 already swings with a growing amplitude, so such a step would not be
+stable, and it would not lower the floor. The shifts stay the same at every
+build.
 
 Initial taps
 ------------

@@ -44,7 +44,7 @@ const fd_reg_info_t fd_reg_table[FD_CTRL_REGS] = {
     {0x180, "TR_CONTROL", RW, 0x1u, 0x00000007u, 1, 0},
     {0x184, "TR_GAIN", RW, 0x0C050803u, 0x1F1F1F1Fu, 1, 0},
     {0x1C0, "EQ_CONTROL", RW, 0x60u, 0x00000073u, 1, 0},
-    {0x1C4, "EQ_MU", RW, 0x000A0808u, 0x001F1F1Fu, 1, 0},
+    {0x1C4, "EQ_MU", RW, 0x000B0808u, 0x001F1F1Fu, 1, 0},
     {0x1C8, "EQ_GUARD", RW, 0x00408000u, 0x00FFFFFFu, 1, 0},
     {0x1CC, "EQ_COMMAND", RW, 0, 0x000000F7u, 1, 0x000000F7u},
     {0x200, "FOE_FREQ_BASE", RW, 0, 0xFFFFFFFFu, 1, 0},

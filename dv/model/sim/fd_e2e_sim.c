@@ -55,6 +55,10 @@ typedef struct {
   int lagged_delay;
   int no_reload;
   int dd_frames;
+  int move_taps;
+  int frame_report;
+  int64_t dwell_control;
+  int64_t centre_control;
 } options_t;
 
 static options_t options;
@@ -67,6 +71,8 @@ static int monitor;
 static int64_t lock_losses;
 static int last_lock;
 static int64_t drops_seen;
+static uint64_t steps_up_seen;
+static uint64_t steps_down_seen;
 static int64_t pairs_seen;
 static int64_t same_headers_seen;
 static double source_share = 1.0;
@@ -394,8 +400,8 @@ static void usage(void) {
           "  [--phi P] [--dgd D] [--dgd-axis A] [--rolloff R] [--adc-rms R] [--no-noise]\n"
           "  [--eq-mu HEX] [--tr-gain HEX] [--frame-cpr HEX] [--tr-control HEX] [--eq-control HEX]\n"
           "  [--foe-control HEX] [--reg ADDRESS=VALUE]..."
-          "  [--cma-only] [--correct] [--software-reload] [--rde] [--overflow]"
-          "  [--acquire-frames N] [--dd-frames N] [--settle-frames N] [--lagged-source F1,F2,F3,D] [--start-symbol N] [--verbose] [--trace]\n");
+          "  [--cma-only] [--correct] [--software-reload] [--rde] [--overflow] [--frame-report]"
+          "  [--acquire-frames N] [--dd-frames N] [--move-taps S] [--centre-control HEX] [--dwell-control HEX] [--settle-frames N] [--lagged-source F1,F2,F3,D] [--start-symbol N] [--verbose] [--trace]\n");
   exit(2);
 }
 
@@ -424,6 +430,8 @@ static void parse(int argc, char **argv) {
   options.eq_final = 0x62;
   options.foe_control = -1;
   options.dd_frames = 2;
+  options.centre_control = -1;
+  options.dwell_control = 0x61;
   for (i = 1; i < argc; i++) {
     const char *name = argv[i];
     const char *value = i + 1 < argc ? argv[i + 1] : NULL;
@@ -435,6 +443,7 @@ static void parse(int argc, char **argv) {
     else if (!strcmp(name, "--trace")) options.trace = 1;
     else if (!strcmp(name, "--rde")) options.rde = 1;
     else if (!strcmp(name, "--overflow")) options.overflow = 1;
+    else if (!strcmp(name, "--frame-report")) options.frame_report = 1;
     else if (!strcmp(name, "--no-reload")) options.no_reload = 1;
     else if (value == NULL) usage();
     else {
@@ -445,6 +454,9 @@ static void parse(int argc, char **argv) {
       else if (!strcmp(name, "--frames")) options.frames = atoi(value);
       else if (!strcmp(name, "--acquire-frames")) options.acquire_frames = atoi(value);
       else if (!strcmp(name, "--dd-frames")) options.dd_frames = atoi(value);
+      else if (!strcmp(name, "--move-taps")) options.move_taps = atoi(value);
+      else if (!strcmp(name, "--centre-control")) options.centre_control = strtoll(value, NULL, 0);
+      else if (!strcmp(name, "--dwell-control")) options.dwell_control = strtoll(value, NULL, 0);
       else if (!strcmp(name, "--settle-frames")) options.settle_frames = atoi(value);
       else if (!strcmp(name, "--lagged-source")) {
         options.lagged = 1;
@@ -544,6 +556,18 @@ int main(int argc, char **argv) {
            (long long)same_headers_seen, equalizer()->guard_triggers);
     fd_channel_set_seeds(0x6EDD, 0x521D);
   }
+  if (options.move_taps != 0) {
+    /* Both rows move by whole symbols: exchange, shift the Y row, exchange back, shift the Y row */
+    for (int pass = 0; pass < 2; pass++) {
+      write_register(0x1CC, 0x2);
+      commit();
+      run_cycles(100);
+      write_register(0x1CC, ((uint32_t)options.move_taps & 0xFu) << 4);
+      commit();
+      run_cycles(100);
+    }
+    printf("taps moved by %d symbols, centroid %d\n", options.move_taps, (int)equalizer()->status.centroid);
+  }
   if (options.settle_frames > 0) {
     /* The reload test's first frames: CMA with no software correction */
     run_cycles((int64_t)options.settle_frames * frame_cycles);
@@ -572,10 +596,13 @@ int main(int argc, char **argv) {
            equalizer()->header_reloads);
   }
   if (!options.cma_only) {
-    if (options.format == 1 && options.rde) {
-      write_register(0x1C0, 0x61);
+    if ((options.format == 1 || options.format == 2) && options.rde) {
+      /* RDE for the sequencer's dwell, as the channel tests run it */
+      int error;
+      uint32_t dwell = fd_ctrl_read(&fd_top_ctrl, 0x0BC, &error) & 0x00FFFFFFu;
+      write_register(0x1C0, (uint32_t)options.dwell_control);
       commit();
-      run_cycles(2 * frame_cycles);
+      run_cycles((int64_t)dwell);
     }
     write_register(0x1C0, 0x62);
     write_register(0x180, (uint32_t)options.tr_track);
@@ -592,6 +619,13 @@ int main(int argc, char **argv) {
   fd_fec_check_init(options.lanes);
   monitor = 1;
   drops_seen = (int64_t)timing()->drops;
+  if (options.centre_control >= 0) {
+    printf("centroid %d before the measured frames\n", (int)equalizer()->status.centroid);
+    write_register(0x180, (uint32_t)options.centre_control);
+    commit();
+  }
+  steps_up_seen = timing()->centre_steps_up;
+  steps_down_seen = timing()->centre_steps_down;
   if (options.overflow) {
     /* The test's overflow step: two frames, then no idle cycles until the repacker drops */
     int64_t limit = cycles + 24 * frame_cycles;
@@ -603,7 +637,29 @@ int main(int argc, char **argv) {
     fd_channel_set_idle_ppm(options.idle_ppm);
     printf("drop at cycle %lld\n", (long long)cycles);
   }
-  run_cycles((int64_t)(options.frames + 1) * frame_cycles);
+  if (options.frame_report) {
+    /* Bit error ratio of every frame, from the checker's running counts */
+    int64_t bits[2] = {0, 0};
+    int64_t errors[2] = {0, 0};
+    for (int frame = 0; frame <= options.frames; frame++) {
+      int64_t now_bits[2];
+      int64_t now_errors[2];
+      run_cycles(frame_cycles);
+      now_bits[0] = fd_fec_check_count(FD_FEC_BITS_X);
+      now_bits[1] = fd_fec_check_count(FD_FEC_BITS_Y);
+      now_errors[0] = fd_fec_check_count(FD_FEC_BIT_ERRORS_X);
+      now_errors[1] = fd_fec_check_count(FD_FEC_BIT_ERRORS_Y);
+      printf("frame %d: BER X %.3e Y %.3e\n", frame,
+             now_bits[0] > bits[0] ? (double)(now_errors[0] - errors[0]) / (double)(now_bits[0] - bits[0]) : 0.0,
+             now_bits[1] > bits[1] ? (double)(now_errors[1] - errors[1]) / (double)(now_bits[1] - bits[1]) : 0.0);
+      for (int pol = 0; pol < 2; pol++) {
+        bits[pol] = now_bits[pol];
+        errors[pol] = now_errors[pol];
+      }
+    }
+  } else {
+    run_cycles((int64_t)(options.frames + 1) * frame_cycles);
+  }
   monitor = 0;
   if (options.verbose) fd_fec_check_report();
 
@@ -629,6 +685,10 @@ int main(int argc, char **argv) {
            demapper->gain[0][1], demapper->gain[1][0], demapper->gain[1][1],
            (long long)fd_fec_check_count(FD_FEC_ZERO_LLRS));
   }
+  printf("centering steps +1 %llu -1 %llu, %llu and %llu while measured, centroid %d\n",
+         (unsigned long long)timing()->centre_steps_up, (unsigned long long)timing()->centre_steps_down,
+         (unsigned long long)(timing()->centre_steps_up - steps_up_seen),
+         (unsigned long long)(timing()->centre_steps_down - steps_down_seen), (int)equalizer()->status.centroid);
   printf("clock range %.1f to %.1f ppm\n", (double)integrator_min * 1e6 / (33554432.0 * options.lanes),
          (double)integrator_max * 1e6 / (33554432.0 * options.lanes));
   printf("clock %.1f ppm, BER X %.3e Y %.3e, theory %.3e, bound %.3e, model errors %d\n",
