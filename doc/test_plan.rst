@@ -71,11 +71,11 @@ top_e2e_ppm_minus         loaded machine. ``timing_16_ppm`` runs ±100 ppm over 
 top_e2e_rotation          Eight acquisitions from reset each, about 165 s each at LANES = 16.
 top_e2e_rotation_dgd_     ``top_e2e_rotation_dgd`` runs the same sweep with one symbol of
 half                      DGD and the Y-row shift in CI.
-top_e2e_64qam_rde         A known failure (known issues), about 70 s at LANES = 16.
-                          ``top_e2e_64qam`` runs the same channel from CMA straight to DD
-                          in CI, and ``top_e2e_16qam`` runs RDE there.
-top_centre_reset          A known failure (known issues), about 45 s at LANES = 16.
-                          ``top_centre_early`` runs centering through the slice in CI.
+top_e2e_64qam_rde         About 70 s at LANES = 16. ``top_e2e_64qam`` runs the same channel
+                          from CMA straight to DD in CI, and ``top_e2e_16qam`` runs RDE
+                          there.
+top_centre_reset          About 45 s at LANES = 16. ``top_centre_early`` runs centering
+                          through the slice in CI.
 ========================  =================================================================
 
 Top-level tests

@@ -321,13 +321,13 @@ direction of the last one needs only ``|c| ≥ 15``:
   With 16 instead of 15 the run would stop or go on by noise, because the
   midpoint reads 15 or 16 there (in the C model at seed 1 the X lobe moved
   between −30 and −31 with the Y lobe at 0 on the block before the third
-  step).
+  step, and ``top_centre_early`` read −15).
 
 For example, taps three symbols late from a lobe that settled at −13 read
 83, then 51, 19 and −13 after three steps, and stop. Taps three symbols
-early with one symbol of DGD read −80, then −48, −16 and 16, and stop. The
-same taps three symbols late take a fourth step, from 16 to −16, which is
-as good a placement. The full energy centroid that the loop used before
+early with one symbol of DGD read −79, then −47, −15 and 17, and stop
+(``top_centre_early``). The same taps three symbols late would take a
+fourth step, from about 16 to −16, which is as good a placement. The full energy centroid that the loop used before
 could not do this. The converged shape biases it by up to 9 units, and taps
 a symbol off that lost their outer taps at the edge gave 8 to 21, inside
 any usable threshold.
@@ -340,10 +340,16 @@ gradients that span a step, up to ``DELAY_EQ_LONG`` blocks (278 at
 LANES = 8). The wait covers both, so a step is always decided on taps that
 show the previous one, and at most one step is in flight in the equalizer.
 
-``TR_CONTROL.CENTROID_ENABLE`` resets clear. Centering has run in the
-unit testbench only, and no run through the slice on the seeded channel
-with noise, DGD and a clock offset was available to show that it holds the
-taps still at the centre in traffic, so software sets it after acquisition.
+``TR_CONTROL.CENTROID_ENABLE`` resets clear, and software sets it once
+acquisition is done. On the seeded channel with noise, one symbol of DGD and
+20 ppm, centering on from the first commit took no step through acquisition
+and tracking in the C model at seeds 1 to 6 (``fd_e2e_sim`` with
+``TR_CONTROL`` 0x5 and then 0x7). ``top_centre_reset`` makes the same run
+through the slice at seed 1, where the offset read 16 on every check and no
+step came. That shows the rule holds still in traffic on one channel. The sequencer's own acquisition (the dispersion scan, the frequency
+search and its restarts) runs with the reset value in every ``top_acq``
+test, and none of those has run with centering on, so the reset value stays
+clear until they have.
 
 The step does not disturb the tone loop. It moves ``A`` by 2^17, a multiple
 of half a symbol, so the reference ``B`` and the tone error do not change.
