@@ -298,9 +298,9 @@ and the rule must hold still wherever they settle:
 
 * The tone loop fixes the sampling phase only modulo half a symbol, and CMA
   settles a lobe anywhere within about half a symbol of the centre (``c`` of
-  0 and −13 in ``centering_16`` and ``centering_16_2``, where both rows
-  coincide, and −12 after the taps were moved back from early in the
-  second).
+  0 and −13 in ``centering_16`` and ``centering_16_2`` and 13 in
+  ``centering_8``, where both rows coincide, and −12 and 12 after the taps
+  were moved back from early in the last two).
 * With one symbol of DGD the two rows sit a symbol apart, so the best
   placement leaves their midpoint half a symbol off tap 7. On the channel of
   ``top_centre_reset`` the C model read the lobes at 0 and 32 and ``c`` at 16
