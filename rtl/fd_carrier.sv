@@ -523,6 +523,8 @@ module fd_carrier
   segment_t [LANES-1:0] segment;
   logic [LANES-1:0][1:0] quarter_x;
   logic [LANES-1:0][1:0] quarter_y;
+  logic [LANES-1:0] turned_x;
+  logic [LANES-1:0] turned_y;
   logic freq_valid;
   logic signed [FREQ_SUM_W-1:0] pilot_sum;
 
@@ -554,6 +556,8 @@ module fd_carrier
       .out_segment  (segment),
       .out_quarter_x(quarter_x),
       .out_quarter_y(quarter_y),
+      .out_turned_x (turned_x),
+      .out_turned_y (turned_y),
       .freq_valid   (freq_valid),
       .freq_sum     (pilot_sum)
   );
@@ -571,6 +575,8 @@ module fd_carrier
     logic half;
     logic [1:0] quarter_x;
     logic [1:0] quarter_y;
+    logic turned_x;
+    logic turned_y;
   } interval_lane_t;
 
   interval_lane_t [LANES-1:0] interval_lane;
@@ -598,7 +604,9 @@ module fd_carrier
             half: (segment[lane].gap != '0)
                 && ({distance, 1'b0} >= (INDEX_W + 1)'(segment[lane].gap)),
             quarter_x: quarter_x[lane],
-            quarter_y: quarter_y[lane]
+            quarter_y: quarter_y[lane],
+            turned_x: turned_x[lane],
+            turned_y: turned_y[lane]
         };
 
     always_ff @(posedge clk) begin
@@ -666,7 +674,9 @@ module fd_carrier
             unchecked: front_side.unchecked[lane],
             half: interval_front[lane].half,
             quarter_x: interval_front[lane].quarter_x,
-            quarter_y: interval_front[lane].quarter_y
+            quarter_y: interval_front[lane].quarter_y,
+            turned_x: interval_front[lane].turned_x,
+            turned_y: interval_front[lane].turned_y
         };
     assign final_lane[lane] = '{
             symbol_x: front_side.block.x[lane],
@@ -822,11 +832,13 @@ module fd_carrier
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_output
     assign slip_x_lanes[lane] = '{
+            correction: unwrap_x[lane].correction,
             slip: unwrap_x[lane].slip,
             turns: unwrap_x[lane].turns,
             crossing: unwrap_x[lane].crossing
         };
     assign slip_y_lanes[lane] = '{
+            correction: unwrap_y[lane].correction,
             slip: unwrap_y[lane].slip,
             turns: unwrap_y[lane].turns,
             crossing: unwrap_y[lane].crossing

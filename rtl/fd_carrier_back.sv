@@ -131,10 +131,13 @@ module fd_carrier_back
   // Slip records per lane
   for (genvar pol = 0; pol < 2; pol++) begin : g_records
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      /* verilator lint_off UNUSEDSIGNAL */
+      // The slip bit leaves with the line word
       slip_lane_t found;
+      /* verilator lint_on UNUSEDSIGNAL */
 
       assign found = (pol == 0) ? in_lane[lane].slip_x : in_lane[lane].slip_y;
-      assign slip[pol][lane] = found.slip;
+      assign slip[pol][lane] = found.correction;
       assign lane_record[pol][lane] = '{
               ref_position: in_position + POSITION_W'(lane),
               crossing: found.crossing,

@@ -703,6 +703,7 @@ module fd_carrier_front
   logic [LANES-1:0] half_3;
   logic [LANES-1:0] blind_3;
   logic [1:0][LANES-1:0][1:0] quarter_3;
+  logic [1:0][LANES-1:0] turned_3;
   unwrap_lane_t [1:0][LANES-1:0] unwrap_lane;
   logic signed [ADVANCE_SUM_W-1:0] advance_low[2];
   logic signed [ADVANCE_SUM_W-1:0] advance_high[2];
@@ -717,12 +718,15 @@ module fd_carrier_front
     assign blind_3[lane] = info_3_66[lane].blind && info_3_66[lane].lock;
     assign quarter_3[0][lane] = info_3_66[lane].quarter_x;
     assign quarter_3[1][lane] = info_3_66[lane].quarter_y;
+    assign turned_3[0][lane] = info_3_66[lane].turned_x;
+    assign turned_3[1][lane] = info_3_66[lane].turned_y;
   end
 
   // Unwrapping per polarization
   for (genvar pol = 0; pol < 2; pol++) begin : g_unwrap
     logic [LANES-1:0][PHASE_W-1:0] offset;
     logic [LANES-1:0][1:0] count;
+    logic [LANES-1:0] correction;
     logic [LANES-1:0] slip;
     logic [LANES-1:0][1:0] turns;
     logic [LANES-1:0][POSITION_W-1:0] crossing;
@@ -736,6 +740,7 @@ module fd_carrier_front
         .in_unchecked    (unchecked_3),
         .in_quarter      (quarter_3[pol]),
         .in_half         (half_3),
+        .in_turned       (turned_3[pol]),
         .in_blind        (blind_3),
         .in_anchor       (anchor_3),
         .in_anchor_angle (anchor_angle_3[pol]),
@@ -744,6 +749,7 @@ module fd_carrier_front
         .out_position    (unwrap_position[pol]),
         .out_offset      (offset),
         .out_count       (count),
+        .out_correction  (correction),
         .out_slip        (slip),
         .out_turns       (turns),
         .out_crossing    (crossing),
@@ -755,6 +761,7 @@ module fd_carrier_front
       assign unwrap_lane[pol][lane] = '{
               offset: offset[lane],
               count: count[lane],
+              correction: correction[lane],
               slip: slip[lane],
               turns: turns[lane],
               crossing: crossing[lane]

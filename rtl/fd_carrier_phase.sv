@@ -1,7 +1,8 @@
 // Symbol path front of carrier recovery. Each lane counts the references at or
 // before it in the delayed block's reference mask and gets the segment between
 // the reference before it and the one after it from the phase queue head. The
-// phase steps between the block's references also give the frequency error.
+// phase steps between the block's references also give the frequency error,
+// and with the last steps of earlier blocks the pilot turn at each reference.
 module fd_carrier_phase
   import fd_pkg::*;
   import fd_carrier_pkg::*;
@@ -20,6 +21,10 @@ module fd_carrier_phase
     // Pilot quarter count of the segment that ends at each reference lane
     output logic         [        LANES-1:0][1:0] out_quarter_x,
     output logic         [        LANES-1:0][1:0] out_quarter_y,
+    // Pilot phase turned by an eighth of a turn over the 2M + 1 steps to each
+    // reference lane
+    output logic         [        LANES-1:0]      out_turned_x,
+    output logic         [        LANES-1:0]      out_turned_y,
     output logic                                  freq_valid,
     output logic signed  [   FREQ_SUM_W-1:0]      freq_sum
 );
@@ -34,11 +39,17 @@ module fd_carrier_phase
   localparam int TOTAL_W = PAIR_W + $clog2(SEGMENTS + 1);
   localparam int TABLE_SIZE = 1 << GAP_W;
   localparam int SIXTEENTH = 1 << (PHASE_W - 4);
+  localparam int HISTORY = 2 * AVG_M_MAX;
+  localparam int CHAIN = HISTORY + REFS;
+  localparam int SPAN_W = PHASE_W + 3;
+  localparam int EIGHTH = 1 << (PHASE_W - 3);
 
   // Spacing reciprocal table
   typedef logic [TABLE_SIZE-1:0][RECIP_W-1:0] recip_table_t;
   typedef logic signed [PAIR_W-1:0] pair_t;
   typedef logic signed [GROUP_W-1:0] group_t;
+  typedef logic signed [PHASE_W-1:0] step_t;
+  typedef logic signed [SPAN_W-1:0] span_t;
 
   function automatic recip_table_t recip_table();
     recip_table_t table_value;
@@ -121,6 +132,19 @@ module fd_carrier_phase
   logic [SEGMENTS-1:0][1:0] quarter_x;
   logic [SEGMENTS-1:0][1:0] quarter_y;
 
+  // Reference steps of the interval, the last HISTORY before the block first
+  step_t [HISTORY-1:0] history_x_q;
+  step_t [HISTORY-1:0] history_y_q;
+  step_t [CHAIN-1:0] chain_x;
+  step_t [CHAIN-1:0] chain_y;
+  step_t [CHAIN-1:0] chain_x_q2;
+  step_t [CHAIN-1:0] chain_y_q2;
+  logic [REFS-1:0][1:0] span_m;
+  step_t [SEGMENTS-1:0] block_step_x;
+  step_t [SEGMENTS-1:0] block_step_y;
+  logic [SEGMENTS-1:0][1:0] block_m;
+  logic [REFS-1:0][1:0] span_m_q2;
+
   // Segment candidates
   always_comb begin
     for (int index = 0; index < SEGMENTS; index++) begin
@@ -165,11 +189,33 @@ module fd_carrier_phase
         segment[index].base_y = stop.phase_y;
       end
 
+      // Step to a reference of this block
+      block_step_x[index] = '0;
+      block_step_y[index] = '0;
+      block_m[index] = stop.avg_m;
+      if (start_exists && (REF_COUNT_W'(index) < total_q1)) begin
+        block_step_x[index] = step_x;
+        block_step_y[index] = step_y;
+      end
+
       // Pair ends in this block
       pair[index] = '0;
       if (lock_q1 && start_exists && (REF_COUNT_W'(index) < total_q1)) begin
         pair[index] = PAIR_W'(step_x) + PAIR_W'(step_y);
       end
+    end
+  end
+
+  // Step chain
+  always_comb begin
+    for (int step = 0; step < HISTORY; step++) begin
+      chain_x[HISTORY-1-step] = history_x_q[step];
+      chain_y[HISTORY-1-step] = history_y_q[step];
+    end
+    for (int index = 0; index < REFS; index++) begin
+      chain_x[HISTORY+index] = block_step_x[index];
+      chain_y[HISTORY+index] = block_step_y[index];
+      span_m[index] = block_m[index];
     end
   end
 
@@ -207,9 +253,34 @@ module fd_carrier_phase
     end
   end
 
+  // Step history, cleared with the previous reference
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      history_x_q <= '0;
+      history_y_q <= '0;
+    end else if (valid_q1) begin
+      if (!lock_q1) begin
+        history_x_q <= '0;
+        history_y_q <= '0;
+      end else begin
+        for (int count = 1; count <= REFS; count++) begin
+          if (total_q1 == REF_COUNT_W'(count)) begin
+            for (int step = 0; step < HISTORY; step++) begin
+              history_x_q[step] <= chain_x[HISTORY+count-1-step];
+              history_y_q[step] <= chain_y[HISTORY+count-1-step];
+            end
+          end
+        end
+      end
+    end
+  end
+
   // Stage 2 registers
   always_ff @(posedge clk) begin
     if (valid_q1) begin
+      chain_x_q2 <= chain_x;
+      chain_y_q2 <= chain_y;
+      span_m_q2 <= span_m;
       before_q2 <= before_q1;
       segment_q2 <= segment;
       pair_q2 <= pair;
@@ -233,6 +304,29 @@ module fd_carrier_phase
           group_sum[group] = group_sum[group] + GROUP_W'(pair_q2[4*group+member]);
         end
       end
+    end
+  end
+
+  // Pilot turn over the 2M + 1 steps to each reference
+  logic [SEGMENTS-1:0] turned_x;
+  logic [SEGMENTS-1:0] turned_y;
+
+  always_comb begin
+    turned_x = '0;
+    turned_y = '0;
+    for (int index = 0; index < REFS; index++) begin
+      span_t span_x;
+      span_t span_y;
+      span_x = '0;
+      span_y = '0;
+      for (int step = 0; step <= HISTORY; step++) begin
+        if (step <= 2 * int'(span_m_q2[index])) begin
+          span_x = span_x + SPAN_W'(chain_x_q2[HISTORY+index-step]);
+          span_y = span_y + SPAN_W'(chain_y_q2[HISTORY+index-step]);
+        end
+      end
+      turned_x[index] = (span_x >= SPAN_W'(EIGHTH)) || (span_x <= -SPAN_W'(EIGHTH));
+      turned_y[index] = (span_y >= SPAN_W'(EIGHTH)) || (span_y <= -SPAN_W'(EIGHTH));
     end
   end
 
@@ -260,6 +354,8 @@ module fd_carrier_phase
         out_segment[lane]   <= segment_recip[0];
         out_quarter_x[lane] <= quarter_x_q2[0];
         out_quarter_y[lane] <= quarter_y_q2[0];
+        out_turned_x[lane]  <= turned_x[0];
+        out_turned_y[lane]  <= turned_y[0];
         for (int index = 1; index < SEGMENTS; index++) begin
           if (before_q2[lane] == REF_COUNT_W'(index)) begin
             out_segment[lane] <= segment_recip[index];
@@ -268,6 +364,8 @@ module fd_carrier_phase
           if (before_q2[lane] == REF_COUNT_W'(index + 1)) begin
             out_quarter_x[lane] <= quarter_x_q2[index];
             out_quarter_y[lane] <= quarter_y_q2[index];
+            out_turned_x[lane]  <= turned_x[index];
+            out_turned_y[lane]  <= turned_y[index];
           end
         end
       end

@@ -115,6 +115,7 @@ package fd_carrier_pkg;
     logic [PHASE_W-1:0] phase_x;
     logic [PHASE_W-1:0] phase_y;
     logic [INDEX_W-1:0] position;
+    logic [1:0] avg_m;
   } phase_entry_t;
 
   // Segment seen by lane
@@ -187,19 +188,23 @@ package fd_carrier_pkg;
     logic half;
     logic [1:0] quarter_x;
     logic [1:0] quarter_y;
+    logic turned_x;
+    logic turned_y;
   } lane_info_t;
 
   // Lane after unwrapping
   typedef struct packed {
     logic [PHASE_W-1:0] offset;
     logic [1:0] count;
+    logic correction;
     logic slip;
     logic [1:0] turns;
     logic [POSITION_W-1:0] crossing;
   } unwrap_lane_t;
 
-  // Slip at reference lane
+  // Correction at reference lane, and whether it is a slip
   typedef struct packed {
+    logic correction;
     logic slip;
     logic [1:0] turns;
     logic [POSITION_W-1:0] crossing;

@@ -358,6 +358,7 @@ module fd_carrier_refs
   logic [REF_COUNT_W-1:0] complete_q8;
   logic [REFS-1:0] slot_valid_q8;
   logic [REFS-1:0][INDEX_W-1:0] position_q8;
+  logic [REFS-1:0][1:0] avg_m_q8;
   average_t [REFS-1:0] center_x_q8;
   average_t [REFS-1:0] center_y_q8;
   average_t [REFS-1:0] near_x_q8;
@@ -393,6 +394,7 @@ module fd_carrier_refs
       for (int slot = 0; slot < REFS; slot++) begin
         slot_valid_q8[slot] <= (REF_COUNT_W'(slot) < complete_q7) && entry_q7[slot+2].real_ref;
         position_q8[slot] <= entry_q7[slot+2].slot.position;
+        avg_m_q8[slot] <= entry_q7[slot+2].slot.avg_m;
         center_x_q8[slot] <= widen_ref(entry_q7[slot+2].slot.x);
         center_y_q8[slot] <= widen_ref(entry_q7[slot+2].slot.y);
         near_x_q8[slot] <= add_refs(
@@ -443,6 +445,7 @@ module fd_carrier_refs
     logic [REF_COUNT_W-1:0] complete;
     logic [REFS-1:0] slot_valid;
     logic [REFS-1:0][INDEX_W-1:0] position;
+    logic [REFS-1:0][1:0] avg_m;
   } slot_side_t;
 
   // Side line addressing
@@ -466,7 +469,8 @@ module fd_carrier_refs
           last: last_q8,
           complete: complete_q8,
           slot_valid: slot_valid_q8,
-          position: position_q8
+          position: position_q8,
+          avg_m: avg_m_q8
       };
 
   // Side line pending and addresses
@@ -570,6 +574,7 @@ module fd_carrier_refs
           push_entry[slot].phase_x  = phase_x[slot+shift];
           push_entry[slot].phase_y  = phase_y[slot+shift];
           push_entry[slot].position = side.position[slot+shift];
+          push_entry[slot].avg_m = side.avg_m[slot+shift];
         end
       end
     end

@@ -2,7 +2,9 @@
 // into a quarter turn, and the count of quarter turns follows the steps between
 // neighbouring lanes, restarting at every reference, at the start of a lock or
 // reference interval and, in blind mode, at the first header symbol's anchor
-// angle. At a reference the count is compared with the pilot quarter count.
+// angle. At a reference the count is compared with the pilot quarter count,
+// and a correction is reported as a slip only when the pilot phase itself
+// turned over the averaging span.
 // The count and the crossing point of a correction come from segmented prefix
 // scans, with the previous block's state carried in at the end. The blind
 // phase advances are summed on either side of the realignment point.
@@ -21,6 +23,8 @@ module fd_carrier_unwrap
     // Pilot quarter count at a reference, and the half nearer the next reference
     input  logic        [LANES-1:0][1:0]          in_quarter,
     input  logic        [LANES-1:0]               in_half,
+    // Pilot phase turned over the averaging span, so a correction is a slip
+    input  logic        [LANES-1:0]               in_turned,
     // Locked blind lane
     input  logic        [LANES-1:0]               in_blind,
     // Blind anchor and its angle
@@ -32,6 +36,7 @@ module fd_carrier_unwrap
     // Offset, 16384 c + r
     output logic        [LANES-1:0][PHASE_W-1:0]  out_offset,
     output logic        [LANES-1:0][1:0]          out_count,
+    output logic        [LANES-1:0]               out_correction,
     output logic        [LANES-1:0]               out_slip,
     output logic        [LANES-1:0][1:0]          out_turns,
     output logic        [LANES-1:0][POSITION_W-1:0] out_crossing,
@@ -143,6 +148,7 @@ module fd_carrier_unwrap
   logic [LANES-1:0] check_q1;
   logic [LANES-1:0][1:0] quarter_q1;
   logic [LANES-1:0] half_q1;
+  logic [LANES-1:0] turned_q1;
   logic [POSITION_W-1:0] position_q1;
   fold_t [LANES-1:0] fold;
   logic [LANES-1:0][1:0] step;
@@ -255,6 +261,7 @@ module fd_carrier_unwrap
       check_q1 <= in_reference & ~in_start & ~in_unchecked;
       quarter_q1 <= in_quarter;
       half_q1 <= in_half;
+      turned_q1 <= in_turned;
       position_q1 <= position_q;
     end
   end
@@ -267,6 +274,7 @@ module fd_carrier_unwrap
     logic [LANES-1:0] check;
     logic [LANES-1:0][1:0] quarter;
     logic [LANES-1:0] half;
+    logic [LANES-1:0] turned;
     logic [POSITION_W-1:0] position;
   } count_side_t;
 
@@ -289,6 +297,7 @@ module fd_carrier_unwrap
         check: check_q1,
         quarter: quarter_q1,
         half: half_q1,
+        turned: turned_q1,
         position: position_q1
     };
   end
@@ -446,7 +455,8 @@ module fd_carrier_unwrap
         out_offset[lane] <= {lane_count, {FOLD_W{1'b0}}} + PHASE_W'(side_o.fold[lane]);
         out_count[lane] <= lane_count;
         out_turns[lane] <= lane_turns;
-        out_slip[lane] <= side_o.check[lane] && (lane_turns != 2'd0);
+        out_correction[lane] <= side_o.check[lane] && (lane_turns != 2'd0);
+        out_slip[lane] <= side_o.check[lane] && (lane_turns != 2'd0) && side_o.turned[lane];
         out_crossing[lane] <= previous_change.position + POSITION_W'(1);
       end
     end

@@ -420,12 +420,31 @@ corrected. A reference is not checked (no correction, whatever ``q``) when
 it is the first lane of a lock interval, or when it lies in the header of
 the first frame after a change from blind to pilot mode (see Mode changes).
 
-Every correction (``q ≠ 0``) turns output symbols and is reported as a
-slip (see Slip status). With M = 0 a quarter step between two pilots gives
-``n(Q) = ±1``, and a correction with ``n(Q) = 0`` takes back a fold
-crossing of the symbol path itself. With M > 0 the averaging spreads a
-pilot step over 2M + 1 intervals, so ``n(Q)`` is 0 for a real step as well
-and cannot tell the two apart, which is why both are reported.
+A correction comes from one of two causes, and only the first is reported
+as a slip (see Slip status). Either the signal turned by a quarter against
+the pilots, or the count followed the symbol path across the fold near
+±π/4 on its own, for example when noise carried the offset over it and the
+offset came back to the pilot phase from the other side. In the second case
+the correction only takes back the count's quarter turn, and the corrected
+symbols leave as the pilot phase and the folded offset place them. With
+M = 0 the pilot quarter count tells the two apart, but with M > 0 the
+averaging spreads a quarter step over 2M + 1 reference steps and ``n(Q)``
+is 0 for a real step as well. We therefore look at the pilot phase over
+those steps. With ``Δ_j = wrap(Φ_j − Φ_(j−1), 16)`` the step between two
+consecutive references of the reference interval and M of the lane of
+``Q``, the pilot turn at ``Q`` is::
+
+   T(Q) = Σ Δ_j        j = Q − 2M … Q
+
+where a step whose earlier reference is not in the reference interval of
+``Q`` counts as zero. A correction is a slip when ``|T(Q)| ≥ 8192``, an
+eighth of a turn. A quarter step without noise turns the average by
+``atan(2)`` (63°) at M = 1 and ``atan(1.5)`` (56°) at M = 2 by the first
+reference after it, and the full quarter turn 2M + 1 references after the
+last one before it, so the span that ends at the correction holds more
+than an eighth wherever the count crossed. Laser phase noise turns the
+span by far less at the specified linewidths (about 14° rms over
+``(2M + 1) · S = 96`` symbols at a linewidth-symbol-time product of 1e-4).
 
 The output phase is::
 
@@ -517,7 +536,8 @@ Slip status
 
 ``cpr_ctrl_status.slip_x`` is asserted for one cycle, together with
 ``cpr_dm_valid``, for every output block that holds a reference of X at
-which a slip was found (a correction, ``q ≠ 0``), and ``slip_y`` likewise
+which a slip was found (a correction, ``q ≠ 0``, with ``|T(Q)| ≥ 8192``),
+and ``slip_y`` likewise
 for Y. A block with two slipped references of one polarization asserts its
 bit once. Control counts
 the cycles of each bit in ``CPR_SLIP_COUNT`` and raises ``CPR_SLIP``. Both
@@ -545,7 +565,7 @@ j      θ_j     y            e                 m
 so ``j* = 2`` and ``ψ_0 = 0x0800`` (the symbol lies 9.5° past the
 diagonal, and the nearest test angle is 11.25°).
 
-For the unwrapping take S = 16 with references at indices 64 and 80 and
+For the unwrapping take S = 16 and M = 0 with references at indices 64 and 80 and
 offsets whose folded parts ``r`` are 0 at 64, rise to 8000 at 70, read
 −8100 at 71 and settle back to 200 at 80. At 71 the step is −16100, so
 ``c`` goes from 0 to 1 and stays there, and ``c_run(80) = 1``. If the
@@ -553,11 +573,13 @@ pilot phases at 64 and 80 are 0x0200 and 0x0300, then ``n(80) = 0`` and
 ``q = 1``. The last symbol with a count other than 1 is 70, so ``x = 71``:
 symbols 71 to 80 leave as ``z'' · j``, which is the same as derotating them
 by ``φ + r`` without the extra quarter turn, and symbols 64 to 70 are
-unchanged, and the block that holds index 80 asserts ``slip_x``. If instead the pilot phase at 80 is 0x4300 (a quarter step, ``n(80) = 1``)
-and the offsets stay near 0 (``c_run(80) = 0``), then ``q = 3``, no symbol
-differs by its count, and the first symbol with ``h = 1`` is 72
-(``2 · 8 ≥ 16``), so ``x = 72``. Symbols 72 to 80 leave as ``z'' · j³`` and
-the block that holds index 80 asserts ``slip_x``.
+unchanged. The pilot turn ``T(80)`` is 0x0100, so this is a fold crossing
+and no slip is reported. If instead the pilot phase at 80 is 0x4300 (a
+quarter step, ``n(80) = 1``) and the offsets stay near 0
+(``c_run(80) = 0``), then ``q = 3``, no symbol differs by its count, and
+the first symbol with ``h = 1`` is 72 (``2 · 8 ≥ 16``), so ``x = 72``.
+Symbols 72 to 80 leave as ``z'' · j³``, ``T(80)`` is 0x4100, and the block
+that holds index 80 asserts ``slip_x``.
 
 Blind mode
 ----------
@@ -733,8 +755,12 @@ products at the input of its window, in the cycle in which ``c0`` is
 complete.
 
 The phase stage gives every lane its flag ``h`` and, on a reference lane,
-``n(Q)`` of both polarizations, which travel with the lane information
-through the window steps to the unwrapping. The crossing scan looks for
+``n(Q)`` and the flag ``|T(Q)| ≥ 8192`` of both polarizations, which
+travel with the lane information through the window steps to the
+unwrapping. For ``T`` the phase stage keeps the last ``2 · AVG_M_MAX`` = 4
+reference steps of the reference interval from block to block, cleared with
+the reference before the block, and every phase queue entry carries the M
+of its reference. The crossing scan looks for
 the last differing lane for each of the four values of ``c_run``. The
 reference path treats a block whose lanes are all blind like an unlocked
 block, so a reference interval ends and starts at block edges as a lock
@@ -765,16 +791,18 @@ Symbol line         ``fd_ram_1r1w``, one word per block: symbols, tags,
                     cycles after the control word
 Lane history        the last 15 products ``q`` per polarization
 Reference history   the last four references of the lock interval
-Phase queue         reference phases of both polarizations, positions, end
-                    markers
+Phase queue         reference phases of both polarizations, positions, M,
+                    end markers
+Step history        the last four reference steps per polarization, for the
+                    pilot turn ``T``
 Window halos        the last 2 · 15 lanes of each window step's input
 Side delays         ``fd_ram_1r1w`` behind ``fd_carrier_delay``, the lane
                     information and the final lanes on their way through the
                     search and ML stages, written every cycle
 Correction line     ``fd_ram_1r1w``, one word per finished block: ``z''``,
-                    errors and slips of both polarizations
+                    errors, corrections and slips of both polarizations
 Slip records        reference position, crossing point and quarter turns of
-                    the slips of the last ``CPR_BACK_BLOCKS`` + 1 blocks
+                    the corrections of the last ``CPR_BACK_BLOCKS`` + 1 blocks
 Tag line            ``fd_ram_1r1w``, the tag and frame tag of every block,
                     read with its finished block
 ==================  ==========================================================
@@ -843,7 +871,8 @@ Reset
 -----
 
 Reset clears every valid, the block count, the delay line pointers, the
-lane history, the reference history, the phase queue, the window halos and
+lane history, the reference history, the phase queue, the step history,
+the window halos and
 the histories of the lane shifts, the unwrapping counts and carried
 positions, the carried blind advance and pilot errors, the blind and
 mode-change state of the last lane, the slip records and the symbol path

@@ -167,6 +167,24 @@ static int cpr_reference_quarters(fd_carrier_state_t *state, int64_t k, int p) {
   return cpr_quarter_count(fd_wrap((int64_t)phase_q[p] - (int64_t)phase_p[p], 16));
 }
 
+/* Whether the pilot phase turned by an eighth of a turn or more over the 2M + 1 reference steps
+ * that end at reference lane k, with M of that reference */
+static int cpr_pilot_turned(fd_carrier_state_t *state, int64_t k, int p) {
+  fd_cpr_lane_t *lane = cpr_lane(state, k);
+  int64_t id = lane->ref_last;
+  int64_t span = 0;
+  int m = cpr_ref(state, id)->m;
+  for (int64_t step = id; step > id - 2 * m - 1; step--) {
+    uint32_t phase_later[2];
+    uint32_t phase_earlier[2];
+    if (!cpr_ref_exists(state, step - 1) || cpr_ref(state, step - 1)->rinterval != lane->rinterval) break;
+    cpr_phase(state, step, phase_later);
+    cpr_phase(state, step - 1, phase_earlier);
+    span += fd_wrap((int64_t)phase_later[p] - (int64_t)phase_earlier[p], 16);
+  }
+  return span >= 8192 || span <= -8192;
+}
+
 /* Symbol phase by interpolation between the references around the lane, of the quarter-folded
  * difference */
 static void cpr_symbol_phase(fd_carrier_state_t *state, int64_t k) {
@@ -471,12 +489,14 @@ static void cpr_count(fd_carrier_state_t *state, int64_t i) {
           if (x < state->lane_released)
             fd_model_error("carrier slip at lane %lld reaches a lane that has left", (long long)k);
           for (int64_t m = x; m <= k; m++) cpr_lane(state, m)->turn[p] = q;
-          /* every correction is reported, since averaging hides the pilot step at M > 0 */
-          lane->slip[p] = 1;
-          if (n != 0)
+          /* a correction without a turn of the pilot phase takes back a fold crossing of the
+           * symbol path, and only the others are slips */
+          if (cpr_pilot_turned(state, k, p)) {
+            lane->slip[p] = 1;
             state->corrections_slip++;
-          else
+          } else {
             state->corrections_fold++;
+          }
         }
       }
     }

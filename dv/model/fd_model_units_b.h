@@ -252,7 +252,7 @@ typedef struct {
   int queue_head;
   int queue_count;
   fd_cpr_status_t status; /* of the last block that left */
-  /* corrections since reset, for the slip target: with a pilot quarter count and without */
+  /* corrections since reset, for the slip target: slips, and fold crossings of the symbol path */
   int64_t corrections_slip;
   int64_t corrections_fold;
 } fd_carrier_state_t;

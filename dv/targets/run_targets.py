@@ -271,9 +271,9 @@ def main():
     try:
         fields = run_model(args.driver, case, snr, args.slip_symbols, args.seed + 100)
         ok = int(fields["runs_over_pilot"]) == 0 and int(fields["longest_run"]) <= case["spacing"]
-        detail = ("%s slips (quarter-turn corrections applied to output symbols), %s of them with a "
-                  "pilot quarter count of 0 (fold crossings of the symbol path at M = 0), %s quarter-turn "
-                  "runs, longest %s symbols, %s past a pilot") % (
+        detail = ("%s slips (corrections with a pilot turn of an eighth or more), %s corrections of "
+                  "fold crossings of the symbol path, %s quarter-turn runs, longest %s symbols, "
+                  "%s past a pilot") % (
             fields.get("slips", "?"), fields.get("fold_crossings", "?"), fields["runs"], fields["longest_run"],
             fields["runs_over_pilot"])
     except RuntimeError as error:
