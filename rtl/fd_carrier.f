@@ -15,5 +15,7 @@ rtl/fd_carrier_delay.sv
 rtl/fd_carrier_ml_decide.sv
 rtl/fd_carrier_front.sv
 rtl/fd_carrier_output_lane.sv
+rtl/fd_carrier_back_record.sv
+rtl/fd_carrier_back_records.sv
 rtl/fd_carrier_back.sv
 rtl/fd_carrier.sv

@@ -9,62 +9,40 @@ module fd_carrier_back
   import fd_pkg::*;
   import fd_carrier_pkg::*;
 (
-    input  logic                              clk,
-    input  logic                              rst_n,
+    input  logic                         clk,
+    input  logic                         rst_n,
     // Block CPR_BACK_BLOCKS earlier is read in the same cycle
-    input  logic                              in_valid,
-    input  logic                              in_read,
-    input  logic         [POSITION_W-1:0]     in_position,
-    input  back_lane_t   [LANES-1:0]          in_lane,
-    input  logic signed  [FREQ_SUM_W-1:0]     in_freq,
-    output logic                              out_valid,
-    output cplx_t        [LANES-1:0]          out_symbol_x,
-    output cplx_t        [LANES-1:0]          out_symbol_y,
-    output cplx_t        [LANES-1:0]          out_error_x,
-    output cplx_t        [LANES-1:0]          out_error_y,
-    output logic                              out_slip_x,
-    output logic                              out_slip_y,
-    output logic signed  [FREQ_SUM_W-1:0]     out_freq
+    input  logic                         in_valid,
+    input  logic                         in_read,
+    input  logic        [POSITION_W-1:0] in_position,
+    input  back_lane_t  [     LANES-1:0] in_lane,
+    input  logic signed [FREQ_SUM_W-1:0] in_freq,
+    output logic                         out_valid,
+    output cplx_t       [     LANES-1:0] out_symbol_x,
+    output cplx_t       [     LANES-1:0] out_symbol_y,
+    output cplx_t       [     LANES-1:0] out_error_x,
+    output cplx_t       [     LANES-1:0] out_error_y,
+    output logic                         out_slip_x,
+    output logic                         out_slip_y,
+    output logic signed [FREQ_SUM_W-1:0] out_freq
 );
 
   // Correction line sizes
   localparam int DEPTH = CPR_BACK_BLOCKS + 2;
   localparam int ADDR_W = $clog2(DEPTH);
-  localparam int RECORDS = SLIP_RECORDS;
-  localparam int COUNT_W = $clog2(LANES + 1);
-  localparam int HALF = 1 << (POSITION_W - 1);
 
   // Line and record types
   typedef logic [ADDR_W-1:0] addr_t;
 
   typedef struct packed {
-    logic [POSITION_W-1:0] position;
-    logic [FREQ_SUM_W-1:0] freq;
+    logic [POSITION_W-1:0]  position;
+    logic [FREQ_SUM_W-1:0]  freq;
     back_lane_t [LANES-1:0] lane;
   } line_word_t;
-
-  typedef struct packed {
-    logic [POSITION_W-1:0] ref_position;
-    logic [POSITION_W-1:0] crossing;
-    logic [1:0] turns;
-  } record_t;
-
-  typedef struct packed {
-    logic valid;
-    logic [SLIP_AGE_W-1:0] age;
-    record_t record;
-  } record_slot_t;
 
   // Address wrap
   function automatic addr_t next_addr(addr_t address);
     return (address == addr_t'(DEPTH - 1)) ? '0 : address + addr_t'(1);
-  endfunction
-
-  // Position a not before b
-  function automatic logic not_before(logic [POSITION_W-1:0] a, logic [POSITION_W-1:0] b);
-    logic [POSITION_W-1:0] distance;
-    distance = a - b;
-    return distance < POSITION_W'(HALF);
   endfunction
 
   // Saturating quarter turns back
@@ -95,7 +73,7 @@ module fd_carrier_back
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_addr_q <= '0;
-      read_addr_q <= '0;
+      read_addr_q  <= '0;
     end else begin
       if (in_valid) begin
         write_addr_q <= next_addr(write_addr_q);
@@ -119,88 +97,6 @@ module fd_carrier_back
       .read_addr   (read_addr_q),
       .read_data   (read_word)
   );
-
-  // Slip records of written block
-  logic [1:0][LANES-1:0] slip;
-  record_t [1:0][LANES-1:0] lane_record;
-  logic [1:0] compact_valid;
-  logic [1:0][COUNT_W-1:0] compact_count;
-  logic [1:0][REFS-1:0] compact_keep;
-  logic [1:0][REFS-1:0][$bits(record_t)-1:0] compact_data;
-
-  // Slip records per lane
-  for (genvar pol = 0; pol < 2; pol++) begin : g_records
-    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-      /* verilator lint_off UNUSEDSIGNAL */
-      // The slip bit leaves with the line word
-      slip_lane_t found;
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      assign found = (pol == 0) ? in_lane[lane].slip_x : in_lane[lane].slip_y;
-      assign slip[pol][lane] = found.correction;
-      assign lane_record[pol][lane] = '{
-              ref_position: in_position + POSITION_W'(lane),
-              crossing: found.crossing,
-              turns: found.turns
-          };
-    end
-
-    // Record compaction
-    fd_compact #(
-        .ITEMS    (LANES),
-        .OUT_ITEMS(REFS),
-        .WIDTH    ($bits(record_t))
-    ) u_compact (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (in_valid),
-        .in_keep  (slip[pol]),
-        .in_data  (lane_record[pol]),
-        .out_valid(compact_valid[pol]),
-        .out_count(compact_count[pol]),
-        .out_keep (compact_keep[pol]),
-        .out_data (compact_data[pol])
-    );
-  end
-
-  // Record window, newest at the top. A record ages by one per written block
-  // and leaves once no block still to be read can reach it, so a wrapped
-  // position never meets an old record.
-  record_slot_t [1:0][RECORDS-1:0] window_q;
-
-  // Record window update
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      window_q <= '0;
-    end else begin
-      for (int pol = 0; pol < 2; pol++) begin
-        if (compact_valid[pol]) begin
-          record_slot_t [RECORDS+REFS-1:0] joined;
-          for (int slot = 0; slot < RECORDS; slot++) begin
-            joined[slot] = window_q[pol][slot];
-            if (window_q[pol][slot].age == SLIP_AGE_W'(CPR_BACK_BLOCKS + 1)) begin
-              joined[slot].valid = 1'b0;
-            end else begin
-              joined[slot].age = window_q[pol][slot].age + SLIP_AGE_W'(1);
-            end
-          end
-          for (int slot = 0; slot < REFS; slot++) begin
-            joined[RECORDS+slot] = '{
-                valid: compact_keep[pol][slot],
-                age: '0,
-                record: record_t'(compact_data[pol][slot])
-            };
-          end
-          // Kept slots first
-          for (int count = 0; count <= REFS; count++) begin
-            if (compact_count[pol] == COUNT_W'(count)) begin
-              window_q[pol] <= joined[count+:RECORDS];
-            end
-          end
-        end
-      end
-    end
-  end
 
   // Read word aligned with records
   localparam int ALIGN = COMPACT_LAT;
@@ -228,16 +124,7 @@ module fd_carrier_back
     end
   end
 
-  // Lane corrections in two stages. The records are first made relative to the
-  // block, so that each lane compares them with a constant offset.
-  typedef struct packed {
-    logic valid;
-    logic [POSITION_W-1:0] crossing;
-    logic [POSITION_W-1:0] ref_position;
-    logic [1:0] turns;
-  } relative_t;
-
-  // Correction stages
+  // Lane corrections in two stages, the record bounds and then the lane checks
   logic relative_valid_q;
   logic check_valid_q;
   line_word_t relative_word_q;
@@ -245,8 +132,6 @@ module fd_carrier_back
   // Block position no longer needed
   line_word_t check_word_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  relative_t [1:0][RECORDS-1:0] relative_q;
-  logic [1:0][LANES-1:0][1:0] turns_q;
   line_word_t aligned_word;
 
   assign aligned_word = read_word_q[ALIGN];
@@ -262,42 +147,48 @@ module fd_carrier_back
     end
   end
 
-  // Relative records
+  // Correction stage words
   always_ff @(posedge clk) begin
     if (read_valid_q[ALIGN]) begin
       relative_word_q <= aligned_word;
-      for (int pol = 0; pol < 2; pol++) begin
-        for (int slot = 0; slot < RECORDS; slot++) begin
-          relative_q[pol][slot] <= '{
-              valid: window_q[pol][slot].valid,
-              crossing: window_q[pol][slot].record.crossing - aligned_word.position,
-              ref_position: window_q[pol][slot].record.ref_position - aligned_word.position,
-              turns: window_q[pol][slot].record.turns
-          };
-        end
-      end
+    end
+    if (relative_valid_q) begin
+      check_word_q <= relative_word_q;
     end
   end
 
-  // Record checks per lane
-  always_ff @(posedge clk) begin
-    if (relative_valid_q) begin
-      check_word_q <= relative_word_q;
-      for (int pol = 0; pol < 2; pol++) begin
-        for (int lane = 0; lane < LANES; lane++) begin
-          logic [1:0] turns;
-          turns = '0;
-          for (int slot = 0; slot < RECORDS; slot++) begin
-            if (relative_q[pol][slot].valid
-                && not_before(POSITION_W'(lane), relative_q[pol][slot].crossing)
-                && not_before(relative_q[pol][slot].ref_position, POSITION_W'(lane))) begin
-              turns = turns | relative_q[pol][slot].turns;
-            end
-          end
-          turns_q[pol][lane] <= turns;
-        end
-      end
+  // Slip records per polarization
+  logic [1:0][LANES-1:0] correction;
+  back_record_t [1:0][LANES-1:0] lane_record;
+  logic [1:0][LANES-1:0][1:0] turns_q;
+
+  for (genvar pol = 0; pol < 2; pol++) begin : g_records
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      /* verilator lint_off UNUSEDSIGNAL */
+      // The slip bit leaves with the line word
+      slip_lane_t found;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign found = (pol == 0) ? in_lane[lane].slip_x : in_lane[lane].slip_y;
+      assign correction[pol][lane] = found.correction;
+      assign lane_record[pol][lane] = '{
+              ref_position: in_position + POSITION_W'(lane),
+              crossing: found.crossing,
+              turns: found.turns
+          };
     end
+
+    fd_carrier_back_records u_records (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .in_valid        (in_valid),
+        .in_correction   (correction[pol]),
+        .in_record       (lane_record[pol]),
+        .in_read         (read_valid_q[ALIGN]),
+        .in_read_position(aligned_word.position),
+        .in_check        (relative_valid_q),
+        .out_turns       (turns_q[pol])
+    );
   end
 
   // Output register
@@ -315,10 +206,10 @@ module fd_carrier_back
       for (int lane = 0; lane < LANES; lane++) begin
         out_symbol_x[lane] <= quarter_turns(check_word_q.lane[lane].symbol_x, turns_q[0][lane]);
         out_symbol_y[lane] <= quarter_turns(check_word_q.lane[lane].symbol_y, turns_q[1][lane]);
-        out_error_x[lane] <= check_word_q.lane[lane].error_x;
-        out_error_y[lane] <= check_word_q.lane[lane].error_y;
+        out_error_x[lane]  <= check_word_q.lane[lane].error_x;
+        out_error_y[lane]  <= check_word_q.lane[lane].error_y;
       end
-      out_freq <= check_word_q.freq;
+      out_freq   <= check_word_q.freq;
       out_slip_x <= 1'b0;
       out_slip_y <= 1'b0;
       for (int lane = 0; lane < LANES; lane++) begin

@@ -210,6 +210,19 @@ package fd_carrier_pkg;
     logic [POSITION_W-1:0] crossing;
   } slip_lane_t;
 
+  // Slip record of the correction line
+  typedef struct packed {
+    logic [POSITION_W-1:0] ref_position;
+    logic [POSITION_W-1:0] crossing;
+    logic [1:0] turns;
+  } back_record_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [SLIP_AGE_W-1:0] age;
+    back_record_t record;
+  } back_slot_t;
+
   // Lane awaiting slip correction
   typedef struct packed {
     cplx_t symbol_x;

@@ -776,10 +776,17 @@ realignment point, so that each finished block takes one part from each of
 two front blocks. The two sums travel with the finished block through the
 back, where the error is scaled and saturated as the block leaves.
 
-The back compares every slip record with every lane of the block it
-reads. It first makes the record's crossing point and reference position
-relative to the block's first lane, so that in the next cycle each lane
-compares them with its own constant lane number.
+The back keeps the slip records of each polarization in a window of its
+own and compares every record with every lane of the block it reads. Each
+record first makes its crossing point and reference position relative to
+the block's first lane and reduces each of them to a lane bound, so that in
+the next cycle each lane compares two values of ``log2(LANES + 1)`` bits
+with its own constant lane number. With positions read modulo 2^16, a lane
+``l`` is not before the relative crossing point ``x`` when ``x ≤ 2^15`` and
+``l ≥ x``, or when ``x > 2^15`` and ``l < x − 2^15``, and it is not after
+the relative reference ``p`` when ``p < 2^15`` and ``l ≤ p``, or when
+``p ≥ 2^15`` and ``l > p − 2^15``. Both bounds are clamped to LANES. Only a
+correction (``q ≠ 0``) makes a record, whether it is a slip or not.
 
 ==================  ==========================================================
 Storage             Content
@@ -802,7 +809,8 @@ Side delays         ``fd_ram_1r1w`` behind ``fd_carrier_delay``, the lane
 Correction line     ``fd_ram_1r1w``, one word per finished block: ``z''``,
                     errors, corrections and slips of both polarizations
 Slip records        reference position, crossing point and quarter turns of
-                    the corrections of the last ``CPR_BACK_BLOCKS`` + 1 blocks
+                    the corrections of the last ``CPR_BACK_BLOCKS`` + 1
+                    blocks, per polarization
 Tag line            ``fd_ram_1r1w``, the tag and frame tag of every block,
                     read with its finished block
 ==================  ==========================================================
