@@ -115,6 +115,7 @@ package fd_carrier_pkg;
     logic [PHASE_W-1:0] phase_x;
     logic [PHASE_W-1:0] phase_y;
     logic [INDEX_W-1:0] position;
+    logic [1:0] avg_m;
   } phase_entry_t;
 
   // Segment seen by lane
@@ -187,23 +188,40 @@ package fd_carrier_pkg;
     logic half;
     logic [1:0] quarter_x;
     logic [1:0] quarter_y;
+    logic turned_x;
+    logic turned_y;
   } lane_info_t;
 
   // Lane after unwrapping
   typedef struct packed {
     logic [PHASE_W-1:0] offset;
     logic [1:0] count;
+    logic correction;
     logic slip;
     logic [1:0] turns;
     logic [POSITION_W-1:0] crossing;
   } unwrap_lane_t;
 
-  // Slip at reference lane
+  // Correction at reference lane, and whether it is a slip
   typedef struct packed {
+    logic correction;
     logic slip;
     logic [1:0] turns;
     logic [POSITION_W-1:0] crossing;
   } slip_lane_t;
+
+  // Slip record of the correction line
+  typedef struct packed {
+    logic [POSITION_W-1:0] ref_position;
+    logic [POSITION_W-1:0] crossing;
+    logic [1:0] turns;
+  } back_record_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [SLIP_AGE_W-1:0] age;
+    back_record_t record;
+  } back_slot_t;
 
   // Lane awaiting slip correction
   typedef struct packed {
