@@ -160,6 +160,9 @@ double fd_fec_check_ber(int pol);
 int fd_fec_check_errors(void);
 int fd_fec_check_best_hypothesis(void);
 void fd_fec_check_report(void);
+/* Called for every checked payload symbol n of a polarization with its bit error mask */
+typedef void (*fd_fec_symbol_hook_t)(int64_t n, int pol, unsigned errors);
+void fd_fec_check_set_symbol_hook(fd_fec_symbol_hook_t hook);
 
 /*
  * Plain decisions of the carrier recovery output in blind mode, one call per output block with

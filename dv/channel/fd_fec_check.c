@@ -32,6 +32,9 @@ struct checker {
 };
 
 static struct checker check;
+static fd_fec_symbol_hook_t symbol_hook;
+
+void fd_fec_check_set_symbol_hook(fd_fec_symbol_hook_t hook) { symbol_hook = hook; }
 
 void fd_fec_check_init(int lanes) {
   memset(&check, 0, sizeof(check));
@@ -267,6 +270,7 @@ static void check_symbol(const int *llr_ints, int lane) {
     check.counts[pol ? FD_FEC_BITS_Y : FD_FEC_BITS_X] += bits;
     check.counts[pol ? FD_FEC_BIT_ERRORS_Y : FD_FEC_BIT_ERRORS_X] +=
         popcount((unsigned)(decision[pol] ^ expected) & ((1u << bits) - 1));
+    if (symbol_hook) symbol_hook(n, pol, (unsigned)(decision[pol] ^ expected) & ((1u << bits) - 1));
   }
 }
 

@@ -12,6 +12,7 @@
 #include "fd_model_perfmon.h"
 #include "fd_model_timing.h"
 #include "fd_model_units_b.h"
+#include "fd_channel.h"
 
 const char *const fd_top_boundary_name[FD_TOP_BOUNDARIES] = {
     "fe_cdc", "cdc_tr", "cdc_tr_tone", "tr_eq", "eq_foe", "eq_tr_centroid",
@@ -650,16 +651,26 @@ int fd_top_dpi_errors(void) { return fd_model_errors; }
 
 int fd_top_dpi_width(int boundary) { return fd_top_width(boundary); }
 
-void fd_top_dpi_ctrl_reset(void) { fd_top_ctrl_reset(); }
+enum { HELD_CTRL_RESET, HELD_DATAPATH_RESET, HELD_COPY, HELD_WRITE, HELD_BLOCK, HELD_TIMING };
+
+static void held_push(int kind, int flag, uint32_t address, uint32_t data, uint32_t strobe);
+static void held_push_block(const fd_adc_block_t *block, int commit);
+
+void fd_top_dpi_ctrl_reset(void) {
+  held_push(HELD_CTRL_RESET, 0, 0, 0, 0);
+  fd_top_ctrl_reset();
+}
 
 /* A datapath reset is always followed by the automatic commit of the active registers */
 void fd_top_dpi_datapath_reset(void) {
+  held_push(HELD_DATAPATH_RESET, 0, 0, 0, 0);
   fd_top_datapath_reset();
   if (!cycle_mode) fd_top_commit_copy(1);
 }
 
 /* Cycle by cycle, control starts and ends every commit itself */
 void fd_top_dpi_commit_copy(int automatic) {
+  if (!cycle_mode) held_push(HELD_COPY, automatic, 0, 0, 0);
   if (!cycle_mode) fd_top_commit_copy(automatic);
 }
 
@@ -674,6 +685,7 @@ int fd_top_dpi_read(int address, int *error) {
 /* The testbench reports a write after its access phase. Cycle by cycle the write waits for the
  * control cycle of that access phase, which the model has not run yet. */
 int fd_top_dpi_write(int address, int data, int strobe) {
+  if (!cycle_mode) held_push(HELD_WRITE, 0, (uint32_t)address, (uint32_t)data, (uint32_t)strobe);
   if (!cycle_mode)
     return fd_ctrl_write(&fd_top_ctrl, (uint32_t)address, (uint32_t)data, (uint32_t)strobe);
   fd_ctrl_write_hold(&fd_top_ctrl, (uint32_t)address, (uint32_t)data, (uint32_t)strobe);
@@ -719,10 +731,14 @@ void fd_top_dpi_adc_block(const svBitVecVal *xi, const svBitVecVal *xq, const sv
   fd_adc_vec_unpack(xq, block.xq);
   fd_adc_vec_unpack(yi, block.yi);
   fd_adc_vec_unpack(yq, block.yq);
+  held_push_block(&block, commit);
   fd_top_adc_block(&block, commit);
 }
 
-void fd_top_dpi_timing_cycle(int valid) { fd_top_timing_cycle(valid); }
+void fd_top_dpi_timing_cycle(int valid) {
+  held_push(HELD_TIMING, valid, 0, 0, 0);
+  fd_top_timing_cycle(valid);
+}
 
 int fd_top_dpi_compare(int boundary, const svBitVecVal *value) {
   return fd_top_compare(boundary, value);
@@ -1027,11 +1043,18 @@ void fd_top_standalone_reset(void) {
   standalone_los = fd_top_ctrl.los;
 }
 
+static fd_top_fec_hook_t standalone_fec_hook;
+
+void fd_top_standalone_fec(fd_top_fec_hook_t hook) { standalone_fec_hook = hook; }
+
 static void standalone_drain(void) {
+  static uint32_t words[4096];
   int b;
-  for (b = 0; b < FD_TOP_BOUNDARIES; b++)
-    while (fd_top_pop(b, NULL)) {
-    }
+  for (b = 0; b < FD_TOP_BOUNDARIES; b++) {
+    int keep = b == FD_TOP_FEC && standalone_fec_hook != NULL;
+    while (fd_top_pop(b, keep ? words : NULL))
+      if (keep) standalone_fec_hook(words);
+  }
   fd_pm_discard();
 }
 
@@ -1102,3 +1125,297 @@ void fd_top_standalone_cycle(const fd_adc_block_t *block, fd_top_standalone_t *o
 long long fd_top_dpi_inserts(void) { return (long long)inserts; }
 
 long long fd_top_dpi_inserts_pilot(void) { return (long long)inserts_with_pilot; }
+
+/* Held-configuration reference ----------------------------------------------------------------
+ * The testbench records every call that drives the chained model from a reset on. At the end of
+ * a reconfiguration run the log is replayed once per configuration of the sequence, with that
+ * configuration written after every reset and over every write to its registers, and with the
+ * sequence's own writes, copies and markers left out. The replay's FEC words go to the checker,
+ * and every bit error that the run had outside the guard around a landing but the replay of its
+ * configuration does not have is a hit. */
+
+typedef struct {
+  uint8_t kind;
+  uint8_t flag;
+  uint8_t sequence;
+  uint32_t address;
+  uint32_t data;
+  uint32_t strobe;
+} held_event_t;
+
+typedef struct {
+  int64_t frame;
+  uint32_t format;
+  uint32_t cpr;
+  uint32_t beta;
+} held_landing_t;
+
+typedef struct {
+  int64_t n;
+  int pol;
+  unsigned errors;
+} held_error_t;
+
+#define HELD_LANDINGS 64
+
+static held_event_t *held_events;
+static size_t held_count;
+static size_t held_capacity;
+static int8_t *held_samples;
+static size_t held_blocks;
+static size_t held_block_capacity;
+static int held_recording;
+static int held_in_sequence;
+static held_landing_t held_landings[HELD_LANDINGS];
+static int held_landing_count;
+static held_error_t *held_main;
+static size_t held_main_count;
+static size_t held_main_capacity;
+static uint8_t *held_mask[2];
+static uint8_t *held_seen;
+static int64_t held_size;
+
+static void held_push(int kind, int flag, uint32_t address, uint32_t data, uint32_t strobe) {
+  held_event_t *event;
+  if (!held_recording) return;
+  if (held_count == held_capacity) {
+    held_capacity = held_capacity ? 2 * held_capacity : 1 << 16;
+    held_events = (held_event_t *)realloc(held_events, held_capacity * sizeof(held_event_t));
+  }
+  event = &held_events[held_count++];
+  event->kind = (uint8_t)kind;
+  event->flag = (uint8_t)flag;
+  event->sequence = (uint8_t)held_in_sequence;
+  event->address = address;
+  event->data = data;
+  event->strobe = strobe;
+}
+
+static void held_push_block(const fd_adc_block_t *block, int commit) {
+  int8_t *samples;
+  if (!held_recording) return;
+  if (held_blocks == held_block_capacity) {
+    held_block_capacity = held_block_capacity ? 2 * held_block_capacity : 1 << 14;
+    held_samples = (int8_t *)realloc(held_samples, held_block_capacity * 4 * (size_t)fd_spb);
+  }
+  samples = held_samples + held_blocks * 4 * (size_t)fd_spb;
+  memcpy(samples, block->xi, (size_t)fd_spb);
+  memcpy(samples + fd_spb, block->xq, (size_t)fd_spb);
+  memcpy(samples + 2 * fd_spb, block->yi, (size_t)fd_spb);
+  memcpy(samples + 3 * fd_spb, block->yq, (size_t)fd_spb);
+  held_blocks++;
+  held_push(HELD_BLOCK, commit, 0, 0, 0);
+}
+
+/* Recording restarts the log, so it is switched on just before a reset */
+void fd_top_dpi_held_record(int on) {
+  held_recording = on;
+  if (on) {
+    held_count = 0;
+    held_blocks = 0;
+    held_in_sequence = 0;
+    held_landing_count = 0;
+    held_main_count = 0;
+  }
+}
+
+/* From here on the writes, copies and markers belong to the sequence under test */
+void fd_top_dpi_held_sequence(void) { held_in_sequence = 1; }
+
+/* A configuration that applies from the first payload symbol of a transmitted frame, or from the
+ * start for frame -1 */
+void fd_top_dpi_held_landing(long long frame, int format, int cpr, int beta) {
+  held_landing_t *landing;
+  if (held_landing_count == HELD_LANDINGS) {
+    fd_model_error("top: more than %d configurations in the held reference", HELD_LANDINGS);
+    return;
+  }
+  landing = &held_landings[held_landing_count++];
+  landing->frame = (int64_t)frame;
+  landing->format = (uint32_t)format;
+  landing->cpr = (uint32_t)cpr;
+  landing->beta = (uint32_t)beta;
+}
+
+static void held_main_symbol(int64_t n, int pol, unsigned errors) {
+  if (errors == 0) return;
+  if (held_main_count == held_main_capacity) {
+    held_main_capacity = held_main_capacity ? 2 * held_main_capacity : 1024;
+    held_main = (held_error_t *)realloc(held_main, held_main_capacity * sizeof(held_error_t));
+  }
+  held_main[held_main_count].n = n;
+  held_main[held_main_count].pol = pol;
+  held_main[held_main_count].errors = errors;
+  held_main_count++;
+}
+
+/* The run's own bit errors are kept while the FEC checker runs on the slice's output */
+void fd_top_dpi_held_main(int on) { fd_fec_check_set_symbol_hook(on ? held_main_symbol : NULL); }
+
+static void held_replay_symbol(int64_t n, int pol, unsigned errors) {
+  if (n < 0 || n >= held_size) return;
+  held_seen[n] |= (uint8_t)(1u << pol);
+  held_mask[pol][n] = (uint8_t)errors;
+}
+
+static void held_fec(const uint32_t *words) {
+  static uint32_t llr[FD_LANES_MAX * 2 * FD_LLR_FIELDS * FD_LLR_W / 32 + 2];
+  static uint32_t mask[FD_LANES_MAX / 32 + 1];
+  int lsb = 0;
+  int damaged;
+  int start_lane;
+  int frame_start;
+  int llr_bits = fd_llr_block_bits();
+  memset(llr, 0, sizeof(llr));
+  memset(mask, 0, sizeof(mask));
+  damaged = (int)fd_bits_get(words, lsb, 1);
+  lsb += 1;
+  start_lane = (int)fd_bits_get(words, lsb, fd_lane_w);
+  lsb += fd_lane_w;
+  frame_start = (int)fd_bits_get(words, lsb, 1);
+  lsb += 1;
+  for (int lane = 0; lane < fd_lanes; lane++) fd_bits_put(mask, lane, 1, fd_bits_get(words, lsb + lane, 1));
+  lsb += fd_lanes;
+  for (int bit = 0; bit < llr_bits; bit += 32) {
+    int chunk = llr_bits - bit < 32 ? llr_bits - bit : 32;
+    fd_bits_put(llr, bit, chunk, fd_bits_get(words, lsb + bit, chunk));
+  }
+  fd_fec_check_word(1, llr, mask, frame_start, start_lane, damaged);
+}
+
+static void held_apply(const held_landing_t *held) {
+  fd_ctrl_write(&fd_top_ctrl, 0x244, held->format, 0xF);
+  fd_ctrl_write(&fd_top_ctrl, 0x250, held->cpr, 0xF);
+  fd_ctrl_write(&fd_top_ctrl, 0x140, held->beta, 0xF);
+}
+
+/* One replay of the log with a configuration held throughout */
+static void held_replay(const held_landing_t *held) {
+  static uint32_t words[4096];
+  static fd_adc_block_t block;
+  size_t next_block = 0;
+  fd_fec_check_init(fd_lanes);
+  fd_fec_check_set_symbol_hook(held_replay_symbol);
+  for (size_t i = 0; i < held_count; i++) {
+    const held_event_t *event = &held_events[i];
+    switch (event->kind) {
+      case HELD_CTRL_RESET:
+        fd_top_ctrl_reset();
+        held_apply(held);
+        break;
+      case HELD_DATAPATH_RESET:
+        fd_top_datapath_reset();
+        if (!cycle_mode) fd_top_commit_copy(1);
+        break;
+      case HELD_COPY:
+        if (!event->sequence) fd_top_commit_copy(event->flag);
+        break;
+      case HELD_WRITE:
+        if (event->sequence) break;
+        fd_ctrl_write(&fd_top_ctrl, event->address, event->data, event->strobe);
+        if (event->address == 0x244 || event->address == 0x250 || event->address == 0x140) held_apply(held);
+        break;
+      case HELD_BLOCK: {
+        const int8_t *samples = held_samples + next_block * 4 * (size_t)fd_spb;
+        memcpy(block.xi, samples, (size_t)fd_spb);
+        memcpy(block.xq, samples + fd_spb, (size_t)fd_spb);
+        memcpy(block.yi, samples + 2 * fd_spb, (size_t)fd_spb);
+        memcpy(block.yq, samples + 3 * fd_spb, (size_t)fd_spb);
+        next_block++;
+        fd_top_adc_block(&block, event->sequence ? 0 : event->flag);
+        break;
+      }
+      case HELD_TIMING:
+        fd_top_timing_cycle(event->flag);
+        for (int b = 0; b < FD_TOP_BOUNDARIES; b++)
+          while (fd_top_pop(b, b == FD_TOP_FEC ? words : NULL))
+            if (b == FD_TOP_FEC) held_fec(words);
+        fd_pm_discard();
+        break;
+      default: break;
+    }
+  }
+  fd_fec_check_set_symbol_hook(NULL);
+}
+
+static int held_same(const held_landing_t *a, const held_landing_t *b) {
+  return a->format == b->format && a->cpr == b->cpr && a->beta == b->beta;
+}
+
+/* Replays every configuration once and compares. Each landing's stretch runs from guard payload
+ * symbols after its first payload symbol to guard symbols before the next landing's. Returns the
+ * hits plus the run's errors that the replay did not check, and prints a line per
+ * configuration and up to report_limit hits. */
+long long fd_top_dpi_held_check(int guard, int report_limit) {
+  int64_t start[HELD_LANDINGS];
+  int64_t end[HELD_LANDINGS];
+  int done[HELD_LANDINGS];
+  long long failures = 0;
+  int reported = 0;
+  held_recording = 0;
+  held_size = fd_channel_tx_payload_count();
+  for (int pol = 0; pol < 2; pol++) held_mask[pol] = (uint8_t *)calloc((size_t)held_size + 1, 1);
+  held_seen = (uint8_t *)calloc((size_t)held_size + 1, 1);
+  for (int k = 0; k < held_landing_count; k++) {
+    int64_t first = held_landings[k].frame < 0 ? 0 : fd_channel_frame_first_payload(held_landings[k].frame);
+    int64_t next = k + 1 < held_landing_count ? fd_channel_frame_first_payload(held_landings[k + 1].frame)
+                                              : held_size;
+    if (first < 0 || next < 0) {
+      fd_model_error("top: landing frame %lld no longer in the channel's record",
+                     (long long)held_landings[k].frame);
+      failures++;
+    }
+    start[k] = held_landings[k].frame < 0 ? 0 : first + guard;
+    end[k] = k + 1 < held_landing_count ? next - guard : held_size;
+    done[k] = 0;
+  }
+  for (int k = 0; k < held_landing_count; k++) {
+    if (done[k]) continue;
+    memset(held_seen, 0, (size_t)held_size + 1);
+    held_replay(&held_landings[k]);
+    printf("held: FRAME_FORMAT 0x%05x FRAME_CPR 0x%04x CDC_BETA %d replayed, %lld bit errors in %lld bits\n",
+           held_landings[k].format, held_landings[k].cpr, (int32_t)held_landings[k].beta,
+           (long long)(fd_fec_check_count(FD_FEC_BIT_ERRORS_X) + fd_fec_check_count(FD_FEC_BIT_ERRORS_Y)),
+           (long long)(fd_fec_check_count(FD_FEC_BITS_X) + fd_fec_check_count(FD_FEC_BITS_Y)));
+    for (int j = k; j < held_landing_count; j++) {
+      long long run_errors = 0;
+      long long reference_errors = 0;
+      long long hits = 0;
+      long long unchecked = 0;
+      if (done[j] || !held_same(&held_landings[j], &held_landings[k])) continue;
+      done[j] = 1;
+      for (int64_t n = start[j]; n < end[j]; n++)
+        for (int pol = 0; pol < 2; pol++)
+          if (held_seen[n] >> pol & 1u) reference_errors += __builtin_popcount(held_mask[pol][n]);
+      for (size_t e = 0; e < held_main_count; e++) {
+        const held_error_t *error = &held_main[e];
+        unsigned extra;
+        if (error->n < start[j] || error->n >= end[j]) continue;
+        run_errors += __builtin_popcount(error->errors);
+        if (!(held_seen[error->n] >> error->pol & 1u)) {
+          unchecked++;
+          if (reported++ < report_limit)
+            printf("held: payload symbol %lld pol %d: the reference did not check it\n",
+                   (long long)error->n, error->pol);
+          continue;
+        }
+        extra = error->errors & ~(unsigned)held_mask[error->pol][error->n];
+        if (extra != 0) {
+          hits += __builtin_popcount(extra);
+          if (reported++ < report_limit)
+            printf("held: hit at payload symbol %lld pol %d, bits 0x%02x, %lld symbols after the landing\n",
+                   (long long)error->n, error->pol, extra,
+                   (long long)(error->n - (start[j] - (held_landings[j].frame < 0 ? 0 : guard))));
+        }
+      }
+      printf("held: landing %d (frame %lld), payload symbols %lld to %lld: run %lld bit errors, reference "
+             "%lld, hits %lld, unchecked %lld\n",
+             j, (long long)held_landings[j].frame, (long long)start[j], (long long)end[j], run_errors,
+             reference_errors, hits, unchecked);
+      failures += hits + unchecked;
+    }
+  }
+  for (int pol = 0; pol < 2; pol++) free(held_mask[pol]);
+  free(held_seen);
+  return failures;
+}

@@ -82,6 +82,9 @@ void fd_top_standalone_reset(void);
 /* One cycle, block null when the input is idle */
 void fd_top_standalone_cycle(const fd_adc_block_t *block, fd_top_standalone_t *out);
 void fd_top_dpi_acq_copy(int automatic);
+/* Packed FEC boundary values of standalone runs go to the hook instead of being dropped */
+typedef void (*fd_top_fec_hook_t)(const uint32_t *words);
+void fd_top_standalone_fec(fd_top_fec_hook_t hook);
 /* Repacker inserts so far, and those whose block held a pilot with the frame locked */
 long long fd_top_dpi_inserts(void);
 long long fd_top_dpi_inserts_pilot(void);

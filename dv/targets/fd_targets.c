@@ -458,6 +458,298 @@ static int search_sweep(int argc, char **argv) {
   return fd_model_errors != 0;
 }
 
+/* Whole slice from reset through the chained model -----------------------------
+ * fd_targets --chain [--lanes L] [--seed S] [--format F] [--linewidth DT] [--frame-cpr HEX]
+ *   [--snrs A,B,...] [--settle-frames N] [--step-frames N] [--frames N] [--off NAME]...
+ * runs the seeded channel (dispersion, rotation with DGD, lane skew, ADC quantization, 20 ppm of
+ * clock offset, a frequency offset and the two lasers, each with half the linewidth-symbol-time
+ * product DT) into the chained model with the sequencer in charge from reset. Acquisition runs
+ * at the first SNR of the list. From ACQ_DONE the bit error ratio is printed per frame for the
+ * settling time, then the SNR steps through the list, each point settling for step frames and
+ * measured over the given frames. The required SNR at the target bit error ratio is
+ * interpolated in log BER between the two points around it. --off switches one contributor off:
+ * laser, clock, dispersion, dgd, rotation, skew, offset or quantization (an ADC level four
+ * times finer). */
+
+#define CHAIN_POINTS 32
+#define CHAIN_TRACE 1024
+#define CHAIN_TARGET_BER 2e-2
+
+typedef struct {
+  int lanes;
+  int seed;
+  int format;
+  double linewidth;
+  uint32_t frame_cpr;
+  double snr[CHAIN_POINTS];
+  int points;
+  int settle_frames;
+  int step_frames;
+  int frames;
+  int64_t acquire_limit;
+  const char *off[8];
+  int offs;
+} chain_options_t;
+
+static int chain_monitor;
+
+static void chain_fec(const uint32_t *words) {
+  static uint32_t llr[FD_LANES_MAX * 2 * FD_LLR_FIELDS * FD_LLR_W / 32 + 2];
+  static uint32_t mask[FD_LANES_MAX / 32 + 1];
+  int lsb = 0;
+  int damaged;
+  int start_lane;
+  int frame_start;
+  int llr_bits = fd_llr_block_bits();
+  if (!chain_monitor) return;
+  memset(llr, 0, sizeof(llr));
+  memset(mask, 0, sizeof(mask));
+  damaged = (int)fd_bits_get(words, lsb, 1);
+  lsb += 1;
+  start_lane = (int)fd_bits_get(words, lsb, fd_lane_w);
+  lsb += fd_lane_w;
+  frame_start = (int)fd_bits_get(words, lsb, 1);
+  lsb += 1;
+  for (int lane = 0; lane < fd_lanes; lane++) fd_bits_put(mask, lane, 1, fd_bits_get(words, lsb + lane, 1));
+  lsb += fd_lanes;
+  for (int bit = 0; bit < llr_bits; bit += 32) {
+    int chunk = llr_bits - bit < 32 ? llr_bits - bit : 32;
+    fd_bits_put(llr, bit, chunk, fd_bits_get(words, lsb + bit, chunk));
+  }
+  fd_fec_check_word(1, llr, mask, frame_start, start_lane, damaged);
+}
+
+static int chain_off(const chain_options_t *opt, const char *name) {
+  for (int k = 0; k < opt->offs; k++)
+    if (!strcmp(opt->off[k], name)) return 1;
+  return 0;
+}
+
+/* Es/N0 at which the AWGN theory gives the target bit error ratio */
+static double chain_theory_snr(int format, double ber) {
+  double low = 0.0;
+  double high = 40.0;
+  for (int k = 0; k < 60; k++) {
+    double mid = 0.5 * (low + high);
+    if (fd_channel_theory_ber(format, mid) > ber) low = mid;
+    else high = mid;
+  }
+  return 0.5 * (low + high);
+}
+
+static int64_t chain_errors(void) {
+  return fd_fec_check_count(FD_FEC_BIT_ERRORS_X) + fd_fec_check_count(FD_FEC_BIT_ERRORS_Y);
+}
+
+static int64_t chain_bits(void) { return fd_fec_check_count(FD_FEC_BITS_X) + fd_fec_check_count(FD_FEC_BITS_Y); }
+
+static int chain(int argc, char **argv) {
+  chain_options_t opt;
+  static int xi[FD_SPB_MAX], xq[FD_SPB_MAX], yi[FD_SPB_MAX], yq[FD_SPB_MAX];
+  static fd_adc_block_t block;
+  static double trace_ber[CHAIN_TRACE];
+  fd_top_standalone_t out;
+  int64_t sent = 0;
+  int64_t lock_symbols = -1;
+  int64_t dd_symbols = -1;
+  int64_t done_symbols = -1;
+  int64_t losses = 0;
+  int previous_lock = 0;
+  int64_t frame_symbols = FD_FRAME_LEN;
+  double point_ber[CHAIN_POINTS];
+  double point_ci[CHAIN_POINTS];
+  int64_t point_errors[CHAIN_POINTS];
+  int converged_frame = -1;
+  double required = -1.0;
+  double theory;
+  double half_width = -1.0;
+  int syncs_ok = 1;
+
+  memset(&opt, 0, sizeof(opt));
+  opt.lanes = 128;
+  opt.seed = 1;
+  opt.format = 2;
+  opt.linewidth = 2 * 2.34e-6;
+  opt.frame_cpr = 0x12F1;
+  opt.settle_frames = 64;
+  opt.step_frames = 8;
+  opt.frames = 16;
+  opt.acquire_limit = INT64_C(1) << 22;
+  for (int i = 1; i < argc; i++) {
+    const char *name = argv[i];
+    const char *value = i + 1 < argc ? argv[i + 1] : NULL;
+    if (!value) usage();
+    i++;
+    if (!strcmp(name, "--lanes")) opt.lanes = atoi(value);
+    else if (!strcmp(name, "--seed")) opt.seed = atoi(value);
+    else if (!strcmp(name, "--format")) opt.format = atoi(value);
+    else if (!strcmp(name, "--linewidth")) opt.linewidth = atof(value);
+    else if (!strcmp(name, "--frame-cpr")) opt.frame_cpr = (uint32_t)strtoul(value, NULL, 0);
+    else if (!strcmp(name, "--settle-frames")) opt.settle_frames = atoi(value);
+    else if (!strcmp(name, "--step-frames")) opt.step_frames = atoi(value);
+    else if (!strcmp(name, "--frames")) opt.frames = atoi(value);
+    else if (!strcmp(name, "--off") && opt.offs < 8) opt.off[opt.offs++] = value;
+    else if (!strcmp(name, "--snrs")) {
+      const char *p = value;
+      opt.points = 0;
+      while (*p && opt.points < CHAIN_POINTS) {
+        char *end;
+        opt.snr[opt.points++] = strtod(p, &end);
+        if (*end != ',') break;
+        p = end + 1;
+      }
+    } else usage();
+  }
+  if (opt.points == 0 || opt.settle_frames > CHAIN_TRACE) usage();
+  if (fd_set_lanes(opt.lanes) != 0) return 2;
+
+  /* The seeded channel. Dispersion and the frequency offset are those of the acquisition
+   * cases at LANES = 128. */
+  fd_channel_defaults();
+  fd_channel_set_format(opt.format);
+  fd_channel_set_spacing(32);
+  fd_channel_set_start_symbol(opt.seed * 1237 % FD_FRAME_LEN);
+  fd_channel_set_snr_db(opt.snr[0]);
+  fd_channel_set_clock_ppm(chain_off(&opt, "clock") ? 0.0 : 20.0);
+  fd_channel_set_cd_beta(chain_off(&opt, "dispersion") ? 0.0 : 62500.0);
+  fd_channel_set_freq_offset(chain_off(&opt, "offset") ? 0.0 : 0.02);
+  if (chain_off(&opt, "laser")) fd_channel_set_linewidth(0.0, 0.0);
+  else fd_channel_set_linewidth(opt.linewidth / 2.0, opt.linewidth / 2.0);
+  if (chain_off(&opt, "rotation")) fd_channel_set_jones(0.0, 0.0, 0.0);
+  else fd_channel_set_jones(0.4, 0.3, 0.0);
+  if (!chain_off(&opt, "dgd")) fd_channel_set_dgd(0.25, 0.3);
+  if (!chain_off(&opt, "skew")) {
+    fd_channel_set_skew(1, 0.1);
+    fd_channel_set_skew(2, -0.15);
+    fd_channel_set_skew(3, 0.05);
+  }
+  if (chain_off(&opt, "quantization")) fd_channel_set_adc_rms(128.0);
+  fd_channel_set_idle_ppm(400.0);
+  if (fd_channel_init(opt.lanes, opt.seed) != 0) return 2;
+
+  /* Reset, then the format and carrier settings go with the sequencer's first commit */
+  fd_top_standalone_reset();
+  fd_top_standalone_fec(chain_fec);
+  fd_ctrl_write(&fd_top_ctrl, 0x244, (32u << 8) | (uint32_t)opt.format, 0xF);
+  fd_ctrl_write(&fd_top_ctrl, 0x250, opt.frame_cpr, 0xF);
+
+  /* Acquisition */
+  while (done_symbols < 0 && sent < opt.acquire_limit) {
+    int valid = fd_channel_next_block(xi, xq, yi, yq);
+    if (valid) {
+      for (int i = 0; i < fd_spb; i++) {
+        block.xi[i] = (int8_t)xi[i];
+        block.xq[i] = (int8_t)xq[i];
+        block.yi[i] = (int8_t)yi[i];
+        block.yq[i] = (int8_t)yq[i];
+      }
+      sent += opt.lanes;
+    }
+    fd_top_standalone_cycle(valid ? &block : NULL, &out);
+    if (out.step == 7 && lock_symbols < 0) lock_symbols = sent;
+    if (out.step == 9 && dd_symbols < 0) dd_symbols = sent;
+    if (out.irq_status & (1u << FD_IRQ_ACQ_DONE)) done_symbols = sent;
+  }
+  printf("acquisition: FRAME left at %lld symbols, DD at %lld, ACQ_DONE at %lld, timeouts %d\n",
+         (long long)lock_symbols, (long long)dd_symbols, (long long)done_symbols, out.timeouts);
+  if (done_symbols < 0) {
+    printf("chain format=%d acquired=0 model_errors=%d\n", opt.format, fd_model_errors);
+    return 1;
+  }
+  previous_lock = out.frame_lock;
+
+  /* One stretch of whole frames at the current SNR, bit errors counted from the first frame
+   * start the checker finds */
+#define CHAIN_RUN(symbols)                                                             \
+  do {                                                                                 \
+    int64_t until = sent + (symbols);                                                  \
+    while (sent < until) {                                                             \
+      int valid = fd_channel_next_block(xi, xq, yi, yq);                               \
+      if (valid) {                                                                     \
+        for (int i = 0; i < fd_spb; i++) {                                             \
+          block.xi[i] = (int8_t)xi[i];                                                 \
+          block.xq[i] = (int8_t)xq[i];                                                 \
+          block.yi[i] = (int8_t)yi[i];                                                 \
+          block.yq[i] = (int8_t)yq[i];                                                 \
+        }                                                                              \
+        sent += opt.lanes;                                                             \
+      }                                                                                \
+      fd_top_standalone_cycle(valid ? &block : NULL, &out);                            \
+      if (previous_lock && !out.frame_lock) losses++;                                  \
+      previous_lock = out.frame_lock;                                                  \
+    }                                                                                  \
+  } while (0)
+
+  /* Settling after DD, traced frame by frame at the first SNR */
+  fd_fec_check_init(opt.lanes);
+  chain_monitor = 1;
+  for (int f = 0; f < opt.settle_frames; f++) {
+    int64_t errors = chain_errors();
+    int64_t bits = chain_bits();
+    CHAIN_RUN(frame_symbols);
+    trace_ber[f] = chain_bits() > bits ? (double)(chain_errors() - errors) / (double)(chain_bits() - bits) : 1.0;
+    printf("settle frame %d at %lld symbols after ACQ_DONE: BER %.4e\n", f + 1,
+           (long long)(sent - done_symbols), trace_ber[f]);
+  }
+  if (fd_fec_check_count(FD_FEC_SYNCS) != 1) syncs_ok = 0;
+
+  /* Converged from the first frame after which every stretch of four frames stays within 10%
+   * of the last quarter's mean */
+  {
+    int quarter = opt.settle_frames / 4;
+    double final = 0.0;
+    for (int f = opt.settle_frames - quarter; f < opt.settle_frames; f++) final += trace_ber[f];
+    final /= quarter > 0 ? quarter : 1;
+    for (int start = 0; start + 4 <= opt.settle_frames && converged_frame < 0; start++) {
+      int ok = 1;
+      for (int f = start; f + 4 <= opt.settle_frames && ok; f++) {
+        double mean = (trace_ber[f] + trace_ber[f + 1] + trace_ber[f + 2] + trace_ber[f + 3]) / 4.0;
+        if (mean > 1.1 * final) ok = 0;
+      }
+      if (ok) converged_frame = start;
+    }
+  }
+
+  /* Points of the sweep */
+  for (int k = 0; k < opt.points; k++) {
+    int64_t errors;
+    int64_t bits;
+    fd_channel_set_snr_db(opt.snr[k]);
+    CHAIN_RUN((int64_t)opt.step_frames * frame_symbols);
+    errors = chain_errors();
+    bits = chain_bits();
+    CHAIN_RUN((int64_t)opt.frames * frame_symbols);
+    point_errors[k] = chain_errors() - errors;
+    point_ber[k] = chain_bits() > bits ? (double)point_errors[k] / (double)(chain_bits() - bits) : 1.0;
+    point_ci[k] = point_errors[k] > 0 ? 1.96 / sqrt((double)point_errors[k]) : 1.0;
+    printf("point snr %.3f dB: BER %.4e (%lld errors in %lld bits, +-%.1f%% at 95%%), theory %.4e\n",
+           opt.snr[k], point_ber[k], (long long)point_errors[k], (long long)(chain_bits() - bits),
+           100.0 * point_ci[k], fd_channel_theory_ber(opt.format, opt.snr[k]));
+  }
+  if (fd_fec_check_count(FD_FEC_SYNCS) != 1) syncs_ok = 0;
+
+  for (int k = 0; k + 1 < opt.points && required < 0; k++) {
+    double a = log(point_ber[k]);
+    double b = log(point_ber[k + 1]);
+    double t = log(CHAIN_TARGET_BER);
+    if ((a - t) * (b - t) <= 0.0 && a != b) {
+      required = opt.snr[k] + (opt.snr[k + 1] - opt.snr[k]) * (t - a) / (b - a);
+      half_width = point_ci[k] > point_ci[k + 1] ? point_ci[k] : point_ci[k + 1];
+    }
+  }
+  theory = chain_theory_snr(opt.format, CHAIN_TARGET_BER);
+  printf("chain format=%d acquired=1 lock_symbols=%lld dd_symbols=%lld done_symbols=%lld "
+         "converged_symbols=%lld required_snr=%.3f theory_snr=%.3f penalty=%.3f confidence=%.4f "
+         "syncs_ok=%d losses=%lld accounting=%lld flushes=%lld model_errors=%d\n",
+         opt.format, (long long)lock_symbols, (long long)dd_symbols, (long long)done_symbols,
+         converged_frame < 0 ? -1LL : (long long)(converged_frame * frame_symbols), required, theory,
+         required < 0 ? 99.0 : required - theory, half_width, syncs_ok, (long long)losses,
+         (long long)fd_fec_check_count(FD_FEC_ACCOUNTING_ERRORS),
+         (long long)fd_fec_check_count(FD_FEC_FLUSHES), fd_model_errors);
+  return fd_model_errors != 0;
+#undef CHAIN_RUN
+}
+
 int main(int argc, char **argv) {
   static fd_symbol_block_t in;
   static fd_symbol_block_t out;
@@ -479,6 +771,7 @@ int main(int argc, char **argv) {
 
   if (argc > 1 && !strcmp(argv[1], "--acquire")) return acquire(argc - 1, argv + 1);
   if (argc > 1 && !strcmp(argv[1], "--search")) return search_sweep(argc - 1, argv + 1);
+  if (argc > 1 && !strcmp(argv[1], "--chain")) return chain(argc - 1, argv + 1);
   parse(argc, argv);
   if (fd_set_lanes(options.lanes) != 0) return 2;
   bits_per_symbol = fd_channel_label_bits(options.format);
