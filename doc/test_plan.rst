@@ -43,7 +43,8 @@ top_e2e_reload_meet_*     ``top_e2e_reload`` again, with the software commit in 
                           comes 20 cycles before.
 top_repacker_pilot        About 500 s at +100 ppm until seven repacker inserts have
                           happened, three of them holding a pilot.
-top_reconfig              18 commits in traffic over 77,000 cycles take 300 to 590 s.
+top_reconfig              20 commits in traffic over about 80,000 cycles and the replays of
+                          the held reference. ``top_reconfig_short`` runs in CI.
 top_capture_full          ``top_capture`` with every entry of each capture read back, 24,576
                           reads of at least five cycles each, 128,654 cycles in 407 s of CPU
                           time at LANES = 16. ``top_capture`` reads the first 256 entries of
@@ -399,6 +400,25 @@ top_blind_drift             DP-16QAM in blind mode at 16 dB with the tracking lo
                             lock the channel's offset drifts linearly by 40 MHz over eight
                             frames and then holds for four. The frequency word must have moved
                             by the drift within 10%, lock is held and no slip is flagged.
+top_reconfig                QPSK at 30 dB locked by the software steps, then 20 commits in
+                            traffic: the format in every order, the pilot spacing (16, 128,
+                            32), ML stages 0 and 1, N = 3, the triangular window, the
+                            dispersion 2% off and back, the blind bit on and off, and a commit
+                            from QPSK to 64QAM that lands in the pilot interval of a
+                            quarter-turn step. Each commit lands on the frame it names with lock
+                            held, no flush or damaged frame and exact accounting, the step is
+                            flagged as a slip on both polarizations, and every boundary is
+                            bit-exact with the chained model. At the end the model replays the
+                            run from its reset once per configuration of the sequence, with
+                            that configuration held from reset and the sequence's commits left
+                            out. A bit error of the run outside the guard of 512 payload
+                            symbols around a landing (datapath specification, Reconfiguration
+                            in traffic) that the replay of its configuration does not have, or
+                            that the replay did not check, fails the test.
+top_reconfig_short          The same checks with one commit of each kind: QPSK to 64QAM with
+                            the spacing from 32 to 16, one ML stage with N = 3, the triangular
+                            window and the dispersion 2% high, 64QAM to QPSK with the blind bit
+                            on, the blind bit off, and QPSK to 64QAM in a quarter-turn step.
 top_reconfig_blind          QPSK at 30 dB locked in pilot mode, then four commits in traffic:
                             ``FRAME_FORMAT.BLIND`` on and off in QPSK, then on with a change to
                             16QAM and off again. Each commit lands on the frame it names with
@@ -506,8 +526,8 @@ Drop of the last block of a frame                              top_demapper
 Repacker insert on the same cycle as a pilot                   Not covered yet (needs the top level)
 Polarization singularity during CMA                            tb_equalizer, top_e2e_rotation,
                                                                top_e2e_rotation_dgd, top_e2e_reload
-Shadow commit from QPSK to 64QAM during a slip                 tb_carrier (``slip``, last case), carrier
-                                                               recovery only
+Shadow commit from QPSK to 64QAM during a slip                 tb_carrier (``slip``, last case),
+                                                               top_reconfig, top_reconfig_short
 =============================================================  =========================================
 
 Formal proofs
@@ -660,11 +680,31 @@ Frequency search                       the model's search alone on 1,024 random 
                                        specification gives. Every result must lie within 2^22
                                        words of the offset and every coarse winner must be one of
                                        the two trials around it. The sweep takes about 10 s.
+Accuracy through the whole slice       the required Es/N0 of the whole-chain case within 1.0 dB
+                                       of the theory, for both cases above, with lock held and
+                                       exact symbol accounting
 Low-end dispersion corner              acquisition from reset at LANES = 128 with the dispersion
                                        at the low end of the scan range and seed 5, which once
                                        gave a wrong first search word. The first result must lie
                                        within 2^22 words of the offset and FRAME must end on lock
                                        within 2^20 symbols.
 =====================================  ==========================================================
+
+The whole-chain case of ``make targets`` runs the C model of the whole
+slice at LANES = 128 (``fd_targets --chain``) on the seeded channel of the
+top-level tests: dispersion (``beta`` 62,500), a rotation of 0.4 and 0.3 rad
+with a quarter symbol of DGD, lane skews of 0.1, −0.15 and 0.05 samples on
+XQ, YI and YQ, 8-bit ADC quantization, 20 ppm of clock offset, a frequency
+offset of 0.02 turns per symbol and the two lasers of the target. The
+sequencer acquires from reset at the first SNR of the sweep, with the
+target's format and carrier settings committed with its first step. We wait
+64 frames (1,048,576 symbols) after ``ACQ_DONE`` for the equalizer to settle,
+then step the SNR down from 2 dB above the theory's threshold in steps of
+0.25 dB, wait 8 frames at each point and count 16 frames (at least 2·10^6
+bits of 16QAM). The required Es/N0 at 2e-2 is interpolated as above, and the
+95% interval of each point's count must stay within 5%. The settling trace
+printed at the first SNR gives the equalizer's convergence time, the first
+frame after which every mean over four frames stays within 10% of the mean
+of the last quarter of the trace.
 
 The report in ``build/targets/report.txt`` lists the settings that were run.

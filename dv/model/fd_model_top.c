@@ -1207,6 +1207,23 @@ static void held_push_block(const fd_adc_block_t *block, int commit) {
   held_push(HELD_BLOCK, commit, 0, 0, 0);
 }
 
+/* The same calls for drivers without a simulator */
+void fd_top_held_reset(void) {
+  fd_top_dpi_ctrl_reset();
+  fd_top_dpi_datapath_reset();
+}
+
+void fd_top_held_adc_block(const fd_adc_block_t *block, int commit) {
+  held_push_block(block, commit);
+  fd_top_adc_block(block, commit);
+}
+
+void fd_top_held_timing_cycle(int valid) { fd_top_dpi_timing_cycle(valid); }
+
+void fd_top_held_write(uint32_t address, uint32_t data) { fd_top_dpi_write((int)address, (int)data, 0xF); }
+
+void fd_top_held_commit_copy(void) { fd_top_dpi_commit_copy(0); }
+
 /* Recording restarts the log, so it is switched on just before a reset */
 void fd_top_dpi_held_record(int on) {
   held_recording = on;

@@ -89,6 +89,20 @@ void fd_top_standalone_fec(fd_top_fec_hook_t hook);
 long long fd_top_dpi_inserts(void);
 long long fd_top_dpi_inserts_pilot(void);
 
+/* Held-configuration reference: a run recorded from a reset, then replayed once per
+ * configuration with that configuration held. The DPI entry points record themselves, and these
+ * record the same calls for drivers without a simulator. */
+void fd_top_held_reset(void);
+void fd_top_held_adc_block(const fd_adc_block_t *block, int commit);
+void fd_top_held_timing_cycle(int valid);
+void fd_top_held_write(uint32_t address, uint32_t data);
+void fd_top_held_commit_copy(void);
+void fd_top_dpi_held_record(int on);
+void fd_top_dpi_held_sequence(void);
+void fd_top_dpi_held_landing(long long frame, int format, int cpr, int beta);
+void fd_top_dpi_held_main(int on);
+long long fd_top_dpi_held_check(int guard, int report_limit);
+
 #ifdef __cplusplus
 }
 #endif

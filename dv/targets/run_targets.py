@@ -28,6 +28,21 @@ CASES = [
 ]
 STEPS_DB = np.arange(-0.25, 2.01, 0.25)
 
+# Whole slice from reset on the seeded channel: acquired by the sequencer at the first SNR of the
+# sweep, settled for the time after ACQ_DONE that the equalizer section gives, then one point per
+# SNR from the highest down, each settled for a few frames and measured over whole frames. The
+# carrier settings are those of CASES.
+CHAIN_SETTLE_FRAMES = 64
+CHAIN_STEP_FRAMES = 8
+CHAIN_FRAMES = 16
+CHAIN_STEPS_DB = np.arange(2.0, -0.26, -0.25)
+CHAIN_CONFIDENCE = 0.05
+CHAIN_CASES = [
+    dict(name="DP-64QAM, two 100 kHz lasers", format=2, linewidth=2 * LASER_LINEWIDTH / SYMBOL_RATE,
+         frame_cpr=0x12F1),
+    dict(name="DP-16QAM, linewidth times T 1e-4", format=1, linewidth=1e-4, frame_cpr=0x11A1),
+]
+
 # Acquisition from reset at LANES = 128: frame lock within 2^20 symbols at each corner, and no
 # lock on noise over the same span. Dispersion is in CDC_BETA units of the 512-point FFT, whose
 # scan range is -2^30/512 to 31 * 2^25/512, and the frequency offset in turns per symbol
@@ -207,6 +222,56 @@ def accuracy(driver, case, symbols, seed, work, jobs):
     return theory, model, floating, list(zip(snrs, results))
 
 
+def whole_chain(driver, seed, jobs, settle_frames=CHAIN_SETTLE_FRAMES):
+    """One row per case: required SNR through the whole slice against the AWGN theory"""
+
+    def one(case):
+        theory = fd_float.required_snr(case["format"], TARGET_BER)
+        snrs = ",".join("%.3f" % (theory + step) for step in CHAIN_STEPS_DB)
+        command = [driver, "--chain", "--lanes", "128", "--seed", str(seed), "--format", str(case["format"]),
+                   "--linewidth", repr(case["linewidth"]), "--frame-cpr", hex(case["frame_cpr"]),
+                   "--snrs", snrs, "--settle-frames", str(settle_frames), "--step-frames",
+                   str(CHAIN_STEP_FRAMES), "--frames", str(CHAIN_FRAMES)]
+        result = subprocess.run(command, capture_output=True, text=True)
+        lines = result.stdout.strip().splitlines()
+        fields = dict(re.findall(r"(\w+)=(\S+)", lines[-1])) if lines else {}
+        return case, lines, fields, result
+
+    with ThreadPoolExecutor(max_workers=max(1, min(jobs, len(CHAIN_CASES)))) as pool:
+        results = list(pool.map(one, CHAIN_CASES))
+    rows = []
+    for case, lines, fields, result in results:
+        for line in lines:
+            if line.startswith("point") or line.startswith("acquisition"):
+                print("  %s, %s" % (case["name"], line))
+        if result.returncode != 0 or "penalty" not in fields or fields.get("acquired") != "1":
+            print("fd_targets --chain failed: %s %s" % (lines[-1] if lines else "", result.stderr.strip()),
+                  file=sys.stderr)
+            rows.append((case["name"], "did not run", "FAIL"))
+            continue
+        penalty = float(fields["penalty"])
+        confidence = float(fields["confidence"])
+        ok = (0 <= confidence <= CHAIN_CONFIDENCE and penalty <= THEORY_MARGIN_DB and fields["syncs_ok"] == "1"
+              and fields["losses"] == "0" and fields["accounting"] == "0" and fields["model_errors"] == "0")
+        converged = int(fields["converged_symbols"])
+        detail = ("required %s dB against %s dB (%+.2f dB), +-%.1f%% at 95%%, ACQ_DONE at %s symbols, "
+                  "equalizer converged %s symbols after it, %s lock losses" % (
+                      fields["required_snr"], fields["theory_snr"], penalty, 100 * confidence,
+                      fields["done_symbols"], converged if converged >= 0 else "not", fields["losses"]))
+        rows.append((case["name"], detail, "pass" if ok else "FAIL"))
+    return rows
+
+
+def chain_lines(rows, seed, settle_frames):
+    header = ("Whole-chain case", "Figures", "Result")
+    widths = [max(len(str(row[k])) for row in rows + [header]) for k in range(3)]
+    lines = ["Required Es/N0 at BER %.0e through the whole slice, LANES = 128, seed %d, %d frames of settling "
+             "after ACQ_DONE, %d frames per point" % (TARGET_BER, seed, settle_frames, CHAIN_FRAMES)]
+    for row in [header] + rows:
+        lines.append("  ".join(str(cell).ljust(width) for cell, width in zip(row, widths)))
+    return lines
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--driver", required=True)
@@ -215,9 +280,21 @@ def main():
     parser.add_argument("--slip-symbols", type=int, default=1 << 22)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--only", choices=["accuracy", "acquisition", "search"], default=None)
+    parser.add_argument("--only", choices=["accuracy", "acquisition", "search", "chain"], default=None)
     args = parser.parse_args()
     os.makedirs(args.work, exist_ok=True)
+
+    chain_rows = []
+    if args.only in (None, "chain"):
+        chain_rows = whole_chain(args.driver, args.seed, args.jobs)
+    chain_failed = sum(row[-1] != "pass" for row in chain_rows)
+    if args.only == "chain":
+        report = "\n".join(chain_lines(chain_rows, args.seed, CHAIN_SETTLE_FRAMES))
+        print(report)
+        with open(os.path.join(args.work, "report.txt"), "w") as handle:
+            handle.write(report + "\n")
+        print("targets: %d of %d failed" % (chain_failed, len(chain_rows)))
+        return 1 if chain_failed else 0
 
     acquisition_rows = []
     if args.only in (None, "search"):
@@ -313,12 +390,13 @@ def main():
              (TARGET_BER, args.symbols, args.seed)]
     for row in [header] + rows:
         lines.append("  ".join(str(cell).ljust(width) for cell, width in zip(row, widths)))
-    report = "\n".join(lines + [""] + acquisition_lines)
+    report = "\n".join(lines + [""] + chain_lines(chain_rows, args.seed, CHAIN_SETTLE_FRAMES) + [""] +
+                       acquisition_lines)
     print(report)
     with open(os.path.join(args.work, "report.txt"), "w") as handle:
         handle.write(report + "\n")
-    failed += acquisition_failed
-    print("targets: %d of %d failed" % (failed, len(rows) + len(acquisition_rows)))
+    failed += acquisition_failed + chain_failed
+    print("targets: %d of %d failed" % (failed, len(rows) + len(chain_rows) + len(acquisition_rows)))
     return 1 if failed else 0
 
 

@@ -9,6 +9,7 @@
 #include "fd_model.h"
 #include "fd_model_ctrl.h"
 #include "fd_model_equalizer.h"
+#include "fd_model_perfmon.h"
 #include "fd_model_timing.h"
 #include "fd_model_top.h"
 #include "fd_model_units_b.h"
@@ -55,6 +56,7 @@ typedef struct {
   int lagged_delay;
   int no_reload;
   int dd_frames;
+  int reconfig;
 } options_t;
 
 static options_t options;
@@ -73,6 +75,17 @@ static double source_share = 1.0;
 static int64_t corrections;
 static int64_t integrator_min = INT64_MAX;
 static int64_t integrator_max = INT64_MIN;
+
+/* With --reconfig every call into the chain is recorded for the held-configuration reference */
+static void chain_block(const fd_adc_block_t *block, int commit) {
+  if (options.reconfig) fd_top_held_adc_block(block, commit);
+  else fd_top_adc_block(block, commit);
+}
+
+static void chain_timing(int valid) {
+  if (options.reconfig) fd_top_held_timing_cycle(valid);
+  else fd_top_timing_cycle(valid);
+}
 
 static const fd_framesync_state_t *framesync(void) {
   fd_top_units_t units;
@@ -303,12 +316,12 @@ static void step(void) {
       block.yi[i] = (int8_t)yi[i];
       block.yq[i] = (int8_t)yq[i];
     }
-    fd_top_adc_block(&block, commit_due || reload_marker_due);
+    chain_block(&block, commit_due || reload_marker_due);
     if (commit_due) commit_done_at = cycles + 400;
     commit_due = 0;
     reload_marker_due = 0;
   }
-  fd_top_timing_cycle(valid);
+  chain_timing(valid);
   if (cycles == commit_done_at) fd_ctrl_commit_done(&fd_top_ctrl);
   for (b = 0; b < FD_TOP_BOUNDARIES; b++) {
     int keep = b == FD_TOP_FEC || (options.trace && (b == FD_TOP_CPR || b == FD_TOP_EQ));
@@ -318,6 +331,7 @@ static void step(void) {
       if (b == FD_TOP_EQ && options.trace) trace_equalizer(words);
     }
   }
+  fd_pm_discard();
   if (monitor && last_lock && !framesync()->lock) lock_losses++;
   if (monitor) {
     int64_t integrator = timing()->integrator;
@@ -348,12 +362,14 @@ static void run_cycles(int64_t count) {
 }
 
 static void write_register(uint32_t address, uint32_t data) {
-  fd_ctrl_write(&fd_top_ctrl, address, data, 0xF);
+  if (options.reconfig) fd_top_held_write(address, data);
+  else fd_ctrl_write(&fd_top_ctrl, address, data, 0xF);
 }
 
 /* Commit of the shadows, the next valid block carries the marker */
 static void commit(void) {
-  fd_top_commit_copy(0);
+  if (options.reconfig) fd_top_held_commit_copy();
+  else fd_top_commit_copy(0);
   commit_due = 1;
   run_cycles(8);
 }
@@ -387,6 +403,76 @@ static int wait_lock(int frames) {
   return framesync()->lock;
 }
 
+/* Commits in traffic as the testbench's short reconfiguration test makes them, one of each kind,
+ * then the held-configuration reference */
+typedef struct {
+  int format;
+  int spacing;
+  uint32_t cpr;
+  int beta;
+  int blind;
+  int step;
+} reconfig_t;
+
+static uint32_t reconfig_word(const reconfig_t *r) {
+  return (uint32_t)r->format | ((uint32_t)r->spacing << 8) | ((uint32_t)r->blind << 16);
+}
+
+static int reconfig_run(void) {
+  int64_t frame_cycles = FD_FRAME_LEN / fd_lanes;
+  uint32_t cpr = options.frame_cpr >= 0 ? (uint32_t)options.frame_cpr : 0x71;
+  reconfig_t now = {options.format, 32, cpr, (int)options.beta, 0, 0};
+  reconfig_t steps[5] = {
+      {2, 16, cpr, (int)options.beta, 0, 0},
+      {2, 16, 0x3131, (int)options.beta + (int)options.beta / 50, 0, 0},
+      {0, 16, 0x3131, (int)options.beta + (int)options.beta / 50, 1, 0},
+      {0, 16, 0x3131, (int)options.beta + (int)options.beta / 50, 0, 0},
+      {2, 16, 0x3131, (int)options.beta + (int)options.beta / 50, 0, 1},
+  };
+  long long failures;
+  fd_top_dpi_held_sequence();
+  fd_top_dpi_held_landing(-1, (int)reconfig_word(&now), (int)now.cpr, now.beta);
+  fd_fec_check_init(options.lanes);
+  fd_top_dpi_held_main(1);
+  monitor = 1;
+  run_cycles(2 * frame_cycles);
+  for (int k = 0; k < 5; k++) {
+    const reconfig_t *next = &steps[k];
+    int64_t frame;
+    int64_t errors = fd_fec_check_count(FD_FEC_BIT_ERRORS_X) + fd_fec_check_count(FD_FEC_BIT_ERRORS_Y);
+    while (!(fd_channel_tx_index() >= FD_FRAME_LEN / 4 && fd_channel_tx_index() < FD_FRAME_LEN / 2)) run_cycles(1);
+    frame = fd_channel_tx_frames() + 1;
+    fd_top_dpi_held_landing(frame, (int)reconfig_word(next), (int)next->cpr, next->beta);
+    write_register(0x244, reconfig_word(next));
+    write_register(0x250, next->cpr);
+    write_register(0x140, (uint32_t)next->beta);
+    fd_channel_set_format(next->format);
+    fd_channel_set_spacing(next->spacing);
+    fd_channel_set_blind(next->blind);
+    if (next->step) fd_channel_set_phase_step(FD_FRAME_LEN - 24, 0.25);
+    commit();
+    while (fd_channel_tx_frames() < frame + 2) run_cycles(16);
+    run_cycles(frame_cycles / 2);
+    printf("reconfig: commit %d to FRAME_FORMAT 0x%05x FRAME_CPR 0x%04x beta %d from frame %lld, %lld bit errors\n", k,
+           reconfig_word(next), next->cpr, next->beta, (long long)frame,
+           (long long)(fd_fec_check_count(FD_FEC_BIT_ERRORS_X) + fd_fec_check_count(FD_FEC_BIT_ERRORS_Y) - errors));
+    now = *next;
+  }
+  run_cycles(frame_cycles);
+  monitor = 0;
+  fd_top_dpi_held_main(0);
+  printf("reconfig: syncs %lld accounting %lld clean %lld damaged %lld flushes %lld losses %lld bits %lld errors %lld\n",
+         (long long)fd_fec_check_count(FD_FEC_SYNCS), (long long)fd_fec_check_count(FD_FEC_ACCOUNTING_ERRORS),
+         (long long)fd_fec_check_count(FD_FEC_FRAMES_CLEAN), (long long)fd_fec_check_count(FD_FEC_FRAMES_DAMAGED),
+         (long long)fd_fec_check_count(FD_FEC_FLUSHES), (long long)lock_losses,
+         (long long)(fd_fec_check_count(FD_FEC_BITS_X) + fd_fec_check_count(FD_FEC_BITS_Y)),
+         (long long)(fd_fec_check_count(FD_FEC_BIT_ERRORS_X) + fd_fec_check_count(FD_FEC_BIT_ERRORS_Y)));
+  failures = fd_top_dpi_held_check(512, 40);
+  printf("RESULT %s (%lld failures of the held reference, model errors %d)\n",
+         failures == 0 && fd_model_errors == 0 ? "pass" : "fail", failures, fd_model_errors);
+  return 0;
+}
+
 static void usage(void) {
   fprintf(stderr,
           "usage: fd_e2e_sim [--lanes N] [--format F] [--snr DB] [--frames N] [--seed S]\n"
@@ -394,7 +480,7 @@ static void usage(void) {
           "  [--phi P] [--dgd D] [--dgd-axis A] [--rolloff R] [--adc-rms R] [--no-noise]\n"
           "  [--eq-mu HEX] [--tr-gain HEX] [--frame-cpr HEX] [--tr-control HEX] [--eq-control HEX]\n"
           "  [--foe-control HEX] [--reg ADDRESS=VALUE]..."
-          "  [--cma-only] [--correct] [--software-reload] [--rde] [--overflow]"
+          "  [--cma-only] [--correct] [--software-reload] [--rde] [--overflow] [--reconfig]"
           "  [--acquire-frames N] [--dd-frames N] [--settle-frames N] [--lagged-source F1,F2,F3,D] [--start-symbol N] [--verbose] [--trace]\n");
   exit(2);
 }
@@ -436,6 +522,7 @@ static void parse(int argc, char **argv) {
     else if (!strcmp(name, "--rde")) options.rde = 1;
     else if (!strcmp(name, "--overflow")) options.overflow = 1;
     else if (!strcmp(name, "--no-reload")) options.no_reload = 1;
+    else if (!strcmp(name, "--reconfig")) options.reconfig = 1;
     else if (value == NULL) usage();
     else {
       i++;
@@ -508,9 +595,14 @@ int main(int argc, char **argv) {
   fd_channel_init(options.lanes, options.seed);
 
   /* Reset and the automatic commit */
-  fd_top_ctrl_reset();
-  fd_top_datapath_reset();
-  fd_top_commit_copy(1);
+  if (options.reconfig) {
+    fd_top_dpi_held_record(1);
+    fd_top_held_reset();
+  } else {
+    fd_top_ctrl_reset();
+    fd_top_datapath_reset();
+    fd_top_commit_copy(1);
+  }
   commit_due = 1;
   run_cycles(16);
 
@@ -587,6 +679,8 @@ int main(int argc, char **argv) {
       run_cycles(frame_cycles / 4);
     }
   }
+
+  if (options.reconfig) return reconfig_run();
 
   /* Tracking */
   fd_fec_check_init(options.lanes);

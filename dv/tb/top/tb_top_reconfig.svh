@@ -2,6 +2,12 @@
 
   import "DPI-C" function void fd_channel_set_phase_step(input int index, input real turns);
   import "DPI-C" function int fd_channel_tx_index();
+  import "DPI-C" function void fd_top_dpi_held_record(input int on);
+  import "DPI-C" function void fd_top_dpi_held_sequence();
+  import "DPI-C" function void fd_top_dpi_held_landing(input longint frame, input int format,
+                                                       input int cpr, input int beta);
+  import "DPI-C" function void fd_top_dpi_held_main(input int on);
+  import "DPI-C" function longint fd_top_dpi_held_check(input int guard, input int report_limit);
 
   localparam logic [11:0] REG_RECONFIG_FRAME_CPR = 12'h250;
   localparam logic [11:0] REG_RECONFIG_SLIP_COUNT = 12'h324;
@@ -22,6 +28,9 @@
   // The pilot interval that holds the last pilot of a frame at S = 32 and the first header group
   // of the next frame
   localparam int RECONFIG_STEP_INDEX = FRAME_LEN - 24;
+  // Payload symbols on either side of a landing that the held reference does not judge, from the
+  // reconfiguration section of the control specification
+  localparam int RECONFIG_GUARD = 512;
 
   typedef struct {
     int format;
@@ -33,6 +42,13 @@
 
   reconfig_t reconfig_now;
   int reconfig_commits;
+
+  function automatic logic [31:0] reconfig_format_word(input reconfig_t next);
+    logic [31:0] data;
+    data = {16'h0, 8'(next.spacing), 6'h0, 2'(next.format)};
+    data[RECONFIG_BLIND_BIT] = next.blind;
+    return data;
+  endfunction
 
   // Channel of the end-to-end tests with a laser linewidth that 64QAM tolerates
   function automatic void reconfig_channel();
@@ -95,8 +111,8 @@
     frame = fd_channel_tx_frames() + 1;
     apb_read(REG_RECONFIG_SLIP_COUNT, slips_before);
     errors_before = reconfig_bit_errors();
-    data = {16'h0, 8'(next.spacing), 6'h0, 2'(next.format)};
-    data[RECONFIG_BLIND_BIT] = next.blind;
+    data = reconfig_format_word(next);
+    fd_top_dpi_held_landing(frame, int'(data), int'(next.cpr), next.beta);
     apb_write(REG_E2E_FRAME_FORMAT, data);
     apb_write(REG_RECONFIG_FRAME_CPR, next.cpr);
     apb_write(REG_CDC_BETA, next.beta);
@@ -140,10 +156,50 @@
     end
   endtask
 
+  // Acquisition in QPSK from a reset that the held reference replays, then tracking with the
+  // FEC checker keeping the run's own bit errors
+  task automatic reconfig_begin(input int frames, output bit locked);
+    fd_top_dpi_held_record(1);
+    reset_slice(4);
+    apb_idle(4);
+    reconfig_channel();
+    watchdog_limit = cycle + longint'(frames) * FRAME_LEN / LANES * 2;
+    e2e_start();
+    apb_write(REG_RECONFIG_FRAME_CPR, RECONFIG_CPR);
+    e2e_acquire(0, RECONFIG_BETA, RECONFIG_FREQUENCY, locked);
+    if (!locked) return;
+    reconfig_now = '{format: 0, spacing: E2E_SPACING, cpr: RECONFIG_CPR, beta: RECONFIG_BETA,
+                     blind: 1'b0};
+    reconfig_commits = 0;
+    fd_top_dpi_held_sequence();
+    fd_top_dpi_held_landing(-1, int'(reconfig_format_word(reconfig_now)), int'(reconfig_now.cpr),
+                            reconfig_now.beta);
+    apb_write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+
+    fd_fec_check_init(LANES);
+    fd_top_dpi_held_main(1);
+    e2e_monitor = 1'b1;
+    apb_idle(2 * FRAME_LEN / LANES);
+    reconfig_check_state("before the first step");
+  endtask
+
+  // Every bit error of the run outside the guards must also be an error of the replay that
+  // holds the same configuration from the start. The replays run in the model alone and leave
+  // it in their own state, so nothing may follow them.
+  task automatic reconfig_held_check();
+    longint failures;
+    fd_top_dpi_held_main(0);
+    model_on = 1'b0;
+    e2e_active = 1'b0;
+    failures = fd_top_dpi_held_check(RECONFIG_GUARD, 20);
+    check(failures == 0, $sformatf(
+          "%0d bit errors outside the guard of %0d payload symbols that the held reference does not have",
+          failures, RECONFIG_GUARD));
+  endtask
+
   task automatic reconfig_run_all();
     bit locked;
     int frames;
-    real bound;
     longint bits;
     longint slip_errors;
     reconfig_t next;
@@ -153,21 +209,8 @@
     logic [31:0] settings[5] = '{
         32'h0000_10F1, 32'h0000_11F1, 32'h0000_1231, 32'h0000_32F1, 32'h0000_12F1
     };
-    reconfig_channel();
-    watchdog_limit = cycle + longint'(80) * FRAME_LEN / LANES * 2;
-    e2e_start();
-    apb_write(REG_RECONFIG_FRAME_CPR, RECONFIG_CPR);
-    e2e_acquire(0, RECONFIG_BETA, RECONFIG_FREQUENCY, locked);
+    reconfig_begin(96, locked);
     if (!locked) return;
-    reconfig_now = '{format: 0, spacing: E2E_SPACING, cpr: RECONFIG_CPR, beta: RECONFIG_BETA,
-                     blind: 1'b0};
-    reconfig_commits = 0;
-    apb_write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
-
-    fd_fec_check_init(LANES);
-    e2e_monitor = 1'b1;
-    apb_idle(2 * FRAME_LEN / LANES);
-    reconfig_check_state("before the first step");
 
     // Every ordered pair of formats: QPSK, 16QAM, 64QAM, QPSK, 64QAM, 16QAM, QPSK
     for (int k = 0; k < 6; k++) begin
@@ -200,10 +243,14 @@
     next.beta = RECONFIG_BETA;
     reconfig_step(next, 1'b0, "dispersion back");
 
-    // QPSK, then a commit to 64QAM that lands in a cycle slip
+    // QPSK, blind mode on and off, then a commit to 64QAM that lands in a cycle slip
     next = reconfig_now;
     next.format = 0;
     reconfig_step(next, 1'b0, "format 2 to 0 before the slip");
+    next.blind = 1'b1;
+    reconfig_step(next, 1'b0, "blind 0 to 1");
+    next.blind = 1'b0;
+    reconfig_step(next, 1'b0, "blind 1 to 0");
     slip_errors = reconfig_bit_errors();
     next.format = 2;
     reconfig_step(next, 1'b1, "format 0 to 2 in a slip");
@@ -212,21 +259,52 @@
     e2e_monitor = 1'b0;
     fd_fec_check_report();
 
-    // Bit errors outside the slip within the theory at 1 dB less SNR in 64QAM, the worst format
     bits = fd_fec_check_count(FEC_BITS_X) + fd_fec_check_count(FEC_BITS_Y);
-    bound = fd_channel_theory_ber(2, RECONFIG_SNR_DB - 1.0) * real'(bits);
-    $display("reconfig: %0d commits, %0d bits, %0d bit errors (%0d in the slip), bound %.2f",
-             reconfig_commits, bits, reconfig_bit_errors(), slip_errors, bound);
-    check(real'(reconfig_bit_errors() - slip_errors) <= bound + 0.5,
-          $sformatf("%0d bit errors outside the slip against %.2f expected at %.1f dB",
-                    reconfig_bit_errors() - slip_errors, bound, RECONFIG_SNR_DB - 1.0));
+    $display("reconfig: %0d commits, %0d bits, %0d bit errors (%0d in the slip)", reconfig_commits,
+             bits, reconfig_bit_errors(), slip_errors);
     check(fd_fec_check_count(FEC_SYNCS) == 1, "FEC checker found the transmitted frames once");
     if (!$value$plusargs("frames=%d", frames)) frames = 2 * reconfig_commits;
     check(fd_fec_check_count(FEC_FRAMES_CLEAN) >= longint'(frames),
           $sformatf("%0d clean frames checked", fd_fec_check_count(FEC_FRAMES_CLEAN)));
     check(fd_fec_check_errors() == 0, "FEC word format");
     reconfig_check_state("end of the run");
-    e2e_active = 1'b0;
+    reconfig_held_check();
+  endtask
+
+  // One commit of each kind: format with pilot spacing, ML stages with the window length and
+  // shape and the dispersion, format with blind mode on, blind mode off, and QPSK to 64QAM in a
+  // cycle slip
+  task automatic reconfig_run_short();
+    bit locked;
+    reconfig_t next;
+    reconfig_begin(48, locked);
+    if (!locked) return;
+
+    next = reconfig_now;
+    next.format = 2;
+    next.spacing = 16;
+    reconfig_step(next, 1'b0, "format 0 to 2, S 32 to 16");
+    next.cpr = 32'h0000_3131;
+    next.beta = RECONFIG_BETA + RECONFIG_BETA / 50;
+    reconfig_step(next, 1'b0, "one ML stage, N = 3, triangular, dispersion 2% high");
+    next.format = 0;
+    next.blind = 1'b1;
+    reconfig_step(next, 1'b0, "format 2 to 0, blind 0 to 1");
+    next.blind = 1'b0;
+    reconfig_step(next, 1'b0, "blind 1 to 0");
+    next.format = 2;
+    reconfig_step(next, 1'b1, "format 0 to 2 in a slip");
+    apb_idle(FRAME_LEN / LANES);
+    e2e_monitor = 1'b0;
+    fd_fec_check_report();
+    $display("reconfig: %0d commits, %0d bits, %0d bit errors", reconfig_commits,
+             fd_fec_check_count(FEC_BITS_X) + fd_fec_check_count(FEC_BITS_Y), reconfig_bit_errors());
+    check(fd_fec_check_count(FEC_SYNCS) == 1, "FEC checker found the transmitted frames once");
+    check(fd_fec_check_count(FEC_FRAMES_CLEAN) >= longint'(2 * reconfig_commits),
+          $sformatf("%0d clean frames checked", fd_fec_check_count(FEC_FRAMES_CLEAN)));
+    check(fd_fec_check_errors() == 0, "FEC word format");
+    reconfig_check_state("end of the run");
+    reconfig_held_check();
   endtask
 
   // Blind mode switched on and off in traffic, alone and together with a format change. Each
@@ -303,6 +381,7 @@
     known = 1'b1;
     case (name)
       "reconfig": reconfig_run_all();
+      "reconfig_short": reconfig_run_short();
       "reconfig_blind": reconfig_blind_run();
       default: known = 1'b0;
     endcase
