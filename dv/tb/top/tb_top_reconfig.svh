@@ -28,8 +28,7 @@
   // The pilot interval that holds the last pilot of a frame at S = 32 and the first header group
   // of the next frame
   localparam int RECONFIG_STEP_INDEX = FRAME_LEN - 24;
-  // Payload symbols on either side of a landing that the held reference does not judge, from the
-  // reconfiguration section of the control specification
+  // Payload symbols on either side of a landing that the held reference leaves out
   localparam int RECONFIG_GUARD = 512;
 
   typedef struct {
