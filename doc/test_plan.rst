@@ -455,6 +455,9 @@ offset, the checker's counts and the bit error ratios. It is built with the
 model and channel sources (``gcc -O2 -Idv/model -Idv/channel`` with the
 Verilator ``vltstd`` include directory for ``svdpi.h``, and ``-lm``) and
 takes its channel and register settings as options (``--help`` lists them).
+With ``--reconfig`` it makes the commits of ``top_reconfig_short`` after
+tracking starts and then runs the held reference of that test, so the
+reference can be tried on the model alone (``-std=gnu11`` for ``M_PI``).
 Every figure of the end-to-end rows in the known issues that is not from an
 RTL run comes from it.
 
