@@ -708,6 +708,10 @@ bits of 16QAM). The required Es/N0 at 2e-2 is interpolated as above, and the
 95% interval of each point's count must stay within 5%. The settling trace
 printed at the first SNR gives the equalizer's convergence time, the first
 frame after which every mean over four frames stays within 10% of the mean
-of the last quarter of the trace.
+of the last quarter of the trace. At LANES = 128 the equalizer converges in
+about 21 to 23 frames (344,064 to 376,832 symbols) after ``ACQ_DONE`` for
+DP-64QAM at 2 dB above the threshold (whole-chain case of ``make targets``,
+seed 1, and the same driver with a trace of 256 frames), so the 64 frames of
+settling leave about three times that.
 
 The report in ``build/targets/report.txt`` lists the settings that were run.
