@@ -524,10 +524,9 @@ static void usage(void) {
           "  [--phi P] [--dgd D] [--dgd-axis A] [--rolloff R] [--adc-rms R] [--no-noise]\n"
           "  [--eq-mu HEX] [--tr-gain HEX] [--frame-cpr HEX] [--tr-control HEX] [--eq-control HEX]\n"
           "  [--foe-control HEX] [--reg ADDRESS=VALUE]..."
-          "  [--cma-only] [--correct] [--software-reload] [--rde] [--overflow] [--frame-report]"
-          "  [--acquire-frames N] [--dd-frames N] [--move-taps S] [--centre-control HEX] [--dwell-control HEX] [--settle-frames N] [--lagged-source F1,F2,F3,D] [--start-symbol N] [--verbose] [--trace]\n");
-          "  [--cma-only] [--correct] [--software-reload] [--rde] [--overflow] [--reconfig]"
-          "  [--acquire-frames N] [--dd-frames N] [--settle-frames N] [--lagged-source F1,F2,F3,D] [--start-symbol N] [--verbose] [--trace]\n");
+          "  [--cma-only] [--correct] [--software-reload] [--rde] [--overflow] [--frame-report] [--reconfig]"
+          "  [--acquire-frames N] [--dd-frames N] [--move-taps S] [--centre-control HEX] [--dwell-control HEX]\n"
+          "  [--settle-frames N] [--lagged-source F1,F2,F3,D] [--start-symbol N] [--verbose] [--trace]\n");
   exit(2);
 }
 
