@@ -28,6 +28,8 @@ no_inline -module "fd_carrier_ml_product"
 no_inline -module "fd_carrier_ml_decide"
 no_inline -module "fd_carrier_output_lane"
 no_inline -module "fd_carrier_window"
+no_inline -module "fd_carrier_window_sum"
+no_inline -module "fd_carrier_back_records"
 no_inline -module "fd_carrier_unwrap"
 no_inline -module "fd_cordic"
 no_inline -module "fd_framesync_offset"
