@@ -132,11 +132,20 @@ targets:
 	python3 dv/targets/run_targets.py --driver $(BUILD)/targets/fd_targets --work $(BUILD)/targets \
 	  --jobs $(JOBS)
 
-# Layout at LANES = 8, unit by unit (outside CI). Units past 40,000 cells are
-# not in the list yet, see the known issues.
-PNR_UNITS ?= fd_ctrl
+# Layout at LANES = 8 (outside CI), one run at a time on two cores. Each run
+# is UNIT:MODULE with optional parameter overrides (UNIT:MODULE:NAME=VALUE,...).
+# A unit under 40,000 cells is laid out whole, a larger one by its lane-level
+# modules. The table script fails on a missing or unreadable report and on a
+# run that misses sign-off.
+PNR_RUNS ?= fd_ctrl:fd_ctrl
+PNR_CPUS ?= 6,7
 pnr:
-	@for unit in $(PNR_UNITS); do scripts/pnr_unit.sh $$unit $(BUILD)/pnr; done
+	@mkdir -p $(BUILD)/pnr
+	@status=0; for run in $(PNR_RUNS); do \
+	  IFS=: read -r unit module params <<<"$$run"; \
+	  nice -n 5 taskset -c $(PNR_CPUS) scripts/pnr_unit.sh $$unit $$module $(BUILD)/pnr $${params//,/ } || status=1; \
+	done; \
+	python3 scripts/pnr_report.py $(BUILD)/pnr $(PNR_RUNS) | tee $(BUILD)/pnr/report.md && exit $$status
 
 # Synthesis and timing at LANES = 128 for ASAP7, module by module (outside
 # CI). Fails on a module without a timed result or with negative slack.

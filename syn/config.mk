@@ -1,7 +1,8 @@
-# OpenROAD flow configuration, one for every unit laid out by make pnr.
-# DESIGN_NAME, FD_LANES and FD_FILES come from the Makefile.
+# OpenROAD flow configuration, one for every unit or lane-level module laid
+# out by make pnr. DESIGN_NAME, FD_LANES, FD_FILES and FD_NICKNAME come from
+# the layout script.
 export PLATFORM = asap7
-export DESIGN_NICKNAME = $(DESIGN_NAME)_l$(FD_LANES)
+export DESIGN_NICKNAME = $(FD_NICKNAME)
 export VERILOG_FILES = $(FD_FILES)
 export VERILOG_DEFINES = -DFD_LANES=$(FD_LANES) -DSYNTHESIS
 export SDC_FILE = $(FD_ROOT)/syn/constraint.sdc
@@ -11,10 +12,20 @@ export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE =
 export CORNER = WC
 export CORNERS = WC BC
+
+# RAM macros of the wrappers
+FD_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 \
+  fakeram7_256x256 fakeram7_64x256 fakeram7_128x64 fakeram7_2048x39
+export ADDITIONAL_LEFS = $(foreach macro,$(FD_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(FD_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
 export SKIP_LAST_GASP = 1
+
+# Slack per corner and unrouted nets for the layout table
+export POST_FINAL_REPORT_TCL = $(FD_ROOT)/syn/pnr_corners.tcl
