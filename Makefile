@@ -46,7 +46,7 @@ formal-%:
 	@grep -E 'DONE \(PASS' $(BUILD)/formal/$*.log
 	@cat $(BUILD)/formal/$*.time
 
-.PHONY: formal pnr all lint lint-128 lint-16 lint-8 elab elab-16 elab-8 elab-128 test test-all mutants clean
+.PHONY: formal pnr gates all lint lint-128 lint-16 lint-8 elab elab-16 elab-8 elab-128 test test-all mutants clean
 
 all: lint test elab
 
@@ -146,6 +146,13 @@ pnr:
 	  nice -n 5 taskset -c $(PNR_CPUS) scripts/pnr_unit.sh $$unit $$module $(BUILD)/pnr $${params//,/ } || status=1; \
 	done; \
 	python3 scripts/pnr_report.py $(BUILD)/pnr $(PNR_RUNS) | tee $(BUILD)/pnr/report.md && exit $$status
+
+# Gate-level tests at LANES = 8 (outside CI): the hierarchical netlist leaves
+# reset in Icarus with every control output known, and runs one top-level
+# test against the model in Verilator
+GATES_TEST ?= end_to_end
+gates:
+	scripts/gates.sh $(BUILD)/gates $(GATES_TEST)
 
 # Synthesis and timing at LANES = 128 for ASAP7, module by module (outside
 # CI). Fails on a module without a timed result or with negative slack.

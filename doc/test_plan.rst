@@ -631,6 +631,40 @@ frame_mask      smtbmc, yices   1.3
 Total                           297.9
 ==============  ==============  ============
 
+Gate-level tests
+----------------
+
+``make gates`` checks the synthesized netlist at LANES = 8. Yosys maps
+each unit to the ASAP7 RVT cells with its hierarchy kept and the RAM
+wrappers on the PDK's macros, then maps the slice's top level with the units
+as black boxes, and the parts are joined into one netlist. The whole slice
+in one Yosys run needs more memory than the machine can spare, so it is
+split this way. The simulations use the PDK's cell models with their timing
+blocks removed (they hold only zero delays and timing checks) and the
+macros' behavioural models.
+
+The first check runs in Icarus, where every flop starts at X as it would in
+silicon. Each unit's netlist is driven with its inputs at their reset-time
+values (0, which is what the neighbouring units present after reset) and
+``rst_n`` held low for eight cycles. Over the 200 cycles after the release,
+every control output must be 0 or 1 on every cycle: the valids, commits and
+prepares between units, control's APB outputs and interrupt, the monitor's
+read handshake, and ``fec_valid`` with the FEC word's marks
+(``fec_lane_mask``, ``fec_frame_start``, ``fec_start_lane`` and
+``fec_damaged``). Data outputs may hold X, and their count is reported.
+The same check then runs on the whole slice netlist through its ports.
+
+The second check builds ``tb_top`` in Verilator with the netlist in place
+of the RTL and runs one top-level test (``top_end_to_end`` by default,
+``GATES_TEST`` to change it) against the chained model. A stand-in module
+gives the unit boundaries that the testbench compares their RTL types,
+read from the same nets of the netlist. Verilator cannot read the PDK's UDP
+tables, so the flops are replaced by models of the same function
+(``dv/gates/asap7_flops.sv``). The tests that drive ports inside a unit
+(``top_frontend``, ``top_freq``, ``top_framesync``, ``top_demapper`` and
+``top_readbacks``) are left out of this build, because the netlist does not
+keep those ports.
+
 Performance targets
 -------------------
 

@@ -1130,8 +1130,11 @@ module tb_top;
   `include "tb_top_blind.svh"
   `include "tb_top_perfmon.svh"
 
-  // Front end, frequency estimator, frame synchronizer and demapper
+  // Front end, frequency estimator, frame synchronizer and demapper. These
+  // tests drive ports inside the units, which the gate netlist does not keep.
+`ifndef FD_GATES
   `include "tb_top_units.svh"
+`endif
 
   // Main ----------------------------------------------------------------------
 
@@ -1199,7 +1202,9 @@ module tb_top;
       default: begin
         bit known;
         e2e_run(test_name, known);
+`ifndef FD_GATES
         if (!known) units_run(test_name, known);
+`endif
         if (!known) search_run(test_name, known);
         if (!known) scan_run(test_name, known);
         if (!known) e2e64_run(test_name, known);
