@@ -133,7 +133,8 @@ def files(path):
 print("\n".join(f for f in files("rtl/fd_slice.f") if f.endswith("_pkg.sv")))')
 echo "gates: building tb_top on the netlist"
 "${run[@]}" verilator --cc --exe --main --timing --assert --x-assign unique --x-initial unique \
-  -Wno-fatal -Wno-lint -Wno-style --top-module tb_top +define+FD_LANES="$lanes" +define+FD_GATES \
+  -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps --top-module tb_top +define+FD_LANES="$lanes" \
+  +define+FD_GATES \
   +incdir+dv/tb/top "${packages[@]}" dv/gates/fd_slice.sv "$netlist" "$build/models/cells_verilator.v" \
   dv/gates/asap7_flops.sv "${macro_models[@]}" dv/tb/top/tb_top.sv "$build/model/libfd_model.a" \
   -LDFLAGS -lm --output-split 20000 -Mdir "$build/tb_top" >"$build/verilate.log" 2>&1 ||

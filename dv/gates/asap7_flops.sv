@@ -26,6 +26,14 @@ module DFFHQNx3_ASAP7_75t_R (
   always_ff @(posedge CLK) QN <= ~D;
 endmodule
 
+module DFFHQx4_ASAP7_75t_R (
+    output logic Q,
+    input  logic D,
+    input  logic CLK
+);
+  always_ff @(posedge CLK) Q <= D;
+endmodule
+
 module DFFASRHQNx1_ASAP7_75t_R (
     output logic QN,
     input  logic D,
