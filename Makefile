@@ -137,11 +137,12 @@ targets:
 # A unit under 40,000 cells is laid out whole, a larger one by its lane-level
 # modules. The table script fails on a missing or unreadable report and on a
 # run that misses sign-off.
-# Smallest first, by the cells of make gates' synthesis: control whole
-# (7,626), and from the frequency estimator (223,270), the demapper
-# (173,752) and the frame synchronizer (174,223) their lane-level modules.
+# Smallest first, by the cells of make gates' synthesis: control (7,626)
+# and the performance monitor (32,571, with its capture RAM on macros)
+# whole, and from the frequency estimator (223,270), the demapper (173,752)
+# and the frame synchronizer (174,223) their lane-level modules.
 PNR_RUNS ?= fd_freq:fd_freq_search_path fd_ctrl:fd_ctrl fd_freq:fd_freq_lane \
-  fd_demapper:fd_demapper_lane fd_framesync:fd_framesync_offset
+  fd_demapper:fd_demapper_lane fd_framesync:fd_framesync_offset fd_perfmon:fd_perfmon
 PNR_CPUS ?= 6,7
 pnr:
 	@mkdir -p $(BUILD)/pnr
