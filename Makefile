@@ -46,7 +46,7 @@ formal-%:
 	@grep -E 'DONE \(PASS' $(BUILD)/formal/$*.log
 	@cat $(BUILD)/formal/$*.time
 
-.PHONY: formal pnr all lint lint-128 lint-16 lint-8 elab elab-16 elab-8 elab-128 test test-all mutants clean
+.PHONY: formal pnr gates all lint lint-128 lint-16 lint-8 elab elab-16 elab-8 elab-128 test test-all mutants clean
 
 all: lint test elab
 
@@ -132,11 +132,32 @@ targets:
 	python3 dv/targets/run_targets.py --driver $(BUILD)/targets/fd_targets --work $(BUILD)/targets \
 	  --jobs $(JOBS)
 
-# Layout at LANES = 8, unit by unit (outside CI). Units past 40,000 cells are
-# not in the list yet, see the known issues.
-PNR_UNITS ?= fd_ctrl
+# Layout at LANES = 8 (outside CI), one run at a time on two cores. Each run
+# is UNIT:MODULE with optional parameter overrides (UNIT:MODULE:NAME=VALUE,...).
+# A unit under 40,000 cells is laid out whole, a larger one by its lane-level
+# modules. The table script fails on a missing or unreadable report and on a
+# run that misses sign-off.
+# Smallest first, by the cells of make gates' synthesis: control (7,626)
+# and the performance monitor (32,571, with its capture RAM on macros)
+# whole, and from the frequency estimator (223,270), the demapper (173,752)
+# and the frame synchronizer (174,223) their lane-level modules.
+PNR_RUNS ?= fd_freq:fd_freq_search_path fd_ctrl:fd_ctrl fd_freq:fd_freq_lane \
+  fd_demapper:fd_demapper_lane fd_framesync:fd_framesync_offset fd_perfmon:fd_perfmon
+PNR_CPUS ?= 6,7
 pnr:
-	@for unit in $(PNR_UNITS); do scripts/pnr_unit.sh $$unit $(BUILD)/pnr; done
+	@mkdir -p $(BUILD)/pnr
+	@status=0; for run in $(PNR_RUNS); do \
+	  IFS=: read -r unit module params <<<"$$run"; \
+	  nice -n 5 taskset -c $(PNR_CPUS) scripts/pnr_unit.sh $$unit $$module $(BUILD)/pnr $${params//,/ } || status=1; \
+	done; \
+	python3 scripts/pnr_report.py $(BUILD)/pnr $(PNR_RUNS) | tee $(BUILD)/pnr/report.md && exit $$status
+
+# Gate-level tests at LANES = 8 (outside CI): the hierarchical netlist leaves
+# reset in Icarus with every control output known, and runs one top-level
+# test against the model in Verilator
+GATES_TEST ?= end_to_end
+gates:
+	scripts/gates.sh $(BUILD)/gates $(GATES_TEST)
 
 # Synthesis and timing at LANES = 128 for ASAP7, module by module (outside
 # CI). Fails on a module without a timed result or with negative slack.
