@@ -77,7 +77,10 @@ Every word is full (``fec_lane_mask`` all ones) except on a flush, when the
 frame synchronizer loses lock. The flush word holds the symbols left in the
 packing buffer in its low lanes. A datapath reset (``rst_n`` or the soft
 reset) discards the packing buffer without a flush, because no port may
-present a transfer while the logic behind it is in reset. While the
+present a transfer while the logic behind it is in reset. The word's marks
+(``fec_lane_mask``, ``fec_frame_start``, ``fec_start_lane`` and
+``fec_damaged``) reset to zero and then hold the last word's, and the LLRs
+are undefined until the first word. While the
 frame synchronizer is unlocked no word is produced. The FEC decoder can never
 stall the slice.
 

@@ -310,6 +310,17 @@ module fd_demapper_pack
         out_llr.x[lane] <= decoded_x[lane];
         out_llr.y[lane] <= decoded_y[lane];
       end
+    end
+  end
+
+  // Output marks
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_lane_mask <= '0;
+      out_frame_start <= 1'b0;
+      out_start_lane <= '0;
+      out_damaged <= 1'b0;
+    end else if (valid_q[2] && send) begin
       out_lane_mask <= word_mask;
       out_frame_start <= word_start;
       out_start_lane <= word_start_lane;
