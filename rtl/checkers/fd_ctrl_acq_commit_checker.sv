@@ -57,6 +57,7 @@ module fd_ctrl_acq_commit_checker
   logic leave_ready_q;
   logic serves;
   logic served_q;
+  acq_step_e written_step_q;
   acq_step_e served_step_q;
   logic sequencer_register;
   logic overwritten_q;
@@ -147,15 +148,20 @@ module fd_ctrl_acq_commit_checker
     end
   end
 
-  // The copy that serves the step
+  // The copy that serves the step. A timeout can leave the step in the copy
+  // cycle, and the copy still carries the fields of the step that wrote them.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      written_step_q <= ACQ_DETECT;
       served_q <= 1'b0;
       served_step_q <= ACQ_DETECT;
       served_overwritten_q <= 1'b0;
     end else begin
+      if (acq_cfg_write) begin
+        written_step_q <= acq_regs_step;
+      end
       served_q <= serves && !regs_commit_soft_reset_d;
-      served_step_q <= acq_regs_step;
+      served_step_q <= written_step_q;
       served_overwritten_q <= overwritten_q;
     end
   end
