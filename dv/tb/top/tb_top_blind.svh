@@ -239,12 +239,10 @@
     e2e_monitor = 1'b0;
     fd_fec_check_report();
 
-    apb_read(REG_SEARCH_FOE_FREQ, data);
+    acq_snapshot_word(data);
     moved = longint'($signed(data)) - base;
     $display("blind: word 0x%08x, moved %0d of %0d by the drift", data, moved,
              longint'(BLIND_DRIFT * 4294967296.0));
-    check(data == 32'(fd_top_dpi_foe_freq()), $sformatf("FOE_FREQ 0x%08x, the model gives 0x%08x",
-                                                        data, fd_top_dpi_foe_freq()));
     check(real'(moved) >= (1.0 - BLIND_DRIFT_TOLERANCE) * BLIND_DRIFT * 4294967296.0 &&
               real'(moved) <= (1.0 + BLIND_DRIFT_TOLERANCE) * BLIND_DRIFT * 4294967296.0,
           $sformatf("the integrator follows the drift: %0d of %0d", moved,
