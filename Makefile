@@ -108,7 +108,7 @@ test-all:
 # Units below 90% that the known issues list are named here and reported
 # without failing.
 COVERAGE_KNOWN ?=
-COVERAGE_KNOWN_POINTS ?= c_commit_spacing c_restart_on_loss c_spacing_16
+COVERAGE_KNOWN_POINTS ?= c_restart_on_loss
 .PHONY: coverage coverage-report
 coverage: test
 	$(MAKE) coverage-report
