@@ -18,7 +18,10 @@ module fd_ctrl_acq_commit_checker
     input logic                     commit_cfg_copy,
     input logic                     commit_cfg_finish,
     input logic                     fs_swap_q,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The Y-row shift field takes the low four bits of the lane distance.
     input logic signed   [LANE_W:0] fs_distance_q,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                     acq_cfg_write,
     input logic                     acq_irq_done,
     input acq_step_e                acq_regs_step,
