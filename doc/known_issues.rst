@@ -20,102 +20,60 @@ Tests that fail
 ---------------
 
 These tests stay in ``dv/tests.txt`` with the status ``known``. ``make test``
-runs them and reports them, except those the test plan keeps for
-``make test-all`` (``top_reconfig``), and they do not
-fail CI. Every unit boundary in them is bit-exact with the C model, so each
-failure below is a shortfall of the specified algorithms, not a difference
-between RTL and model.
+runs them and reports them without failing CI, except those the test plan
+keeps for ``make test-all``. Every unit boundary in them is bit-exact with
+the C model.
 
 ===========================  ====================================================================
 Test                         Reason
 ===========================  ====================================================================
-carrier_16_slip_ml_s09 to    The rest of the seed sweep of the ML slip test has not run against
-s20, carrier_8_slip_ml_s08   the RTL that reports every correction as a slip. Seeds 1 to 8 at
-to s20                       LANES = 16 and 1 to 7 at LANES = 8 pass, each correcting and
-                             flagging every step with zero, one and two ML stages, with RTL and
-                             model agreeing on every block. The others keep the status
-                             ``known`` until they have run.
-top_e2e_64qam_rde            ``top_e2e_64qam`` with RDE between CMA and DD for the sequencer's
-                             dwell, as the sequencer runs it. Lock, exact accounting and every
-                             boundary bit-exact, but the bit error ratio of X is 4.22e-3 against
-                             the bound of 4.185e-3 (Y within it), as the C model gave for this
-                             seed before the run (row "RDE in the channel tests"). The same
-                             channel from CMA straight to DD passes (``top_e2e_64qam``). Runs
-                             in ``make test-all``.
-top_centre_reset             Tap centering on from the first commit on the seeded channel with
-                             one symbol of DGD. It took three steps of +1 and two of −1 while
-                             the checker ran, where the test allows none. RTL and model agree.
-                             The main lobe follows the larger of the two rows, whose main taps
-                             sit two taps apart with one symbol of DGD (row "Tap centering off
-                             at reset"), so ``CENTROID_ENABLE`` keeps resetting clear. Runs in
-                             ``make test-all``.
-top_acq_write_copy           APB writes that meet a sequencer commit's copy cycle, against the
-                             rule of the control section (the write lands in the shadow only and
-                             waits for the next commit). Its first run on the merged tree failed
-                             four of its own checks: the commits of CMA and SEARCH did not wait
-                             behind the software commit that the test started, and SEARCH's
-                             commit did not carry the power target written in its copy cycle
-                             (``FOE_COMMAND`` read 0 where 1 was expected). It has not been
-                             analysed yet, so whether the RTL or the test departs from the
-                             specification is open.
-top_reconfig                 Commits in traffic through the slice at 30 dB: the format in every
-                             order, the pilot spacing (16, 128, 32), ML stages 0 and 1, N = 3,
-                             the triangular window, the dispersion 2% off and back, and a commit
-                             from QPSK to 64QAM that lands in the pilot interval of a quarter-turn
-                             step. Every commit lands on the frame it names, lock is held, the
-                             FEC checker finds every frame once with exact symbol accounting and
-                             no flush or damaged frame, and every boundary is bit-exact with the
-                             chained model over 75,599 cycles. The step is flagged as a slip on
-                             both polarizations and costs 69 bit errors, inside one pilot
-                             interval. The one failing check is the bit error bound: 64 errors
-                             outside the step in 1.04e7 bits, against the AWGN theory of 64QAM at
-                             29 dB, which allows none (283 before the low-pass initial taps and
-                             the CMA step shift of 8). Counted per commit, over the rest of the
-                             old frame and two new ones, the QPSK and 16QAM steps, the spacing
-                             changes and the return to the triangular window have no error, the
-                             steps into 64QAM and out of it one each, and the dispersion step
-                             one. The rest follow the carrier settings: 7 with no ML stage, 2
-                             with one, and 50 with N = 3. This run was started by hand from the
-                             testbench binary, outside ``make test-all``.
-top_acq_blind_high,          Blind-mode acquisition from reset at ±3.97 GHz, blind mode with a
-top_acq_blind_low,           40 MHz drift after lock that the tracking integrator must follow,
-top_blind_drift,             and ``FRAME_FORMAT.BLIND`` committed in traffic in both directions.
-top_reconfig_blind           They are written against the specification of the blind frequency
-                             error, the tracking step and the blind bit in traffic, but have not
-                             run against the RTL yet, because the top-level testbench did not
-                             finish building on the loaded machine. They keep the status
-                             ``known`` until a run shows them passing.
+top_reconfig_short,          Commits in traffic at 30 dB checked against the held-configuration
+top_reconfig                 reference (datapath specification, Reconfiguration in traffic).
+                             ``top_reconfig_short`` (``make test``) makes five commits, one of
+                             each kind, and ``top_reconfig`` (``make test-all``) twenty, the
+                             blind bit on and off among them. Lock, symbol accounting, slip flags
+                             and the FEC checks pass, and every boundary is bit-exact with the
+                             chained model. The held reference finds bit errors of the run that
+                             it does not have outside the guard of 512 payload symbols: in the
+                             short run 2 single-bit errors 1,385 and 2,501 symbols after the
+                             commit of ML stages, window and dispersion, and 3 after the QPSK to
+                             64QAM commit in a slip, whose replay itself has 655 errors; in the
+                             long run 1 error 16,054 symbols after the 2% dispersion step and 3
+                             with N = 3 in 64QAM, 30,584 to 55,359 symbols after the landing.
+                             The dispersion cases may be a real equalizer matter, because its
+                             update delay (237 blocks, 3,792 symbols) exceeds the guard. The
+                             others look like a limit of the reference (weakness
+                             "Held-configuration reference"). Not resolved.
+top_acq_blind_low            Blind-mode acquisition from reset at −3.97 GHz. Lock, every commit,
+                             the accounting and the DR-14 check pass (the word lies 15,071 from
+                             the channel's offset, against one fine step). The monitor snapshot
+                             of the frequency word reads 0xE83161C8 in RTL, where the monitor
+                             model gives 0. ``top_acq_blind_high`` at +3.97 GHz passes the same
+                             check, so the model's readback of a negative word is the first
+                             suspect. Not analysed.
 ===========================  ====================================================================
 
-On this landing's merged tree every test of ``make test`` was run (the unit
-tests at LANES = 16 and the top-level tests, the latter before four of them
-moved to ``make test-all``), and of the rest only ``centering_8`` and
-``timing_8_centroid``, which pass. These rows of ``dv/tests.txt`` have not run against
-this tree's RTL: ``top_search``, ``top_search_meet``, ``top_acq_cd_low_5``
-(expected to fail, row "Lock within 2^20 symbols"), the other ``top_acq*``
-corners, the six reset-then-lock runs ``top_acq_soft_reset_*`` and
-``top_acq_pin_reset_*`` of ``make test-all``, ``top_e2e_reload_meet_same``
-and ``_after``, the seed sweeps of the ML slip test beyond the seeds named
-above, the blind acquisition, drift and reconfiguration runs, and every
-unit test at LANES = 8 except the two named.
-
-After the change to the equalizer's initial taps and the CMA and RDE step
-shift, every test of ``make test`` ran on a clean clone of the merged tree,
-``top_reconfig`` was run by hand (its row above), and of the rest of
-``make test-all`` only ``centering_8`` and ``timing_8_centroid`` were run.
-The figures below from other tests predate the change.
-
-The channel tests keep the timing loop's tap centering off (``TR_CONTROL``
-0x1 during acquisition and 0x3 when tracking), which is also its reset
-value now. ``top_e2e_qpsk`` (9 dB, 2.9e-3 and 3.4e-3 against 6.0e-3 with
-the DD step shift of 10 and the tone average), ``top_e2e_overflow``, the ±100 ppm runs over 2^20
-symbols, the rotation sweeps with and without DGD and the channel
-run with a bit error bound pass with the phase search in place. Before it,
-the pilot phase estimate was the main cause of the excess over the AWGN
-theory (2M + 1 pilots at 9 dB leave about 0.145 rad RMS at M = 1), which the
-C model showed by switching each contributor off in turn. Timing jitter
-added about 0.15 dB on 16QAM, and equalizer tap noise, frequency tracking
-and ADC quantization did not contribute measurably.
+The tests were run on this tree as follows. ``make test`` ran whole in
+``.ci/run`` on a clean clone at eight cores: every test passed except
+``top_reconfig_short`` (known) and ``top_acq_timeout``, which stopped at the
+new sequencer commit checker. The checker attributed a copy to the step in
+force at the copy, not to the step that wrote the fields, when a timeout
+left the step in the copy cycle. The checker was corrected and
+``top_acq_timeout`` passes. Of ``make test-all`` every top-level row at
+LANES = 16 ran with the testbench built by that CI run: all pass except
+``top_acq_blind_low`` and ``top_reconfig`` (rows above). That covers every
+``top_acq*`` corner, the six reset-then-lock runs, loss of signal, noise
+alone, the search and its meeting test, the reload meetings, the rotation
+and ±100 ppm runs, tap centering from reset, 64QAM through RDE, the blind
+runs, ``top_repacker_pilot``, ``top_capture_full`` and
+``top_perfmon_saturation``. ``top_blind_drift`` and ``top_acq_blind_high``
+failed there on a plain read of the frequency word, which moves on every
+block in blind mode and which the model does not mark at that cycle. They
+now compare the word through a monitor snapshot and pass. Every
+``carrier_8*`` test passes, the 20 seeds of the ML slip test included, and
+``carrier_16_slip_ml_s01`` to ``s20`` ran and passed on carrier recovery's
+change before the merge. The unit tests at LANES = 8 other than carrier
+recovery's and ``top_acq_8`` were not run on this tree.
 
 The lagged singularity (45° rotation and one symbol of DGD through CMA
 with the guard, design review case SR-2) has its own testbench,
@@ -127,60 +85,29 @@ separates them.
 Deliberate test bugs
 --------------------
 
-The faults of ``dv/mutants.tsv`` were drawn once across the units, 30 at
-first. Seven of those rows named lines that later RTL changes removed (the
-demapper noise estimator and lane rewrite and the timing loop rework), so
-they left the table together with the proof of M24. A second draw added
-M31 to M38, four in control logic and four in the datapath. M07 named a
-pairing line of the frame synchronizer that the same-header report
-rewrote, so it left too, which gives 30 rows.
+The faults of ``dv/mutants.tsv`` were drawn with ``scripts/mutants.py
+draw`` across the units, 30 at first, and later draws added rows when RTL
+changes removed the lines that rows named. Rows leave the table only when
+their line is gone: seven after the demapper and timing loop rework, M07
+after the same-header report, M35 after the frequency error moved to the
+block output, and M27 after the rounding of the butterfly's products moved
+into a shared function. Rows whose line moved keep their text and name the
+new line. Thirty rows remain.
 
-Four rows turned out equivalent and are proved so with eqy on the logic around
+Four rows are equivalent and are proved so with eqy on the logic around
 their line (``dv/formal/m03``, ``m16``, ``m19`` and ``m33``). M33 compares the
 rounded derotator output with ``>=`` instead of ``>``, and at equality both
-branches return the same word. We saw this when it was drawn, so its proof
-replaced a run against ``top_freq_8``. M03 and M22 name lines that moved into
-the shared helpers of ``fd_math_pkg``, so they now name the shared line, and
-M03's proof covers the shared saturation at the widths of the equalizer
-gradient. M22 at its new line has not been run against ``top_frontend_8`` yet.
-It also changes the Farrow taps of timing recovery now, so ``make mutants``
-must show whether it is still killed.
-
-The rows of the dispersion compensator, timing recovery, the equalizer and
-carrier recovery now name their unit's tests at LANES = 16, because CI
-builds the unit testbenches at that size only. The rows below were run at
-LANES = 8 before that change. On the tree before this landing's channel,
-carrier and acquisition work all 28 rows outside carrier recovery
-were run with ``make mutants``' runner on copies at LANES = 8, and all 24 simulated rows are
-killed by their test, including the control rows M06, M09, M10 and M15
-that had not run before, and the four proofs pass. M06 (read data driven
-high outside a read) and M31 (interrupt status held in reset) stop at a
-bound checker assertion before the testbench's own checks see them.
-
-Carrier recovery's three rows were run the same way against the carrier RTL
-of this landing, with the first ML stage on the search count, and all three
-are killed by ``carrier_8``'s tests. M20 (Y's interpolation weight made
-negative) fails every test. M35 (the negative saturation value of the
-frequency error) fails ``carrier_8_slip``, where a quarter-turn step
-saturates the error. M38 sets the known product of a lane without a known
-symbol to all ones instead of zero (``fd_carrier_refs``, polarization Y). It
-is not equivalent, because a header group whose first lanes come from an
-unlocked block sums those lanes. ``carrier_8`` now starts lock in the middle
-of each header group after an unlocked block, and M38 fails there with 17
-mismatches in the Y symbols and the frequency error. Carrier recovery joined
-``MUTANT_UNITS``, so ``make mutants`` runs all 30 rows. On a clean clone of
-this landing all 26 simulated rows were killed by their test (the unit
-rows against their LANES = 16 tests) and the four proofs passed.
-
-M35 named a line that left carrier recovery's phase module when the
-frequency error moved to the block output, so it left the table, and a third
-draw added M39 and M40. On this landing's merged tree ``make mutants`` ran all
-31 rows: 26 were killed by their test and the four proofs passed. M39 (the
-reset value of the frequency search ranking's candidate valid flop set to 1)
-survived ``top_search_8``. It is waived in ``dv/mutant_waivers.tsv``, the
-first of the two waivers allowed, because the time for an eqy proof or a test
-of the first cycles after reset was not there. Whether the phase-done pulse
-that it can cause changes a later search has not been analysed.
+branches return the same word. M39 (the reset value of the frequency search
+ranking's candidate valid flop set to 1) is not equivalent at the ranking's
+outputs, because it can give a phase-done pulse in the first cycle after
+reset, but the search ignores that pulse while idle, so no port of the slice
+shows it. The ranking's bound checker asserts from the first edge after each
+reset that no candidate or phase-done pulse comes without a pass, and
+``top_resets`` kills M39 there. No row is waived. In ``.ci/run`` on a clean
+clone of this tree all 26 simulated rows were killed by their test and the
+four proofs passed. M06 (read data driven high outside a read), M31
+(interrupt status held in reset) and M39 stop at a bound checker assertion
+before the testbench's own checks see them.
 
 Targets not met or not measured
 -------------------------------
@@ -190,168 +117,122 @@ The targets below are the requirements' figures.
 ========================================  ===============================================================
 Target                                    Status
 ========================================  ===============================================================
-Required SNR within 1.0 dB of AWGN        Met with the C model at LANES = 128 on the symbol-rate channel
-theory and 0.3 dB of a float model        (``make targets``, README). Not measured through the slice end
-                                          to end, because the equalizer and timing loops in front of
-                                          carrier recovery are not part of that sweep.
-Lock within 2^20 symbols, no false lock   Not met at one corner. The acquisition cases of ``make targets``
-                                          run the C model at LANES = 128 with control emulated per cycle
-                                          at the model's unit latencies, not the RTL's. From reset, with
-                                          the default limits and QPSK at 12 dB, the sequencer leaves FRAME
-                                          on lock after 891,520 to 926,720 symbols at eight seeded corners
-                                          (nominal, offsets of ±3.95 GHz, the high end of the dispersion
-                                          scan range, a polarization swap, half a symbol of DGD and ±100
-                                          ppm), with no timeout, and ``ACQ_DONE`` follows at 1,023,616 to
-                                          1,058,816. The frequency search takes 573,000 of these symbols,
-                                          so the margin is only about 120,000 symbols. At the low end of
-                                          the scan range (seed 5) the first search returns a wrong word
-                                          (−213,808,683 against 85,899,346), FRAME times out, and the run
-                                          restarts twice without lock in 2^21 symbols. The cause lies
-                                          ahead of the search. The scan result is right (−1,990,656
-                                          against −1,990,000), but the equalized X symbols at this corner
-                                          stay poor: the fourth-power coherence of a block at the
-                                          estimator input averages about 0.38 while the search starts,
-                                          against 0.75 at the nominal corner, and it is 0.09 on the block
-                                          that the first search captures, where the fourth-power
-                                          estimator also misses the offset. The capture of the second
-                                          search reaches 0.55 and gives 85,614,071. Doubling the TIMING
-                                          or the CMA dwell gives other wrong words. Whether the residual
-                                          comes from the compensator at the end of its overlap or from
-                                          the equalizer's convergence has not been found, and no unit has
-                                          been changed for it. With the search of 601 blocks the first
-                                          word is the same and the run times out four times without
-                                          lock in 2^21 symbols (the seeded case of ``make targets``, run
-                                          alone), and with seed 1 at the same dispersion the first word
-                                          is right (86,067,055) but FRAME still times out once within
-                                          700,000 symbols. Not resolved. Noise alone gives no frame lock
-                                          and no FEC word in 2^20 symbols. These figures come from the
-                                          driver run case by case, because the Python part of ``make
-                                          targets`` needs SciPy, which this machine lacks. Through the
-                                          slice the ``top_acq*``
-                                          tests at LANES = 16 lock after 780,656 to 811,120 symbols, and
-                                          ``top_acq_8`` after 777,433 (``make test-all``), before this
-                                          change.
+Required SNR within 1.0 dB of AWGN        Met on the symbol-rate channel, carrier recovery and demapper
+theory and 0.3 dB of a float model        only (``make targets``, earlier tree, README). Through the whole
+                                          slice, in the whole-chain case of ``make targets`` run on its
+                                          own (``run_targets.py --only chain``, LANES = 128, seed 1, the
+                                          sequencer from reset, 64 frames of settling after
+                                          ``ACQ_DONE``): DP-64QAM with two 100 kHz lasers needs 19.39 dB
+                                          against 18.43 dB of theory (+0.96 dB) and DP-16QAM at a
+                                          linewidth-symbol-time product of 1e-4 13.39 dB against 12.71 dB
+                                          (+0.68 dB). Met, with 0.04 dB of margin for 64QAM. Of the
+                                          contributors only the clock offset was switched off (about
+                                          0.1 dB on 64QAM). The whole-chain figure was not compared with
+                                          a floating-point model of the whole slice, which does not
+                                          exist.
+Slips corrected at the next pilot         The slip point of ``make targets`` (C model driver run on its
+                                          own, 2^22 symbols of DP-64QAM at 19.43 dB, seed 101) gives 0
+                                          reported slips and 9 fold-crossing corrections, each applied at
+                                          its next pilot, with no quarter-turned run in the output. The
+                                          earlier rule reported all 9 as slips (weakness "Slip
+                                          threshold").
+Lock within 2^20 symbols, no false lock   Met with the C model at LANES = 128 (acquisition part of
+                                          ``make targets``, ``run_targets.py --only acquisition``): three
+                                          seeds at each of twelve corners (offsets at both ends of
+                                          ±4 GHz and near zero, both ends of the dispersion scan range,
+                                          a swap, 45°, half a symbol of DGD, ±100 ppm and a return from
+                                          loss of signal) end FRAME on lock within three quarters of
+                                          2^20 with no timeout, the worst at 593,152 symbols (45°). The
+                                          seeded low-end case now finds 86,520,039 against 85,899,346
+                                          and locks at 551,168. Three runs of 2^20 symbols of noise give
+                                          no frame lock and no FEC word. The earlier wrong word came from
+                                          the timing loop winding up while the compensator still held
+                                          the flat table, and SCAN now stops the loop. Through the slice
+                                          at LANES = 16, ``top_acq``, ``top_acq_cd_low``,
+                                          ``top_acq_cd_low_5`` and ``top_acq_cd_high`` lock after 438,040
+                                          to 448,408 symbols. The whole of ``make targets`` has not run
+                                          in one piece on this tree.
 Blind-mode BER factor within 15% of 1.43  Met with the C model at LANES = 128 on the symbol-rate channel
-                                          (``make targets``): DP-64QAM at 18.68 dB, 0.25 dB above the
-                                          AWGN threshold, with the 64QAM carrier settings and 2^20
-                                          symbols gives 3.02e-2 after differential decoding against
-                                          1.98e-2 for plain decisions of the same symbols, a factor of
-                                          1.53 (±0.5% at 95%). The same run repeats the README's other
-                                          target figures (18.69 dB, 13.13 dB, 9 slips).
-                                          Through the slice, ``top_blind`` measures 1.54 (±2.1%) at
-                                          21 dB and LANES = 16, where the bit error ratio after
-                                          differential decoding is 2.4e-2.
-Coverage and formal in CI                 ``.ci/run`` now runs ``make formal`` (six proofs, about 270 s
-                                          of CPU time on one core) and the coverage report over the
-                                          instrumented test builds. The control proof is bounded at
-                                          depth 20, down from 40, to fit the CPU time that CI can give
-                                          it. The commit path is proved only inside control and at the
-                                          repacker's marker, and no proof covers the equalizer's
-                                          gradient queue (test plan, Formal proofs). The coverage
-                                          shortfalls are listed in their own row below.
-Cover points missed by ``make test``      On the merged tree ``make coverage`` reached 98.6% of lines and
-                                          98.7% of branches over the tests of ``make test``, every unit at
-                                          95.8% or more, after waiving the constant functions of
+                                          (``make targets``, earlier tree): 1.53 (±0.5% at 95%) for
+                                          DP-64QAM at 18.68 dB. Through the slice ``top_blind``
+                                          (LANES = 16, 21 dB) gives 1.596 (±3.2%) at DD step shift 11.
+Coverage of ``make test``                 ``make coverage`` in ``.ci/run`` on a clean clone of this tree:
+                                          98.5% of lines and 98.5% of branches, every unit at 96.0% or
+                                          more, after waiving the constant functions of
                                           ``fd_prbs_lanes`` and ``fd_adder_tree`` and the generated sine
-                                          table (``dv/coverage_waivers.txt``). Three of the 55 cover
-                                          points had no hit and are named in ``COVERAGE_KNOWN_POINTS``,
-                                          so they are reported and do not fail the target.
-                                          ``c_commit_spacing`` and ``c_restart_on_loss`` are reached only
-                                          by ``top_reconfig`` and ``top_acq_los`` in ``make test-all``.
-                                          ``c_spacing_16`` had no hit because ``carrier_16``, whose base
-                                          case uses S = 16, ran before its file list bound the cover
-                                          checker, and it has not run since. The insert of a repacker
-                                          block on a pilot cycle has no cover point yet, because the two
-                                          events meet in different units.
-``make synth`` at LANES = 128             Fails, because not every module has a result. A run of ``make synth``
-                                          on the RTL before this landing's unit work, started in the background
-                                          with two jobs and stopped after 3 hours 40 minutes, timed 196 of its
-                                          215 module runs. 195 have positive slack and one adder tree
-                                          (COLUMNS = 6, IN_W = 24, N = 256) timed unbuffered at −9,057 ps,
-                                          pessimistic because gain buffering ran past its limit. Yosys went past
-                                          3 GB or its time on fd_carrier_window (both sets), fd_carrier_back,
-                                          fd_demapper_noise and fd_demapper_pack, fd_cdc_tone and two FFT sets
-                                          had no timing result, and eleven unit tops were not reached. Before
-                                          that, on the RTL of the previous
-                                          landing, 68 of the 183 module runs were timed before the run was
-                                          stopped, every one buffered and with positive setup slack
-                                          (worst +776 ps, fd_demapper_lane, from the level products input
-                                          to a product register), so no path is listed as failing.
-                                          fd_carrier_window (VALUES = 2) went past 2.8 GB in Yosys and
-                                          was not retried alone, and the other 114 were not reached: most
-                                          leaves of the carrier, dispersion compensator, FFT, frame
-                                          synchronizer and control, the RAM wrappers, and the unit tops
-                                          fd_cdc, fd_equalizer, fd_framesync, fd_carrier, fd_ctrl and
-                                          fd_slice. Of the unit tops, fd_frontend, fd_timing, fd_freq and
-                                          fd_demapper are timed. fd_cdc_tone (FFT_SIZE = 512) had no
-                                          result after 25 minutes of timing, and fd_carrier_window
-                                          (VALUES = 16) takes about 28 minutes only to be read. The
-                                          demapper now times buffered at +1,728 ps, with a copy of its
-                                          valid pipeline per two lanes, and the frequency word of fd_freq
-                                          is one carry chain (+1,682 ps on that path). fd_fe_correct,
-                                          fd_fe_deskew, fd_tr_farrow, fd_tr_repacker and fd_eq_gradient,
-                                          which had no result before, are timed. Timing is taken before
-                                          placement with no wire parasitics, so a positive slack does not
-                                          show that a stage meets 2.99 ns after layout. The modules that
-                                          the acquisition sequencer, blind mode and the tone average
-                                          changed were run again on their own (``--only``): fd_ctrl_acq
-                                          +1,341 ps, fd_tr_tone +1,310 ps, fd_tr_loop +1,562 ps,
-                                          fd_carrier_unwrap (with the blind anchor) +1,730 ps and
-                                          fd_demapper_pack (with the differential decoder) +1,890 ps. The
-                                          carrier modules were run again on their own (one job, steps of
-                                          up to 25 minutes): fd_carrier_front times buffered at
-                                          +1,135 ps, from a first ML product to the first ML window (both
-                                          black boxes), and the other 31 carrier runs that finished are
-                                          buffered and positive, the least being fd_carrier_phase
-                                          +1,195 ps, fd_carrier_queue +1,230 ps, fd_carrier_lane
-                                          +1,272 ps, fd_carrier_search_lane +1,392 ps and
-                                          fd_carrier_select +1,398 ps. fd_carrier_back and
-                                          fd_carrier_window (VALUES = 2 and 16) went past 2.8 GB in
-                                          Yosys. Alone at 5.5 GB, fd_carrier_back went past that limit
-                                          too, and the window runs were stopped without a result.
-                                          The performance monitor's modules, run on their own, time
-                                          buffered and positive: fd_perfmon +1,741 ps, fd_perfmon_pilot
-                                          +1,672 ps, fd_perfmon_live +1,685 ps, fd_perfmon_regs
-                                          +1,354 ps, fd_perfmon_capture +1,355 ps and its RAM (256 words
-                                          of 768 bits on 24 of the PDK's 128 x 64 macros) +2,045 ps, with
-                                          the changed fd_ctrl +2,070 ps, fd_ctrl_apb +1,591 ps,
-                                          fd_ctrl_regs +1,362 ps and fd_freq +1,613 ps. The modules that
-                                          tap centering changed (fd_tr_loop, fd_tr_repacker,
-                                          fd_tr_repacker_plane, fd_eq_taps, fd_timing, fd_equalizer) and
-                                          the shared fd_adder_tree have not been synthesized since.
-``make pnr`` at LANES = 8                 Only the control unit has been taken through the flow. Every
-                                          other unit is past 40,000 cells and needs its lane-level
-                                          modules laid out one by one. The RAM wrappers now map to the
-                                          PDK's macros under ``SYNTHESIS``, so the layout configuration
-                                          must list their LEF and liberty files.
+                                          table (``dv/coverage_waivers.txt``). ``c_restart_on_loss`` is
+                                          reached only by ``top_acq_los`` in ``make test-all`` and is
+                                          named in ``COVERAGE_KNOWN_POINTS``. ``c_timeout`` had no hit in
+                                          that run, because ``top_acq_timeout`` stopped at the checker
+                                          fault described above. The insert of a repacker block on a
+                                          pilot cycle has no cover point, because the two events meet in
+                                          different units.
+``make synth`` at LANES = 128             Fails, because not every module has a result in one run. The
+                                          run started in the background on this tree's base was stopped
+                                          by the machine's out-of-memory killer after 17 module runs, and
+                                          no full run has been made since. Run on their own (``--only``,
+                                          one job) the restructured modules time buffered and positive:
+                                          fd_carrier_window_sum +1,969 ps (WIDTH = 21) and +1,810 ps
+                                          (WIDTH = 24), with Yosys at 2.4 and 2.6 GB, the window tops
+                                          +643 ps and +487 ps, fd_demapper_pack +1,864 ps (2.1 GB),
+                                          fd_demapper_noise +1,556 ps (1.25 GB), fd_carrier_back
+                                          +1,309 ps (1.0 GB, ``--top fd_carrier_back``), the front end's
+                                          correction and deskew modules +1,194 to +1,828 ps and the
+                                          Farrow interpolator +2,025 ps with its output modules at
+                                          +1,256 ps. The run before that, on the RTL before the last
+                                          unit work, timed 196 of 215 module runs, 195 with positive
+                                          slack, and one adder tree (COLUMNS = 6, IN_W = 24, N = 256)
+                                          unbuffered at −9,057 ps because gain buffering ran past its
+                                          limit. fd_cdc_tone, two FFT sets, fd_carrier_front, the
+                                          modules that centering, the slip threshold and the sequencer
+                                          changed, and the unit tops have no result on this RTL. Timing is
+                                          taken before placement with no wire parasitics.
+``make pnr`` at LANES = 8                 Only the control unit is laid out: 12,197 instances, 46.8%
+                                          utilization, every net routed, 0 router DRC violations, setup
+                                          +778 ps and hold +25 ps at WC, +1,371 ps and +3 ps at BC
+                                          (``make pnr`` with ``PNR_RUNS=fd_ctrl:fd_ctrl``, on a machine
+                                          that gave it about 30% of two cores). By ``make gates``'
+                                          synthesis the performance monitor (32,571 cells with its
+                                          macros) is laid out whole, and the frequency estimator
+                                          (223,270), demapper (173,752) and frame synchronizer (174,223)
+                                          by their lane-level modules, which are listed in ``PNR_RUNS``
+                                          but have not run, and which leave the rest of each unit
+                                          unlaid. The front end, compensator, timing and carrier have not
+                                          been counted, and the equalizer's Yosys run went past 6 GB, so
+                                          none of them is in ``PNR_RUNS``. The equalizer's gradient split
+                                          by tap (design review case DR-16) is not set up.
+Gate-level test                           Not met. ``make gates`` checks each unit's netlist from X in
+                                          Icarus (weakness "Gate-level reset check"). The slice netlist
+                                          at LANES = 8 was not built, so ``top_end_to_end`` has not run on
+                                          gates.
 Elaboration and lint sizes in CI          ``make elab-128`` reads each unit on its own and runs outside
                                           CI, because the equalizer alone takes 882 s and 13.3 GB there
                                           and the flattened slice does not fit in 24 GB. CI runs the
                                           Yosys check on the whole slice at LANES = 8 and lint at
-                                          LANES = 128 and 8, the shipped sizes. The check at LANES = 16
-                                          took 833 s of CPU time and 10 GB on its own, and every test
-                                          build reads the slice at 16 again, so ``elab-16`` and
+                                          LANES = 128 and 8, the shipped sizes. ``elab-16`` and
                                           ``lint-16`` stay in the Makefile and are not run by CI.
-``.ci/run`` within 100 minutes on two     Not measured on this landing. A run of the CI changes pinned to
-cores and 30 on eight                     two cores (before the unit work was merged) shared the machine
-                                          with eight engineers' builds, compiled at about 6 s of CPU time
-                                          per MB of C++ (``tb_top`` at LANES = 16: 2,083 s), twice the rate
-                                          of an idle machine, and was stopped after 67 minutes while still
-                                          compiling. An estimate from the parts measured on the merged
-                                          tree: about 1,140 MB of C++ in the eight test builds at about
-                                          3.2 s per MB (3,700 s), 600 s of Verilator, 1,060 s for lint at
-                                          128 and 8 and elaboration at 8, about 2,900 s of test runs (the
-                                          top-level tests of ``make test`` took 3,660 s of wall time on the
-                                          loaded machine before four of them moved to ``make test-all``),
-                                          280 s for the proofs and the coverage report, and the mutant
-                                          phase, which is 10,000 to 12,000 s of CPU time in all. That is
-                                          90 to 105 minutes on two cores with perfect packing, so the
-                                          target is not shown to be met. The changes of this landing cut
-                                          the lint and elaboration at LANES = 16 (833 s of CPU time for
-                                          the elaboration alone), stop each deliberate test bug at its
-                                          first failing test, and keep coverage to the RTL, where it adds
-                                          13% of C++. The wider frequency search shortened the
-                                          acquisition tests (``top_acq`` 186 s against 326 s).
+``.ci/run`` within 100 minutes on two     A clean clone of the tree before this work, pinned to two cores
+cores and 30 on eight                     (``taskset -c 0,1``, two jobs) with an empty HOME, passed in
+                                          6,535 s (109 minutes) for 12,318 s of CPU time, while the other
+                                          six cores ran eight engineers' builds at a load of about 34.
+                                          Compilation took most of it: carrier recovery's lane, window
+                                          and CORDIC instances were inlined into one class and made half
+                                          of the top level's C++, and the unit testbenches, which run for
+                                          seconds, were compiled at -O1. Those modules are now classes of
+                                          their own (``dv/verilator.vlt``), which cut ``tb_carrier`` from
+                                          173 to 112 MB of C++ and made its tests run faster, and the
+                                          unit testbenches other than carrier recovery's compile at -O0
+                                          (their code runs six to nine times slower there, which carrier
+                                          recovery's tests would feel). On a clean clone of this tree
+                                          ``.ci/run`` took 1,402 s on eight cores (862 s for lint, test,
+                                          elaboration and the proofs) for 9,436 s of CPU time, which is
+                                          78.6 minutes on two cores with perfect packing, and about 83
+                                          with the packing loss of the two-core run above. A run
+                                          of this tree pinned to two cores, started beside the eight-core
+                                          check, which loaded the other six cores, had 13 of its 67 tests
+                                          done after 46 minutes, and it had not finished when this list
+                                          was written. So the limit is expected to hold with about 17
+                                          minutes to spare, but no two-core run of this tree shows it.
 ========================================  ===============================================================
 
 Weaknesses found by review
@@ -373,15 +254,20 @@ Quarter-turn steps between pilots            A quarter step between two pilots i
                                              by more than 3/8 of a turn between two pilots must be followed
                                              by the count. At S = 128 and a linewidth-symbol-time product of
                                              1e-4 that is a 4-sigma step, and no test drives it.
-Slip count with ML stages                    Every correction is reported as a slip, so with ML stages the
-                                             count and ``CPR_SLIP`` can still include corrections of the
-                                             symbol path's own fold crossings near ±π/4 (40 in 2^18
-                                             symbols of DP-16QAM at 13.7 dB in the C model with the older
-                                             slip rule). With M = 0 the pilot quarter count ``n`` at the
-                                             reference separates them, but averaging spreads a pilot step
-                                             over 2M + 1 intervals, where ``n`` is 0 for a real step too.
-                                             A rule that sums the pilot steps over that span would
-                                             separate them at any M, and is not built.
+Slip threshold                               A correction is reported as a slip (``CPR_SLIP_COUNT``,
+                                             ``CPR_SLIP`` and the monitor's slip counters) only when
+                                             the averaged pilot phase turned by an eighth of a turn or
+                                             more over the 2M + 1 reference steps that end at the
+                                             reference. Every correction is still applied to the output
+                                             symbols. A noise-free quarter step gives at least 56° at M
+                                             = 2. At a linewidth-symbol-time product of 1e-4, S = 32
+                                             and M = 1 the laser phase noise over that span is about
+                                             14° RMS, so a fold crossing of the symbol path is reported
+                                             as a slip only past about three sigma. In the C model
+                                             DP-16QAM at 13.7 dB over 2^18 symbols gave 28 fold-
+                                             crossing corrections and no reported slip, where the
+                                             earlier rule reported all 28. No test drives a fold
+                                             crossing past the threshold.
 Blind bit change in the windows              A change of ``FRAME_FORMAT.BLIND`` in traffic is hitless for
                                              lock, frame count and slips, but the windows of the search and
                                              the ML stages run across it. Up to (1 + L) · N symbols (at
@@ -394,49 +280,49 @@ Carrier loop delays grew                     The complete search and ML pipeline
                                              36 and 71 blocks to 7, 37 and 74 (LANES = 128, 16, 8).
                                              ``DELAY_EQ_LONG`` and ``DELAY_FREQ`` grew with them, which
                                              slows decision-directed LMS and frequency tracking.
-Carrier stages not yet timed                 The back end's record compare now takes two stages and the
-                                             output lane one add per phase, and the checker asserts
-                                             that every symbol's next reference has been checked when
-                                             the back end reads its block. The back end's stages fit
-                                             the stage rules by reasoning only, because it has no timed
-                                             result at LANES = 128 (``make synth`` row). The output
-                                             lane (+1,472 ps), the search count with its scan
-                                             (+1,972 ps) and fd_carrier_front with the offset selection
-                                             after the unwrapper's RAM read (+1,135 ps) are timed,
-                                             before placement. At LANES = 8 the worst reference gap of
-                                             the tests (135 lanes) stays below the 143 the back
-                                             look-ahead covers, so the new assertion has not been
-                                             driven to its limit.
+Carrier stages not yet timed                 The back end, now split into per-polarization record
+                                             windows with one module per record, times at +1,309 ps at
+                                             LANES = 128 (``make synth`` with ``--top
+                                             fd_carrier_back``), its record window at +1,600 ps and a
+                                             record at +1,703 ps. The phase stage gained the span sum
+                                             of the slip threshold and has not been timed since (+1,195
+                                             ps before). The output lane (+1,472 ps), the search count
+                                             with its scan (+1,972 ps) and fd_carrier_front (+1,135 ps)
+                                             were timed before placement on earlier RTL.
+                                             fd_carrier_front drives the window's ``in_valid``, which
+                                             enables about 4,000 register bits per value, from one
+                                             flop, and has not been timed with the loaded child pins.
+                                             At LANES = 8 the worst reference gap of the tests (135
+                                             lanes) stays below the 143 that the back look-ahead
+                                             covers, so the look-ahead assertion has not been driven to
+                                             its limit.
 Frequency search accuracy                    The coarse trials test four angles and the fine trials 32,
                                              1/128 turn apart, on a capture of 128 symbols. The result
                                              must land within the pull-in range of the pilot tracking
                                              loop at the largest legal pilot spacing and averaging
                                              (±2^22, about ±41.7 MHz) with no wrong coarse trial. The
-                                             sweep of ``make targets`` (run alone with ``--only search``)
-                                             meets it on 1,024 captures at 12 dB: the worst result lies
-                                             1,078,049 words (2.38 fine steps, 10.7 MHz, 26% of the
-                                             range) from the offset, the RMS error is 321,119 words, and
-                                             the worst coarse winner lies 0.66 coarse steps away. The
-                                             sweep takes 7 to 36 s of wall time on one loaded core.
-                                             Within that range the 128 symbols of the capture still
-                                             limit the fine accuracy at low SNR, and the right trial can
-                                             sit up to 1/256 turn from its best test angle, so the fine
-                                             winner is often one fine step off. The search takes 601
-                                             blocks at LANES = 128 (76,928 symbols), 4360 at 16 and 8656
-                                             at 8.
+                                             sweep of ``make targets`` (run alone with ``--only
+                                             search``, on the estimator as it is now) meets it on 1,024
+                                             captures at 12 dB: the worst result lies 1,078,049 words
+                                             (2.38 fine steps, 10.7 MHz, 26% of the range) from the
+                                             offset and the worst coarse winner 0.66 coarse steps away.
+                                             The 128 symbols of the capture still limit the fine
+                                             accuracy at low SNR, so the fine winner is often one fine
+                                             step off. The search takes 601 blocks at LANES = 128
+                                             (76,928 symbols), 4,360 at 16 and 8,656 at 8.
 Search and scan results in control           Control copies the search result into ``FOE_FREQ_BASE``,
-                                             shows ``STATUS.SEARCH_BUSY`` and applies a scan result with
-                                             a commit of its own. ``top_search`` and ``top_scan`` check
-                                             them. A commit whose marked block reaches the estimator
-                                             between a landing block and the copy now keeps the result,
-                                             because the estimator holds it pending until the copy shows
-                                             (interface specification, requests that meet). The
-                                             checker asserts the rule. ``top_search_meet`` places a
-                                             marked block from 1 cycle before to 11 cycles after the
-                                             landing block and an ``FOE_FREQ_BASE`` write or a
-                                             ``COMMIT.GO`` in and beside control's copy cycle, but it
-                                             has not yet run on this RTL, because its build did not
-                                             finish in time.
+                                             shows ``STATUS.SEARCH_BUSY`` and applies a scan result
+                                             with a commit of its own. ``top_search`` and ``top_scan``
+                                             check them. A commit whose marked block reaches the
+                                             estimator between a landing block and the copy keeps the
+                                             result, because the estimator holds it pending until the
+                                             copy shows (interface specification, requests that meet),
+                                             and the checker asserts the rule. ``top_search_meet``
+                                             places a marked block from 1 cycle before to 11 cycles
+                                             after the landing block and an ``FOE_FREQ_BASE`` write or
+                                             a ``COMMIT.GO`` in and beside control's copy cycle, and
+                                             passes on the RTL of the acquisition change, before the
+                                             merge.
 Dispersion scan resolution at small sizes    The scan window holds LANES/2 bin pairs, 4 at LANES = 8.
                                              Neighbouring default fine candidates differ by 1/1024 turn
                                              per bin, which is also the step of the sine table, so at
@@ -450,13 +336,15 @@ Dispersion scan not synthesized              The scan engine has not been synthe
                                              cosine stage holds the whole 256-entry table lookup, as the
                                              frequency search does, and its 70-bit score sums take a
                                              stage each.
-Stage valid fanout into lane modules         The demapper gives every pair of lanes its own copies of
-                                             the valid pipeline. Other units still drive a stage valid
-                                             into every lane or sample module from one flop (for
-                                             example the front end's 512 correction modules). A parent
-                                             is timed with its children's pins as ports with no load,
-                                             so synthesis does not show that fanout, and layout must
-                                             build buffer trees or flop copies for it.
+Stage valid fanout into lane modules         The front end's correction and deskew modules (per pair of
+                                             samples), the Farrow interpolator (per output), the
+                                             carrier window (per value and per eight positions) and the
+                                             demapper keep their own copies of the valid pipeline, and
+                                             every child input pin is loaded in its parent's timing
+                                             run, so the fanout shows in the slack. fd_carrier_front,
+                                             which drives the window's valid from one flop, has not
+                                             been timed since, and the other units have not been
+                                             surveyed.
 Same-header reload needs the guard off       ``top_e2e_reload`` reaches the same-header state only
                                              with a source built at the ADC and the guard off. Both
                                              outputs learn the X source while the Y source is absent
@@ -474,33 +362,19 @@ Same-header reload needs the guard off       ``top_e2e_reload`` reaches the same
                                              early in CMA, and that run locked with or without the
                                              reload. So no channel of the generator is known where
                                              the guard misses a case that the reload cures.
-Tap centering off at reset                   ``TR_CONTROL.CENTROID_ENABLE`` resets clear. The main lobe
-                                             offset brings taps three symbols early back to the centre
-                                             through the slice in the C model (the chain behind the
-                                             seeded channel at 12 dB with one symbol of DGD and 20 ppm,
-                                             seeds 1 to 3): three steps, an offset of 3 after them,
-                                             lock held, exact accounting and the bit error bound met.
-                                             ``top_centre_early`` makes that run in RTL and passes
-                                             (``make test``). Taps moved three symbols late before
-                                             acquisition did not lock at seeds 1 and 3, because the
-                                             Y-row shift that corrects the DGD's lane distance pushes
-                                             the Y row past the last tap, so the test starts from taps
-                                             early. With centering on from the first commit on the same
-                                             channel and the taps centred, the model took 5 to 14 steps
-                                             in about nine frames at seeds 1 to 6, going back and
-                                             forth. The main lobe follows the larger of the two rows,
-                                             and with one symbol of DGD their main taps sit two taps
-                                             apart, so the offset moved between about ±2 and ±30 and
-                                             crossed the threshold both ways. Every step kept lock and
-                                             exact accounting and the bit error ratio stayed inside the
-                                             bound, but each discarded the gradients in flight (2,182
-                                             in all at seed 3). With no DGD or half a symbol of it no
-                                             step came (seeds 1 to 3). With the full centroid of both
-                                             rows the runs at seeds 1 to 3 took no step.
-                                             ``top_centre_reset`` makes the run from reset in RTL,
-                                             requires no step while the checker runs and fails with
-                                             five steps (tests that fail). Until a rule holds still with DGD, software
-                                             should set the bit only after acquisition.
+Tap centering off at reset                   ``TR_CONTROL.CENTROID_ENABLE`` resets clear. The offset is
+                                             the midpoint of the two rows' main lobes. On the seeded
+                                             channel (12 dB, one symbol of DGD, 20 ppm) it holds still
+                                             from the first commit: no step at seeds 1 to 6 in the C
+                                             model, and ``top_centre_reset`` in RTL with the offset at
+                                             16 throughout. It brings taps three symbols early back in
+                                             three steps (``top_centre_early``, and seeds 1 to 6 in the
+                                             model). The ``top_acq*`` tests run with the reset value
+                                             and none has run with centering on, so software sets the
+                                             bit after acquisition until they have. Taps moved three
+                                             symbols late before acquisition still do not lock at seeds
+                                             1 and 3, because the Y-row shift that corrects the DGD's
+                                             lane distance pushes the Y row past the last tap.
 Adaptation pause after a centering step      The equalizer discards every gradient formed before a
                                              centering step, because it was formed for the taps
                                              before the move. After each step CMA and RDE take no step
@@ -515,65 +389,50 @@ Edge taps lost on a centering step           The two taps that a centering step 
                                              the tap energy on each of six steps (16QAM at 16 dB, taps
                                              three symbols late and early). The symbol count is exact
                                              either way.
-Main lobe offset with a large DGD            The centering offset places the main tap of both rows
-                                             together. With one symbol of DGD the rows' main taps sit a
-                                             tap either side of the centre and the offset stays inside
-                                             the threshold, but at two symbols or more they sit two
-                                             taps off, and the offset follows whichever row is
-                                             stronger, so a step could be taken toward one row. No
-                                             test runs centering at more than one symbol of DGD.
-RDE in the channel tests                     ``top_e2e_16qam`` and ``top_e2e_64qam`` run RDE between
-                                             CMA and DD for the sequencer's dwell of 4,096 blocks, with
-                                             the thresholds scaled to the output power. In the chained
-                                             C model behind their channels (the acquisition of
-                                             ``fd_e2e_sim`` with 4,096 blocks of RDE) 16QAM gave 3.7e-3
-                                             to 4.0e-3 at seeds 1 to 3 against the bound of 4.5e-3.
-                                             64QAM converged in RDE at every seed, but gave 4.22e-3 and
-                                             4.16e-3 (seed 1), 4.32e-3 and 4.33e-3, 4.19e-3 and
-                                             3.98e-3, and 3.91e-3 and 3.91e-3 (seed 4) against
-                                             4.185e-3, where CMA straight to DD gave 4.0e-3 and 3.8e-3
-                                             at seed 1 and 4.07e-3 and 4.27e-3 at seed 4. RDE moves
-                                             64QAM across a bound that it already meets only narrowly
-                                             (see the margin below). Neither test has been run in RTL
-                                             with RDE yet.
-Equalizer convergence at LANES = 128         The update delays and step sizes count blocks, and a
-                                             block holds LANES symbols, so CMA and DD take 8 times as
-                                             many symbols at LANES = 128 as at 16. In the C model
-                                             (``fd_e2e_sim --lanes 128``, seed 1) the sequence of
-                                             ``top_e2e_16qam`` (CMA until lock, two frames of DD,
-                                             three frames measured) gives 5.3e-3 and 5.2e-3 against
-                                             the bound of 4.5e-3, 4.6e-3 and 4.5e-3 after ten frames
-                                             of DD and 4.2e-3 and 4.3e-3 after 40. That of
-                                             ``top_e2e_64qam`` gives 1.4e-2 and 1.3e-2, and 6.4e-3 and
-                                             6.2e-3 after ten frames, against 4.2e-3. A DD step shift
-                                             of 9 converges faster there (6.0e-3 and 5.9e-3 after ten
-                                             frames of 64QAM) but costs at LANES = 16, and the long
-                                             delay (204 blocks at LANES = 128) does not allow 8. The
-                                             specification gives no convergence time, and the channel
-                                             tests run at LANES = 16 only.
-Bit error margin of 16QAM and 64QAM          ``top_e2e_16qam`` and ``top_e2e_64qam`` pass at LANES = 16
-                                             (3.6e-3 and 4.0e-3 against 4.5e-3, and 3.9e-3 and 3.9e-3
-                                             against 4.2e-3, ``make test``). Their loss came from the
-                                             equalizer: the out-of-band taps of the centre spike and
-                                             the gain swing of CMA at a step shift of 7 (equalizer
-                                             section, Adaptation and Initial taps). In the C model
-                                             (``fd_e2e_sim``, two frames of DD, three measured) seeds
-                                             1 to 6 give 3.3e-3 to 3.8e-3 for 16QAM, but 3.8e-3 to
-                                             4.3e-3 for 64QAM, where seed 4 misses on Y (4.27e-3).
-                                             Without the clock offset 64QAM gives 3.2e-3 to 3.5e-3,
-                                             at 5 ppm 3.3e-3 to 3.7e-3 and at 50 ppm 3.6e-3 to 3.9e-3,
-                                             so the test's 20 ppm costs most. At 20 ppm the sampling
-                                             phase turns once in about 1,560 blocks at LANES = 16, not
-                                             far from four times the DD update delay (237 blocks),
-                                             where the delayed DD loop may amplify the cubic
+Centering with a large DGD                   When the DGD is split over both rows (a rotation near
+                                             45°), each row's main tap can move between the two delays.
+                                             At two symbols or more that moves the midpoint by 32 and
+                                             can cause a step. With one symbol of DGD, taps that start
+                                             late take one extra step (16 to −16). No test runs
+                                             centering above one symbol of DGD, or from late taps with
+                                             DGD.
+RDE in the channel tests                     ``top_e2e_16qam`` and ``top_e2e_64qam_rde`` run CMA, RDE
+                                             for the sequencer's dwell and DD, and pass (3.62e-3 and
+                                             3.48e-3 against 4.5e-3, 4.10e-3 and 4.01e-3 against
+                                             4.185e-3). A CMA dwell of the same length gave the same
+                                             bit error ratios in the C model, so RDE was not the cause
+                                             of the earlier miss. The DD step shift now resets to 11
+                                             (``EQ_MU`` 0x000B0808), which gives 3.51e-3 to 4.08e-3 for
+                                             64QAM at seeds 1 to 6 in the C model. ``top_e2e_64qam``
+                                             (CMA to DD) gives 4.05e-3 and 4.00e-3, so its margin is
+                                             about 3%.
+Equalizer convergence at LANES = 128         The update delays and step sizes count blocks. In the C
+                                             model (``fd_e2e_sim --lanes 128 --frame-report``, seed 1)
+                                             DD reaches the 64QAM bound after six frames on a channel
+                                             without clock offset or linewidth. With the laser
+                                             linewidth of the channel tests (1e-5 per laser) 64QAM
+                                             stays at 5.0e-3 to 7.1e-3 for 60 frames, at DD step shift
+                                             10 or 11, so the miss is a floor, not a convergence time,
+                                             and its cause is not traced. 16QAM is inside its bound
+                                             from about frame 15. A step size that scales with LANES
+                                             would need a shift of about 8, which the DD delay of 204
+                                             blocks is not expected to keep stable, so it was not
+                                             built. In the whole-chain case of ``make targets``
+                                             (sequencer from reset, LANES = 128) the bit error ratio
+                                             settles within 10% of its final value 344,064 to 376,832
+                                             symbols after ``ACQ_DONE``.
+Bit error margin of 16QAM and 64QAM          At DD step shift 11 ``top_e2e_16qam`` gives 3.62e-3 and
+                                             3.48e-3 against 4.5e-3 and ``top_e2e_64qam`` 4.05e-3 and
+                                             4.00e-3 against 4.185e-3 (LANES = 16). Without the clock
+                                             offset 64QAM gave 3.2e-3 to 3.5e-3 in the C model at shift
+                                             10, so the test's 20 ppm costs most. At 20 ppm the
+                                             sampling phase turns once in about 1,560 blocks at LANES =
+                                             16, not far from four times the DD update delay (237
+                                             blocks), where the delayed DD loop may amplify the cubic
                                              interpolator's phase-dependent response instead of
-                                             following it. That is a likely cause, not a shown one. A
-                                             DD step shift of 11 gives 3.7e-3 to 4.1e-3 but converges
-                                             more slowly (see the entry on LANES = 128). With noise
-                                             alone 64QAM gives 2.5e-3 to 2.8e-3 (seeds 1 to 3), and
-                                             the test's laser linewidth (a linewidth-symbol-time
-                                             product of 1e-5 per laser, four times that of the
-                                             accuracy target) costs about as much as the clock offset.
+                                             following it. That is a likely cause, not a shown one. The
+                                             test's laser linewidth (a linewidth-symbol-time product of
+                                             1e-5 per laser) costs about as much as the clock offset.
 Stale gradients after a command              CMA and RDE gradients formed before a command still land
                                              up to 32 blocks after it, as the equalizer section says.
 Late decision errors are dropped             A decision error that arrives after its update block is
@@ -594,36 +453,39 @@ Size at LANES = 128                          About 300 flops per butterfly and 2
                                              engines in the equalizer could share one.
 Repeated logic                               ``fd_freq_lane`` keeps its own round and saturate function
                                              instead of ``fd_math_pkg::round_saturate``, because
-                                             deliberate test bug M33 and its proof name a line of it
-                                             and the row has not been redrawn. The saturating adds of
-                                             ``fd_eq_taps`` and ``fd_freq`` are separate helpers.
-                                             Prefix compaction is written three times, rotation with
-                                             rounding three times, the seq indexed feedback buffer four
-                                             times and the configuration copy load six times. The
-                                             derotation and decision of a lane are written again in
-                                             ``fd_carrier_lane``, ``fd_carrier_ml_decide`` and
-                                             ``fd_carrier_output_lane``, and the macro simulation
-                                             models repeat one pattern. The unit testbenches share
-                                             their clock, cycle count and watchdog, but each keeps its
-                                             own reset task, since each clears its own state, and
-                                             ``tb_carrier`` keeps its own check function and counters
-                                             instead of those of ``fd_model_dpi_pkg``. The duplicate
-                                             finder also shows the prefix scan of the carrier's search
-                                             count and unwrapper written twice, the registered tree
-                                             level of ``fd_cdc_scan`` and ``fd_cdc_tone``, the register
-                                             read and write logic of ``fd_ctrl_acq`` beside
-                                             ``fd_ctrl``'s, two reference memory updates in the frame
-                                             synchronizer model, the similar per-sample shells of the
-                                             front-end and Farrow submodules, the sequencer checker's
-                                             commit tracker written as the sequencer's own (so a fault
-                                             common to both would pass the checker), the step-field
-                                             merge of ``fd_ctrl_cfg`` as one ``if`` per field, and the
-                                             model's step table repeated per step in
-                                             ``fd_model_ctrl.c``. The performance monitor repeats the
-                                             reference pattern instances and the configuration copy of
-                                             carrier recovery and the demapper (frame mask and the
-                                             two PRBS generators per polarization in ``fd_perfmon``
-                                             beside ``fd_carrier`` and ``fd_demapper``).
+                                             deliberate test bug M33 and its proof name a line of it.
+                                             The saturating adds of ``fd_eq_taps`` and ``fd_freq`` are
+                                             separate helpers. Prefix compaction is written three
+                                             times, rotation with rounding three times, the indexed
+                                             feedback buffer four times and the configuration copy load
+                                             five times. The derotation and decision of a lane are
+                                             written again in ``fd_carrier_lane``,
+                                             ``fd_carrier_ml_decide`` and ``fd_carrier_output_lane``.
+                                             The unit testbenches share their clock, cycle count and
+                                             watchdog, but each keeps its own reset task, since each
+                                             clears its own state, ``tb_carrier`` keeps its own check
+                                             function and counters instead of those of
+                                             ``fd_model_dpi_pkg``, and ``tb_cdc``, ``tb_timing`` and
+                                             ``tb_equalizer`` each keep a function that shows the first
+                                             differing sample or lane. The duplicate finder also shows
+                                             the prefix scan of the carrier's search count and
+                                             unwrapper written twice, the register read and write logic
+                                             of ``fd_ctrl_acq`` beside ``fd_ctrl``'s, two reference
+                                             memory updates in the frame synchronizer model, the
+                                             similar per-sample shells of the front-end and Farrow
+                                             submodules, the step-field merge of ``fd_ctrl_cfg`` as one
+                                             ``if`` per field, and the model's step table repeated per
+                                             step in ``fd_model_ctrl.c``. The scan and tone sums of the
+                                             compensator now use ``fd_adder_tree``, the rounding of
+                                             complex products in the bins and butterflies is one
+                                             function, and the monitor no longer repeats carrier
+                                             recovery's reference generators. The duplicate finder on
+                                             the latest changes also shows the valid copy pipelines of
+                                             ``fd_fe_correct`` and ``fd_fe_deskew`` written alike, the
+                                             channel and run setup repeated in the targets driver, the
+                                             end-to-end driver and the model's whole-slice run, and the
+                                             gate-level wrapper of the slice repeating its port list,
+                                             which a wrapper needs.
 Scan accuracy at LANES = 8                   At LANES = 8 the scan window holds only 4 bin pairs.
                                              ``top_scan_8`` passes on this tree with errors of −42.5
                                              to 46 fine steps against the target of 64 (seed 2, the
@@ -632,16 +494,6 @@ Scan accuracy at LANES = 8                   At LANES = 8 the scan window holds 
                                              end by three steps (67) with the same seed, so the margin
                                              is small. ``top_scan`` at LANES = 16 gives 0.7 to 18
                                              fine steps against a target of 32.
-Comment style                                In ``fd_cdc``, ``fd_cdc_bin``, ``fd_fft_butterfly``,
-                                             ``fd_freq_search``, ``fd_freq_search_path``,
-                                             ``fd_fe_deskew``, ``fd_eq_gradient``,
-                                             ``fd_tr_farrow_output``, the RAM wrappers and the shared
-                                             modules ``fd_adder_tree``, ``fd_math_pkg`` and
-                                             ``fd_ram_pkg`` only the existing step comments have been
-                                             shortened to labels. Their module headers have not been
-                                             reviewed and their unlabelled stages have no labels yet.
-                                             Every RTL file uses the one stage-suffix scheme of the
-                                             datapath specification.
 End-to-end runs at LANES = 128 and 8         C model runs of the ``top_e2e_qpsk`` steps at LANES = 128
                                              lose lock with the tests' ``beta`` of 4,000,000. ``beta``
                                              counts turns per squared bin of the 4·LANES-point FFT,
@@ -683,24 +535,6 @@ Control cycle by cycle in part of the tests  Only the ``top_acq*`` tests and ``t
                                              either case. In the tests that run cycle by cycle the
                                              loss-of-signal rule still takes the block power that the
                                              slice's front end reports.
-Reset and copy-cycle tests not run in full   The new ``top_acq_*_reset_*``, ``top_acq_write_copy`` and
-                                             ``top_e2e_reload_meet*`` tests were written for this
-                                             landing, but the machine was loaded so heavily that the
-                                             top-level testbench, built at ``-O0`` to fit the time,
-                                             ran at 10 to 25 cycles per second. ``top_acq_timeout``,
-                                             ``top_acq_soft_reset_short``, ``top_acq_pin_reset_short``,
-                                             ``top_e2e_reload_meet`` and ``top_e2e_reload_meet_same``
-                                             ran to the end and pass with every commit start and end
-                                             matching the model. ``top_acq_write_copy``,
-                                             ``top_e2e_reload_meet_after``, the six resets followed
-                                             by lock and ``top_acq`` with the other ``top_acq*``
-                                             tests under the cycle-by-cycle control model have not
-                                             run, nor have the tests that keep the old path
-                                             (``top_commit``, ``top_resets``).
-Lock margin of the default limits            In the C model sweep at LANES = 128 the frequency search
-                                             takes 573,000 of the 2^20 symbols and lock comes at about
-                                             900,000, so a second pass after any timeout cannot lock in
-                                             time. The limits have not been tuned for margin.
 Blind header anchor                          The quarter turn of each frame comes from the header
                                              symbol at index 0 alone. A symbol error there turns the
                                              first payload symbol of the frame, and before the first
@@ -758,4 +592,39 @@ Bounded demapper proof                       The packing proof runs from reset t
                                              and buffer across blocks, and one block reaches any
                                              offset, so we expect no gap beyond that depth, but no
                                              induction shows it.
+Copy in the cycle of the soft reset write    The control section has a commit that would start in the
+                                             cycle of the write that sets ``CONTROL.SOFT_RESET`` still
+                                             copy, with no prepare pulse. In the RTL
+                                             (``fd_ctrl_commit``) the soft reset wins, nothing is
+                                             copied and ``COMMIT_PENDING`` stays set, and the model
+                                             copies and the testbench then expects a prepare pulse. The
+                                             three disagree. No test reaches that cycle, and it was
+                                             found by reading.
+Held-configuration reference                 The reconfiguration tests replay the recorded run once per
+                                             configuration, held from reset. The replay's equalizer and
+                                             timing state is never bit-identical with the run's after a
+                                             landing, because the taps carry their history, so rare
+                                             single-bit errors of a high-order format can differ
+                                             between the two far outside any filter's memory (3 with N
+                                             = 3 in 64QAM at 30 to 55 thousand symbols after the
+                                             landing). Before a landing the replay decodes frames of
+                                             the other format with its own decisions, which disturbs it
+                                             when that format is 64QAM in DD (655 errors in the replay
+                                             of the QPSK to 64QAM commit in a slip against 10 in the
+                                             run). The rule that every run error outside the guard must
+                                             be in the replay therefore fails on events that are not
+                                             hits, and a reference that adopts the held configuration a
+                                             few frames before each landing, or a statistical bound on
+                                             the unmatched errors, is not built.
+Gate-level reset check                       ``make gates`` synthesizes the units at LANES = 8 with
+                                             their hierarchy and starts each netlist from X in Icarus.
+                                             Control, the frame synchronizer, the frequency estimator
+                                             and the performance monitor leave reset with every control
+                                             output known. The demapper's FEC marks stayed unknown
+                                             until the first word, because their flops had no reset.
+                                             They now reset to zero, and the demapper's netlist has not
+                                             been checked again. The front end, compensator, timing and
+                                             carrier netlists were not built, the equalizer's Yosys run
+                                             went past 6 GB, and the slice netlist and
+                                             ``top_end_to_end`` on it have not run.
 ===========================================  ==========================================================

@@ -58,7 +58,7 @@ stall:
   delay and decision-directed LMS at a long one through a RAM delay line and
   gradient queue, freeze, tap init, row exchange, Y-row shift, a singularity
   guard over lags −7 to 7, a Y-row reload on command or on a same-header
-  report, the tap centroid of both rows for timing recovery, and a move of
+  report, the midpoint of the two rows' main lobes for timing recovery, and a move of
   every tap by one symbol, with the window realigned, on a centering step.
 - Frequency offset estimator: 32-bit NCO with LANES phases per clock,
   derotation, a pilot-difference tracking integrator, a saturating frequency
@@ -75,7 +75,8 @@ stall:
   window of 2N + 1 symbols (N up to 15, with a halo across blocks), zero to
   two ML stages summed in the quadrant frame of the search, quarter-turn
   unwrapping, and cycle slips detected and corrected against the next
-  pilot. In blind mode the test angles cover the whole quarter turn, the
+  pilot, reported as a slip when the pilot phase turned by an eighth of a
+  turn over the averaging span. In blind mode the test angles cover the whole quarter turn, the
   quadrant count runs across blocks and each header re-anchors it. The
   decision and frequency errors go back at their fixed delays.
 - Demapper: max-log LLRs for Gray-mapped QPSK, 16QAM and 64QAM scaled by a
@@ -91,7 +92,8 @@ stall:
   with a timeout or dwell per step, restart counts and interrupts. Software
   can hold it and step acquisition itself.
 - Performance monitor: per polarization, the signal and error energy of
-  the pilots, pilot decision errors and slips in saturating counters that
+  the pilots, measured against the pilot flags and known bits that carrier
+  recovery hands over with each symbol, pilot decision errors and slips in saturating counters that
   one write snapshots together with the frequency word, the tracking
   integrator and the active and scanned dispersion, and a capture buffer
   of 4,096 corrected symbols per polarization in a single-port RAM,
@@ -106,12 +108,13 @@ stall:
 | `dv/model/` | C reference model, one block function per unit, called over DPI |
 | `dv/tb/` | unit testbenches of the hardest units and the top-level testbench, `dv/tests.txt` lists every test |
 | `dv/targets/` | the accuracy and slip target sweep: C driver, NumPy and SciPy floating-point model and theory curves |
-| `dv/mutants.tsv`, `dv/mutant_waivers.tsv` | deliberate test bugs and the test that must catch each, and the waived survivors with their reasons |
+| `dv/mutants.tsv`, `dv/mutant_waivers.tsv` | deliberate test bugs and the test that must catch each, and the waived survivors with their reasons (none at present) |
+| `dv/gates/` | the gate-level reset testbench, the slice wrapper that puts the netlist in the top-level testbench, and flop models for Verilator |
 | `dv/coverage_waivers.txt` | the lines left out of the coverage figures, with their reasons |
 | `dv/formal/` | SymbiYosys proofs and their harnesses, and the eqy proofs of equivalent test bugs |
 | `doc/` | interface and datapath specifications, design review, known issues |
 | `syn/` | elaboration check, synthesis and timing scripts, OpenROAD flow configuration and SDC |
-| `scripts/` | the trig table generator, test runner, coverage report, mutant runner and synthesis driver |
+| `scripts/` | the trig table generator, test runner, coverage report, mutant runner, synthesis driver, layout run and report, and the gate-level flow |
 
 ## Use
 
@@ -138,8 +141,11 @@ the units whose tests pass, each test of a fault stopping the fault's run at
 its first failure. `.ci/run` installs what it needs and runs lint, test,
 elab, coverage, formal and mutants. Outside CI, `make targets` runs the
 accuracy, slip and acquisition sweeps (it needs NumPy and SciPy),
-`make synth` synthesizes and times the slice and `make pnr` lays out units
-at LANES = 8.
+`make synth` synthesizes and times the slice, `make pnr` lays out units
+and lane-level modules at LANES = 8 (`PNR_RUNS`, a unit under 40,000 cells
+whole and a larger one by its lane-level modules) and tabulates them with
+`scripts/pnr_report.py`, and `make gates` synthesizes the units at
+LANES = 8 and starts each netlist from X in Icarus.
 
 ## Synthesis
 
@@ -152,7 +158,10 @@ nets by gain, because there is no placement yet, and reports setup slack.
 The clock has 30 ps of uncertainty. Every input and output port gets a
 delay of a fifth of the period (598 ps), as in the layout constraints, and
 so does every pin of a black-box child, since unit and lane boundaries are
-registered. `rst_n` is a false path. RAM wrappers over 4,096 bits are built
+registered. Each child input pin also gets its own output port behind a
+buffer, loaded with the capacitance that the child's own cells put on it,
+so a valid that drives many lane modules shows its fanout after buffering.
+A parent is timed after its children. `rst_n` is a false path. RAM wrappers over 4,096 bits are built
 from the PDK's register-file and single-port macros, and the macros' liberty
 timing is used.
 
@@ -172,7 +181,8 @@ is timed unbuffered and marked so in the table, and its slack is then
 pessimistic, because every load of a high-fanout net sits on one driver.
 Ports of the timing netlist that reach no cell, such as a bus passed from
 one child to the next, are dropped, since they hold no logic. Flops named
-`*_replica_q` are copies made to split a fanout (the demapper's valids), and
+`*_replica_q` are copies made to split a fanout (the valids of the demapper,
+the front end, the Farrow interpolator and the carrier window), and
 the flow keeps them apart instead of merging them. A module that cannot be
 read has no result, and neither has anything below it. `SYNTH_JOBS` and
 `SYNTH_FLAGS` (for example `--memory 2.8 --big-memory 5.5 --resume`) set the
@@ -181,60 +191,52 @@ modules.
 
 ## Measured results
 
-Each figure names the target that measured it and the tree it was taken
-on. The accuracy figures are taken at LANES = 128 with the C model, which
-is bit-exact with the RTL at the sizes simulated (LANES = 16 and 8). Rows
-marked "earlier tree" were not run again on this landing's RTL.
+Each figure names the target that measured it. The accuracy figures are
+taken at LANES = 128 with the C model, which is bit-exact with the RTL at
+the sizes simulated (LANES = 16 and 8). Rows marked "earlier tree" were not
+run again on this tree's RTL.
 
 | Check | Target | Result |
 |---|---|---|
-| Verilator `-Wall` and slang, whole slice with checkers | `make lint` (`lint-128` and `lint-8` in CI) | clean at LANES = 128 and 8 (Verilator and slang) and at 16 (slang) on this landing's merged tree |
-| Yosys elaboration (latches, loops, undriven, multiple drivers) | `make elab` (`elab-8` in CI) | clean for the whole slice at LANES = 8 on this landing's merged tree; at 16 on the earlier tree, and at 128 each unit is read on its own outside CI |
-| Unit and top-level tests, bit-exact against the C model on every unit boundary | `make test` | on this landing's merged tree every unit test at LANES = 16 passes (23, `centering_16` and `centering_16_2` with tap centering's new rule, and `centering_8` and `timing_8_centroid` of `make test-all` too) and 44 of the 47 top-level tests that ran pass; the three failures are handled as the known issues say (`top_e2e_64qam` is back on CMA straight to DD, `top_acq_write_copy` and `top_centre_reset` are known failures) |
-| DP-16QAM at 16 dB through CMA, RDE and DD on the seeded channel at LANES = 16, against the AWGN theory at 1 dB less SNR | `make test` (`top_e2e_16qam`) | 3.62e-3 and 3.57e-3 against 4.5e-3, exact accounting, lock held |
-| DP-64QAM at 22 dB on the same channel | `make test` (`top_e2e_64qam`, CMA to DD) and `make test-all` (`top_e2e_64qam_rde`) | through RDE 4.22e-3 and 4.16e-3 against 4.185e-3, a known failure; from CMA straight to DD 3.94e-3 and 3.92e-3, exact accounting, lock held |
-| Tap centering through the slice from taps three symbols early, 12 dB, one symbol of DGD, 20 ppm | `make test` (`top_centre_early`) | three steps, lock held, exact accounting, bit error bound met |
-| Frequency search, 1,024 random captures of QPSK at 12 dB across ±4 GHz | `fd_targets --search` (the sweep of `make targets`, driver run on its own) | every result within the pull-in range of 2^22: worst 2.38 fine steps (10.7 MHz), worst coarse 0.655 steps, no wrong coarse trial. The search lands after 601 blocks at LANES = 128, 76,928 symbols with its capture, against 4,337 blocks before |
-| Acquisition from reset through the slice at LANES = 16, nominal channel | `make test` (`top_acq`) | every step lands on a marked block and every sequencer commit starts and ends on the model's cycle, lock and exact accounting, 186 s of simulation against 326 s before the search was widened |
-| Lock from reset within 2^20 symbols at the channel corners, and no lock on noise alone | `make targets` (acquisition cases) | not run on this tree; the earlier tree failed at the low end of the dispersion scan range, where the first search returns a wrong word, and the cause lies ahead of the search (known issues) |
-| DP-64QAM, two 100 kHz lasers, required SNR at BER 2e-2 (S = 32, M = 1, N = 15, two ML stages) | `make targets` (earlier tree) | 18.69 dB: 0.27 dB above AWGN theory (18.43 dB, target 1.0 dB) and 0.06 dB above the floating-point model (18.64 dB, target 0.3 dB) |
-| DP-16QAM, linewidth-symbol-time product 1e-4 (S = 32, M = 1, N = 10, one ML stage) | `make targets` (earlier tree) | 13.13 dB: 0.42 dB above theory (12.71 dB) and 0.05 dB above the floating-point model (13.08 dB) |
-| Slips over 2^22 symbols of DP-64QAM at 1 dB above the threshold | `make targets` (slip point, driver run on its own, earlier carrier rule) | 9 quarter-turn corrections, each at its next pilot, and no quarter-turned run in the output; under the present rule each is reported as a slip; not repeated since |
-| DP-64QAM blind-mode differential-coding factor (target 1.43 ± 15%) | `make targets` (earlier tree) | 1.53 (±0.5% at 95%); `top_blind` (`make test`, LANES = 16, 21 dB) measured 1.54 (±2.1%) on the earlier tree |
-| Short accuracy measurement at LANES = 16, DP-64QAM and DP-16QAM at 1 dB above the threshold | `make test` (`carrier_16_targets`) | passes on this tree (bit error ratio below 2e-2, no quarter-turned run) |
-| Line and branch coverage of the RTL and the test plan's cover points over `make test` | `make coverage` | on this landing's merged tree, 98.6% of lines and 98.7% of branches in total, every unit at 95.8% or more; 3 of 55 cover points are not reached by the runs made and are listed (known issues) |
-| SymbiYosys proofs at LANES = 8: control and sequencer checkers (depth 20), capture RAM (unbounded), repacker samples and accounting, demapper packing and frame mask (bounded, test plan) | `make formal` | all six pass on this landing's merged tree, about 270 s of CPU time in total on one core |
-| Deliberate test bugs (one-line faults applied to copies, never to the product) | `make mutants` | 31 rows on this landing's merged tree: 26 killed by their test (each stopping at its first failing test), 4 proved equivalent with eqy, and M39, drawn this landing, survived `top_search_8` and is waived with its reason in `dv/mutant_waivers.tsv` (known issues) |
-| Synthesis and setup timing at LANES = 128, ASAP7 slow corner, 2.99 ns, before placement | `make synth` (earlier tree) | fails: 196 of 215 module runs timed in one run, 195 with positive slack; one adder tree timed unbuffered at −9,057 ps and 19 runs without a result (known issues) |
-| Layout of `fd_ctrl` at LANES = 8, ASAP7, 2.99 ns, slow and fast corners | `make pnr` (earlier tree) | 7,177 cells, every net routed, 0 router DRC violations, setup slack +833 ps, hold slack +3 ps |
-
-The layout figure comes from the flow settings of `make pnr` run by hand on
-the control unit before the target was written. The other units are past
-40,000 cells at LANES = 8, so they have not been laid out.
+| Verilator `-Wall` and slang, whole slice with checkers | `make lint` (`lint-128` and `lint-8` in CI) | clean at LANES = 128 and 8 |
+| Yosys elaboration (latches, loops, undriven, multiple drivers) | `make elab` (`elab-8` in CI) | clean for the whole slice at LANES = 8; at 128 each unit is read on its own outside CI |
+| Unit and top-level tests, bit-exact against the C model on every unit boundary | `make test` | every test passes except `top_reconfig_short`, a known failure of the held-configuration check; `top_acq_timeout` passes after a fix of the sequencer commit checker (known issues, Tests that fail) |
+| Rows of `make test-all` run on this tree | `make test-all` (the rows named in the known issues) | every `carrier_8*` test, the blind acquisition at +3.97 GHz, the blind drift and the blind bit in traffic, tap centering from reset, 64QAM through RDE, the reset-then-lock runs, loss of signal, the search and its meeting test, the rotation and ±100 ppm runs pass; `top_acq_blind_low` and `top_reconfig` are known failures |
+| DP-16QAM at 16 dB through CMA, RDE and DD on the seeded channel at LANES = 16, against the AWGN theory at 1 dB less SNR | `make test` (`top_e2e_16qam`) | 3.62e-3 and 3.48e-3 against 4.5e-3, exact accounting, lock held |
+| DP-64QAM at 22 dB on the same channel, DD step shift 11 | `make test` (`top_e2e_64qam`) and `make test-all` (`top_e2e_64qam_rde`) | through RDE 4.10e-3 and 4.01e-3, from CMA straight to DD 4.05e-3 and 4.00e-3, against 4.185e-3 |
+| Tap centering through the slice, 12 dB, one symbol of DGD, 20 ppm | `make test` (`top_centre_early`) and `make test-all` (`top_centre_reset`) | from taps three symbols early three steps (offset −79, −47, −15, 17); from reset with centering on no step, offset 16 throughout; lock held, exact accounting, bound met |
+| Monitor SNR from the snapshot against the channel's, QPSK at 12 dB, LANES = 16 | `make test` (`top_perfmon_snr_16`, `top_perfmon_snr_128`) | S = 16: 11.29 and 11.34 dB over 4,136 pilots (bound 10.65 to 12.33 dB); S = 128: 11.08 and 11.25 dB over 2,310 pilots (bound 10.52 to 12.43 dB); every snapshot register equal to the model |
+| Frequency search, 1,024 random captures of QPSK at 12 dB across ±4 GHz | `fd_targets --search` (the sweep of `make targets`, run on its own) | every result within the pull-in range of 2^22: worst 2.38 fine steps (10.7 MHz), no wrong coarse trial; the search lands after 601 blocks at LANES = 128, 76,928 symbols with its capture |
+| Lock from reset or loss of signal within 2^20 symbols, 3 seeds at each of 12 corners, and no lock on noise alone | `make targets` (acquisition part, `run_targets.py --only acquisition`) | every run ends FRAME on lock within three quarters of 2^20 with no timeout, worst 593,152 symbols (45°); 3 × 2^20 symbols of noise give no lock and no FEC word |
+| Acquisition through the slice at LANES = 16 | `make test` (`top_acq`) and `make test-all` (`top_acq_cd_low`, `top_acq_cd_low_5`, `top_acq_cd_high`) | lock after 438,040 to 448,408 symbols, every sequencer commit on the model's cycle, exact accounting |
+| DP-64QAM, two 100 kHz lasers, required SNR at BER 2e-2, carrier recovery and demapper on the symbol-rate channel (S = 32, M = 1, N = 15, two ML stages) | `make targets` (earlier tree) | 18.69 dB: 0.27 dB above AWGN theory (18.43 dB, target 1.0 dB) and 0.06 dB above the floating-point model (18.64 dB, target 0.3 dB) |
+| DP-16QAM, linewidth-symbol-time product 1e-4, same (S = 32, M = 1, N = 10, one ML stage) | `make targets` (earlier tree) | 13.13 dB: 0.42 dB above theory (12.71 dB) and 0.05 dB above the floating-point model (13.08 dB) |
+| DP-64QAM, two 100 kHz lasers, through the whole slice (sequencer from reset on the seeded channel with dispersion, rotation and DGD, lane skew, ADC, 20 ppm, 64 frames of settling) | `make targets` (whole-chain case, `run_targets.py --only chain`) | 19.39 dB: 0.96 dB above theory (target 1.0 dB) |
+| DP-16QAM, linewidth-symbol-time product 1e-4, through the whole slice, same | `make targets` (whole-chain case) | 13.39 dB: 0.68 dB above theory |
+| Slips over 2^22 symbols of DP-64QAM at 1 dB above the threshold | `make targets` (slip point, driver run on its own) | 0 reported slips and 9 fold-crossing corrections, each at its next pilot, no quarter-turned run in the output |
+| DP-64QAM blind-mode differential-coding factor (target 1.43 ± 15%) | `make targets` (earlier tree) and `make test` (`top_blind`) | 1.53 (±0.5% at 95%) in the C model; 1.596 (±3.2%) through the slice at LANES = 16 and 21 dB |
+| Line and branch coverage of the RTL and the test plan's cover points over `make test` | `make coverage` | 98.5% of lines and 98.5% of branches, every unit at 96.0% or more; `c_restart_on_loss` is reached only in `make test-all` (known issues) |
+| SymbiYosys proofs at LANES = 8: control and sequencer checkers (depth 20), capture RAM (unbounded), repacker samples and accounting, demapper packing and frame mask (bounded, test plan) | `make formal` | all six pass |
+| Deliberate test bugs (one-line faults applied to copies, never to the product) | `make mutants` | 30 rows: 26 killed by their test, 4 proved equivalent with eqy, none waived |
+| Synthesis and setup timing at LANES = 128, ASAP7 slow corner, 2.99 ns, before placement | `make synth` | fails: no complete run on this tree; the modules restructured for Yosys time positive on their own, and the last full run timed 196 of 215 module runs (known issues) |
+| Layout at LANES = 8, ASAP7, 2.99 ns, WC and BC | `make pnr` (`PNR_RUNS=fd_ctrl:fd_ctrl`) | `fd_ctrl`: 12,197 instances, 46.8% utilization, every net routed, 0 router DRC violations, setup +778 / +1,371 ps, hold +25 / +3 ps; no other unit laid out yet |
+| Gate-level reset from X at LANES = 8, unit by unit | `make gates` | control, frame synchronizer, frequency estimator and performance monitor pass; the demapper's FEC marks stayed unknown and now reset, not checked again; the other units and the top-level test on gates not run |
+| `.ci/run` on a clean clone, empty HOME | `.ci/run` | eight cores: 1,402 s for 9,436 s of CPU time. Two cores: 6,535 s (109 minutes) for 12,318 s of CPU on the tree before the C++ cuts, with the other six cores loaded; this tree is expected at about 83 minutes from its CPU time but has not been timed on two cores (known issues) |
 
 `.ci/run` runs lint, elaboration, the tests and the proofs under one job
 pool that it sizes from `nproc` and the free memory, so the testbenches
-build while lint at LANES = 128 (about 7 GB on its own) runs, then the
+build while lint at LANES = 128 (about 10 GB on its own) runs, then the
 coverage report and the deliberate test bugs. The test runner builds and
 runs the top level before the unit testbenches, because the top-level build
 and the acquisition runs are the longest chain. Verilator's objects are
 cached with ccache in the build folder under one fixed locale, so every
 mutant copy compiles only the files its fault changes. A fault's tests run
 one after another and stop at the first failure, and its copy builds a
-second testbench only when the tests before it passed.
-
-Most of the CPU time goes to gcc. The test builds carry line coverage of
-the RTL, which adds about 13% of C++ (`tb_top` at LANES = 16: 332 MB
-against 294 MB), after the generated sine table, which held about 60% of
-the coverage points, was left out of the instrumented builds with its
-reason in `dv/coverage_waivers.txt`. Leaving the LANES = 16 lint and
-elaboration to `make lint` and `make elab` saves about 1,000 s of CPU time,
-and the widened frequency search cuts `top_acq` from 326 s to 186 s. The
-whole of `.ci/run` has not been timed on two cores on this landing: a run
-pinned to two cores while the rest of the machine was loaded by other
-builds compiled at about 6 s of CPU time per MB of C++, twice the rate of
-an idle machine, and was stopped after 67 minutes, still compiling. The
-known issues give the estimate.
+second testbench only when the tests before it passed. Most of the CPU time
+goes to gcc. Carrier recovery's lane, window and CORDIC modules are kept as
+classes of their own in the test builds, which halves their C++, and the
+unit testbenches other than carrier recovery's compile at -O0, because their
+tests run for seconds.
 
 The open items, missed targets and features not yet built are listed in
 `doc/known_issues.rst`.
