@@ -214,7 +214,7 @@ Elaboration and lint sizes in CI          ``make elab-128`` reads each unit on i
 ``.ci/run`` within 100 minutes on two     A clean clone of the tree before this work, pinned to two cores
 cores and 30 on eight                     (``taskset -c 0,1``, two jobs) with an empty HOME, passed in
                                           6,535 s (109 minutes) for 12,318 s of CPU time, while the other
-                                          six cores ran eight engineers' builds at a load of about 34.
+                                          six cores were loaded by other builds at a load of about 34.
                                           Compilation took most of it: carrier recovery's lane, window
                                           and CORDIC instances were inlined into one class and made half
                                           of the top level's C++, and the unit testbenches, which run for
