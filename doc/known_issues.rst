@@ -223,16 +223,16 @@ cores and 30 on eight                     (``taskset -c 0,1``, two jobs) with an
                                           173 to 112 MB of C++ and made its tests run faster, and the
                                           unit testbenches other than carrier recovery's compile at -O0
                                           (their code runs six to nine times slower there, which carrier
-                                          recovery's tests would feel). On a clean clone of this tree
-                                          ``.ci/run`` took 1,402 s on eight cores (862 s for lint, test,
-                                          elaboration and the proofs) for 9,436 s of CPU time, which is
-                                          78.6 minutes on two cores with perfect packing, and about 83
-                                          with the packing loss of the two-core run above. A run
-                                          of this tree pinned to two cores, started beside the eight-core
-                                          check, which loaded the other six cores, had 13 of its 67 tests
-                                          done after 46 minutes, and it had not finished when this list
-                                          was written. So the limit is expected to hold with about 17
-                                          minutes to spare, but no two-core run of this tree shows it.
+                                          recovery's tests would feel). On clean clones of this tree
+                                          ``.ci/run`` took 1,402 s on eight cores for 9,436 s of CPU
+                                          time, before the last checker and testbench fixes and with a
+                                          few long tests running beside it, and passed in 2,360 s on
+                                          six cores for 12,118 s of CPU time beside a run of the same
+                                          tree on the other two cores. Perfect packing on two cores
+                                          would take 79 and 101 minutes from those figures, and the
+                                          CPU time grows with the load on the machine, so the limit is
+                                          not shown. The run on two cores had 27 of its 67 tests done
+                                          after 62 minutes when this list was written.
 ========================================  ===============================================================
 
 Weaknesses found by review

@@ -221,7 +221,7 @@ run again on this tree's RTL.
 | Synthesis and setup timing at LANES = 128, ASAP7 slow corner, 2.99 ns, before placement | `make synth` | fails: no complete run on this tree; the modules restructured for Yosys time positive on their own, and the last full run timed 196 of 215 module runs (known issues) |
 | Layout at LANES = 8, ASAP7, 2.99 ns, WC and BC | `make pnr` (`PNR_RUNS=fd_ctrl:fd_ctrl`) | `fd_ctrl`: 12,197 instances, 46.8% utilization, every net routed, 0 router DRC violations, setup +778 / +1,371 ps, hold +25 / +3 ps; no other unit laid out yet |
 | Gate-level reset from X at LANES = 8, unit by unit | `make gates` | control, frame synchronizer, frequency estimator and performance monitor pass; the demapper's FEC marks stayed unknown and now reset, not checked again; the other units and the top-level test on gates not run |
-| `.ci/run` on a clean clone, empty HOME | `.ci/run` | eight cores: 1,402 s for 9,436 s of CPU time. Two cores: 6,535 s (109 minutes) for 12,318 s of CPU on the tree before the C++ cuts, with the other six cores loaded; this tree is expected at about 83 minutes from its CPU time but has not been timed on two cores (known issues) |
+| `.ci/run` on a clean clone, empty HOME | `.ci/run` | passes: 2,360 s on six cores for 12,118 s of CPU time; two cores: 6,535 s (109 minutes) on the tree before the C++ cuts, with the other six cores loaded, and this tree between 79 and 101 minutes by its CPU time, not timed on two cores (known issues) |
 
 `.ci/run` runs lint, elaboration, the tests and the proofs under one job
 pool that it sizes from `nproc` and the free memory, so the testbenches
