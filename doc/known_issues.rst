@@ -58,8 +58,10 @@ The tests were run on this tree as follows. ``make test`` ran whole in
 ``top_reconfig_short`` (known) and ``top_acq_timeout``, which stopped at the
 new sequencer commit checker. The checker attributed a copy to the step in
 force at the copy, not to the step that wrote the fields, when a timeout
-left the step in the copy cycle. The checker was corrected and
-``top_acq_timeout`` passes. Of ``make test-all`` every top-level row at
+left the step in the copy cycle. The checker was corrected, and a second
+``.ci/run`` on a clean clone of the final tree passed: every test of
+``make test`` except the known ``top_reconfig_short``, the coverage target
+and all 30 deliberate test bugs. Of ``make test-all`` every top-level row at
 LANES = 16 ran with the testbench built by that CI run: all pass except
 ``top_acq_blind_low`` and ``top_reconfig`` (rows above). That covers every
 ``top_acq*`` corner, the six reset-then-lock runs, loss of signal, noise
