@@ -3,6 +3,7 @@ rtl/fd_compact.sv
 rtl/fd_carrier_refs.sv
 rtl/fd_carrier_queue.sv
 rtl/fd_carrier_phase.sv
+rtl/fd_carrier_derotate.sv
 rtl/fd_carrier_lane.sv
 rtl/fd_carrier_search_lane.sv
 rtl/fd_carrier_window_sum.sv

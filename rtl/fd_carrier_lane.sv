@@ -26,26 +26,6 @@ module fd_carrier_lane
   // Local widths
   localparam int DISTANCE_W = INDEX_W;
   localparam int DW_W = PHASE_W + WEIGHT_W + 1;
-  localparam int ROTATE_W = DATA_W + TRIG_W;
-  localparam int ROUND_W = ROTATE_W + 1;
-
-  // Lookup and product types
-  typedef struct packed {
-    logic signed [TRIG_W-1:0] cosine;
-    logic signed [TRIG_W-1:0] sine;
-  } trig_t;
-
-  typedef struct packed {
-    logic signed [ROTATE_W-1:0] re_cos;
-    logic signed [ROTATE_W-1:0] im_sin;
-    logic signed [ROTATE_W-1:0] im_cos;
-    logic signed [ROTATE_W-1:0] re_sin;
-  } rotate_product_t;
-
-  // Round and saturate
-  function automatic logic signed [DATA_W-1:0] round_saturate(logic signed [ROUND_W-1:0] value);
-    return DATA_W'(fd_math_pkg::round_saturate(value, ROUND_W, DATA_W, TRIG_FRAC));
-  endfunction
 
   // Stage 4 segment distance
   logic [GAP_W-1:0] distance_q4;
@@ -138,75 +118,51 @@ module fd_carrier_lane
     end
   end
 
-  // Stage 8 sine, cosine
-  trig_t derotate_x;
-  trig_t derotate_y;
-  trig_t derotate_x_q8;
-  trig_t derotate_y_q8;
+  // Stages 8 and 9 derotation
+  cplx_t derotated_x;
+  cplx_t derotated_y;
   logic [PHASE_W-1:0] phase_x_q8;
   logic [PHASE_W-1:0] phase_y_q8;
   logic [PHASE_W-1:0] nco_q8;
-
-  // Derotation lookups
-  fd_trig u_trig_derotate_x (
-      .phase (phase_x_q7),
-      .cosine(derotate_x.cosine),
-      .sine  (derotate_x.sine)
-  );
-
-  fd_trig u_trig_derotate_y (
-      .phase (phase_y_q7),
-      .cosine(derotate_y.cosine),
-      .sine  (derotate_y.sine)
-  );
-
-  // Lookup register
-  always_ff @(posedge clk) begin
-    if (stage_valid[4]) begin
-      derotate_x_q8 <= derotate_x;
-      derotate_y_q8 <= derotate_y;
-      phase_x_q8 <= phase_x_q7;
-      phase_y_q8 <= phase_y_q7;
-      nco_q8 <= nco_q7;
-    end
-  end
-
-  // Stage 9 derotation products
-  rotate_product_t product_x_q9;
-  rotate_product_t product_y_q9;
   logic [PHASE_W-1:0] phase_x_q9;
   logic [PHASE_W-1:0] phase_y_q9;
   logic [PHASE_W-1:0] nco_q9;
 
-  function automatic rotate_product_t rotate_products(cplx_t symbol, trig_t trig);
-    rotate_products.re_cos = ROTATE_W'(symbol.re) * ROTATE_W'(trig.cosine);
-    rotate_products.im_sin = ROTATE_W'(symbol.im) * ROTATE_W'(trig.sine);
-    rotate_products.im_cos = ROTATE_W'(symbol.im) * ROTATE_W'(trig.cosine);
-    rotate_products.re_sin = ROTATE_W'(symbol.re) * ROTATE_W'(trig.sine);
-  endfunction
+  fd_carrier_derotate u_derotate_x (
+      .clk        (clk),
+      .stage_valid(stage_valid[5:4]),
+      .in_phase   (phase_x_q7),
+      .in_symbol  (in_symbol_x),
+      .out_symbol (derotated_x)
+  );
 
-  // Product register
+  fd_carrier_derotate u_derotate_y (
+      .clk        (clk),
+      .stage_valid(stage_valid[5:4]),
+      .in_phase   (phase_y_q7),
+      .in_symbol  (in_symbol_y),
+      .out_symbol (derotated_y)
+  );
+
+  // Phase delay
   always_ff @(posedge clk) begin
+    if (stage_valid[4]) begin
+      phase_x_q8 <= phase_x_q7;
+      phase_y_q8 <= phase_y_q7;
+      nco_q8 <= nco_q7;
+    end
     if (stage_valid[5]) begin
-      product_x_q9 <= rotate_products(in_symbol_x, derotate_x_q8);
-      product_y_q9 <= rotate_products(in_symbol_y, derotate_y_q8);
       phase_x_q9 <= phase_x_q8;
       phase_y_q9 <= phase_y_q8;
       nco_q9 <= nco_q8;
     end
   end
 
-  // Stage 10: pilot-derotated symbols
-  function automatic cplx_t derotated(rotate_product_t product);
-    derotated.re = round_saturate((ROUND_W)'(product.re_cos) + (ROUND_W)'(product.im_sin));
-    derotated.im = round_saturate((ROUND_W)'(product.im_cos) - (ROUND_W)'(product.re_sin));
-  endfunction
-
-  // Output register
+  // Stage 10 pilot-derotated symbols
   always_ff @(posedge clk) begin
     if (stage_valid[6]) begin
-      out_symbol_x <= derotated(product_x_q9);
-      out_symbol_y <= derotated(product_y_q9);
+      out_symbol_x <= derotated_x;
+      out_symbol_y <= derotated_y;
       out_phase_x <= phase_x_q9;
       out_phase_y <= phase_y_q9;
       out_return_x <= phase_x_q9 + nco_q9;

@@ -67,35 +67,6 @@ module fd_carrier_output_lane
     return DATA_W'(fd_math_pkg::round_saturate(value, ROUND_W, DATA_W, TRIG_FRAC));
   endfunction
 
-  // Nearest grid level, ties up
-  function automatic logic signed [ERROR_W-1:0] decide(logic signed [DATA_W-1:0] value,
-                                                       logic [1:0] format);
-    int unit;
-    int half_levels;
-    int level;
-    case (format)
-      FMT_16QAM: begin
-        unit = UNIT_16QAM;
-        half_levels = 2;
-      end
-      FMT_64QAM: begin
-        unit = UNIT_64QAM;
-        half_levels = 4;
-      end
-      default: begin
-        unit = UNIT_QPSK;
-        half_levels = 1;
-      end
-    endcase
-    level = -half_levels;
-    for (int step = -3; step <= 3; step++) begin
-      if ((step > -half_levels) && (step < half_levels) && (int'(value) >= step * 2 * unit)) begin
-        level = step;
-      end
-    end
-    return ERROR_W'((2 * level + 1) * unit);
-  endfunction
-
   // Known symbol, j^(-c) (a + jb)
   function automatic error_t known_decision(known_bits_t bits, logic [1:0] count);
     logic signed [ERROR_W-1:0] a;
@@ -116,11 +87,6 @@ module fd_carrier_output_lane
     products.im_sin = ERROR_PRODUCT_W'(value.im) * ERROR_PRODUCT_W'(trig.sine);
     products.im_cos = ERROR_PRODUCT_W'(value.im) * ERROR_PRODUCT_W'(trig.cosine);
     products.re_sin = ERROR_PRODUCT_W'(value.re) * ERROR_PRODUCT_W'(trig.sine);
-  endfunction
-
-  function automatic error_t widen(cplx_t value);
-    widen.re = ERROR_W'(value.re);
-    widen.im = ERROR_W'(value.im);
   endfunction
 
   // Stage 1 phases
@@ -153,13 +119,9 @@ module fd_carrier_output_lane
     end
   end
 
-  // Stage 2: table lookups
-  trig_t derotate_x;
-  trig_t derotate_y;
+  // Stage 2 turn-back lookups
   trig_t return_x;
   trig_t return_y;
-  trig_t derotate_x_q2;
-  trig_t derotate_y_q2;
   trig_t return_x_q2;
   trig_t return_y_q2;
   polarization_t pol_x_q2;
@@ -167,19 +129,6 @@ module fd_carrier_output_lane
   logic lock_q2;
   logic [1:0] format_q2;
   logic known_q2;
-
-  // Phase lookups
-  fd_trig u_trig_derotate_x (
-      .phase (pol_x_q1.phase),
-      .cosine(derotate_x.cosine),
-      .sine  (derotate_x.sine)
-  );
-
-  fd_trig u_trig_derotate_y (
-      .phase (pol_y_q1.phase),
-      .cosine(derotate_y.cosine),
-      .sine  (derotate_y.sine)
-  );
 
   fd_trig u_trig_return_x (
       .phase (pol_x_q1.turn_back),
@@ -196,8 +145,6 @@ module fd_carrier_output_lane
   // Lookup register
   always_ff @(posedge clk) begin
     if (stage_valid[1]) begin
-      derotate_x_q2 <= derotate_x;
-      derotate_y_q2 <= derotate_y;
       return_x_q2 <= return_x;
       return_y_q2 <= return_y;
       pol_x_q2 <= pol_x_q1;
@@ -208,9 +155,26 @@ module fd_carrier_output_lane
     end
   end
 
-  // Stage 3: derotation products
-  product_t product_x_q3;
-  product_t product_y_q3;
+  // Stages 2 and 3 derotation
+  cplx_t derotated_x;
+  cplx_t derotated_y;
+
+  fd_carrier_derotate u_derotate_x (
+      .clk        (clk),
+      .stage_valid(stage_valid[2:1]),
+      .in_phase   (pol_x_q1.phase),
+      .in_symbol  (pol_x_q2.symbol),
+      .out_symbol (derotated_x)
+  );
+
+  fd_carrier_derotate u_derotate_y (
+      .clk        (clk),
+      .stage_valid(stage_valid[2:1]),
+      .in_phase   (pol_y_q1.phase),
+      .in_symbol  (pol_y_q2.symbol),
+      .out_symbol (derotated_y)
+  );
+
   trig_t return_x_q3;
   trig_t return_y_q3;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -222,11 +186,9 @@ module fd_carrier_output_lane
   logic [1:0] format_q3;
   logic known_q3;
 
-  // Product register
+  // Stage 3 register
   always_ff @(posedge clk) begin
     if (stage_valid[2]) begin
-      product_x_q3 <= products(widen(pol_x_q2.symbol), derotate_x_q2);
-      product_y_q3 <= products(widen(pol_y_q2.symbol), derotate_y_q2);
       return_x_q3 <= return_x_q2;
       return_y_q3 <= return_y_q2;
       pol_x_q3 <= pol_x_q2;
@@ -238,11 +200,6 @@ module fd_carrier_output_lane
   end
 
   // Stage 4 derotated symbols
-  function automatic cplx_t derotated(product_t product);
-    derotated.re = round_saturate(ROUND_W'(product.re_cos) + ROUND_W'(product.im_sin));
-    derotated.im = round_saturate(ROUND_W'(product.im_cos) - ROUND_W'(product.re_sin));
-  endfunction
-
   cplx_t symbol_x_q4;
   cplx_t symbol_y_q4;
   trig_t return_x_q4;
@@ -257,8 +214,8 @@ module fd_carrier_output_lane
   // Derotated symbol register
   always_ff @(posedge clk) begin
     if (stage_valid[3]) begin
-      symbol_x_q4 <= lock_q3 ? derotated(product_x_q3) : pol_x_q3.symbol;
-      symbol_y_q4 <= lock_q3 ? derotated(product_y_q3) : pol_y_q3.symbol;
+      symbol_x_q4 <= lock_q3 ? derotated_x : pol_x_q3.symbol;
+      symbol_y_q4 <= lock_q3 ? derotated_y : pol_y_q3.symbol;
       return_x_q4 <= return_x_q3;
       return_y_q4 <= return_y_q3;
       count_x_q4 <= pol_x_q3.count;
@@ -277,8 +234,8 @@ module fd_carrier_output_lane
     if (known) begin
       decision = known_decision(bits, count);
     end else begin
-      decision.re = decide(symbol.re, format);
-      decision.im = decide(symbol.im, format);
+      decision.re = decision_value(symbol.re, format);
+      decision.im = decision_value(symbol.im, format);
     end
     decision_error.re = decision.re - ERROR_W'(symbol.re);
     decision_error.im = decision.im - ERROR_W'(symbol.im);

@@ -280,5 +280,46 @@ package fd_carrier_pkg;
     return RECIP_W'((131072 + gap) / (2 * gap));
   endfunction
 
+  // Grid level of one component, ties up
+  function automatic logic signed [LEVEL_W-1:0] decision_level(logic signed [DATA_W-1:0] value,
+                                                               logic [1:0] format);
+    int unit;
+    int half_levels;
+    logic signed [LEVEL_W-1:0] level;
+    case (format)
+      FMT_16QAM: begin
+        unit = UNIT_16QAM;
+        half_levels = 2;
+      end
+      FMT_64QAM: begin
+        unit = UNIT_64QAM;
+        half_levels = 4;
+      end
+      default: begin
+        unit = UNIT_QPSK;
+        half_levels = 1;
+      end
+    endcase
+    level = LEVEL_W'(-half_levels);
+    for (int step = -3; step <= 3; step++) begin
+      if ((step > -half_levels) && (step < half_levels) && (int'(value) >= step * 2 * unit)) begin
+        level = LEVEL_W'(step);
+      end
+    end
+    return level;
+  endfunction
+
+  // Nearest grid point of one component
+  function automatic logic signed [DATA_W:0] decision_value(logic signed [DATA_W-1:0] value,
+                                                            logic [1:0] format);
+    int unit;
+    case (format)
+      FMT_16QAM: unit = UNIT_16QAM;
+      FMT_64QAM: unit = UNIT_64QAM;
+      default:   unit = UNIT_QPSK;
+    endcase
+    return (DATA_W + 1)'((2 * int'(decision_level(value, format)) + 1) * unit);
+  endfunction
+
 endpackage
 /* verilator lint_on UNUSEDPARAM */

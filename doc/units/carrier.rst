@@ -760,6 +760,13 @@ count of the previous block added at the end. The first ML stage turns its
 products at the input of its window, in the cycle in which ``c0`` is
 complete.
 
+The three derotations of a lane (by the pilot phase, by the first ML
+stage's offset for the second stage's decision, and by the output phase)
+are one module, ``fd_carrier_derotate``. It registers the table lookup and
+the four products, and each caller rounds the sum into its own register.
+The grid decisions of the second ML stage and of the decision error are one
+package function.
+
 The phase stage gives every lane its flag ``h`` and, on a reference lane,
 ``n(Q)`` and the flag ``|T(Q)| ≥ 8192`` of both polarizations, which
 travel with the lane information through the window steps to the
