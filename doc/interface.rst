@@ -515,7 +515,7 @@ EQ_GUARD.BLOCKS              23:16  blocks above the threshold that trigger a re
 EQ_COMMAND.TAP_INIT          0      one-shot, taps back to their initial values
 EQ_COMMAND.ROW_EXCHANGE      1      one-shot, swaps the X and Y rows
 EQ_COMMAND.Y_RELOAD          2      one-shot, reloads the Y row from the X row
-EQ_COMMAND.Y_SHIFT           7:4    one-shot, signed Y-row shift in symbols, 0 is none
+EQ_COMMAND.Y_SHIFT           7:4    one-shot, signed shift of Y against X in symbols, 0 is none
 ===========================  =====  ==============================================
 
 Frequency offset estimator

@@ -16,7 +16,9 @@ module fd_eq_centroid
     input  logic                        in_enable,
     input  coef_set_t                   in_coef,
     output centroid_fb_t                out_centroid,
-    output logic         [MIRROR_W-1:0] out_mirror
+    output logic         [MIRROR_W-1:0] out_mirror,
+    // Main tap of the X and the Y row
+    output logic [1:0][TAP_INDEX_W-1:0] out_main_tap
 );
 
   // Local widths
@@ -362,16 +364,19 @@ module fd_eq_centroid
   logic [SEQ_W-1:0] out_seq_q;
   logic [OFFSET_W-1:0] out_offset_q;
   logic [MIRROR_W-1:0] out_mirror_q;
+  logic [ROWS-1:0][TAP_W-1:0] out_main_tap_q;
 
   always_ff @(posedge clk) begin
     if (step_valid_q[QUOTIENT_W]) begin
       out_seq_q <= step_tag_q[QUOTIENT_W].seq;
       out_offset_q <= offset;
       out_mirror_q <= mirror;
+      out_main_tap_q <= main_tap_q[QUOTIENT_W];
     end
   end
 
   assign out_mirror   = out_mirror_q;
+  assign out_main_tap = out_main_tap_q;
   assign out_centroid = '{valid: out_valid_q, seq: out_seq_q, offset: out_offset_q};
 
   // Valid pipeline

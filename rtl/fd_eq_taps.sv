@@ -15,6 +15,8 @@ module fd_eq_taps
     input  logic                       in_row_exchange,
     input  logic                       in_freeze,
     input  logic signed [         3:0] in_y_shift,
+    // The X row moves by -2s instead of the Y row by 2s
+    input  logic                       in_shift_x_row,
     input  logic                       in_reload,
     input  logic signed [MIRROR_W+1:0] in_mirror,
     input  logic                       in_step_use,
@@ -97,6 +99,7 @@ module fd_eq_taps
   logic row_exchange_q1;
   logic freeze_q1;
   logic signed [3:0] y_shift_q1;
+  logic shift_x_row_q1;
   logic reload_q1;
   logic signed [MIRROR_W+1:0] mirror_q1;
   logic signed [1:0] centre_step_q1;
@@ -117,6 +120,7 @@ module fd_eq_taps
       row_exchange_q1 <= in_row_exchange;
       freeze_q1 <= in_freeze;
       y_shift_q1 <= in_y_shift;
+      shift_x_row_q1 <= in_shift_x_row;
       reload_q1 <= in_reload;
       mirror_q1 <= in_mirror;
       centre_step_q1 <= in_centre_step;
@@ -179,13 +183,24 @@ module fd_eq_taps
     shifted = exchanged;
     for (int tap = 0; tap < TAPS; tap++) begin
       int source;
-      source = tap - 2 * int'(y_shift_q1);
-      if (source >= 0 && source < TAPS) begin
-        shifted[FILTER_YX][tap] = exchanged[FILTER_YX][source];
-        shifted[FILTER_YY][tap] = exchanged[FILTER_YY][source];
+      if (shift_x_row_q1) begin
+        source = tap + 2 * int'(y_shift_q1);
+        if (source >= 0 && source < TAPS) begin
+          shifted[FILTER_XX][tap] = exchanged[FILTER_XX][source];
+          shifted[FILTER_XY][tap] = exchanged[FILTER_XY][source];
+        end else begin
+          shifted[FILTER_XX][tap] = '0;
+          shifted[FILTER_XY][tap] = '0;
+        end
       end else begin
-        shifted[FILTER_YX][tap] = '0;
-        shifted[FILTER_YY][tap] = '0;
+        source = tap - 2 * int'(y_shift_q1);
+        if (source >= 0 && source < TAPS) begin
+          shifted[FILTER_YX][tap] = exchanged[FILTER_YX][source];
+          shifted[FILTER_YY][tap] = exchanged[FILTER_YY][source];
+        end else begin
+          shifted[FILTER_YX][tap] = '0;
+          shifted[FILTER_YY][tap] = '0;
+        end
       end
     end
 

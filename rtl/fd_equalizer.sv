@@ -117,12 +117,14 @@ module fd_equalizer
   logic [LONG_DEPTH-1:0] long_flag_q;
   logic [SHORT_DEPTH-1:0] reload_q;
   logic [SHORT_DEPTH-1:0][MIRROR_W-1:0] mirror_q;
+  logic [SHORT_DEPTH-1:0][1:0][TAP_INDEX_W-1:0] main_tap_q;
   logic guard_valid;
   logic [SHORT_ADDR_W-1:0] guard_slot;
   logic guard_trigger;
   centroid_fb_t centroid;
   logic centroid_valid;
   logic [MIRROR_W-1:0] centroid_mirror;
+  logic [1:0][TAP_INDEX_W-1:0] centroid_main_tap;
 
   // Engine output and queue write signals
   logic gradient_valid;
@@ -149,6 +151,7 @@ module fd_equalizer
       long_flag_q  <= '0;
       reload_q     <= '0;
       mirror_q     <= '0;
+      main_tap_q   <= {(2 * SHORT_DEPTH) {TAP_INDEX_W'(CENTER_TAP)}};
     end else begin
       // A block's own slot is the one its update read frees, so a reload
       // command is written over the cleared flag in the same cycle
@@ -163,6 +166,7 @@ module fd_equalizer
       end
       if (centroid_valid) begin
         mirror_q[centroid.seq[SHORT_ADDR_W-1:0]] <= centroid_mirror;
+        main_tap_q[centroid.seq[SHORT_ADDR_W-1:0]] <= centroid_main_tap;
       end
       if (short_write) begin
         short_flag_q[short_write_addr] <= gradient_tag.apply;
@@ -199,6 +203,44 @@ module fd_equalizer
     end
   end
 
+  // Row moved by a Y-row shift. The Y row moves by 2s taps unless its main
+  // tap would land outside taps 1 to 13 while the X row, moved by -2s
+  // instead, keeps its own inside them. Either move gives the same
+  // distance between the outputs, and a row that already sits near an edge
+  // must not be pushed past the last tap. The main taps are those of the
+  // block DELAY_EQ_SHORT earlier, moved with any centering step since.
+  localparam int LANDING_W = TAP_INDEX_W + 3;
+  localparam int LANDING_LOW = 1;
+  localparam int LANDING_HIGH = TAPS - 2;
+
+  logic signed [LANDING_W-1:0] main_tap_moved[2];
+  logic signed [LANDING_W-1:0] main_tap_x;
+  logic signed [LANDING_W-1:0] main_tap_y;
+  logic signed [LANDING_W-1:0] landing_x;
+  logic signed [LANDING_W-1:0] landing_y;
+  logic shift_x_row;
+
+  always_comb begin
+    for (int row = 0; row < 2; row++) begin
+      main_tap_moved[row] = $signed(LANDING_W'(main_tap_q[short_read_addr][row])) +
+          ((centre_age < AGE_W'(DELAY_EQ_SHORT)) ? LANDING_W'(2 * last_centre_step) : '0);
+    end
+    if (block_cfg.tap_init) begin
+      main_tap_x = LANDING_W'(CENTER_TAP);
+      main_tap_y = LANDING_W'(CENTER_TAP);
+    end else if (block_cfg.row_exchange) begin
+      main_tap_x = main_tap_moved[1];
+      main_tap_y = main_tap_moved[0];
+    end else begin
+      main_tap_x = main_tap_moved[0];
+      main_tap_y = main_tap_moved[1];
+    end
+    landing_x = main_tap_x - LANDING_W'(2 * block_cfg.y_shift);
+    landing_y = main_tap_y + LANDING_W'(2 * block_cfg.y_shift);
+    shift_x_row = (landing_y < LANDING_W'(LANDING_LOW) || landing_y > LANDING_W'(LANDING_HIGH))
+        && landing_x >= LANDING_W'(LANDING_LOW) && landing_x <= LANDING_W'(LANDING_HIGH);
+  end
+
   // Consecutive DD blocks up to the newest, saturating. A DD gradient is used
   // only if every block after its own, up to the one it lands on, is DD.
   logic [AGE_W-1:0] dd_run_q;
@@ -226,6 +268,7 @@ module fd_equalizer
   logic row_exchange_q1;
   logic freeze_q1;
   logic signed [3:0] y_shift_q1;
+  logic shift_x_row_q1;
   logic reload_q1;
   logic signed [SIGNED_MIRROR_W-1:0] mirror_q1;
   logic signed [1:0] centre_step_q1;
@@ -272,6 +315,7 @@ module fd_equalizer
       row_exchange_q1 <= in_marked && block_cfg.row_exchange;
       freeze_q1 <= block_cfg.freeze;
       y_shift_q1 <= in_marked ? block_cfg.y_shift : '0;
+      shift_x_row_q1 <= shift_x_row;
       reload_q1 <= reload_q[short_read_addr];
       mirror_q1 <= mirror_adjusted;
       centre_step_q1 <= centre_step;
@@ -368,6 +412,7 @@ module fd_equalizer
       .in_row_exchange (row_exchange_q1),
       .in_freeze       (freeze_q1),
       .in_y_shift      (y_shift_q1),
+      .in_shift_x_row  (shift_x_row_q1),
       .in_reload       (reload_q1),
       .in_mirror       (mirror_q1),
       .in_step_use     (step_use),
@@ -592,7 +637,8 @@ module fd_equalizer
       .in_enable   (ctl_q3.center_enable),
       .in_coef     (coef),
       .out_centroid(centroid),
-      .out_mirror  (centroid_mirror)
+      .out_mirror  (centroid_mirror),
+      .out_main_tap(centroid_main_tap)
   );
 
   // Centroid outputs

@@ -11,6 +11,7 @@ package fd_equalizer_pkg;
   localparam int GUARD_LAG = 7;
   localparam int GUARD_LAGS = 2 * GUARD_LAG + 1;
   localparam int MIRROR_W = 5;
+  localparam int TAP_INDEX_W = $clog2(TAPS);
   localparam int WINDOW = SPB + HISTORY;
 
   // Filter index, output then input

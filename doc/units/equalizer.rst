@@ -275,10 +275,16 @@ this order, and the steps due on ``t`` are then discarded:
    taps).
 2. ``row_exchange`` swaps the X row and the Y row (XX with YX and XY with YY,
    every tap).
-3. ``y_shift = s`` moves both Y-row filters by ``2s`` taps. Tap ``j`` takes
-   the old tap ``j − 2s``, or zero where ``j − 2s`` falls outside 0 … 14. A
+3. ``y_shift = s`` moves the Y output by ``s`` lanes against the X output.
+   Normally both Y-row filters move by ``2s`` taps: tap ``j`` takes the old
+   tap ``j − 2s``, or zero where ``j − 2s`` falls outside 0 … 14, so a
    positive ``s`` makes the Y output take the symbol that the old Y row gave
-   ``s`` lanes later.
+   ``s`` lanes later. When the Y row's main tap ``qY`` would land outside
+   taps 1 … 13 (``qY + 2s < 1`` or ``> 13``) and the X row's main tap
+   ``qX`` moved the other way stays inside (``1 ≤ qX − 2s ≤ 13``), both
+   X-row filters move by ``−2s`` taps instead (tap ``j`` takes the old tap
+   ``j + 2s``, or zero outside 0 … 14) and the Y row stays. The distance
+   between the outputs changes by ``s`` either way.
 4. A reload with mirror index ``m`` replaces the Y row from the X row::
 
       aYX[j] = (−aXY[m − j].re,  aXY[m − j].im)
@@ -291,6 +297,29 @@ this order, and the steps due on ``t`` are then discarded:
    (which may lie outside 0 … 28). With more than one step in that range
    only the last one counts. Timing recovery spaces its steps by 512
    blocks, so that happens only when a testbench drives the steps.
+
+The main taps of step 3 are those of the centroid section, found on the
+taps used for block ``seq(t) − DELAY_EQ_SHORT``, because that block's
+centroid has always left the pipeline when ``t`` arrives. They are 7 after
+reset. When one of the blocks ``seq(t) − DELAY_EQ_SHORT + 1 … seq(t)``
+carries a centering step ``σ``, both are moved by ``2σ`` (the last step
+counts, as for the reload). ``tap_init`` on the same block sets both to 7
+before the shift, and ``row_exchange`` swaps them.
+
+We move the X row at the edge because the lane distance that the frame
+synchronizer reports does not say which row is off. With taps three
+symbols late and one symbol of DGD both rows sit on tap 13, and the
+acquisition's ``y_shift = 1`` pushed the Y row's main tap to 15, out of the
+filter. CMA then rebuilt a Y row near the same place, the distance stayed at
+one, and the next correction pushed it out again. In the C model
+(``fd_e2e_sim --snr 12 --dgd 1 --move-taps 3 --correct``, the channel of
+``top_centre_early`` with the taps moved late) seeds 1, 2, 5 and 6 did not
+lock within 12 frames, and seeds 3 and 4 locked after three corrections with
+a Y bit error ratio of 3.1e-2 and 2.6e-2. With the X row moved to tap 11
+instead, seeds 1 to 6 locked after one correction (three at seed 4, where
+two row exchanges came first) and passed the bound. The rule leaves the
+shifts of centred taps alone, because a main tap on taps 3 … 11 lands
+inside 1 … 13 after a shift of one symbol.
 
 Otherwise, unless ``freeze`` is set in the configuration of block ``t``,
 every tap accumulator becomes ``a = sat(a + ΔS + ΔL, 24)`` per component.
@@ -521,6 +550,15 @@ The unit sends ``r`` on every valid block as ``eq_tr_centroid`` with the
 ``center_enable`` is clear in the configuration of block ``t``.
 ``eq_ctrl_status.centroid`` holds the last value sent.
 
+``TR_CONTROL.CENTROID_ENABLE`` still resets clear. Taps three symbols early
+or late come back through the slice (``top_centre_early`` and
+``top_centre_late``), and the seeded channel holds still with the bit set
+from the first commit (``top_centre_reset``). The sequencer's acquisition
+corners (``top_acq`` and its variants) have not been run with the bit set,
+so software sets it once acquisition is done. The ``acq`` tests of the
+top-level testbench set it before the sequencer's first commit when given
+``+acq_centroid``, for those runs.
+
 X-row centroid
 ~~~~~~~~~~~~~~
 
@@ -641,8 +679,8 @@ by ``seq`` when an error arrives. The power averages of the last 32 blocks
 (two of 24 bits per block) sit in flops addressed by ``seq`` modulo 32, so
 that they hold 2^19 from reset. Each queue slot has a flag in flops that is
 set when a gradient is written and cleared when its update block reads it.
-The reload flags and mirror indices sit in flops beside the short queue
-flags.
+The reload flags, the mirror indices and the two main taps of every block
+(for the Y-row shift) sit in flops beside the short queue flags.
 
 Resets
 ------
@@ -650,7 +688,8 @@ Resets
 ``rst_n`` (low during the slice reset and the datapath soft reset) sets the
 taps to their initial values, sets every power average to 2^19, clears the
 window history, the guard history and
-hit count, every queue and reload flag and every valid bit, marks the last
+hit count, every queue and reload flag and every valid bit, sets every
+stored main tap to 7, marks the last
 centering step as older than ``DELAY_EQ_LONG`` blocks, and sets
 ``eq_ctrl_status`` to zero. The configuration copy loads from
 ``ctrl_eq_cfg`` on every cycle while it is low. RAM contents are not

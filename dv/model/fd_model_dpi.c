@@ -147,6 +147,7 @@ int fd_dpi_eq_count(int which) {
     case 8: return (int)eq_state.steps_discarded;
     case 9: return (int)eq_state.reloads_moved;
     case 10: return (int)eq_state.long_discarded;
+    case 11: return (int)eq_state.x_row_shifts;
     default: return -1;
   }
 }

@@ -60,14 +60,18 @@ void fd_eq_reset(fd_eq_state_t *state, const fd_eq_cfg_t *active_cfg) {
   uint32_t steps_discarded = state->steps_discarded;
   uint32_t reloads_moved = state->reloads_moved;
   uint32_t long_discarded = state->long_discarded;
+  uint32_t x_row_shifts = state->x_row_shifts;
   int s;
   memset(state, 0, sizeof(*state));
   state->long_discarded = long_discarded;
+  state->x_row_shifts = x_row_shifts;
   state->power_average[0] = FD_EQ_POWER_NOMINAL;
   state->power_average[1] = FD_EQ_POWER_NOMINAL;
   for (s = 0; s < FD_SEQ_MOD; s++) {
     state->power_at[s][0] = FD_EQ_POWER_NOMINAL;
     state->power_at[s][1] = FD_EQ_POWER_NOMINAL;
+    state->main_tap_at[s][0] = FD_EQ_CENTRE;
+    state->main_tap_at[s][1] = FD_EQ_CENTRE;
   }
   state->centre_steps = centre_steps;
   state->steps_discarded = steps_discarded;
@@ -113,6 +117,25 @@ static int32_t centroid_of(const fd_eq_state_t *state, int first_filter, int fil
 /* X row alone, for the mirror index of a reload */
 static int32_t centroid_raw(const fd_eq_state_t *state, int *zero_energy) {
   return centroid_of(state, FD_EQ_XX, 2, zero_energy);
+}
+
+/* Main tap of one row, the first of the largest tap energies */
+static int main_tap_of(const fd_eq_state_t *state, int first_filter) {
+  int64_t best = -1;
+  int main_tap = 0;
+  for (int j = 0; j < FD_EQ_TAPS; j++) {
+    int64_t energy = 0;
+    for (int f = first_filter; f < first_filter + 2; f++) {
+      int64_t re = coefficient(state->taps[f][j].re);
+      int64_t im = coefficient(state->taps[f][j].im);
+      energy += re * re + im * im;
+    }
+    if (energy > best) {
+      best = energy;
+      main_tap = j;
+    }
+  }
+  return main_tap;
 }
 
 /* Main lobe of one row: the main tap and its two neighbours. Sets *empty when the row has no energy. */
@@ -243,17 +266,42 @@ static void discard_steps(fd_eq_state_t *state, uint32_t seq) {
   state->long_queue[fd_seq_add(seq, -fd_delay_eq_long())].valid = 0;
 }
 
-/* Y-row filters move by 2s taps */
-static void y_shift(fd_eq_state_t *state, int32_t shift) {
+/* A Y-row shift moves the Y row by 2s taps, or the X row by -2s when the Y row's main tap would land
+ * outside taps 1 to 13 and the X row's stays inside. The main taps are those of the block
+ * DELAY_EQ_SHORT earlier, moved with the last centering step since, and follow the block's own
+ * initialization and row exchange. */
+static int y_shift_moves_x(const fd_eq_state_t *state, uint32_t seq, int32_t shift) {
+  uint32_t source = fd_seq_add(seq, -FD_DELAY_EQ_SHORT);
+  int moved = last_step_within(state, seq, FD_DELAY_EQ_SHORT);
+  int main_x = state->main_tap_at[source][0] + 2 * moved;
+  int main_y = state->main_tap_at[source][1] + 2 * moved;
+  int landing_x;
+  int landing_y;
+  if (state->cfg.tap_init) {
+    main_x = FD_EQ_CENTRE;
+    main_y = FD_EQ_CENTRE;
+  } else if (state->cfg.row_exchange) {
+    int swap = main_x;
+    main_x = main_y;
+    main_y = swap;
+  }
+  landing_x = main_x - 2 * shift;
+  landing_y = main_y + 2 * shift;
+  return (landing_y < 1 || landing_y > FD_EQ_TAPS - 2) && landing_x >= 1 && landing_x <= FD_EQ_TAPS - 2;
+}
+
+static void y_shift(fd_eq_state_t *state, int32_t shift, int moves_x) {
   fd_cplx64_t row[2][FD_EQ_TAPS];
+  int first = moves_x ? FD_EQ_XX : FD_EQ_YX;
+  int move = moves_x ? -shift : shift;
   int f;
   int j;
-  memcpy(row, state->taps[FD_EQ_YX], sizeof(row));
+  memcpy(row, state->taps[first], sizeof(row));
   for (f = 0; f < 2; f++)
     for (j = 0; j < FD_EQ_TAPS; j++) {
-      int source = j - 2 * shift;
+      int source = j - 2 * move;
       fd_cplx64_t zero = {0, 0};
-      state->taps[FD_EQ_YX + f][j] = (source >= 0 && source < FD_EQ_TAPS) ? row[f][source] : zero;
+      state->taps[first + f][j] = (source >= 0 && source < FD_EQ_TAPS) ? row[f][source] : zero;
     }
 }
 
@@ -431,9 +479,13 @@ void fd_eq_block(fd_eq_state_t *state, const fd_eq_cfg_t *active_cfg, const fd_s
   marked_command = in_tag->commit && (state->cfg.tap_init || state->cfg.row_exchange || state->cfg.y_shift != 0);
   reload_due = state->reload_due[seq];
   if (marked_command || reload_due) {
+    int moves_x = in_tag->commit && state->cfg.y_shift != 0 && y_shift_moves_x(state, seq, state->cfg.y_shift);
     if (in_tag->commit && state->cfg.tap_init) initial_taps(state);
     if (in_tag->commit && state->cfg.row_exchange) row_exchange(state);
-    if (in_tag->commit && state->cfg.y_shift != 0) y_shift(state, state->cfg.y_shift);
+    if (in_tag->commit && state->cfg.y_shift != 0) {
+      y_shift(state, state->cfg.y_shift, moves_x);
+      if (moves_x) state->x_row_shifts++;
+    }
     if (reload_due) {
       int moved = last_step_within(state, seq, FD_DELAY_EQ_SHORT);
       reload(state, state->reload_mirror[seq] + 4 * moved);
@@ -553,6 +605,8 @@ void fd_eq_block(fd_eq_state_t *state, const fd_eq_cfg_t *active_cfg, const fd_s
   }
 
   /* Main lobe of the taps used for this block */
+  state->main_tap_at[seq][0] = main_tap_of(state, FD_EQ_XX);
+  state->main_tap_at[seq][1] = main_tap_of(state, FD_EQ_YX);
   centroid->valid = 1;
   centroid->seq = seq;
   centroid->offset = fd_eq_centroid(state);

@@ -55,6 +55,7 @@ typedef struct {
   fd_cplx_t history_x[FD_EQ_HISTORY_KEPT];
   fd_cplx_t history_y[FD_EQ_HISTORY_KEPT];
   int step_at[FD_SEQ_MOD]; /* centering step carried by the last block of each seq */
+  int main_tap_at[FD_SEQ_MOD][2]; /* main taps of the X and Y rows used for the last block of each seq */
   int dd_at[FD_SEQ_MOD];   /* the last block of each seq was in DD mode */
   /* Output power averages of X and Y, running and after the last block of each seq */
   int64_t power_average[2];
@@ -77,6 +78,7 @@ typedef struct {
   uint32_t steps_discarded; /* gradient steps zeroed because they span a centering step */
   uint32_t reloads_moved;   /* reloads whose mirror index moved with a centering step */
   uint32_t long_discarded;  /* DD gradients discarded because the mode left DD before they landed */
+  uint32_t x_row_shifts;    /* Y-row shifts that moved the X row instead */
 } fd_eq_state_t;
 
 void fd_eq_reset(fd_eq_state_t *state, const fd_eq_cfg_t *active_cfg);

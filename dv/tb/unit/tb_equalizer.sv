@@ -542,6 +542,7 @@ module tb_equalizer;
     real modulus_start;
     real modulus_end;
     int reloads_before;
+    int x_shifts_before;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -689,6 +690,28 @@ module tb_equalizer;
     cfg.y_shift = 4'sd0;
     cfg.row_exchange = 1'b0;
     traffic(20);
+    cfg.tap_init = 1'b1;
+    commit(cfg);
+    cfg.tap_init = 1'b0;
+    traffic(100);
+
+    // A shift that would push the Y row's main tap past tap 13 moves the X row the other way:
+    // the Y row goes to tap 13, the next shift of one symbol moves the X row to tap 5, and the
+    // shifts back move the Y row
+    x_shifts_before = fd_dpi_eq_count(11);
+    cfg.y_shift = 4'sd3;
+    commit(cfg);
+    traffic(DELAY_EQ_SHORT + 20);
+    cfg.y_shift = 4'sd1;
+    commit(cfg);
+    traffic(DELAY_EQ_SHORT + 20);
+    cfg.y_shift = -4'sd4;
+    commit(cfg);
+    cfg.y_shift = 4'sd0;
+    traffic(DELAY_EQ_SHORT + 20);
+    check(fd_dpi_eq_count(11) == x_shifts_before + 1, $sformatf(
+          "one Y-row shift moved the X row, model counted %0d",
+          fd_dpi_eq_count(11) - x_shifts_before));
     cfg.tap_init = 1'b1;
     commit(cfg);
     cfg.tap_init = 1'b0;
