@@ -95,7 +95,7 @@ TEST_ALL_ONLY := top_search top_search_meet top_acq_8 top_acq_los top_acq_noise 
   top_e2e_reload_meet_after \
   carrier_16_slip_ml_s[0-9]+ \
   top_acq_blind_high top_acq_blind_low top_blind_drift top_reconfig_blind top_e2e_64qam_rde \
-  top_centre_reset top_e2e_ppm_plus top_e2e_ppm_minus top_e2e_rotation top_e2e_rotation_dgd_half
+  top_centre_reset top_centre_late top_e2e_ppm_plus top_e2e_ppm_minus top_e2e_rotation top_e2e_rotation_dgd_half
 CI_EXCLUDE := ^((cdc|timing|equalizer|centering|carrier)_8(_.*)?|$(subst $(eval) ,|,$(strip $(TEST_ALL_ONLY))))$$
 test:
 	+EXCLUDE='$(CI_EXCLUDE)' scripts/run_tests.sh $(BUILD)

@@ -103,7 +103,9 @@ issues.
        ``top_framesync``: no lock with the Y header one or two symbols off.
        ``top_e2e_rotation_dgd``: the closed loop through acquisition, where
        software answers the reported lane distance with a Y-row shift, at
-       eight rotations with one symbol of DGD.
+       eight rotations with one symbol of DGD. ``top_centre_late``: the
+       shift meets the Y row at the last taps with the taps three symbols
+       late, moves the X row instead, and the slice locks.
    * - DR-9
      - A commit timed from a downstream unit lands on an upstream block that
        depends on idle cycles.

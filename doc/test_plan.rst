@@ -75,8 +75,8 @@ half                      DGD and the Y-row shift in CI.
 top_e2e_64qam_rde         About 70 s at LANES = 16. ``top_e2e_64qam`` runs the same channel
                           from CMA straight to DD in CI, and ``top_e2e_16qam`` runs RDE
                           there.
-top_centre_reset          About 45 s at LANES = 16. ``top_centre_early`` runs centering
-                          through the slice in CI.
+top_centre_reset          About 45 s each at LANES = 16 on an idle machine. ``top_centre_early``
+top_centre_late           runs centering through the slice in CI.
 ========================  =================================================================
 
 Top-level tests
@@ -383,6 +383,13 @@ top_centre_reset            The same channel with the taps centred and centering
                             commit, as if ``CENTROID_ENABLE`` reset set. No step may come while
                             the checker runs, ``EQ_CENTROID`` must stay within 8 of ±16 over the
                             last two frames, and lock, accounting and the bound must hold.
+top_centre_late             The run of ``top_centre_early`` with the taps moved three symbols
+                            late. The acquisition's Y-row shift meets the Y row on tap 13 and
+                            moves the X row a symbol earlier instead, so the midpoint starts
+                            about 2.5 symbols late. Only steps of −1 may come, two or three of
+                            them, and they must bring the offset read before the checked frames
+                            within 8 of ±16 at 32 a step. The other checks are those of
+                            ``top_centre_early``.
 top_e2e_reload              The lagged singularity through CMA with the guard off, at 12 dB. The
                             testbench builds it at the ADC from a channel with no rotation: at
                             first both tributary pairs carry the X source, the Y pair one symbol

@@ -340,9 +340,16 @@ direction of the last one needs only ``|c| ≥ 15``:
 For example, taps three symbols late from a lobe that settled at −13 read
 83, then 51, 19 and −13 after three steps, and stop. Taps three symbols
 early with one symbol of DGD read −79, then −47, −15 and 17, and stop
-(``top_centre_early``). The same taps three symbols late would take a
-fourth step, from about 16 to −16, which is as good a placement. The full energy centroid that the loop used before
-could not do this. The converged shape biases it by up to 9 units, and taps
+(``top_centre_early``). Taps moved three symbols late before acquisition
+meet the acquisition's Y-row shift with both rows on tap 13, and the shift
+then moves the X row a symbol earlier instead (equalizer section,
+Adaptation). They read about 80, then 48 and 16, and take a third step to
+about −16 when the midpoint reads 15 or more, which is as good a placement.
+In the C model seeds 1 to 6 took two steps at five seeds and three at one
+(``fd_e2e_sim --snr 12 --dgd 1 --move-taps 3 --correct --centre-control
+0x7``).
+
+The full energy centroid that the loop used before could not do this. The converged shape biases it by up to 9 units, and taps
 a symbol off that lost their outer taps at the edge gave 8 to 21, inside
 any usable threshold.
 

@@ -319,6 +319,12 @@
       data[ACQ_BLIND_BIT] = 1'b1;
       apb_write(REG_ACQ_FRAME_FORMAT, data);
     end
+    // Tap centering on from the first commit, as if CENTROID_ENABLE reset set
+    if ($test$plusargs("acq_centroid")) begin
+      apb_write(REG_E2E_TR_CONTROL, 32'h5);
+      centre_steps = '{0, 0};
+      centre_count_on = 1'b1;
+    end
     apb_write(REG_IRQ_ENABLE, 32'(1 << IRQ_ACQ_DONE) | 32'(1 << IRQ_ACQ_TIMEOUT));
     e2e_start();
   endtask
@@ -399,6 +405,9 @@
     acq_lock_and_track(12.0, 3, 0, locked);
     acq_check_first_search();
     acq_check_restarts(0, 0);
+    if (centre_count_on) begin
+      $display("acq: centering steps +1 %0d, -1 %0d", centre_steps[0], centre_steps[1]);
+    end
     e2e_active = 1'b0;
   endtask
 

@@ -89,12 +89,16 @@
   endtask
 
   // Tracking with the FEC checker. With shift set the taps start that many symbols off centre and
-  // centering is enabled once the checker runs, so every step lands in checked traffic. It must
-  // take exactly |shift| steps of the sign that brings them back, and the offset must end within
-  // a quarter symbol of its best placement. The offset is the midpoint of the two rows' main
-  // lobes, and with one symbol of DGD the rows sit a symbol apart, so the best whole-symbol
-  // placement leaves the midpoint half a symbol off the centre tap. From reset the taps start
-  // centred, centering runs through acquisition, and no step may come while the checker runs.
+  // centering is enabled once the checker runs, so every step lands in checked traffic. Steps of
+  // the sign that brings them back are the only steps, and the offset must end within a quarter
+  // symbol of its best placement. The offset is the midpoint of the two rows' main lobes, and with
+  // one symbol of DGD the rows sit a symbol apart, so the best whole-symbol placement leaves the
+  // midpoint half a symbol off the centre tap. Taps moved early must take exactly |shift| steps.
+  // Taps moved late meet the acquisition's Y-row shift at the last taps, where the X row moves
+  // a symbol earlier instead, so they may take one step fewer. Their count must bring the offset
+  // read before the checked frames within a quarter symbol of a best placement, at 32 a step.
+  // From reset the taps start centred, centering runs through acquisition, and no step may come
+  // while the checker runs.
   task automatic centre_tracking(input int shift, input bit from_reset);
     int frames;
     int expected_up;
@@ -102,6 +106,8 @@
     int worst;
     int placement;
     int offset;
+    int start_offset;
+    int landing;
     real bound;
     bit locked;
     logic [31:0] data;
@@ -115,6 +121,7 @@
     apb_read(REG_E2E_EQ_CENTROID, data);
     offset = centre_offset(data);
     $display("centre: offset %0d before the checked frames", offset);
+    start_offset = offset;
     if (shift != 0)
       check(offset * shift > (shift * shift * CENTRE_UNITS) / 2, $sformatf(
             "the taps sit about %0d symbols off centre (offset %0d)", shift, offset));
@@ -149,9 +156,18 @@
 
     expected_up = shift < 0 ? -shift : 0;
     expected_down = shift > 0 ? shift : 0;
-    check(centre_steps[0] == expected_up && centre_steps[1] == expected_down, $sformatf(
-          "centering steps: %0d of +1 and %0d of -1, expected %0d and %0d", centre_steps[0],
-          centre_steps[1], expected_up, expected_down));
+    if (shift > 0) begin
+      landing = start_offset - CENTRE_UNITS * centre_steps[1];
+      landing = (landing < 0 ? -landing : landing) - placement;
+      check(centre_steps[0] == 0 && centre_steps[1] >= shift - 1 && centre_steps[1] <= shift &&
+            (landing < 0 ? -landing : landing) <= CENTRE_QUARTER, $sformatf(
+            "centering steps: %0d of +1 and %0d of -1 from offset %0d, expected none and %0d or %0d",
+            centre_steps[0], centre_steps[1], start_offset, shift - 1, shift));
+    end else begin
+      check(centre_steps[0] == expected_up && centre_steps[1] == expected_down, $sformatf(
+            "centering steps: %0d of +1 and %0d of -1, expected %0d and %0d", centre_steps[0],
+            centre_steps[1], expected_up, expected_down));
+    end
     check(worst <= CENTRE_QUARTER, $sformatf(
           "lobe midpoint within a quarter symbol of %0d over the last two frames (worst %0d)",
           placement, worst));
@@ -177,6 +193,7 @@
     known = 1'b1;
     case (name)
       "centre_early": centre_tracking(CENTRE_SHIFT, 1'b0);
+      "centre_late": centre_tracking(-CENTRE_SHIFT, 1'b0);
       "centre_reset": centre_tracking(0, 1'b1);
       default: known = 1'b0;
     endcase
