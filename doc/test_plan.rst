@@ -75,8 +75,10 @@ half                      DGD and the Y-row shift in CI.
 top_e2e_64qam_rde         About 70 s at LANES = 16. ``top_e2e_64qam`` runs the same channel
                           from CMA straight to DD in CI, and ``top_e2e_16qam`` runs RDE
                           there.
-top_centre_reset          About 45 s each at LANES = 16 on an idle machine. ``top_centre_early``
-top_centre_late           runs centering through the slice in CI.
+top_centre_reset          ``top_centre_reset`` takes about 45 s at LANES = 16, and
+top_centre_late           ``top_centre_late`` as long as ``top_centre_early`` (155 s and 160 s
+                          side by side on a loaded machine). ``top_centre_early`` runs
+                          centering through the slice in CI.
 ========================  =================================================================
 
 Top-level tests
