@@ -204,14 +204,14 @@ module fd_equalizer
   end
 
   // Row moved by a Y-row shift. The Y row moves by 2s taps unless its main
-  // tap would land outside taps 1 to 13 while the X row, moved by -2s
-  // instead, keeps its own inside them. Either move gives the same
-  // distance between the outputs, and a row that already sits near an edge
-  // must not be pushed past the last tap. The main taps are those of the
-  // block DELAY_EQ_SHORT earlier, moved with any centering step since.
+  // tap would leave the filter while the X row, moved by -2s instead, keeps
+  // its own. Either move gives the same distance between the outputs, and a
+  // row that already sits at an edge must not lose its main tap. The main
+  // taps are those of the block DELAY_EQ_SHORT earlier, moved with any
+  // centering step since.
   localparam int LANDING_W = TAP_INDEX_W + 3;
-  localparam int LANDING_LOW = 1;
-  localparam int LANDING_HIGH = TAPS - 2;
+  localparam int LANDING_LOW = 0;
+  localparam int LANDING_HIGH = TAPS - 1;
 
   logic signed [LANDING_W-1:0] main_tap_moved[2];
   logic signed [LANDING_W-1:0] main_tap_x;

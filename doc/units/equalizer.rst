@@ -279,9 +279,9 @@ this order, and the steps due on ``t`` are then discarded:
    Normally both Y-row filters move by ``2s`` taps: tap ``j`` takes the old
    tap ``j − 2s``, or zero where ``j − 2s`` falls outside 0 … 14, so a
    positive ``s`` makes the Y output take the symbol that the old Y row gave
-   ``s`` lanes later. When the Y row's main tap ``qY`` would land outside
-   taps 1 … 13 (``qY + 2s < 1`` or ``> 13``) and the X row's main tap
-   ``qX`` moved the other way stays inside (``1 ≤ qX − 2s ≤ 13``), both
+   ``s`` lanes later. When the Y row's main tap ``qY`` would leave the
+   filter (``qY + 2s < 0`` or ``> 14``) and the X row's main tap ``qX``
+   moved the other way stays in it (``0 ≤ qX − 2s ≤ 14``), both
    X-row filters move by ``−2s`` taps instead (tap ``j`` takes the old tap
    ``j + 2s``, or zero outside 0 … 14) and the Y row stays. The distance
    between the outputs changes by ``s`` either way.
@@ -318,8 +318,11 @@ lock within 12 frames, and seeds 3 and 4 locked after three corrections with
 a Y bit error ratio of 3.1e-2 and 2.6e-2. With the X row moved to tap 11
 instead, seeds 1 to 6 locked after one correction (three at seed 4, where
 two row exchanges came first) and passed the bound. The rule leaves the
-shifts of centred taps alone, because a main tap on taps 3 … 11 lands
-inside 1 … 13 after a shift of one symbol.
+shifts of centred taps alone, because a main tap on taps 2 … 12 stays in
+the filter after a shift of one symbol. A row may still end on an edge
+tap. A rule that kept the main taps inside 1 … 13 also moved the X row
+when the unit testbench (``centering_16``) moved both rows three symbols
+late with row exchanges and shifts of three, and so undid the move.
 
 Otherwise, unless ``freeze`` is set in the configuration of block ``t``,
 every tap accumulator becomes ``a = sat(a + ΔS + ΔL, 24)`` per component.

@@ -266,8 +266,8 @@ static void discard_steps(fd_eq_state_t *state, uint32_t seq) {
   state->long_queue[fd_seq_add(seq, -fd_delay_eq_long())].valid = 0;
 }
 
-/* A Y-row shift moves the Y row by 2s taps, or the X row by -2s when the Y row's main tap would land
- * outside taps 1 to 13 and the X row's stays inside. The main taps are those of the block
+/* A Y-row shift moves the Y row by 2s taps, or the X row by -2s when the Y row's main tap would leave
+ * the filter and the X row's stays in it. The main taps are those of the block
  * DELAY_EQ_SHORT earlier, moved with the last centering step since, and follow the block's own
  * initialization and row exchange. */
 static int y_shift_moves_x(const fd_eq_state_t *state, uint32_t seq, int32_t shift) {
@@ -287,7 +287,7 @@ static int y_shift_moves_x(const fd_eq_state_t *state, uint32_t seq, int32_t shi
   }
   landing_x = main_x - 2 * shift;
   landing_y = main_y + 2 * shift;
-  return (landing_y < 1 || landing_y > FD_EQ_TAPS - 2) && landing_x >= 1 && landing_x <= FD_EQ_TAPS - 2;
+  return (landing_y < 0 || landing_y >= FD_EQ_TAPS) && landing_x >= 0 && landing_x < FD_EQ_TAPS;
 }
 
 static void y_shift(fd_eq_state_t *state, int32_t shift, int moves_x) {
