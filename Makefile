@@ -165,11 +165,14 @@ SYNTH_BUILD ?= $(BUILD)/synth
 SYNTH_JOBS ?= 3
 # Extra driver options, for example --memory 2.5 --big-memory 5.5 --resume
 SYNTH_FLAGS ?=
+# Build folders of later runs (--top or --only) whose results replace the
+# full run's rows in the report
+SYNTH_RERUNS ?=
 .PHONY: synth
 synth:
 	python3 scripts/synth_modules.py --lanes 128 --build $(SYNTH_BUILD) --jobs $(SYNTH_JOBS) \
 	  $(SYNTH_FLAGS)
-	python3 scripts/synth_report.py $(SYNTH_BUILD) --output $(SYNTH_BUILD)/report.md \
+	python3 scripts/synth_report.py $(SYNTH_BUILD) $(SYNTH_RERUNS) --output $(SYNTH_BUILD)/report.md \
 	  --failing $(SYNTH_BUILD)/failing.md
 
 clean:

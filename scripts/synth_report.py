@@ -52,13 +52,23 @@ def read_paths(path):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("build")
+    parser.add_argument("build", help="build folder of the run whose plan sets the rows and weights")
+    parser.add_argument("reruns", nargs="*",
+                        help="build folders of later runs, whose results replace the first run's")
     parser.add_argument("--output", help="markdown copy of the table")
     parser.add_argument("--failing", help="markdown list of the failing paths")
     args = parser.parse_args()
 
     plan = json.loads((Path(args.build) / "plan.json").read_text())
     nodes = plan["nodes"]
+    # A rerun's result stands for the same module and parameter set, which
+    # share one node name across runs
+    source = {name: Path(args.build).name for name in nodes}
+    for rerun in args.reruns:
+        for name, node in json.loads((Path(rerun) / "plan.json").read_text())["nodes"].items():
+            if name in nodes and nodes[name]["synthesized"] and (Path(node["folder"]) / "status").exists():
+                nodes[name]["folder"] = node["folder"]
+                source[name] = Path(rerun).name
     rows = []
     problems = []
     failing = []
@@ -75,14 +85,14 @@ def main():
         status = status_file.read_text().split("\n")[0] if status_file.exists() else "not run"
         if not status.startswith("ok"):
             problems.append(f"{name}: {status}")
-            rows.append([label(node, name), str(instances), "-", "-", status, "-", "-"])
+            rows.append([label(node, name), str(instances), "-", "-", status, "-", "-", source[name]])
             continue
         try:
             cells, area = read_stat(folder / "stat.txt")
             paths = read_paths(folder / "paths.txt")
         except (OSError, ValueError) as error:
             problems.append(f"{name}: {error}")
-            rows.append([label(node, name), str(instances), "-", "-", "unparsed", "-", "-"])
+            rows.append([label(node, name), str(instances), "-", "-", "unparsed", "-", "-", source[name]])
             continue
         total_cells += cells * instances
         total_area += area * instances
@@ -102,12 +112,12 @@ def main():
         if unloaded:
             text += f" (no load from {unloaded.group(1)})"
             problems.append(f"{name}: timed without the pin loads of {unloaded.group(1)}")
-        rows.append([text, str(instances), str(cells), f"{area:.1f}", slack_text, start, end])
+        rows.append([text, str(instances), str(cells), f"{area:.1f}", slack_text, start, end, source[name]])
         violations = [path for path in paths if path[0] < 0]
         if violations:
             failing.append((text, violations))
 
-    header = ["Module", "Instances", "Cells", "Area (um2)", "Worst slack (ps)", "Start", "End"]
+    header = ["Module", "Instances", "Cells", "Area (um2)", "Worst slack (ps)", "Start", "End", "Run"]
     lines = ["| " + " | ".join(header) + " |", "|" + "---|" * len(header)]
     lines += ["| " + " | ".join(row) + " |" for row in rows]
     lines.append("")
