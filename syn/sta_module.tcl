@@ -120,8 +120,21 @@ close $cell_loads
 # modules, so the driver may time them without it (SYNTH_BUFFER=0).
 if {![info exists ::env(SYNTH_BUFFER)] || $::env(SYNTH_BUFFER)} {
   set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
-  # The core only has to hold the tallest macro, since nothing is placed
-  initialize_floorplan -utilization 2 -site asap7sc7p5t -aspect_ratio 1 -core_space 1
+  # The core only has to hold the tallest macro, since nothing is placed.
+  # A module of a few cells, such as the FFT's stage chain, would get a core
+  # too small for one row at that utilization, so it gets a fixed core.
+  set block [ord::get_db_block]
+  set cell_area 0.0
+  foreach instance [$block getInsts] {
+    set master [$instance getMaster]
+    set cell_area [expr {$cell_area + double([$master getWidth]) * [$master getHeight]}]
+  }
+  set cell_area [expr {$cell_area / pow([$block getDbUnitsPerMicron], 2)}]
+  if {$cell_area < 50.0} {
+    initialize_floorplan -die_area {0 0 60 60} -core_area {2 2 58 58} -site asap7sc7p5t
+  } else {
+    initialize_floorplan -utilization 2 -site asap7sc7p5t -aspect_ratio 1 -core_space 1
+  }
   repair_design -pre_placement -buffer_gain 4
 }
 
