@@ -460,6 +460,26 @@ module fd_carrier
     end
   end
 
+  // Lane valid copies. Every group of eight lanes has its own pipeline, so
+  // one flop enables one group's lane registers. The synthesis flow keeps
+  // every *_replica_q flop apart.
+  localparam int GROUP_LANES = 8;
+  localparam int GROUPS = (LANES + GROUP_LANES - 1) / GROUP_LANES;
+
+  logic [GROUPS-1:0][FRONT_STAGE-1:LANE_FIRST_STAGE] lane_valid_replica_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_valid_replica_q <= '0;
+    end else begin
+      for (int group = 0; group < GROUPS; group++) begin
+        lane_valid_replica_q[group] <= {
+          lane_valid_replica_q[group][FRONT_STAGE-2:LANE_FIRST_STAGE], side_valid_q[LANE_FIRST_STAGE-1]
+        };
+      end
+    end
+  end
+
   // Delay line read address
   always_ff @(posedge clk) begin
     if (control_read) begin
@@ -611,14 +631,14 @@ module fd_carrier
         };
 
     always_ff @(posedge clk) begin
-      if (side_valid_q[LANE_FIRST_STAGE]) begin
+      if (lane_valid_replica_q[lane/GROUP_LANES][LANE_FIRST_STAGE]) begin
         nco_offset_q <= nco_offset[NCO_W-1-:PHASE_W];
       end
     end
 
     fd_carrier_lane u_lane (
         .clk          (clk),
-        .stage_valid  (side_valid_q[FRONT_STAGE-1:LANE_FIRST_STAGE]),
+        .stage_valid  (lane_valid_replica_q[lane/GROUP_LANES]),
         .in_segment   (lane_segment),
         .in_lane_index(lane_index),
         .in_nco_phase (early_q[LANE_FIRST_STAGE].nco.phase),
@@ -814,6 +834,24 @@ module fd_carrier
 
   assign output_valid = {output_valid_q, front_valid};
 
+  // Output lane valid copies per group of eight lanes
+  logic [GROUPS-1:0][OUTPUT_LAT-1:1] output_valid_replica_q;
+  logic [GROUPS-1:0][OUTPUT_LAT-1:0] output_group_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      output_valid_replica_q <= '0;
+    end else begin
+      for (int group = 0; group < GROUPS; group++) begin
+        output_valid_replica_q[group] <= {output_valid_replica_q[group][OUTPUT_LAT-2:1], front_valid};
+      end
+    end
+  end
+
+  for (genvar group = 0; group < GROUPS; group++) begin : g_output_valid
+    assign output_group_valid[group] = {output_valid_replica_q[group], front_valid};
+  end
+
   // Slip lanes to output
   slip_lane_t [LANES-1:0] slip_x_lanes;
   slip_lane_t [LANES-1:0] slip_y_lanes;
@@ -848,7 +886,7 @@ module fd_carrier
     // Output lane
     fd_carrier_output_lane u_output (
         .clk         (clk),
-        .stage_valid (output_valid[OUTPUT_LAT-1:0]),
+        .stage_valid (output_group_valid[lane/GROUP_LANES]),
         .in_lock     (final_aligned[lane].lock),
         .in_symbol_x (final_aligned[lane].symbol_x),
         .in_symbol_y (final_aligned[lane].symbol_y),

@@ -63,6 +63,28 @@ module fd_carrier_front
 
   assign valid = {valid_q, in_valid};
 
+  // Valid copies. Every group of eight lanes of a polarization has its own
+  // pipeline for its lane modules, and every window value, shifter and
+  // unwrapper has its own flop, so no valid flop enables more than a few
+  // thousand register bits. The synthesis flow keeps every *_replica_q flop
+  // apart.
+  localparam int GROUP_LANES = 8;
+  localparam int GROUPS = (LANES + GROUP_LANES - 1) / GROUP_LANES;
+  localparam int T_LANE = T_ML2_SUM;
+
+  logic [1:0] shift_2_valid_replica_q;
+  logic [1:0] shift_3_valid_replica_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shift_2_valid_replica_q <= '0;
+      shift_3_valid_replica_q <= '0;
+    end else begin
+      shift_2_valid_replica_q <= {2{valid[T_ML1_IN-1]}};
+      shift_3_valid_replica_q <= {2{valid[T_ML1-1]}};
+    end
+  end
+
   // Test angle as 16-bit offset
   function automatic logic [PHASE_W-1:0] test_angle(logic [TEST_ANGLE_W-1:0] angle);
     return {angle[TEST_ANGLE_W-1], angle[TEST_ANGLE_W-1], angle, 10'd0};
@@ -132,7 +154,7 @@ module fd_carrier_front
   ) u_shift_2 (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (valid[T_ML1_IN]),
+      .in_valid (shift_2_valid_replica_q[0]),
       .in_data  (info_1_20),
       .out_valid(shift_2_valid),
       .out_data (info_2)
@@ -155,7 +177,7 @@ module fd_carrier_front
   ) u_shift_3 (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (valid[T_ML1]),
+      .in_valid (shift_3_valid_replica_q[0]),
       .in_data  (info_2_41),
       .out_valid(shift_3_valid),
       .out_data (info_3)
@@ -285,11 +307,41 @@ module fd_carrier_front
     logic [LANES-1:0][ML_SUM_W+1:0] second_magnitude;
     /* verilator lint_on UNUSEDSIGNAL */
 
+    // Valid copies of this polarization
+    logic [GROUPS-1:0][T_LANE:1] lane_valid_replica_q;
+    logic [GROUPS-1:0][T_LANE:0] lane_valid;
+    logic [TEST_ANGLES-1:0] search_valid_replica_q;
+    logic [TEST_ANGLES-1:0] level_valid_replica_q;
+    logic [1:0] first_valid_replica_q;
+    logic [1:0] second_valid_replica_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        lane_valid_replica_q <= '0;
+        search_valid_replica_q <= '0;
+        level_valid_replica_q <= '0;
+        first_valid_replica_q <= '0;
+        second_valid_replica_q <= '0;
+      end else begin
+        for (int group = 0; group < GROUPS; group++) begin
+          lane_valid_replica_q[group] <= {lane_valid_replica_q[group][T_LANE-1:1], in_valid};
+        end
+        search_valid_replica_q <= {TEST_ANGLES{valid[T_METRIC-1]}};
+        level_valid_replica_q <= {TEST_ANGLES{valid[T_METRIC-1]}};
+        first_valid_replica_q <= {2{valid[T_ML1_PRODUCT-1]}};
+        second_valid_replica_q <= {2{valid[T_ML2_PRODUCT-1]}};
+      end
+    end
+
+    for (genvar group = 0; group < GROUPS; group++) begin : g_group_valid
+      assign lane_valid[group] = {lane_valid_replica_q[group], in_valid};
+    end
+
     // Search metrics per lane
     for (genvar lane = 0; lane < LANES; lane++) begin : g_search
       fd_carrier_search_lane u_search (
           .clk        (clk),
-          .stage_valid(valid[T_METRIC-1:0]),
+          .stage_valid(lane_valid[lane/GROUP_LANES][T_METRIC-1:0]),
           .in_symbol  ((pol == 0) ? in_info[lane].symbol_x : in_info[lane].symbol_y),
           .in_format  (in_info[lane].grid),
           .out_metric (metric[lane]),
@@ -309,7 +361,7 @@ module fd_carrier_front
     ) u_search_window (
         .clk          (clk),
         .rst_n        (rst_n),
-        .in_valid     (valid[T_METRIC]),
+        .in_valid     (search_valid_replica_q),
         .in_value     (metric_in),
         .in_window_n  (window_n_0),
         .in_triangular(triangular_0),
@@ -325,25 +377,35 @@ module fd_carrier_front
     logic [LANES-1:0][TEST_ANGLE_W-1:0] angle_level;
     level_pair_t [LANES-1:0] best_level_q;
     /* verilator lint_off UNUSEDSIGNAL */
-    logic level_shift_valid;
+    logic [TEST_ANGLES-1:0] level_shift_valid;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Levels to sum frame
+    // Levels to sum frame, one shifter per angle
     for (genvar lane = 0; lane < LANES; lane++) begin : g_level
       assign level_flat[lane] = level[lane];
     end
 
-    fd_carrier_shift #(
-        .WIDTH(LEVELS_W),
-        .SHIFT(HALO)
-    ) u_shift_levels (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (valid[T_METRIC]),
-        .in_data  (level_flat),
-        .out_valid(level_shift_valid),
-        .out_data (level_1)
-    );
+    for (genvar item = 0; item < TEST_ANGLES; item++) begin : g_level_shift
+      level_pair_t [LANES-1:0] angle_level_in;
+      level_pair_t [LANES-1:0] angle_level_out;
+
+      for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+        assign angle_level_in[lane] = level_flat[lane][item];
+        assign level_1[lane][item] = angle_level_out[lane];
+      end
+
+      fd_carrier_shift #(
+          .WIDTH($bits(level_pair_t)),
+          .SHIFT(HALO)
+      ) u_shift_level (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .in_valid (level_valid_replica_q[item]),
+          .in_data  (angle_level_in),
+          .out_valid(level_shift_valid[item]),
+          .out_data (angle_level_out)
+      );
+    end
 
     fd_carrier_delay #(
         .WIDTH (LANES * LEVELS_W),
@@ -359,7 +421,7 @@ module fd_carrier_front
     for (genvar lane = 0; lane < LANES; lane++) begin : g_select
       fd_carrier_select u_select (
           .clk        (clk),
-          .stage_valid(valid[T_SELECT-1:T_SEARCH]),
+          .stage_valid(lane_valid[lane/GROUP_LANES][T_SELECT-1:T_SEARCH]),
           .in_sum     (metric_sum[lane]),
           .in_bps_16  (bps_16_1_select[lane]),
           .out_angle  (angle[lane])
@@ -367,7 +429,7 @@ module fd_carrier_front
 
       // Best levels
       always_ff @(posedge clk) begin
-        if (valid[T_LEVEL]) begin
+        if (lane_valid[lane/GROUP_LANES][T_LEVEL]) begin
           best_level_q[lane] <= level_pair_t'(level_1_select[lane][angle_level[lane]]);
           search_offset_q[pol][lane] <= test_angle(angle_level[lane]);
         end
@@ -406,7 +468,7 @@ module fd_carrier_front
     for (genvar lane = 0; lane < LANES; lane++) begin : g_first
       fd_carrier_ml_product u_product (
           .clk        (clk),
-          .stage_valid(valid[T_ML1_PRODUCT-1:T_ML1_IN]),
+          .stage_valid(lane_valid[lane/GROUP_LANES][T_ML1_PRODUCT-1:T_ML1_IN]),
           .in_symbol  ((pol == 0) ? info_1_20[lane].symbol_x : info_1_20[lane].symbol_y),
           .in_level   (best_level_q[lane]),
           .out_product(first_product[lane])
@@ -421,7 +483,7 @@ module fd_carrier_front
       ) u_cordic (
           .clk          (clk),
           .rst_n        (rst_n),
-          .in_valid     (valid[T_ML1_SUM]),
+          .in_valid     (lane_valid[lane/GROUP_LANES][T_ML1_SUM]),
           .in_x         (first_sum[lane][0]),
           .in_y         (first_sum[lane][1]),
           .out_valid    (first_cordic_valid[lane]),
@@ -437,7 +499,7 @@ module fd_carrier_front
     ) u_first_window (
         .clk          (clk),
         .rst_n        (rst_n),
-        .in_valid     (valid[T_ML1_PRODUCT]),
+        .in_valid     (first_valid_replica_q),
         .in_value     (first_in),
         .in_window_n  (window_n_1),
         .in_triangular(triangular_1),
@@ -471,7 +533,7 @@ module fd_carrier_front
 
       fd_carrier_ml_decide u_decide (
           .clk        (clk),
-          .stage_valid(valid[T_ML2_LEVEL-1:T_ML1]),
+          .stage_valid(lane_valid[lane/GROUP_LANES][T_ML2_LEVEL-1:T_ML1]),
           .in_symbol  (second_symbol_in[lane]),
           .in_offset  (first_offset[pol][lane]),
           .in_grid    (info_2_41[lane].grid),
@@ -480,7 +542,7 @@ module fd_carrier_front
 
       fd_carrier_ml_product u_product (
           .clk        (clk),
-          .stage_valid(valid[T_ML2_PRODUCT-1:T_ML2_LEVEL]),
+          .stage_valid(lane_valid[lane/GROUP_LANES][T_ML2_PRODUCT-1:T_ML2_LEVEL]),
           .in_symbol  (second_symbol[lane]),
           .in_level   (second_level[lane]),
           .out_product(second_product[lane])
@@ -497,7 +559,7 @@ module fd_carrier_front
       ) u_cordic (
           .clk          (clk),
           .rst_n        (rst_n),
-          .in_valid     (valid[T_ML2_SUM]),
+          .in_valid     (lane_valid[lane/GROUP_LANES][T_ML2_SUM]),
           .in_x         (second_sum[lane][0]),
           .in_y         (second_sum[lane][1]),
           .out_valid    (second_cordic_valid[lane]),
@@ -513,7 +575,7 @@ module fd_carrier_front
     ) u_second_window (
         .clk          (clk),
         .rst_n        (rst_n),
-        .in_valid     (valid[T_ML2_PRODUCT]),
+        .in_valid     (second_valid_replica_q),
         .in_value     (second_in),
         .in_window_n  (window_n_2),
         .in_triangular(triangular_2),
@@ -540,7 +602,7 @@ module fd_carrier_front
   ) u_shift_offsets_2 (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (valid[T_ML1_IN]),
+      .in_valid (shift_2_valid_replica_q[1]),
       .in_data  (offsets_1),
       .out_valid(shift_offsets_valid),
       .out_data (offsets_2)
@@ -568,7 +630,7 @@ module fd_carrier_front
   ) u_shift_offsets_3 (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (valid[T_ML1]),
+      .in_valid (shift_3_valid_replica_q[1]),
       .in_data  (offsets_2_early),
       .out_valid(shift_bps_valid),
       .out_data (offsets_3)

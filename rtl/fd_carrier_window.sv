@@ -1,7 +1,8 @@
 // Window sums over the lane stream of one polarization, one fd_carrier_window_sum
 // per value. The window shapes are delayed here once and handed to every value
 // at its two selection stages, and each value keeps its own copy of the valid
-// pipeline so one flop enables one value's registers.
+// pipeline so one flop enables one value's registers. The parent hands in one
+// valid per value for the same reason, and the shapes follow the first.
 module fd_carrier_window
   import fd_pkg::*;
   import fd_carrier_pkg::*;
@@ -11,7 +12,7 @@ module fd_carrier_window
 ) (
     input  logic                                        clk,
     input  logic                                        rst_n,
-    input  logic                                        in_valid,
+    input  logic [VALUES-1:0]                           in_valid,
     // Unlocked lanes enter as zero
     input  logic [LANES-1:0][    VALUES-1:0][WIDTH-1:0] in_value,
     input  logic [LANES-1:0][WINDOW_N_W-1:0]            in_window_n,
@@ -38,7 +39,7 @@ module fd_carrier_window
     if (!rst_n) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[SELECT_STAGE+1:0], in_valid};
+      valid_q <= {valid_q[SELECT_STAGE+1:0], in_valid[0]};
     end
   end
 
@@ -60,7 +61,7 @@ module fd_carrier_window
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shape_history_q <= '0;
-    end else if (in_valid) begin
+    end else if (in_valid[0]) begin
       shape_history_q <= shape_ext[LANES+HALO-1-:HALO];
     end
   end
@@ -69,7 +70,7 @@ module fd_carrier_window
   shape_t [LANES-1:0] shape_q[SELECT_STAGE+1];
 
   always_ff @(posedge clk) begin
-    if (in_valid) begin
+    if (in_valid[0]) begin
       shape_q[0] <= shape_ext[LANES-1:0];
     end
   end
@@ -109,7 +110,7 @@ module fd_carrier_window
     ) u_sum (
         .clk                 (clk),
         .rst_n               (rst_n),
-        .in_valid            (in_valid),
+        .in_valid            (in_valid[item]),
         .in_value            (value),
         .in_rect_window_n    (rect_window_n),
         .in_select_window_n  (select_window_n),
