@@ -91,12 +91,27 @@ module fd_eq_guard
   logic [LANES-1:0][GUARD_COLUMNS-1:0][GUARD_TERM_W-1:0] lane_term;
   logic [GUARD_COLUMNS-1:0][LANES-1:0][GUARD_TERM_W-1:0] column_term;
 
+  // Guard lane valid copies, one flop per group of eight lanes. The
+  // synthesis flow keeps every *_replica_q flop apart.
+  localparam int GROUP_LANES = 8;
+  localparam int GROUPS = (LANES + GROUP_LANES - 1) / GROUP_LANES;
+
+  logic [GROUPS-1:0] lane_valid_replica_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_valid_replica_q <= '0;
+    end else begin
+      lane_valid_replica_q <= {GROUPS{in_valid}};
+    end
+  end
+
   // Guard lanes
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     fd_eq_guard_lane u_lane (
         .clk     (clk),
         .rst_n   (rst_n),
-        .in_valid(valid_q1),
+        .in_valid(lane_valid_replica_q[lane/GROUP_LANES]),
         .in_x    (extended_x_q1[lane+GUARD_LAG]),
         .in_y    (extended_y_q1[lane+:GUARD_LAGS]),
         .out_term(lane_term[lane])

@@ -376,12 +376,28 @@ module fd_equalizer
       .out_coef        (coef)
   );
 
+  // Filter lane valid copies. Every group of eight lanes has its own flop,
+  // because each lane registers several thousand product bits on its valid.
+  // The synthesis flow keeps every *_replica_q flop apart.
+  localparam int GROUP_LANES = 8;
+  localparam int GROUPS = (LANES + GROUP_LANES - 1) / GROUP_LANES;
+
+  logic [GROUPS-1:0] lane_valid_replica_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_valid_replica_q <= '0;
+    end else begin
+      lane_valid_replica_q <= {GROUPS{valid_q2}};
+    end
+  end
+
   // Filter lanes
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     fd_eq_lane u_lane (
         .clk     (clk),
         .rst_n   (rst_n),
-        .in_valid(valid_q3),
+        .in_valid(lane_valid_replica_q[lane/GROUP_LANES]),
         .in_x    (window_q3.x[2*lane+:TAPS]),
         .in_y    (window_q3.y[2*lane+:TAPS]),
         .in_coef (coef),
