@@ -26,11 +26,15 @@ def label(node, name):
 
 def read_stat(path):
     text = path.read_text()
-    cells = re.search(r"^\s*(\d+)\s+\S+\s+cells$", text, flags=re.M)
+    cells = re.search(r"^\s*(\d+)\s+(?:\S+\s+)?cells$", text, flags=re.M)
     area = re.search(r"Chip area for module '\\\S+': ([0-9.]+)", text)
+    children = sum(int(count) for count in re.findall(r"^\s*(\d+)\s+(?:\S+\s+)?fd_\w+$", text, flags=re.M))
+    # A module that only connects its children (the FFT's stage chain) has
+    # no cell of its own, and Yosys prints no area for it
+    if cells and not area and int(cells.group(1)) == children:
+        return 0, 0.0
     if not cells or not area:
         raise ValueError(f"no cell count or area in {path}")
-    children = sum(int(count) for count in re.findall(r"^\s*(\d+)\s+\S+\s+fd_\w+$", text, flags=re.M))
     return int(cells.group(1)) - children, float(area.group(1))
 
 
