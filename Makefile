@@ -121,15 +121,21 @@ coverage-report:
 mutants:
 	+python3 scripts/mutants.py run --units "$(MUTANT_UNITS)" --build $(BUILD)/mutants
 
-# Accuracy and slip targets with the C model at LANES = 128 (outside CI)
+# Accuracy and slip targets with the C model at LANES = 128 (outside CI).
+# NumPy and SciPy come from the interpreter when it has them (the
+# distribution's python3-numpy and python3-scipy will do), and otherwise from
+# PyPI into the build folder, which needs neither HOME nor a system install.
+TARGETS_PYTHONPATH = $(abspath $(BUILD))/targets/python$${PYTHONPATH:+:$$PYTHONPATH}
 .PHONY: targets
 targets:
 	@mkdir -p $(BUILD)/targets
-	python3 -c 'import numpy, scipy' 2>/dev/null || python3 -m pip install --quiet numpy scipy
+	PYTHONPATH=$(TARGETS_PYTHONPATH) python3 -c 'import numpy, scipy' 2>/dev/null || \
+	  python3 -m pip install --quiet --no-cache-dir --disable-pip-version-check \
+	  --target $(BUILD)/targets/python numpy scipy
 	gcc -std=c11 -O2 -Wall -Wextra -I"$$(verilator --getenv VERILATOR_ROOT)/include/vltstd" \
 	  -Idv/model -Idv/channel dv/targets/fd_targets.c dv/model/*.c dv/channel/*.c -lm \
 	  -o $(BUILD)/targets/fd_targets
-	python3 dv/targets/run_targets.py --driver $(BUILD)/targets/fd_targets --work $(BUILD)/targets \
+	PYTHONPATH=$(TARGETS_PYTHONPATH) python3 dv/targets/run_targets.py --driver $(BUILD)/targets/fd_targets --work $(BUILD)/targets \
 	  --jobs $(JOBS)
 
 # Layout at LANES = 8 (outside CI), one run at a time on two cores. Each run

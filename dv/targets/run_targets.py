@@ -301,6 +301,11 @@ def chain_lines(rows, seed, settle_frames):
     return lines
 
 
+def timed(part, started):
+    """Print the wall time of one part of the run, so a whole run shows where its time went"""
+    print("part %s: %.0f s" % (part, time.monotonic() - started), flush=True)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--driver", required=True)
@@ -311,11 +316,14 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--only", choices=["accuracy", "acquisition", "search", "chain"], default=None)
     args = parser.parse_args()
+    run_started = time.monotonic()
     os.makedirs(args.work, exist_ok=True)
 
     chain_rows = []
     if args.only in (None, "chain"):
+        started = time.monotonic()
         chain_rows = whole_chain(args.driver, args.seed, args.jobs)
+        timed("whole chain", started)
     chain_failed = sum(row[-1] != "pass" for row in chain_rows)
     if args.only == "chain":
         report = "\n".join(chain_lines(chain_rows, args.seed, CHAIN_SETTLE_FRAMES))
@@ -327,11 +335,17 @@ def main():
 
     acquisition_rows = []
     if args.only in (None, "search"):
+        started = time.monotonic()
         acquisition_rows.append(search_sweep(args.driver, args.seed))
+        timed("search sweep", started)
     if args.only in (None, "acquisition", "search"):
+        started = time.monotonic()
         acquisition_rows += seeded_acquisition(args.driver)
+        timed("seeded acquisition", started)
     if args.only in (None, "acquisition"):
+        started = time.monotonic()
         acquisition_rows += acquisition(args.driver, args.seed, args.jobs)
+        timed("acquisition sweep", started)
     acquisition_failed = sum(row[-1] != "pass" for row in acquisition_rows)
     acquisition_lines = []
     if acquisition_rows:
@@ -352,6 +366,7 @@ def main():
     rows = []
     failed = 0
     for case in CASES:
+        started = time.monotonic()
         try:
             theory, model, floating, points = accuracy(args.driver, case, args.symbols, args.seed,
                                                        args.work, args.jobs)
@@ -361,6 +376,7 @@ def main():
         for snr, (ber_model, ber_float) in points:
             print("  %s at %.2f dB: C model %.3e, float %.3e, theory %.3e" %
                   (case["name"], snr, ber_model, ber_float, fd_float.theory_ber(case["format"], snr)))
+        timed("accuracy, " + case["name"], started)
         ok = model is not None and floating is not None
         ok = ok and model - theory <= THEORY_MARGIN_DB and abs(model - floating) <= FLOAT_MARGIN_DB
         failed += not ok
@@ -374,6 +390,7 @@ def main():
     # Slips at 1 dB above the 64QAM threshold of the theory
     case = CASES[0]
     snr = fd_float.required_snr(case["format"], TARGET_BER) + 1.0
+    started = time.monotonic()
     try:
         fields = run_model(args.driver, case, snr, args.slip_symbols, args.seed + 100)
         ok = int(fields["runs_over_pilot"]) == 0 and int(fields["longest_run"]) <= case["spacing"]
@@ -387,12 +404,14 @@ def main():
         ok = False
         detail = "did not run"
     failed += not ok
+    timed("slips", started)
     rows.append(("Slips, DP-64QAM at %.2f dB, 2^%d symbols" % (snr, int(np.log2(args.slip_symbols))),
                  "as above", "", "", "", detail, "pass" if ok else "FAIL"))
 
     # Differential-coding factor in blind mode. The interval is the 95% one of the ratio of two
     # counts, taken as independent, which overstates it because both count the same symbols.
     snr = fd_float.required_snr(case["format"], TARGET_BER) + BLIND_SNR_OFFSET_DB
+    started = time.monotonic()
     try:
         fields = run_model(args.driver, case, snr, args.symbols, args.seed + 200, blind=1)
         errors = int(fields["errors"])
@@ -410,6 +429,7 @@ def main():
         ok = False
         detail = "did not run"
     failed += not ok
+    timed("blind mode", started)
     rows.append(("Blind mode, DP-64QAM at %.2f dB, %d symbols" % (snr, args.symbols), "as above", "", "",
                  "", detail, "pass" if ok else "FAIL"))
 
@@ -425,6 +445,7 @@ def main():
     with open(os.path.join(args.work, "report.txt"), "w") as handle:
         handle.write(report + "\n")
     failed += acquisition_failed + chain_failed
+    timed("whole run", run_started)
     print("targets: %d of %d failed" % (failed, len(rows) + len(chain_rows) + len(acquisition_rows)))
     return 1 if failed else 0
 
