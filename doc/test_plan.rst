@@ -126,6 +126,16 @@ top_acq_write_copy        APB writes whose access phase is the copy cycle of a s
                           has copied (software commits in CMA carry it first), and
                           ``FOE_COMMAND`` written 0 at SEARCH's commit leaves the search to
                           start all the same.
+top_acq_soft_reset_copy   The write that sets ``CONTROL.SOFT_RESET`` with its access phase
+                          one cycle before, in and one cycle after the copy cycle of a
+                          waiting commit: a ``COMMIT.GO`` queued behind another with the
+                          sequencer held, then a sequencer commit queued behind a software
+                          commit. Up to the copy cycle nothing is copied, no prepare pulse
+                          follows, ``COMMIT_PENDING`` stays set and the request runs after
+                          the automatic commit of the release (the power target written
+                          before it is active only then). One cycle later the commit has
+                          copied and the soft reset ends it. The sequencer then runs to
+                          SEARCH.
 top_acq_soft_reset_*      ``CONTROL.SOFT_RESET``, and separately a pulse of ``rst_n``, while
 top_acq_pin_reset_*       the sequencer is in SCAN, SEARCH or FRAME, a random number of blocks
                           into the step. ``ACQ_STATUS`` is read during the reset and in the

@@ -58,7 +58,7 @@ module fd_ctrl_commit
     commit_cfg_finish = 1'b0;
     fe_commit_d = 1'b0;
 
-    // Soft reset ends any commit and keeps a pending request.
+    // Soft reset ends any commit, also one due to start now, and keeps a pending request.
     if (regs_commit_soft_reset_d) begin
       state_d = COMMIT_HOLD;
       count_d = '0;

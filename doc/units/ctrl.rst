@@ -86,7 +86,14 @@ shadows are untouched. Counting the first cycle in which control's
 
 Setting ``CONTROL.SOFT_RESET`` sends the state to HOLD at the end of the
 access phase, from any state. In HOLD both pulses are low, busy is clear and
-``COMMIT_PENDING`` keeps its value. Clearing the bit in cycle w sends the
+``COMMIT_PENDING`` keeps its value. The soft reset cancels everything in
+flight, including a commit that would start in the cycle of the write that
+sets the bit. That commit copies nothing and gives no prepare pulse. A
+request from ``COMMIT.GO`` or the sequencer that was waiting in
+``COMMIT_PENDING`` stays there and runs after the automatic commit that
+follows the release, and a same-header or scan request is dropped as below.
+A commit that started in the cycle before the write keeps its copy and is
+ended like any commit in progress. Clearing the bit in cycle w sends the
 state to START at the end of cycle w, so the automatic commit's
 ``ctrl_cdc_prepare`` is high in cycle w + 9. The datapath leaves its reset in
 cycle w + 3, through its two-flop synchronizer. A ``COMMIT.GO`` in START or
@@ -425,9 +432,7 @@ After ``rst_n`` the first cycle of DETECT is the first cycle in which
 control's synchronized reset is high, and after a soft reset it is the cycle
 after the write that clears the bit. An APB access whose setup phase is that
 cycle completes without wait states and reads ``ACQ_STATUS`` as DETECT with
-its count at 0. A commit that would start in the cycle of the write that sets
-``CONTROL.SOFT_RESET`` still copies at the end of that cycle, and the soft
-reset then ends it like any commit in progress, with no prepare pulse.
+its count at 0.
 
 ``ACQ_STATUS`` shows the step and its block count, saturating at
 2^24 − 1, and ``STATUS`` shows the step again in bits 11:8. After ``rst_n``

@@ -621,6 +621,13 @@ void fd_ctrl_write_hold(fd_ctrl_state_t *state, uint32_t address, uint32_t data,
   state->write_strobe = strobe;
 }
 
+/* Whether SOFT_RESET is set at the end of the cycle, after its APB write */
+static int soft_reset_next(const fd_ctrl_state_t *state) {
+  if (state->write_held && (state->write_address & 0xFFCu) == 0x008u && (state->write_strobe & 1u))
+    return (int)(state->write_data & 1u);
+  return (int)(state->shadow[fd_reg_index(0x008)] & 1u);
+}
+
 static int commit_busy(const fd_ctrl_state_t *state) {
   return state->commit_state != FD_COMMIT_IDLE && state->commit_state != FD_COMMIT_HOLD;
 }
@@ -655,6 +662,7 @@ void fd_ctrl_cycle(fd_ctrl_state_t *state, const fd_ctrl_inputs_t *in, fd_ctrl_o
   int go = 0;
   int reload = 0;
   int scan = 0;
+  int soft_reset_write;
   uint32_t bank_wait = (uint32_t)fd_lanes + 4u;
 
   memset(out, 0, sizeof(*out));
@@ -664,9 +672,13 @@ void fd_ctrl_cycle(fd_ctrl_state_t *state, const fd_ctrl_inputs_t *in, fd_ctrl_o
 
   /* Commit sequencer, from the state at the start of the cycle. The compensator's bank is
    * ready again LANES + 3 cycles after the prepare pulse, so PREPARE ends LANES + 4 cycles after
-   * it, and the front end marks the first block accepted after the cycle of ctrl_fe_commit. */
+   * it, and the front end marks the first block accepted after the cycle of ctrl_fe_commit. A
+   * commit due in the cycle of the write that sets SOFT_RESET does not start, and its request
+   * stays pending. */
+  soft_reset_write = soft_reset_next(state) && !(state->shadow[fd_reg_index(0x008)] & 1u);
   switch (state->commit_state) {
     case FD_COMMIT_START:
+      if (soft_reset_write) break;
       if (state->commit_count == 7) {
         reload = state->reload_pending;
         scan = state->scan_pending;
@@ -676,7 +688,8 @@ void fd_ctrl_cycle(fd_ctrl_state_t *state, const fd_ctrl_inputs_t *in, fd_ctrl_o
       }
       break;
     case FD_COMMIT_IDLE:
-      if (go || (state->status & 2u) || state->reload_pending || state->scan_pending) {
+      if (!soft_reset_write &&
+          (go || (state->status & 2u) || state->reload_pending || state->scan_pending)) {
         reload = state->reload_pending;
         scan = state->scan_pending;
         commit_start(state, 0, go || (state->status & 2u), out);

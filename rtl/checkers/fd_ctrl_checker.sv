@@ -54,6 +54,7 @@ module fd_ctrl_checker
   logic [31:0] scan_beta_past_q;
   logic search_load_q;
   logic [31:0] search_freq_past_q;
+  logic pending_in_soft_reset_q;
 
   // Assertion enable and history
   always_ff @(posedge clk or negedge rst_n) begin
@@ -76,6 +77,7 @@ module fd_ctrl_checker
       scan_beta_past_q <= '0;
       search_load_q <= 1'b0;
       search_freq_past_q <= '0;
+      pending_in_soft_reset_q <= 1'b0;
     end else begin
       checking_q <= 1'b1;
       prepare_q <= ctrl_cdc_prepare;
@@ -101,6 +103,7 @@ module fd_ctrl_checker
       scan_beta_past_q <= scan_request_beta_q;
       search_load_q <= search_load;
       search_freq_past_q <= search_freq;
+      pending_in_soft_reset_q <= regs_commit_soft_reset_d & commit_regs_pending;
     end
   end
 
@@ -192,6 +195,14 @@ module fd_ctrl_checker
   soft_reset_stops_pulses :
   assert property (@(posedge clk) !checking_q || !ctrl_soft_reset
                    || (!ctrl_cdc_prepare && !ctrl_fe_commit));
+
+  // A commit due in the cycle that sets the soft reset does not start, and
+  // its request waits for the release.
+  soft_reset_write_stops_copy :
+  assert property (@(posedge clk) !checking_q || !regs_commit_soft_reset_d || !commit_cfg_copy);
+
+  soft_reset_keeps_pending :
+  assert property (@(posedge clk) !checking_q || !pending_in_soft_reset_q || commit_regs_pending);
 
   soft_reset_holds_sequencer :
   assert property (@(posedge clk) !checking_q || ctrl_soft_reset == (commit_state == COMMIT_HOLD));

@@ -1173,7 +1173,7 @@ module tb_top;
     // acquisition tests let the sequencer run from reset
     acq_model_on = test_name == "acq" || test_name == "acq_los" || test_name == "acq_timeout" ||
         test_name == "acq_noise" || test_name == "acq_soft_reset" || test_name == "acq_pin_reset" ||
-        test_name == "acq_write_copy";
+        test_name == "acq_write_copy" || test_name == "acq_soft_reset_copy";
     // These tests compare every commit's start with control modelled cycle by cycle
     ctrl_cycle_on = acq_model_on || test_name == "e2e_reload";
     acq_hold_on_reset = !(acq_model_on || test_name == "registers" || test_name == "readbacks");

@@ -15,17 +15,24 @@
   // Soft reset in mid-acquisition: the sequencer waits in DETECT with its count at 0 until the
   // end of the write that clears the bit, and a read in the very next cycle sees it there
   task automatic acq_soft_reset_pulse();
+    apb_write(REG_CONTROL, 32'h1);
+    acq_soft_reset_release(ACQ_DETECT);
+  endtask
+
+  // The rest of a soft reset once the write that sets it is done, with the sequencer in step
+  // (DETECT, or OFF while HOLD is set) until the release
+  task automatic acq_soft_reset_release(input int step);
     logic [31:0] data;
     longint release_cycle;
-    apb_write(REG_CONTROL, 32'h1);
     e2e_active = 1'b0;
     adc_accepting = 1'b0;
     apb_idle(40);
     apb_read(REG_STATUS, data);
-    check(data[ST_SOFT_RESET] && !data[ST_BUSY] && data[11:8] == 4'(ACQ_DETECT), $sformatf(
+    check(data[ST_SOFT_RESET] && !data[ST_BUSY] && data[11:8] == 4'(step), $sformatf(
           "STATUS during the soft reset: 0x%08x", data));
     acq_read_status(data);
-    check(data == 32'h1, $sformatf("DETECT with no count during the soft reset: 0x%08x", data));
+    check(data == 32'(step), $sformatf("%s with no count during the soft reset: 0x%08x",
+                                       acq_step_name[step], data));
     check(fec_valid !== 1'b1, "no FEC word during the soft reset");
     adc_queue.delete();
     adc_accept_cycle.delete();
@@ -39,7 +46,8 @@
     check(apb_last_access_cycle == release_cycle + 2, $sformatf(
           "read right after the release: access phase in cycle %0d, release in %0d",
           apb_last_access_cycle, release_cycle));
-    check(data == 32'h1, $sformatf("DETECT with no count after the release: 0x%08x", data));
+    check(data == 32'(step), $sformatf("%s with no count after the release: 0x%08x",
+                                       acq_step_name[step], data));
     apb_idle_percent = 30;
     apb_idle(4);
     e2e_start();
@@ -226,12 +234,120 @@
     met = 1'b1;
   endtask
 
+  // Copy cycle of the next commit while one runs and a request waits, found once control sees
+  // the running commit's end ahead. With go set, a COMMIT.GO is written whenever nothing waits,
+  // so a request of the sequencer always queues behind a software commit.
+  task automatic acq_next_copy(input bit go, input bit sequencer, input longint limit,
+                               output longint copy_cycle);
+    logic [31:0] status;
+    int error;
+    copy_cycle = -1;
+    while (cycle < limit) begin
+      bit waiting;
+      @(negedge clk);
+      #3ps;
+      status = 32'(fd_top_dpi_read(int'(REG_STATUS), error));
+      waiting = sequencer ? fd_top_dpi_acq_requested() != 0 : status[ST_PENDING];
+      if (waiting && fd_top_dpi_commit_done_cycle() >= cycle + 3) begin
+        copy_cycle = fd_top_dpi_commit_done_cycle() + 1;
+        break;
+      end
+      if (go && !status[ST_PENDING] && fd_top_dpi_acq_requested() == 0)
+        apb_write(REG_COMMIT, 32'h1);
+    end
+  endtask
+
+  // A soft reset whose write has its access phase offset cycles after the copy cycle of a
+  // waiting commit. From the cycle of the copy on, the soft reset cancels the commit and its
+  // request stays pending. One cycle later the commit has copied and is ended. Returns the
+  // model's active power target during the soft reset.
+  task automatic soft_reset_at_copy(input int offset, input int step, input longint copy_cycle,
+                                    input string what, output int active_power_target);
+    logic [31:0] data;
+    logic [31:0] expected;
+    int error;
+    repeat (int'(copy_cycle + longint'(offset) - 1 - cycle)) @(negedge clk);
+    apb_write(REG_CONTROL, 32'h1);
+    check(apb_last_access_cycle == copy_cycle + longint'(offset), $sformatf(
+          "soft reset in cycle %0d, %0d after the copy cycle %0d of %s", apb_last_access_cycle,
+          offset, copy_cycle, what));
+    $display("acq: soft reset %0d cycles after the copy cycle %0d of %s", offset, copy_cycle,
+             what);
+    apb_read(REG_STATUS, data);
+    expected = 32'(fd_top_dpi_read(int'(REG_STATUS), error));
+    check(data[ST_PENDING] == (offset <= 0), $sformatf(
+          "%s %s by a soft reset %0d cycles after its copy cycle: STATUS 0x%08x", what,
+          offset <= 0 ? "kept pending" : "copied and ended", offset, data));
+    check(data[ST_PENDING] == expected[ST_PENDING], $sformatf(
+          "COMMIT_PENDING %0b, the model gives %0b", data[ST_PENDING], expected[ST_PENDING]));
+    active_power_target = fd_top_dpi_active(int'(REG_RESETS_FE_POWER_TARGET));
+    acq_soft_reset_release(step);
+  endtask
+
+  // Commits that meet the write setting the soft reset: a software commit waiting behind
+  // another with the sequencer held, then a commit of the sequencer waiting behind a software
+  // commit, each with the write one cycle before, in and one cycle after the copy cycle. Every
+  // prepare pulse and commit end is compared with the model.
+  task automatic acq_soft_reset_copy_test();
+    logic [31:0] base;
+    logic [31:0] previous;
+    logic [31:0] target;
+    longint copy_cycle;
+    int active;
+    bit reached;
+    acq_arguments();
+    watchdog_limit = cycle + 2 * ACQ_LOCK_SYMBOLS / LANES;
+    acq_start(acq_beta, acq_frequency, acq_theta, acq_dgd, acq_ppm);
+    apb_write(REG_ACQ_CONTROL, 32'h1);
+    base = 32'(fd_top_dpi_shadow(int'(REG_RESETS_FE_POWER_TARGET)));
+    for (int offset = -1; offset <= 1; offset++) begin
+      wait_status_bit(ST_BUSY, 1'b0, 8 * FRAME_LEN / LANES, reached);
+      check(reached, "no commit running before the software commits");
+      previous = 32'(fd_top_dpi_active(int'(REG_RESETS_FE_POWER_TARGET)));
+      target = base - 32'((offset + 2) * 'h1000);
+      apb_write(REG_COMMIT, 32'h1);
+      apb_write(REG_RESETS_FE_POWER_TARGET, target);
+      apb_write(REG_COMMIT, 32'h1);
+      acq_next_copy(1'b0, 1'b0, cycle + 8 * FRAME_LEN / LANES, copy_cycle);
+      check(copy_cycle >= 0, "a COMMIT.GO waits behind a running commit");
+      if (copy_cycle < 0) return;
+      soft_reset_at_copy(offset, 0, copy_cycle, "a waiting COMMIT.GO", active);
+      check(active == int'(offset <= 0 ? previous : target), $sformatf(
+            "active power target 0x%08x during the soft reset, 0x%08x before and 0x%08x written",
+            active, previous, target));
+      wait_status_bit(ST_PENDING, 1'b0, 8 * FRAME_LEN / LANES, reached);
+      check(reached, "the pending request runs after the automatic commit");
+      wait_status_bit(ST_BUSY, 1'b0, 8 * FRAME_LEN / LANES, reached);
+      check(reached && fd_top_dpi_active(int'(REG_RESETS_FE_POWER_TARGET)) == int'(target),
+            $sformatf("active power target 0x%08x after the release, 0x%08x written",
+                      fd_top_dpi_active(int'(REG_RESETS_FE_POWER_TARGET)), target));
+    end
+
+    // The sequencer from DETECT, its requests queued behind software commits
+    apb_write(REG_ACQ_CONTROL, 32'h0);
+    for (int offset = -1; offset <= 1; offset++) begin
+      acq_next_copy(1'b1, 1'b1, cycle + ACQ_LOCK_SYMBOLS / LANES, copy_cycle);
+      check(copy_cycle >= 0, "a sequencer commit waits behind a running commit");
+      if (copy_cycle < 0) return;
+      soft_reset_at_copy(offset, ACQ_DETECT, copy_cycle, $sformatf(
+                         "a commit of %s", acq_step_name[fd_top_dpi_acq_status() & 'hF]), active);
+    end
+    acq_wait_step(ACQ_SEARCH, cycle + ACQ_LOCK_SYMBOLS / LANES, reached);
+    check(reached, "the sequencer reaches SEARCH after the last release");
+    acq_check_restarts(0, 0);
+    check(acq_prepare_failures == 0 && acq_done_failures == 0, $sformatf(
+          "%0d commit starts and %0d commit ends differ from the model", acq_prepare_failures,
+          acq_done_failures));
+    e2e_active = 1'b0;
+  endtask
+
   task automatic acq_resets_run(input string name, output bit known);
     known = 1'b1;
     case (name)
       "acq_soft_reset": acq_reset_test(1'b0);
       "acq_pin_reset": acq_reset_test(1'b1);
       "acq_write_copy": acq_write_copy_test();
+      "acq_soft_reset_copy": acq_soft_reset_copy_test();
       default: known = 1'b0;
     endcase
   endtask
