@@ -160,8 +160,10 @@ static int put_frame(uint32_t *words, int lsb, const fd_frame_tag_t *frame) {
 /* Control and resets ------------------------------------------------------ */
 
 
-/* Commit copies whose marker has not reached the front end yet */
+/* Commit copies whose marker has not reached the front end yet, and marked blocks that have
+ * not left the demapper */
 static int copies_owed;
+static int markers_in_flight;
 
 /* Control modelled cycle by cycle. The chain runs ahead of the slice, so each status it makes
  * waits here until the cycle in which control sees it. The delays are the units' latencies: the
@@ -208,6 +210,13 @@ static int frame_lock_sent;
 static int swap_seen;
 static int lane_distance_seen;
 
+/* Same-header reports when the testbench starts the commits on its COMMIT.GO. Under a simulator
+ * a report waits in the status queue for the cycle in which control sees it, and the request flag
+ * takes it only for an access, copy or marker after that cycle. Without one it sets the flag when
+ * the chain makes it. */
+static int same_header_by_slice;
+static int64_t access_cycle;
+
 /* Accept cycles of the last marked blocks */
 #define MARKED_DEPTH 16
 static int64_t marked_cycle[MARKED_DEPTH];
@@ -248,6 +257,16 @@ static void events_clear(void) {
   frame_lock_sent = 0;
 }
 
+/* Reports that control saw before cycle 'before' set the request flag */
+static void same_header_catch_up(int64_t before) {
+  if (cycle_mode) return;
+  while (event_count > 0 && events[event_head].due < before) {
+    if (events[event_head].kind == EVENT_SAME_HEADER) fd_ctrl_same_header(&fd_top_ctrl);
+    event_head = (event_head + 1) % EVENT_DEPTH;
+    event_count--;
+  }
+}
+
 void fd_top_ctrl_reset(void) {
   int i;
   fd_ctrl_reset(&fd_top_ctrl);
@@ -284,6 +303,7 @@ void fd_top_datapath_reset(void) {
   queues_clear();
   /* A reset loses every marker and status in flight, and a landing block still inside the slice */
   copies_owed = 0;
+  markers_in_flight = 0;
   search_copy_owed = 0;
   events_clear();
 }
@@ -297,6 +317,7 @@ void fd_top_scan_copy(void) {
 }
 
 void fd_top_commit_copy(int automatic) {
+  if (!automatic) same_header_catch_up(access_cycle);
   copies_owed++;
   if (!automatic && !cycle_mode) fd_ctrl_commit_copy(&fd_top_ctrl);
   /* Optional trace of the active registers each commit copies */
@@ -345,6 +366,12 @@ static void demapper_stage(const fd_symbol_block_t *in, const fd_tag_t *tag,
                                 &payload, &pilots, &headers);
   if (commit_done) seen.commit_done = 1;
   if (commit_done && cycle_mode) event_push(SEEN_COMMIT_DONE, EVENT_COMMIT_DONE, 0, 0);
+  /* The one-shot fields of the active copy clear when the commit ends. The chain ends it early,
+   * which no unit can tell, unless a later copy or marker is already on its way. */
+  if (commit_done && !cycle_mode) {
+    if (markers_in_flight > 0) markers_in_flight--;
+    if (markers_in_flight == 0 && copies_owed == 0) fd_ctrl_commit_done(&fd_top_ctrl);
+  }
   if (!gives) return;
   seen.fec_words++;
   words = expect_push(FD_TOP_FEC, tag->seq);
@@ -436,7 +463,8 @@ static void symbol_chain(const fd_symbol_block_t *eq_out, const fd_tag_t *eq_tag
       event_push(SEEN_FRAMESYNC, EVENT_LOCK, (uint32_t)frame_lock_sent, 0);
     }
   } else if (fs_state.status.same_header) {
-    fd_ctrl_same_header(&fd_top_ctrl);
+    if (same_header_by_slice) event_push(SEEN_FRAMESYNC, EVENT_SAME_HEADER, 0, 0);
+    else fd_ctrl_same_header(&fd_top_ctrl);
   }
   seen.frame_lock = fs_state.status.lock;
   if (fs_state.status.header_found) {
@@ -528,9 +556,15 @@ void fd_top_adc_block(const fd_adc_block_t *block, int commit) {
    * same-header reload. Such a commit copies nothing but the reload, so it is served here,
    * before the marked block loads the units. */
   if (commit) {
-    if (copies_owed > 0) copies_owed--;
-    else if (cycle_mode) fd_model_error("top: marked block without a commit copy");
-    else if (fd_top_ctrl.reload_pending) fd_ctrl_reload_copy(&fd_top_ctrl);
+    markers_in_flight++;
+    if (copies_owed > 0) {
+      copies_owed--;
+    } else if (cycle_mode) {
+      fd_model_error("top: marked block without a commit copy");
+    } else {
+      same_header_catch_up(now_cycle);
+      if (fd_top_ctrl.reload_pending) fd_ctrl_reload_copy(&fd_top_ctrl);
+    }
   }
   if (cycle_mode) event_push(SEEN_BLOCK, EVENT_BLOCK, 0, 0);
 
@@ -641,6 +675,7 @@ int fd_top_compare(int boundary, const uint32_t *words) {
 int fd_top_dpi_init(int lanes) {
   if (fd_set_lanes(lanes) != 0) return -1;
   search_copy_by_slice = 1;
+  same_header_by_slice = 1;
   search_copy_presented = 0;
   fd_top_ctrl_reset();
   fd_top_datapath_reset();
@@ -679,12 +714,14 @@ void fd_top_dpi_commit_done(void) {
 }
 
 int fd_top_dpi_read(int address, int *error) {
+  same_header_catch_up(access_cycle);
   return (int)fd_ctrl_read(&fd_top_ctrl, (uint32_t)address, error);
 }
 
 /* The testbench reports a write after its access phase. Cycle by cycle the write waits for the
  * control cycle of that access phase, which the model has not run yet. */
 int fd_top_dpi_write(int address, int data, int strobe) {
+  same_header_catch_up(access_cycle);
   if (!cycle_mode) held_push(HELD_WRITE, 0, (uint32_t)address, (uint32_t)data, (uint32_t)strobe);
   if (!cycle_mode)
     return fd_ctrl_write(&fd_top_ctrl, (uint32_t)address, (uint32_t)data, (uint32_t)strobe);
@@ -888,6 +925,9 @@ void fd_top_dpi_cycle_mode(int on) { cycle_mode = on; }
 /* Cycle of the testbench's clock, before the chain takes the units' outputs of that cycle */
 void fd_top_dpi_now(long long cycle) { now_cycle = (int64_t)cycle; }
 
+/* Cycle of the access phase of the APB access that the testbench reports next */
+void fd_top_dpi_access(long long cycle) { access_cycle = (int64_t)cycle; }
+
 /* First cycle in which control's synchronized rst_n is high */
 void fd_top_dpi_ctrl_start(long long cycle) { ctrl_first_cycle = (int64_t)cycle; }
 
@@ -1007,7 +1047,10 @@ int fd_top_dpi_acq_requested(void) { return fd_top_ctrl.acq_requested; }
 
 int fd_top_dpi_commit_state(void) { return fd_top_ctrl.commit_state; }
 
-int fd_top_dpi_reload_pending(void) { return fd_top_ctrl.reload_pending; }
+int fd_top_dpi_reload_pending(void) {
+  same_header_catch_up(now_cycle);
+  return fd_top_ctrl.reload_pending;
+}
 
 /* Cycle at which control sees the oldest same-header report the chain has made, or -1 */
 long long fd_top_dpi_same_header_cycle(void) {
@@ -1128,11 +1171,13 @@ long long fd_top_dpi_inserts_pilot(void) { return (long long)inserts_with_pilot;
 
 /* Held-configuration reference ----------------------------------------------------------------
  * The testbench records every call that drives the chained model from a reset on. At the end of
- * a reconfiguration run the log is replayed once per configuration of the sequence, with that
- * configuration written after every reset and over every write to its registers, and with the
- * sequence's own writes, copies and markers left out. The replay's FEC words go to the checker,
- * and every bit error that the run had outside the guard around a landing but the replay of its
- * configuration does not have is a hit. */
+ * a reconfiguration run the log is replayed once per landing. The replay follows the run call by
+ * call, so it is bit-identical with it, up to a point a given number of frames before the call
+ * that announced the landing. There it writes the landing's configuration and commits it at
+ * once, and from then on it leaves out the sequence's own writes, copies and markers, holding
+ * that configuration to the end. The first configuration's replay leaves nothing out and must
+ * reproduce the run's bit errors exactly. Every bit error that the run had outside the guard
+ * around a landing but its replay does not have is a hit. */
 
 typedef struct {
   uint8_t kind;
@@ -1148,6 +1193,8 @@ typedef struct {
   uint32_t format;
   uint32_t cpr;
   uint32_t beta;
+  size_t event;
+  size_t block;
 } held_landing_t;
 
 typedef struct {
@@ -1166,11 +1213,13 @@ static size_t held_blocks;
 static size_t held_block_capacity;
 static int held_recording;
 static int held_in_sequence;
+static int held_lead = 1;
 static held_landing_t held_landings[HELD_LANDINGS];
 static int held_landing_count;
 static held_error_t *held_main;
 static size_t held_main_count;
 static size_t held_main_capacity;
+static int64_t held_main_first;
 static uint8_t *held_mask[2];
 static uint8_t *held_seen;
 static int64_t held_size;
@@ -1233,14 +1282,19 @@ void fd_top_dpi_held_record(int on) {
     held_in_sequence = 0;
     held_landing_count = 0;
     held_main_count = 0;
+    held_main_first = INT64_MAX;
   }
 }
 
 /* From here on the writes, copies and markers belong to the sequence under test */
 void fd_top_dpi_held_sequence(void) { held_in_sequence = 1; }
 
+/* Frames of input blocks between the replay's own commit and the call that announced the
+ * landing */
+void fd_top_dpi_held_lead(int frames) { held_lead = frames < 0 ? 0 : frames; }
+
 /* A configuration that applies from the first payload symbol of a transmitted frame, or from the
- * start for frame -1 */
+ * start for frame -1. The call comes before the sequence writes the configuration. */
 void fd_top_dpi_held_landing(long long frame, int format, int cpr, int beta) {
   held_landing_t *landing;
   if (held_landing_count == HELD_LANDINGS) {
@@ -1252,9 +1306,12 @@ void fd_top_dpi_held_landing(long long frame, int format, int cpr, int beta) {
   landing->format = (uint32_t)format;
   landing->cpr = (uint32_t)cpr;
   landing->beta = (uint32_t)beta;
+  landing->event = held_count;
+  landing->block = held_blocks;
 }
 
 static void held_main_symbol(int64_t n, int pol, unsigned errors) {
+  if (n < held_main_first) held_main_first = n;
   if (errors == 0) return;
   if (held_main_count == held_main_capacity) {
     held_main_capacity = held_main_capacity ? 2 * held_main_capacity : 1024;
@@ -1306,40 +1363,74 @@ static void held_apply(const held_landing_t *held) {
   fd_ctrl_write(&fd_top_ctrl, 0x140, held->beta, 0xF);
 }
 
-/* One replay of the log with a configuration held throughout */
-static void held_replay(const held_landing_t *held) {
+/* Event at which a replay takes over: the first event of the block held_lead frames of input
+ * blocks before the landing's call. SIZE_MAX replays the run unchanged. */
+static size_t held_switch_event(const held_landing_t *held) {
+  size_t lead = (size_t)held_lead * (size_t)(FD_FRAME_LEN / fd_lanes);
+  size_t target;
+  size_t blocks = 0;
+  if (held->frame < 0) return (size_t)-1;
+  if (lead == 0) return held->event;
+  target = held->block > lead ? held->block - lead : 0;
+  for (size_t i = 0; i < held->event; i++) {
+    if (held_events[i].kind != HELD_BLOCK) continue;
+    if (blocks == target) return i;
+    blocks++;
+  }
+  return held->event;
+}
+
+/* One replay of the log that switches to a configuration at event switch_at and holds it. Before
+ * that point every call is made as in the run. */
+static void held_replay(const held_landing_t *held, size_t switch_at) {
   static uint32_t words[4096];
   static fd_adc_block_t block;
   size_t next_block = 0;
+  int marker_owed = 0;
+  int by_slice = same_header_by_slice;
+  same_header_by_slice = 0;
   fd_fec_check_init(fd_lanes);
   fd_fec_check_set_symbol_hook(held_replay_symbol);
   for (size_t i = 0; i < held_count; i++) {
     const held_event_t *event = &held_events[i];
+    int held_now = i >= switch_at;
+    if (i == switch_at) {
+      held_apply(held);
+      fd_top_commit_copy(0);
+      marker_owed = 1;
+    }
     switch (event->kind) {
       case HELD_CTRL_RESET:
         fd_top_ctrl_reset();
-        held_apply(held);
+        if (held_now) held_apply(held);
         break;
       case HELD_DATAPATH_RESET:
         fd_top_datapath_reset();
         if (!cycle_mode) fd_top_commit_copy(1);
         break;
       case HELD_COPY:
-        if (!event->sequence) fd_top_commit_copy(event->flag);
+        if (!held_now || !event->sequence) fd_top_commit_copy(event->flag);
         break;
       case HELD_WRITE:
-        if (event->sequence) break;
+        if (held_now && event->sequence) break;
         fd_ctrl_write(&fd_top_ctrl, event->address, event->data, event->strobe);
-        if (event->address == 0x244 || event->address == 0x250 || event->address == 0x140) held_apply(held);
+        if (held_now && (event->address == 0x244 || event->address == 0x250 || event->address == 0x140))
+          held_apply(held);
         break;
       case HELD_BLOCK: {
         const int8_t *samples = held_samples + next_block * 4 * (size_t)fd_spb;
+        int commit = event->flag;
         memcpy(block.xi, samples, (size_t)fd_spb);
         memcpy(block.xq, samples + fd_spb, (size_t)fd_spb);
         memcpy(block.yi, samples + 2 * fd_spb, (size_t)fd_spb);
         memcpy(block.yq, samples + 3 * fd_spb, (size_t)fd_spb);
         next_block++;
-        fd_top_adc_block(&block, event->sequence ? 0 : event->flag);
+        if (held_now && event->sequence) commit = 0;
+        if (marker_owed) {
+          commit = 1;
+          marker_owed = 0;
+        }
+        fd_top_adc_block(&block, commit);
         break;
       }
       case HELD_TIMING:
@@ -1352,21 +1443,18 @@ static void held_replay(const held_landing_t *held) {
       default: break;
     }
   }
+  same_header_by_slice = by_slice;
   fd_fec_check_set_symbol_hook(NULL);
 }
 
-static int held_same(const held_landing_t *a, const held_landing_t *b) {
-  return a->format == b->format && a->cpr == b->cpr && a->beta == b->beta;
-}
-
-/* Replays every configuration once and compares. Each landing's stretch runs from guard payload
- * symbols after its first payload symbol to guard symbols before the next landing's. Returns the
- * hits plus the run's errors that the replay did not check, and prints a line per
- * configuration and up to report_limit hits. */
+/* Replays each landing and compares. A landing's stretch runs from guard payload symbols after
+ * its first payload symbol to guard symbols before the next landing's. The first landing's
+ * replay is the run itself, and there any difference in either direction fails, over the whole
+ * run. Returns the hits plus the run's errors that the replay did not check, and prints a line
+ * per landing and up to report_limit hits. */
 long long fd_top_dpi_held_check(int guard, int report_limit) {
   int64_t start[HELD_LANDINGS];
   int64_t end[HELD_LANDINGS];
-  int done[HELD_LANDINGS];
   long long failures = 0;
   int reported = 0;
   held_recording = 0;
@@ -1384,53 +1472,69 @@ long long fd_top_dpi_held_check(int guard, int report_limit) {
     }
     start[k] = held_landings[k].frame < 0 ? 0 : first + guard;
     end[k] = k + 1 < held_landing_count ? next - guard : held_size;
-    done[k] = 0;
   }
   for (int k = 0; k < held_landing_count; k++) {
-    if (done[k]) continue;
+    const held_landing_t *held = &held_landings[k];
+    size_t switch_at = held_switch_event(held);
+    long long run_errors = 0;
+    long long reference_errors = 0;
+    long long hits = 0;
+    long long unchecked = 0;
     memset(held_seen, 0, (size_t)held_size + 1);
-    held_replay(&held_landings[k]);
-    printf("held: FRAME_FORMAT 0x%05x FRAME_CPR 0x%04x CDC_BETA %d replayed, %lld bit errors in %lld bits\n",
-           held_landings[k].format, held_landings[k].cpr, (int32_t)held_landings[k].beta,
-           (long long)(fd_fec_check_count(FD_FEC_BIT_ERRORS_X) + fd_fec_check_count(FD_FEC_BIT_ERRORS_Y)),
-           (long long)(fd_fec_check_count(FD_FEC_BITS_X) + fd_fec_check_count(FD_FEC_BITS_Y)));
-    for (int j = k; j < held_landing_count; j++) {
-      long long run_errors = 0;
-      long long reference_errors = 0;
-      long long hits = 0;
-      long long unchecked = 0;
-      if (done[j] || !held_same(&held_landings[j], &held_landings[k])) continue;
-      done[j] = 1;
-      for (int64_t n = start[j]; n < end[j]; n++)
-        for (int pol = 0; pol < 2; pol++)
-          if (held_seen[n] >> pol & 1u) reference_errors += __builtin_popcount(held_mask[pol][n]);
+    for (int pol = 0; pol < 2; pol++) memset(held_mask[pol], 0, (size_t)held_size + 1);
+    held_replay(held, switch_at);
+    if (switch_at == (size_t)-1) {
+      /* The unchanged replay must give the run's errors, symbol for symbol */
+      long long differ = 0;
       for (size_t e = 0; e < held_main_count; e++) {
         const held_error_t *error = &held_main[e];
-        unsigned extra;
-        if (error->n < start[j] || error->n >= end[j]) continue;
-        run_errors += __builtin_popcount(error->errors);
-        if (!(held_seen[error->n] >> error->pol & 1u)) {
-          unchecked++;
-          if (reported++ < report_limit)
-            printf("held: payload symbol %lld pol %d: the reference did not check it\n",
-                   (long long)error->n, error->pol);
-          continue;
-        }
-        extra = error->errors & ~(unsigned)held_mask[error->pol][error->n];
-        if (extra != 0) {
-          hits += __builtin_popcount(extra);
-          if (reported++ < report_limit)
-            printf("held: hit at payload symbol %lld pol %d, bits 0x%02x, %lld symbols after the landing\n",
-                   (long long)error->n, error->pol, extra,
-                   (long long)(error->n - (start[j] - (held_landings[j].frame < 0 ? 0 : guard))));
-        }
+        if (error->n < 0 || error->n >= held_size) continue;
+        if (!(held_seen[error->n] >> error->pol & 1u) || held_mask[error->pol][error->n] != (uint8_t)error->errors)
+          differ++;
+        held_mask[error->pol][error->n] = 0;
       }
-      printf("held: landing %d (frame %lld), payload symbols %lld to %lld: run %lld bit errors, reference "
-             "%lld, hits %lld, unchecked %lld\n",
-             j, (long long)held_landings[j].frame, (long long)start[j], (long long)end[j], run_errors,
-             reference_errors, hits, unchecked);
-      failures += hits + unchecked;
+      for (int pol = 0; pol < 2; pol++)
+        for (int64_t n = held_main_first < 0 ? 0 : held_main_first; n < held_size; n++)
+          if (held_mask[pol][n] != 0) differ++;
+      printf("held: the run replayed unchanged from payload symbol %lld, %zu symbols with bit errors in the run, "
+             "%lld symbols that differ\n",
+             (long long)held_main_first, held_main_count, differ);
+      failures += differ;
+      continue;
     }
+    printf("held: FRAME_FORMAT 0x%05x FRAME_CPR 0x%04x CDC_BETA %d held from %d frames before its call, %lld bit "
+           "errors in %lld bits\n",
+           held->format, held->cpr, (int32_t)held->beta, held_lead,
+           (long long)(fd_fec_check_count(FD_FEC_BIT_ERRORS_X) + fd_fec_check_count(FD_FEC_BIT_ERRORS_Y)),
+           (long long)(fd_fec_check_count(FD_FEC_BITS_X) + fd_fec_check_count(FD_FEC_BITS_Y)));
+    for (int64_t n = start[k]; n < end[k]; n++)
+      for (int pol = 0; pol < 2; pol++)
+        if (held_seen[n] >> pol & 1u) reference_errors += __builtin_popcount(held_mask[pol][n]);
+    for (size_t e = 0; e < held_main_count; e++) {
+      const held_error_t *error = &held_main[e];
+      unsigned extra;
+      if (error->n < start[k] || error->n >= end[k]) continue;
+      run_errors += __builtin_popcount(error->errors);
+      if (!(held_seen[error->n] >> error->pol & 1u)) {
+        unchecked++;
+        if (reported++ < report_limit)
+          printf("held: payload symbol %lld pol %d: the reference did not check it\n", (long long)error->n,
+                 error->pol);
+        continue;
+      }
+      extra = error->errors & ~(unsigned)held_mask[error->pol][error->n];
+      if (extra != 0) {
+        hits += __builtin_popcount(extra);
+        if (reported++ < report_limit)
+          printf("held: hit at payload symbol %lld pol %d, bits 0x%02x, %lld symbols after the landing\n",
+                 (long long)error->n, error->pol, extra, (long long)(error->n - (start[k] - guard)));
+      }
+    }
+    printf("held: landing %d (frame %lld), payload symbols %lld to %lld: run %lld bit errors, reference %lld, "
+           "hits %lld, unchecked %lld\n",
+           k, (long long)held->frame, (long long)start[k], (long long)end[k], run_errors, reference_errors, hits,
+           unchecked);
+    failures += hits + unchecked;
   }
   for (int pol = 0; pol < 2; pol++) free(held_mask[pol]);
   free(held_seen);

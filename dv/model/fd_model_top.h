@@ -99,6 +99,7 @@ void fd_top_held_write(uint32_t address, uint32_t data);
 void fd_top_held_commit_copy(void);
 void fd_top_dpi_held_record(int on);
 void fd_top_dpi_held_sequence(void);
+void fd_top_dpi_held_lead(int frames);
 void fd_top_dpi_held_landing(long long frame, int format, int cpr, int beta);
 void fd_top_dpi_held_main(int on);
 long long fd_top_dpi_held_check(int guard, int report_limit);

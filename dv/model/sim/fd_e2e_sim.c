@@ -62,6 +62,7 @@ typedef struct {
   int64_t dwell_control;
   int64_t centre_control;
   int reconfig;
+  int reconfig_only;
 } options_t;
 
 static options_t options;
@@ -474,6 +475,12 @@ static int reconfig_run(void) {
       {2, 16, 0x3131, (int)options.beta + (int)options.beta / 50, 0, 1},
   };
   long long failures;
+  /* With --reconfig-only the second commit changes the window alone (1) or the dispersion alone
+   * (2), and the later commits keep that choice */
+  for (int k = 1; k < 5; k++) {
+    if (options.reconfig_only == 1) steps[k].beta = (int)options.beta;
+    if (options.reconfig_only == 2) steps[k].cpr = cpr;
+  }
   fd_top_dpi_held_sequence();
   fd_top_dpi_held_landing(-1, (int)reconfig_word(&now), (int)now.cpr, now.beta);
   fd_fec_check_init(options.lanes);
@@ -526,7 +533,9 @@ static void usage(void) {
           "  [--foe-control HEX] [--reg ADDRESS=VALUE]..."
           "  [--cma-only] [--correct] [--software-reload] [--rde] [--overflow] [--frame-report] [--reconfig]"
           "  [--acquire-frames N] [--dd-frames N] [--move-taps S] [--centre-control HEX] [--dwell-control HEX]\n"
-          "  [--settle-frames N] [--lagged-source F1,F2,F3,D] [--start-symbol N] [--verbose] [--trace]\n");
+          "  [--settle-frames N] [--lagged-source F1,F2,F3,D] [--start-symbol N] [--held-lead FRAMES]\n"
+          "  [--reconfig-only 1|2]\n"
+          "  [--verbose] [--trace]\n");
   exit(2);
 }
 
@@ -586,6 +595,8 @@ static void parse(int argc, char **argv) {
       else if (!strcmp(name, "--centre-control")) options.centre_control = strtoll(value, NULL, 0);
       else if (!strcmp(name, "--dwell-control")) options.dwell_control = strtoll(value, NULL, 0);
       else if (!strcmp(name, "--settle-frames")) options.settle_frames = atoi(value);
+      else if (!strcmp(name, "--held-lead")) fd_top_dpi_held_lead(atoi(value));
+      else if (!strcmp(name, "--reconfig-only")) options.reconfig_only = atoi(value);
       else if (!strcmp(name, "--lagged-source")) {
         options.lagged = 1;
         sscanf(value, "%d,%d,%d,%d", &options.lagged_frames[0], &options.lagged_frames[1], &options.lagged_frames[2],
