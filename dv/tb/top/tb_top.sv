@@ -101,6 +101,7 @@ module tb_top;
   import "DPI-C" function longint fd_top_dpi_compared(input int boundary);
   import "DPI-C" function void fd_top_dpi_cycle_mode(input int on);
   import "DPI-C" function void fd_top_dpi_now(input longint now);
+  import "DPI-C" function void fd_top_dpi_access(input longint now);
   import "DPI-C" function void fd_top_dpi_ctrl_start(input longint first_cycle);
   import "DPI-C" function int fd_top_dpi_marked(input longint accept_cycle);
 
@@ -247,6 +248,7 @@ module tb_top;
       end
     end
     apb_last_access_cycle = cycle;
+    fd_top_dpi_access(cycle);
     read_data = apb_prdata;
     error = apb_pslverr;
     @(negedge clk);
@@ -548,7 +550,7 @@ module tb_top;
 
   // With control modelled cycle by cycle the model places the marker itself
   always @(negedge clk) begin
-    if (ctrl_cycle_on) fd_top_dpi_now(cycle);
+    fd_top_dpi_now(cycle);
     if (model_on && rst_n === 1'b1) begin
       if (dut.fe_cdc_valid === 1'b1) begin
         if (adc_queue.size() == 0) begin
@@ -1175,7 +1177,7 @@ module tb_top;
         test_name == "acq_noise" || test_name == "acq_soft_reset" || test_name == "acq_pin_reset" ||
         test_name == "acq_write_copy";
     // These tests compare every commit's start with control modelled cycle by cycle
-    ctrl_cycle_on = acq_model_on || test_name == "e2e_reload";
+    ctrl_cycle_on = acq_model_on || (test_name == "e2e_reload" && !$test$plusargs("reload_by_go"));
     acq_hold_on_reset = !(acq_model_on || test_name == "registers" || test_name == "readbacks");
     void'($urandom(seed));
     lanes_ok = fd_top_dpi_init(LANES);

@@ -215,10 +215,19 @@
     go_cycle = seen_cycle - longint'(offset);
     check(go_cycle >= cycle + 1, $sformatf("report seen in cycle %0d leaves time for a GO %0d before",
                                            seen_cycle, offset));
-    check(fd_top_dpi_commit_state() == 1, "no commit running when the report is made");
-    if (go_cycle < cycle + 1 || fd_top_dpi_commit_state() != 1) return;
+    if (ctrl_cycle_on) begin
+      check(fd_top_dpi_commit_state() == 1, "no commit running when the report is made");
+      if (fd_top_dpi_commit_state() != 1) return;
+    end else begin
+      logic [31:0] data;
+      apb_read(REG_STATUS, data);
+      check(!data[ST_BUSY], "no commit running when the report is made");
+      if (data[ST_BUSY]) return;
+    end
+    if (go_cycle < cycle + 1) return;
     repeat (int'(go_cycle - 1 - cycle)) @(negedge clk);
     apb_write(REG_COMMIT, 32'h1);
+    fd_top_dpi_commit_copy(0);
     check(apb_last_access_cycle == go_cycle, $sformatf("GO in cycle %0d, planned for %0d",
                                                        apb_last_access_cycle, go_cycle));
     $display("e2e: GO in cycle %0d, same-header report seen in cycle %0d", apb_last_access_cycle,

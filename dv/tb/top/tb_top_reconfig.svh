@@ -4,6 +4,7 @@
   import "DPI-C" function int fd_channel_tx_index();
   import "DPI-C" function void fd_top_dpi_held_record(input int on);
   import "DPI-C" function void fd_top_dpi_held_sequence();
+  import "DPI-C" function void fd_top_dpi_held_lead(input int frames);
   import "DPI-C" function void fd_top_dpi_held_landing(input longint frame, input int format,
                                                        input int cpr, input int beta);
   import "DPI-C" function void fd_top_dpi_held_main(input int on);
@@ -30,6 +31,9 @@
   localparam int RECONFIG_STEP_INDEX = FRAME_LEN - 24;
   // Payload symbols on either side of a landing that the held reference leaves out
   localparam int RECONFIG_GUARD = 512;
+  // Frames of input blocks by which each replay of the held reference adopts its configuration
+  // ahead of the sequence's commit
+  localparam int RECONFIG_HELD_LEAD = 1;
 
   typedef struct {
     int format;
@@ -158,6 +162,9 @@
   // Acquisition in QPSK from a reset that the held reference replays, then tracking with the
   // FEC checker keeping the run's own bit errors
   task automatic reconfig_begin(input int frames, output bit locked);
+    int lead;
+    if (!$value$plusargs("held_lead=%d", lead)) lead = RECONFIG_HELD_LEAD;
+    fd_top_dpi_held_lead(lead);
     fd_top_dpi_held_record(1);
     reset_slice(4);
     apb_idle(4);
