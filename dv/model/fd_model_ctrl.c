@@ -614,6 +614,14 @@ int fd_ctrl_write_error(uint32_t address) {
 }
 
 void fd_ctrl_write_hold(fd_ctrl_state_t *state, uint32_t address, uint32_t data, uint32_t strobe) {
+  int index = fd_reg_index(address);
+  /* A monitor write acts at the end of its access cycle, at the monitor's edge of that cycle.
+   * The testbench steps that edge in the same time slot as control's cycle, so the write goes to
+   * the monitor now, when the testbench reports it, and control never holds it. */
+  if (index >= 0 && fd_reg_table[index].offset >= 0x400u) {
+    (void)fd_ctrl_write(state, address, data, strobe);
+    return;
+  }
   if (state->write_held) fd_model_error("ctrl: two APB writes wait for one cycle");
   state->write_held = 1;
   state->write_address = address;
