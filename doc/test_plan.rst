@@ -408,6 +408,15 @@ top_e2e_reload_meet_after   sees the same-header report. A commit that starts be
                             its own after it (two marked blocks), and one that starts after it
                             carries the reload (one marked block). The model names the block of
                             the reload in every case.
+top_e2e_reload_go_meet      ``top_e2e_reload_meet`` with control left to the slice, as in every
+                            top-level test other than the acquisition and reload ones: the model
+                            copies on the testbench's ``COMMIT.GO`` and takes the slice's marker.
+                            Its same-header report waits in the model for the cycle in which
+                            control sees it (control section, Status timing), so the software
+                            commit 20 cycles before that cycle must not carry the reload, and
+                            the reload commit that follows is served on its own marker. The
+                            reload's one-shot field clears when the chain ends that commit. The
+                            checks are those of ``top_e2e_reload_meet``.
 top_blind                   DP-64QAM in blind mode at 21 dB: accounting, no slip flag, and the
                             differential-coding factor against the plain decisions.
 top_blind_drift             DP-16QAM in blind mode at 16 dB with the tracking loop on. After
@@ -423,12 +432,20 @@ top_reconfig                QPSK at 30 dB locked by the software steps, then 20 
                             held, no flush or damaged frame and exact accounting, the step is
                             flagged as a slip on both polarizations, and every boundary is
                             bit-exact with the chained model. At the end the model replays the
-                            run from its reset once per configuration of the sequence, with
-                            that configuration held from reset and the sequence's commits left
-                            out. A bit error of the run outside the guard of 512 payload
-                            symbols around a landing (datapath specification, Reconfiguration
-                            in traffic) that the replay of its configuration does not have, or
-                            that the replay did not check, fails the test.
+                            recorded run once per landing. A replay makes every call of the run
+                            up to one frame of input blocks before the commit that announced
+                            its landing (``+held_lead`` changes the distance), so up to there it
+                            is the run, bit for bit. There it writes the landing's configuration
+                            and commits it itself, and from then on it leaves out the
+                            sequence's writes and commits and holds that configuration. The
+                            first configuration's replay leaves nothing out, and it must give
+                            the run's bit errors symbol for symbol over the symbols that the
+                            run's checker saw, which shows that the replays start from the
+                            run's own state. A bit error of the run
+                            outside the guard of 512 payload symbols around a landing
+                            (datapath specification, Reconfiguration in traffic) that the
+                            replay of that landing does not have, or that the replay did not
+                            check, fails the test.
 top_reconfig_short          The same checks with one commit of each kind: QPSK to 64QAM with
                             the spacing from 32 to 16, one ML stage with N = 3, the triangular
                             window and the dispersion 2% high, 64QAM to QPSK with the blind bit
@@ -472,6 +489,9 @@ takes its channel and register settings as options (``--help`` lists them).
 With ``--reconfig`` it makes the commits of ``top_reconfig_short`` after
 tracking starts and then runs the held reference of that test, so the
 reference can be tried on the model alone (``-std=gnu11`` for ``M_PI``).
+``--held-lead`` sets the replays' lead in frames, and ``--reconfig-only 1``
+or ``2`` splits the second commit into its window change or its dispersion
+change alone.
 Every figure of the end-to-end rows in the known issues that is not from an
 RTL run comes from it.
 

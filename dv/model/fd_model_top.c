@@ -1220,6 +1220,7 @@ static held_error_t *held_main;
 static size_t held_main_count;
 static size_t held_main_capacity;
 static int64_t held_main_first;
+static int64_t held_main_last;
 static uint8_t *held_mask[2];
 static uint8_t *held_seen;
 static int64_t held_size;
@@ -1283,6 +1284,7 @@ void fd_top_dpi_held_record(int on) {
     held_landing_count = 0;
     held_main_count = 0;
     held_main_first = INT64_MAX;
+    held_main_last = -1;
   }
 }
 
@@ -1312,6 +1314,7 @@ void fd_top_dpi_held_landing(long long frame, int format, int cpr, int beta) {
 
 static void held_main_symbol(int64_t n, int pol, unsigned errors) {
   if (n < held_main_first) held_main_first = n;
+  if (n > held_main_last) held_main_last = n;
   if (errors == 0) return;
   if (held_main_count == held_main_capacity) {
     held_main_capacity = held_main_capacity ? 2 * held_main_capacity : 1024;
@@ -1485,20 +1488,33 @@ long long fd_top_dpi_held_check(int guard, int report_limit) {
     held_replay(held, switch_at);
     if (switch_at == (size_t)-1) {
       /* The unchanged replay must give the run's errors, symbol for symbol */
+      /* Only the symbols that the run's checker saw. The chain runs ahead of the slice, so the
+       * replay also decodes symbols that the slice had not delivered when the run ended. */
       long long differ = 0;
+      int64_t last = held_main_last < held_size ? held_main_last : held_size - 1;
       for (size_t e = 0; e < held_main_count; e++) {
         const held_error_t *error = &held_main[e];
         if (error->n < 0 || error->n >= held_size) continue;
-        if (!(held_seen[error->n] >> error->pol & 1u) || held_mask[error->pol][error->n] != (uint8_t)error->errors)
+        if (!(held_seen[error->n] >> error->pol & 1u) ||
+            held_mask[error->pol][error->n] != (uint8_t)error->errors) {
           differ++;
+          if (reported++ < report_limit)
+            printf("held: payload symbol %lld pol %d: bits 0x%02x in the run, 0x%02x in its unchanged replay\n",
+                   (long long)error->n, error->pol, error->errors, held_mask[error->pol][error->n]);
+        }
         held_mask[error->pol][error->n] = 0;
       }
       for (int pol = 0; pol < 2; pol++)
-        for (int64_t n = held_main_first < 0 ? 0 : held_main_first; n < held_size; n++)
-          if (held_mask[pol][n] != 0) differ++;
-      printf("held: the run replayed unchanged from payload symbol %lld, %zu symbols with bit errors in the run, "
-             "%lld symbols that differ\n",
-             (long long)held_main_first, held_main_count, differ);
+        for (int64_t n = held_main_first < 0 ? 0 : held_main_first; n <= last; n++)
+          if (held_mask[pol][n] != 0) {
+            differ++;
+            if (reported++ < report_limit)
+              printf("held: payload symbol %lld pol %d: bits 0x%02x in the unchanged replay only\n", (long long)n,
+                     pol, held_mask[pol][n]);
+          }
+      printf("held: the run replayed unchanged over payload symbols %lld to %lld, %zu symbols with bit errors in "
+             "the run, %lld symbols that differ\n",
+             (long long)held_main_first, (long long)last, held_main_count, differ);
       failures += differ;
       continue;
     }
