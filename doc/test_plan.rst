@@ -441,11 +441,10 @@ top_reconfig                QPSK at 30 dB locked by the software steps, then 20 
                             first configuration's replay leaves nothing out, and it must give
                             the run's bit errors symbol for symbol over the symbols that the
                             run's checker saw, which shows that the replays start from the
-                            run's own state. A bit error of the run
-                            outside the guard of 512 payload symbols around a landing
-                            (datapath specification, Reconfiguration in traffic) that the
-                            replay of that landing does not have, or that the replay did not
-                            check, fails the test.
+                            run's own state. A bit error of the run outside the guard of 512
+                            payload symbols around a landing (datapath specification,
+                            Reconfiguration in traffic) that the replay of that landing does
+                            not have, or that the replay did not check, fails the test.
 top_reconfig_short          The same checks with one commit of each kind: QPSK to 64QAM with
                             the spacing from 32 to 16, one ML stage with N = 3, the triangular
                             window and the dispersion 2% high, 64QAM to QPSK with the blind bit
