@@ -4,12 +4,23 @@
 # machine can spare, so the gate-level script joins the parts.
 # Arguments: lanes, top module, output folder, liberty folder (cell and macro
 # libraries unpacked by the gate-level script), then the modules to leave as
-# black boxes.
+# black boxes and the top's parameter overrides (NAME=VALUE). The netlist and
+# cell counts are named after the top and its overrides.
 set lanes [lindex $argv 0]
 set top [lindex $argv 1]
 set out [lindex $argv 2]
 set lib_dir [lindex $argv 3]
-set black_boxes [lrange $argv 4 end]
+set black_boxes {}
+set overrides {}
+set name $top
+foreach arg [lrange $argv 4 end] {
+  if {[string first = $arg] >= 0} {
+    lappend overrides $arg
+    append name _[string map {= {}} $arg]
+  } else {
+    lappend black_boxes $arg
+  }
+}
 set clock_ps 2990
 
 set cell_libs [lsort [glob $lib_dir/cells/*.lib]]
@@ -24,6 +35,9 @@ foreach lib $macro_libs {
 set slang_args {}
 foreach module $black_boxes {
   lappend slang_args --blackboxed-module $module
+}
+foreach override $overrides {
+  lappend slang_args -G $override
 }
 yosys read_slang -DFD_LANES=$lanes -DSYNTHESIS -f rtl/fd_slice.f --top $top \
   --unroll-limit=1000000 --keep-hierarchy {*}$slang_args
@@ -64,5 +78,5 @@ set stat_args $lib_args
 foreach lib $macro_libs {
   lappend stat_args -liberty $lib
 }
-yosys tee -q -o $out/$top.stat.json stat -json {*}$stat_args -top $top
-yosys write_verilog -noattr -noexpr $out/$top.v
+yosys tee -q -o $out/$name.stat.json stat -json {*}$stat_args -top $top
+yosys write_verilog -noattr -noexpr $out/$name.v
