@@ -135,22 +135,30 @@ targets:
 # Layout at LANES = 8 (outside CI), one run at a time on two cores. Each run
 # is UNIT:MODULE with optional parameter overrides (UNIT:MODULE:NAME=VALUE,...).
 # A unit under 40,000 cells is laid out whole, a larger one by its lane-level
-# modules. The table script fails on a missing or unreadable report and on a
-# run that misses sign-off.
-# Smallest first, by the cells of make gates' synthesis: control (7,626)
-# and the performance monitor (32,571, with its capture RAM on macros)
-# whole, and from the frequency estimator (223,270), the demapper (173,752)
-# and the frame synchronizer (174,223) their lane-level modules.
-PNR_RUNS ?= fd_freq:fd_freq_search_path fd_ctrl:fd_ctrl fd_freq:fd_freq_lane \
-  fd_demapper:fd_demapper_lane fd_framesync:fd_framesync_offset fd_perfmon:fd_perfmon
-PNR_CPUS ?= 6,7
+# modules. The table script fails on a missing or unreadable report, on a run
+# that misses sign-off and on every module of PNR_UNLAID.
+# Smallest first, by the cells of scripts/pnr_cells.sh at LANES = 8. Control
+# (7,626) and the performance monitor (32,571 with its macros) go whole.
+# The other units are far past 40,000 cells, so their lane and sample
+# modules go one by one. The equalizer's lane (308,823 cells) and gradient
+# lane hold 60 complex products each and must be split by filter or tap in
+# the RTL before they can be laid out, so they are listed as unlaid.
+PNR_RUNS ?= fd_frontend:fd_fe_deskew_tap fd_frontend:fd_fe_correct_sample \
+  fd_freq:fd_freq_search_path fd_equalizer:fd_eq_error fd_ctrl:fd_ctrl fd_freq:fd_freq_lane \
+  fd_timing:fd_tr_repacker_plane fd_demapper:fd_demapper_lane fd_cdc:fd_cdc_bin \
+  fd_carrier:fd_carrier_lane fd_carrier:fd_carrier_search_lane fd_timing:fd_tr_farrow_output \
+  fd_carrier:fd_carrier_back_records fd_framesync:fd_framesync_offset \
+  fd_carrier:fd_carrier_output_lane fd_cdc:fd_cdc_scan_path fd_cdc:fd_cdc_tone_bin \
+  fd_equalizer:fd_eq_guard_lane fd_perfmon:fd_perfmon
+PNR_UNLAID ?= fd_equalizer:fd_eq_lane fd_equalizer:fd_eq_gradient_lane
+PNR_CPUS ?= 2-4
 pnr:
 	@mkdir -p $(BUILD)/pnr
 	@status=0; for run in $(PNR_RUNS); do \
 	  IFS=: read -r unit module params <<<"$$run"; \
 	  nice -n 5 taskset -c $(PNR_CPUS) scripts/pnr_unit.sh $$unit $$module $(BUILD)/pnr $${params//,/ } || status=1; \
 	done; \
-	python3 scripts/pnr_report.py $(BUILD)/pnr $(PNR_RUNS) | tee $(BUILD)/pnr/report.md && exit $$status
+	python3 scripts/pnr_report.py $(BUILD)/pnr $(PNR_RUNS) --unlaid $(PNR_UNLAID) | tee $(BUILD)/pnr/report.md && exit $$status
 
 # Gate-level tests at LANES = 8 (outside CI): the hierarchical netlist leaves
 # reset in Icarus with every control output known, and runs one top-level

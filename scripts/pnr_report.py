@@ -1,8 +1,10 @@
 #!/usr/bin/env python3
 """Layout table from the OpenROAD flow's reports, one row per laid-out module.
 
-Usage: pnr_report.py BUILD_DIR RUN [RUN ...]
+Usage: pnr_report.py BUILD_DIR RUN [RUN ...] [--unlaid RUN ...]
 Each RUN is UNIT:MODULE[:NAME=VALUE,...] as in the Makefile's PNR_RUNS.
+Runs after --unlaid are modules that must be laid out but are too large for
+one run, and each gives a failing row.
 Exits non-zero when a report, section or line is missing or cannot be read,
 or when a row misses sign-off (unrouted nets, router DRC, negative slack).
 """
@@ -100,12 +102,17 @@ def main():
     if len(sys.argv) < 3:
         sys.exit(__doc__)
     build = Path(sys.argv[1])
+    runs = sys.argv[2:]
+    unlaid = []
+    if "--unlaid" in runs:
+        split = runs.index("--unlaid")
+        runs, unlaid = runs[:split], runs[split + 1:]
     header = ("| Module | Cells | Area (um2) | Utilization | WC setup (ps) | WC hold (ps) "
               "| BC setup (ps) | BC hold (ps) | Unrouted nets | Router DRC | Result |")
     print(header)
     print("|---" * (header.count("|") - 1) + "|")
     failed = []
-    for run in sys.argv[2:]:
+    for run in runs:
         name = run
         try:
             name = nickname(run)
@@ -115,10 +122,15 @@ def main():
         print(line)
         if not passed:
             failed.append(name)
+    for run in unlaid:
+        name = run.split(":")[1] if ":" in run else run
+        print(f"| `{name}` | not laid out: over 40,000 cells, to be split |")
+        failed.append(name)
+    total = len(runs) + len(unlaid)
     if failed:
-        print(f"pnr: {len(failed)} of {len(sys.argv) - 2} failed: {' '.join(failed)}")
+        print(f"pnr: {len(failed)} of {total} failed: {' '.join(failed)}")
         sys.exit(1)
-    print(f"pnr: {len(sys.argv) - 2} passed")
+    print(f"pnr: {total} passed")
 
 
 if __name__ == "__main__":
