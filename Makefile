@@ -140,16 +140,28 @@ targets:
 # Smallest first, by the cells of scripts/pnr_cells.sh at LANES = 8. Control
 # (7,626) and the performance monitor (32,571 with its macros) go whole.
 # The other units are far past 40,000 cells, so their lane and sample
-# modules go one by one. The equalizer's lane (308,823 cells) and gradient
-# lane hold 60 complex products each and must be split by filter or tap in
-# the RTL before they can be laid out, so they are listed as unlaid.
-PNR_RUNS ?= fd_frontend:fd_fe_deskew_tap fd_frontend:fd_fe_correct_sample \
-  fd_freq:fd_freq_search_path fd_equalizer:fd_eq_error fd_ctrl:fd_ctrl fd_freq:fd_freq_lane \
-  fd_timing:fd_tr_repacker_plane fd_demapper:fd_demapper_lane fd_cdc:fd_cdc_bin \
-  fd_carrier:fd_carrier_lane fd_carrier:fd_carrier_search_lane fd_timing:fd_tr_farrow_output \
-  fd_carrier:fd_carrier_back_records fd_framesync:fd_framesync_offset \
-  fd_carrier:fd_carrier_output_lane fd_cdc:fd_cdc_scan_path fd_cdc:fd_cdc_tone_bin \
-  fd_equalizer:fd_eq_guard_lane fd_perfmon:fd_perfmon
+# modules go one by one. The compensator's 32-point FFTs (147,395 cells
+# each) go by stage, with the stage and direction as parameters (stages 2
+# to 4: 33,699, 8,275 and 8,307 cells). Stages 0 and 1 (51,121 and 45,993)
+# go by butterfly, and the twiddle of 3/32 of a turn stands for every
+# butterfly whose twiddle has two non-trivial parts. The equalizer's lane
+# (308,823 cells) and gradient lane hold 60 complex products each and must
+# be split by tap in the RTL before they can be laid out, so they are
+# listed as unlaid.
+PNR_RUNS ?= fd_frontend:fd_fe_deskew_tap \
+  fd_cdc:fd_fft_butterfly:TWIDDLE_RE=13623,TWIDDLE_IM=-9102 \
+  fd_cdc:fd_fft_butterfly:TWIDDLE_RE=13623,TWIDDLE_IM=9102,SHIFT=0 \
+  fd_frontend:fd_fe_correct_sample fd_freq:fd_freq_search_path fd_equalizer:fd_eq_error \
+  fd_ctrl:fd_ctrl fd_cdc:fd_fft_stage:FFT_SIZE=32,STAGE=3 \
+  fd_cdc:fd_fft_stage:FFT_SIZE=32,STAGE=3,INVERSE=1,SHIFT=0 \
+  fd_cdc:fd_fft_stage:FFT_SIZE=32,STAGE=4 \
+  fd_cdc:fd_fft_stage:FFT_SIZE=32,STAGE=4,INVERSE=1,SHIFT=0 \
+  fd_freq:fd_freq_lane fd_timing:fd_tr_repacker_plane fd_demapper:fd_demapper_lane \
+  fd_cdc:fd_cdc_bin fd_carrier:fd_carrier_lane fd_carrier:fd_carrier_search_lane \
+  fd_timing:fd_tr_farrow_output fd_carrier:fd_carrier_back_records \
+  fd_framesync:fd_framesync_offset fd_carrier:fd_carrier_output_lane fd_cdc:fd_cdc_scan_path \
+  fd_cdc:fd_cdc_tone_bin fd_equalizer:fd_eq_guard_lane fd_perfmon:fd_perfmon \
+  fd_cdc:fd_fft_stage:FFT_SIZE=32,STAGE=2 fd_cdc:fd_fft_stage:FFT_SIZE=32,STAGE=2,INVERSE=1,SHIFT=0
 PNR_UNLAID ?= fd_equalizer:fd_eq_lane fd_equalizer:fd_eq_gradient_lane
 PNR_CPUS ?= 2-4
 pnr:

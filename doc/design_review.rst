@@ -55,8 +55,10 @@ issues.
      - High
      - Lay out unit by unit, and the lane-level modules of units past 40,000
        cells, each with registered boundaries.
-     - Not covered yet. Only the control unit has been through the flow
-       (see the known issues).
+     - Not covered yet. ``make pnr`` lists every unit whole or by its lane,
+       sample and FFT stage modules, and the equalizer's lane (308,823 cells
+       at LANES = 8) and gradient lane wait for a split by tap in the RTL.
+       Few of the runs have been through the flow (see the known issues).
    * - DR-5
      - One update delay for every equalizer mode makes CMA and RDE about
        twentyfold slower than their budget allows.
@@ -199,7 +201,10 @@ issues.
      - Low
      - 960 complex multiplies at LANES = 8 with one gradient engine, split by
        tap for layout.
-     - Not run. ``make pnr`` lays out only the control unit (known issues).
+     - Not met. The gradient lane holds 60 complex products per lane, as the
+       filter lane does (308,823 cells), so a split by tap needs new modules
+       in the RTL. ``make pnr`` lists both lanes as unlaid, which fails its
+       table (known issues).
    * - SR-1
      - The summed clock tone X·X* + Y·Y* vanishes at half a symbol of DGD at
        any rotation, so timing cannot lock and a drifting DGD flips the loop
