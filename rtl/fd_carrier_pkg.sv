@@ -280,5 +280,41 @@ package fd_carrier_pkg;
     return RECIP_W'((131072 + gap) / (2 * gap));
   endfunction
 
+  // Quarter count scan item, restarted at an anchor
+  typedef struct packed {
+    logic anchor;
+    logic [1:0] sum;
+  } count_item_t;
+
+  typedef count_item_t [LANES-1:0] count_scan_t;
+
+  // Count scan operator
+  function automatic count_item_t count_combine(count_item_t left, count_item_t right);
+    count_combine.anchor = left.anchor || right.anchor;
+    count_combine.sum = right.anchor ? right.sum : left.sum + right.sum;
+  endfunction
+
+  // Count scan levels first_level to last_level. Levels past the build size
+  // are plain delays.
+  function automatic count_scan_t count_levels(count_scan_t value, int first_level, int last_level);
+    count_scan_t result;
+    result = value;
+    for (int level = first_level; level <= last_level; level++) begin
+      if (level < LANE_W) begin
+        count_scan_t previous;
+        previous = result;
+        for (int lane = (1 << level); lane < LANES; lane++) begin
+          result[lane] = count_combine(previous[lane-(1<<level)], previous[lane]);
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  // Scanned count with the previous block's carry
+  function automatic logic [1:0] count_with_carry(count_item_t item, logic [1:0] carry);
+    return item.anchor ? item.sum : carry + item.sum;
+  endfunction
+
 endpackage
 /* verilator lint_on UNUSEDPARAM */

@@ -7,51 +7,20 @@ module fd_carrier_search_count
   import fd_pkg::*;
   import fd_carrier_pkg::*;
 (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
-    input  logic        [SEARCH_COUNT_LAT:0]        stage_valid,
-    input  logic        [LANES-1:0]                 in_start,
-    input  logic        [LANES-1:0][TEST_ANGLE_W-1:0] in_angle,
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic [SEARCH_COUNT_LAT:0]                   stage_valid,
+    input  logic [         LANES-1:0]                   in_start,
+    input  logic [         LANES-1:0][TEST_ANGLE_W-1:0] in_angle,
     // Combinational, at stage_valid[SEARCH_COUNT_LAT]
-    output logic        [LANES-1:0][1:0]            out_count
+    output logic [         LANES-1:0][             1:0] out_count
 );
 
   // Local sizes
-  localparam int LEVELS = LANE_W;
   localparam int STAGES = SEARCH_COUNT_LAT;
   localparam int STEP_W = TEST_ANGLE_W + 1;
   // Half quarter turn, 8 indices
   localparam int HALF_QUARTER = TEST_ANGLES / 2;
-
-  // Scan item
-  typedef struct packed {
-    logic anchor;
-    logic [1:0] sum;
-  } count_item_t;
-
-  typedef count_item_t [LANES-1:0] count_scan_t;
-
-  // Scan operator
-  function automatic count_item_t count_combine(count_item_t left, count_item_t right);
-    count_combine.anchor = left.anchor || right.anchor;
-    count_combine.sum = right.anchor ? right.sum : left.sum + right.sum;
-  endfunction
-
-  function automatic count_scan_t count_levels(count_scan_t value, int first_level,
-                                               int last_level);
-    count_scan_t result;
-    result = value;
-    for (int level = first_level; level <= last_level; level++) begin
-      if (level < LEVELS) begin
-        count_scan_t previous;
-        previous = result;
-        for (int lane = (1 << level); lane < LANES; lane++) begin
-          result[lane] = count_combine(previous[lane-(1<<level)], previous[lane]);
-        end
-      end
-    end
-    return result;
-  endfunction
 
   // Stage 1 steps, level 0
   logic [TEST_ANGLE_W-1:0] last_angle_q;
@@ -62,8 +31,8 @@ module fd_carrier_search_count
     for (int lane = 0; lane < LANES; lane++) begin
       logic signed [STEP_W-1:0] delta;
       logic [1:0] step;
-      delta = STEP_W'($signed(in_angle[lane]))
-          - STEP_W'($signed((lane == 0) ? last_angle_q : in_angle[(lane==0)?0 : lane-1]));
+      delta = STEP_W'($signed(in_angle[lane])) -
+          STEP_W'($signed((lane == 0) ? last_angle_q : in_angle[(lane==0)?0 : lane-1]));
       if (delta < -STEP_W'(HALF_QUARTER)) begin
         step = 2'd1;
       end else if (delta >= STEP_W'(HALF_QUARTER)) begin
@@ -109,8 +78,7 @@ module fd_carrier_search_count
   // Carry into final stage
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      out_count[lane] = scan_q[STAGES][lane].anchor ? scan_q[STAGES][lane].sum
-                                                    : carry_q + scan_q[STAGES][lane].sum;
+      out_count[lane] = count_with_carry(scan_q[STAGES][lane], carry_q);
     end
   end
 

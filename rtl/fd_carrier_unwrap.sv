@@ -60,16 +60,10 @@ module fd_carrier_unwrap
 
   typedef struct packed {
     logic anchor;
-    logic [1:0] sum;
-  } count_item_t;
-
-  typedef struct packed {
-    logic anchor;
     logic found;
     logic [LANE_W-1:0] lane;
   } last_item_t;
 
-  typedef count_item_t [LANES-1:0] count_scan_t;
   typedef last_item_t [VALUES-1:0][LANES-1:0] last_scan_t;
 
   typedef struct packed {
@@ -78,11 +72,6 @@ module fd_carrier_unwrap
   } last_t;
 
   // Scan operators
-  function automatic count_item_t count_combine(count_item_t left, count_item_t right);
-    count_combine.anchor = left.anchor || right.anchor;
-    count_combine.sum = right.anchor ? right.sum : left.sum + right.sum;
-  endfunction
-
   function automatic last_item_t last_combine(last_item_t left, last_item_t right);
     last_combine.anchor = left.anchor || right.anchor;
     last_combine.found = right.found || (!right.anchor && left.found);
@@ -90,21 +79,6 @@ module fd_carrier_unwrap
   endfunction
 
   // Two scan levels per stage. Levels past the build size are plain delays.
-  function automatic count_scan_t count_levels(count_scan_t value, int first_level);
-    count_scan_t result;
-    result = value;
-    for (int level = first_level; level < first_level + 2; level++) begin
-      if (level < LEVELS) begin
-        count_scan_t previous;
-        previous = result;
-        for (int lane = (1 << level); lane < LANES; lane++) begin
-          result[lane] = count_combine(previous[lane-(1<<level)], previous[lane]);
-        end
-      end
-    end
-    return result;
-  endfunction
-
   function automatic last_scan_t last_levels(last_scan_t value, int first_level);
     last_scan_t result;
     result = value;
@@ -306,7 +280,7 @@ module fd_carrier_unwrap
   for (genvar stage = 0; stage < SCAN_STAGES; stage++) begin : g_count
     always_ff @(posedge clk) begin
       if (valid_q[stage+1]) begin
-        count_scan_q[stage+1] <= count_levels(count_scan_q[stage], 2 * stage);
+        count_scan_q[stage+1] <= count_levels(count_scan_q[stage], 2 * stage, 2 * stage + 1);
         count_side_q[stage+1] <= count_side_q[stage];
       end
     end
@@ -323,10 +297,7 @@ module fd_carrier_unwrap
   // Counts with carry
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      count[lane] = count_scan_q[SCAN_STAGES][lane].sum;
-      if (!count_scan_q[SCAN_STAGES][lane].anchor) begin
-        count[lane] = carry_count_q + count_scan_q[SCAN_STAGES][lane].sum;
-      end
+      count[lane] = count_with_carry(count_scan_q[SCAN_STAGES][lane], carry_count_q);
     end
     // A reference is first counted as if it were no anchor.
     for (int lane = 0; lane < LANES; lane++) begin

@@ -26,9 +26,6 @@ module fd_eq_taps
   // Local widths
   localparam int STEP_W = GRAD_W + STEP_UP;
   localparam int SCALED_W = 33;
-  localparam int UPDATE_W = STEP_W + 1;
-  localparam logic signed [UPDATE_W-1:0] ACC_MAX = UPDATE_W'((1 << (ACC_W - 1)) - 1);
-  localparam logic signed [UPDATE_W-1:0] ACC_MIN = -UPDATE_W'(1 << (ACC_W - 1));
 
   typedef logic signed [STEP_W-1:0] step_t;
 
@@ -75,19 +72,6 @@ module fd_eq_taps
     scaled = SCALED_W'(gradient) <<< STEP_UP;
     bias   = (mu == '0) ? '0 : SCALED_W'(1) << (mu - MU_W'(1));
     return STEP_W'((scaled + bias) >>> mu);
-  endfunction
-
-  // Saturating add
-  function automatic logic signed [ACC_W-1:0] add_saturate(logic signed [ACC_W-1:0] tap,
-                                                           step_t step);
-    logic signed [UPDATE_W-1:0] sum;
-    sum = UPDATE_W'(tap) + UPDATE_W'(step);
-    if (sum > ACC_MAX) begin
-      return ACC_W'(ACC_MAX);
-    end else if (sum < ACC_MIN) begin
-      return ACC_W'(ACC_MIN);
-    end
-    return ACC_W'(sum);
   endfunction
 
   // Steps
@@ -216,8 +200,10 @@ module fd_eq_taps
     if (!freeze_q1) begin
       for (int filter = 0; filter < FILTERS; filter++) begin
         for (int tap = 0; tap < TAPS; tap++) begin
-          stepped[filter][tap].re = add_saturate(centred[filter][tap].re, step_q1[filter][tap][0]);
-          stepped[filter][tap].im = add_saturate(centred[filter][tap].im, step_q1[filter][tap][1]);
+          stepped[filter][tap].re = ACC_W
+              '(fd_math_pkg::add_saturate(centred[filter][tap].re, step_q1[filter][tap][0], ACC_W));
+          stepped[filter][tap].im = ACC_W
+              '(fd_math_pkg::add_saturate(centred[filter][tap].im, step_q1[filter][tap][1], ACC_W));
         end
       end
     end

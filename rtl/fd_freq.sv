@@ -46,22 +46,9 @@ module fd_freq
   localparam word_t WORD_MAX = {1'b0, {(NCO_W - 1) {1'b1}}};
   localparam word_t WORD_MIN = {1'b1, {(NCO_W - 1) {1'b0}}};
 
-  // Saturating word sum
-  function automatic word_t add_saturate(input word_t left, input word_t right);
-    logic signed [NCO_W:0] sum;
-    sum = $signed({left[NCO_W-1], left}) + $signed({right[NCO_W-1], right});
-    if (sum[NCO_W] != sum[NCO_W-1]) begin
-      return sum[NCO_W] ? WORD_MIN : WORD_MAX;
-    end
-    return sum[NCO_W-1:0];
-  endfunction
-
   // Wide sum to word
   function automatic word_t clamp_wide(input wide_t sum);
-    if (sum[WIDE_W-1:NCO_W-1] != '0 && sum[WIDE_W-1:NCO_W-1] != '1) begin
-      return sum[WIDE_W-1] ? WORD_MIN : WORD_MAX;
-    end
-    return sum[NCO_W-1:0];
+    return NCO_W'(fd_math_pkg::saturate(sum, NCO_W));
   endfunction
 
   // Word widening
@@ -304,7 +291,8 @@ module fd_freq
   always_comb begin
     integrator_sum = $signed({integrator_q[NCO_W-1], integrator_q}) +
         $signed({gain_q2[NCO_W-1], gain_q2});
-    integrator_d = add_saturate(integrator_q, gain_q2);
+    integrator_d =
+        NCO_W'(fd_math_pkg::add_saturate($signed(integrator_q), $signed(gain_q2), NCO_W));
     word_exact = clamp_wide(widen(base_q2) + widen(integrator_q) + widen(gain_q2));
     word_at_limit = integrator_sum[NCO_W] ? clamp_wide(widen(base_q2) + widen(WORD_MIN)) :
         clamp_wide(widen(base_q2) + widen(WORD_MAX));

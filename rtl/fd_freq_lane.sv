@@ -37,28 +37,15 @@ module fd_freq_lane
     return products;
   endfunction
 
-  // Round and saturate
-  function automatic comp_t round_saturate(input logic signed [SUM_W-1:0] sum);
-    localparam int ROUNDED_W = SUM_W - TRIG_FRAC;
-    localparam logic signed [ROUNDED_W-1:0] MAX = ROUNDED_W'((1 <<< (DATA_W - 1)) - 1);
-    localparam logic signed [ROUNDED_W-1:0] MIN = -ROUNDED_W'(1 <<< (DATA_W - 1));
-    logic signed [SUM_W:0] biased;
-    logic signed [ROUNDED_W-1:0] rounded;
-    biased  = SUM_W'(sum) + (SUM_W + 1)'(1 <<< (TRIG_FRAC - 1));
-    rounded = ROUNDED_W'(biased >>> TRIG_FRAC);
-    if (rounded > MAX) begin
-      return MAX[DATA_W-1:0];
-    end else if (rounded < MIN) begin
-      return MIN[DATA_W-1:0];
-    end
-    return rounded[DATA_W-1:0];
-  endfunction
-
   // Derotation sums
   function automatic cplx_t derotate(input products_t products);
+    logic signed [SUM_W-1:0] sum_re;
+    logic signed [SUM_W-1:0] sum_im;
     cplx_t z;
-    z.re = round_saturate(SUM_W'(products.re_cos) + SUM_W'(products.im_sin));
-    z.im = round_saturate(SUM_W'(products.im_cos) - SUM_W'(products.re_sin));
+    sum_re = SUM_W'(products.re_cos) + SUM_W'(products.im_sin);
+    sum_im = SUM_W'(products.im_cos) - SUM_W'(products.re_sin);
+    z.re   = DATA_W'(fd_math_pkg::round_saturate(sum_re, SUM_W, DATA_W, TRIG_FRAC));
+    z.im   = DATA_W'(fd_math_pkg::round_saturate(sum_im, SUM_W, DATA_W, TRIG_FRAC));
     return z;
   endfunction
 

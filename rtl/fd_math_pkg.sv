@@ -72,4 +72,9 @@ package fd_math_pkg;
     endcase
   endfunction
 
+  // Signed sum clamped to out_w bits
+  function automatic fixed_t add_saturate(fixed_t left, fixed_t right, int out_w);
+    return saturate(left + right, out_w);
+  endfunction
+
 endpackage
