@@ -9,10 +9,7 @@ module fd_carrier
   import fd_carrier_pkg::*;
 (
     input  logic          clk,
-    // The synchronized reset also loads the configuration copies as data
-    /* verilator lint_off SYNCASYNCNET */
     input  logic          rst_n,
-    /* verilator lint_on SYNCASYNCNET */
     input  logic          fs_cpr_valid,
     input  symbol_block_t fs_cpr_block,
     input  block_tag_t    fs_cpr_tag,
@@ -60,14 +57,17 @@ module fd_carrier
   // Configuration copies
   frame_cfg_t [COPIES-1:0] copy_q;
 
-  // Both copies follow the active configuration while reset is held.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      copy_q <= {COPIES{ctrl_cpr_frame_cfg}};
-    end else if (fs_cpr_valid && fs_cpr_tag.commit) begin
-      copy_q[fs_cpr_frame.cfg_epoch] <= ctrl_cpr_frame_cfg;
-    end
-  end
+  fd_cfg_copy #(
+      .WIDTH ($bits(frame_cfg_t)),
+      .COPIES(COPIES)
+  ) u_cfg_copy (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load      (fs_cpr_valid && fs_cpr_tag.commit),
+      .load_index(fs_cpr_frame.cfg_epoch),
+      .active_cfg(ctrl_cpr_frame_cfg),
+      .copy_cfg  (copy_q)
+  );
 
   // Input registers
   logic in_valid_q;

@@ -1,5 +1,6 @@
 rtl/fd_pkg.sv
 rtl/fd_math_pkg.sv
+rtl/fd_cfg_copy.sv
 rtl/fd_adder_tree.sv
 rtl/fd_trig_rom.sv
 rtl/fd_trig.sv

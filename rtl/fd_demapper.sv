@@ -7,10 +7,7 @@ module fd_demapper
   import fd_demapper_pkg::*;
 (
     input  logic                       clk,
-    // The synchronized reset also loads the configuration copies as data.
-    /* verilator lint_off SYNCASYNCNET */
     input  logic                       rst_n,
-    /* verilator lint_on SYNCASYNCNET */
     input  logic                       cpr_dm_valid,
     input  symbol_block_t              cpr_dm_block,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -71,14 +68,17 @@ module fd_demapper
   // Configuration copies
   frame_cfg_t [COPIES-1:0] copy_q;
 
-  // Both copies follow the active configuration while reset is held.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      copy_q <= {COPIES{ctrl_dm_frame_cfg}};
-    end else if (cpr_dm_valid && cpr_dm_tag.commit) begin
-      copy_q[cpr_dm_frame.cfg_epoch] <= ctrl_dm_frame_cfg;
-    end
-  end
+  fd_cfg_copy #(
+      .WIDTH ($bits(frame_cfg_t)),
+      .COPIES(COPIES)
+  ) u_cfg_copy (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load      (cpr_dm_valid && cpr_dm_tag.commit),
+      .load_index(cpr_dm_frame.cfg_epoch),
+      .active_cfg(ctrl_dm_frame_cfg),
+      .copy_cfg  (copy_q)
+  );
 
   // Lock, damage and commit state
   logic lock_previous_q;

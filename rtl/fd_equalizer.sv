@@ -98,16 +98,16 @@ module fd_equalizer
   assign in_marked = tr_eq_valid && tr_eq_tag.commit;
   assign block_cfg = in_marked ? ctrl_eq_cfg : cfg_q;
 
-  // The copy follows the active configuration while the unit is held in
-  // reset, so it loads on the synchronous reset level instead of clearing.
-  // The reset is released synchronously, so the level is safe to sample.
-  /* verilator lint_off SYNCASYNCNET */
-  always_ff @(posedge clk) begin
-    if (!rst_n || in_marked) begin
-      cfg_q <= ctrl_eq_cfg;
-    end
-  end
-  /* verilator lint_on SYNCASYNCNET */
+  fd_cfg_copy #(
+      .WIDTH($bits(eq_cfg_t))
+  ) u_cfg_copy (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load      (in_marked),
+      .load_index(1'b0),
+      .active_cfg(ctrl_eq_cfg),
+      .copy_cfg  (cfg_q)
+  );
 
   // Gradient queue addresses and flags
   logic [SHORT_ADDR_W-1:0] short_read_addr;

@@ -8,10 +8,7 @@ module fd_framesync
   import fd_framesync_pkg::*;
 (
     input  logic          clk,
-    // The synchronized reset also loads the settings and references as data.
-    /* verilator lint_off SYNCASYNCNET */
     input  logic          rst_n,
-    /* verilator lint_on SYNCASYNCNET */
     input  logic          foe_fs_valid,
     input  symbol_block_t foe_fs_block,
     input  block_tag_t    foe_fs_tag,
@@ -45,7 +42,14 @@ module fd_framesync
   } delay_entry_t;
 
   // Settings and references
-  logic settings_load;
+  typedef struct packed {
+    settings_t settings;
+    header_t   header_x;
+    header_t   header_y;
+  } loaded_t;
+
+  loaded_t loaded_d;
+  loaded_t loaded_q;
   settings_t settings_q;
   header_t header_x_q;
   header_t header_y_q;
@@ -101,18 +105,30 @@ module fd_framesync
   fs_status_t status_q9;
 
   // Settings and reference load
-  assign settings_load = !rst_n || (foe_fs_valid && foe_fs_tag.commit);
+  assign loaded_d = '{
+          settings: '{
+              threshold: ctrl_fs_cfg.threshold,
+              lock_hits: ctrl_fs_cfg.lock_hits,
+              unlock_misses: ctrl_fs_cfg.unlock_misses
+          },
+          header_x: header_bits(ctrl_fs_frame_cfg.seed_x),
+          header_y: header_bits(ctrl_fs_frame_cfg.seed_y)
+      };
 
-  // Settings and references
-  always_ff @(posedge clk) begin
-    if (settings_load) begin
-      settings_q.threshold <= ctrl_fs_cfg.threshold;
-      settings_q.lock_hits <= ctrl_fs_cfg.lock_hits;
-      settings_q.unlock_misses <= ctrl_fs_cfg.unlock_misses;
-      header_x_q <= header_bits(ctrl_fs_frame_cfg.seed_x);
-      header_y_q <= header_bits(ctrl_fs_frame_cfg.seed_y);
-    end
-  end
+  fd_cfg_copy #(
+      .WIDTH($bits(loaded_t))
+  ) u_cfg_copy (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load      (foe_fs_valid && foe_fs_tag.commit),
+      .load_index(1'b0),
+      .active_cfg(loaded_d),
+      .copy_cfg  (loaded_q)
+  );
+
+  assign settings_q  = loaded_q.settings;
+  assign header_x_q  = loaded_q.header_x;
+  assign header_y_q  = loaded_q.header_y;
 
   // Window fill after reset
   assign window_full = fill_q == FILL_W'(WINDOW - 1);

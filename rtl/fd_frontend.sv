@@ -67,15 +67,16 @@ module fd_frontend
   // Configuration copy
   fe_cfg_t cfg_q;
 
-  /* verilator lint_off SYNCASYNCNET */
-  // The copy follows the active configuration while the unit is in reset, so
-  // rst_n is also a load enable here.
-  always_ff @(posedge clk) begin
-    if (!rst_n || accept_marked) begin
-      cfg_q <= ctrl_fe_cfg;
-    end
-  end
-  /* verilator lint_on SYNCASYNCNET */
+  fd_cfg_copy #(
+      .WIDTH($bits(fe_cfg_t))
+  ) u_cfg_copy (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load      (accept_marked),
+      .load_index(1'b0),
+      .active_cfg(ctrl_fe_cfg),
+      .copy_cfg  (cfg_q)
+  );
 
   // Input register and counters
   logic [LATENCY-1:0] valid_q;

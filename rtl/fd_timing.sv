@@ -40,15 +40,16 @@ module fd_timing
   // Configuration copy
   tr_cfg_t cfg_q;
 
-  /* verilator lint_off SYNCASYNCNET */
-  // The copy follows the active configuration while the unit is in reset,
-  // so rst_n is also a load enable here.
-  always_ff @(posedge clk) begin
-    if (!rst_n || (cdc_tr_valid && cdc_tr_tag.commit)) begin
-      cfg_q <= ctrl_tr_cfg;
-    end
-  end
-  /* verilator lint_on SYNCASYNCNET */
+  fd_cfg_copy #(
+      .WIDTH($bits(tr_cfg_t))
+  ) u_cfg_copy (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load      (cdc_tr_valid && cdc_tr_tag.commit),
+      .load_index(1'b0),
+      .active_cfg(ctrl_tr_cfg),
+      .copy_cfg  (cfg_q)
+  );
 
   // Input register
   logic [LOOP_LAT:0] valid_q;
