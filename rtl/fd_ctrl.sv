@@ -399,50 +399,55 @@ module fd_ctrl
       .irq            (irq)
   );
 
-  // Event counters, wrapping
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tr_overflow_count_q <= '0;
-    end else if (tr_status_q.overflow) begin
-      tr_overflow_count_q <= tr_overflow_count_q + 1'b1;
-    end
-  end
+  // Overflow event count
+  fd_event_counter #(
+      .WIDTH(EVENT_COUNT_W)
+  ) u_tr_overflow_count (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .count_event(tr_status_q.overflow),
+      .count      (tr_overflow_count_q)
+  );
 
   // Singularity event count
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      eq_singularity_count_q <= '0;
-    end else if (eq_status_q.singularity) begin
-      eq_singularity_count_q <= eq_singularity_count_q + 1'b1;
-    end
-  end
+  fd_event_counter #(
+      .WIDTH(EVENT_COUNT_W)
+  ) u_eq_singularity_count (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .count_event(eq_status_q.singularity),
+      .count      (eq_singularity_count_q)
+  );
 
   // Header event count
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      eq_header_count_q <= '0;
-    end else if (commit_cfg_reload) begin
-      eq_header_count_q <= eq_header_count_q + 1'b1;
-    end
-  end
+  fd_event_counter #(
+      .WIDTH(EVENT_COUNT_W)
+  ) u_eq_header_count (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .count_event(commit_cfg_reload),
+      .count      (eq_header_count_q)
+  );
 
   // Slip count X
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slip_count_x_q <= '0;
-    end else if (cpr_status_q.slip_x) begin
-      slip_count_x_q <= slip_count_x_q + 1'b1;
-    end
-  end
+  fd_event_counter #(
+      .WIDTH(EVENT_COUNT_W)
+  ) u_slip_count_x (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .count_event(cpr_status_q.slip_x),
+      .count      (slip_count_x_q)
+  );
 
   // Slip count Y
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slip_count_y_q <= '0;
-    end else if (cpr_status_q.slip_y) begin
-      slip_count_y_q <= slip_count_y_q + 1'b1;
-    end
-  end
+  fd_event_counter #(
+      .WIDTH(EVENT_COUNT_W)
+  ) u_slip_count_y (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .count_event(cpr_status_q.slip_y),
+      .count      (slip_count_y_q)
+  );
 
   // Active configuration
   assign ctrl_fe_cfg = cfg_active.fe;

@@ -50,7 +50,6 @@ module fd_ctrl_acq
   event_count_t los_count_q;
   logic limit_hit;
   logic [LIMIT_INDEX_W-1:0] limit_write_index;
-  reg_word_t write_mask;
 
   // Soft reset, held through the cycle of the write that clears it.
   logic soft_reset_q;
@@ -82,7 +81,6 @@ module fd_ctrl_acq
   assign limit_hit = (apb_acq_addr >= ADDR_ACQ_LIMIT_FIRST)
       && (apb_acq_addr < ADDR_ACQ_LIMIT_FIRST + reg_addr_t'(4 * ACQ_LIMITS));
   assign limit_write_index = LIMIT_INDEX_W'((apb_acq_addr - ADDR_ACQ_LIMIT_FIRST) >> 2);
-  assign write_mask = strobe_mask(apb_acq_wstrb);
 
   // Register reads
   always_comb begin
@@ -131,8 +129,8 @@ module fd_ctrl_acq
     if (!rst_n) begin
       limit_q <= ACQ_LIMIT_RESET;
     end else if (apb_acq_write && limit_hit) begin
-      limit_q[limit_write_index] <= ACQ_LIMIT_W'((REG_W'(limit_q[limit_write_index]) & ~write_mask)
-                                                 | (apb_acq_wdata & write_mask));
+      limit_q[limit_write_index] <= ACQ_LIMIT_W
+          '(merge_bytes(REG_W'(limit_q[limit_write_index]), apb_acq_wdata, apb_acq_wstrb));
     end
   end
 
@@ -314,23 +312,25 @@ module fd_ctrl_acq
   assign acq_irq_done = (step_q == ACQ_DD) && wait_finish_q && commit_acq_finish;
   assign acq_irq_timeout = timeout && !hold_d && !soft_reset_held && !los_restart && !leave;
 
-  // Restart counters, wrapping
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      timeout_count_q <= '0;
-    end else if (acq_irq_timeout) begin
-      timeout_count_q <= timeout_count_q + 1'b1;
-    end
-  end
+  // Timeout restarts
+  fd_event_counter #(
+      .WIDTH(EVENT_COUNT_W)
+  ) u_timeout_count (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .count_event(acq_irq_timeout),
+      .count      (timeout_count_q)
+  );
 
-  // Restart counters
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      los_count_q <= '0;
-    end else if (los_restart && !hold_d && !soft_reset_held) begin
-      los_count_q <= los_count_q + 1'b1;
-    end
-  end
+  // Loss of signal restarts
+  fd_event_counter #(
+      .WIDTH(EVENT_COUNT_W)
+  ) u_los_count (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .count_event(los_restart && !hold_d && !soft_reset_held),
+      .count      (los_count_q)
+  );
 
   // Output assignments
   assign acq_regs_step = step_q;
