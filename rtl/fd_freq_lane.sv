@@ -39,13 +39,19 @@ module fd_freq_lane
 
   // Derotation sums
   function automatic cplx_t derotate(input products_t products);
-    logic signed [SUM_W-1:0] sum_re;
-    logic signed [SUM_W-1:0] sum_im;
+    fd_math_pkg::fixed_cplx_t rounded;
     cplx_t z;
-    sum_re = SUM_W'(products.re_cos) + SUM_W'(products.im_sin);
-    sum_im = SUM_W'(products.im_cos) - SUM_W'(products.re_sin);
-    z.re   = DATA_W'(fd_math_pkg::round_saturate(sum_re, SUM_W, DATA_W, TRIG_FRAC));
-    z.im   = DATA_W'(fd_math_pkg::round_saturate(sum_im, SUM_W, DATA_W, TRIG_FRAC));
+    rounded = fd_math_pkg::derotate_round_saturate(
+        fd_math_pkg::fixed_t'(products.re_cos),
+        fd_math_pkg::fixed_t'(products.im_sin),
+        fd_math_pkg::fixed_t'(products.im_cos),
+        fd_math_pkg::fixed_t'(products.re_sin),
+        SUM_W,
+        DATA_W,
+        TRIG_FRAC
+    );
+    z.re = DATA_W'(rounded.re);
+    z.im = DATA_W'(rounded.im);
     return z;
   endfunction
 

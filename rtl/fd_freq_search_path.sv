@@ -55,6 +55,7 @@ module fd_freq_search_path
   logic signed [TRIG_W-1:0] sine_e3;
   cplx_t symbol_e3;
   products_t products_e4;
+  fd_math_pkg::fixed_cplx_t rounded;
   cplx_t derotated_e5;
   logic signed [ERROR_W-1:0] error_re_e6;
   logic signed [ERROR_W-1:0] error_im_e6;
@@ -105,14 +106,20 @@ module fd_freq_search_path
   end
 
   // Sums, rounding and saturation
+  assign rounded = fd_math_pkg::derotate_round_saturate(
+      fd_math_pkg::fixed_t'(products_e4.re_cos),
+      fd_math_pkg::fixed_t'(products_e4.im_sin),
+      fd_math_pkg::fixed_t'(products_e4.im_cos),
+      fd_math_pkg::fixed_t'(products_e4.re_sin),
+      SUM_W,
+      DATA_W,
+      TRIG_FRAC
+  );
+
   always_ff @(posedge clk) begin
     if (valid_e4) begin
-      derotated_e5.re <= DATA_W'(fd_math_pkg::round_saturate(
-          SUM_W'(SUM_W'(products_e4.re_cos) + SUM_W'(products_e4.im_sin)), SUM_W, DATA_W, TRIG_FRAC
-      ));
-      derotated_e5.im <= DATA_W'(fd_math_pkg::round_saturate(
-          SUM_W'(SUM_W'(products_e4.im_cos) - SUM_W'(products_e4.re_sin)), SUM_W, DATA_W, TRIG_FRAC
-      ));
+      derotated_e5.re <= DATA_W'(rounded.re);
+      derotated_e5.im <= DATA_W'(rounded.im);
     end
   end
 

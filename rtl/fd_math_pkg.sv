@@ -77,4 +77,12 @@ package fd_math_pkg;
     return saturate(left + right, out_w);
   endfunction
 
+  // Derotation by cos - j sin from its partial products, rounded and clamped
+  // as in product_round_saturate
+  function automatic fixed_cplx_t derotate_round_saturate(fixed_t re_cos, fixed_t im_sin,
+                                                          fixed_t im_cos, fixed_t re_sin, int in_w,
+                                                          int out_w, int shift);
+    return product_round_saturate(re_cos, -im_sin, im_cos, -re_sin, in_w, out_w, shift);
+  endfunction
+
 endpackage
