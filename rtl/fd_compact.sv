@@ -30,21 +30,6 @@ module fd_compact #(
     logic [WIDTH-1:0] data;
   } item_t;
 
-  // Network level, move 2^level
-  function automatic item_t [ITEMS-1:0] network_level(item_t [ITEMS-1:0] items, int level);
-    item_t [ITEMS-1:0] moved;
-    for (int position = 0; position < ITEMS; position++) begin
-      moved[position] = items[position];
-      moved[position].keep = items[position].keep && !items[position].distance[level];
-      if (position + (1 << level) < ITEMS) begin
-        if (items[position+(1<<level)].keep && items[position+(1<<level)].distance[level]) begin
-          moved[position] = items[position+(1<<level)];
-        end
-      end
-    end
-    return moved;
-  endfunction
-
   logic [2:0] valid_q;
 
   // Stage valids
@@ -96,12 +81,16 @@ module fd_compact #(
   logic  [COUNT_W-1:0] count_q2;
 
   // Network levels, first half
-  always_comb begin
-    items_d2 = items_q1;
-    for (int level = 0; level < FIRST_LEVELS; level++) begin
-      items_d2 = network_level(items_d2, level);
-    end
-  end
+  fd_compact_levels #(
+      .ITEMS      (ITEMS),
+      .MOVE_W     (DISTANCE_W),
+      .WIDTH      (WIDTH),
+      .FIRST_LEVEL(0),
+      .LAST_LEVEL (FIRST_LEVELS)
+  ) u_low_levels (
+      .in_items (items_q1),
+      .out_items(items_d2)
+  );
 
   // Stage 2 register
   always_ff @(posedge clk) begin
@@ -115,12 +104,16 @@ module fd_compact #(
   item_t [ITEMS-1:0] items_3;
 
   // Network levels, second half
-  always_comb begin
-    items_3 = items_q2;
-    for (int level = FIRST_LEVELS; level < LEVELS; level++) begin
-      items_3 = network_level(items_3, level);
-    end
-  end
+  fd_compact_levels #(
+      .ITEMS      (ITEMS),
+      .MOVE_W     (DISTANCE_W),
+      .WIDTH      (WIDTH),
+      .FIRST_LEVEL(FIRST_LEVELS),
+      .LAST_LEVEL (LEVELS)
+  ) u_high_levels (
+      .in_items (items_q2),
+      .out_items(items_3)
+  );
 
   // Output register
   always_ff @(posedge clk) begin

@@ -121,43 +121,29 @@ module fd_demapper_pack
   logic unlocked_q2;
   logic unlocked_q3;
 
-  // Network levels. Each level moves an item down by 2^level when its move
-  // distance has that bit set.
-  for (genvar level = 0; level < LEVELS; level++) begin : g_level
-    localparam int DISTANCE = 1 << level;
-    item_t [SPAN-1:0] items_in;
-    item_t [SPAN-1:0] items_out;
+  // Network levels, first half
+  fd_compact_levels #(
+      .ITEMS      (SPAN),
+      .MOVE_W     (MOVE_W),
+      .WIDTH      ($bits(payload_t)),
+      .FIRST_LEVEL(0),
+      .LAST_LEVEL (FIRST_LEVELS)
+  ) u_low_levels (
+      .in_items (items_q1),
+      .out_items(items_d2)
+  );
 
-    if (level == 0) begin : g_first
-      assign items_in = items_q1;
-    end else if (level == FIRST_LEVELS) begin : g_second
-      assign items_in = items_q2;
-    end else begin : g_chain
-      assign items_in = g_level[level-1].items_out;
-    end
-
-    for (genvar position = 0; position < SPAN; position++) begin : g_position
-      item_t stay;
-
-      assign stay = '{
-              keep: items_in[position].keep && !items_in[position].move[level],
-              move: items_in[position].move,
-              payload: items_in[position].payload
-          };
-
-      if (position + DISTANCE < SPAN) begin : g_pull
-        item_t above;
-
-        assign above = items_in[position+DISTANCE];
-        assign items_out[position] = (above.keep && above.move[level]) ? above : stay;
-      end else begin : g_keep
-        assign items_out[position] = stay;
-      end
-    end
-  end
-
-  assign items_d2 = g_level[FIRST_LEVELS-1].items_out;
-  assign items_d3 = g_level[LEVELS-1].items_out;
+  // Network levels, second half
+  fd_compact_levels #(
+      .ITEMS      (SPAN),
+      .MOVE_W     (MOVE_W),
+      .WIDTH      ($bits(payload_t)),
+      .FIRST_LEVEL(FIRST_LEVELS),
+      .LAST_LEVEL (LEVELS)
+  ) u_high_levels (
+      .in_items (items_q2),
+      .out_items(items_d3)
+  );
 
   // Stage 2 register
   always_ff @(posedge clk) begin

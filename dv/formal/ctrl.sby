@@ -11,7 +11,7 @@ multiclock off
 smtbmc yices
 
 [script]
-read_slang -DFD_LANES=8 -DFD_FORMAL fd_pkg.sv fd_ctrl_pkg.sv fd_ctrl_acq_pkg.sv fd_ctrl_apb.sv fd_ctrl_cfg.sv fd_ctrl_regs.sv fd_ctrl_commit.sv fd_ctrl_los.sv fd_ctrl_irq.sv fd_ctrl_acq.sv fd_ctrl.sv fd_apb_checker.sv fd_ctrl_checker.sv fd_ctrl_acq_checker.sv fd_ctrl_acq_commit_checker.sv fd_ctrl_formal.sv --top fd_ctrl_formal
+read_slang -DFD_LANES=8 -DFD_FORMAL fd_pkg.sv fd_ctrl_pkg.sv fd_ctrl_acq_pkg.sv fd_ctrl_apb.sv fd_ctrl_cfg.sv fd_ctrl_regs.sv fd_ctrl_commit.sv fd_ctrl_los.sv fd_ctrl_irq.sv fd_event_counter.sv fd_ctrl_acq.sv fd_ctrl.sv fd_apb_checker.sv fd_ctrl_checker.sv fd_ctrl_acq_checker.sv fd_ctrl_acq_commit_checker.sv fd_ctrl_formal.sv --top fd_ctrl_formal
 prep -top fd_ctrl_formal
 
 [files]
@@ -24,6 +24,7 @@ prep -top fd_ctrl_formal
 ../../rtl/fd_ctrl_commit.sv
 ../../rtl/fd_ctrl_los.sv
 ../../rtl/fd_ctrl_irq.sv
+../../rtl/fd_event_counter.sv
 ../../rtl/fd_ctrl_acq.sv
 ../../rtl/fd_ctrl.sv
 ../../rtl/checkers/fd_apb_checker.sv

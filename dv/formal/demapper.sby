@@ -11,7 +11,7 @@ multiclock off
 smtbmc yices
 
 [script]
-read_slang -DFD_LANES=8 -DFD_FORMAL fd_pkg.sv fd_demapper_pkg.sv fd_demapper_rank.sv fd_demapper_pack.sv fd_demapper_pack_formal.sv --top fd_demapper_pack_formal
+read_slang -DFD_LANES=8 -DFD_FORMAL fd_pkg.sv fd_demapper_pkg.sv fd_demapper_rank.sv fd_compact_levels.sv fd_demapper_pack.sv fd_demapper_pack_formal.sv --top fd_demapper_pack_formal
 prep -top fd_demapper_pack_formal
 flatten
 splitcells
@@ -25,5 +25,6 @@ opt_clean
 ../../rtl/fd_pkg.sv
 ../../rtl/fd_demapper_pkg.sv
 ../../rtl/fd_demapper_rank.sv
+../../rtl/fd_compact_levels.sv
 ../../rtl/fd_demapper_pack.sv
 fd_demapper_pack_formal.sv
