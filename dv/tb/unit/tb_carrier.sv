@@ -1,6 +1,7 @@
 // Unit testbench of carrier recovery
 module tb_carrier;
   import fd_pkg::*;
+  import fd_model_dpi_pkg::*;
 
   localparam int BLOCK_W = $bits(symbol_block_t);
   localparam int FORMAT_QPSK = int'(FMT_QPSK);
@@ -142,10 +143,6 @@ module tb_carrier;
   );
 
   // Test state
-  int passed;
-  int failed;
-  int reported;
-  int report_limit;
   int seed;
   int idle_percent;
   bit lock_now;
@@ -203,18 +200,6 @@ module tb_carrier;
   int run_longest;
   int runs_over_pilot;
   int measure_spacing;
-
-  function automatic void check(input bit ok, input string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      if (reported < report_limit) begin
-        reported++;
-        $display("FAIL cycle %0d: %s", cycle, what);
-      end
-    end
-  endfunction
 
   function automatic frame_cfg_t make_cfg(input int format, input int spacing, input int avg_m);
     frame_cfg_t cfg;
@@ -1030,9 +1015,6 @@ module tb_carrier;
   endtask
 
   initial begin
-    passed = 0;
-    failed = 0;
-    reported = 0;
     cycle = 0;
     seed = 1;
     idle_percent = 20;
@@ -1051,7 +1033,6 @@ module tb_carrier;
     errors_checked = 0;
     freqs_checked = 0;
     frame_starts = LANES;
-    report_limit = 10;
     slips_seen = 0;
     slips_seen_pol = '{0, 0};
     show_slips = $test$plusargs("show_slips");
@@ -1066,7 +1047,6 @@ module tb_carrier;
     blind_mode = 1'b0;
     anchored_now = 1'b0;
     void'($value$plusargs("seed=%d", seed));
-    void'($value$plusargs("report=%d", report_limit));
     void'($value$plusargs("latency_block=%d", latency_block));
     void'($value$plusargs("latency_freq=%d", latency_freq));
     void'($value$plusargs("latency_error=%d", latency_error));
@@ -1114,8 +1094,9 @@ module tb_carrier;
              worst_residual, phase_bound);
     $display("tb_carrier: %0d slip flags, %0d turned symbols inside and %0d outside the burst windows",
              slips_seen, burst_inside, burst_outside);
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1, "tb_carrier failed");
+    foreach (failures_by_kind[kind]) $display("failures %0d x %s", failures_by_kind[kind], kind);
+    $display("%0d passed, %0d failed", checks_passed, checks_failed);
+    if (checks_failed != 0) $fatal(1, "tb_carrier failed");
     $finish;
   end
 
