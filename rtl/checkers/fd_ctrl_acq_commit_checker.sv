@@ -40,7 +40,7 @@ module fd_ctrl_acq_commit_checker
   // Low during rst_n, so the properties need no reset term of their own.
   logic checking_q;
 
-  // Commit events of the specification
+  // Commit events
   logic go_write;
   logic copy;
   logic finish;
