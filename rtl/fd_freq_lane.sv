@@ -37,28 +37,21 @@ module fd_freq_lane
     return products;
   endfunction
 
-  // Round and saturate
-  function automatic comp_t round_saturate(input logic signed [SUM_W-1:0] sum);
-    localparam int ROUNDED_W = SUM_W - TRIG_FRAC;
-    localparam logic signed [ROUNDED_W-1:0] MAX = ROUNDED_W'((1 <<< (DATA_W - 1)) - 1);
-    localparam logic signed [ROUNDED_W-1:0] MIN = -ROUNDED_W'(1 <<< (DATA_W - 1));
-    logic signed [SUM_W:0] biased;
-    logic signed [ROUNDED_W-1:0] rounded;
-    biased  = SUM_W'(sum) + (SUM_W + 1)'(1 <<< (TRIG_FRAC - 1));
-    rounded = ROUNDED_W'(biased >>> TRIG_FRAC);
-    if (rounded > MAX) begin
-      return MAX[DATA_W-1:0];
-    end else if (rounded < MIN) begin
-      return MIN[DATA_W-1:0];
-    end
-    return rounded[DATA_W-1:0];
-  endfunction
-
   // Derotation sums
   function automatic cplx_t derotate(input products_t products);
+    fd_math_pkg::fixed_cplx_t rounded;
     cplx_t z;
-    z.re = round_saturate(SUM_W'(products.re_cos) + SUM_W'(products.im_sin));
-    z.im = round_saturate(SUM_W'(products.im_cos) - SUM_W'(products.re_sin));
+    rounded = fd_math_pkg::derotate_round_saturate(
+        fd_math_pkg::fixed_t'(products.re_cos),
+        fd_math_pkg::fixed_t'(products.im_sin),
+        fd_math_pkg::fixed_t'(products.im_cos),
+        fd_math_pkg::fixed_t'(products.re_sin),
+        SUM_W,
+        DATA_W,
+        TRIG_FRAC
+    );
+    z.re = DATA_W'(rounded.re);
+    z.im = DATA_W'(rounded.im);
     return z;
   endfunction
 
