@@ -215,11 +215,32 @@ def test_count(row):
                    if line.strip() and not line.startswith("#") and pattern.match(line.split()[0]))
 
 
+def builds_of(row):
+    """The testbenches and sizes that a fault's tests need, as (testbench, lanes)."""
+    if row[7].startswith("eqy:"):
+        return set()
+    pattern = re.compile(tests_of(row[7]))
+    with open("dv/tests.txt", encoding="utf-8") as handle:
+        return {(fields[1], int(fields[2])) for fields in (line.split() for line in handle)
+                if fields and not fields[0].startswith("#") and pattern.match(fields[0])}
+
+
+def expected_cost(row):
+    """Rough CPU seconds of a fault's copy, to start the longest first."""
+    # Measured on the development machine: verilating and linking the top
+    # level costs several times a unit testbench, and a killed fault's tests
+    # stop at their first failed check, so the builds dominate
+    cost = 60 if row[7].startswith("eqy:") else 0
+    for testbench, lanes in builds_of(row):
+        cost += (300 if lanes >= 16 else 200) if testbench == "tb_top" else 90
+    return cost + 10 * test_count(row)
+
+
 def rules(rows, build):
     """Makefile with one target per fault, run under one job pool."""
-    # Make starts the targets in the order listed, so the faults that run the
-    # most tests go first and the pool does not end on one long copy
-    order = sorted(rows, key=lambda row: -test_count(row))
+    # Make starts the targets in the order listed, so the longest copies go
+    # first and the pool does not end on one long copy
+    order = sorted(rows, key=lambda row: -expected_cost(row))
     lines = [".PHONY: all " + " ".join(row[0] for row in rows), "all: " + " ".join(row[0] for row in order)]
     for row in rows:
         ident, test = row[0], row[7]

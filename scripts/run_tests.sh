@@ -111,6 +111,9 @@ if [[ "${1:-}" == --step ]]; then
         rc=200
         echo "not run: an earlier test of this run failed" >"$build/logs/$name.log"
       elif [[ -f "$build/${tb}_$lanes/built" ]]; then
+        # A deliberate test bug is killed by its first failed check, so its
+        # test stops there
+        [[ -n "${STOP_ON_FAIL:-}" ]] && plusargs="$plusargs +stop_on_fail"
         # shellcheck disable=SC2086
         timeout 900 "$binary" +verilator+rand+reset+2 +verilator+coverage+file+"$build/coverage/$name.dat" \
           $plusargs >"$build/logs/$name.log" 2>&1

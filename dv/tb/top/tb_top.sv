@@ -194,6 +194,16 @@ module tb_top;
     end else begin
       failed++;
       if (failed <= 20) $display("FAIL cycle %0d: %s", cycle, what);
+      stop_on_failure();
+    end
+  endfunction
+
+  // The deliberate test bug runner passes +stop_on_fail, because one failed
+  // check kills a mutant and the rest of the run would only cost time
+  function automatic void stop_on_failure();
+    if ($test$plusargs("stop_on_fail")) begin
+      $display("%0d passed, %0d failed", passed, failed);
+      $fatal(1, "stopped at the first failed check");
     end
   endfunction
 
@@ -534,6 +544,7 @@ module tb_top;
       $display("FAIL cycle %0d: first boundary that differs from the chained model is %s", cycle,
                boundary_name[boundary]);
     end
+    stop_on_failure();
   endfunction
 
   // Marker observation, the one probe the specification leaves to the testbench

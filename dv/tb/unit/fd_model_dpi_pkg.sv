@@ -108,6 +108,11 @@ package fd_model_dpi_pkg;
       if (!failures_by_kind.exists(kind)) failures_by_kind[kind] = 0;
       if (failures_by_kind[kind] < 3) $display("%0t FAIL %s", $time, what);
       failures_by_kind[kind]++;
+      // Deliberate test bugs stop at their first failed check
+      if ($test$plusargs("stop_on_fail")) begin
+        $display("%0d passed, %0d failed", checks_passed, checks_failed);
+        $fatal(1, "stopped at the first failed check");
+      end
     end
   endfunction
 

@@ -213,6 +213,11 @@ module tb_carrier;
         reported++;
         $display("FAIL cycle %0d: %s", cycle, what);
       end
+      // Deliberate test bugs stop at their first failed check
+      if ($test$plusargs("stop_on_fail")) begin
+        $display("%0d passed, %0d failed", passed, failed);
+        $fatal(1, "stopped at the first failed check");
+      end
     end
   endfunction
 
