@@ -31,7 +31,7 @@ MUTANT_UNITS ?= ctrl frontend cdc timing equalizer freq framesync demapper carri
 # SymbiYosys proofs, one per file in dv/formal. A proof that fails, errors or
 # ends undecided fails the target, and so does one past its time limit. Each
 # run prints its CPU seconds.
-FORMAL_PROOFS := ctrl capture repacker repacker_count demapper frame_mask
+FORMAL_PROOFS := ctrl capture repacker repacker_count demapper frame_mask eq_short eq_long
 FORMAL_TIME_LIMIT ?= 900
 formal: $(addprefix formal-,$(FORMAL_PROOFS))
 	@echo "formal: $(words $(FORMAL_PROOFS)) proofs passed"

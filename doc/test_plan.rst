@@ -591,6 +591,15 @@ demapper        ``fd_demapper_rank`` and                  12         Ranks and p
 frame_mask      ``fd_frame_mask`` from reset, any index,  10         No lane is both header and pilot, so
                 epoch and spacing                                    payload, pilots and header add up to the
                                                                      block
+eq_short        ``fd_equalizer`` from reset, with free    induction  A short gradient is written before the
+                blocks, modes, centering steps, errors    at 24      block ``DELAY_EQ_SHORT`` after its own
+                and resets, one slot of the short queue              enters, waits in the slot of its own block
+                followed                                             with the queue flag set exactly while it
+                                                                     waits, and is read only by that block
+eq_long         The same, one slot of the long queue      induction  The same for the long queue and
+                followed                                  at 24      ``DELAY_EQ_LONG``, and a long gradient is
+                                                                     dropped exactly when that block has
+                                                                     already entered
 ==============  ========================================  =========  ============================================
 
 The repacker proofs start from every legal state instead of reset: an even
@@ -632,8 +641,22 @@ control proof's depth of 20 a sequencer write, the copy that serves it and
 the check of its fields are reached, but a step that leaves after its own
 commit is not, so that property is checked in simulation only.
 
-The equalizer's gradient queue has no proof yet, because its RTL is being
-rewritten. The commit path is proved in parts only (known issues).
+The gradient queue proofs read the whole equalizer and cut the parts that
+no flag or tag depends on: the filter lanes, the error and power modules,
+the gradient lanes, the taps, the centroid and the guard. The DD delay line
+is cut as well, so its DD bit is free and a DD gradient may be formed for
+any returned error, which covers every eligibility the unit can compute.
+Timing recovery numbers the blocks from 0 after reset, and carrier recovery
+returns the error of a block that has entered, within ``LONG_DEPTH`` blocks
+of it. An error that arrives after its landing block has entered is the
+specified drop. The harness (``fd_eq_queue_formal``) follows one slot of
+each queue, chosen by the solver, and its own lemmas (the newest block, the
+slot of a waiting gradient and the blocks still to enter before its
+landing) let the k-induction close at depth 24, so both proofs hold on
+every trace and not only within a depth. The same properties run in
+simulation in the equalizer's checker (second table), where every slot of
+both queues is followed.
+The commit path is proved in parts only (known issues).
 
 ==============  ================================================================
 Proof           Simulation twins (bound checker)
@@ -660,6 +683,10 @@ demapper        ``fd_demapper_checker``: ``a_rank_skip``, ``a_rank_count``,
                 ``a_pack_word_when_full``, ``a_pack_flush_empties``,
                 ``a_pack_partial_on_flush``, ``a_word_mask``
 frame_mask      ``fd_demapper_checker``: ``a_header_or_pilot``
+eq_short and    ``fd_equalizer_checker``: ``a_short_flag`` and ``a_long_flag``
+eq_long         against a flag per slot kept from the writes and the reads of
+                the specification's slot, ``a_short_lands``, ``a_long_lands``,
+                ``a_short_in_time``, ``a_long_dropped_late``
 ==============  ================================================================
 
 The CPU times below are user plus system time as ``make formal`` prints
@@ -676,8 +703,31 @@ repacker        smtbmc, yices   76.4
 repacker_count  smtbmc, yices   60.5
 demapper        smtbmc, yices   82.0
 frame_mask      smtbmc, yices   1.3
-Total                           265.7
+eq_short        smtbmc,         95.7
+                bitwuzla
+eq_long         smtbmc,         72.9
+                bitwuzla
+Total                           434.3
 ==============  ==============  ============
+
+Deliberate test bugs
+--------------------
+
+``make mutants`` applies each row of ``dv/mutants.tsv`` to a copy of the
+tree and runs the row's tests there, one after another, stopping after the
+first that fails. A row is killed by a test that fails its own checks. A
+build error or a wall-clock time-out is no kill. The runner passes
+``+stop_on_fail`` to the copies' tests, and with it every testbench ends the
+run at its first failed check, because one failed check already kills the
+row. The bound checkers stop a run at their first failed assertion in any
+case, and the cycle watchdog still ends a hang. Only the mutant runner
+passes the plusarg, so the tests of ``make test`` count every failure.
+
+The copies compile through the object cache of the main build, so a copy
+compiles only the classes of its changed module and the testbench. The
+rows start in order of their expected cost, the top level at LANES = 16
+first, then at LANES = 8, then the unit testbenches and the eqy proofs, so
+that the job pool does not end on one long copy.
 
 Gate-level tests
 ----------------

@@ -15,7 +15,8 @@ module fd_equalizer_checker
     input error_fb_t                        cpr_eq_error,
     input logic                             short_write,
     input logic          [SHORT_ADDR_W-1:0] short_write_addr,
-    input logic          [       SEQ_W-1:0] short_gradient_seq,
+    input logic          [       SEQ_W-1:0] gradient_seq,
+    input logic                             gradient_apply,
     input logic          [ SHORT_DEPTH-1:0] short_flag_q,
     input logic                             long_write,
     input logic          [ LONG_ADDR_W-1:0] long_write_addr,
@@ -48,7 +49,7 @@ module fd_equalizer_checker
   end
 
   logic [SEQ_W-1:0] short_target_distance;
-  assign short_target_distance = short_gradient_seq + SEQ_W'(DELAY_EQ_SHORT) - newest_seq;
+  assign short_target_distance = gradient_seq + SEQ_W'(DELAY_EQ_SHORT) - newest_seq;
 
   // Output latency and tag
   a_output_valid :
@@ -110,6 +111,65 @@ module fd_equalizer_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       !long_write || !long_flag_q[long_write_addr]);
 
+  // Gradient queues. Each slot remembers the block of the gradient written
+  // there, and a set flag must be read by exactly that block plus the
+  // queue's delay, the slot being the block's seq minus the delay.
+  logic [SHORT_DEPTH-1:0][SEQ_W-1:0] short_seq_q;
+  logic [LONG_DEPTH-1:0][SEQ_W-1:0] long_seq_q;
+  logic [SHORT_DEPTH-1:0] short_pending_q;
+  logic [LONG_DEPTH-1:0] long_pending_q;
+  logic [SHORT_ADDR_W-1:0] short_read_slot;
+  logic [LONG_ADDR_W-1:0] long_read_slot;
+  logic [SEQ_W-1:0] long_target_distance;
+
+  assign short_read_slot = SHORT_ADDR_W'(tr_eq_tag.seq - SEQ_W'(DELAY_EQ_SHORT));
+  assign long_read_slot = LONG_ADDR_W'(tr_eq_tag.seq - SEQ_W'(DELAY_EQ_LONG));
+  assign long_target_distance = gradient_seq + SEQ_W'(DELAY_EQ_LONG) - newest_seq;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      short_pending_q <= '0;
+      long_pending_q <= '0;
+      short_seq_q <= '0;
+      long_seq_q <= '0;
+    end else begin
+      if (tr_eq_valid) begin
+        short_pending_q[short_read_slot] <= 1'b0;
+        long_pending_q[long_read_slot]   <= 1'b0;
+      end
+      if (short_write) begin
+        short_pending_q[short_write_addr] <= gradient_apply;
+        short_seq_q[short_write_addr] <= gradient_seq;
+      end
+      if (long_write) begin
+        long_pending_q[long_write_addr] <= 1'b1;
+        long_seq_q[long_write_addr] <= gradient_seq;
+      end
+    end
+  end
+
+  a_short_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) short_flag_q == short_pending_q);
+
+  a_long_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) long_flag_q == long_pending_q);
+
+  a_short_lands :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !tr_eq_valid || !short_pending_q[short_read_slot]
+      || tr_eq_tag.seq == short_seq_q[short_read_slot] + SEQ_W'(DELAY_EQ_SHORT));
+
+  a_long_lands :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !tr_eq_valid || !long_pending_q[long_read_slot]
+      || tr_eq_tag.seq == long_seq_q[long_read_slot] + SEQ_W'(DELAY_EQ_LONG));
+
+  // A long gradient is dropped exactly when its block has already entered
+  a_long_dropped_late :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !long_gradient_valid || long_write == (long_target_distance != '0
+      && long_target_distance <= SEQ_W'(DELAY_EQ_LONG)));
+
   // Long error in time
   a_long_in_time :
   assert property (@(posedge clk) disable iff (!rst_n) !long_gradient_valid || !long_late);
@@ -150,7 +210,8 @@ bind fd_equalizer fd_equalizer_checker u_equalizer_checker (
     .cpr_eq_error       (cpr_eq_error),
     .short_write        (short_write),
     .short_write_addr   (short_write_addr),
-    .short_gradient_seq (gradient_tag.seq),
+    .gradient_seq       (gradient_tag.seq),
+    .gradient_apply     (gradient_tag.apply),
     .short_flag_q       (short_flag_q),
     .long_write         (long_write),
     .long_write_addr    (long_write_addr),
