@@ -703,11 +703,11 @@ repacker        smtbmc, yices   76.4
 repacker_count  smtbmc, yices   60.5
 demapper        smtbmc, yices   82.0
 frame_mask      smtbmc, yices   1.3
-eq_short        smtbmc,         95.7
+eq_short        smtbmc,         110.0
                 bitwuzla
-eq_long         smtbmc,         72.9
+eq_long         smtbmc,         73.4
                 bitwuzla
-Total                           434.3
+Total                           449.1
 ==============  ==============  ============
 
 Deliberate test bugs
