@@ -28,6 +28,27 @@ the C model.
 Test                         Reason
 ===========================  ====================================================================
 top_reconfig_short,          Commits in traffic at 30 dB checked against the held-configuration
+top_reconfig                 reference (datapath specification, Reconfiguration in traffic). For
+                             each landing the model replays the recorded run call for call up to
+                             one frame of input blocks before the landing's commit, then commits
+                             that configuration itself and holds it. The replay that leaves
+                             nothing out reproduces the run's bit errors symbol for symbol on the
+                             model alone. Lock, accounting, slip flags, FEC checks and every
+                             boundary pass. ``top_reconfig_short`` finds 9 run errors outside the
+                             guard that the reference lacks after the commit of one ML stage, N =
+                             3, the triangular window and the 2% dispersion step (6,814 to 46,685
+                             symbols after the landing, run 14, reference 11), and 9 after QPSK
+                             to 64QAM in a slip (run 14, reference 25). Both stretches are 64QAM
+                             with N = 3, the one configuration of the run with errors of its own,
+                             and no other landing has a hit. On the model alone a dispersion step
+                             at N = 15 gives no error and the window change alone no hit, but
+                             together they leave a 3-bit burst 30,367 symbols after the landing
+                             that no reference has (a lead of 1 or 2 frames, or from reset).
+                             Whether that is the equalizer following the dispersion step for
+                             longer than the guard, whose derivation leaves out the equalizer's
+                             convergence, or an error that depends on the state's path, is not
+                             settled. ``top_reconfig`` has not been run with this reference. Not
+                             resolved.
 top_reconfig                 reference (datapath specification, Reconfiguration in traffic).
                              ``top_reconfig_short`` (``make test``) makes five commits, one of
                              each kind, and ``top_reconfig`` (``make test-all``) twenty, the
@@ -44,13 +65,6 @@ top_reconfig                 reference (datapath specification, Reconfiguration 
                              update delay (237 blocks, 3,792 symbols) exceeds the guard. The
                              others look like a limit of the reference (weakness
                              "Held-configuration reference"). Not resolved.
-top_acq_blind_low            Blind-mode acquisition from reset at −3.97 GHz. Lock, every commit,
-                             the accounting and the DR-14 check pass (the word lies 15,071 from
-                             the channel's offset, against one fine step). The monitor snapshot
-                             of the frequency word reads 0xE83161C8 in RTL, where the monitor
-                             model gives 0. ``top_acq_blind_high`` at +3.97 GHz passes the same
-                             check, so the model's readback of a negative word is the first
-                             suspect. Not analysed.
 ===========================  ====================================================================
 
 The tests were run on this tree as follows. ``make test`` ran whole in
@@ -92,14 +106,16 @@ draw`` across the units, 30 at first, and later draws added rows when RTL
 changes removed the lines that rows named. Rows leave the table only when
 their line is gone: seven after the demapper and timing loop rework, M07
 after the same-header report, M35 after the frequency error moved to the
-block output, and M27 after the rounding of the butterfly's products moved
-into a shared function. Rows whose line moved keep their text and name the
-new line. Thirty rows remain.
+block output, M27 after the rounding of the butterfly's products moved into
+a shared function, and M33 and M34 after the frequency lane's rounding and
+the demapper's configuration copy moved into shared logic (M41 and M42 were
+drawn in their place). Rows whose line moved keep their text and name the
+new line. Thirty rows remain. The runner passes ``+stop_on_fail``, with
+which every testbench ends a fault's test at its first failed check. The
+cycle watchdog still ends a hang.
 
-Four rows are equivalent and are proved so with eqy on the logic around
-their line (``dv/formal/m03``, ``m16``, ``m19`` and ``m33``). M33 compares the
-rounded derotator output with ``>=`` instead of ``>``, and at equality both
-branches return the same word. M39 (the reset value of the frequency search
+Three rows are equivalent and are proved so with eqy on the logic around
+their line (``dv/formal/m03``, ``m16`` and ``m19``). M39 (the reset value of the frequency search
 ranking's candidate valid flop set to 1) is not equivalent at the ranking's
 outputs, because it can give a phase-done pulse in the first cycle after
 reset, but the search ignores that pulse while idle, so no port of the slice
@@ -120,44 +136,53 @@ The targets below are the requirements' figures.
 Target                                    Status
 ========================================  ===============================================================
 Required SNR within 1.0 dB of AWGN        Met on the symbol-rate channel, carrier recovery and demapper
-theory and 0.3 dB of a float model        only (``make targets``, earlier tree, README). Through the whole
-                                          slice, in the whole-chain case of ``make targets`` run on its
-                                          own (``run_targets.py --only chain``, LANES = 128, seed 1, the
-                                          sequencer from reset, 64 frames of settling after
-                                          ``ACQ_DONE``): DP-64QAM with two 100 kHz lasers needs 19.39 dB
-                                          against 18.43 dB of theory (+0.96 dB) and DP-16QAM at a
-                                          linewidth-symbol-time product of 1e-4 13.39 dB against 12.71 dB
-                                          (+0.68 dB). Met, with 0.04 dB of margin for 64QAM. Of the
-                                          contributors only the clock offset was switched off (about
-                                          0.1 dB on 64QAM). The whole-chain figure was not compared with
-                                          a floating-point model of the whole slice, which does not
-                                          exist.
-Slips corrected at the next pilot         The slip point of ``make targets`` (C model driver run on its
-                                          own, 2^22 symbols of DP-64QAM at 19.43 dB, seed 101) gives 0
+theory and 0.3 dB of a float model        only, in the whole run of ``make targets`` on this tree (21
+                                          rows, none failed, 5,496 s with two jobs on three shared
+                                          cores): DP-64QAM needs 18.69 dB against 18.43 dB of theory
+                                          (+0.27 dB) and 18.64 dB of the floating-point model (+0.06 dB),
+                                          DP-16QAM 13.13 dB against 12.71 dB (+0.42 dB) and 13.08 dB
+                                          (+0.05 dB). Through the whole slice, in the whole-chain case of
+                                          the same run (LANES = 128, seed 1, the sequencer from reset, 64
+                                          frames of settling after ``ACQ_DONE``), DP-64QAM with two 100
+                                          kHz lasers needs 19.28 dB against 18.43 dB of theory (+0.85 dB,
+                                          ±0.8%) and DP-16QAM at a linewidth-symbol-time product of 1e-4
+                                          13.38 dB against 12.71 dB (+0.67 dB, ±1.0%). Met, with 0.15 dB
+                                          of margin for 64QAM. In the 64QAM case the sequencer timed out
+                                          once (weakness "Acquisition in the whole-chain run"). Of the
+                                          contributors only the clock offset was switched off in an
+                                          earlier run (about 0.1 dB on 64QAM). The whole-chain figure was
+                                          not compared with a floating-point model of the whole slice,
+                                          which does not exist.
+Slips corrected at the next pilot         The slip point of the whole run of ``make targets`` on this
+                                          tree (2^22 symbols of DP-64QAM at 19.43 dB, seed 101) gives 0
                                           reported slips and 9 fold-crossing corrections, each applied at
                                           its next pilot, with no quarter-turned run in the output. The
                                           earlier rule reported all 9 as slips (weakness "Slip
                                           threshold").
-Lock within 2^20 symbols, no false lock   Met with the C model at LANES = 128 (acquisition part of
-                                          ``make targets``, ``run_targets.py --only acquisition``): three
-                                          seeds at each of twelve corners (offsets at both ends of
-                                          ±4 GHz and near zero, both ends of the dispersion scan range,
-                                          a swap, 45°, half a symbol of DGD, ±100 ppm and a return from
-                                          loss of signal) end FRAME on lock within three quarters of
-                                          2^20 with no timeout, the worst at 593,152 symbols (45°). The
-                                          seeded low-end case now finds 86,520,039 against 85,899,346
-                                          and locks at 551,168. Three runs of 2^20 symbols of noise give
-                                          no frame lock and no FEC word. The earlier wrong word came from
-                                          the timing loop winding up while the compensator still held
-                                          the flat table, and SCAN now stops the loop. Through the slice
-                                          at LANES = 16, ``top_acq``, ``top_acq_cd_low``,
-                                          ``top_acq_cd_low_5`` and ``top_acq_cd_high`` lock after 438,040
-                                          to 448,408 symbols. The whole of ``make targets`` has not run
-                                          in one piece on this tree.
+Lock within 2^20 symbols, no false lock   Met with the C model at LANES = 128 in the whole run of ``make
+                                          targets`` on this tree (21 rows, none failed, 5,496 s with two
+                                          jobs on three shared cores): three seeds at each of twelve
+                                          corners (offsets at both ends of ±4 GHz and near zero, both
+                                          ends of the dispersion scan range, a swap, 45°, half a symbol
+                                          of DGD, ±100 ppm and a return from loss of signal) end FRAME on
+                                          lock within three quarters of 2^20 with no timeout, the worst
+                                          at 593,152 symbols (45°). The seeded low-end case finds
+                                          86,520,039 against 85,899,346 and locks at 551,168. Three runs
+                                          of 2^20 symbols of noise give no frame lock and no FEC word.
+                                          The search sweep of the same run (1,024 captures at 12 dB) puts
+                                          every result within the pull-in range, worst 2.38 fine steps,
+                                          with no wrong coarse winner. Through the slice at LANES = 16 on
+                                          this tree, ``top_acq``, ``top_acq_cd_low_5`` and
+                                          ``top_acq_cd_high`` lock after 448,408, 445,007 and 444,556
+                                          symbols, and ``top_search_meet``, ``top_resets``,
+                                          ``top_acq_soft_reset_short`` and ``top_acq_soft_reset_copy``
+                                          pass. The other corner tests of ``make test-all`` passed on the
+                                          tree before the last merge and were not rerun on this one.
 Blind-mode BER factor within 15% of 1.43  Met with the C model at LANES = 128 on the symbol-rate channel
-                                          (``make targets``, earlier tree): 1.53 (±0.5% at 95%) for
-                                          DP-64QAM at 18.68 dB. Through the slice ``top_blind``
-                                          (LANES = 16, 21 dB) gives 1.596 (±3.2%) at DD step shift 11.
+                                          in the whole run of ``make targets`` on this tree: 1.530 (±0.5%
+                                          at 95%) for DP-64QAM at 18.68 dB. Through the slice
+                                          ``top_blind`` (LANES = 16, 21 dB) gives 1.596 (±3.2%) at DD
+                                          step shift 11.
 Coverage of ``make test``                 ``make coverage`` in ``.ci/run`` on a clean clone of this tree:
                                           98.5% of lines and 98.5% of branches, every unit at 96.0% or
                                           more, after waiving the constant functions of
@@ -169,44 +194,39 @@ Coverage of ``make test``                 ``make coverage`` in ``.ci/run`` on a 
                                           fault described above. The insert of a repacker block on a
                                           pilot cycle has no cover point, because the two events meet in
                                           different units.
-``make synth`` at LANES = 128             Fails, because not every module has a result in one run. The
-                                          run started in the background on this tree's base was stopped
-                                          by the machine's out-of-memory killer after 17 module runs, and
-                                          no full run has been made since. Run on their own (``--only``,
-                                          one job) the restructured modules time buffered and positive:
-                                          fd_carrier_window_sum +1,969 ps (WIDTH = 21) and +1,810 ps
-                                          (WIDTH = 24), with Yosys at 2.4 and 2.6 GB, the window tops
-                                          +643 ps and +487 ps, fd_demapper_pack +1,864 ps (2.1 GB),
-                                          fd_demapper_noise +1,556 ps (1.25 GB), fd_carrier_back
-                                          +1,309 ps (1.0 GB, ``--top fd_carrier_back``), the front end's
-                                          correction and deskew modules +1,194 to +1,828 ps and the
-                                          Farrow interpolator +2,025 ps with its output modules at
-                                          +1,256 ps. The run before that, on the RTL before the last
-                                          unit work, timed 196 of 215 module runs, 195 with positive
-                                          slack, and one adder tree (COLUMNS = 6, IN_W = 24, N = 256)
-                                          unbuffered at −9,057 ps because gain buffering ran past its
-                                          limit. fd_cdc_tone, two FFT sets, fd_carrier_front, the
-                                          modules that centering, the slip threshold and the sequencer
-                                          changed, and the unit tops have no result on this RTL. Timing is
+``make synth`` at LANES = 128             Fails, because no run has a result for every module. A full run
+                                          on this tree's base with two jobs timed 130 of its module runs
+                                          in about 90 minutes before it was stopped to free the machine
+                                          for the CI measurement, so at that rate a whole run takes
+                                          several hours on two jobs. The compensator's tree and carrier
+                                          recovery's front were timed on their own with the valid copies
+                                          of this tree (``--top fd_cdc`` and ``--top fd_carrier_front``):
+                                          every timed module of the compensator is positive, the worst
+                                          fd_cdc_scan at +978 ps, and fd_carrier_front misses by 1,771 ps
+                                          on the lane-info shifters' valid (weakness "Carrier stages not
+                                          yet timed"). The scan and tone adder tree (N = 256) has no
+                                          result. The unit tops other than fd_cdc and the modules changed
+                                          by centering, the slip threshold, the sequencer and the
+                                          shared-logic changes have not been timed on this RTL. Timing is
                                           taken before placement with no wire parasitics.
-``make pnr`` at LANES = 8                 Only the control unit is laid out: 12,197 instances, 46.8%
+``make pnr`` at LANES = 8                 Not met. ``PNR_RUNS`` lists every unit, whole (control,
+                                          performance monitor) or by its lane, sample and FFT stage or
+                                          butterfly modules (27 runs, counted by
+                                          ``scripts/pnr_cells.sh``). Only the frequency estimator's
+                                          search path is laid out on this tree: 9,184 cells, 39.8%
                                           utilization, every net routed, 0 router DRC violations, setup
-                                          +778 ps and hold +25 ps at WC, +1,371 ps and +3 ps at BC
-                                          (``make pnr`` with ``PNR_RUNS=fd_ctrl:fd_ctrl``, on a machine
-                                          that gave it about 30% of two cores). By ``make gates``'
-                                          synthesis the performance monitor (32,571 cells with its
-                                          macros) is laid out whole, and the frequency estimator
-                                          (223,270), demapper (173,752) and frame synchronizer (174,223)
-                                          by their lane-level modules, which are listed in ``PNR_RUNS``
-                                          but have not run, and which leave the rest of each unit
-                                          unlaid. The front end, compensator, timing and carrier have not
-                                          been counted, and the equalizer's Yosys run went past 6 GB, so
-                                          none of them is in ``PNR_RUNS``. The equalizer's gradient split
-                                          by tap (design review case DR-16) is not set up.
-Gate-level test                           Not met. ``make gates`` checks each unit's netlist from X in
-                                          Icarus (weakness "Gate-level reset check"). The slice netlist
-                                          at LANES = 8 was not built, so ``top_end_to_end`` has not run on
-                                          gates.
+                                          +1,222 and +1,861 ps and hold +58 and +21 ps at WC and BC
+                                          (``make pnr`` with ``PNR_RUNS=fd_freq:fd_freq_search_path``, 1
+                                          h 56 min on a loaded machine). The control layout was made on
+                                          RTL before the last control changes and was not rerun. The
+                                          equalizer's lane (308,823 cells) and gradient lane must be
+                                          split by tap in the RTL (design review case DR-16) and are
+                                          listed as unlaid, which fails the table. The parts of each unit
+                                          outside its lane modules, for example the front end's loops
+                                          (113,547 cells), are in no run.
+Gate-level test                           Not met. The equalizer and compensator netlists are not built,
+                                          so the slice netlist and ``top_end_to_end`` on gates have not
+                                          run (weakness "Gate-level reset check").
 Elaboration and lint sizes in CI          ``make elab-128`` reads each unit on its own and runs outside
                                           CI, because the equalizer alone takes 882 s and 13.3 GB there
                                           and the flattened slice does not fit in 24 GB. CI runs the
@@ -288,16 +308,19 @@ Carrier stages not yet timed                 The back end, now split into per-po
                                              fd_carrier_back``), its record window at +1,600 ps and a
                                              record at +1,703 ps. The phase stage gained the span sum
                                              of the slip threshold and has not been timed since (+1,195
-                                             ps before). The output lane (+1,472 ps), the search count
-                                             with its scan (+1,972 ps) and fd_carrier_front (+1,135 ps)
-                                             were timed before placement on earlier RTL.
-                                             fd_carrier_front drives the window's ``in_valid``, which
-                                             enables about 4,000 register bits per value, from one
-                                             flop, and has not been timed with the loaded child pins.
-                                             At LANES = 8 the worst reference gap of the tests (135
-                                             lanes) stays below the 143 that the back look-ahead
-                                             covers, so the look-ahead assertion has not been driven to
-                                             its limit.
+                                             ps before). fd_carrier_front, timed with every child pin
+                                             loaded (``--top fd_carrier_front``), misses 2.99 ns on the
+                                             ``in_valid`` of its three lane-info shifters (−1,771,
+                                             −1,317 and −1,299 ps), each of which enables about 10,900
+                                             bits. Splitting them by bit slice, as the level shifter is
+                                             split, is the fix and is not made. In that run the windows
+                                             time at +643 ps (16 values) and +487 ps (2 values), the
+                                             window sums at +1,969 and +1,810 ps, the unwrapper at
+                                             +1,107 ps, the search lane at +1,392 ps and the search
+                                             count at +1,972 ps. At LANES = 8 the worst reference gap
+                                             of the tests (135 lanes) stays below the 143 that the back
+                                             look-ahead covers, so the look-ahead assertion has not
+                                             been driven to its limit.
 Frequency search accuracy                    The coarse trials test four angles and the fine trials 32,
                                              1/128 turn apart, on a capture of 128 symbols. The result
                                              must land within the pull-in range of the pilot tracking
@@ -323,8 +346,7 @@ Search and scan results in control           Control copies the search result in
                                              places a marked block from 1 cycle before to 11 cycles
                                              after the landing block and an ``FOE_FREQ_BASE`` write or
                                              a ``COMMIT.GO`` in and beside control's copy cycle, and
-                                             passes on the RTL of the acquisition change, before the
-                                             merge.
+                                             passes on this tree.
 Dispersion scan resolution at small sizes    The scan window holds LANES/2 bin pairs, 4 at LANES = 8.
                                              Neighbouring default fine candidates differ by 1/1024 turn
                                              per bin, which is also the step of the sine table, so at
@@ -334,19 +356,27 @@ Dispersion scan resolution at small sizes    The scan window holds LANES/2 bin p
                                              well inside the specified target of 64 and 32 fine steps.
                                              How far noise moves the result is not derived, and the
                                              accuracy at LANES = 128 has not been measured.
-Dispersion scan not synthesized              The scan engine has not been synthesized. Its sine and
-                                             cosine stage holds the whole 256-entry table lookup, as the
-                                             frequency search does, and its 70-bit score sums take a
-                                             stage each.
+Dispersion scan not synthesized              The scan engine (fd_cdc_scan) times at +978 ps at LANES =
+                                             128 in a run of the compensator's tree on its own (``make
+                                             synth`` with ``--top fd_cdc``), worst path from
+                                             ``ctrl_cdc_cfg`` to ``in_flags``. The adder tree of the
+                                             scan and tone sums (COLUMNS = 8, IN_W = 32, N = 256,
+                                             344,614 cells) has no result, because its timing passed
+                                             the 600 s buffered and 1,800 s unbuffered limits, so
+                                             fd_cdc_tone (+1,554 ps) is timed without that tree's pin
+                                             loads.
 Stage valid fanout into lane modules         The front end's correction and deskew modules (per pair of
-                                             samples), the Farrow interpolator (per output), the
-                                             carrier window (per value and per eight positions) and the
-                                             demapper keep their own copies of the valid pipeline, and
-                                             every child input pin is loaded in its parent's timing
-                                             run, so the fanout shows in the slack. fd_carrier_front,
-                                             which drives the window's valid from one flop, has not
-                                             been timed since, and the other units have not been
-                                             surveyed.
+                                             samples), the Farrow interpolator (per output), carrier
+                                             recovery (lanes, the front's lane modules, window values,
+                                             level shifters and output lanes), the equalizer's filter
+                                             and guard lanes and the demapper keep a copy of the valid
+                                             pipeline per group of lanes, and every child input pin is
+                                             loaded in its parent's timing run, so the fanout shows in
+                                             the slack. The gradient engine's lane valid is the OR of
+                                             the two paths' eligibility, formed without a register in
+                                             fd_equalizer, and has no copies. The frequency estimator's
+                                             and the frame synchronizer's lane valids (about 60 bits
+                                             per lane) are unchanged.
 Same-header reload needs the guard off       ``top_e2e_reload`` reaches the same-header state only
                                              with a source built at the ADC and the guard off. Both
                                              outputs learn the X source while the Y source is absent
@@ -370,13 +400,14 @@ Tap centering off at reset                   ``TR_CONTROL.CENTROID_ENABLE`` rese
                                              from the first commit: no step at seeds 1 to 6 in the C
                                              model, and ``top_centre_reset`` in RTL with the offset at
                                              16 throughout. It brings taps three symbols early back in
-                                             three steps (``top_centre_early``, and seeds 1 to 6 in the
-                                             model). The ``top_acq*`` tests run with the reset value
-                                             and none has run with centering on, so software sets the
-                                             bit after acquisition until they have. Taps moved three
-                                             symbols late before acquisition still do not lock at seeds
-                                             1 and 3, because the Y-row shift that corrects the DGD's
-                                             lane distance pushes the Y row past the last tap.
+                                             three steps (``top_centre_early``) and taps three symbols
+                                             late in two or three (``top_centre_late``, and seeds 1 to
+                                             6 of each in the model), because a Y-row shift that would
+                                             push the Y row's main tap out of the filter now moves the
+                                             X row the other way. No ``top_acq`` test has run with
+                                             centering on (the ``+acq_centroid`` plusarg sets it for
+                                             such runs), so software sets the bit after acquisition
+                                             until they have.
 Adaptation pause after a centering step      The equalizer discards every gradient formed before a
                                              centering step, because it was formed for the taps
                                              before the move. After each step CMA and RDE take no step
@@ -395,9 +426,14 @@ Centering with a large DGD                   When the DGD is split over both row
                                              45°), each row's main tap can move between the two delays.
                                              At two symbols or more that moves the midpoint by 32 and
                                              can cause a step. With one symbol of DGD, taps that start
-                                             late take one extra step (16 to −16). No test runs
-                                             centering above one symbol of DGD, or from late taps with
-                                             DGD.
+                                             late take two or three steps and end at 16 or −16
+                                             (``top_centre_late``). No test runs centering above one
+                                             symbol of DGD.
+Y-row shift reads earlier main taps          The choice of the row that a Y-row shift moves uses the
+                                             main taps of the block ``DELAY_EQ_SHORT`` earlier, so a
+                                             row exchange or shift on the blocks in between is not
+                                             seen. The distance between the outputs still changes by
+                                             the shift, but the other row may move.
 RDE in the channel tests                     ``top_e2e_16qam`` and ``top_e2e_64qam_rde`` run CMA, RDE
                                              for the sequencer's dwell and DD, and pass (3.62e-3 and
                                              3.48e-3 against 4.5e-3, 4.10e-3 and 4.01e-3 against
@@ -421,8 +457,12 @@ Equalizer convergence at LANES = 128         The update delays and step sizes co
                                              blocks is not expected to keep stable, so it was not
                                              built. In the whole-chain case of ``make targets``
                                              (sequencer from reset, LANES = 128) the bit error ratio
-                                             settles within 10% of its final value 344,064 to 376,832
-                                             symbols after ``ACQ_DONE``.
+                                             settled within 10% of its final value 344,064 to 376,832
+                                             symbols after ``ACQ_DONE`` on an earlier tree. In the
+                                             whole run of ``make targets`` on this tree it settled
+                                             835,584 symbols after ``ACQ_DONE`` for 64QAM, more than
+                                             the 64 frames of settling allow for with margin, and at
+                                             once for 16QAM.
 Bit error margin of 16QAM and 64QAM          At DD step shift 11 ``top_e2e_16qam`` gives 3.62e-3 and
                                              3.48e-3 against 4.5e-3 and ``top_e2e_64qam`` 4.05e-3 and
                                              4.00e-3 against 4.185e-3 (LANES = 16). Without the clock
@@ -453,41 +493,25 @@ Size at LANES = 128                          About 300 flops per butterfly and 2
                                              accumulation, roughly 100,000 flops in the repacker and
                                              377,000 gates per equalizer lane. Two full gradient
                                              engines in the equalizer could share one.
-Repeated logic                               ``fd_freq_lane`` keeps its own round and saturate function
-                                             instead of ``fd_math_pkg::round_saturate``, because
-                                             deliberate test bug M33 and its proof name a line of it.
-                                             The saturating adds of ``fd_eq_taps`` and ``fd_freq`` are
-                                             separate helpers. Prefix compaction is written three
-                                             times, rotation with rounding three times, the indexed
-                                             feedback buffer four times and the configuration copy load
-                                             five times. The derotation and decision of a lane are
-                                             written again in ``fd_carrier_lane``,
-                                             ``fd_carrier_ml_decide`` and ``fd_carrier_output_lane``.
-                                             The unit testbenches share their clock, cycle count and
-                                             watchdog, but each keeps its own reset task, since each
-                                             clears its own state, ``tb_carrier`` keeps its own check
-                                             function and counters instead of those of
-                                             ``fd_model_dpi_pkg``, and ``tb_cdc``, ``tb_timing`` and
-                                             ``tb_equalizer`` each keep a function that shows the first
-                                             differing sample or lane. The duplicate finder also shows
-                                             the prefix scan of the carrier's search count and
-                                             unwrapper written twice, the register read and write logic
-                                             of ``fd_ctrl_acq`` beside ``fd_ctrl``'s, two reference
-                                             memory updates in the frame synchronizer model, the
-                                             similar per-sample shells of the front-end and Farrow
-                                             submodules, the step-field merge of ``fd_ctrl_cfg`` as one
-                                             ``if`` per field, and the model's step table repeated per
-                                             step in ``fd_model_ctrl.c``. The scan and tone sums of the
-                                             compensator now use ``fd_adder_tree``, the rounding of
-                                             complex products in the bins and butterflies is one
-                                             function, and the monitor no longer repeats carrier
-                                             recovery's reference generators. The duplicate finder on
-                                             the latest changes also shows the valid copy pipelines of
-                                             ``fd_fe_correct`` and ``fd_fe_deskew`` written alike, the
-                                             channel and run setup repeated in the targets driver, the
-                                             end-to-end driver and the model's whole-slice run, and the
-                                             gate-level wrapper of the slice repeating its port list,
-                                             which a wrapper needs.
+Repeated logic                               The indexed feedback buffer is written four times (the
+                                             frequency feedback, the front end's loop buffer, timing's
+                                             centroid buffer and the equalizer's gradient queues), each
+                                             with its own flags, bypass or sequence check. The unit
+                                             testbenches share their clock, cycle count, watchdog and
+                                             check function, but each keeps its own reset task, since
+                                             each clears its own state, and ``tb_cdc``, ``tb_timing``
+                                             and ``tb_equalizer`` each keep a function that shows the
+                                             first differing sample or lane. The duplicate finder also
+                                             shows two reference memory updates in the frame
+                                             synchronizer model, the similar per-sample shells of the
+                                             front-end and Farrow submodules, the step-field merge of
+                                             ``fd_ctrl_cfg`` as one ``if`` per field, the model's step
+                                             table repeated per step in ``fd_model_ctrl.c``, the valid
+                                             copy pipelines of ``fd_fe_correct`` and ``fd_fe_deskew``
+                                             written alike, the channel and run setup repeated in the
+                                             targets driver, the end-to-end driver and the model's
+                                             whole-slice run, and the gate-level wrapper of the slice
+                                             repeating its port list, which a wrapper needs.
 Scan accuracy at LANES = 8                   At LANES = 8 the scan window holds only 4 bin pairs.
                                              ``top_scan_8`` passes on this tree with errors of −42.5
                                              to 46 fine steps against the target of 64 (seed 2, the
@@ -530,13 +554,12 @@ Control cycle by cycle in part of the tests  Only the ``top_acq*`` tests and ``t
                                              starts and ends every commit and places its marker. The
                                              other top-level tests still give the model the slice's
                                              marker and copy on the testbench's ``COMMIT.GO``. In those
-                                             the chained model sets its same-header request when it
-                                             runs the block, 46 cycles before control sees it, and
-                                             keeps ``y_reload`` in its active copy after a reload
-                                             commit until the next software copy. None of them meets
-                                             either case. In the tests that run cycle by cycle the
-                                             loss-of-signal rule still takes the block power that the
-                                             slice's front end reports.
+                                             a same-header report waits in the model for the cycle in
+                                             which control sees it, and the active one-shot fields
+                                             clear when the chain ends the commit
+                                             (``top_e2e_reload_go_meet``). In the tests that run cycle
+                                             by cycle the loss-of-signal rule still takes the block
+                                             power that the slice's front end reports.
 Blind header anchor                          The quarter turn of each frame comes from the header
                                              symbol at index 0 alone. A symbol error there turns the
                                              first payload symbol of the frame, and before the first
@@ -586,47 +609,39 @@ Shallow repacker sample proof                The repacker's tracked-sample proof
                                              ``a_repacker_lanes_in_order`` in simulation. The counting
                                              proof reaches depth 14, nine decisions, from the same
                                              states.
-No gradient queue proof                      The equalizer's gradient queue (every gradient on its
-                                             block or dropped by rule) has no proof, because its RTL is
-                                             being rewritten.
 Bounded demapper proof                       The packing proof runs from reset to depth 12 and checks
                                              the words of six blocks. The packer keeps only its offset
                                              and buffer across blocks, and one block reaches any
                                              offset, so we expect no gap beyond that depth, but no
                                              induction shows it.
-Copy in the cycle of the soft reset write    The control section has a commit that would start in the
-                                             cycle of the write that sets ``CONTROL.SOFT_RESET`` still
-                                             copy, with no prepare pulse. In the RTL
-                                             (``fd_ctrl_commit``) the soft reset wins, nothing is
-                                             copied and ``COMMIT_PENDING`` stays set, and the model
-                                             copies and the testbench then expects a prepare pulse. The
-                                             three disagree. No test reaches that cycle, and it was
-                                             found by reading.
-Held-configuration reference                 The reconfiguration tests replay the recorded run once per
-                                             configuration, held from reset. The replay's equalizer and
-                                             timing state is never bit-identical with the run's after a
-                                             landing, because the taps carry their history, so rare
-                                             single-bit errors of a high-order format can differ
-                                             between the two far outside any filter's memory (3 with N
-                                             = 3 in 64QAM at 30 to 55 thousand symbols after the
-                                             landing). Before a landing the replay decodes frames of
-                                             the other format with its own decisions, which disturbs it
-                                             when that format is 64QAM in DD (655 errors in the replay
-                                             of the QPSK to 64QAM commit in a slip against 10 in the
-                                             run). The rule that every run error outside the guard must
-                                             be in the replay therefore fails on events that are not
-                                             hits, and a reference that adopts the held configuration a
-                                             few frames before each landing, or a statistical bound on
-                                             the unmatched errors, is not built.
+Held-configuration reference                 A replay that adopts a configuration one or two frames
+                                             early decodes those frames of the old format in the new
+                                             one, and a configuration with errors of its own (64QAM
+                                             with N = 3 at 30 dB) makes single errors that depend on
+                                             the state's path. The run and its replay can therefore
+                                             differ without a hit, and which errors differ changes with
+                                             the lead. A lead of 0 is the run itself up to the block
+                                             where the dispersion switches, and it cannot find a hit of
+                                             the frame units. No statistical bound on the unmatched
+                                             errors is built. The guard of 512 payload symbols is
+                                             derived from the filters' memory and leaves out the
+                                             equalizer's convergence after a dispersion step, whose
+                                             update delay alone is 3,792 symbols at LANES = 16.
 Gate-level reset check                       ``make gates`` synthesizes the units at LANES = 8 with
                                              their hierarchy and starts each netlist from X in Icarus.
-                                             Control, the frame synchronizer, the frequency estimator
-                                             and the performance monitor leave reset with every control
-                                             output known. The demapper's FEC marks stayed unknown
-                                             until the first word, because their flops had no reset.
-                                             They now reset to zero, and the demapper's netlist has not
-                                             been checked again. The front end, compensator, timing and
-                                             carrier netlists were not built, the equalizer's Yosys run
-                                             went past 6 GB, and the slice netlist and
-                                             ``top_end_to_end`` on it have not run.
+                                             Control, the frame synchronizer, the frequency estimator,
+                                             the performance monitor and the demapper leave reset with
+                                             every control output known. The timing netlist was built
+                                             (1,887 s, 1.3 GB), but Icarus needed more than 4 GB to
+                                             compile it and was stopped. The front end, compensator,
+                                             carrier and equalizer netlists were not built (the
+                                             equalizer's lane alone is 308,823 cells), and the slice
+                                             netlist and ``top_end_to_end`` on it have not run.
+Acquisition in the whole-chain run           In the whole-chain 64QAM case of ``make targets`` (LANES =
+                                             128, C model, seed 1) the sequencer timed out once, left
+                                             FRAME at 1,195,008 symbols and reached ``ACQ_DONE`` at
+                                             1,327,104, past 2^20. The 16QAM case reached it at 720,896
+                                             with no timeout, and every corner of the acquisition sweep
+                                             locks within three quarters of 2^20. The cause of that
+                                             timeout is not traced.
 ===========================================  ==========================================================

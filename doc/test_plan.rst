@@ -869,7 +869,10 @@ frame after which every mean over four frames stays within 10% of the mean
 of the last quarter of the trace. At LANES = 128 the equalizer converges in
 about 21 to 23 frames (344,064 to 376,832 symbols) after ``ACQ_DONE`` for
 DP-64QAM at 2 dB above the threshold (whole-chain case of ``make targets``,
-seed 1, and the same driver with a trace of 256 frames), so the 64 frames of
-settling leave about three times that.
+seed 1, and the same driver with a trace of 256 frames, on an earlier tree),
+so the 64 frames of settling leave about three times that. The whole run of
+``make targets`` on the current tree found 835,584 symbols (51 frames) for
+DP-64QAM, after a sequencer timeout in its acquisition, and none for
+DP-16QAM.
 
 The report in ``build/targets/report.txt`` lists the settings that were run.

@@ -182,12 +182,14 @@ pessimistic, because every load of a high-fanout net sits on one driver.
 Ports of the timing netlist that reach no cell, such as a bus passed from
 one child to the next, are dropped, since they hold no logic. Flops named
 `*_replica_q` are copies made to split a fanout (the valids of the demapper,
-the front end, the Farrow interpolator and the carrier window), and
+the front end, the Farrow interpolator, carrier recovery's lanes, front and
+window, and the equalizer's filter and guard lanes), and
 the flow keeps them apart instead of merging them. A module that cannot be
 read has no result, and neither has anything below it. `SYNTH_JOBS` and
 `SYNTH_FLAGS` (for example `--memory 2.8 --big-memory 5.5 --resume`) set the
 parallel runs, their memory limits and a restart that keeps finished
-modules.
+modules. `SYNTH_RERUNS` names further run folders, whose rows replace the
+first run's and are marked with their run in the table.
 
 ## Measured results
 
@@ -201,26 +203,26 @@ run again on this tree's RTL.
 | Verilator `-Wall` and slang, whole slice with checkers | `make lint` (`lint-128` and `lint-8` in CI) | clean at LANES = 128 and 8 |
 | Yosys elaboration (latches, loops, undriven, multiple drivers) | `make elab` (`elab-8` in CI) | clean for the whole slice at LANES = 8; at 128 each unit is read on its own outside CI |
 | Unit and top-level tests, bit-exact against the C model on every unit boundary | `make test` | every test passes except `top_reconfig_short`, a known failure of the held-configuration check; `top_acq_timeout` passes after a fix of the sequencer commit checker (known issues, Tests that fail) |
-| Rows of `make test-all` run on this tree | `make test-all` (the rows named in the known issues) | every `carrier_8*` test, the blind acquisition at +3.97 GHz, the blind drift and the blind bit in traffic, tap centering from reset, 64QAM through RDE, the reset-then-lock runs, loss of signal, the search and its meeting test, the rotation and ±100 ppm runs pass; `top_acq_blind_low` and `top_reconfig` are known failures |
+| Rows of `make test-all` run on this tree | `make test-all` (the rows named in the known issues) | the blind acquisition at −3.97 and +3.97 GHz, tap centering from taps three symbols late, the search meeting test, `top_acq_cd_low_5` and `top_acq_cd_high` pass; `top_reconfig` is a known failure and was not run with the new reference; the other rows passed on the tree before the last merge |
 | DP-16QAM at 16 dB through CMA, RDE and DD on the seeded channel at LANES = 16, against the AWGN theory at 1 dB less SNR | `make test` (`top_e2e_16qam`) | 3.62e-3 and 3.48e-3 against 4.5e-3, exact accounting, lock held |
 | DP-64QAM at 22 dB on the same channel, DD step shift 11 | `make test` (`top_e2e_64qam`) and `make test-all` (`top_e2e_64qam_rde`) | through RDE 4.10e-3 and 4.01e-3, from CMA straight to DD 4.05e-3 and 4.00e-3, against 4.185e-3 |
-| Tap centering through the slice, 12 dB, one symbol of DGD, 20 ppm | `make test` (`top_centre_early`) and `make test-all` (`top_centre_reset`) | from taps three symbols early three steps (offset −79, −47, −15, 17); from reset with centering on no step, offset 16 throughout; lock held, exact accounting, bound met |
+| Tap centering through the slice, 12 dB, one symbol of DGD, 20 ppm | `make test` (`top_centre_early`) and `make test-all` (`top_centre_reset`, `top_centre_late`) | from taps three symbols early three steps (offset −79, −47, −15, 17); from taps three symbols late two steps (offset 95, 78, ends at 14); from reset with centering on no step, offset 16 throughout; lock held, exact accounting, bound met |
 | Monitor SNR from the snapshot against the channel's, QPSK at 12 dB, LANES = 16 | `make test` (`top_perfmon_snr_16`, `top_perfmon_snr_128`) | S = 16: 11.29 and 11.34 dB over 4,136 pilots (bound 10.65 to 12.33 dB); S = 128: 11.08 and 11.25 dB over 2,310 pilots (bound 10.52 to 12.43 dB); every snapshot register equal to the model |
-| Frequency search, 1,024 random captures of QPSK at 12 dB across ±4 GHz | `fd_targets --search` (the sweep of `make targets`, run on its own) | every result within the pull-in range of 2^22: worst 2.38 fine steps (10.7 MHz), no wrong coarse trial; the search lands after 601 blocks at LANES = 128, 76,928 symbols with its capture |
-| Lock from reset or loss of signal within 2^20 symbols, 3 seeds at each of 12 corners, and no lock on noise alone | `make targets` (acquisition part, `run_targets.py --only acquisition`) | every run ends FRAME on lock within three quarters of 2^20 with no timeout, worst 593,152 symbols (45°); 3 × 2^20 symbols of noise give no lock and no FEC word |
-| Acquisition through the slice at LANES = 16 | `make test` (`top_acq`) and `make test-all` (`top_acq_cd_low`, `top_acq_cd_low_5`, `top_acq_cd_high`) | lock after 438,040 to 448,408 symbols, every sequencer commit on the model's cycle, exact accounting |
-| DP-64QAM, two 100 kHz lasers, required SNR at BER 2e-2, carrier recovery and demapper on the symbol-rate channel (S = 32, M = 1, N = 15, two ML stages) | `make targets` (earlier tree) | 18.69 dB: 0.27 dB above AWGN theory (18.43 dB, target 1.0 dB) and 0.06 dB above the floating-point model (18.64 dB, target 0.3 dB) |
-| DP-16QAM, linewidth-symbol-time product 1e-4, same (S = 32, M = 1, N = 10, one ML stage) | `make targets` (earlier tree) | 13.13 dB: 0.42 dB above theory (12.71 dB) and 0.05 dB above the floating-point model (13.08 dB) |
-| DP-64QAM, two 100 kHz lasers, through the whole slice (sequencer from reset on the seeded channel with dispersion, rotation and DGD, lane skew, ADC, 20 ppm, 64 frames of settling) | `make targets` (whole-chain case, `run_targets.py --only chain`) | 19.39 dB: 0.96 dB above theory (target 1.0 dB) |
-| DP-16QAM, linewidth-symbol-time product 1e-4, through the whole slice, same | `make targets` (whole-chain case) | 13.39 dB: 0.68 dB above theory |
-| Slips over 2^22 symbols of DP-64QAM at 1 dB above the threshold | `make targets` (slip point, driver run on its own) | 0 reported slips and 9 fold-crossing corrections, each at its next pilot, no quarter-turned run in the output |
-| DP-64QAM blind-mode differential-coding factor (target 1.43 ± 15%) | `make targets` (earlier tree) and `make test` (`top_blind`) | 1.53 (±0.5% at 95%) in the C model; 1.596 (±3.2%) through the slice at LANES = 16 and 21 dB |
+| Frequency search, 1,024 random captures of QPSK at 12 dB across ±4 GHz | `make targets` (search sweep) | every result within the pull-in range of 2^22: worst 2.38 fine steps (10.7 MHz), no wrong coarse trial; the search lands after 601 blocks at LANES = 128, 76,928 symbols with its capture |
+| Lock from reset or loss of signal within 2^20 symbols, 3 seeds at each of 12 corners, and no lock on noise alone | `make targets` (acquisition sweep) | every run ends FRAME on lock within three quarters of 2^20 with no timeout, worst 593,152 symbols (45°); 3 × 2^20 symbols of noise give no lock and no FEC word |
+| Acquisition through the slice at LANES = 16 | `make test` (`top_acq`) and `make test-all` (`top_acq_cd_low_5`, `top_acq_cd_high`) | lock after 444,556 to 448,408 symbols, every sequencer commit on the model's cycle, exact accounting |
+| DP-64QAM, two 100 kHz lasers, required SNR at BER 2e-2, carrier recovery and demapper on the symbol-rate channel (S = 32, M = 1, N = 15, two ML stages) | `make targets` | 18.69 dB: 0.27 dB above AWGN theory (18.43 dB, target 1.0 dB) and 0.06 dB above the floating-point model (18.64 dB, target 0.3 dB) |
+| DP-16QAM, linewidth-symbol-time product 1e-4, same (S = 32, M = 1, N = 10, one ML stage) | `make targets` | 13.13 dB: 0.42 dB above theory (12.71 dB) and 0.05 dB above the floating-point model (13.08 dB) |
+| DP-64QAM, two 100 kHz lasers, through the whole slice (sequencer from reset on the seeded channel with dispersion, rotation and DGD, lane skew, ADC, 20 ppm, 64 frames of settling) | `make targets` (whole-chain case) | 19.28 dB: 0.85 dB above theory (target 1.0 dB); its acquisition timed out once and reached `ACQ_DONE` at 1,327,104 symbols (known issues) |
+| DP-16QAM, linewidth-symbol-time product 1e-4, through the whole slice, same | `make targets` (whole-chain case) | 13.38 dB: 0.67 dB above theory |
+| Slips over 2^22 symbols of DP-64QAM at 1 dB above the threshold | `make targets` (slip point) | 0 reported slips and 9 fold-crossing corrections, each at its next pilot, no quarter-turned run in the output |
+| DP-64QAM blind-mode differential-coding factor (target 1.43 ± 15%) | `make targets` and `make test` (`top_blind`) | 1.530 (±0.5% at 95%) in the C model; 1.596 (±3.2%) through the slice at LANES = 16 and 21 dB |
 | Line and branch coverage of the RTL and the test plan's cover points over `make test` | `make coverage` | 98.5% of lines and 98.5% of branches, every unit at 96.0% or more; `c_restart_on_loss` is reached only in `make test-all` (known issues) |
 | SymbiYosys proofs at LANES = 8: control and sequencer checkers (depth 20), capture RAM (unbounded), repacker samples and accounting, demapper packing and frame mask (bounded, test plan) | `make formal` | all six pass |
 | Deliberate test bugs (one-line faults applied to copies, never to the product) | `make mutants` | 30 rows: 26 killed by their test, 4 proved equivalent with eqy, none waived |
-| Synthesis and setup timing at LANES = 128, ASAP7 slow corner, 2.99 ns, before placement | `make synth` | fails: no complete run on this tree; the modules restructured for Yosys time positive on their own, and the last full run timed 196 of 215 module runs (known issues) |
-| Layout at LANES = 8, ASAP7, 2.99 ns, WC and BC | `make pnr` (`PNR_RUNS=fd_ctrl:fd_ctrl`) | `fd_ctrl`: 12,197 instances, 46.8% utilization, every net routed, 0 router DRC violations, setup +778 / +1,371 ps, hold +25 / +3 ps; no other unit laid out yet |
-| Gate-level reset from X at LANES = 8, unit by unit | `make gates` | control, frame synchronizer, frequency estimator and performance monitor pass; the demapper's FEC marks stayed unknown and now reset, not checked again; the other units and the top-level test on gates not run |
+| Synthesis and setup timing at LANES = 128, ASAP7 slow corner, 2.99 ns, before placement | `make synth` | fails: no complete run on this tree; the compensator's tree times positive on its own (worst +978 ps) except the N = 256 adder tree, which has no result, and carrier recovery's front misses by 1,771 ps on its lane-info shifters' valid (known issues) |
+| Layout at LANES = 8, ASAP7, 2.99 ns, WC and BC | `make pnr` (`PNR_RUNS=fd_freq:fd_freq_search_path`) | fails: 1 of 27 runs laid out on this tree, `fd_freq_search_path` with 9,184 cells, 39.8% utilization, every net routed, 0 router DRC violations, setup +1,222 / +1,861 ps, hold +58 / +21 ps; the equalizer's two lane modules must be split by tap first (known issues) |
+| Gate-level reset from X at LANES = 8, unit by unit | `make gates` | control, frame synchronizer, frequency estimator, performance monitor and demapper pass; timing's check did not fit in memory; the other units and the top-level test on gates not run |
 | `.ci/run` on a clean clone, empty HOME | `.ci/run` | passes: 2,360 s on six cores for 12,118 s of CPU time; two cores: 6,535 s (109 minutes) on the tree before the C++ cuts, with the other six cores loaded, and this tree between 79 and 101 minutes by its CPU time, not timed on two cores (known issues) |
 
 `.ci/run` runs lint, elaboration, the tests and the proofs under one job
@@ -231,8 +233,9 @@ runs the top level before the unit testbenches, because the top-level build
 and the acquisition runs are the longest chain. Verilator's objects are
 cached with ccache in the build folder under one fixed locale, so every
 mutant copy compiles only the files its fault changes. A fault's tests run
-one after another and stop at the first failure, and its copy builds a
-second testbench only when the tests before it passed. Most of the CPU time
+one after another and stop at the first failure, each testbench ends a
+fault's test at its first failed check (`+stop_on_fail`), and its copy
+builds a second testbench only when the tests before it passed. Most of the CPU time
 goes to gcc. Carrier recovery's lane, window and CORDIC modules are kept as
 classes of their own in the test builds, which halves their C++, and the
 unit testbenches other than carrier recovery's compile at -O0, because their
