@@ -9,6 +9,7 @@ rtl/checkers/fd_equalizer_checker.sv
 rtl/checkers/fd_framesync_checker.sv
 rtl/checkers/fd_freq_checker.sv
 rtl/checkers/fd_freq_search_rank_checker.sv
+rtl/checkers/fd_framesync_offset_checker.sv
 rtl/checkers/fd_frontend_checker.sv
 rtl/checkers/fd_timing_checker.sv
 rtl/checkers/fd_perfmon_checker.sv
