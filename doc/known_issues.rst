@@ -67,29 +67,23 @@ top_reconfig                 reference (datapath specification, Reconfiguration 
                              "Held-configuration reference"). Not resolved.
 ===========================  ====================================================================
 
-The tests were run on this tree as follows. ``make test`` ran whole in
-``.ci/run`` on a clean clone at eight cores: every test passed except
-``top_reconfig_short`` (known) and ``top_acq_timeout``, which stopped at the
-new sequencer commit checker. The checker attributed a copy to the step in
-force at the copy, not to the step that wrote the fields, when a timeout
-left the step in the copy cycle. The checker was corrected, and a second
-``.ci/run`` on a clean clone of the final tree passed: every test of
-``make test`` except the known ``top_reconfig_short``, the coverage target
-and all 30 deliberate test bugs. Of ``make test-all`` every top-level row at
-LANES = 16 ran with the testbench built by that CI run: all pass except
-``top_acq_blind_low`` and ``top_reconfig`` (rows above). That covers every
-``top_acq*`` corner, the six reset-then-lock runs, loss of signal, noise
-alone, the search and its meeting test, the reload meetings, the rotation
-and ±100 ppm runs, tap centering from reset, 64QAM through RDE, the blind
-runs, ``top_repacker_pilot``, ``top_capture_full`` and
-``top_perfmon_saturation``. ``top_blind_drift`` and ``top_acq_blind_high``
-failed there on a plain read of the frequency word, which moves on every
-block in blind mode and which the model does not mark at that cycle. They
-now compare the word through a monitor snapshot and pass. Every
-``carrier_8*`` test passes, the 20 seeds of the ML slip test included, and
-``carrier_16_slip_ml_s01`` to ``s20`` ran and passed on carrier recovery's
-change before the merge. The unit tests at LANES = 8 other than carrier
-recovery's and ``top_acq_8`` were not run on this tree.
+The tests were run on this tree as follows. ``make test`` ran whole on a
+clean clone with an empty HOME on six cores, with the steps of ``.ci/run``
+other than lint at LANES = 128, which the two-core run of the same tree
+made: every test passed except the known ``top_reconfig_short`` (1 failed
+check of 289,667), the coverage target passed and the eight proofs passed.
+Of ``make test-all``, these rows passed on the branches just before the
+last merge: ``top_acq``, ``top_acq_cd_low_5``, ``top_acq_cd_high``,
+``top_acq_blind_low``, ``top_acq_blind_high``, ``top_search_meet``,
+``top_reconfig_blind``, ``top_centre_late`` and ``top_e2e_reload_meet``,
+and the carrier, equalizer and centering unit tests at LANES = 16 and 8.
+The other rows of ``make test-all`` passed on the tree before this one
+(every ``top_acq*`` corner, the reset-then-lock runs, loss of signal, noise
+alone, the rotation and ±100 ppm runs, tap centering from reset, 64QAM
+through RDE, the blind drift, ``top_repacker_pilot``, ``top_capture_full``
+and ``top_perfmon_saturation``) and were not run again on this one, and
+neither were the remaining unit tests at LANES = 8. ``top_reconfig`` has not
+run with the new reference.
 
 The lagged singularity (45° rotation and one symbol of DGD through CMA
 with the guard, design review case SR-2) has its own testbench,
@@ -114,18 +108,24 @@ new line. Thirty rows remain. The runner passes ``+stop_on_fail``, with
 which every testbench ends a fault's test at its first failed check. The
 cycle watchdog still ends a hang.
 
-Three rows are equivalent and are proved so with eqy on the logic around
-their line (``dv/formal/m03``, ``m16`` and ``m19``). M39 (the reset value of the frequency search
-ranking's candidate valid flop set to 1) is not equivalent at the ranking's
-outputs, because it can give a phase-done pulse in the first cycle after
-reset, but the search ignores that pulse while idle, so no port of the slice
-shows it. The ranking's bound checker asserts from the first edge after each
-reset that no candidate or phase-done pulse comes without a pass, and
-``top_resets`` kills M39 there. No row is waived. In ``.ci/run`` on a clean
-clone of this tree all 26 simulated rows were killed by their test and the
-four proofs passed. M06 (read data driven high outside a read), M31
-(interrupt status held in reset) and M39 stop at a bound checker assertion
-before the testbench's own checks see them.
+Four rows are equivalent and are proved so with eqy on the logic around
+their line (``dv/formal/m03``, ``m16``, ``m19`` and ``m42``). M39 (the reset
+value of the frequency search ranking's candidate valid flop set to 1) is
+not equivalent at the ranking's outputs, because it can give a phase-done
+pulse in the first cycle after reset, but the search ignores that pulse
+while idle, so no port of the slice shows it. The ranking's bound checker
+asserts from the first edge after each reset that no candidate or phase-done
+pulse comes without a pass, and ``top_resets`` kills M39 there. M41 (a stage
+valid of the frame synchronizer's offset modules reset to 1) is killed the
+same way, by the offset checker's assertion that each stage valid follows
+the one before it from the first edge after reset. M42 (the window fill
+counted down) is equivalent, because from reset both counts reach the last
+position after the same number of blocks at every window length, and its eqy
+proof (``dv/formal/m42``) is sequential. No row is waived. On a clean clone
+of this tree (the six-core run above) the 26 simulated rows were killed by
+their test and the four proofs passed. M06 (read data driven high outside a
+read), M31 (interrupt status held in reset), M39 and M41 stop at a bound
+checker assertion before the testbench's own checks see them.
 
 Targets not met or not measured
 -------------------------------
@@ -183,17 +183,15 @@ Blind-mode BER factor within 15% of 1.43  Met with the C model at LANES = 128 on
                                           at 95%) for DP-64QAM at 18.68 dB. Through the slice
                                           ``top_blind`` (LANES = 16, 21 dB) gives 1.596 (±3.2%) at DD
                                           step shift 11.
-Coverage of ``make test``                 ``make coverage`` in ``.ci/run`` on a clean clone of this tree:
-                                          98.5% of lines and 98.5% of branches, every unit at 96.0% or
-                                          more, after waiving the constant functions of
+Coverage of ``make test``                 ``make coverage`` on a clean clone of this tree (the six-core
+                                          run above): 98.6% of lines and 98.7% of branches, every unit at
+                                          95.9% or more, after waiving the constant functions of
                                           ``fd_prbs_lanes`` and ``fd_adder_tree`` and the generated sine
                                           table (``dv/coverage_waivers.txt``). ``c_restart_on_loss`` is
                                           reached only by ``top_acq_los`` in ``make test-all`` and is
-                                          named in ``COVERAGE_KNOWN_POINTS``. ``c_timeout`` had no hit in
-                                          that run, because ``top_acq_timeout`` stopped at the checker
-                                          fault described above. The insert of a repacker block on a
-                                          pilot cycle has no cover point, because the two events meet in
-                                          different units.
+                                          named in ``COVERAGE_KNOWN_POINTS``. The insert of a repacker
+                                          block on a pilot cycle has no cover point, because the two
+                                          events meet in different units.
 ``make synth`` at LANES = 128             Fails, because no run has a result for every module. A full run
                                           on this tree's base with two jobs timed 130 of its module runs
                                           in about 90 minutes before it was stopped to free the machine
@@ -233,28 +231,25 @@ Elaboration and lint sizes in CI          ``make elab-128`` reads each unit on i
                                           Yosys check on the whole slice at LANES = 8 and lint at
                                           LANES = 128 and 8, the shipped sizes. ``elab-16`` and
                                           ``lint-16`` stay in the Makefile and are not run by CI.
-``.ci/run`` within 100 minutes on two     A clean clone of the tree before this work, pinned to two cores
-cores and 30 on eight                     (``taskset -c 0,1``, two jobs) with an empty HOME, passed in
-                                          6,535 s (109 minutes) for 12,318 s of CPU time, while the other
-                                          six cores were loaded by other builds at a load of about 34.
-                                          Compilation took most of it: carrier recovery's lane, window
-                                          and CORDIC instances were inlined into one class and made half
-                                          of the top level's C++, and the unit testbenches, which run for
-                                          seconds, were compiled at -O1. Those modules are now classes of
-                                          their own (``dv/verilator.vlt``), which cut ``tb_carrier`` from
-                                          173 to 112 MB of C++ and made its tests run faster, and the
-                                          unit testbenches other than carrier recovery's compile at -O0
-                                          (their code runs six to nine times slower there, which carrier
-                                          recovery's tests would feel). On clean clones of this tree
-                                          ``.ci/run`` took 1,402 s on eight cores for 9,436 s of CPU
-                                          time, before the last checker and testbench fixes and with a
-                                          few long tests running beside it, and passed in 2,360 s on
-                                          six cores for 12,118 s of CPU time beside a run of the same
-                                          tree on the other two cores. Perfect packing on two cores
-                                          would take 79 and 101 minutes from those figures, and the
-                                          CPU time grows with the load on the machine, so the limit is
-                                          not shown. The run on two cores had 27 of its 67 tests done
-                                          after 62 minutes when this list was written.
+``.ci/run`` within 100 minutes on two     Not shown. On a clean clone of this tree, with an empty HOME,
+cores and 30 on eight                     the steps of ``.ci/run`` other than the package install and
+                                          lint at LANES = 128 passed on six cores (2-7) in 2,013 s for
+                                          10,872 s of CPU time, while a two-core run of the same tree
+                                          used cores 0 and 1. Lint at LANES = 128 adds about 730 s of CPU
+                                          time, so the whole run needs about 11,600 s, 97 minutes on two
+                                          cores with perfect packing: at the limit, with no margin. The
+                                          two-core run (``taskset -c 0,1``, the job count that
+                                          ``.ci/run`` picks) had not finished when this list was written.
+                                          Two earlier two-core runs of the previous tree were stopped
+                                          when the machine's other builds ran it out of memory. The test
+                                          runs take 2,527 s of the CPU time, the eight proofs 237 s, and
+                                          the rest is Verilator and gcc: the two top-level builds, the
+                                          unit testbenches and one build of a testbench per simulated
+                                          deliberate test bug. The mutant runner now passes
+                                          ``+stop_on_fail`` and starts the longest copies first, which
+                                          ended the 470 s run of M12, and the mutant phase took about 600
+                                          s on six cores. The previous landing passed in 1,204 s on the
+                                          CI machine.
 ========================================  ===============================================================
 
 Weaknesses found by review

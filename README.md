@@ -202,8 +202,8 @@ run again on this tree's RTL.
 |---|---|---|
 | Verilator `-Wall` and slang, whole slice with checkers | `make lint` (`lint-128` and `lint-8` in CI) | clean at LANES = 128 and 8 |
 | Yosys elaboration (latches, loops, undriven, multiple drivers) | `make elab` (`elab-8` in CI) | clean for the whole slice at LANES = 8; at 128 each unit is read on its own outside CI |
-| Unit and top-level tests, bit-exact against the C model on every unit boundary | `make test` | every test passes except `top_reconfig_short`, a known failure of the held-configuration check; `top_acq_timeout` passes after a fix of the sequencer commit checker (known issues, Tests that fail) |
-| Rows of `make test-all` run on this tree | `make test-all` (the rows named in the known issues) | the blind acquisition at −3.97 and +3.97 GHz, tap centering from taps three symbols late, the search meeting test, `top_acq_cd_low_5` and `top_acq_cd_high` pass; `top_reconfig` is a known failure and was not run with the new reference; the other rows passed on the tree before the last merge |
+| Unit and top-level tests, bit-exact against the C model on every unit boundary | `make test` | every test passes except `top_reconfig_short`, a known failure of the held-configuration check (known issues, Tests that fail) |
+| Rows of `make test-all` | `make test-all` (the rows named in the known issues) | on the branches just before the last merge the blind acquisition at −3.97 and +3.97 GHz, tap centering from taps three symbols late, the search meeting test, `top_acq_cd_low_5` and `top_acq_cd_high` pass; `top_reconfig` is a known failure and was not run with the new reference; the other rows passed on the tree before this one |
 | DP-16QAM at 16 dB through CMA, RDE and DD on the seeded channel at LANES = 16, against the AWGN theory at 1 dB less SNR | `make test` (`top_e2e_16qam`) | 3.62e-3 and 3.48e-3 against 4.5e-3, exact accounting, lock held |
 | DP-64QAM at 22 dB on the same channel, DD step shift 11 | `make test` (`top_e2e_64qam`) and `make test-all` (`top_e2e_64qam_rde`) | through RDE 4.10e-3 and 4.01e-3, from CMA straight to DD 4.05e-3 and 4.00e-3, against 4.185e-3 |
 | Tap centering through the slice, 12 dB, one symbol of DGD, 20 ppm | `make test` (`top_centre_early`) and `make test-all` (`top_centre_reset`, `top_centre_late`) | from taps three symbols early three steps (offset −79, −47, −15, 17); from taps three symbols late two steps (offset 95, 78, ends at 14); from reset with centering on no step, offset 16 throughout; lock held, exact accounting, bound met |
@@ -217,13 +217,13 @@ run again on this tree's RTL.
 | DP-16QAM, linewidth-symbol-time product 1e-4, through the whole slice, same | `make targets` (whole-chain case) | 13.38 dB: 0.67 dB above theory |
 | Slips over 2^22 symbols of DP-64QAM at 1 dB above the threshold | `make targets` (slip point) | 0 reported slips and 9 fold-crossing corrections, each at its next pilot, no quarter-turned run in the output |
 | DP-64QAM blind-mode differential-coding factor (target 1.43 ± 15%) | `make targets` and `make test` (`top_blind`) | 1.530 (±0.5% at 95%) in the C model; 1.596 (±3.2%) through the slice at LANES = 16 and 21 dB |
-| Line and branch coverage of the RTL and the test plan's cover points over `make test` | `make coverage` | 98.5% of lines and 98.5% of branches, every unit at 96.0% or more; `c_restart_on_loss` is reached only in `make test-all` (known issues) |
-| SymbiYosys proofs at LANES = 8: control and sequencer checkers (depth 20), capture RAM (unbounded), repacker samples and accounting, demapper packing and frame mask (bounded, test plan) | `make formal` | all six pass |
+| Line and branch coverage of the RTL and the test plan's cover points over `make test` | `make coverage` | 98.6% of lines and 98.7% of branches, every unit at 95.9% or more; `c_restart_on_loss` is reached only in `make test-all` (known issues) |
+| SymbiYosys proofs at LANES = 8: control and sequencer checkers (depth 20), capture RAM (unbounded), repacker samples and accounting, demapper packing and frame mask (bounded, test plan), the equalizer's short and long gradient queues (k-induction, depth 24) | `make formal` | all eight pass, 237 s of CPU time in all |
 | Deliberate test bugs (one-line faults applied to copies, never to the product) | `make mutants` | 30 rows: 26 killed by their test, 4 proved equivalent with eqy, none waived |
 | Synthesis and setup timing at LANES = 128, ASAP7 slow corner, 2.99 ns, before placement | `make synth` | fails: no complete run on this tree; the compensator's tree times positive on its own (worst +978 ps) except the N = 256 adder tree, which has no result, and carrier recovery's front misses by 1,771 ps on its lane-info shifters' valid (known issues) |
 | Layout at LANES = 8, ASAP7, 2.99 ns, WC and BC | `make pnr` (`PNR_RUNS=fd_freq:fd_freq_search_path`) | fails: 1 of 27 runs laid out on this tree, `fd_freq_search_path` with 9,184 cells, 39.8% utilization, every net routed, 0 router DRC violations, setup +1,222 / +1,861 ps, hold +58 / +21 ps; the equalizer's two lane modules must be split by tap first (known issues) |
 | Gate-level reset from X at LANES = 8, unit by unit | `make gates` | control, frame synchronizer, frequency estimator, performance monitor and demapper pass; timing's check did not fit in memory; the other units and the top-level test on gates not run |
-| `.ci/run` on a clean clone, empty HOME | `.ci/run` | passes: 2,360 s on six cores for 12,118 s of CPU time; two cores: 6,535 s (109 minutes) on the tree before the C++ cuts, with the other six cores loaded, and this tree between 79 and 101 minutes by its CPU time, not timed on two cores (known issues) |
+| `.ci/run` on a clean clone, empty HOME | `.ci/run` | its steps but the package install and lint at LANES = 128 pass on six cores in 2,013 s for 10,872 s of CPU time, about 97 minutes on two cores with perfect packing once lint is added; not shown under 100 minutes on two cores (known issues) |
 
 `.ci/run` runs lint, elaboration, the tests and the proofs under one job
 pool that it sizes from `nproc` and the free memory, so the testbenches
