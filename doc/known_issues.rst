@@ -491,22 +491,27 @@ Size at LANES = 128                          About 300 flops per butterfly and 2
 Repeated logic                               The indexed feedback buffer is written four times (the
                                              frequency feedback, the front end's loop buffer, timing's
                                              centroid buffer and the equalizer's gradient queues), each
-                                             with its own flags, bypass or sequence check. The unit
-                                             testbenches share their clock, cycle count, watchdog and
-                                             check function, but each keeps its own reset task, since
-                                             each clears its own state, and ``tb_cdc``, ``tb_timing``
-                                             and ``tb_equalizer`` each keep a function that shows the
-                                             first differing sample or lane. The duplicate finder also
-                                             shows two reference memory updates in the frame
-                                             synchronizer model, the similar per-sample shells of the
-                                             front-end and Farrow submodules, the step-field merge of
-                                             ``fd_ctrl_cfg`` as one ``if`` per field, the model's step
-                                             table repeated per step in ``fd_model_ctrl.c``, the valid
-                                             copy pipelines of ``fd_fe_correct`` and ``fd_fe_deskew``
-                                             written alike, the channel and run setup repeated in the
-                                             targets driver, the end-to-end driver and the model's
-                                             whole-slice run, and the gate-level wrapper of the slice
-                                             repeating its port list, which a wrapper needs.
+                                             with its own flags, bypass or sequence check. The search
+                                             lane of carrier recovery keeps its own grid decision on
+                                             the reduced symbol width beside the package's
+                                             ``decision_level``, and the per-group valid copy blocks
+                                             that split the fanout are written again in each unit that
+                                             has them. The unit testbenches share their clock, cycle
+                                             count, watchdog and check function, but each keeps its own
+                                             reset task, since each clears its own state, and
+                                             ``tb_cdc``, ``tb_timing`` and ``tb_equalizer`` each keep a
+                                             function that shows the first differing sample or lane.
+                                             The duplicate finder also shows two reference memory
+                                             updates in the frame synchronizer model, the similar
+                                             per-sample shells of the front-end and Farrow submodules,
+                                             the step-field merge of ``fd_ctrl_cfg`` as one ``if`` per
+                                             field, the model's step table repeated per step in
+                                             ``fd_model_ctrl.c``, the valid copy pipelines of
+                                             ``fd_fe_correct`` and ``fd_fe_deskew`` written alike, the
+                                             channel and run setup repeated in the targets driver, the
+                                             end-to-end driver and the model's whole-slice run, and the
+                                             gate-level wrapper of the slice repeating its port list,
+                                             which a wrapper needs.
 Scan accuracy at LANES = 8                   At LANES = 8 the scan window holds only 4 bin pairs.
                                              ``top_scan_8`` passes on this tree with errors of −42.5
                                              to 46 fine steps against the target of 64 (seed 2, the
