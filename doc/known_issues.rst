@@ -237,15 +237,22 @@ cores and 30 on eight                     the steps of ``.ci/run`` other than th
                                           10,872 s of CPU time, while a two-core run of the same tree
                                           used cores 0 and 1. Lint at LANES = 128 adds about 730 s of CPU
                                           time, so the whole run needs about 11,600 s, 97 minutes on two
-                                          cores with perfect packing: at the limit, with no margin. The
-                                          two-core run (``taskset -c 0,1``, the job count that
-                                          ``.ci/run`` picks) had not finished when this list was written.
-                                          Two earlier two-core runs of the previous tree were stopped
-                                          when the machine's other builds ran it out of memory. The test
-                                          runs take 2,527 s of the CPU time, the eight proofs 237 s, and
-                                          the rest is Verilator and gcc: the two top-level builds, the
-                                          unit testbenches and one build of a testbench per simulated
-                                          deliberate test bug. The mutant runner now passes
+                                          cores with perfect packing: at the limit, with no margin. Not
+                                          met on the evidence of the two-core run of this tree (``taskset
+                                          -c 0,1``, the job count that ``.ci/run`` picks, empty HOME),
+                                          which ran beside the six-core run for its first 34 minutes:
+                                          lint at LANES = 128 passed, the top-level testbench was built
+                                          after 33 minutes, and 50 of the 70 tests of ``make test`` had
+                                          run after 77 minutes, with the coverage report and the
+                                          deliberate test bugs (about 3,600 s of CPU time on six cores)
+                                          still to come. That puts the whole run at about 110 to 120
+                                          minutes on two cores. It had not finished when this list was
+                                          written. Two earlier two-core runs of the previous tree were
+                                          stopped when the machine's other builds ran it out of memory.
+                                          The test runs take 2,527 s of the CPU time, the eight proofs
+                                          237 s, and the rest is Verilator and gcc: the two top-level
+                                          builds, the unit testbenches and one build of a testbench per
+                                          simulated deliberate test bug. The mutant runner now passes
                                           ``+stop_on_fail`` and starts the longest copies first, which
                                           ended the 470 s run of M12, and the mutant phase took about 600
                                           s on six cores. The previous landing passed in 1,204 s on the

@@ -223,7 +223,7 @@ run again on this tree's RTL.
 | Synthesis and setup timing at LANES = 128, ASAP7 slow corner, 2.99 ns, before placement | `make synth` | fails: no complete run on this tree; the compensator's tree times positive on its own (worst +978 ps) except the N = 256 adder tree, which has no result, and carrier recovery's front misses by 1,771 ps on its lane-info shifters' valid (known issues) |
 | Layout at LANES = 8, ASAP7, 2.99 ns, WC and BC | `make pnr` (`PNR_RUNS=fd_freq:fd_freq_search_path`) | fails: 1 of 27 runs laid out on this tree, `fd_freq_search_path` with 9,184 cells, 39.8% utilization, every net routed, 0 router DRC violations, setup +1,222 / +1,861 ps, hold +58 / +21 ps; the equalizer's two lane modules must be split by tap first (known issues) |
 | Gate-level reset from X at LANES = 8, unit by unit | `make gates` | control, frame synchronizer, frequency estimator, performance monitor and demapper pass; timing's check did not fit in memory; the other units and the top-level test on gates not run |
-| `.ci/run` on a clean clone, empty HOME | `.ci/run` | its steps but the package install and lint at LANES = 128 pass on six cores in 2,013 s for 10,872 s of CPU time, about 97 minutes on two cores with perfect packing once lint is added; not shown under 100 minutes on two cores (known issues) |
+| `.ci/run` on a clean clone, empty HOME | `.ci/run` | its steps but the package install and lint at LANES = 128 pass on six cores in 2,013 s for 10,872 s of CPU time; on two cores the run had 50 of its 70 tests done after 77 minutes, about 110 to 120 minutes in all, over the 100-minute limit (known issues) |
 
 `.ci/run` runs lint, elaboration, the tests and the proofs under one job
 pool that it sizes from `nproc` and the free memory, so the testbenches
