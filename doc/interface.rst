@@ -709,10 +709,15 @@ Write to ``LOS_*`` during a run           used from the next block, the run coun
 Search result and a write to              the result wins, in the shadow and in the active copy
 ``FOE_FREQ_BASE`` or a commit copy in
 the same cycle
-Commit whose marked block enters the      the estimator keeps the result pending until the copy is
-estimator after the search's landing      visible and loads it in place of the old base, so the result
-block and before the copy (at most 10     is kept. The commit's other fields load as usual.
+Commit whose marked block enters the      the estimator keeps the result pending until control's copy
+estimator after the search's landing      and loads it in place of the old base, so the result is
+block and before the copy (at most 10     kept. The commit's other fields load as usual.
 cycles)
+Write of the search result itself to      the result is in the shadow and the active copy afterwards,
+``FOE_FREQ_BASE`` in the copy cycle       the estimator's pending result clears on control's copy, and
+                                          a commit loads the result
+Write of another value to                 the same as a write of the result. The written value is lost
+``FOE_FREQ_BASE`` in the copy cycle       and must be written again after the copy to take effect.
 Scan result and a write to ``CDC_BETA``   the scan result wins, in the shadow and in the active copy
 in the copy cycle that serves it
 Second scan result before the first is    the later result replaces the earlier one, and one commit

@@ -34,6 +34,7 @@ module fd_ctrl
     output foe_cfg_t           ctrl_foe_cfg,
     output fs_cfg_t            ctrl_fs_cfg,
     output frame_cfg_t         ctrl_frame_cfg,
+    output logic               ctrl_foe_copied,
     output logic               ctrl_fe_commit,
     output logic               ctrl_cdc_prepare,
     output logic               ctrl_pm_los,
@@ -195,6 +196,16 @@ module fd_ctrl
     end else begin
       search_busy_q <= ~ctrl_soft_reset
                        & (foe_search_busy_q | (search_busy_q & ~foe_status_q.search_done));
+    end
+  end
+
+  // The estimator holds a landed result until this pulse, which comes in the
+  // first cycle that ctrl_foe_cfg shows the copy.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_foe_copied <= 1'b0;
+    end else begin
+      ctrl_foe_copied <= foe_status_q.search_done;
     end
   end
 

@@ -67,6 +67,7 @@ module fd_slice
   foe_cfg_t ctrl_foe_cfg;
   fs_cfg_t ctrl_fs_cfg;
   frame_cfg_t ctrl_frame_cfg;
+  logic ctrl_foe_copied;
   logic ctrl_fe_commit;
   logic ctrl_cdc_prepare;
 
@@ -166,6 +167,7 @@ module fd_slice
       .ctrl_foe_cfg        (ctrl_foe_cfg),
       .ctrl_fs_cfg         (ctrl_fs_cfg),
       .ctrl_frame_cfg      (ctrl_frame_cfg),
+      .ctrl_foe_copied     (ctrl_foe_copied),
       .ctrl_fe_commit      (ctrl_fe_commit),
       .ctrl_cdc_prepare    (ctrl_cdc_prepare),
       .ctrl_pm_los         (ctrl_pm_los),
@@ -270,6 +272,7 @@ module fd_slice
       .eq_foe_tag          (eq_foe_tag),
       .cpr_foe_freq        (cpr_foe_freq),
       .ctrl_foe_cfg        (ctrl_foe_cfg),
+      .ctrl_foe_copied     (ctrl_foe_copied),
       .foe_fs_valid        (foe_fs_valid),
       .foe_fs_block        (foe_fs_block),
       .foe_fs_tag          (foe_fs_tag),

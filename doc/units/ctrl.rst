@@ -185,7 +185,10 @@ later commit does not reload the old base. When control sees
 the result, at the end of cycle t. No commit is started, because the
 estimator already uses the result. The result wins over an APB write to
 ``FOE_FREQ_BASE`` in cycle t and over a commit that copies in cycle t, so
-both copies hold the result afterwards.
+both copies hold the result afterwards. Control pulses ``ctrl_foe_copied``
+in cycle t + 1, the first cycle in which ``ctrl_foe_cfg`` shows the copy,
+and the estimator clears its pending result on that pulse, whatever value
+software wrote.
 
 The estimator also sends its search running flag on a wire of its own,
 ``foe_ctrl_search_busy``, high from the cycle after a search's block 0

@@ -52,8 +52,11 @@ Configuration
 The unit keeps one copy of ``foe_cfg_t``. A valid block whose tag has
 ``commit`` set loads the copy from ``ctrl_foe_cfg`` before the block is
 processed, so the marked block is the first one that uses the new
-``freq_base``, ``track_enable`` and ``ki_shift``. While the unit is in reset
-the copy loads on every cycle.
+``freq_base``, ``track_enable`` and ``ki_shift``. Reset sets the copy to
+the register reset values (``freq_base`` 0, tracking on, ``ki_shift`` 8),
+and the copy then loads from ``ctrl_foe_cfg`` in the first cycle after
+reset, so it starts from the active registers without sampling the reset
+as data.
 
 Per-block processing
 --------------------
@@ -235,16 +238,26 @@ Result and commits that meet
 Control's copy into ``FOE_FREQ_BASE`` comes a few cycles after the landing
 block, because it follows ``search_done`` at the output. A marked block
 that enters in between would load the old base from ``ctrl_foe_cfg``, so
-the unit keeps the result pending until the copy is visible.
+the unit keeps the result pending until control reports the copy.
 
-The pending flag is set at the end of the cycle of the landing block. In
-every later cycle, with or without a valid block, the flag is cleared at
-the end of the first cycle in which ``ctrl_foe_cfg.freq_base`` equals
-``R``. A marked block loaded while the flag is set takes ``R`` as
-``freq_base`` in place of ``ctrl_foe_cfg.freq_base``, and its other fields
-from ``ctrl_foe_cfg`` as usual. The flag is compared before it is cleared,
-so a marked block in the cycle that clears it also takes ``R``, which is
-then the same value. Reset and soft reset clear the flag.
+Control pulses ``ctrl_foe_copied`` for one cycle, the first cycle in which
+``ctrl_foe_cfg.freq_base`` shows the copy. The pending flag is set at the
+end of the cycle of the landing block and cleared at the end of the cycle
+of the pulse, with or without a valid block. The flag follows the pulse
+alone and never compares values, so a result equal to the old base is
+held pending like any other. A marked block loaded while the flag is set
+takes ``R`` as ``freq_base`` in place of ``ctrl_foe_cfg.freq_base``, and
+its other fields from ``ctrl_foe_cfg`` as usual. The flag is read before
+it is cleared, so a marked block in the cycle of the pulse also takes
+``R``, which is then the same value. Reset and soft reset clear the flag.
+
+Software can write ``FOE_FREQ_BASE`` in control's copy cycle. The write
+lands in the shadow and the result overwrites it there and in the active
+copy (interface specification, requests that meet), so the copy holds
+``R`` whether software wrote ``R`` or another value, and the pulse comes
+in the same cycle either way. A write in a later cycle stays in the shadow
+until a commit, which the estimator loads as usual once the flag is
+clear.
 
 Every order of a landing block and a marked block therefore keeps ``R``:
 
@@ -262,10 +275,12 @@ after control's copy is visible             ``R`` from ``ctrl_foe_cfg``, unless 
 
 In the RTL the copy is visible 11 cycles after the landing block enters
 (9 cycles to ``search_done`` at the output, one for control's status
-register and one for the copy itself). The flag is therefore high for 11
-cycles, and only marked blocks in the 10 cycles before the last of them
-would have lost the result. The checker asserts this bound and that a
-marked block loaded while the flag is set holds ``R`` afterwards.
+register and one for the copy itself), and ``ctrl_foe_copied`` comes in
+that cycle. The flag is therefore high for 11 cycles, and only marked
+blocks in the 10 cycles before the last of them would have lost the
+result. The checker asserts this bound, that the flag holds until the
+pulse, that the active base holds ``R`` at the pulse and that a marked
+block loaded while the flag is set holds ``R`` afterwards.
 
 Accuracy and pull-in range
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -423,6 +438,7 @@ pending flag of the feedback buffer and the status. It also aborts a
 running search, which then produces no result and no ``search_done``, and
 the soft reset does the same because it holds the unit in reset. Both
 also clear the pending flag of a landed result. The configuration copy
-loads from ``ctrl_foe_cfg`` while reset is held. Data pipeline registers, the
+resets to the register reset values and loads from ``ctrl_foe_cfg`` in the
+first cycle after reset. Data pipeline registers, the
 capture and the buffer's stored errors are not reset, because their valids,
 flags and search state are.

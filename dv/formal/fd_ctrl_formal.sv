@@ -39,6 +39,7 @@ module fd_ctrl_formal
   foe_cfg_t ctrl_foe_cfg;
   fs_cfg_t ctrl_fs_cfg;
   frame_cfg_t ctrl_frame_cfg;
+  logic ctrl_foe_copied;
   logic ctrl_pm_los, ctrl_pm_write, ctrl_pm_read;
   logic [11:0] ctrl_pm_addr;
   logic [31:0] ctrl_pm_wdata;

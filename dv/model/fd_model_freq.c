@@ -116,7 +116,6 @@ void fd_freq_block(fd_freq_state_t *state, const fd_symbol_block_t *in, const fd
       state->pending_loads++;
     }
   }
-  if (state->result_pending && active->freq_base == state->landed_result) state->result_pending = 0;
 
   /* the search result on its landing block */
   if (state->search_running) {
@@ -179,10 +178,9 @@ void fd_freq_block(fd_freq_state_t *state, const fd_symbol_block_t *in, const fd
   state->status.freq = word;
 }
 
-/* Control's copy of the result is visible from this cycle on, with or without a block */
-void fd_freq_copy_seen(fd_freq_state_t *state, const fd_foe_cfg_t *active) {
-  if (state->result_pending && active->freq_base == state->landed_result) state->result_pending = 0;
-}
+/* Control's copy event: the copy is visible from this cycle on, with or without a block, and
+ * the pending result clears whatever value the copy holds */
+void fd_freq_copy_seen(fd_freq_state_t *state) { state->result_pending = 0; }
 
 uint64_t fd_foe_status_pack(const fd_foe_status_t *status) {
   return ((uint64_t)(status->search_done != 0) << FD_NCO_W) | (uint64_t)status->freq;

@@ -426,6 +426,7 @@ static void symbol_chain(const fd_symbol_block_t *eq_out, const fd_tag_t *eq_tag
       search_copy_value = nco.freq;
     } else {
       fd_ctrl_search_done(&fd_top_ctrl, nco.freq);
+      fd_freq_copy_seen(&foe_state);
     }
     seen.search_done = 1;
   }
@@ -837,12 +838,10 @@ int fd_top_dpi_search_presented(void) {
  * result wins over a write or commit copy in the same cycle. A search that has started since
  * keeps the busy flag. */
 void fd_top_dpi_search_copy(void) {
-  fd_foe_cfg_t foe_cfg;
   fd_ctrl_search_done(&fd_top_ctrl, search_copy_value);
   if (foe_state.search_running && !(fd_top_ctrl.shadow[fd_reg_index(0x008)] & 1u))
     fd_top_ctrl.search_busy = 1;
-  fd_ctrl_foe_cfg(&fd_top_ctrl, &foe_cfg);
-  fd_freq_copy_seen(&foe_state, &foe_cfg);
+  fd_freq_copy_seen(&foe_state);
 }
 
 /* Feedback the testbench drives in place of carrier recovery's own. The chain runs ahead of
@@ -977,6 +976,7 @@ int fd_top_dpi_ctrl_cycle(long long cycle, int accepted, int los, int los_set) {
   in.lane_distance = lane_distance_seen;
 
   fd_ctrl_cycle(&fd_top_ctrl, &in, &out);
+  if (in.search_done) fd_freq_copy_seen(&foe_state);
 
   /* A soft reset reaches the units three cycles after its write, so status they would send
    * after that is lost */

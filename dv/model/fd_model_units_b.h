@@ -77,8 +77,8 @@ typedef struct {
 
 /* Blocks from a search start to the block that takes the result */
 int fd_freq_search_blocks(void);
-/* Clears the pending result once the active base holds it, in a cycle without a block */
-void fd_freq_copy_seen(fd_freq_state_t *state, const fd_foe_cfg_t *active);
+/* Control's copy of a landed result into FOE_FREQ_BASE, which clears the pending result */
+void fd_freq_copy_seen(fd_freq_state_t *state);
 /* Metric M of one trial word on a capture */
 uint32_t fd_freq_search_metric(const fd_cplx_t *capture, int32_t word);
 /* Winning coarse word and search result of a capture */

@@ -26,6 +26,7 @@ module fd_freq_checker
     input logic signed   [     NCO_W-1:0] settings_freq_base,
     input logic signed   [     NCO_W-1:0] search_result,
     input logic signed   [     NCO_W-1:0] cfg_freq_base,
+    input logic                           copied,
     input logic                           result_pending
 );
 
@@ -185,7 +186,11 @@ module fd_freq_checker
 
   a_pending_until_copy :
   assert property (@(posedge clk) disable iff (!rst_n)
-      result_pending && (cfg_freq_base != search_result) |=> result_pending);
+      result_pending && !copied |=> result_pending);
+
+  a_copy_holds_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_pending && copied |-> cfg_freq_base == search_result);
 
   a_commit_keeps_result :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -217,9 +222,10 @@ bind fd_freq fd_freq_checker u_fd_freq_checker (
     .search_busy       (foe_ctrl_search_busy),
     .pass              (u_search.pass_q),
     .pass_last         (u_search.pass_last_q),
-    .settings_load     (settings_load),
-    .settings_freq_base(settings_q.freq_base),
+    .settings_load     (u_nco.settings_load),
+    .settings_freq_base(u_nco.settings_q.freq_base),
     .search_result     (search_result),
     .cfg_freq_base     (ctrl_foe_cfg.freq_base),
-    .result_pending    (result_pending_q)
+    .copied            (ctrl_foe_copied),
+    .result_pending    (u_nco.result_pending_q)
 );

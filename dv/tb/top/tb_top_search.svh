@@ -360,11 +360,13 @@
 
   // marker: the marked block's cycle relative to the landing block, write: an FOE_FREQ_BASE
   // write's access cycle relative to control's copy cycle, go: the COMMIT.GO access cycle
-  // relative to the copy cycle. A field of 99 leaves that request out.
+  // relative to the copy cycle. A field of 99 leaves that request out. same: the write carries
+  // the search result itself instead of a base of its own.
   typedef struct {
     int marker;
     int write;
     int go;
+    bit same;
   } meet_case_t;
 
   task automatic search_meet_test();
@@ -389,6 +391,18 @@
         entry.marker = marker_offsets[i];
         entry.write = i % 3 - 1;
         entry.go = 99;
+        entry.same = 1'b0;
+        cases.push_back(entry);
+      end
+    end
+    // A write in the copy cycle while the result is pending, of the result and of another value
+    if (only == "all" || only == "write") begin
+      for (int i = 0; i < 2; i++) begin
+        meet_case_t entry;
+        entry.marker = 2;
+        entry.write = 0;
+        entry.go = 99;
+        entry.same = i == 0;
         cases.push_back(entry);
       end
     end
@@ -398,6 +412,7 @@
         entry.marker = 99;
         entry.write = 99;
         entry.go = i;
+        entry.same = 1'b0;
         cases.push_back(entry);
       end
     end
@@ -460,6 +475,7 @@
       end
       if (cases[k].write != 99) begin
         meet_wait_until(copy + cases[k].write - access_delay);
+        if (cases[k].same) written = 32'(fd_top_dpi_search_landed());
         apb_write(REG_SEARCH_FOE_FREQ_BASE, written);
         check(apb_last_access_cycle == copy + cases[k].write, $sformatf(
               "FOE_FREQ_BASE write in cycle %0d, planned for %0d", apb_last_access_cycle,
@@ -483,6 +499,12 @@
                k, marker_seen - (meet_done_cycle - FOE_LATENCY),
                cases[k].write == 99 ? 0 : cases[k].write, cases[k].go == 99 ? 0 : cases[k].go,
                signed'(result), signed'(base));
+      if (cases[k].write != 99)
+        $display("search_meet: case %0d writes %0d, %0s the result", k, signed'(written),
+                 written == result ? "equal to" : "other than");
+      if (cases[k].same)
+        check(written == result, $sformatf("case %0d: the write carries the result %0d", k,
+                                           signed'(result)));
 
       // The result is never lost: the word is the result, with tracking off
       apb_read(REG_SEARCH_FOE_FREQ, data);
