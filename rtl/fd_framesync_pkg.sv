@@ -6,6 +6,7 @@ package fd_framesync_pkg;
   localparam int REDUCED_W = 2;
   localparam int HEADER_BITS = 2 * HEADER_LEN;
   localparam int WINDOW_LANES = FS_WINDOW_BLOCKS * LANES;
+  localparam int CORRELATED_LANES = LANES - 1 + HEADER_LEN;
   localparam int QUADRANT_W = 2;
   localparam int COUNT_W = 4;
   localparam int THRESHOLD_W = 8;

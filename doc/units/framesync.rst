@@ -170,8 +170,9 @@ m − W + 1 and later, while the sideband switches by the epoch rule above
 from block m on. Only the seeds of the newest copy are needed here, because
 a header after a commit always belongs to the new copy, so the unit keeps
 one set of references and no second copy. The later units keep both copies
-of ``frame_cfg_t``. While the unit is in reset the settings and references
-load on every cycle.
+of ``frame_cfg_t``. Reset sets the settings to the register reset values
+and the references to those of the default seeds, and both load from the
+active configuration in the first cycle after reset.
 
 Header report
 -------------
@@ -319,6 +320,7 @@ Reset
 
 Reset clears every valid, the window count, the flywheel, ``epoch``,
 ``newest``, the pair memories of all four orientations and the status. Blocks that were waiting in
-the window are lost. The settings and references load from the active
-configuration while reset is held. The window symbols, the delay line and
+the window are lost. The settings and references reset to the register
+reset values and load from the active configuration in the first cycle
+after reset. The window symbols, the delay line and
 the data pipeline registers are not reset, because their valids are.

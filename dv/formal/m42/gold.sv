@@ -1,4 +1,4 @@
-// Deliberate test bug M42: the window fill count of fd_framesync (gold), at
+// Deliberate test bug M42: the window fill count of fd_framesync_window (gold), at
 // the window lengths of LANES = 128, 16 and 8
 module fill_cone #(
     parameter int WINDOW = 5
