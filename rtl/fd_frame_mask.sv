@@ -29,6 +29,7 @@ module fd_frame_mask
   localparam int COPIES = 2;
   localparam int PARTS = 2;
   localparam int GROUP_LEN = 16;
+  localparam int SPACING_STAGES = 3;
 
   typedef logic [POS_W-1:0] position_t;
 
@@ -45,46 +46,61 @@ module fd_frame_mask
 
   assign out_valid = valid_q[STAGES-1];
 
-  // Stage 1: spacing limits
-  logic [INDEX_W-1:0] index_q1;
-  logic [LANES-1:0] epoch_q1;
-  position_t [COPIES-1:0] spacing_q1;
+  // Lane 0 index and epochs of each stage, and the spacing limits of stages 1 to 3
+  logic [STAGES-1:1][INDEX_W-1:0] index_q;
+  logic [STAGES-1:1][LANES-1:0] epoch_q;
+  position_t [SPACING_STAGES:1][COPIES-1:0] spacing_q;
+  logic [STAGES-1:1] stage_load;
+
+  assign stage_load = {valid_q[STAGES-3:0], in_valid};
 
   // Stage 1 register
   always_ff @(posedge clk) begin
-    if (in_valid) begin
-      index_q1 <= in_index;
-      epoch_q1 <= in_epoch;
+    if (stage_load[1]) begin
+      index_q[1] <= in_index;
+      epoch_q[1] <= in_epoch;
       for (int copy = 0; copy < COPIES; copy++) begin
         if (in_spacing[copy] < SPACING_W'(SPACING_MIN)) begin
-          spacing_q1[copy] <= POS_W'(SPACING_MIN);
+          spacing_q[1][copy] <= POS_W'(SPACING_MIN);
         end else if (in_spacing[copy] > SPACING_W'(SPACING_MAX)) begin
-          spacing_q1[copy] <= POS_W'(SPACING_MAX);
+          spacing_q[1][copy] <= POS_W'(SPACING_MAX);
         end else begin
-          spacing_q1[copy] <= POS_W'(in_spacing[copy]);
+          spacing_q[1][copy] <= POS_W'(in_spacing[copy]);
         end
       end
     end
   end
 
+  // Stage copies
+  always_ff @(posedge clk) begin
+    for (int stage = 2; stage < STAGES; stage++) begin
+      if (stage_load[stage]) begin
+        index_q[stage] <= index_q[stage-1];
+        epoch_q[stage] <= epoch_q[stage-1];
+      end
+    end
+    for (int stage = 2; stage <= SPACING_STAGES; stage++) begin
+      if (stage_load[stage]) begin
+        spacing_q[stage] <= spacing_q[stage-1];
+      end
+    end
+  end
+
   // Stage 2: upper ladder steps
-  logic [INDEX_W-1:0] index_q2;
-  logic [LANES-1:0] epoch_q2;
-  position_t [COPIES-1:0] spacing_q2;
   position_t [COPIES-1:0] remainder_q2;
   position_t [COPIES-1:0] remainder_d2;
 
   // Ladder, first steps
   always_comb begin
     for (int copy = 0; copy < COPIES; copy++) begin
-      if (index_q1 > INDEX_W'(HEADER_LEN)) begin
-        remainder_d2[copy] = POS_W'(index_q1) - POS_W'(HEADER_LEN);
+      if (index_q[1] > INDEX_W'(HEADER_LEN)) begin
+        remainder_d2[copy] = POS_W'(index_q[1]) - POS_W'(HEADER_LEN);
       end else begin
         remainder_d2[copy] = '0;
       end
       for (int step = LADDER_STEPS - 1; step >= LADDER_SPLIT; step--) begin
-        if (LADDER_W'(remainder_d2[copy]) >= (LADDER_W'(spacing_q1[copy]) << step)) begin
-          remainder_d2[copy] = remainder_d2[copy] - POS_W'(LADDER_W'(spacing_q1[copy]) << step);
+        if (LADDER_W'(remainder_d2[copy]) >= (LADDER_W'(spacing_q[1][copy]) << step)) begin
+          remainder_d2[copy] = remainder_d2[copy] - POS_W'(LADDER_W'(spacing_q[1][copy]) << step);
         end
       end
     end
@@ -93,17 +109,11 @@ module fd_frame_mask
   // Stage 2 register
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
-      index_q2 <= index_q1;
-      epoch_q2 <= epoch_q1;
-      spacing_q2 <= spacing_q1;
       remainder_q2 <= remainder_d2;
     end
   end
 
   // Stage 3 ladder and offsets
-  logic [INDEX_W-1:0] index_q3;
-  logic [LANES-1:0] epoch_q3;
-  position_t [COPIES-1:0] spacing_q3;
   position_t [COPIES-1:0] remainder_q3;
   position_t [COPIES-1:0][PILOTS-1:0] offset_q3;
   position_t [COPIES-1:0] remainder_d3;
@@ -113,8 +123,8 @@ module fd_frame_mask
     for (int copy = 0; copy < COPIES; copy++) begin
       remainder_d3[copy] = remainder_q2[copy];
       for (int step = LADDER_SPLIT - 1; step >= 0; step--) begin
-        if (LADDER_W'(remainder_d3[copy]) >= (LADDER_W'(spacing_q2[copy]) << step)) begin
-          remainder_d3[copy] = remainder_d3[copy] - POS_W'(LADDER_W'(spacing_q2[copy]) << step);
+        if (LADDER_W'(remainder_d3[copy]) >= (LADDER_W'(spacing_q[2][copy]) << step)) begin
+          remainder_d3[copy] = remainder_d3[copy] - POS_W'(LADDER_W'(spacing_q[2][copy]) << step);
         end
       end
     end
@@ -123,35 +133,30 @@ module fd_frame_mask
   // Stage 3 register
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
-      index_q3 <= index_q2;
-      epoch_q3 <= epoch_q2;
-      spacing_q3 <= spacing_q2;
       remainder_q3 <= remainder_d3;
       for (int copy = 0; copy < COPIES; copy++) begin
         for (int pilot = 0; pilot < PILOTS; pilot++) begin
-          offset_q3[copy][pilot] <= POS_W'(pilot) * spacing_q2[copy];
+          offset_q3[copy][pilot] <= POS_W'(pilot) * spacing_q[2][copy];
         end
       end
     end
   end
 
   // Stage 4 pilot lanes
-  logic [INDEX_W-1:0] index_q4;
-  logic [LANES-1:0] epoch_q4;
   position_t [PARTS-1:0][COPIES-1:0][PILOTS-1:0] pilot_lane_q4;
   position_t [COPIES-1:0] first_current;
   position_t first_following;
 
   // First pilot lanes
   always_comb begin
-    first_following = POS_W'(FRAME_LEN) - POS_W'(index_q3) + POS_W'(HEADER_LEN);
+    first_following = POS_W'(FRAME_LEN) - POS_W'(index_q[3]) + POS_W'(HEADER_LEN);
     for (int copy = 0; copy < COPIES; copy++) begin
-      if (index_q3 <= INDEX_W'(HEADER_LEN)) begin
-        first_current[copy] = POS_W'(HEADER_LEN) - POS_W'(index_q3);
+      if (index_q[3] <= INDEX_W'(HEADER_LEN)) begin
+        first_current[copy] = POS_W'(HEADER_LEN) - POS_W'(index_q[3]);
       end else if (remainder_q3[copy] == '0) begin
         first_current[copy] = '0;
       end else begin
-        first_current[copy] = spacing_q3[copy] - remainder_q3[copy];
+        first_current[copy] = spacing_q[3][copy] - remainder_q3[copy];
       end
     end
   end
@@ -159,8 +164,6 @@ module fd_frame_mask
   // Stage 4 register
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
-      index_q4 <= index_q3;
-      epoch_q4 <= epoch_q3;
       for (int copy = 0; copy < COPIES; copy++) begin
         for (int pilot = 0; pilot < PILOTS; pilot++) begin
           pilot_lane_q4[0][copy][pilot] <= first_current[copy] + offset_q3[copy][pilot];
@@ -179,7 +182,7 @@ module fd_frame_mask
     logic pilot;
 
     // Frame index per lane
-    assign frame_index = {1'b0, index_q4} + (INDEX_W + 1)'(lane);
+    assign frame_index = {1'b0, index_q[4]} + (INDEX_W + 1)'(lane);
     assign next_frame = frame_index[INDEX_W];
     assign header = frame_index[INDEX_W-1:0] < INDEX_W'(HEADER_LEN);
     assign group_end = header && (frame_index[3:0] == 4'(GROUP_LEN - 1));
@@ -188,7 +191,7 @@ module fd_frame_mask
     always_comb begin
       pilot = 1'b0;
       for (int slot = 0; slot < PILOTS; slot++) begin
-        if (pilot_lane_q4[next_frame][epoch_q4[lane]][slot] == POS_W'(lane)) begin
+        if (pilot_lane_q4[next_frame][epoch_q[4][lane]][slot] == POS_W'(lane)) begin
           pilot = 1'b1;
         end
       end
