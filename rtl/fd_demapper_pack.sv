@@ -41,6 +41,15 @@ module fd_demapper_pack
     payload_t payload;
   } item_t;
 
+  // Block values that travel beside the network
+  typedef struct packed {
+    logic [LANE_W-1:0] offset;
+    logic [COUNT_W-1:0] count;
+    logic flush;
+    logic drop;
+    logic unlocked;
+  } side_t;
+
   // Stage 1 offset and distances
   // Lane l starts at LANES + l and moves down by LANES - offset plus the
   // non-payload lanes before it.
@@ -49,11 +58,7 @@ module fd_demapper_pack
   logic [MOVE_W-1:0] back_q;
   item_t [SPAN-1:0] items_d1;
   item_t [SPAN-1:0] items_q1;
-  logic [LANE_W-1:0] offset_q1;
-  logic [COUNT_W-1:0] count_q1;
-  logic flush_q1;
-  logic drop_q1;
-  logic unlocked_q1;
+  side_t [3:1] side_q;
   logic [LANE_W-1:0] offset_d;
   /* verilator lint_off UNUSEDSIGNAL */
   // Offset wraps modulo LANES
@@ -97,11 +102,22 @@ module fd_demapper_pack
   always_ff @(posedge clk) begin
     if (in_valid) begin
       items_q1 <= items_d1;
-      offset_q1 <= offset_q;
-      count_q1 <= in_count;
-      flush_q1 <= in_flush;
-      drop_q1 <= in_drop;
-      unlocked_q1 <= in_unlocked;
+      side_q[1] <= '{
+          offset: offset_q,
+          count: in_count,
+          flush: in_flush,
+          drop: in_drop,
+          unlocked: in_unlocked
+      };
+    end
+  end
+
+  // Side values, stages 2 and 3
+  always_ff @(posedge clk) begin
+    for (int stage = 2; stage <= 3; stage++) begin
+      if (valid_q[stage-2]) begin
+        side_q[stage] <= side_q[stage-1];
+      end
     end
   end
 
@@ -111,15 +127,17 @@ module fd_demapper_pack
   item_t [SPAN-1:0] items_d3;
   item_t [SPAN-1:0] items_q3;
   logic [LANE_W-1:0] offset_q3;
-  logic [LANE_W-1:0] offset_q2;
-  logic [COUNT_W-1:0] count_q2;
   logic [COUNT_W-1:0] count_q3;
-  logic flush_q2;
   logic flush_q3;
-  logic drop_q2;
   logic drop_q3;
-  logic unlocked_q2;
   logic unlocked_q3;
+
+  // Stage 3 side values
+  assign offset_q3 = side_q[3].offset;
+  assign count_q3 = side_q[3].count;
+  assign flush_q3 = side_q[3].flush;
+  assign drop_q3 = side_q[3].drop;
+  assign unlocked_q3 = side_q[3].unlocked;
 
   // Network levels, first half
   fd_compact_levels #(
@@ -145,23 +163,13 @@ module fd_demapper_pack
       .out_items(items_d3)
   );
 
-  // Stage 2 register
+  // Network registers
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
       items_q2 <= items_d2;
-      offset_q2 <= offset_q1;
-      count_q2 <= count_q1;
-      flush_q2 <= flush_q1;
-      drop_q2 <= drop_q1;
-      unlocked_q2 <= unlocked_q1;
     end
     if (valid_q[1]) begin
       items_q3 <= items_d3;
-      offset_q3 <= offset_q2;
-      count_q3 <= count_q2;
-      flush_q3 <= flush_q2;
-      drop_q3 <= drop_q2;
-      unlocked_q3 <= unlocked_q2;
     end
   end
 

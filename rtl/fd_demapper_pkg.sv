@@ -64,6 +64,55 @@ package fd_demapper_pkg;
     logic blind;
   } copy_fields_t;
 
+  // Frame configuration copies, frame mask latency and lanes per valid copy
+  localparam int DM_COPIES = 2;
+  localparam int DM_MASK_LAT = 5;
+  localparam int DM_GROUP_LANES = 2;
+  localparam int DM_GROUPS = LANES / DM_GROUP_LANES;
+
+  // Demapper stages, counted from the input registers
+  localparam int DM_ALIGN_STAGE = 1 + DM_MASK_LAT;
+  localparam int DM_CONTROL_STAGE = DM_ALIGN_STAGE + NOISE_LAT;
+  localparam int DM_SYMBOL_STAGE = DM_CONTROL_STAGE + GAIN_LAT;
+  localparam int DM_LLR_STAGE = DM_SYMBOL_STAGE + LANE_LAT;
+  localparam int DM_SIDE_STAGES = DM_LLR_STAGE - DM_SYMBOL_STAGE;
+  localparam int DM_CONTROL_DEPTH = DM_CONTROL_STAGE - DM_ALIGN_STAGE + 2;
+  localparam int DM_LINE_DEPTH = DM_SYMBOL_STAGE - DM_ALIGN_STAGE + 2;
+  // Index of the last LLR lane stage in the valid pipeline after alignment
+  localparam int DM_SIDE_LAST = DM_LLR_STAGE - DM_ALIGN_STAGE - 2;
+
+  // Block fields that travel beside the frame masks
+  typedef struct packed {
+    logic lock;
+    logic drop;
+    logic flush;
+    logic commit_done;
+    copy_fields_t [DM_COPIES-1:0] copy;
+    logic [3:0] noise_shift;
+  } align_shared_t;
+
+
+  // Block fields that travel beside the LLR lanes
+  typedef struct packed {
+    logic drop;
+    logic flush;
+    logic unlocked;
+    logic commit_done;
+    logic [RANK_W-1:0] count;
+  } side_shared_t;
+
+  // Lane fields that travel beside the LLR lanes
+  typedef struct packed {
+    logic damaged;
+    logic start;
+    logic payload;
+    logic blind;
+    logic [1:0] format;
+    logic [1:0] quadrant_x;
+    logic [1:0] quadrant_y;
+    logic [RANK_W-1:0] skip;
+  } side_lane_t;
+
   // value / divisor, half up
   function automatic logic [RECIP_W-1:0] recip_rounded(int divisor);
     if (divisor == 0) return '0;

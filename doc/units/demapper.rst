@@ -32,8 +32,9 @@ Configuration
 The unit keeps two copies of ``frame_cfg_t`` and loads and selects them as
 carrier recovery does: a valid block whose tag has ``commit`` set loads copy
 ``cfg_epoch`` from ``ctrl_dm_frame_cfg`` before the block is processed, lane
-``l`` uses the copy named by ``epoch[l]``, and both copies load on every
-cycle in reset. From a copy the unit takes ``format``, ``spacing`` (limited
+``l`` uses the copy named by ``epoch[l]``. Both copies reset to the
+register reset values and load from ``ctrl_dm_frame_cfg`` in the first
+cycle after reset. From a copy the unit takes ``format``, ``spacing`` (limited
 to 16 … 128), the seeds, ``noise_shift``, ``llr_shift`` and ``blind``. Format
 code 3 is treated as QPSK.
 
@@ -404,4 +405,5 @@ Reset
 
 Reset clears every valid, the packing buffer and its flags, the damaged
 state, the commit arming and the lock history, and sets ``P`` to 16384. Both
-configuration copies load from ``ctrl_dm_frame_cfg`` while reset is held.
+configuration copies reset to the register reset values and load from
+``ctrl_dm_frame_cfg`` in the first cycle after reset.

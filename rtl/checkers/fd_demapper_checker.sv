@@ -5,13 +5,21 @@ module fd_demapper_checker
 #(
     parameter int GROUPS = 1,
     parameter int ALIGN_STAGES = 1,
-    parameter int SIDE_STAGES = 1
+    parameter int SIDE_STAGES = 1,
+    parameter int SIDE_LAST = 0
 ) (
     input logic                                             clk,
     input logic                                             rst_n,
-    input logic       [ ALIGN_STAGES-1:0]                   align_valid,
+    input logic                                             align_input_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the stages that the lane copies follow are compared
+    input logic       [ ALIGN_STAGES-1:0]                   align_stage_valid,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic       [       GROUPS-1:0][ALIGN_STAGES-1:0] align_group_valid,
-    input logic       [  SIDE_STAGES-1:0]                   side_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the stages that the lane copies follow are compared
+    input logic       [      SIDE_LAST:0]                   side_pipe_valid,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic       [       GROUPS-1:0][ SIDE_STAGES-1:0] side_group_valid,
     input logic                                             pilot_valid,
     input logic       [PILOT_COUNT_W-1:0]                   pilot_count,
@@ -44,10 +52,12 @@ module fd_demapper_checker
 
   // Lane group valid copies
   a_align_copies :
-  assert property (@(posedge clk) disable iff (!rst_n) align_group_valid == {GROUPS{align_valid}});
+  assert property (@(posedge clk) disable iff (!rst_n)
+      align_group_valid == {GROUPS{align_stage_valid[ALIGN_STAGES-2:0], align_input_valid}});
 
   a_side_copies :
-  assert property (@(posedge clk) disable iff (!rst_n) side_group_valid == {GROUPS{side_valid}});
+  assert property (@(posedge clk) disable iff (!rst_n)
+      side_group_valid == {GROUPS{side_pipe_valid[SIDE_LAST-:SIDE_STAGES]}});
 
   // Full word or flush
   a_word_mask :
@@ -260,25 +270,27 @@ endmodule
 
 // Checker binding
 bind fd_demapper fd_demapper_checker #(
-    .GROUPS      (GROUPS),
-    .ALIGN_STAGES(MASK_LAT),
-    .SIDE_STAGES (SIDE_STAGES)
+    .GROUPS      (fd_demapper_pkg::DM_GROUPS),
+    .ALIGN_STAGES(fd_demapper_pkg::DM_MASK_LAT),
+    .SIDE_STAGES (fd_demapper_pkg::DM_SIDE_STAGES),
+    .SIDE_LAST   (fd_demapper_pkg::DM_SIDE_LAST)
 ) u_fd_demapper_checker (
     .clk               (clk),
     .rst_n             (rst_n),
-    .align_valid       ({align_valid_q[MASK_LAT-2:0], in_valid_q}),
-    .align_group_valid (align_group_valid),
-    .side_valid        (pipe_valid_q[LLR_STAGE-ALIGN_STAGE-2:SYMBOL_STAGE-ALIGN_STAGE-1]),
+    .align_input_valid (u_align.in_valid_q),
+    .align_stage_valid (u_align.align_valid_q),
+    .align_group_valid (u_align.align_group_valid),
+    .side_pipe_valid   (u_scale.pipe_valid_q[fd_demapper_pkg::DM_SIDE_LAST:0]),
     .side_group_valid  (side_group_valid),
-    .pilot_valid       (u_noise_x.valid_q[3]),
-    .pilot_count       (u_noise_x.pilot_count),
-    .noise_valid       (noise_valid),
-    .control_valid     (control_valid),
+    .pilot_valid       (u_scale.u_noise_x.valid_q[3]),
+    .pilot_count       (u_scale.u_noise_x.pilot_count),
+    .noise_valid       (u_scale.noise_valid),
+    .control_valid     (u_scale.control_valid),
     .line_write        (aligned_valid),
-    .control_read      (control_read),
-    .line_read         (line_read),
-    .control_depth     (8'(CONTROL_DEPTH)),
-    .line_depth        (8'(LINE_DEPTH)),
+    .control_read      (u_scale.control_read),
+    .line_read         (u_scale.line_read),
+    .control_depth     (8'(fd_demapper_pkg::DM_CONTROL_DEPTH)),
+    .line_depth        (8'(fd_demapper_pkg::DM_LINE_DEPTH)),
     .dm_fec_valid      (dm_fec_valid),
     .dm_fec_llr        (dm_fec_llr),
     .dm_fec_lane_mask  (dm_fec_lane_mask),
@@ -289,12 +301,12 @@ bind fd_demapper fd_demapper_checker #(
     .mask_valid        (aligned_valid),
     .mask_header       (header),
     .mask_pilot        (pilot),
-    .rank_in_valid     (control_valid),
-    .rank_in_keep      (control_data.payload),
-    .rank_skip         (rank_skip),
-    .rank_count        (rank_count),
+    .rank_in_valid     (u_scale.control_valid),
+    .rank_in_keep      (u_scale.control_data.payload),
+    .rank_skip         (u_scale.rank_skip),
+    .rank_count        (u_scale.rank_count),
     .pack_valid        (llr_valid),
-    .pack_keep         (llr_keep),
-    .pack_payload      (packed_in),
-    .pack_flush        (side_shared_q[SIDE_STAGES].flush)
+    .pack_keep         (u_output.llr_keep),
+    .pack_payload      (u_output.packed_in),
+    .pack_flush        (llr_shared.flush)
 );
