@@ -246,6 +246,9 @@
       @(negedge clk);
       check(dut.u_freq.foe_fs_valid !== 1'b1, "FOE output valid during reset");
     end
+    // The copy loads the forced configuration in the first cycle after reset, as the model's
+    // reset does, so the configuration holds through that cycle
+    @(negedge clk);
     freq_active = 1'b1;
   endtask
 
