@@ -13,6 +13,12 @@ QPSK, 16QAM and 64QAM are supported. In blind mode the quadrant of every
 payload symbol is differentially coded, and the unit decodes it across
 lanes and blocks and estimates the noise from decisions.
 
+In the RTL, ``fd_demapper`` holds only instances: the input state, frame
+masks and alignment (``fd_demapper_align``), the noise estimates, gains,
+ranks and symbol line (``fd_demapper_scale``), one LLR module per lane
+(``fd_demapper_lane``), and the differential decoding inputs with the
+compaction and packing (``fd_demapper_output``).
+
 Formats
 -------
 

@@ -10,6 +10,10 @@ reaches into the following blocks, block n is decided when block
 n + W − 1 arrives, where W is ``FS_WINDOW_BLOCKS``, and the data is delayed
 to match.
 
+In the RTL, ``fd_framesync`` holds only instances: the window, delay line
+and block sideband (``fd_framesync_window``), one correlator per lane offset
+(``fd_framesync_offset``) and the flywheel (``fd_framesync_flywheel``).
+
 Window and numbering
 --------------------
 

@@ -19,6 +19,11 @@ on a block a fixed count after the start. Traffic keeps flowing and keeps
 being derotated while the engine runs, and without a ``search_start`` the
 search changes nothing.
 
+In the RTL, ``fd_freq`` holds only instances: the word, NCO and block
+pipeline (``fd_freq_nco``), the search engine (``fd_freq_search``), the
+feedback buffer (``fd_freq_feedback``) and one derotation module per lane
+(``fd_freq_lane``).
+
 Formats
 -------
 
