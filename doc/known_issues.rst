@@ -342,13 +342,16 @@ Search and scan results in control           Control copies the search result in
                                              with a commit of its own. ``top_search`` and ``top_scan``
                                              check them. A commit whose marked block reaches the
                                              estimator between a landing block and the copy keeps the
-                                             result, because the estimator holds it pending until the
-                                             copy shows (interface specification, requests that meet),
-                                             and the checker asserts the rule. ``top_search_meet``
-                                             places a marked block from 1 cycle before to 11 cycles
-                                             after the landing block and an ``FOE_FREQ_BASE`` write or
-                                             a ``COMMIT.GO`` in and beside control's copy cycle, and
-                                             passes on this tree.
+                                             result, because the estimator holds it pending until
+                                             control's copy pulse (interface specification, requests
+                                             that meet), and the checker asserts the rule. A write of
+                                             another value to ``FOE_FREQ_BASE`` in the copy cycle is
+                                             lost, as specified. ``top_search_meet`` places a marked
+                                             block from 1 cycle before to 11 cycles after the landing
+                                             block, an ``FOE_FREQ_BASE`` write in and beside control's
+                                             copy cycle, of the result itself or another value, and a
+                                             ``COMMIT.GO`` in and beside the copy cycle, and passes on
+                                             this tree (11 cases, LANES = 16).
 Dispersion scan resolution at small sizes    The scan window holds LANES/2 bin pairs, 4 at LANES = 8.
                                              Neighbouring default fine candidates differ by 1/1024 turn
                                              per bin, which is also the step of the sine table, so at
@@ -651,4 +654,15 @@ Acquisition in the whole-chain run           In the whole-chain 64QAM case of ``
                                              with no timeout, and every corner of the acquisition sweep
                                              locks within three quarters of 2^20. The cause of that
                                              timeout is not traced.
+Configuration copies loaded during reset     The front end, timing recovery, equalizer and carrier
+                                             recovery keep their configuration copies in fd_cfg_copy
+                                             with ``FOLLOW_IN_RESET`` = 1, which samples ``rst_n`` as a
+                                             load enable, so the copies take their values from the
+                                             clock running during reset instead of from a reset. The
+                                             frequency estimator, frame synchronizer and demapper reset
+                                             their copies to the register reset values and load the
+                                             active registers in the first cycle after reset. The other
+                                             units can change over once it is checked that none of them
+                                             reads its copy in the first cycle after reset, when the
+                                             copy still holds the reset values.
 ===========================================  ==========================================================

@@ -21,9 +21,8 @@ Test                      Why it runs outside CI
 ========================  =================================================================
 top_search                The frequency search over ±4 GHz takes 425 s at LANES = 16 on
                           a two-core run. ``top_search_8`` runs the same checks in CI.
-top_search_meet           Nine searches of 4360 blocks each at LANES = 16, about 50,000
-                          cycles, which at the simulation speed of ``top_search`` is about
-                          two and a half minutes.
+top_search_meet           Eleven cases with a search of 4360 blocks each at LANES = 16,
+                          about 52,000 cycles and 148 s of CPU time on this tree.
 top_acq_*                 Each acquisition from reset took 270 to 410 s at LANES = 16 with
                           the search of 34,248 blocks, and ``top_acq`` takes 186 s with the
                           search of 4,360 blocks on a loaded machine. CI runs
@@ -178,12 +177,14 @@ top_search_meet           Commits that meet a search landing, on a channel witho
                           the estimator, and each case then places a marked block 1 cycle
                           before the landing block, on it, and 1, 2, 10 and 11 cycles after
                           it, each with an ``FOE_FREQ_BASE`` write 1 cycle before, in or 1
-                          cycle after control's copy cycle, and finally a ``COMMIT.GO`` in
-                          each of those three cycles. Every case writes its own base first,
-                          so a lost result would show. The word must be the result in every
-                          case, ``FOE_FREQ_BASE`` must hold the result or the later write,
-                          and every boundary matches the model, whose control copy is made
-                          in the slice's copy cycle.
+                          cycle after control's copy cycle, then a marked block 2 cycles
+                          after the landing block with a write of the result itself and one
+                          of another value in the copy cycle, and finally a ``COMMIT.GO`` 1
+                          cycle before, in and 1 cycle after the copy cycle. Every case
+                          writes its own base first, so a lost result would show. The word
+                          must be the result in every case, ``FOE_FREQ_BASE`` must hold the
+                          result or the later write, and every boundary matches the model,
+                          whose control copy is made in the slice's copy cycle.
 top_framesync             Lock at header lanes 0, 1, LANES − 1 and random lanes with K = 1
                           and 2 and random quadrants, other seeds, drops keeping lock and
                           advancing the index, loss and regain, noise never locking, swapped
