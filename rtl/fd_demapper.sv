@@ -43,34 +43,69 @@ module fd_demapper
   logic [LANES-1:0] aligned_start;
   logic [LANES-1:0] header;
   logic [LANES-1:0] pilot;
+  logic [LANES-1:0] known_pilot;
   logic [LANES-1:0] noise_x_re;
   logic [LANES-1:0] noise_x_im;
   logic [LANES-1:0] noise_y_re;
   logic [LANES-1:0] noise_y_im;
 
   fd_demapper_align u_align (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .cpr_dm_valid     (cpr_dm_valid),
-      .cpr_dm_block     (cpr_dm_block),
-      .cpr_dm_tag       (cpr_dm_tag),
-      .cpr_dm_frame     (cpr_dm_frame),
-      .ctrl_dm_frame_cfg(ctrl_dm_frame_cfg),
-      .aligned_valid    (aligned_valid),
-      .aligned          (aligned),
-      .aligned_block    (aligned_block),
-      .aligned_epoch    (aligned_epoch),
-      .aligned_damaged  (aligned_damaged),
-      .aligned_start    (aligned_start),
-      .aligned_header   (header),
-      .aligned_pilot    (pilot),
-      .noise_x_re       (noise_x_re),
-      .noise_x_im       (noise_x_im),
-      .noise_y_re       (noise_y_re),
-      .noise_y_im       (noise_y_im)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cpr_dm_valid       (cpr_dm_valid),
+      .cpr_dm_block       (cpr_dm_block),
+      .cpr_dm_tag         (cpr_dm_tag),
+      .cpr_dm_frame       (cpr_dm_frame),
+      .ctrl_dm_frame_cfg  (ctrl_dm_frame_cfg),
+      .aligned_valid      (aligned_valid),
+      .aligned            (aligned),
+      .aligned_block      (aligned_block),
+      .aligned_epoch      (aligned_epoch),
+      .aligned_damaged    (aligned_damaged),
+      .aligned_start      (aligned_start),
+      .aligned_header     (header),
+      .aligned_pilot      (pilot),
+      .aligned_known_pilot(known_pilot),
+      .noise_x_re         (noise_x_re),
+      .noise_x_im         (noise_x_im),
+      .noise_y_re         (noise_y_re),
+      .noise_y_im         (noise_y_im)
   );
 
-  // Noise, gains, ranks and the symbol line
+  // Noise estimates
+  logic [1:0] noise_valid;
+  logic [1:0][POSITION_W-1:0] noise_position;
+  logic [1:0][MANTISSA_W-1:0] noise_mantissa;
+
+  fd_demapper_noise u_noise_x (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_valid      (aligned_valid),
+      .in_pilot      (known_pilot),
+      .in_symbol     (aligned_block.x),
+      .in_bit_re     (noise_x_re),
+      .in_bit_im     (noise_x_im),
+      .in_noise_shift(aligned.noise_shift),
+      .out_valid     (noise_valid[0]),
+      .out_position  (noise_position[0]),
+      .out_mantissa  (noise_mantissa[0])
+  );
+
+  fd_demapper_noise u_noise_y (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_valid      (aligned_valid),
+      .in_pilot      (known_pilot),
+      .in_symbol     (aligned_block.y),
+      .in_bit_re     (noise_y_re),
+      .in_bit_im     (noise_y_im),
+      .in_noise_shift(aligned.noise_shift),
+      .out_valid     (noise_valid[1]),
+      .out_position  (noise_position[1]),
+      .out_mantissa  (noise_mantissa[1])
+  );
+
+  // Gains, ranks and the symbol line
   logic [GROUPS-1:0][DM_SIDE_STAGES-1:0] side_group_valid;
   symbol_block_t lane_block;
   logic [LANES-1:0] lane_copy;
@@ -92,10 +127,9 @@ module fd_demapper
       .aligned_start  (aligned_start),
       .aligned_header (header),
       .aligned_pilot  (pilot),
-      .noise_x_re     (noise_x_re),
-      .noise_x_im     (noise_x_im),
-      .noise_y_re     (noise_y_re),
-      .noise_y_im     (noise_y_im),
+      .noise_valid    (noise_valid),
+      .noise_position (noise_position),
+      .noise_mantissa (noise_mantissa),
       .lane_valid     (side_group_valid),
       .lane_block     (lane_block),
       .lane_copy      (lane_copy),

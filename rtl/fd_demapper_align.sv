@@ -24,6 +24,7 @@ module fd_demapper_align
     output logic          [LANES-1:0] aligned_start,
     output logic          [LANES-1:0] aligned_header,
     output logic          [LANES-1:0] aligned_pilot,
+    output logic          [LANES-1:0] aligned_known_pilot,
     output logic          [LANES-1:0] noise_x_re,
     output logic          [LANES-1:0] noise_x_im,
     output logic          [LANES-1:0] noise_y_re,
@@ -331,6 +332,9 @@ module fd_demapper_align
 
   assign aligned_valid = align_valid_q[MASK_LAT-1];
   assign aligned = align_shared_q[MASK_LAT-1];
+
+  // Pilots of locked blocks
+  assign aligned_known_pilot = {LANES{aligned.lock}} & aligned_pilot;
 
   // A blind pilot is measured against its own QPSK decision.
   always_comb begin

@@ -9,17 +9,19 @@ module fd_demapper_scale
     input  logic                                                          clk,
     input  logic                                                          rst_n,
     input  logic                                                          aligned_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The noise shift goes to the noise estimates
     input  align_shared_t                                                 aligned,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  symbol_block_t                                                 aligned_block,
     input  logic          [    LANES-1:0]                                 aligned_epoch,
     input  logic          [    LANES-1:0]                                 aligned_damaged,
     input  logic          [    LANES-1:0]                                 aligned_start,
     input  logic          [    LANES-1:0]                                 aligned_header,
     input  logic          [    LANES-1:0]                                 aligned_pilot,
-    input  logic          [    LANES-1:0]                                 noise_x_re,
-    input  logic          [    LANES-1:0]                                 noise_x_im,
-    input  logic          [    LANES-1:0]                                 noise_y_re,
-    input  logic          [    LANES-1:0]                                 noise_y_im,
+    input  logic          [          1:0]                                 noise_valid,
+    input  logic          [          1:0][    POSITION_W-1:0]             noise_position,
+    input  logic          [          1:0][    MANTISSA_W-1:0]             noise_mantissa,
     output logic          [DM_GROUPS-1:0][DM_SIDE_STAGES-1:0]             lane_valid,
     output symbol_block_t                                                 lane_block,
     output logic          [    LANES-1:0]                                 lane_copy,
@@ -65,11 +67,9 @@ module fd_demapper_scale
     return stage - ALIGN_STAGE - 1;
   endfunction
 
-  // Known pilots and payload lanes of locked blocks
-  logic [LANES-1:0] known_pilot;
+  // Payload lanes of locked blocks
   logic [LANES-1:0] payload;
 
-  assign known_pilot = {LANES{aligned.lock}} & aligned_pilot;
   assign payload = {LANES{aligned.lock}} & ~aligned_header & ~aligned_pilot;
 
   // Stage valids after alignment
@@ -83,40 +83,6 @@ module fd_demapper_scale
       pipe_valid_q <= {pipe_valid_q[PIPE_STAGES-2:0], aligned_valid};
     end
   end
-
-  // Noise power
-  logic [1:0] noise_valid;
-  logic [1:0][POSITION_W-1:0] noise_position;
-  logic [1:0][MANTISSA_W-1:0] noise_mantissa;
-
-  // Noise estimates
-  fd_demapper_noise u_noise_x (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .in_valid      (aligned_valid),
-      .in_pilot      (known_pilot),
-      .in_symbol     (aligned_block.x),
-      .in_bit_re     (noise_x_re),
-      .in_bit_im     (noise_x_im),
-      .in_noise_shift(aligned.noise_shift),
-      .out_valid     (noise_valid[0]),
-      .out_position  (noise_position[0]),
-      .out_mantissa  (noise_mantissa[0])
-  );
-
-  fd_demapper_noise u_noise_y (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .in_valid      (aligned_valid),
-      .in_pilot      (known_pilot),
-      .in_symbol     (aligned_block.y),
-      .in_bit_re     (noise_y_re),
-      .in_bit_im     (noise_y_im),
-      .in_noise_shift(aligned.noise_shift),
-      .out_valid     (noise_valid[1]),
-      .out_position  (noise_position[1]),
-      .out_mantissa  (noise_mantissa[1])
-  );
 
   // Control line to noise power
   typedef struct packed {

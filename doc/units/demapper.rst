@@ -14,10 +14,11 @@ payload symbol is differentially coded, and the unit decodes it across
 lanes and blocks and estimates the noise from decisions.
 
 In the RTL, ``fd_demapper`` holds only instances: the input state, frame
-masks and alignment (``fd_demapper_align``), the noise estimates, gains,
-ranks and symbol line (``fd_demapper_scale``), one LLR module per lane
-(``fd_demapper_lane``), and the differential decoding inputs with the
-compaction and packing (``fd_demapper_output``).
+masks and alignment (``fd_demapper_align``), one noise estimate per
+polarization (``fd_demapper_noise``), the gains, ranks and symbol line
+(``fd_demapper_scale``), one LLR module per lane (``fd_demapper_lane``), and
+the differential decoding inputs with the compaction and packing
+(``fd_demapper_output``).
 
 Formats
 -------
