@@ -1169,15 +1169,19 @@ long long fd_top_dpi_inserts(void) { return (long long)inserts; }
 
 long long fd_top_dpi_inserts_pilot(void) { return (long long)inserts_with_pilot; }
 
-/* Held-configuration reference ----------------------------------------------------------------
- * The testbench records every call that drives the chained model from a reset on. At the end of
- * a reconfiguration run the log is replayed once per landing. The replay follows the run call by
- * call, so it is bit-identical with it, up to a point a given number of frames before the call
- * that announced the landing. There it writes the landing's configuration and commits it at
- * once, and from then on it leaves out the sequence's own writes, copies and markers, holding
- * that configuration to the end. The first configuration's replay leaves nothing out and must
- * reproduce the run's bit errors exactly. Every bit error that the run had outside the guard
- * around a landing but its replay does not have is a hit. */
+/* Hits and the held-configuration reference --------------------------------------------------
+ * On a channel where every configuration of a reconfiguration run is error-free on its own,
+ * every bit error of the run outside the guard around a landing is a hit. The run's own errors
+ * are kept symbol by symbol while the FEC checker runs on the slice's output.
+ *
+ * The testbench also records every call that drives the chained model from a reset on. At the
+ * end the log is replayed once per landing as a diagnostic that names the first symbol in which
+ * the run and the configuration held alone differ. The replay follows the run call by call, so
+ * it is bit-identical with it, up to a point a given number of frames before the call that
+ * announced the landing. There it writes the landing's configuration and commits it at once, and
+ * from then on it leaves out the sequence's own writes, copies and markers, holding that
+ * configuration to the end. The first configuration's replay leaves nothing out and must
+ * reproduce the run's bit errors exactly, which shows that the log is whole. */
 
 typedef struct {
   uint8_t kind;
@@ -1193,6 +1197,7 @@ typedef struct {
   uint32_t format;
   uint32_t cpr;
   uint32_t beta;
+  int64_t front;
   size_t event;
   size_t block;
 } held_landing_t;
@@ -1216,6 +1221,7 @@ static int held_in_sequence;
 static int held_lead = 1;
 static held_landing_t held_landings[HELD_LANDINGS];
 static int held_landing_count;
+static int held_flagged[HELD_LANDINGS];
 static held_error_t *held_main;
 static size_t held_main_count;
 static size_t held_main_capacity;
@@ -1255,6 +1261,9 @@ static void held_push_block(const fd_adc_block_t *block, int commit) {
   memcpy(samples + 3 * fd_spb, block->yq, (size_t)fd_spb);
   held_blocks++;
   held_push(HELD_BLOCK, commit, 0, 0, 0);
+  /* The marked block after a landing's call carries its switch into the front units */
+  if (commit && held_landing_count > 0 && held_landings[held_landing_count - 1].front < 0)
+    held_landings[held_landing_count - 1].front = fd_channel_tx_payload_count();
 }
 
 /* The same calls for drivers without a simulator */
@@ -1308,6 +1317,7 @@ void fd_top_dpi_held_landing(long long frame, int format, int cpr, int beta) {
   landing->format = (uint32_t)format;
   landing->cpr = (uint32_t)cpr;
   landing->beta = (uint32_t)beta;
+  landing->front = frame < 0 ? 0 : -1;
   landing->event = held_count;
   landing->block = held_blocks;
 }
@@ -1450,16 +1460,103 @@ static void held_replay(const held_landing_t *held, size_t switch_at) {
   fd_fec_check_set_symbol_hook(NULL);
 }
 
-/* Replays each landing and compares. A landing's stretch runs from guard payload symbols after
- * its first payload symbol to guard symbols before the next landing's. The first landing's
- * replay is the run itself, and there any difference in either direction fails, over the whole
- * run. Returns the hits plus the run's errors that the replay did not check, and prints a line
- * per landing and up to report_limit hits. */
+/* Payload stretch of each landing, from guard symbols after its first payload symbol to guard
+ * symbols before the next landing's. Returns -1 when a landing's frame has left the channel's
+ * record. */
+static int held_stretches(int guard, int64_t *start, int64_t *end) {
+  int status = 0;
+  for (int k = 0; k < held_landing_count; k++) {
+    int64_t first = held_landings[k].frame < 0 ? 0 : fd_channel_frame_first_payload(held_landings[k].frame);
+    int64_t next = k + 1 < held_landing_count ? fd_channel_frame_first_payload(held_landings[k + 1].frame)
+                                              : INT64_MAX;
+    if (first < 0 || next < 0) {
+      fd_model_error("top: landing frame %lld no longer in the channel's record",
+                     (long long)held_landings[k].frame);
+      status = -1;
+    }
+    start[k] = held_landings[k].frame < 0 ? INT64_MIN : first + guard;
+    end[k] = k + 1 < held_landing_count ? next - guard : INT64_MAX;
+  }
+  return status;
+}
+
+/* Whether payload symbol n lies in a guard: around the first payload symbol of every landing
+ * frame, and around the symbol at which the units ahead of the frame synchronizer switched for a
+ * landing that changes the dispersion. The front end, the compensator and timing switch on the
+ * marked block, about a frame before the landing, so a dispersion step starts there. */
+static int held_in_guard(int64_t n, int guard) {
+  for (int k = 1; k < held_landing_count; k++) {
+    int64_t first = fd_channel_frame_first_payload(held_landings[k].frame);
+    if (n >= first - guard && n < first + guard) return 1;
+    if (held_landings[k].beta != held_landings[k - 1].beta && n >= held_landings[k].front - guard &&
+        n < held_landings[k].front + guard)
+      return 1;
+  }
+  return 0;
+}
+
+/* Bit errors of the run outside the guards, with a line per landing and up to report_limit
+ * symbols. An error belongs to the last landing whose frame or dispersion switch came before it. */
+long long fd_top_dpi_held_hits(int guard, int report_limit) {
+  int64_t start[HELD_LANDINGS];
+  int64_t end[HELD_LANDINGS];
+  long long hits[HELD_LANDINGS];
+  long long in_guard[HELD_LANDINGS];
+  long long total = 0;
+  int reported = 0;
+  if (held_stretches(guard, start, end) != 0) total++;
+  memset(held_flagged, 0, sizeof(held_flagged));
+  memset(hits, 0, sizeof(hits));
+  memset(in_guard, 0, sizeof(in_guard));
+  for (size_t e = 0; e < held_main_count; e++) {
+    const held_error_t *error = &held_main[e];
+    int bits = __builtin_popcount(error->errors);
+    int owner = 0;
+    int64_t since = error->n;
+    for (int k = 1; k < held_landing_count; k++) {
+      int64_t first = fd_channel_frame_first_payload(held_landings[k].frame);
+      int64_t from = held_landings[k].beta != held_landings[k - 1].beta && held_landings[k].front >= 0
+                         ? held_landings[k].front
+                         : first;
+      if (error->n >= from) {
+        owner = k;
+        since = error->n - from;
+      }
+    }
+    if (held_in_guard(error->n, guard)) {
+      in_guard[owner] += bits;
+      continue;
+    }
+    hits[owner] += bits;
+    held_flagged[owner] = 1;
+    if (reported++ < report_limit)
+      printf("hit: payload symbol %lld pol %d, bits 0x%02x, %lld symbols after landing %d switched\n",
+             (long long)error->n, error->pol, error->errors, (long long)since, owner);
+  }
+  for (int k = 0; k < held_landing_count; k++) {
+    printf("hits: landing %d (frame %lld, FRAME_FORMAT 0x%05x FRAME_CPR 0x%04x CDC_BETA %d", k,
+           (long long)held_landings[k].frame, held_landings[k].format, held_landings[k].cpr,
+           (int32_t)held_landings[k].beta);
+    if (k > 0 && held_landings[k].beta != held_landings[k - 1].beta)
+      printf(", dispersion from payload symbol %lld", (long long)held_landings[k].front);
+    printf("): %lld bit errors outside the guards, %lld inside\n", hits[k], in_guard[k]);
+    total += hits[k];
+  }
+  return total;
+}
+
+/* Replays the landings that fd_top_dpi_held_hits flagged and compares over each one's stretch.
+ * With any landing flagged the first landing's replay runs too. It is the run itself, and there
+ * any difference in either direction fails, over the whole run. Returns those differences. For
+ * the other landings it prints a line per landing with the first symbol in which the run has
+ * errors that the replay lacks, and up to report_limit of them. A run with no hit replays
+ * nothing, because each replay costs as much model time as the run. */
 long long fd_top_dpi_held_check(int guard, int report_limit) {
   int64_t start[HELD_LANDINGS];
   int64_t end[HELD_LANDINGS];
   long long failures = 0;
   int reported = 0;
+  int any_flagged = 0;
   held_recording = 0;
   held_size = fd_channel_tx_payload_count();
   for (int pol = 0; pol < 2; pol++) held_mask[pol] = (uint8_t *)calloc((size_t)held_size + 1, 1);
@@ -1476,13 +1573,16 @@ long long fd_top_dpi_held_check(int guard, int report_limit) {
     start[k] = held_landings[k].frame < 0 ? 0 : first + guard;
     end[k] = k + 1 < held_landing_count ? next - guard : held_size;
   }
-  for (int k = 0; k < held_landing_count; k++) {
+  for (int k = 0; k < held_landing_count; k++) any_flagged |= held_flagged[k];
+  for (int k = 0; k < held_landing_count && any_flagged; k++) {
     const held_landing_t *held = &held_landings[k];
     size_t switch_at = held_switch_event(held);
     long long run_errors = 0;
     long long reference_errors = 0;
     long long hits = 0;
     long long unchecked = 0;
+    int64_t first_differing = -1;
+    if (switch_at != (size_t)-1 && !held_flagged[k]) continue;
     memset(held_seen, 0, (size_t)held_size + 1);
     for (int pol = 0; pol < 2; pol++) memset(held_mask[pol], 0, (size_t)held_size + 1);
     held_replay(held, switch_at);
@@ -1540,17 +1640,17 @@ long long fd_top_dpi_held_check(int guard, int report_limit) {
       }
       extra = error->errors & ~(unsigned)held_mask[error->pol][error->n];
       if (extra != 0) {
+        if (first_differing < 0) first_differing = error->n;
         hits += __builtin_popcount(extra);
         if (reported++ < report_limit)
-          printf("held: hit at payload symbol %lld pol %d, bits 0x%02x, %lld symbols after the landing\n",
+          printf("held: run only at payload symbol %lld pol %d, bits 0x%02x, %lld symbols after the landing\n",
                  (long long)error->n, error->pol, extra, (long long)(error->n - (start[k] - guard)));
       }
     }
     printf("held: landing %d (frame %lld), payload symbols %lld to %lld: run %lld bit errors, reference %lld, "
-           "hits %lld, unchecked %lld\n",
+           "run only %lld, unchecked %lld, first differing symbol %lld\n",
            k, (long long)held->frame, (long long)start[k], (long long)end[k], run_errors, reference_errors, hits,
-           unchecked);
-    failures += hits + unchecked;
+           unchecked, (long long)first_differing);
   }
   for (int pol = 0; pol < 2; pol++) free(held_mask[pol]);
   free(held_seen);

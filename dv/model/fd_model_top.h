@@ -102,6 +102,7 @@ void fd_top_dpi_held_sequence(void);
 void fd_top_dpi_held_lead(int frames);
 void fd_top_dpi_held_landing(long long frame, int format, int cpr, int beta);
 void fd_top_dpi_held_main(int on);
+long long fd_top_dpi_held_hits(int guard, int report_limit);
 long long fd_top_dpi_held_check(int guard, int report_limit);
 
 #ifdef __cplusplus
