@@ -63,6 +63,12 @@ typedef struct {
   int64_t centre_control;
   int reconfig;
   int reconfig_only;
+  int reconfig_long;
+  int reconfig_cd;
+  int no_held;
+  double cdc_beta;
+  int cd_step;
+  int blind;
 } options_t;
 
 static options_t options;
@@ -463,31 +469,88 @@ static uint32_t reconfig_word(const reconfig_t *r) {
   return (uint32_t)r->format | ((uint32_t)r->spacing << 8) | ((uint32_t)r->blind << 16);
 }
 
+/* The testbench's two sequences. The dispersion steps by --cd-step in both directions. */
+static int reconfig_steps(reconfig_t *steps, uint32_t cpr) {
+  int beta = (int)options.beta;
+  int high = beta + options.cd_step;
+  int low = beta - options.cd_step;
+  int count = 0;
+  if (options.reconfig_cd) {
+    /* 64QAM at the accuracy target's carrier setting, then the dispersion steps alone */
+    reconfig_t cd_steps[5] = {
+        {2, 32, cpr, beta, 0, 0}, {2, 32, cpr, high, 0, 0}, {2, 32, cpr, beta, 0, 0},
+        {2, 32, cpr, low, 0, 0},  {2, 32, cpr, beta, 0, 0},
+    };
+    memcpy(steps, cd_steps, sizeof(cd_steps));
+    return 5;
+  }
+  if (!options.reconfig_long) {
+    reconfig_t short_steps[5] = {
+        {2, 16, cpr, beta, 0, 0},    {2, 16, 0x3131, high, 0, 0}, {0, 16, 0x3131, high, 1, 0},
+        {0, 16, 0x3131, high, 0, 0}, {2, 16, 0x3131, high, 0, 1},
+    };
+    memcpy(steps, short_steps, sizeof(short_steps));
+    return 5;
+  }
+  {
+    static const int formats[6] = {1, 2, 0, 2, 1, 0};
+    static const int spacings[3] = {16, 128, 32};
+    static const uint32_t settings[5] = {0x10F1, 0x11F1, 0x1231, 0x32F1, 0x12F1};
+    reconfig_t now = {0, 32, cpr, beta, 0, 0};
+    for (int k = 0; k < 6; k++) {
+      now.format = formats[k];
+      steps[count++] = now;
+    }
+    for (int k = 0; k < 3; k++) {
+      now.format = 1;
+      now.spacing = spacings[k];
+      steps[count++] = now;
+    }
+    for (int k = 0; k < 5; k++) {
+      now.format = k < 2 ? 1 : 2;
+      now.cpr = settings[k];
+      steps[count++] = now;
+    }
+    now.beta = high;
+    steps[count++] = now;
+    now.beta = beta;
+    steps[count++] = now;
+    now.beta = low;
+    steps[count++] = now;
+    now.beta = beta;
+    steps[count++] = now;
+    now.format = 0;
+    steps[count++] = now;
+    now.blind = 1;
+    steps[count++] = now;
+    now.blind = 0;
+    steps[count++] = now;
+    now.format = 2;
+    now.step = 1;
+    steps[count++] = now;
+  }
+  return count;
+}
+
 static int reconfig_run(void) {
   int64_t frame_cycles = FD_FRAME_LEN / fd_lanes;
   uint32_t cpr = options.frame_cpr >= 0 ? (uint32_t)options.frame_cpr : 0x71;
   reconfig_t now = {options.format, 32, cpr, (int)options.beta, 0, 0};
-  reconfig_t steps[5] = {
-      {2, 16, cpr, (int)options.beta, 0, 0},
-      {2, 16, 0x3131, (int)options.beta + (int)options.beta / 50, 0, 0},
-      {0, 16, 0x3131, (int)options.beta + (int)options.beta / 50, 1, 0},
-      {0, 16, 0x3131, (int)options.beta + (int)options.beta / 50, 0, 0},
-      {2, 16, 0x3131, (int)options.beta + (int)options.beta / 50, 0, 1},
-  };
+  reconfig_t steps[32];
+  int count = reconfig_steps(steps, cpr);
+  long long hits;
   long long failures;
-  /* With --reconfig-only the second commit changes the window alone (1) or the dispersion alone
-   * (2), and the later commits keep that choice */
-  for (int k = 1; k < 5; k++) {
-    if (options.reconfig_only == 1) steps[k].beta = (int)options.beta;
-    if (options.reconfig_only == 2) steps[k].cpr = cpr;
-  }
+  /* With --reconfig-only the second commit of the short sequence changes the window alone (1) or
+   * the dispersion alone (2) */
+  if (!options.reconfig_long && options.reconfig_only == 1) steps[1].beta = (int)options.beta;
+  if (!options.reconfig_long && options.reconfig_only == 2) steps[1].cpr = cpr;
   fd_top_dpi_held_sequence();
   fd_top_dpi_held_landing(-1, (int)reconfig_word(&now), (int)now.cpr, now.beta);
   fd_fec_check_init(options.lanes);
   fd_top_dpi_held_main(1);
   monitor = 1;
   run_cycles(2 * frame_cycles);
-  for (int k = 0; k < 5; k++) {
+  for (int k = 0; k < count; k++) {
     const reconfig_t *next = &steps[k];
     int64_t frame;
     int64_t errors = fd_fec_check_count(FD_FEC_BIT_ERRORS_X) + fd_fec_check_count(FD_FEC_BIT_ERRORS_Y);
@@ -518,9 +581,10 @@ static int reconfig_run(void) {
          (long long)fd_fec_check_count(FD_FEC_FLUSHES), (long long)lock_losses,
          (long long)(fd_fec_check_count(FD_FEC_BITS_X) + fd_fec_check_count(FD_FEC_BITS_Y)),
          (long long)(fd_fec_check_count(FD_FEC_BIT_ERRORS_X) + fd_fec_check_count(FD_FEC_BIT_ERRORS_Y)));
-  failures = fd_top_dpi_held_check(512, 40);
-  printf("RESULT %s (%lld failures of the held reference, model errors %d)\n",
-         failures == 0 && fd_model_errors == 0 ? "pass" : "fail", failures, fd_model_errors);
+  hits = fd_top_dpi_held_hits(512, 40);
+  failures = options.no_held ? 0 : fd_top_dpi_held_check(512, 40);
+  printf("RESULT %s (%lld hits, %lld failures of the unchanged replay, model errors %d)\n",
+         hits == 0 && failures == 0 && fd_model_errors == 0 ? "pass" : "fail", hits, failures, fd_model_errors);
   return 0;
 }
 
@@ -534,7 +598,7 @@ static void usage(void) {
           "  [--cma-only] [--correct] [--software-reload] [--rde] [--overflow] [--frame-report] [--reconfig]"
           "  [--acquire-frames N] [--dd-frames N] [--move-taps S] [--centre-control HEX] [--dwell-control HEX]\n"
           "  [--settle-frames N] [--lagged-source F1,F2,F3,D] [--start-symbol N] [--held-lead FRAMES]\n"
-          "  [--reconfig-only 1|2]\n"
+          "  [--reconfig-only 1|2] [--reconfig-long] [--reconfig-cd] [--no-held]\n  [--cd-step B] [--cdc-beta B] [--blind]\n"
           "  [--verbose] [--trace]\n");
   exit(2);
 }
@@ -567,6 +631,8 @@ static void parse(int argc, char **argv) {
   options.spacing = 32;
   options.centre_control = -1;
   options.dwell_control = 0x61;
+  options.cdc_beta = -1.0;
+  options.cd_step = -1;
   for (i = 1; i < argc; i++) {
     const char *name = argv[i];
     const char *value = i + 1 < argc ? argv[i + 1] : NULL;
@@ -581,6 +647,10 @@ static void parse(int argc, char **argv) {
     else if (!strcmp(name, "--frame-report")) options.frame_report = 1;
     else if (!strcmp(name, "--no-reload")) options.no_reload = 1;
     else if (!strcmp(name, "--reconfig")) options.reconfig = 1;
+    else if (!strcmp(name, "--reconfig-long")) options.reconfig = options.reconfig_long = 1;
+    else if (!strcmp(name, "--blind")) options.blind = 1;
+    else if (!strcmp(name, "--reconfig-cd")) options.reconfig = options.reconfig_cd = 1;
+    else if (!strcmp(name, "--no-held")) options.no_held = 1;
     else if (value == NULL) usage();
     else {
       i++;
@@ -605,6 +675,8 @@ static void parse(int argc, char **argv) {
       else if (!strcmp(name, "--seed")) options.seed = atoi(value);
       else if (!strcmp(name, "--start-symbol")) options.start_symbol = atoi(value);
       else if (!strcmp(name, "--beta")) options.beta = atof(value);
+      else if (!strcmp(name, "--cdc-beta")) options.cdc_beta = atof(value);
+      else if (!strcmp(name, "--cd-step")) options.cd_step = atoi(value);
       else if (!strcmp(name, "--freq")) options.frequency = atof(value);
       else if (!strcmp(name, "--ppm")) options.ppm = atof(value);
       else if (!strcmp(name, "--idle-ppm")) options.idle_ppm = atof(value);
@@ -638,12 +710,15 @@ int main(int argc, char **argv) {
   double ppm_reading;
 
   parse(argc, argv);
+  if (options.cdc_beta < 0.0) options.cdc_beta = options.beta;
+  if (options.cd_step < 0) options.cd_step = (int)options.beta / 20;
   if (fd_set_lanes(options.lanes) != 0) usage();
 
   /* Channel */
   fd_channel_defaults();
   fd_channel_set_format(options.format);
   fd_channel_set_spacing(options.spacing);
+  fd_channel_set_blind(options.blind);
   srand((unsigned)options.seed);
   fd_channel_set_start_symbol(options.start_symbol >= 0 ? options.start_symbol : rand() % FD_FRAME_LEN);
   if (options.noise) fd_channel_set_snr_db(options.snr_db);
@@ -672,7 +747,7 @@ int main(int argc, char **argv) {
 
   /* Software-stepped acquisition as the end-to-end tests do it */
   frame_cycles = FD_FRAME_LEN / fd_lanes;
-  write_register(0x140, (uint32_t)(int32_t)options.beta);
+  write_register(0x140, (uint32_t)(int32_t)options.cdc_beta);
   write_register(0x200, (uint32_t)(int64_t)llround(options.frequency * 4294967296.0));
   write_register(0x1C0, 0x60);
   if (options.eq_mu >= 0) write_register(0x1C4, (uint32_t)options.eq_mu);
@@ -680,7 +755,7 @@ int main(int argc, char **argv) {
   if (options.frame_cpr >= 0) write_register(0x250, (uint32_t)options.frame_cpr);
   if (options.foe_control >= 0) write_register(0x204, (uint32_t)options.foe_control);
   for (int w = 0; w < options.writes; w++) write_register(options.write_address[w], options.write_data[w]);
-  write_register(0x244, ((uint32_t)options.spacing << 8) | (uint32_t)options.format);
+  write_register(0x244, ((uint32_t)options.blind << 16) | ((uint32_t)options.spacing << 8) | (uint32_t)options.format);
   if (options.lagged) {
     /* Headers hidden while CMA learns one source on both outputs and the second fades in */
     fd_channel_set_seeds(0x1234, 0x4321);
@@ -842,6 +917,9 @@ int main(int argc, char **argv) {
          (unsigned long long)(timing()->centre_steps_down - steps_down_seen), (int)equalizer()->status.centroid);
   printf("clock range %.1f to %.1f ppm\n", (double)integrator_min * 1e6 / (33554432.0 * options.lanes),
          (double)integrator_max * 1e6 / (33554432.0 * options.lanes));
+  printf("bits %lld, bit errors X %lld Y %lld\n",
+         (long long)(fd_fec_check_count(FD_FEC_BITS_X) + fd_fec_check_count(FD_FEC_BITS_Y)),
+         (long long)fd_fec_check_count(FD_FEC_BIT_ERRORS_X), (long long)fd_fec_check_count(FD_FEC_BIT_ERRORS_Y));
   printf("clock %.1f ppm, BER X %.3e Y %.3e, theory %.3e, bound %.3e, model errors %d\n",
          ppm_reading, ber[0], ber[1], fd_channel_theory_ber(options.format, options.snr_db), bound,
          fd_model_errors);
