@@ -8,6 +8,7 @@
   import "DPI-C" function void fd_top_dpi_held_landing(input longint frame, input int format,
                                                        input int cpr, input int beta);
   import "DPI-C" function void fd_top_dpi_held_main(input int on);
+  import "DPI-C" function longint fd_top_dpi_held_hits(input int guard, input int report_limit);
   import "DPI-C" function longint fd_top_dpi_held_check(input int guard, input int report_limit);
 
   localparam logic [11:0] REG_RECONFIG_FRAME_CPR = 12'h250;
@@ -21,15 +22,23 @@
   localparam int FEC_BIT_ERRORS_Y = 14;
   localparam int RECONFIG_BLIND_BIT = 16;
 
-  localparam real RECONFIG_SNR_DB = 30.0;
+  // Every configuration of the runs is error-free on its own at this SNR on the model, except the
+  // 64QAM window of N = 3 (known issues)
+  localparam real RECONFIG_SNR_DB = 36.0;
+  // Two 100 kHz lasers at 42.67 GBd, as the 64QAM accuracy target
+  localparam real RECONFIG_LINEWIDTH = 2.34e-6;
   localparam int RECONFIG_BETA = 4000000;
+  // Largest hitless dispersion step at LANES = 16 (datapath specification, Reconfiguration in
+  // traffic)
+  localparam int RECONFIG_CD_STEP = RECONFIG_BETA / 20;
   localparam real RECONFIG_FREQUENCY = 0.002;
   // M = 1, N = 15, two ML stages, 16 test angles, rectangular, as the 64QAM accuracy target
   localparam logic [31:0] RECONFIG_CPR = 32'h0000_12F1;
   // The pilot interval that holds the last pilot of a frame at S = 32 and the first header group
   // of the next frame
   localparam int RECONFIG_STEP_INDEX = FRAME_LEN - 24;
-  // Payload symbols on either side of a landing that the held reference leaves out
+  // Payload symbols on either side of a landing, and of the compensator's switch in a dispersion
+  // change, whose bit errors are not hits
   localparam int RECONFIG_GUARD = 512;
   // Frames of input blocks by which each replay of the held reference adopts its configuration
   // ahead of the sequence's commit
@@ -53,8 +62,8 @@
     return data;
   endfunction
 
-  // Channel of the end-to-end tests with a laser linewidth that 64QAM tolerates
-  function automatic void reconfig_channel();
+  // Channel of the end-to-end tests with lasers that 64QAM tolerates
+  function automatic void reconfig_channel(input real snr_db, input real linewidth);
     int start_symbol;
     start_symbol = int'($urandom_range(FRAME_LEN - 1));
     $display("reconfig: channel seed %0d, first symbol %0d", seed, start_symbol);
@@ -62,11 +71,11 @@
     fd_channel_set_format(0);
     fd_channel_set_spacing(E2E_SPACING);
     fd_channel_set_start_symbol(start_symbol);
-    fd_channel_set_snr_db(RECONFIG_SNR_DB);
+    fd_channel_set_snr_db(snr_db);
     fd_channel_set_clock_ppm(20.0);
     fd_channel_set_cd_beta(real'(RECONFIG_BETA));
     fd_channel_set_freq_offset(RECONFIG_FREQUENCY);
-    fd_channel_set_linewidth(2.5e-6, 2.5e-6);
+    fd_channel_set_linewidth(linewidth, linewidth);
     fd_channel_set_jones(0.4, 0.3, 0.0);
     fd_channel_set_idle_ppm(400.0);
     void'(fd_channel_init(LANES, seed));
@@ -168,7 +177,7 @@
     fd_top_dpi_held_record(1);
     reset_slice(4);
     apb_idle(4);
-    reconfig_channel();
+    reconfig_channel(RECONFIG_SNR_DB, RECONFIG_LINEWIDTH);
     watchdog_limit = cycle + longint'(frames) * FRAME_LEN / LANES * 2;
     e2e_start();
     apb_write(REG_RECONFIG_FRAME_CPR, RECONFIG_CPR);
@@ -189,18 +198,22 @@
     reconfig_check_state("before the first step");
   endtask
 
-  // Every bit error of the run outside the guards must also be an error of the replay that
-  // holds the same configuration from the start. The replays run in the model alone and leave
-  // it in their own state, so nothing may follow them.
-  task automatic reconfig_held_check();
-    longint failures;
+  // Every bit error of the run outside the guards is a hit. The held reference replays only the
+  // landings with hits, to name the first symbol in which the run and the configuration held
+  // alone differ. The replays run in the model alone and leave it in their own state, so nothing
+  // may follow them.
+  task automatic reconfig_hit_check();
+    longint hits;
+    longint differ;
     fd_top_dpi_held_main(0);
     model_on = 1'b0;
     e2e_active = 1'b0;
-    failures = fd_top_dpi_held_check(RECONFIG_GUARD, 20);
-    check(failures == 0, $sformatf(
-          "%0d bit errors outside the guard of %0d payload symbols that the held reference does not have",
-          failures, RECONFIG_GUARD));
+    hits = fd_top_dpi_held_hits(RECONFIG_GUARD, 20);
+    check(hits == 0, $sformatf("%0d bit errors outside the guard of %0d payload symbols", hits,
+                               RECONFIG_GUARD));
+    differ = fd_top_dpi_held_check(RECONFIG_GUARD, 20);
+    check(differ == 0, $sformatf("%0d symbols in which the unchanged replay differs from the run",
+                                 differ));
   endtask
 
   task automatic reconfig_run_all();
@@ -233,21 +246,26 @@
       reconfig_step(next, 1'b0, $sformatf("spacing %0d to %0d", reconfig_now.spacing, spacings[k]));
     end
 
-    // ML stages, window and shape in 64QAM
+    // ML stages in 16QAM, window and shape in 64QAM. 64QAM without an ML stage decides on the
+    // search's grid of angles alone, which makes bit errors of its own at the SNR of this channel.
     for (int k = 0; k < 5; k++) begin
       next = reconfig_now;
-      next.format = 2;
+      next.format = k < 2 ? 1 : 2;
       next.cpr = settings[k];
       reconfig_step(next, 1'b0, $sformatf("FRAME_CPR 0x%04x to 0x%04x", reconfig_now.cpr[15:0],
                                           settings[k][15:0]));
     end
 
-    // Dispersion: 2% off the channel's and back, which the equalizer absorbs
+    // Dispersion by the hitless step in both directions, which the equalizer follows
     next = reconfig_now;
-    next.beta = RECONFIG_BETA + RECONFIG_BETA / 50;
-    reconfig_step(next, 1'b0, "dispersion 2% high");
+    next.beta = RECONFIG_BETA + RECONFIG_CD_STEP;
+    reconfig_step(next, 1'b0, "dispersion one step high");
     next.beta = RECONFIG_BETA;
-    reconfig_step(next, 1'b0, "dispersion back");
+    reconfig_step(next, 1'b0, "dispersion back from high");
+    next.beta = RECONFIG_BETA - RECONFIG_CD_STEP;
+    reconfig_step(next, 1'b0, "dispersion one step low");
+    next.beta = RECONFIG_BETA;
+    reconfig_step(next, 1'b0, "dispersion back from low");
 
     // QPSK, blind mode on and off, then a commit to 64QAM that lands in a cycle slip
     next = reconfig_now;
@@ -274,7 +292,7 @@
           $sformatf("%0d clean frames checked", fd_fec_check_count(FEC_FRAMES_CLEAN)));
     check(fd_fec_check_errors() == 0, "FEC word format");
     reconfig_check_state("end of the run");
-    reconfig_held_check();
+    reconfig_hit_check();
   endtask
 
   // One commit of each kind: format with pilot spacing, ML stages with the window length and
@@ -291,8 +309,8 @@
     next.spacing = 16;
     reconfig_step(next, 1'b0, "format 0 to 2, S 32 to 16");
     next.cpr = 32'h0000_3131;
-    next.beta = RECONFIG_BETA + RECONFIG_BETA / 50;
-    reconfig_step(next, 1'b0, "one ML stage, N = 3, triangular, dispersion 2% high");
+    next.beta = RECONFIG_BETA + RECONFIG_CD_STEP;
+    reconfig_step(next, 1'b0, "one ML stage, N = 3, triangular, dispersion one step high");
     next.format = 0;
     next.blind = 1'b1;
     reconfig_step(next, 1'b0, "format 2 to 0, blind 0 to 1");
@@ -310,7 +328,7 @@
           $sformatf("%0d clean frames checked", fd_fec_check_count(FEC_FRAMES_CLEAN)));
     check(fd_fec_check_errors() == 0, "FEC word format");
     reconfig_check_state("end of the run");
-    reconfig_held_check();
+    reconfig_hit_check();
   endtask
 
   // Blind mode switched on and off in traffic, alone and together with a format change. Each
@@ -319,6 +337,8 @@
   // those of the last (1 + L) N payload symbols of the old frame, whose windows mix the two modes,
   // and of the first payload symbol of a blind frame, decoded against the fixed reference.
   localparam int RECONFIG_BLIND_MIXED = (1 + 2) * 15;
+  localparam real RECONFIG_BLIND_SNR_DB = 30.0;
+  localparam real RECONFIG_BLIND_LINEWIDTH = 2.5e-6;
 
   function automatic int reconfig_bits(input int format);
     return format == 2 ? 6 : format == 1 ? 4 : 2;
@@ -334,7 +354,7 @@
     // QPSK into blind and back, then 16QAM into blind with the format and back
     int formats[4] = '{0, 0, 1, 1};
     bit blinds[4] = '{1'b1, 1'b0, 1'b1, 1'b0};
-    reconfig_channel();
+    reconfig_channel(RECONFIG_BLIND_SNR_DB, RECONFIG_BLIND_LINEWIDTH);
     watchdog_limit = cycle + longint'(40) * FRAME_LEN / LANES * 2;
     e2e_start();
     apb_write(REG_RECONFIG_FRAME_CPR, RECONFIG_CPR);
