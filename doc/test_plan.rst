@@ -43,8 +43,8 @@ top_e2e_reload_meet_*     ``top_e2e_reload`` again, with the software commit in 
                           comes 20 cycles before.
 top_repacker_pilot        About 500 s at +100 ppm until seven repacker inserts have
                           happened, three of them holding a pilot.
-top_reconfig              20 commits in traffic over about 80,000 cycles and the replays of
-                          the held reference. ``top_reconfig_short`` runs in CI.
+top_reconfig              22 commits in traffic over about 95,000 cycles.
+                          ``top_reconfig_short`` runs in CI.
 top_capture_full          ``top_capture`` with every entry of each capture read back, 24,576
                           reads of at least five cycles each, 128,654 cycles in 407 s of CPU
                           time at LANES = 16. ``top_capture`` reads the first 256 entries of
@@ -442,31 +442,27 @@ top_blind_drift             DP-16QAM in blind mode at 16 dB with the tracking lo
                             lock the channel's offset drifts linearly by 40 MHz over eight
                             frames and then holds for four. The frequency word must have moved
                             by the drift within 10%, lock is held and no slip is flagged.
-top_reconfig                QPSK at 30 dB locked by the software steps, then 20 commits in
-                            traffic: the format in every order, the pilot spacing (16, 128,
-                            32), ML stages 0 and 1, N = 3, the triangular window, the
-                            dispersion 2% off and back, the blind bit on and off, and a commit
-                            from QPSK to 64QAM that lands in the pilot interval of a
-                            quarter-turn step. Each commit lands on the frame it names with lock
-                            held, no flush or damaged frame and exact accounting, the step is
-                            flagged as a slip on both polarizations, and every boundary is
-                            bit-exact with the chained model. At the end the model replays the
-                            recorded run once per landing. A replay makes every call of the run
-                            up to one frame of input blocks before the commit that announced
-                            its landing (``+held_lead`` changes the distance), so up to there it
-                            is the run, bit for bit. There it writes the landing's configuration
-                            and commits it itself, and from then on it leaves out the
-                            sequence's writes and commits and holds that configuration. The
-                            first configuration's replay leaves nothing out, and it must give
-                            the run's bit errors symbol for symbol over the symbols that the
-                            run's checker saw, which shows that the replays start from the
-                            run's own state. A bit error of the run outside the guard of 512
-                            payload symbols around a landing (datapath specification,
-                            Reconfiguration in traffic) that the replay of that landing does
-                            not have, or that the replay did not check, fails the test.
+top_reconfig                QPSK locked by the software steps on the reconfiguration channel
+                            (36 dB, two lasers of 2.34e-6 each, as two 100 kHz lasers at 42.67
+                            GBd), then 22 commits in traffic: the format in every order, the
+                            pilot spacing (16, 128, 32), ML stages 0 and 1 in 16QAM, N = 3
+                            and the triangular window in 64QAM, the dispersion by the hitless
+                            step of 5% up, back, down and back, the blind bit on and off, and
+                            a commit from QPSK to 64QAM that lands in the pilot interval of a
+                            quarter-turn step. Each commit lands on the frame it names with lock held, no
+                            flush or damaged frame and exact accounting, the step is flagged
+                            as a slip on both polarizations, and every boundary is bit-exact
+                            with the chained model. Every bit error of the run outside the
+                            guards (datapath specification, Reconfiguration in traffic) fails
+                            the test. When there are any, the model replays the recorded run
+                            once unchanged, which must give the run's errors symbol for
+                            symbol, and once for each landing with a hit, holding that
+                            landing's configuration from one frame of input blocks before the
+                            commit (``+held_lead`` changes the distance), and prints the first
+                            symbol in which the run has errors that the replay lacks.
 top_reconfig_short          The same checks with one commit of each kind: QPSK to 64QAM with
                             the spacing from 32 to 16, one ML stage with N = 3, the triangular
-                            window and the dispersion 2% high, 64QAM to QPSK with the blind bit
+                            window and the dispersion 5% high, 64QAM to QPSK with the blind bit
                             on, the blind bit off, and QPSK to 64QAM in a quarter-turn step.
 top_reconfig_blind          QPSK at 30 dB locked in pilot mode, then four commits in traffic:
                             ``FRAME_FORMAT.BLIND`` on and off in QPSK, then on with a change to
@@ -479,6 +475,50 @@ top_reconfig_blind          QPSK at 30 dB locked in pilot mode, then four commit
                             the two modes, and in a change to blind mode the first payload
                             symbol of the new frame.
 ==========================  ======================================================================
+
+The reconfiguration tests count every bit error outside the guards as a
+hit, which is only decidable on a channel where every configuration of the
+run makes no bit error on its own. Their channel has the two lasers of the
+64QAM accuracy target (2.34e-6 each) and 36 dB. At LANES = 16 the slice's
+own pilot SNR is then about 30 dB, and a higher channel SNR hardly raises it
+(29.1, 30.2 and 30.9 dB at 33, 36 and 40 dB with 64QAM). We held each
+configuration of both runs alone on the model with ``fd_e2e_sim`` at the
+run's seed: the software acquisition in that configuration, then the run's
+length of tracking (91 frames for ``top_reconfig``, 23 for
+``top_reconfig_short``). Symbols are payload symbols of both
+polarizations, and the carrier settings are ``FRAME_CPR`` values.
+
+====================  ========================================  ==========  ==========
+Run                   Configuration held                           Symbols  Bit errors
+====================  ========================================  ==========  ==========
+top_reconfig          QPSK, S = 32, 0x12F1                       2,875,498           0
+                      16QAM, S = 32, 0x12F1                      2,875,498           0
+                      16QAM, S = 16, 0x12F1                      2,782,722           0
+                      16QAM, S = 128, 0x12F1                     2,944,978           0
+                      16QAM, S = 32, 0x10F1 (no ML stage)        2,875,498           0
+                      16QAM, S = 32, 0x11F1 (one ML stage)       2,875,498           0
+                      64QAM, S = 32, 0x12F1                      2,875,498           0
+                      64QAM, S = 32, 0x1231 (N = 3)              2,875,498          47
+                      64QAM, S = 32, 0x32F1 (triangular)         2,875,498           0
+                      64QAM, S = 32, 0x12F1, β + 5%              2,875,498           0
+                      64QAM, S = 32, 0x12F1, β − 5%              2,875,498           0
+                      QPSK, S = 32, 0x12F1, blind                2,875,498           0
+top_reconfig_short    QPSK, S = 32, 0x12F1                         726,096           0
+                      64QAM, S = 16, 0x12F1                        702,664           0
+                      64QAM, S = 16, 0x3131 (N = 3), β + 5%        702,664           4
+                      QPSK, S = 16, 0x3131, β + 5%, blind          702,664           0
+                      QPSK, S = 16, 0x3131, β + 5%                 702,664           0
+not in a run          64QAM, S = 32, 0x10F1 (no ML stage)        2,875,498           2
+====================  ========================================  ==========  ==========
+
+Two configurations make bit errors on their own. 64QAM without an ML stage
+decides on the search's grid of 16 angles, whose half step of 2.8° moves a
+corner point by a third of the decision distance, so a few errors at an SNR
+of 30 dB are what we expect. ``top_reconfig`` therefore changes the ML
+stage count in 16QAM. 64QAM at N = 3 makes errors at every channel SNR we
+tried, which the known issues trace (weakness "Phase search of 64QAM at
+N = 3"). It stays in both runs, so their checks cannot tell a hit from its
+own errors in the stretches that hold it.
 
 Blind mode has two bounds of its own. The bit error bound of
 ``top_blind_drift`` (and of the blind acquisition runs) is twice the AWGN
@@ -505,11 +545,16 @@ model and channel sources (``gcc -O2 -Idv/model -Idv/channel`` with the
 Verilator ``vltstd`` include directory for ``svdpi.h``, and ``-lm``) and
 takes its channel and register settings as options (``--help`` lists them).
 With ``--reconfig`` it makes the commits of ``top_reconfig_short`` after
-tracking starts and then runs the held reference of that test, so the
-reference can be tried on the model alone (``-std=gnu11`` for ``M_PI``).
-``--held-lead`` sets the replays' lead in frames, and ``--reconfig-only 1``
-or ``2`` splits the second commit into its window change or its dispersion
-change alone.
+tracking starts and then counts the hits as that test does, and
+``--reconfig-long`` makes those of ``top_reconfig`` (``-std=gnu11`` for
+``M_PI``). ``--reconfig-cd`` makes four dispersion steps alone in 64QAM, up,
+back, down and back, by ``--cd-step``. ``--no-held`` leaves out the replays
+of the held reference, ``--held-lead`` sets their lead in frames, and
+``--reconfig-only 1`` or ``2`` splits the second commit of the short run
+into its window change or its dispersion change alone. Without those
+options the run holds one configuration from the start: ``--format``,
+``--spacing``, ``--frame-cpr``, ``--blind`` and ``--cdc-beta`` (the
+compensator's setting, the channel's ``--beta`` by default) set it.
 Every figure of the end-to-end rows in the known issues that is not from an
 RTL run comes from it.
 
