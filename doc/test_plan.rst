@@ -43,8 +43,9 @@ top_e2e_reload_meet_*     ``top_e2e_reload`` again, with the software commit in 
                           comes 20 cycles before.
 top_repacker_pilot        About 500 s at +100 ppm until seven repacker inserts have
                           happened, three of them holding a pilot.
-top_reconfig              22 commits in traffic over about 95,000 cycles.
-                          ``top_reconfig_short`` runs in CI.
+top_reconfig              22 commits in traffic, 90,526 cycles in 521 s at LANES = 16 on a
+                          loaded machine. ``top_reconfig_short`` runs in CI, 24,823 cycles
+                          in 201 s of wall time and 87 s of CPU time on the same machine.
 top_capture_full          ``top_capture`` with every entry of each capture read back, 24,576
                           reads of at least five cycles each, 128,654 cycles in 407 s of CPU
                           time at LANES = 16. ``top_capture`` reads the first 256 entries of
@@ -492,22 +493,22 @@ polarizations, and the carrier settings are ``FRAME_CPR`` values.
 Run                   Configuration held                           Symbols  Bit errors
 ====================  ========================================  ==========  ==========
 top_reconfig          QPSK, S = 32, 0x12F1                       2,875,498           0
-                      16QAM, S = 32, 0x12F1                      2,875,498           0
-                      16QAM, S = 16, 0x12F1                      2,782,722           0
-                      16QAM, S = 128, 0x12F1                     2,944,978           0
-                      16QAM, S = 32, 0x10F1 (no ML stage)        2,875,498           0
-                      16QAM, S = 32, 0x11F1 (one ML stage)       2,875,498           0
-                      64QAM, S = 32, 0x12F1                      2,875,498           0
-                      64QAM, S = 32, 0x1231 (N = 3)              2,875,498          47
-                      64QAM, S = 32, 0x32F1 (triangular)         2,875,498           0
-                      64QAM, S = 32, 0x12F1, β + 5%              2,875,498           0
-                      64QAM, S = 32, 0x12F1, β − 5%              2,875,498           0
-                      QPSK, S = 32, 0x12F1, blind                2,875,498           0
+top_reconfig          16QAM, S = 32, 0x12F1                      2,875,498           0
+top_reconfig          16QAM, S = 16, 0x12F1                      2,782,722           0
+top_reconfig          16QAM, S = 128, 0x12F1                     2,944,978           0
+top_reconfig          16QAM, S = 32, 0x10F1 (no ML stage)        2,875,498           0
+top_reconfig          16QAM, S = 32, 0x11F1 (one ML stage)       2,875,498           0
+top_reconfig          64QAM, S = 32, 0x12F1                      2,875,498           0
+top_reconfig          64QAM, S = 32, 0x1231 (N = 3)              2,875,498          47
+top_reconfig          64QAM, S = 32, 0x32F1 (triangular)         2,875,498           0
+top_reconfig          64QAM, S = 32, 0x12F1, β + 5%              2,875,498           0
+top_reconfig          64QAM, S = 32, 0x12F1, β − 5%              2,875,498           0
+top_reconfig          QPSK, S = 32, 0x12F1, blind                2,875,498           0
 top_reconfig_short    QPSK, S = 32, 0x12F1                         726,096           0
-                      64QAM, S = 16, 0x12F1                        702,664           0
-                      64QAM, S = 16, 0x3131 (N = 3), β + 5%        702,664           4
-                      QPSK, S = 16, 0x3131, β + 5%, blind          702,664           0
-                      QPSK, S = 16, 0x3131, β + 5%                 702,664           0
+top_reconfig_short    64QAM, S = 16, 0x12F1                        702,664           0
+top_reconfig_short    64QAM, S = 16, 0x3131 (N = 3), β + 5%        702,664           4
+top_reconfig_short    QPSK, S = 16, 0x3131, β + 5%, blind          702,664           0
+top_reconfig_short    QPSK, S = 16, 0x3131, β + 5%                 702,664           0
 not in a run          64QAM, S = 32, 0x10F1 (no ML stage)        2,875,498           2
 ====================  ========================================  ==========  ==========
 
