@@ -27,44 +27,22 @@ the C model.
 ===========================  ====================================================================
 Test                         Reason
 ===========================  ====================================================================
-top_reconfig_short,          Commits in traffic at 30 dB checked against the held-configuration
-top_reconfig                 reference (datapath specification, Reconfiguration in traffic). For
-                             each landing the model replays the recorded run call for call up to
-                             one frame of input blocks before the landing's commit, then commits
-                             that configuration itself and holds it. The replay that leaves
-                             nothing out reproduces the run's bit errors symbol for symbol on the
-                             model alone. Lock, accounting, slip flags, FEC checks and every
-                             boundary pass. ``top_reconfig_short`` finds 9 run errors outside the
-                             guard that the reference lacks after the commit of one ML stage, N =
-                             3, the triangular window and the 2% dispersion step (6,814 to 46,685
-                             symbols after the landing, run 14, reference 11), and 9 after QPSK
-                             to 64QAM in a slip (run 14, reference 25). Both stretches are 64QAM
-                             with N = 3, the one configuration of the run with errors of its own,
-                             and no other landing has a hit. On the model alone a dispersion step
-                             at N = 15 gives no error and the window change alone no hit, but
-                             together they leave a 3-bit burst 30,367 symbols after the landing
-                             that no reference has (a lead of 1 or 2 frames, or from reset).
-                             Whether that is the equalizer following the dispersion step for
-                             longer than the guard, whose derivation leaves out the equalizer's
-                             convergence, or an error that depends on the state's path, is not
-                             settled. ``top_reconfig`` has not been run with this reference. Not
-                             resolved.
-top_reconfig                 reference (datapath specification, Reconfiguration in traffic).
-                             ``top_reconfig_short`` (``make test``) makes five commits, one of
-                             each kind, and ``top_reconfig`` (``make test-all``) twenty, the
-                             blind bit on and off among them. Lock, symbol accounting, slip flags
-                             and the FEC checks pass, and every boundary is bit-exact with the
-                             chained model. The held reference finds bit errors of the run that
-                             it does not have outside the guard of 512 payload symbols: in the
-                             short run 2 single-bit errors 1,385 and 2,501 symbols after the
-                             commit of ML stages, window and dispersion, and 3 after the QPSK to
-                             64QAM commit in a slip, whose replay itself has 655 errors; in the
-                             long run 1 error 16,054 symbols after the 2% dispersion step and 3
-                             with N = 3 in 64QAM, 30,584 to 55,359 symbols after the landing.
-                             The dispersion cases may be a real equalizer matter, because its
-                             update delay (237 blocks, 3,792 symbols) exceeds the guard. The
-                             others look like a limit of the reference (weakness
-                             "Held-configuration reference"). Not resolved.
+top_reconfig                 22 commits in traffic on the reconfiguration channel (36 dB, the
+                             lasers of the 64QAM target), where every bit error outside the
+                             guards of the datapath specification (Reconfiguration in traffic) is
+                             a hit. Through the RTL at LANES = 16 on this tree, lock, accounting,
+                             slip flags, the FEC checks and every boundary pass, and 47 of the
+                             run's 57 bit errors lie inside the guards (the commit in a slip). The other 10 are hits of the landing of
+                             DP-64QAM with N = 3 and two ML stages (``FRAME_CPR`` 0x1231), on 7
+                             adjacent symbols of one polarization 8,122 symbols after it. That
+                             configuration makes errors of its own at any SNR (weakness "Phase
+                             search of 64QAM at N = 3"), 47 in 17.3 million bits held alone on
+                             the model, about two in a stretch of this length, so these errors
+                             are not a hit of the commit, but the check cannot tell. No other
+                             landing has an error outside the guards. ``top_reconfig_short``
+                             holds the same window (0x3131) and passed on this tree with no error
+                             outside the guards, which it cannot be relied on to repeat with
+                             another channel seed. Not resolved.
 ===========================  ====================================================================
 
 The tests were run on this tree as follows. ``make test`` ran whole on a
@@ -82,8 +60,11 @@ The other rows of ``make test-all`` passed on the tree before this one
 alone, the rotation and ±100 ppm runs, tap centering from reset, 64QAM
 through RDE, the blind drift, ``top_repacker_pilot``, ``top_capture_full``
 and ``top_perfmon_saturation``) and were not run again on this one, and
-neither were the remaining unit tests at LANES = 8. ``top_reconfig`` has not
-run with the new reference.
+neither were the remaining unit tests at LANES = 8. After that run the
+reconfiguration tests changed to count every error outside the guards as a
+hit, and both then ran through the RTL at LANES = 16 on this tree:
+``top_reconfig_short`` passed (289,668 checks) and ``top_reconfig`` failed
+as the row above describes.
 
 The lagged singularity (45° rotation and one symbol of DGD through CMA
 with the guard, design review case SR-2) has its own testbench,
@@ -621,19 +602,40 @@ Bounded demapper proof                       The packing proof runs from reset t
                                              and buffer across blocks, and one block reaches any
                                              offset, so we expect no gap beyond that depth, but no
                                              induction shows it.
-Held-configuration reference                 A replay that adopts a configuration one or two frames
-                                             early decodes those frames of the old format in the new
-                                             one, and a configuration with errors of its own (64QAM
-                                             with N = 3 at 30 dB) makes single errors that depend on
-                                             the state's path. The run and its replay can therefore
-                                             differ without a hit, and which errors differ changes with
-                                             the lead. A lead of 0 is the run itself up to the block
-                                             where the dispersion switches, and it cannot find a hit of
-                                             the frame units. No statistical bound on the unmatched
-                                             errors is built. The guard of 512 payload symbols is
-                                             derived from the filters' memory and leaves out the
-                                             equalizer's convergence after a dispersion step, whose
-                                             update delay alone is 3,792 symbols at LANES = 16.
+Phase search of 64QAM at N = 3               DP-64QAM with a search window of N = 3 makes bit errors at
+                                             every channel SNR we tried, so it is never error-free held
+                                             alone, and in the stretches that hold it the
+                                             reconfiguration tests cannot tell a hit from its own
+                                             errors. Through the slice at LANES = 16 on the model
+                                             (``fd_e2e_sim``, seed 3, S = 16, ``FRAME_CPR`` 0x3131, 26
+                                             frames, 4.8 million bits) it gives 116, 35, 8 and 13 bit
+                                             errors at 30, 33, 36 and 40 dB, 7 at 36 dB without laser
+                                             phase noise and 17 with a third more ADC headroom, so
+                                             neither noise, phase noise nor clipping explains them.
+                                             With the rectangular window and two ML stages (0x1231,
+                                             seed 1) it gives 47 in 17.3 million at 36 dB. The slice's
+                                             pilot SNR stays near 30 dB, where AWGN theory gives 64QAM
+                                             no error. On the symbol-rate channel with carrier recovery
+                                             and the demapper alone (``fd_targets``, LANES = 16, 2
+                                             million symbols, the settings of 0x3131), the C model
+                                             gives 6.6e-6 at 30 dB and 4.5e-7 at 36 dB, and the
+                                             floating-point model of the accuracy targets gives 4.5e-6
+                                             and 3.6e-7 on the same samples. The errors therefore
+                                             belong to the search and ML stages with a window of seven
+                                             symbols, not to the RTL or the model. They come as single
+                                             bits in runs of up to four adjacent symbols of one
+                                             polarization, as from a phase estimate that is off for a
+                                             few symbols. The specification gives no error floor for
+                                             short windows. Not resolved.
+Hits decided on one channel                  The reconfiguration tests count every bit error outside
+                                             the guards as a hit. That rests on every configuration of
+                                             the run being error-free held alone, which the model shows
+                                             for the runs' seeds over the runs' length (test plan, the
+                                             reconfiguration channel), not for other seeds, and a
+                                             configuration that errs less than once in about three
+                                             million symbols would not show there. The stated
+                                             dispersion step of 5% gave no error on the model, but 8%
+                                             already gave one, so the margin is small.
 Gate-level reset check                       ``make gates`` synthesizes the units at LANES = 8 with
                                              their hierarchy and starts each netlist from X in Icarus.
                                              Control, the frame synchronizer, the frequency estimator,
