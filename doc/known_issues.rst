@@ -148,7 +148,8 @@ theory and 0.3 dB of a float model        only, in the whole run of ``make targe
                                           ±0.8%) and DP-16QAM at a linewidth-symbol-time product of 1e-4
                                           13.38 dB against 12.71 dB (+0.67 dB, ±1.0%). Met, with 0.15 dB
                                           of margin for 64QAM. In the 64QAM case the sequencer timed out
-                                          once (weakness "Acquisition in the whole-chain run"). Of the
+                                          once (weakness "Frequency search in 16QAM and 64QAM traffic",
+                                          since fixed). Of the
                                           contributors only the clock offset was switched off in an
                                           earlier run (about 0.1 dB on 64QAM). The whole-chain figure was
                                           not compared with a floating-point model of the whole slice,
@@ -644,11 +645,27 @@ Gate-level reset check                       ``make gates`` synthesizes the unit
                                              carrier and equalizer netlists were not built (the
                                              equalizer's lane alone is 308,823 cells), and the slice
                                              netlist and ``top_end_to_end`` on it have not run.
-Acquisition in the whole-chain run           In the whole-chain 64QAM case of ``make targets`` (LANES =
-                                             128, C model, seed 1) the sequencer timed out once, left
-                                             FRAME at 1,195,008 symbols and reached ``ACQ_DONE`` at
-                                             1,327,104, past 2^20. The 16QAM case reached it at 720,896
-                                             with no timeout, and every corner of the acquisition sweep
-                                             locks within three quarters of 2^20. The cause of that
-                                             timeout is not traced.
+Frequency search in 16QAM and 64QAM         The search scored every format against the fixed QPSK grid,
+traffic                                      so on a 16QAM or 64QAM capture the wrong coarse trial often
+                                             won. In the whole-chain 64QAM case of ``make targets``
+                                             (LANES = 128, C model) that was the cause of the FRAME
+                                             timeout: seeds 1 and 3 found 212,902,715 and -149,031,901
+                                             against 85,899,346, timed out in FRAME and reached
+                                             ``ACQ_DONE`` only after a restart, at 1,327,104 and
+                                             1,324,672 symbols, past 2^20. The grid now follows the
+                                             frame's format and, for 16QAM and 64QAM, the capture's mean
+                                             magnitude (frequency estimator section, Metric of one
+                                             trial). With it seeds 1 to 5 of that case leave FRAME on
+                                             lock at the first try, by 588,800 symbols, and reach
+                                             ``ACQ_DONE`` by 720,896, and the
+                                             search sweep of ``make targets`` leaves 6 to 8 of 1,024
+                                             16QAM captures at 13.7 dB and 42 to 45 of 1,024 64QAM
+                                             captures at 19.4 dB outside the pull-in range (gains 0.85 to
+                                             1.15), against 358 and 548 with the QPSK grid. These rows
+                                             fail the sweep's rule, which QPSK meets. The rest come from
+                                             the four coarse angles, 1/16 turn apart, which are too
+                                             coarse for the 64QAM grid: with eight coarse angles the
+                                             model leaves 0 and 2 captures outside, at the cost of 89
+                                             more passes (``SEARCH_BLOCKS`` 957 at LANES = 128, 11.7% of
+                                             2^20). Not built. The QPSK search is unchanged bit for bit.
 ===========================================  ==========================================================

@@ -16,6 +16,7 @@ module fd_freq
     input  block_tag_t                eq_foe_tag,
     input  freq_fb_t                  cpr_foe_freq,
     input  foe_cfg_t                  ctrl_foe_cfg,
+    input  format_e                   ctrl_foe_format,
     output logic                      foe_fs_valid,
     output symbol_block_t             foe_fs_block,
     output block_tag_t                foe_fs_tag,
@@ -184,6 +185,7 @@ module fd_freq
       .block_x      (eq_foe_block.x),
       .cfg_coarse   (ctrl_foe_cfg.search_coarse),
       .cfg_fine     (ctrl_foe_cfg.search_fine),
+      .cfg_format   (ctrl_foe_format),
       .search_land  (search_land),
       .search_busy  (foe_ctrl_search_busy),
       .search_result(search_result)

@@ -1,9 +1,10 @@
-// Minimum-distance frequency search. A start captures 128 X symbols, then the
-// engine scores eight trial-and-angle pairs per pass on the capture, with
-// LANES/4 symbol rows in each of eight columns, and the ranking picks the
-// coarse winner, centres the fine trials on it and keeps the fine winner. The
-// result is handed to the NCO on the landing block, a fixed number of blocks
-// after the start.
+// Minimum-distance frequency search. A start captures 128 X symbols and sums
+// their magnitudes for the grid of the frame's format, then the engine scores
+// eight trial-and-angle pairs per pass on the capture, with LANES/4 symbol
+// rows in each of eight columns, and the ranking picks the coarse winner,
+// centres the fine trials on it and keeps the fine winner. The result is
+// handed to the NCO on the landing block, a fixed number of blocks after the
+// start.
 module fd_freq_search
   import fd_pkg::*;
 (
@@ -14,6 +15,7 @@ module fd_freq_search
     input  symbol_vec_t                  block_x,
     input  logic        [FOE_STEP_W-1:0] cfg_coarse,
     input  logic        [FOE_STEP_W-1:0] cfg_fine,
+    input  format_e                      cfg_format,
     output logic                         search_land,
     output logic                         search_busy,
     output logic signed [     NCO_W-1:0] search_result
@@ -37,6 +39,9 @@ module fd_freq_search
   localparam int TREE_W = FOE_DIST_W + $clog2(ROWS);
   localparam int COARSE_HALF = (FOE_COARSE_TRIALS - 1) / 2;
   localparam int FINE_HALF = (FOE_FINE_TRIALS - 1) / 2;
+  localparam int MAGNITUDE_IN_W = DATA_W + 1;
+  localparam int MAGNITUDE_TREE_W = MAGNITUDE_IN_W + $clog2(LANES);
+  localparam int BLOCK_COUNT_W = $clog2(CAPTURE_BLOCKS + 1);
 
   typedef logic signed [NCO_W-1:0] word_t;
   typedef cplx_t [ROWS-1:0] row_t;
@@ -44,6 +49,7 @@ module fd_freq_search
   typedef enum logic [2:0] {
     IDLE,
     CAPTURE,
+    MEASURE,
     COARSE,
     COARSE_WAIT,
     FINE,
@@ -67,6 +73,18 @@ module fd_freq_search
   word_t fine_step_q;
   word_t coarse_first_q;
   word_t fine_back_q;
+  format_e format_q;
+
+  // Capture magnitudes and grid
+  logic magnitude_valid_m1;
+  logic [LANES-1:0][MAGNITUDE_IN_W-1:0] magnitude_m1;
+  logic magnitude_tree_valid;
+  logic [MAGNITUDE_TREE_W-1:0] magnitude_tree_sum;
+  logic [BLOCK_COUNT_W-1:0] measured_blocks_q;
+  logic [FOE_MAGNITUDE_W-1:0] magnitude_sum_q;
+  logic sum_done_q;
+  logic grid_ready_q;
+  foe_grid_t grid_q;
 
   // Sequencer
   logic issue_valid;
@@ -138,6 +156,112 @@ module fd_freq_search
       fine_step_q <= word_t'(cfg_fine);
       coarse_first_q <= -(word_t'(cfg_coarse) * word_t'(COARSE_HALF));
       fine_back_q <= word_t'(cfg_fine) * word_t'(FINE_HALF);
+      format_q <= cfg_format;
+    end
+  end
+
+  // Grid of a capture: fixed for QPSK, and for 16QAM and 64QAM the odd
+  // multiples of the unit that the mean component magnitude gives
+  function automatic foe_grid_t grid_of(input logic [FOE_MAGNITUDE_W-1:0] magnitude_sum,
+                                        input format_e format);
+    foe_grid_t grid;
+    logic [FOE_GRID_W-1:0] unit;
+    grid = '0;
+    case (format)
+      FMT_16QAM: begin
+        unit = FOE_GRID_W'(magnitude_sum >> 9);
+        grid.top = 2'd1;
+      end
+      FMT_64QAM: begin
+        unit = FOE_GRID_W'(magnitude_sum >> 10);
+        grid.top = 2'd3;
+      end
+      default: begin
+        unit = FOE_GRID_W'(UNIT_QPSK);
+        grid.top = 2'd0;
+      end
+    endcase
+    for (int level = 0; level < FOE_GRID_LEVELS; level++) begin
+      grid.point[level] = FOE_GRID_W'((2 * level + 1) * unit);
+      if (level > 0) begin
+        grid.threshold[level] = FOE_GRID_W'(2 * level * unit);
+      end
+    end
+    return grid;
+  endfunction
+
+  // |component|, with |-2048| = 2048
+  function automatic logic [DATA_W-1:0] magnitude(input comp_t component);
+    return component[DATA_W-1] ? DATA_W'(-component) : DATA_W'(component);
+  endfunction
+
+  // Component magnitudes of each captured block
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      magnitude_valid_m1 <= 1'b0;
+    end else begin
+      magnitude_valid_m1 <= capture_shift;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (capture_shift) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        magnitude_m1[lane] <= MAGNITUDE_IN_W'(magnitude(block_x[lane].re))
+            + MAGNITUDE_IN_W'(magnitude(block_x[lane].im));
+      end
+    end
+  end
+
+  fd_adder_tree #(
+      .COLUMNS(1),
+      .N      (LANES),
+      .IN_W   (MAGNITUDE_IN_W),
+      .SIGNED (1'b0)
+  ) u_magnitude_tree (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (magnitude_valid_m1),
+      .in_data  (magnitude_m1),
+      .out_valid(magnitude_tree_valid),
+      .out_sum  (magnitude_tree_sum)
+  );
+
+  // Magnitude sum over the capture, then its grid
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      measured_blocks_q <= '0;
+      sum_done_q <= 1'b0;
+      grid_ready_q <= 1'b0;
+    end else if (start_accept) begin
+      measured_blocks_q <= '0;
+      sum_done_q <= 1'b0;
+      grid_ready_q <= 1'b0;
+    end else begin
+      if (magnitude_tree_valid) begin
+        measured_blocks_q <= measured_blocks_q + 1'b1;
+      end
+      sum_done_q <= magnitude_tree_valid
+          && (measured_blocks_q == BLOCK_COUNT_W'(CAPTURE_BLOCKS - 1));
+      if (sum_done_q) begin
+        grid_ready_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (magnitude_tree_valid) begin
+      if (measured_blocks_q == '0) begin
+        magnitude_sum_q <= FOE_MAGNITUDE_W'(magnitude_tree_sum);
+      end else begin
+        magnitude_sum_q <= magnitude_sum_q + FOE_MAGNITUDE_W'(magnitude_tree_sum);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sum_done_q) begin
+      grid_q <= grid_of(magnitude_sum_q, format_q);
     end
   end
 
@@ -162,7 +286,7 @@ module fd_freq_search
   assign issue_valid = (state_q == COARSE) || (state_q == FINE);
   assign issue_last_beat = beat_q == BEAT_W'(BEATS - 1);
   assign issue_last_pass = pass_q == pass_last_q;
-  assign coarse_begin = (state_q == CAPTURE) && capture_full;
+  assign coarse_begin = (state_q == MEASURE) && grid_ready_q;
   assign fine_begin = (state_q == COARSE_WAIT) && phase_done;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -179,6 +303,11 @@ module fd_freq_search
       case (state_q)
         CAPTURE: begin
           if (capture_full) begin
+            state_q <= MEASURE;
+          end
+        end
+        MEASURE: begin
+          if (grid_ready_q) begin
             state_q <= COARSE;
             beat_q <= '0;
             pass_q <= '0;
@@ -312,6 +441,7 @@ module fd_freq_search
           .in_valid    (valid_e2),
           .in_phase    (path_phase_e2[column][row]),
           .in_symbol   (rows_q[0][row]),
+          .in_grid     (grid_q),
           .out_distance(distance_e8[column][row])
       );
     end

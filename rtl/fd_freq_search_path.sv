@@ -1,7 +1,7 @@
 // One symbol path of the frequency search. It derotates a captured symbol by
 // the trial's ramp phase with the same table and rounding as the datapath
 // lanes, and returns the squared distance of the result to the nearest point
-// of the QPSK grid.
+// of the capture's grid, one component at a time.
 module fd_freq_search_path
   import fd_pkg::*;
 (
@@ -10,6 +10,7 @@ module fd_freq_search_path
     input  logic                          in_valid,
     input  logic        [    PHASE_W-1:0] in_phase,
     input  cplx_t                         in_symbol,
+    input  foe_grid_t                     in_grid,
     output logic        [FOE_DIST_W-1:0] out_distance
 );
 
@@ -17,7 +18,6 @@ module fd_freq_search_path
   localparam int SUM_W = PRODUCT_W + 1;
   localparam int ERROR_W = DATA_W + 1;
   localparam int SQUARE_W = FOE_DIST_W - 1;
-  localparam logic signed [ERROR_W-1:0] GRID = ERROR_W'(UNIT_QPSK);
 
   typedef struct packed {
     logic signed [PRODUCT_W-1:0] re_cos;
@@ -26,16 +26,24 @@ module fd_freq_search_path
     logic signed [PRODUCT_W-1:0] re_sin;
   } products_t;
 
-  // |component| - UNIT_QPSK, exact in DATA_W + 1 bits
-  function automatic logic signed [ERROR_W-1:0] grid_error(input comp_t component);
+  // |component| less its nearest grid point, exact in DATA_W + 1 bits
+  function automatic logic signed [ERROR_W-1:0] grid_error(input comp_t component,
+                                                           input foe_grid_t grid);
     logic signed [ERROR_W-1:0] magnitude;
+    logic [FOE_GRID_W-1:0] point;
     magnitude = component[DATA_W-1] ? -ERROR_W'(component) : ERROR_W'(component);
-    return magnitude - GRID;
+    point = grid.point[0];
+    for (int level = 1; level < FOE_GRID_LEVELS; level++) begin
+      if (level <= int'(grid.top) && magnitude >= ERROR_W'(grid.threshold[level])) begin
+        point = grid.point[level];
+      end
+    end
+    return magnitude - ERROR_W'(point);
   endfunction
 
   // Squared error
   function automatic logic [SQUARE_W-1:0] square(input logic signed [ERROR_W-1:0] error);
-    // The error lies within -512 ... 1536, so the top product bits are always 0
+    // The error lies within -1024 ... 2047, so the top product bits are always 0
     /* verilator lint_off UNUSEDSIGNAL */
     logic signed [2*ERROR_W-1:0] product;
     /* verilator lint_on UNUSEDSIGNAL */
@@ -126,8 +134,8 @@ module fd_freq_search_path
   // Grid distance per component
   always_ff @(posedge clk) begin
     if (valid_e5) begin
-      error_re_e6 <= grid_error(derotated_e5.re);
-      error_im_e6 <= grid_error(derotated_e5.im);
+      error_re_e6 <= grid_error(derotated_e5.re, in_grid);
+      error_im_e6 <= grid_error(derotated_e5.im, in_grid);
     end
   end
 

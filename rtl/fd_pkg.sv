@@ -231,6 +231,17 @@ package fd_pkg;
   localparam int FOE_DIST_W = 23;
   localparam int FOE_METRIC_W = 30;
   localparam int FOE_STEP_W = 24;
+  localparam int FOE_MAGNITUDE_W = 20;
+  localparam int FOE_GRID_W = 12;
+  localparam int FOE_GRID_LEVELS = 4;
+
+  // Search grid of one capture: level k covers a >= threshold[k] (threshold[0]
+  // is 0) and has its point at point[k]. Levels past top are never taken.
+  typedef struct packed {
+    logic [1:0] top;
+    logic [FOE_GRID_LEVELS-1:1][FOE_GRID_W-1:0] threshold;
+    logic [FOE_GRID_LEVELS-1:0][FOE_GRID_W-1:0] point;
+  } foe_grid_t;
 
   // Frame synchronizer configuration
   typedef struct packed {

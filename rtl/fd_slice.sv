@@ -270,6 +270,7 @@ module fd_slice
       .eq_foe_tag          (eq_foe_tag),
       .cpr_foe_freq        (cpr_foe_freq),
       .ctrl_foe_cfg        (ctrl_foe_cfg),
+      .ctrl_foe_format     (ctrl_frame_cfg.format),
       .foe_fs_valid        (foe_fs_valid),
       .foe_fs_block        (foe_fs_block),
       .foe_fs_tag          (foe_fs_tag),

@@ -143,8 +143,18 @@ derotation::
    z[n] = x of lane (n mod LANES) of search block ⌊n / LANES⌋,  n = 0 … 127
 
 This is one block at LANES = 128, 8 blocks at 16 and 16 blocks at 8. The
-search also keeps ``search_coarse`` and ``search_fine`` as loaded on block
-0, so a commit during the search does not change its steps.
+search also keeps ``search_coarse``, ``search_fine`` and the frame format
+as loaded on block 0, so a commit during the search does not change its
+steps or its grid. The format comes on ``ctrl_foe_format``, the
+``FRAME_FORMAT.FORMAT`` field of the active registers.
+
+While the capture fills, the unit also sums the magnitudes of its
+components::
+
+   A = Σ (|z[n].re| + |z[n].im|)  over n = 0 … 127
+
+with ``|−2048| = 2048``, so ``A`` is below 2^20. It sets the grid of the
+16QAM and 64QAM metric below.
 
 A search is running from block 0 up to the block before its landing block.
 A ``search_start`` on the landing block itself starts a new search, whose
@@ -181,13 +191,34 @@ the fine trials ``A`` = 32 (1/128 turn)::
 
 Each captured symbol is derotated by ``q[n, b]`` with exactly the rule of
 step 7 above (``fd_trig`` at ``q[n, b]``, rounding by 12 bits and saturation
-to 12 bits) into ``v[n, b]``. The distance to the nearest point of the QPSK
-grid at ±``UNIT_QPSK`` (512) is::
+to 12 bits) into ``v[n, b]``. The distance is taken to the nearest point of
+a grid of the frame's format, one component at a time::
 
-   d[n, b] = (|v.re| − 512)^2 + (|v.im| − 512)^2
+   d[n, b] = e(|v.re|)^2 + e(|v.im|)^2
 
-with ``|−2048| = 2048``, so each term lies in −512 … 1536 and ``d`` is below
-2^23. The pass sum and the trial metric are::
+with ``|−2048| = 2048``. For QPSK the grid is fixed at ±``UNIT_QPSK``, and
+``e(a) = a − 512``. For 16QAM and 64QAM it is measured from the capture,
+with unit ``g = A >> 9`` for 16QAM and ``g = A >> 10`` for 64QAM (the mean
+component magnitude is ``2g`` and ``4g`` on the nominal grid). The points
+lie at the odd multiples of ``g``, up to ``3g`` and ``7g``, and::
+
+   k    = number of j = 1 … K with a ≥ 2 · j · g     (K = 1 or 3)
+   e(a) = a − (2 · k + 1) · g
+
+For example, 64QAM with ``A = 114688`` gives ``g = 112``, and a component
+``a = 530`` passes the thresholds 224 and 448 but not 672, so ``k = 2`` and
+``e = 530 − 560 = −30``. Each error lies in −1024 … 2048, so ``d`` is below
+2^23 for every format.
+
+We measure the 16QAM and 64QAM grid because CMA leaves their output gain off
+nominal by up to about 15% in noise (see the equalizer section), which puts
+the outer points half a grid step from a fixed grid and lets the wrong trial
+win. The mean magnitude follows that gain and needs no multiplier or
+square root. QPSK keeps its fixed grid, because its constant modulus holds
+the gain at the grid. The reference paper, Hardware Efficient Carrier
+Recovery Algorithms for Single-Carrier QAM Systems (section Two-stage MDE
+based blind frequency recovery algorithm), likewise takes its decisions in
+the signal's own format. The pass sum and the trial metric are::
 
    S[b] = Σ d[n, b]  over n = 0 … 127
    M    = min(S[0], S[1], … S[A−1])
@@ -333,7 +364,12 @@ The pairs are placed in the columns in the order of trials and angles:
   columns, column ``c`` at angle ``b = 8 · (p mod 4) + c``.
 
 There are 90 + 44 = 134 passes, issued back to back, one beat per cycle,
-except that the fine passes wait for ``c*`` to leave the pipeline. Each
+except that the first pass waits for ``A`` and the fine passes wait for
+``c*`` to leave the pipeline. ``A`` comes from a stage that forms
+``|re| + |im|`` per lane, an adder tree over the lanes of each captured
+block at two levels per stage, an accumulator and a grid stage, so the first
+pass starts ``⌈log2(LANES) / 2⌉ + 2`` cycles later than it would without
+the grid (6, 4 and 4 cycles at LANES = 128, 16 and 8). Each
 column keeps its own pass sum. After a coarse pass the least of columns 0
 to 3 and of columns 4 to 7 are the metrics of its two trials, and the
 earlier trial wins a tie between them before the pair meets the best so
@@ -351,7 +387,7 @@ e2      ramp phases ``r`` plus the column's test angle
 e3      sine and cosine, capture row
 e4      complex products
 e5      sums, rounding and saturation
-e6      ``|v| − 512`` per component
+e6      grid error ``e(|v|)`` per component
 e7      squares
 e8      distance
 e9 …    adder tree over the rows of each column, two levels per stage
@@ -362,8 +398,9 @@ then    pass sums, then least over the columns in three compare
 The two words of a coarse pass are ``(2p − 89) · C`` and that plus ``C``.
 The two words of a fine pass are both ``c* + (j − 5) · F``.
 
-Issue takes 134 · 512 / LANES cycles (536, 4288 and 8576), and each of the
-two waits for the pipeline adds its depth, so the result is ready well
+Issue takes 134 · 512 / LANES cycles (536, 4288 and 8576), and the wait
+for ``A`` and each of the two waits for the pipeline add their depths, so
+the result is ready well
 within the ``SEARCH_BLOCKS − 128 / LANES`` blocks that the landing rule
 allows at every size. The checker asserts that the result is written
 before the landing block arrives.

@@ -440,6 +440,7 @@ void fd_foe_cfg_unpack(const uint32_t *words, fd_foe_cfg_t *cfg) {
   cfg->search_start = (int)read_field(&reader, 1);
   cfg->search_coarse = (uint32_t)read_field(&reader, 24);
   cfg->search_fine = (uint32_t)read_field(&reader, 24);
+  cfg->format = 0;
 }
 
 int fd_fs_cfg_bits(void) { return 4 + 4 + 8; }

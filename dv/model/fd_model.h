@@ -201,6 +201,7 @@ typedef struct {
   int search_start;
   uint32_t search_coarse; /* 24 bits */
   uint32_t search_fine;   /* 24 bits */
+  uint32_t format;        /* FRAME_FORMAT.FORMAT on its own port, for the search grid */
 } fd_foe_cfg_t;
 
 typedef struct {

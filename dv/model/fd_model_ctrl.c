@@ -400,6 +400,7 @@ void fd_ctrl_foe_cfg(const fd_ctrl_state_t *state, fd_foe_cfg_t *cfg) {
   cfg->search_start = (int)(active_of(state, 0x210) & 1u);
   cfg->search_coarse = active_of(state, 0x208) & 0xFFFFFFu;
   cfg->search_fine = active_of(state, 0x20C) & 0xFFFFFFu;
+  cfg->format = active_of(state, 0x244) & 3u;
 }
 
 void fd_ctrl_fs_cfg(const fd_ctrl_state_t *state, fd_fs_cfg_t *cfg) {

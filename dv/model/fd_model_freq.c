@@ -41,8 +41,41 @@ int fd_freq_search_blocks(void) {
   return FD_SEARCH_SYMBOLS / fd_lanes + passes * 512 / fd_lanes + 64;
 }
 
+/* Search grid of a capture: the fixed QPSK points, or the odd multiples of a unit taken from
+ * the capture's component magnitudes for 16QAM (A >> 9) and 64QAM (A >> 10) */
+typedef struct {
+  int levels;
+  int32_t unit;
+} search_grid_t;
+
+static search_grid_t search_grid(const fd_cplx_t *capture, uint32_t format) {
+  search_grid_t grid = {1, FD_UNIT_QPSK};
+  int32_t magnitudes = 0;
+  for (int n = 0; n < FD_SEARCH_SYMBOLS; n++)
+    magnitudes += (capture[n].re < 0 ? -capture[n].re : capture[n].re) +
+                  (capture[n].im < 0 ? -capture[n].im : capture[n].im);
+  if (format == FD_FMT_16QAM) {
+    grid.levels = 2;
+    grid.unit = magnitudes >> 9;
+  } else if (format == FD_FMT_64QAM) {
+    grid.levels = 4;
+    grid.unit = magnitudes >> 10;
+  }
+  return grid;
+}
+
+/* |component| less its nearest grid point: level k holds a >= 2 k unit */
+static int64_t grid_error(int64_t component, const search_grid_t *grid) {
+  int64_t magnitude = component < 0 ? -component : component;
+  int level = 0;
+  for (int k = 1; k < grid->levels; k++)
+    if (magnitude >= 2 * k * (int64_t)grid->unit) level = k;
+  return magnitude - (2 * level + 1) * (int64_t)grid->unit;
+}
+
 /* Least pass sum over test angles spaced 2^14 / angles apart */
-static uint32_t trial_metric(const fd_cplx_t *capture, int32_t word, int angles) {
+static uint32_t trial_metric(const fd_cplx_t *capture, const search_grid_t *grid, int32_t word,
+                             int angles) {
   uint32_t spacing = 16384u / (uint32_t)angles;
   uint32_t best = 0;
   for (int b = 0; b < angles; b++) {
@@ -57,8 +90,8 @@ static uint32_t trial_metric(const fd_cplx_t *capture, int32_t word, int angles)
       fd_trig(angle, &c, &s);
       re = fd_sat(fd_round((int64_t)capture[n].re * c + (int64_t)capture[n].im * s, 12), 12);
       im = fd_sat(fd_round((int64_t)capture[n].im * c - (int64_t)capture[n].re * s, 12), 12);
-      re = (re < 0 ? -re : re) - FD_UNIT_QPSK;
-      im = (im < 0 ? -im : im) - FD_UNIT_QPSK;
+      re = grid_error(re, grid);
+      im = grid_error(im, grid);
       sum += (uint32_t)(re * re + im * im);
     }
     if (b == 0 || sum < best) best = sum;
@@ -67,12 +100,14 @@ static uint32_t trial_metric(const fd_cplx_t *capture, int32_t word, int angles)
 }
 
 /* Metric of a coarse trial */
-uint32_t fd_freq_search_metric(const fd_cplx_t *capture, int32_t word) {
-  return trial_metric(capture, word, SEARCH_COARSE_ANGLES);
+uint32_t fd_freq_search_metric(const fd_cplx_t *capture, int32_t word, uint32_t format) {
+  search_grid_t grid = search_grid(capture, format);
+  return trial_metric(capture, &grid, word, SEARCH_COARSE_ANGLES);
 }
 
-int32_t fd_freq_search(const fd_cplx_t *capture, uint32_t coarse, uint32_t fine,
+int32_t fd_freq_search(const fd_cplx_t *capture, uint32_t coarse, uint32_t fine, uint32_t format,
                        int32_t *coarse_word) {
+  search_grid_t grid = search_grid(capture, format);
   int32_t centre = 0;
   int32_t result = 0;
   uint32_t best = 0;
@@ -80,7 +115,7 @@ int32_t fd_freq_search(const fd_cplx_t *capture, uint32_t coarse, uint32_t fine,
   /* coarse trials, the earlier wins a tie */
   for (int i = 0; i < FD_SEARCH_COARSE_TRIALS; i++) {
     int32_t word = (int32_t)((int64_t)(i - 89) * (int64_t)coarse);
-    uint32_t metric = fd_freq_search_metric(capture, word);
+    uint32_t metric = trial_metric(capture, &grid, word, SEARCH_COARSE_ANGLES);
     if (i == 0 || metric < best) {
       best = metric;
       centre = word;
@@ -90,7 +125,7 @@ int32_t fd_freq_search(const fd_cplx_t *capture, uint32_t coarse, uint32_t fine,
   /* fine trials around the winner */
   for (int j = 0; j < FD_SEARCH_FINE_TRIALS; j++) {
     int32_t word = (int32_t)((int64_t)centre + (int64_t)(j - 5) * (int64_t)fine);
-    uint32_t metric = trial_metric(capture, word, SEARCH_FINE_ANGLES);
+    uint32_t metric = trial_metric(capture, &grid, word, SEARCH_FINE_ANGLES);
     if (j == 0 || metric < best) {
       best = metric;
       result = word;
@@ -137,13 +172,15 @@ void fd_freq_block(fd_freq_state_t *state, const fd_symbol_block_t *in, const fd
     state->search_block = 0;
     state->search_coarse = state->cfg.search_coarse & 0xFFFFFFu;
     state->search_fine = state->cfg.search_fine & 0xFFFFFFu;
+    state->search_format = state->cfg.format;
     state->search_starts++;
   }
   if (state->search_running && state->search_block * fd_lanes < FD_SEARCH_SYMBOLS) {
     for (int k = 0; k < fd_lanes; k++) state->search_capture[state->search_block * fd_lanes + k] = in->x[k];
     if ((state->search_block + 1) * fd_lanes >= FD_SEARCH_SYMBOLS)
       state->search_result = fd_freq_search(state->search_capture, state->search_coarse,
-                                            state->search_fine, &state->search_coarse_word);
+                                            state->search_fine, state->search_format,
+                                            &state->search_coarse_word);
   }
 
   /* applied error */

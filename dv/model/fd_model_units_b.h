@@ -64,6 +64,7 @@ typedef struct {
   int search_block;
   uint32_t search_coarse;
   uint32_t search_fine;
+  uint32_t search_format;
   fd_cplx_t search_capture[FD_SEARCH_SYMBOLS];
   int32_t search_coarse_word;
   int32_t search_result;
@@ -80,9 +81,9 @@ int fd_freq_search_blocks(void);
 /* Clears the pending result once the active base holds it, in a cycle without a block */
 void fd_freq_copy_seen(fd_freq_state_t *state, const fd_foe_cfg_t *active);
 /* Metric M of one trial word on a capture */
-uint32_t fd_freq_search_metric(const fd_cplx_t *capture, int32_t word);
+uint32_t fd_freq_search_metric(const fd_cplx_t *capture, int32_t word, uint32_t format);
 /* Winning coarse word and search result of a capture */
-int32_t fd_freq_search(const fd_cplx_t *capture, uint32_t coarse, uint32_t fine,
+int32_t fd_freq_search(const fd_cplx_t *capture, uint32_t coarse, uint32_t fine, uint32_t format,
                        int32_t *coarse_word);
 
 void fd_freq_reset(fd_freq_state_t *state, const fd_foe_cfg_t *active);

@@ -408,6 +408,14 @@ static double sweep_gauss(sweep_rng_t *rng) {
   return sqrt(-2.0 * log(u)) * cos(2.0 * PI * v);
 }
 
+/* One component of a point of the format at the nominal power 2^19, one draw per component */
+static double sweep_point(sweep_rng_t *rng, int format) {
+  uint64_t draw = sweep_next(rng);
+  if (format == FD_FMT_16QAM) return (double)(2 * (int)(draw & 3u) - 3) * sqrt(524288.0 / 10.0);
+  if (format == FD_FMT_64QAM) return (double)(2 * (int)(draw & 7u) - 7) * sqrt(524288.0 / 42.0);
+  return (draw & 1u) ? FD_UNIT_QPSK : -FD_UNIT_QPSK;
+}
+
 static int32_t sweep_quantize(double value) {
   long rounded = lround(value);
   if (rounded > 2047) rounded = 2047;
@@ -435,6 +443,8 @@ static int search_sweep(int argc, char **argv) {
   double sum_square = 0.0;
   int outside = 0;
   int wrong_coarse = 0;
+  int format = FD_FMT_QPSK;
+  double gain = 1.0;
 
   for (int i = 1; i < argc; i++) {
     const char *name = argv[i];
@@ -450,6 +460,8 @@ static int search_sweep(int argc, char **argv) {
     else if (!strcmp(name, "--pull-in")) pull_in = atoll(value);
     else if (!strcmp(name, "--coarse")) coarse = (uint32_t)strtoul(value, NULL, 0);
     else if (!strcmp(name, "--fine")) fine = (uint32_t)strtoul(value, NULL, 0);
+    else if (!strcmp(name, "--format")) format = atoi(value);
+    else if (!strcmp(name, "--gain")) gain = atof(value);
     else usage();
   }
   if (fd_set_lanes(lanes) != 0) return 2;
@@ -470,16 +482,17 @@ static int search_sweep(int argc, char **argv) {
     int64_t error;
     int64_t coarse_error;
 
-    /* 512 (+-1 +-j), turned by the offset from the start phase, and noise */
+    /* Points of the format at the nominal power 2^19 (QPSK 512 (+-1 +-j)), turned by the offset
+     * from the start phase, with noise, both scaled by the gain that CMA leaves */
     for (int n = 0; n < FD_SEARCH_SYMBOLS; n++) {
       double angle = 2.0 * PI * (offset * n + phase);
-      double re = (sweep_next(&rng) & 1u) ? FD_UNIT_QPSK : -FD_UNIT_QPSK;
-      double im = (sweep_next(&rng) & 1u) ? FD_UNIT_QPSK : -FD_UNIT_QPSK;
-      capture[n].re = sweep_quantize(re * cos(angle) - im * sin(angle) + sigma * sweep_gauss(&rng));
-      capture[n].im = sweep_quantize(re * sin(angle) + im * cos(angle) + sigma * sweep_gauss(&rng));
+      double re = sweep_point(&rng, format);
+      double im = sweep_point(&rng, format);
+      capture[n].re = sweep_quantize(gain * (re * cos(angle) - im * sin(angle) + sigma * sweep_gauss(&rng)));
+      capture[n].im = sweep_quantize(gain * (re * sin(angle) + im * cos(angle) + sigma * sweep_gauss(&rng)));
     }
 
-    result = fd_freq_search(capture, coarse, fine, &coarse_word);
+    result = fd_freq_search(capture, coarse, fine, (uint32_t)format, &coarse_word);
     error = llabs(result - offset_word);
     coarse_error = llabs((int64_t)coarse_word - offset_word);
     sum_square += (double)error * (double)error;
@@ -500,11 +513,11 @@ static int search_sweep(int argc, char **argv) {
     }
   }
 
-  printf("search lanes=%d captures=%d snr_db=%.1f seed=%d first=%d range_turns=%.6f coarse=%u "
+  printf("search lanes=%d format=%d gain=%.2f captures=%d snr_db=%.1f seed=%d first=%d range_turns=%.6f coarse=%u "
          "fine=%u pull_in=%lld outside=%d wrong_coarse=%d rms_error=%.0f worst_error=%lld "
          "worst_fine_steps=%.3f worst_capture=%d worst_offset=%lld worst_result=%lld "
          "worst_coarse_error=%lld worst_coarse_steps=%.3f worst_coarse_capture=%d model_errors=%d\n",
-         lanes, captures, snr_db, seed, first, range, coarse, fine, (long long)pull_in, outside,
+         lanes, format, gain, captures, snr_db, seed, first, range, coarse, fine, (long long)pull_in, outside,
          wrong_coarse, sqrt(sum_square / captures), (long long)worst, (double)worst / fine,
          worst_index, (long long)worst_offset, (long long)worst_result, (long long)worst_coarse,
          (double)worst_coarse / coarse, worst_coarse_index, fd_model_errors);

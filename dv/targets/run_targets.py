@@ -77,6 +77,10 @@ SEARCH_CAPTURES = 1024
 SEARCH_RANGE_TURNS = 0.09375
 PULL_IN_WORD = 1 << 22
 ACQ_SEEDED = [("dispersion at the low end, seed 5", dict(beta=-1990000), 5)]
+# The same sweep on 16QAM and 64QAM captures 1 dB above each format's threshold, with the capture
+# scaled by the gains that CMA can leave, under the same rule
+SEARCH_QAM = [(1, "16QAM", 13.7, gain) for gain in (0.85, 1.0, 1.15)] + \
+    [(2, "64QAM", 19.4, gain) for gain in (0.85, 1.0, 1.15)]
 
 # Blind mode: bit error ratio after differential decoding over that of the same symbols decided
 # against the point sent, with the 64QAM settings above, 0.25 dB above the theory's threshold
@@ -172,14 +176,16 @@ def acquisition(driver, seed, jobs):
     return rows
 
 
-def search_sweep(driver, seed):
+def search_sweep(driver, seed, form=(0, "QPSK", ACQ_SNR_DB, 1.0)):
     """One row for the sweep over random captures, with its worst capture and run time"""
-    name = "Frequency search, %d captures of QPSK at %.0f dB across +-4 GHz" % (SEARCH_CAPTURES, ACQ_SNR_DB)
+    code, label, snr_db, gain = form
+    name = "Frequency search, %d captures of %s at %.1f dB, gain %.2f, across +-4 GHz" % (
+        SEARCH_CAPTURES, label, snr_db, gain)
     if PULL_IN_WORD is None:
         return (name, "no pull-in range given", "FAIL")
     command = [driver, "--search", "--lanes", "128", "--captures", str(SEARCH_CAPTURES), "--snr",
-               "%.1f" % ACQ_SNR_DB, "--seed", str(seed), "--range", repr(SEARCH_RANGE_TURNS),
-               "--pull-in", str(PULL_IN_WORD)]
+               "%.1f" % snr_db, "--seed", str(seed), "--range", repr(SEARCH_RANGE_TURNS),
+               "--pull-in", str(PULL_IN_WORD), "--format", str(code), "--gain", repr(gain)]
     start = time.monotonic()
     result = subprocess.run(command, capture_output=True, text=True)
     seconds = time.monotonic() - start
@@ -337,6 +343,8 @@ def main():
     if args.only in (None, "search"):
         started = time.monotonic()
         acquisition_rows.append(search_sweep(args.driver, args.seed))
+        for form in SEARCH_QAM:
+            acquisition_rows.append(search_sweep(args.driver, args.seed, form))
         timed("search sweep", started)
     if args.only in (None, "acquisition", "search"):
         started = time.monotonic()

@@ -305,6 +305,7 @@
     force dut.u_freq.eq_foe_tag = freq_in_tag;
     force dut.u_freq.cpr_foe_freq = freq_in_feedback;
     force dut.u_freq.ctrl_foe_cfg = freq_cfg;
+    force dut.u_freq.ctrl_foe_format = FMT_QPSK;
     // Carrier recovery runs on this traffic, and its feedback must not reach the idle equalizer
     force dut.u_equalizer.cpr_eq_error = '0;
     freq_reset(2);
@@ -351,6 +352,7 @@
     freq_drain();
     freq_active = 1'b0;
 
+    release dut.u_freq.ctrl_foe_format;
     release dut.u_freq.eq_foe_valid;
     release dut.u_freq.eq_foe_block;
     release dut.u_freq.eq_foe_tag;

@@ -268,10 +268,18 @@
 
   task automatic search_test();
     real offsets[4] = '{0.0004, 0.0925, -0.0925, -0.0313};
+    int format;
+    int count;
     logic [31:0] data;
     model_on = 1'b1;
     fd_channel_defaults();
     fd_channel_set_snr_db(30.0);
+    // The frame's format sets the search grid, and +search_count runs the first offsets only
+    format = 0;
+    count = $size(offsets);
+    void'($value$plusargs("search_format=%d", format));
+    void'($value$plusargs("search_count=%d", count));
+    fd_channel_set_format(format);
     check(fd_channel_init(LANES, seed) == 0, "channel generator accepts the build size");
     adc_stimulus = STIM_CHANNEL;
     watchdog_limit = cycle + 12 * longint'(SEARCH_BLOCKS) + 64 * FRAME_LEN / LANES;
@@ -280,12 +288,13 @@
     // Tracking off, so the frequency word is exactly the base that the search sets
     apb_write(REG_IRQ_ENABLE, 32'(1 << IRQ_FOE_SEARCH_DONE));
     apb_write(REG_SEARCH_FOE_CONTROL, 32'h0000_0800);
+    apb_write(12'h244, 32'h0000_2000 | 32'(format));
     start_traffic();
     apb_idle(FRAME_LEN / LANES);
     search_commit();
 
-    foreach (offsets[i]) search_one(offsets[i], i == 0);
-    check(fd_top_dpi_search_starts() == $size(offsets), $sformatf(
+    for (int i = 0; i < count; i++) search_one(offsets[i], i == 0);
+    check(fd_top_dpi_search_starts() == count, $sformatf(
           "model started %0d searches", fd_top_dpi_search_starts()));
     check(busy_errors == 0 && busy_cycles > 0, $sformatf(
           "foe_ctrl_search_busy follows the search blocks, %0d of %0d cycles differ", busy_errors,
