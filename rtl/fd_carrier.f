@@ -15,9 +15,14 @@ rtl/fd_carrier_unwrap.sv
 rtl/fd_carrier_shift.sv
 rtl/fd_carrier_delay.sv
 rtl/fd_carrier_ml_decide.sv
+rtl/fd_carrier_front_info.sv
+rtl/fd_carrier_front_anchor.sv
 rtl/fd_carrier_front.sv
 rtl/fd_carrier_output_lane.sv
 rtl/fd_carrier_back_record.sv
 rtl/fd_carrier_back_records.sv
 rtl/fd_carrier_back.sv
+rtl/fd_carrier_frame.sv
+rtl/fd_carrier_line.sv
+rtl/fd_carrier_tags.sv
 rtl/fd_carrier.sv

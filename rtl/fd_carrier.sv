@@ -26,7 +26,6 @@ module fd_carrier
     output pilot_refs_t   cpr_pm_pilots
 );
 
-  localparam int COPIES = 2;
   localparam int SYMBOL_READ_STAGE = 8;
   localparam int FRONT_STAGE = 10;
   localparam int LANE_FIRST_STAGE = 3;
@@ -37,266 +36,69 @@ module fd_carrier
   // REFS_LAT + SYMBOL_READ_STAGE cycles after block m + K_f is written. We add
   // one spare entry.
   localparam int LINE_DEPTH = CPR_FRONT_BLOCKS + REFS_LAT + SYMBOL_READ_STAGE + 1;
-  localparam int LINE_ADDR_W = $clog2(LINE_DEPTH);
   // Tags are read when the block is finished, K blocks and the pipeline later.
   // A tag written in the cycle of a read needs its own entry, because the read
   // frees its entry only at the end of that cycle.
   localparam int TAG_DEPTH = CPR_LOOKAHEAD_BLOCKS + REFS_LAT + FINISHED_STAGE + 2;
-  localparam int TAG_ADDR_W = $clog2(TAG_DEPTH);
-  localparam int LOOKAHEAD_W = $clog2(CPR_FRONT_BLOCKS + 1);
   localparam int HALO_COUNT_W = $clog2(CPR_HALO_BLOCKS + 1);
   localparam int BACK_COUNT_W = $clog2(CPR_BACK_BLOCKS + 1);
 
-  // Delay line addressing
-  typedef logic [LINE_ADDR_W-1:0] line_addr_t;
+  localparam int GROUP_LANES = 8;
+  localparam int GROUPS = (LANES + GROUP_LANES - 1) / GROUP_LANES;
 
-  function automatic line_addr_t next_line(line_addr_t address);
-    return (address == line_addr_t'(LINE_DEPTH - 1)) ? '0 : address + line_addr_t'(1);
-  endfunction
-
-  // Configuration copies
-  frame_cfg_t [COPIES-1:0] copy_q;
-
-  fd_cfg_copy #(
-      .WIDTH ($bits(frame_cfg_t)),
-      .COPIES(COPIES)
-  ) u_cfg_copy (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .load      (fs_cpr_valid && fs_cpr_tag.commit),
-      .load_index(fs_cpr_frame.cfg_epoch),
-      .active_cfg(ctrl_cpr_frame_cfg),
-      .copy_cfg  (copy_q)
-  );
-
-  // Input registers
-  logic in_valid_q;
-  symbol_block_t in_block_q;
-  block_tag_t in_tag_q;
-  nco_tag_t in_nco_q;
-  frame_tag_t in_frame_q;
-
-  // Input register valid
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_valid_q <= 1'b0;
-    end else begin
-      in_valid_q <= fs_cpr_valid;
-    end
-  end
-
-  // Input register
-  always_ff @(posedge clk) begin
-    if (fs_cpr_valid) begin
-      in_block_q <= fs_cpr_block;
-      in_tag_q   <= fs_cpr_tag;
-      in_nco_q   <= fs_cpr_nco;
-      in_frame_q <= fs_cpr_frame;
-    end
-  end
-
-  // Per-lane and per-copy configuration
-  logic [COPIES-1:0][SPACING_W-1:0] copy_spacing;
-  logic [COPIES-1:0][PRBS_W-1:0] copy_seed_x;
-  logic [COPIES-1:0][PRBS_W-1:0] copy_seed_y;
-  logic [LANES-1:0][1:0] lane_format;
-  logic [LANES-1:0][1:0] lane_avg_m;
-  logic [LANES-1:0] lane_blind;
-  lane_shape_t [LANES-1:0] lane_shape;
-
-  always_comb begin
-    for (int copy = 0; copy < COPIES; copy++) begin
-      copy_spacing[copy] = copy_q[copy].spacing;
-      copy_seed_x[copy]  = copy_q[copy].seed_x;
-      copy_seed_y[copy]  = copy_q[copy].seed_y;
-    end
-    for (int lane = 0; lane < LANES; lane++) begin
-      lane_format[lane] = copy_q[in_frame_q.epoch[lane]].format;
-      lane_avg_m[lane]  = copy_q[in_frame_q.epoch[lane]].avg_m;
-      lane_blind[lane]  = copy_q[in_frame_q.epoch[lane]].blind;
-      lane_shape[lane] = '{
-          window_n: copy_q[in_frame_q.epoch[lane]].window_n,
-          triangular: copy_q[in_frame_q.epoch[lane]].triangular,
-          bps_16: copy_q[in_frame_q.epoch[lane]].bps_16,
-          stages: (copy_q[in_frame_q.epoch[lane]].ml_stages > 2'(ML_STAGES_MAX)) ?
-              2'(ML_STAGES_MAX) : copy_q[in_frame_q.epoch[lane]].ml_stages
-      };
-    end
-  end
-
-  // Masks and known bits
-  logic mask_valid;
-  logic prbs_x_valid;
-  logic prbs_y_valid;
-  logic [LANES-1:0] header;
-  logic [LANES-1:0] group_end;
-  logic [LANES-1:0] pilot;
-  logic [LANES-1:0] bit_x_re;
-  logic [LANES-1:0] bit_x_im;
-  logic [LANES-1:0] bit_y_re;
-  logic [LANES-1:0] bit_y_im;
-
-  // Frame masks
-  fd_frame_mask u_mask (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .in_valid     (in_valid_q),
-      .in_index     (in_frame_q.index),
-      .in_epoch     (in_frame_q.epoch),
-      .in_spacing   (copy_spacing),
-      .out_valid    (mask_valid),
-      .out_header   (header),
-      .out_group_end(group_end),
-      .out_pilot    (pilot)
-  );
-
-  // Known symbol PRBS
-  fd_prbs_lanes u_prbs_x (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (in_valid_q),
-      .in_index  (in_frame_q.index),
-      .in_epoch  (in_frame_q.epoch),
-      .in_seed   (copy_seed_x),
-      .out_valid (prbs_x_valid),
-      .out_bit_re(bit_x_re),
-      .out_bit_im(bit_x_im)
-  );
-
-  fd_prbs_lanes u_prbs_y (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (in_valid_q),
-      .in_index  (in_frame_q.index),
-      .in_epoch  (in_frame_q.epoch),
-      .in_seed   (copy_seed_y),
-      .out_valid (prbs_y_valid),
-      .out_bit_re(bit_y_re),
-      .out_bit_im(bit_y_im)
-  );
-
-  // Block alongside the masks
-  typedef struct packed {
-    symbol_block_t block;
-    block_tag_t tag;
-    nco_tag_t nco;
-    frame_tag_t frame;
-    logic [LANES-1:0][1:0] format;
-    logic [LANES-1:0][1:0] avg_m;
-    logic [LANES-1:0] blind;
-    lane_shape_t [LANES-1:0] shape;
-  } aligned_t;
-
-  // Alignment with masks
-  logic [MASK_LAT-1:0] align_valid_q;
-  aligned_t align_q[MASK_LAT];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      align_valid_q <= '0;
-    end else begin
-      align_valid_q <= {align_valid_q[MASK_LAT-2:0], in_valid_q};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (in_valid_q) begin
-      align_q[0] <= '{
-          block: in_block_q,
-          tag: in_tag_q,
-          nco: in_nco_q,
-          frame: in_frame_q,
-          format: lane_format,
-          avg_m: lane_avg_m,
-          blind: lane_blind,
-          shape: lane_shape
-      };
-    end
-    for (int stage = 1; stage < MASK_LAT; stage++) begin
-      if (align_valid_q[stage-1]) begin
-        align_q[stage] <= align_q[stage-1];
-      end
-    end
-  end
-
-  // Locked block known lanes
+  // Aligned block
   logic aligned_valid;
-  aligned_t aligned;
-  logic aligned_lock;
+  symbol_block_t aligned_block;
+  block_tag_t aligned_tag;
+  nco_tag_t aligned_nco;
+  frame_tag_t aligned_frame;
+  logic [LANES-1:0][1:0] aligned_format;
+  logic [LANES-1:0][1:0] aligned_avg_m;
+  logic [LANES-1:0] aligned_blind;
+  lane_shape_t [LANES-1:0] aligned_shape;
   logic [LANES-1:0] known;
+  known_bits_t [LANES-1:0] known_x;
+  known_bits_t [LANES-1:0] known_y;
   logic [LANES-1:0] known_group_end;
   logic [LANES-1:0] known_pilot;
   logic [LANES-1:0] header_anchor;
-  known_bits_t [LANES-1:0] known_x;
-  known_bits_t [LANES-1:0] known_y;
-
-  // Aligned block
-  assign aligned_valid = align_valid_q[MASK_LAT-1];
-  assign aligned = align_q[MASK_LAT-1];
-  assign aligned_lock = aligned.frame.lock;
-  assign known = {LANES{aligned_lock}} & (header | pilot);
-
-  // Blind lanes give no reference, and the first header symbol anchors the count.
-  assign known_group_end = {LANES{aligned_lock}} & group_end & ~aligned.blind;
-  assign known_pilot = {LANES{aligned_lock}} & pilot & ~aligned.blind;
-
-  // Blind header anchors
-  logic [LANES-1:0] frame_zero;
-
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_anchor
-    assign frame_zero[lane] = aligned.frame.index == INDEX_W'(-lane);
-    assign header_anchor[lane] = aligned_lock && aligned.blind[lane] && frame_zero[lane];
-  end
-
-  // Blind bit changes. A lane in pilot mode after a blind lane starts a
-  // reference interval, and the header references of its frame are not checked.
-  logic last_blind_q;
-  logic zero_restart_q;
   logic [LANES-1:0] restart;
-  logic [LANES-1:0] zero_seen;
   logic [LANES-1:0] unchecked;
-  logic zero_restart;
   logic refs_lock;
+  logic lock_start;
+  pilot_refs_t aligned_pilots;
 
-  always_comb begin
-    logic seen;
-    seen = 1'b0;
-    zero_restart = 1'b0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      restart[lane] = aligned_lock && !aligned.blind[lane]
-          && ((lane == 0) ? last_blind_q : aligned.blind[(lane==0)?0 : lane-1]);
-      seen = seen || frame_zero[lane];
-      zero_seen[lane] = seen;
-      zero_restart = zero_restart || (frame_zero[lane] && restart[lane]);
-    end
-    for (int lane = 0; lane < LANES; lane++) begin
-      unchecked[lane] = known_group_end[lane] && (zero_seen[lane] ? zero_restart : zero_restart_q);
-    end
-  end
-
-  // Last lane mode
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      last_blind_q <= 1'b0;
-      zero_restart_q <= 1'b0;
-    end else if (aligned_valid) begin
-      last_blind_q <= aligned_lock && aligned.blind[LANES-1];
-      if (!aligned_lock) begin
-        zero_restart_q <= 1'b0;
-      end else if (|frame_zero) begin
-        zero_restart_q <= zero_restart;
-      end
-    end
-  end
-
-  // A block of blind lanes ends a reference interval like an unlocked block.
-  assign refs_lock = aligned_lock && !(&aligned.blind);
-
-  // Known symbol pairs
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_known
-    assign known_x[lane] = '{re: bit_x_re[lane], im: bit_x_im[lane]};
-    assign known_y[lane] = '{re: bit_y_re[lane], im: bit_y_im[lane]};
-  end
+  // Masks, known bits and blind bookkeeping
+  fd_carrier_frame u_frame (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (fs_cpr_valid),
+      .in_block     (fs_cpr_block),
+      .in_tag       (fs_cpr_tag),
+      .in_nco       (fs_cpr_nco),
+      .in_frame     (fs_cpr_frame),
+      .in_cfg       (ctrl_cpr_frame_cfg),
+      .out_valid    (aligned_valid),
+      .out_block    (aligned_block),
+      .out_tag      (aligned_tag),
+      .out_nco      (aligned_nco),
+      .out_frame    (aligned_frame),
+      .out_format   (aligned_format),
+      .out_avg_m    (aligned_avg_m),
+      .out_blind    (aligned_blind),
+      .out_shape    (aligned_shape),
+      .out_known    (known),
+      .out_known_x  (known_x),
+      .out_known_y  (known_y),
+      .out_group_end(known_group_end),
+      .out_pilot    (known_pilot),
+      .out_anchor   (header_anchor),
+      .out_restart  (restart),
+      .out_unchecked(unchecked),
+      .out_refs_lock(refs_lock),
+      .out_start    (lock_start),
+      .out_pilots   (aligned_pilots)
+  );
 
   // Reference path
   logic refs_valid;
@@ -308,232 +110,84 @@ module fd_carrier
       .rst_n       (rst_n),
       .in_valid    (aligned_valid),
       .in_lock     (refs_lock),
-      .in_index    (aligned.frame.index),
-      .in_block    (aligned.block),
+      .in_index    (aligned_frame.index),
+      .in_block    (aligned_block),
       .in_known    (known),
       .in_known_x  (known_x),
       .in_known_y  (known_y),
       .in_group_end(known_group_end),
       .in_pilot    (known_pilot),
-      .in_avg_m    (aligned.avg_m),
+      .in_avg_m    (aligned_avg_m),
       .out_valid   (refs_valid),
       .out_count   (refs_count),
       .out_entry   (refs_entry)
   );
 
-  // Delay line
-  line_addr_t write_addr_q;
+  // Delay line words
   control_word_t control_write;
   symbol_word_t symbol_write;
 
-  // Delay line words
   assign control_write = '{
-          tag: aligned.tag,
-          nco: aligned.nco,
-          frame: aligned.frame,
+          tag: aligned_tag,
+          nco: aligned_nco,
+          frame: aligned_frame,
           ref_mask: known_group_end | known_pilot,
-          blind: aligned.blind
+          blind: aligned_blind
       };
-  // Lock interval start
-  logic previous_lock_q;
-
   assign symbol_write = '{
-          frame: aligned.frame,
-          block: aligned.block,
-          format: aligned.format,
+          frame: aligned_frame,
+          block: aligned_block,
+          format: aligned_format,
           known: known,
           known_x: known_x,
           known_y: known_y,
-          shape: aligned.shape,
+          shape: aligned_shape,
           ref_mask: known_group_end | known_pilot,
-          blind: aligned.blind,
+          blind: aligned_blind,
           anchor: header_anchor,
           restart: restart,
           unchecked: unchecked,
-          start: aligned_lock && !previous_lock_q
+          start: lock_start
       };
 
-  // Delay line write address
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_addr_q <= '0;
-      previous_lock_q <= 1'b0;
-    end else if (aligned_valid) begin
-      write_addr_q <= next_line(write_addr_q);
-      previous_lock_q <= aligned_lock;
-    end
-  end
-
-  // Front entry after each push
-  logic [LOOKAHEAD_W-1:0] pushed_blocks_q;
-  logic control_read;
-  line_addr_t read_addr_q;
-
-  assign control_read = refs_valid && (pushed_blocks_q == LOOKAHEAD_W'(CPR_FRONT_BLOCKS));
-
-  // Pushed block count
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pushed_blocks_q <= '0;
-      read_addr_q <= '0;
-    end else begin
-      if (refs_valid && (pushed_blocks_q != LOOKAHEAD_W'(CPR_FRONT_BLOCKS))) begin
-        pushed_blocks_q <= pushed_blocks_q + LOOKAHEAD_W'(1);
-      end
-      if (control_read) begin
-        read_addr_q <= next_line(read_addr_q);
-      end
-    end
-  end
-
-  control_word_t control_read_data;
-  symbol_word_t symbol_read_data;
-  logic symbol_read;
-  line_addr_t symbol_read_addr;
-
-  // Control word line
-  fd_ram_1r1w #(
-      .WIDTH($bits(control_word_t)),
-      .DEPTH(LINE_DEPTH)
-  ) u_control_line (
-      .clk         (clk),
-      .write_enable(aligned_valid),
-      .write_addr  (write_addr_q),
-      .write_data  (control_write),
-      .read_enable (control_read),
-      .read_addr   (read_addr_q),
-      .read_data   (control_read_data)
-  );
-
-  // Symbol word line
-  fd_ram_1r1w #(
-      .WIDTH($bits(symbol_word_t)),
-      .DEPTH(LINE_DEPTH)
-  ) u_symbol_line (
-      .clk         (clk),
-      .write_enable(aligned_valid),
-      .write_addr  (write_addr_q),
-      .write_data  (symbol_write),
-      .read_enable (symbol_read),
-      .read_addr   (symbol_read_addr),
-      .read_data   (symbol_read_data)
-  );
-
-  // Symbol path sideband. Stage s holds the block s cycles after the control
-  // read. The tag and frame tag come back with the symbols, so only the early
-  // fields travel in flops.
-  typedef struct packed {
-    logic [SEQ_W-1:0]   seq;
-    nco_tag_t           nco;
-    logic [INDEX_W-1:0] index;
-    logic [LANES-1:0]   blind;
-    line_addr_t         address;
-  } early_t;
-
-  typedef struct packed {
-    logic lock;
-    logic start;
-    logic [LANES-1:0][1:0] format;
-    logic [LANES-1:0] known;
-    known_bits_t [LANES-1:0] known_x;
-    known_bits_t [LANES-1:0] known_y;
-    lane_shape_t [LANES-1:0] shape;
-    logic [LANES-1:0] ref_mask;
-    logic [LANES-1:0] blind;
-    logic [LANES-1:0] anchor;
-    logic [LANES-1:0] restart;
-    logic [LANES-1:0] unchecked;
-    symbol_block_t block;
-  } late_t;
-
-  // Symbol path side stages
+  // Delay line and side pipeline
   logic [FRONT_STAGE:0] side_valid_q;
-  early_t early_q[SYMBOL_READ_STAGE];
-  late_t late_q[SYMBOL_READ_STAGE:FRONT_STAGE];
-  line_addr_t read_addr_q0;
+  logic [GROUPS-1:0][FRONT_STAGE-1:LANE_FIRST_STAGE] lane_stage_valid;
+  logic [INFO_SLICES-1:0] front_slice_valid;
+  logic control_lock;
+  logic [LANES-1:0] control_blind;
+  logic [LANES-1:0] control_ref_mask;
+  symbol_block_t line_block;
+  logic [INDEX_W-1:0] lane_first_index;
+  nco_tag_t lane_nco;
+  logic [LANES-1:0] lane_blind;
+  front_side_t front_side;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      side_valid_q <= '0;
-    end else begin
-      side_valid_q <= {side_valid_q[FRONT_STAGE-1:0], control_read};
-    end
-  end
-
-  // Lane valid copies. Every group of eight lanes has its own pipeline, so
-  // one flop enables one group's lane registers. The synthesis flow keeps
-  // every *_replica_q flop apart.
-  localparam int GROUP_LANES = 8;
-  localparam int GROUPS = (LANES + GROUP_LANES - 1) / GROUP_LANES;
-
-  logic [GROUPS-1:0][FRONT_STAGE-1:LANE_FIRST_STAGE] lane_valid_replica_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lane_valid_replica_q <= '0;
-    end else begin
-      for (int group = 0; group < GROUPS; group++) begin
-        lane_valid_replica_q[group] <= {
-          lane_valid_replica_q[group][FRONT_STAGE-2:LANE_FIRST_STAGE], side_valid_q[LANE_FIRST_STAGE-1]
-        };
-      end
-    end
-  end
-
-  // Delay line read address
-  always_ff @(posedge clk) begin
-    if (control_read) begin
-      read_addr_q0 <= read_addr_q;
-    end
-  end
-
-  // Early side fields
-  always_comb begin
-    early_q[0] = '{
-        seq: control_read_data.tag.seq,
-        nco: control_read_data.nco,
-        index: control_read_data.frame.index,
-        blind: control_read_data.blind,
-        address: read_addr_q0
-    };
-    late_q[SYMBOL_READ_STAGE] = '{
-        lock: symbol_read_data.frame.lock,
-        start: symbol_read_data.start,
-        format: symbol_read_data.format,
-        known: symbol_read_data.known,
-        known_x: symbol_read_data.known_x,
-        known_y: symbol_read_data.known_y,
-        shape: symbol_read_data.shape,
-        ref_mask: symbol_read_data.ref_mask,
-        blind: symbol_read_data.blind,
-        anchor: symbol_read_data.anchor,
-        restart: symbol_read_data.restart,
-        unchecked: symbol_read_data.unchecked,
-        block: symbol_read_data.block
-    };
-  end
-
-  // Early side pipeline
-  for (genvar stage = 1; stage < SYMBOL_READ_STAGE; stage++) begin : g_early
-    always_ff @(posedge clk) begin
-      if (side_valid_q[stage-1]) begin
-        early_q[stage] <= early_q[stage-1];
-      end
-    end
-  end
-
-  // Late side pipeline
-  for (genvar stage = SYMBOL_READ_STAGE + 1; stage <= FRONT_STAGE; stage++) begin : g_late
-    always_ff @(posedge clk) begin
-      if (side_valid_q[stage-1]) begin
-        late_q[stage] <= late_q[stage-1];
-      end
-    end
-  end
-
-  // Symbol word read
-  assign symbol_read = side_valid_q[SYMBOL_READ_STAGE-1];
-  assign symbol_read_addr = early_q[SYMBOL_READ_STAGE-1].address;
+  fd_carrier_line #(
+      .LINE_DEPTH       (LINE_DEPTH),
+      .SYMBOL_READ_STAGE(SYMBOL_READ_STAGE),
+      .FRONT_STAGE      (FRONT_STAGE),
+      .LANE_FIRST_STAGE (LANE_FIRST_STAGE),
+      .GROUPS           (GROUPS)
+  ) u_line (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .in_valid       (aligned_valid),
+      .in_control     (control_write),
+      .in_symbol      (symbol_write),
+      .in_push        (refs_valid),
+      .out_side_valid (side_valid_q),
+      .out_lane_valid (lane_stage_valid),
+      .out_front_valid(front_slice_valid),
+      .out_control_lock    (control_lock),
+      .out_control_blind   (control_blind),
+      .out_control_ref_mask(control_ref_mask),
+      .out_block      (line_block),
+      .out_lane_index (lane_first_index),
+      .out_lane_nco   (lane_nco),
+      .out_lane_blind (lane_blind),
+      .out_front      (front_side)
+  );
 
   // Phase queue and segments
   logic [QUEUE_COUNT_W-1:0] queue_count;
@@ -567,8 +221,8 @@ module fd_carrier
       .clk          (clk),
       .rst_n        (rst_n),
       .in_valid     (side_valid_q[0]),
-      .in_lock      (control_read_data.frame.lock && !(&control_read_data.blind)),
-      .in_ref_mask  (control_read_data.ref_mask),
+      .in_lock      (control_lock && !(&control_blind)),
+      .in_ref_mask  (control_ref_mask),
       .queue_count  (queue_count),
       .queue_head   (queue_head),
       .pop_valid    (pop_valid),
@@ -613,11 +267,11 @@ module fd_carrier
     logic [  NCO_W-1:0] nco_offset;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    assign lane_index = early_q[LANE_FIRST_STAGE].index + INDEX_W'(lane);
-    assign nco_offset = NCO_W'(lane) * early_q[LANE_FIRST_STAGE].nco.freq;
+    assign lane_index = lane_first_index + INDEX_W'(lane);
+    assign nco_offset = NCO_W'(lane) * lane_nco.freq;
 
     // A blind lane has pilot phase 0, also next to lanes in pilot mode.
-    assign lane_segment = early_q[LANE_FIRST_STAGE].blind[lane] ? '0 : segment[lane];
+    assign lane_segment = lane_blind[lane] ? '0 : segment[lane];
 
     // Half of the interval nearer to the next reference
     assign distance = lane_index - segment[lane].position;
@@ -631,20 +285,20 @@ module fd_carrier
         };
 
     always_ff @(posedge clk) begin
-      if (lane_valid_replica_q[lane/GROUP_LANES][LANE_FIRST_STAGE]) begin
+      if (lane_stage_valid[lane/GROUP_LANES][LANE_FIRST_STAGE]) begin
         nco_offset_q <= nco_offset[NCO_W-1-:PHASE_W];
       end
     end
 
     fd_carrier_lane u_lane (
         .clk          (clk),
-        .stage_valid  (lane_valid_replica_q[lane/GROUP_LANES]),
+        .stage_valid  (lane_stage_valid[lane/GROUP_LANES]),
         .in_segment   (lane_segment),
         .in_lane_index(lane_index),
-        .in_nco_phase (early_q[LANE_FIRST_STAGE].nco.phase),
+        .in_nco_phase (lane_nco.phase),
         .in_nco_offset(nco_offset_q),
-        .in_symbol_x  (symbol_read_data.block.x[lane]),
-        .in_symbol_y  (symbol_read_data.block.y[lane]),
+        .in_symbol_x  (line_block.x[lane]),
+        .in_symbol_y  (line_block.y[lane]),
         .out_symbol_x (derotated_x[lane]),
         .out_symbol_y (derotated_y[lane]),
         .out_phase_x  (phase_x[lane]),
@@ -668,9 +322,6 @@ module fd_carrier
   // Search, ML and unwrapping
   lane_info_t [LANES-1:0] front_info;
   final_lane_t [LANES-1:0] final_lane;
-  late_t front_side;
-
-  assign front_side = late_q[FRONT_STAGE];
 
   // A blind known lane takes the QPSK grid decision for its error.
   logic [LANES-1:0] blind_known;
@@ -726,6 +377,7 @@ module fd_carrier
       .clk         (clk),
       .rst_n       (rst_n),
       .in_valid    (side_valid_q[FRONT_STAGE]),
+      .in_slice_valid(front_slice_valid),
       .in_info     (front_info),
       .out_valid   (front_valid),
       .out_position(front_position),
@@ -990,93 +642,37 @@ module fd_carrier
   );
 
   // Output block tags
-  typedef struct packed {
-    block_tag_t tag;
-    frame_tag_t frame;
-    pilot_refs_t pilots;
-  } tag_word_t;
-
-  // Tag line addressing
-  typedef logic [TAG_ADDR_W-1:0] tag_addr_t;
-
-  function automatic tag_addr_t next_tag(tag_addr_t address);
-    return (address == tag_addr_t'(TAG_DEPTH - 1)) ? '0 : address + tag_addr_t'(1);
-  endfunction
-
-  tag_addr_t tag_write_addr_q;
-  tag_addr_t tag_read_addr_q;
-  tag_word_t tag_write;
-  tag_word_t tag_read_data;
-
-  // The monitor measures every pilot, blind lanes included, against these bits.
-  assign tag_write = '{
-          tag: aligned.tag,
-          frame: aligned.frame,
-          pilots: '{pilot: pilot, x_re: bit_x_re, x_im: bit_x_im, y_re: bit_y_re, y_im: bit_y_im}
-      };
-  tag_word_t tag_q[1:BACK_LAT-1];
-  logic [BACK_LAT-1:0] tag_valid_q;
-
-  // Tag line addresses
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tag_write_addr_q <= '0;
-      tag_read_addr_q <= '0;
-      tag_valid_q <= '0;
-    end else begin
-      if (aligned_valid) begin
-        tag_write_addr_q <= next_tag(tag_write_addr_q);
-      end
-      if (back_read) begin
-        tag_read_addr_q <= next_tag(tag_read_addr_q);
-      end
-      tag_valid_q <= {tag_valid_q[BACK_LAT-2:0], back_read};
-    end
-  end
-
-  // Tag line RAM
-  fd_ram_1r1w #(
-      .WIDTH($bits(tag_word_t)),
-      .DEPTH(TAG_DEPTH)
-  ) u_tag_line (
-      .clk         (clk),
-      .write_enable(aligned_valid),
-      .write_addr  (tag_write_addr_q),
-      .write_data  (tag_write),
-      .read_enable (back_read),
-      .read_addr   (tag_read_addr_q),
-      .read_data   (tag_read_data)
-  );
-
-  // Tag pipeline
-  always_ff @(posedge clk) begin
-    if (tag_valid_q[0]) begin
-      tag_q[1] <= tag_read_data;
-    end
-    for (int stage = 2; stage < BACK_LAT; stage++) begin
-      if (tag_valid_q[stage-1]) begin
-        tag_q[stage] <= tag_q[stage-1];
-      end
-    end
-  end
-
-  // Output registers
-  tag_word_t out_tag;
+  block_tag_t out_tag;
+  frame_tag_t out_frame;
   logic out_lock;
 
-  assign out_tag = tag_q[BACK_LAT-1];
-  assign out_lock = out_tag.frame.lock;
+  // The monitor measures every pilot, blind lanes included, against the tag's bits.
+  fd_carrier_tags #(
+      .DEPTH(TAG_DEPTH)
+  ) u_tags (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_write  (aligned_valid),
+      .in_tag    (aligned_tag),
+      .in_frame  (aligned_frame),
+      .in_pilots (aligned_pilots),
+      .in_read   (back_read),
+      .out_tag   (out_tag),
+      .out_frame (out_frame),
+      .out_pilots(cpr_pm_pilots)
+  );
+
+  assign out_lock = out_frame.lock;
 
   // Output block
   assign cpr_dm_valid = back_valid;
   assign cpr_dm_block = '{x: back_symbol_x, y: back_symbol_y};
-  assign cpr_dm_tag = out_tag.tag;
-  assign cpr_dm_frame = out_tag.frame;
-  assign cpr_pm_pilots = out_tag.pilots;
+  assign cpr_dm_tag = out_tag;
+  assign cpr_dm_frame = out_frame;
 
   // Equalizer error feedback
   assign cpr_eq_error.valid = back_valid && out_lock;
-  assign cpr_eq_error.seq = out_tag.tag.seq;
+  assign cpr_eq_error.seq = out_tag.seq;
   assign cpr_eq_error.error = '{x: back_error_x, y: back_error_y};
 
   // Frequency error feedback, scaled and saturated
@@ -1096,7 +692,7 @@ module fd_carrier
   end
 
   assign cpr_foe_freq.valid = back_valid && out_lock;
-  assign cpr_foe_freq.seq = out_tag.tag.seq;
+  assign cpr_foe_freq.seq = out_tag.seq;
   assign cpr_foe_freq.error = freq_error;
 
   // Status outputs
@@ -1104,10 +700,9 @@ module fd_carrier
   assign cpr_ctrl_status.slip_y = back_valid && out_lock && back_slip_y;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // The mask, PRBS and segment valids equal aligned_valid, so they are not used.
+  // The segment and frequency valids follow the side valid chain, so they are not used.
   logic unused_valids;
-  assign unused_valids = mask_valid ^ prbs_x_valid ^ prbs_y_valid ^ segment_valid
-      ^ tag_valid_q[BACK_LAT-1] ^ freq_valid;
+  assign unused_valids = segment_valid ^ freq_valid;
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -11,6 +11,8 @@ module fd_carrier_front
     input  logic                                      clk,
     input  logic                                      rst_n,
     input  logic                                      in_valid,
+    // Copies of in_valid, one per lane information slice
+    input  logic        [INFO_SLICES-1:0]             in_slice_valid,
     input  lane_info_t  [LANES-1:0]                   in_info,
     output logic                                      out_valid,
     output logic        [POSITION_W-1:0]              out_position,
@@ -23,7 +25,6 @@ module fd_carrier_front
 
   // Sizes and step times
   localparam int HALO = WINDOW_N_MAX;
-  localparam int INFO_W = $bits(lane_info_t);
   localparam int LEVELS_W = $bits(level_pair_t) * TEST_ANGLES;
 
   // Step times after input
@@ -64,24 +65,24 @@ module fd_carrier_front
   assign valid = {valid_q, in_valid};
 
   // Valid copies. Every group of eight lanes of a polarization has its own
-  // pipeline for its lane modules, and every window value, shifter and
-  // unwrapper has its own flop, so no valid flop enables more than a few
-  // thousand register bits. The synthesis flow keeps every *_replica_q flop
+  // pipeline for its lane modules, and every window value, shifter, lane
+  // information slice and unwrapper has its own flop, so no valid flop enables
+  // more than a few thousand register bits. The synthesis flow keeps every *_replica_q flop
   // apart.
   localparam int GROUP_LANES = 8;
   localparam int GROUPS = (LANES + GROUP_LANES - 1) / GROUP_LANES;
   localparam int T_LANE = T_ML2_SUM;
 
-  logic [1:0] shift_2_valid_replica_q;
-  logic [1:0] shift_3_valid_replica_q;
+  logic offsets_2_valid_replica_q;
+  logic offsets_3_valid_replica_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      shift_2_valid_replica_q <= '0;
-      shift_3_valid_replica_q <= '0;
+      offsets_2_valid_replica_q <= 1'b0;
+      offsets_3_valid_replica_q <= 1'b0;
     end else begin
-      shift_2_valid_replica_q <= {2{valid[T_ML1_IN-1]}};
-      shift_3_valid_replica_q <= {2{valid[T_ML1-1]}};
+      offsets_2_valid_replica_q <= valid[T_ML1_IN-1];
+      offsets_3_valid_replica_q <= valid[T_ML1-1];
     end
   end
 
@@ -106,124 +107,41 @@ module fd_carrier_front
   endfunction
 
   // Lane information in each frame
+  lane_info_t [LANES-1:0] info_0_metric;
   lane_info_t [LANES-1:0] info_1;
   lane_info_t [LANES-1:0] info_1_20;
-  lane_info_t [LANES-1:0] info_2;
+  lane_info_t [LANES-1:0] info_1_product;
   lane_info_t [LANES-1:0] info_2_41;
+  lane_info_t [LANES-1:0] info_2_product;
   lane_info_t [LANES-1:0] info_3;
   lane_info_t [LANES-1:0] info_3_66;
-  lane_info_t [LANES-1:0] info_0_metric;
-  lane_info_t [LANES-1:0] info_1_product;
-  lane_info_t [LANES-1:0] info_2_product;
   /* verilator lint_off UNUSEDSIGNAL */
-  // The shifters use the frame valids, which the valid chain already holds.
-  logic shift_1_valid;
-  logic shift_2_valid;
-  logic shift_3_valid;
-  logic shift_levels_valid;
+  // The offset shifters use the frame valids, which the valid chain already holds.
   logic shift_offsets_valid;
   logic shift_bps_valid;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Lane info to window step 1
-  fd_carrier_shift #(
-      .WIDTH(INFO_W),
-      .SHIFT(HALO)
-  ) u_shift_1 (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (valid[0]),
-      .in_data  (in_info),
-      .out_valid(shift_1_valid),
-      .out_data (info_1)
-  );
-
-  fd_carrier_delay #(
-      .WIDTH (LANES * INFO_W),
-      .CYCLES(T_ML1_IN - 1)
-  ) u_delay_1 (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .in_data (info_1),
-      .out_data(info_1_20)
-  );
-
-  fd_carrier_shift #(
-      .WIDTH(INFO_W),
-      .SHIFT(HALO)
-  ) u_shift_2 (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (shift_2_valid_replica_q[0]),
-      .in_data  (info_1_20),
-      .out_valid(shift_2_valid),
-      .out_data (info_2)
-  );
-
-  // Lane info to window step 2
-  fd_carrier_delay #(
-      .WIDTH (LANES * INFO_W),
-      .CYCLES(T_ML1 - T_ML1_IN - 1)
-  ) u_delay_2 (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .in_data (info_2),
-      .out_data(info_2_41)
-  );
-
-  fd_carrier_shift #(
-      .WIDTH(INFO_W),
-      .SHIFT(HALO)
-  ) u_shift_3 (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (shift_3_valid_replica_q[0]),
-      .in_data  (info_2_41),
-      .out_valid(shift_3_valid),
-      .out_data (info_3)
-  );
-
-  // Lane info to window step 3
-  fd_carrier_delay #(
-      .WIDTH (LANES * INFO_W),
-      .CYCLES(T_ML2 - T_ML1 - 1)
-  ) u_delay_3 (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .in_data (info_3),
-      .out_data(info_3_66)
-  );
-
-  // Short alignments in flops
-  fd_carrier_delay #(
-      .WIDTH (LANES * INFO_W),
-      .CYCLES(T_METRIC)
-  ) u_delay_metric (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .in_data (in_info),
-      .out_data(info_0_metric)
-  );
-
-  // Lane info to ML products
-  fd_carrier_delay #(
-      .WIDTH (LANES * INFO_W),
-      .CYCLES(ML_PRODUCT_LAT)
-  ) u_delay_product_1 (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .in_data (info_1_20),
-      .out_data(info_1_product)
-  );
-
-  fd_carrier_delay #(
-      .WIDTH (LANES * INFO_W),
-      .CYCLES(ML_DECIDE_LAT + ML_PRODUCT_LAT)
-  ) u_delay_product_2 (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .in_data (info_2_41),
-      .out_data(info_2_product)
+  // Lane info alignment
+  fd_carrier_front_info #(
+      .METRIC_DELAY(T_METRIC),
+      .FIRST_DELAY (T_ML1_IN - 1),
+      .SECOND_DELAY(T_ML1 - T_ML1_IN - 1),
+      .LAST_DELAY  (T_ML2 - T_ML1 - 1)
+  ) u_info (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .in_slice_valid    (in_slice_valid),
+      .in_step_2_valid   (valid[T_ML1_IN-1]),
+      .in_step_3_valid   (valid[T_ML1-1]),
+      .in_info           (in_info),
+      .out_info_metric   (info_0_metric),
+      .out_info_1        (info_1),
+      .out_info_1_20     (info_1_20),
+      .out_info_1_product(info_1_product),
+      .out_info_2_41     (info_2_41),
+      .out_info_2_product(info_2_product),
+      .out_info_3        (info_3),
+      .out_info_3_66     (info_3_66)
   );
 
   // Search count interval starts
@@ -602,7 +520,7 @@ module fd_carrier_front
   ) u_shift_offsets_2 (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (shift_2_valid_replica_q[1]),
+      .in_valid (offsets_2_valid_replica_q),
       .in_data  (offsets_1),
       .out_valid(shift_offsets_valid),
       .out_data (offsets_2)
@@ -630,7 +548,7 @@ module fd_carrier_front
   ) u_shift_offsets_3 (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (shift_3_valid_replica_q[1]),
+      .in_valid (offsets_3_valid_replica_q),
       .in_data  (offsets_2_early),
       .out_valid(shift_bps_valid),
       .out_data (offsets_3)
@@ -656,105 +574,36 @@ module fd_carrier_front
     assign unwrap_offset[1][lane] = second ? second_offset[1][lane] : offsets_3_66[lane].y;
   end
 
-  // Header anchor angle. At most one lane of a block holds the first header
-  // symbol, so its symbol and known bits are selected before the product.
-  localparam int ANCHOR_W = ANCHOR_PRODUCT_W;
+  // Header anchor angle
   localparam int T_ANCHOR = T_ML1 + 3 + CORDIC_LAT;
 
-  typedef logic signed [ANCHOR_W-1:0] anchor_value_t;
-
-  // Anchor registers
-  logic anchor_select_valid_q;
-  logic anchor_product_valid_q;
-  cplx_t [1:0] anchor_symbol_q;
-  known_bits_t [1:0] anchor_bits_q;
-  anchor_value_t [1:0] anchor_re_q;
-  anchor_value_t [1:0] anchor_im_q;
-  cplx_t [1:0] anchor_symbol;
-  known_bits_t [1:0] anchor_bits;
-  logic [1:0][PHASE_W-1:0] anchor_angle;
   logic [1:0][PHASE_W-1:0] anchor_angle_3;
+  logic [LANES-1:0] anchor_lane;
+  cplx_t [LANES-1:0] anchor_symbol_x;
+  cplx_t [LANES-1:0] anchor_symbol_y;
+  known_bits_t [LANES-1:0] anchor_known_x;
+  known_bits_t [LANES-1:0] anchor_known_y;
 
-  // Anchor symbol select
-  always_comb begin
-    anchor_symbol = '0;
-    anchor_bits = '0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (info_3[lane].anchor) begin
-        anchor_symbol[0] |= info_3[lane].symbol_x;
-        anchor_symbol[1] |= info_3[lane].symbol_y;
-        anchor_bits[0] |= info_3[lane].known_x;
-        anchor_bits[1] |= info_3[lane].known_y;
-      end
-    end
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_anchor_lane
+    assign anchor_lane[lane] = info_3[lane].anchor;
+    assign anchor_symbol_x[lane] = info_3[lane].symbol_x;
+    assign anchor_symbol_y[lane] = info_3[lane].symbol_y;
+    assign anchor_known_x[lane] = info_3[lane].known_x;
+    assign anchor_known_y[lane] = info_3[lane].known_y;
   end
 
-  // Anchor valids
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      anchor_select_valid_q <= 1'b0;
-      anchor_product_valid_q <= 1'b0;
-    end else begin
-      anchor_select_valid_q <= valid[T_ML1+1];
-      anchor_product_valid_q <= anchor_select_valid_q;
-    end
-  end
-
-  // Anchor symbol register
-  always_ff @(posedge clk) begin
-    if (valid[T_ML1+1]) begin
-      anchor_symbol_q <= anchor_symbol;
-      anchor_bits_q <= anchor_bits;
-    end
-  end
-
-  // Product with conjugate sign pair
-  for (genvar pol = 0; pol < 2; pol++) begin : g_anchor
-    anchor_value_t symbol_re;
-    anchor_value_t symbol_im;
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Only the angle is used
-    logic cordic_valid;
-    logic [ANCHOR_W+1:0] cordic_magnitude;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    assign symbol_re = ANCHOR_W'(anchor_symbol_q[pol].re);
-    assign symbol_im = ANCHOR_W'(anchor_symbol_q[pol].im);
-
-    // Anchor product
-    always_ff @(posedge clk) begin
-      if (anchor_select_valid_q) begin
-        anchor_re_q[pol] <= (anchor_bits_q[pol].re ? -symbol_re : symbol_re)
-            + (anchor_bits_q[pol].im ? -symbol_im : symbol_im);
-        anchor_im_q[pol] <= (anchor_bits_q[pol].re ? -symbol_im : symbol_im)
-            - (anchor_bits_q[pol].im ? -symbol_re : symbol_re);
-      end
-    end
-
-    // Anchor angle
-    fd_cordic #(
-        .IN_W(ANCHOR_W)
-    ) u_cordic (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .in_valid     (anchor_product_valid_q),
-        .in_x         (anchor_re_q[pol]),
-        .in_y         (anchor_im_q[pol]),
-        .out_valid    (cordic_valid),
-        .out_phase    (anchor_angle[pol]),
-        .out_magnitude(cordic_magnitude)
-    );
-  end
-
-  // Anchor angle delay
-  fd_carrier_delay #(
-      .WIDTH (2 * PHASE_W),
-      .CYCLES(T_ML2 - T_ANCHOR)
-  ) u_delay_anchor (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .in_data (anchor_angle),
-      .out_data(anchor_angle_3)
+  fd_carrier_front_anchor #(
+      .DELAY(T_ML2 - T_ANCHOR)
+  ) u_anchor (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (valid[T_ML1+1]),
+      .in_anchor  (anchor_lane),
+      .in_symbol_x(anchor_symbol_x),
+      .in_symbol_y(anchor_symbol_y),
+      .in_known_x (anchor_known_x),
+      .in_known_y (anchor_known_y),
+      .out_angle  (anchor_angle_3)
   );
 
   // Quarter-turn unwrapping

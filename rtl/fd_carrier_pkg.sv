@@ -192,6 +192,12 @@ package fd_carrier_pkg;
     logic turned_y;
   } lane_info_t;
 
+  // Lane information shifter slices. Each slice has its own valid copy, so one
+  // valid flop enables at most (LANES + WINDOW_N_MAX) * 19 register bits.
+  localparam int INFO_W = $bits(lane_info_t);
+  localparam int INFO_SLICE_W = 19;
+  localparam int INFO_SLICES = (INFO_W + INFO_SLICE_W - 1) / INFO_SLICE_W;
+
   // Lane after unwrapping
   typedef struct packed {
     logic [PHASE_W-1:0] offset;
@@ -258,6 +264,23 @@ package fd_carrier_pkg;
     logic [LANES-1:0] unchecked;
     logic start;
   } symbol_word_t;
+
+  // Symbol word fields on the way to the front
+  typedef struct packed {
+    logic lock;
+    logic start;
+    logic [LANES-1:0][1:0] format;
+    logic [LANES-1:0] known;
+    known_bits_t [LANES-1:0] known_x;
+    known_bits_t [LANES-1:0] known_y;
+    lane_shape_t [LANES-1:0] shape;
+    logic [LANES-1:0] ref_mask;
+    logic [LANES-1:0] blind;
+    logic [LANES-1:0] anchor;
+    logic [LANES-1:0] restart;
+    logic [LANES-1:0] unchecked;
+    symbol_block_t block;
+  } front_side_t;
 
   // Final derotation lane
   typedef struct packed {

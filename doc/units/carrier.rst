@@ -828,6 +828,35 @@ Tag line            ``fd_ram_1r1w``, the tag and frame tag of every block,
                     read with its finished block
 ==================  ==========================================================
 
+The unit top keeps the look-ahead counts, the pilot stage lanes, the output
+lanes and the realignment, and its other parts are modules of their own.
+
+============================  ================================================
+Module                        Content
+============================  ================================================
+``fd_carrier_frame``          input register, configuration copies, masks,
+                              PRBS, known lanes, blind anchors, restarts and
+                              unchecked group ends
+``fd_carrier_line``           control and symbol lines, the side pipeline to
+                              the pilot stage and the front, and their valid
+                              copies
+``fd_carrier_tags``           tag line and its pipeline through the back
+``fd_carrier_front``          search, ML stages and unwrapping
+``fd_carrier_front_info``     lane information through the three window
+                              steps
+``fd_carrier_front_anchor``   header anchor angle for blind unwrapping
+============================  ================================================
+
+The lane information is 76 bits a lane, so each of its three window-step
+shifters would enable about 10,900 flops (output and halo) from one valid
+at LANES = 128. We split every shifter into four slices of 19 bits, each
+behind a valid copy of its own that enables about 2,700 flops, in the same
+way as the level shifters are split by test angle.
+The copies of the first step are made in ``fd_carrier_line`` and enter the
+front as ``in_slice_valid``, because the lane information reaches the front
+in the cycle of its valid. The delays between the steps have no enable and
+stay whole.
+
 Valid input blocks are numbered from 0 after reset. Input block ``m``
 releases output block ``m − K``, so the first ``K`` input blocks after reset
 release nothing, and the blocks still in the delay line at a reset are
