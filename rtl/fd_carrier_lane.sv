@@ -27,13 +27,22 @@ module fd_carrier_lane
   localparam int DISTANCE_W = INDEX_W;
   localparam int DW_W = PHASE_W + WEIGHT_W + 1;
 
+  // Phases of both polarizations
+  typedef struct packed {
+    logic [PHASE_W-1:0] x;
+    logic [PHASE_W-1:0] y;
+  } phase_pair_t;
+
+  // Stage pipelines. Each array starts at the stage that fills it.
+  phase_pair_t base_q[4:6];
+  logic [PHASE_W-1:0] nco_q[5:9];
+  phase_pair_t phase_q[7:9];
+
   // Stage 4 segment distance
   logic [GAP_W-1:0] distance_q4;
   logic [RECIP_W-1:0] recip_q4;
   logic signed [PHASE_W-1:0] delta_x_q4;
   logic signed [PHASE_W-1:0] delta_y_q4;
-  logic [PHASE_W-1:0] base_x_q4;
-  logic [PHASE_W-1:0] base_y_q4;
   logic [PHASE_W-1:0] nco_phase_q4;
   logic [DISTANCE_W-1:0] distance;
 
@@ -46,8 +55,7 @@ module fd_carrier_lane
       recip_q4 <= in_segment.recip;
       delta_x_q4 <= in_segment.delta_x;
       delta_y_q4 <= in_segment.delta_y;
-      base_x_q4 <= in_segment.base_x;
-      base_y_q4 <= in_segment.base_y;
+      base_q[4] <= '{x: in_segment.base_x, y: in_segment.base_y};
       nco_phase_q4 <= in_nco_phase;
     end
   end
@@ -56,9 +64,6 @@ module fd_carrier_lane
   logic [WEIGHT_W-1:0] weight_q5;
   logic signed [PHASE_W-1:0] delta_x_q5;
   logic signed [PHASE_W-1:0] delta_y_q5;
-  logic [PHASE_W-1:0] base_x_q5;
-  logic [PHASE_W-1:0] base_y_q5;
-  logic [PHASE_W-1:0] nco_q5;
   /* verilator lint_off UNUSEDSIGNAL */
   // The distance never exceeds the gap, so the weight fits in 17 bits.
   logic [GAP_W+RECIP_W-1:0] weight;
@@ -72,34 +77,23 @@ module fd_carrier_lane
       weight_q5 <= weight[WEIGHT_W-1:0];
       delta_x_q5 <= delta_x_q4;
       delta_y_q5 <= delta_y_q4;
-      base_x_q5 <= base_x_q4;
-      base_y_q5 <= base_y_q4;
-      nco_q5 <= nco_phase_q4 + in_nco_offset;
+      nco_q[5] <= nco_phase_q4 + in_nco_offset;
     end
   end
 
   // Stage 6 step times weight
   logic signed [DW_W-1:0] step_x_q6;
   logic signed [DW_W-1:0] step_y_q6;
-  logic [PHASE_W-1:0] base_x_q6;
-  logic [PHASE_W-1:0] base_y_q6;
-  logic [PHASE_W-1:0] nco_q6;
 
   // Step register
   always_ff @(posedge clk) begin
     if (stage_valid[2]) begin
       step_x_q6 <= DW_W'(delta_x_q5) * $signed({1'b0, weight_q5});
       step_y_q6 <= DW_W'(delta_y_q5) * $signed({1'b0, weight_q5});
-      base_x_q6 <= base_x_q5;
-      base_y_q6 <= base_y_q5;
-      nco_q6 <= nco_q5;
     end
   end
 
   // Stage 7: symbol phase
-  logic [PHASE_W-1:0] phase_x_q7;
-  logic [PHASE_W-1:0] phase_y_q7;
-  logic [PHASE_W-1:0] nco_q7;
   /* verilator lint_off UNUSEDSIGNAL */
   // Phase modulo one turn
   logic signed [DW_W-1:0] rounded_x;
@@ -112,26 +106,21 @@ module fd_carrier_lane
   // Phase register
   always_ff @(posedge clk) begin
     if (stage_valid[3]) begin
-      phase_x_q7 <= base_x_q6 + rounded_x[PHASE_W-1:0];
-      phase_y_q7 <= base_y_q6 + rounded_y[PHASE_W-1:0];
-      nco_q7 <= nco_q6;
+      phase_q[7] <= '{
+          x: base_q[6].x + rounded_x[PHASE_W-1:0],
+          y: base_q[6].y + rounded_y[PHASE_W-1:0]
+      };
     end
   end
 
   // Stages 8 and 9 derotation
   cplx_t derotated_x;
   cplx_t derotated_y;
-  logic [PHASE_W-1:0] phase_x_q8;
-  logic [PHASE_W-1:0] phase_y_q8;
-  logic [PHASE_W-1:0] nco_q8;
-  logic [PHASE_W-1:0] phase_x_q9;
-  logic [PHASE_W-1:0] phase_y_q9;
-  logic [PHASE_W-1:0] nco_q9;
 
   fd_carrier_derotate u_derotate_x (
       .clk        (clk),
       .stage_valid(stage_valid[5:4]),
-      .in_phase   (phase_x_q7),
+      .in_phase   (phase_q[7].x),
       .in_symbol  (in_symbol_x),
       .out_symbol (derotated_x)
   );
@@ -139,22 +128,27 @@ module fd_carrier_lane
   fd_carrier_derotate u_derotate_y (
       .clk        (clk),
       .stage_valid(stage_valid[5:4]),
-      .in_phase   (phase_y_q7),
+      .in_phase   (phase_q[7].y),
       .in_symbol  (in_symbol_y),
       .out_symbol (derotated_y)
   );
 
-  // Phase delay
+  // Delay chains
   always_ff @(posedge clk) begin
-    if (stage_valid[4]) begin
-      phase_x_q8 <= phase_x_q7;
-      phase_y_q8 <= phase_y_q7;
-      nco_q8 <= nco_q7;
+    for (int stage = 5; stage <= 6; stage++) begin
+      if (stage_valid[stage-4]) begin
+        base_q[stage] <= base_q[stage-1];
+      end
     end
-    if (stage_valid[5]) begin
-      phase_x_q9 <= phase_x_q8;
-      phase_y_q9 <= phase_y_q8;
-      nco_q9 <= nco_q8;
+    for (int stage = 6; stage <= 9; stage++) begin
+      if (stage_valid[stage-4]) begin
+        nco_q[stage] <= nco_q[stage-1];
+      end
+    end
+    for (int stage = 8; stage <= 9; stage++) begin
+      if (stage_valid[stage-4]) begin
+        phase_q[stage] <= phase_q[stage-1];
+      end
     end
   end
 
@@ -163,10 +157,10 @@ module fd_carrier_lane
     if (stage_valid[6]) begin
       out_symbol_x <= derotated_x;
       out_symbol_y <= derotated_y;
-      out_phase_x <= phase_x_q9;
-      out_phase_y <= phase_y_q9;
-      out_return_x <= phase_x_q9 + nco_q9;
-      out_return_y <= phase_y_q9 + nco_q9;
+      out_phase_x <= phase_q[9].x;
+      out_phase_y <= phase_q[9].y;
+      out_return_x <= phase_q[9].x + nco_q[9];
+      out_return_y <= phase_q[9].y + nco_q[9];
     end
   end
 

@@ -89,55 +89,70 @@ module fd_carrier_output_lane
     products.re_sin = ERROR_PRODUCT_W'(value.re) * ERROR_PRODUCT_W'(trig.sine);
   endfunction
 
-  // Stage 1 phases
-  polarization_t pol_x_q1;
-  polarization_t pol_y_q1;
-  logic lock_q1;
-  logic [1:0] format_q1;
-  logic known_q1;
+  // Fields carried along the stages
+  typedef struct packed {
+    polarization_t x;
+    polarization_t y;
+    logic lock;
+    logic [1:0] format;
+    logic known;
+  } carry_t;
+
+  typedef struct packed {
+    trig_t x;
+    trig_t y;
+  } trig_pair_t;
+
+  typedef struct packed {
+    cplx_t x;
+    cplx_t y;
+  } symbol_pair_t;
+
+  // Stage pipelines. Each array starts at the stage that fills it.
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Later stages read only some fields
+  carry_t carry_q[1:4];
+  /* verilator lint_on UNUSEDSIGNAL */
+  trig_pair_t return_q[2:5];
+  symbol_pair_t symbol_q[4:6];
 
   // Phase register
   always_ff @(posedge clk) begin
     if (stage_valid[0]) begin
-      pol_x_q1 <= '{
-          symbol: in_symbol_x,
-          phase: in_phase_x + in_offset_x,
-          turn_back: in_return_x + in_offset_x,
-          count: in_count_x,
-          known: in_known_x
+      carry_q[1] <= '{
+          x: '{
+              symbol: in_symbol_x,
+              phase: in_phase_x + in_offset_x,
+              turn_back: in_return_x + in_offset_x,
+              count: in_count_x,
+              known: in_known_x
+          },
+          y: '{
+              symbol: in_symbol_y,
+              phase: in_phase_y + in_offset_y,
+              turn_back: in_return_y + in_offset_y,
+              count: in_count_y,
+              known: in_known_y
+          },
+          lock: in_lock,
+          format: in_format,
+          known: in_known
       };
-      pol_y_q1 <= '{
-          symbol: in_symbol_y,
-          phase: in_phase_y + in_offset_y,
-          turn_back: in_return_y + in_offset_y,
-          count: in_count_y,
-          known: in_known_y
-      };
-      lock_q1 <= in_lock;
-      format_q1 <= in_format;
-      known_q1 <= in_known;
     end
   end
 
   // Stage 2 turn-back lookups
   trig_t return_x;
   trig_t return_y;
-  trig_t return_x_q2;
-  trig_t return_y_q2;
-  polarization_t pol_x_q2;
-  polarization_t pol_y_q2;
-  logic lock_q2;
-  logic [1:0] format_q2;
-  logic known_q2;
 
   fd_trig u_trig_return_x (
-      .phase (pol_x_q1.turn_back),
+      .phase (carry_q[1].x.turn_back),
       .cosine(return_x.cosine),
       .sine  (return_x.sine)
   );
 
   fd_trig u_trig_return_y (
-      .phase (pol_y_q1.turn_back),
+      .phase (carry_q[1].y.turn_back),
       .cosine(return_y.cosine),
       .sine  (return_y.sine)
   );
@@ -145,13 +160,7 @@ module fd_carrier_output_lane
   // Lookup register
   always_ff @(posedge clk) begin
     if (stage_valid[1]) begin
-      return_x_q2 <= return_x;
-      return_y_q2 <= return_y;
-      pol_x_q2 <= pol_x_q1;
-      pol_y_q2 <= pol_y_q1;
-      lock_q2 <= lock_q1;
-      format_q2 <= format_q1;
-      known_q2 <= known_q1;
+      return_q[2] <= '{x: return_x, y: return_y};
     end
   end
 
@@ -162,68 +171,45 @@ module fd_carrier_output_lane
   fd_carrier_derotate u_derotate_x (
       .clk        (clk),
       .stage_valid(stage_valid[2:1]),
-      .in_phase   (pol_x_q1.phase),
-      .in_symbol  (pol_x_q2.symbol),
+      .in_phase   (carry_q[1].x.phase),
+      .in_symbol  (carry_q[2].x.symbol),
       .out_symbol (derotated_x)
   );
 
   fd_carrier_derotate u_derotate_y (
       .clk        (clk),
       .stage_valid(stage_valid[2:1]),
-      .in_phase   (pol_y_q1.phase),
-      .in_symbol  (pol_y_q2.symbol),
+      .in_phase   (carry_q[1].y.phase),
+      .in_symbol  (carry_q[2].y.symbol),
       .out_symbol (derotated_y)
   );
 
-  trig_t return_x_q3;
-  trig_t return_y_q3;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Phases no longer needed
-  polarization_t pol_x_q3;
-  polarization_t pol_y_q3;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic lock_q3;
-  logic [1:0] format_q3;
-  logic known_q3;
-
-  // Stage 3 register
+  // Stage 4 derotated symbols
   always_ff @(posedge clk) begin
-    if (stage_valid[2]) begin
-      return_x_q3 <= return_x_q2;
-      return_y_q3 <= return_y_q2;
-      pol_x_q3 <= pol_x_q2;
-      pol_y_q3 <= pol_y_q2;
-      lock_q3 <= lock_q2;
-      format_q3 <= format_q2;
-      known_q3 <= known_q2;
+    if (stage_valid[3]) begin
+      symbol_q[4] <= '{
+          x: carry_q[3].lock ? derotated_x : carry_q[3].x.symbol,
+          y: carry_q[3].lock ? derotated_y : carry_q[3].y.symbol
+      };
     end
   end
 
-  // Stage 4 derotated symbols
-  cplx_t symbol_x_q4;
-  cplx_t symbol_y_q4;
-  trig_t return_x_q4;
-  trig_t return_y_q4;
-  logic [1:0] count_x_q4;
-  logic [1:0] count_y_q4;
-  known_bits_t known_x_q4;
-  known_bits_t known_y_q4;
-  logic [1:0] format_q4;
-  logic known_q4;
-
-  // Derotated symbol register
+  // Delay chains
   always_ff @(posedge clk) begin
-    if (stage_valid[3]) begin
-      symbol_x_q4 <= lock_q3 ? derotated_x : pol_x_q3.symbol;
-      symbol_y_q4 <= lock_q3 ? derotated_y : pol_y_q3.symbol;
-      return_x_q4 <= return_x_q3;
-      return_y_q4 <= return_y_q3;
-      count_x_q4 <= pol_x_q3.count;
-      count_y_q4 <= pol_y_q3.count;
-      known_x_q4 <= pol_x_q3.known;
-      known_y_q4 <= pol_y_q3.known;
-      format_q4 <= format_q3;
-      known_q4 <= known_q3;
+    for (int stage = 2; stage <= 4; stage++) begin
+      if (stage_valid[stage-1]) begin
+        carry_q[stage] <= carry_q[stage-1];
+      end
+    end
+    for (int stage = 3; stage <= 5; stage++) begin
+      if (stage_valid[stage-1]) begin
+        return_q[stage] <= return_q[stage-1];
+      end
+    end
+    for (int stage = 5; stage <= 6; stage++) begin
+      if (stage_valid[stage-1]) begin
+        symbol_q[stage] <= symbol_q[stage-1];
+      end
     end
   end
 
@@ -243,36 +229,26 @@ module fd_carrier_output_lane
 
   error_t error_x_q5;
   error_t error_y_q5;
-  trig_t return_x_q5;
-  trig_t return_y_q5;
-  cplx_t symbol_x_q5;
-  cplx_t symbol_y_q5;
 
   // Error register
   always_ff @(posedge clk) begin
     if (stage_valid[4]) begin
-      error_x_q5 <= decision_error(symbol_x_q4, format_q4, known_q4, known_x_q4, count_x_q4);
-      error_y_q5 <= decision_error(symbol_y_q4, format_q4, known_q4, known_y_q4, count_y_q4);
-      return_x_q5 <= return_x_q4;
-      return_y_q5 <= return_y_q4;
-      symbol_x_q5 <= symbol_x_q4;
-      symbol_y_q5 <= symbol_y_q4;
+      error_x_q5 <= decision_error(symbol_q[4].x, carry_q[4].format, carry_q[4].known,
+                                   carry_q[4].x.known, carry_q[4].x.count);
+      error_y_q5 <= decision_error(symbol_q[4].y, carry_q[4].format, carry_q[4].known,
+                                   carry_q[4].y.known, carry_q[4].y.count);
     end
   end
 
   // Stage 6: return products
   product_t error_product_x_q6;
   product_t error_product_y_q6;
-  cplx_t symbol_x_q6;
-  cplx_t symbol_y_q6;
 
   // Error products
   always_ff @(posedge clk) begin
     if (stage_valid[5]) begin
-      error_product_x_q6 <= products(error_x_q5, return_x_q5);
-      error_product_y_q6 <= products(error_y_q5, return_y_q5);
-      symbol_x_q6 <= symbol_x_q5;
-      symbol_y_q6 <= symbol_y_q5;
+      error_product_x_q6 <= products(error_x_q5, return_q[5].x);
+      error_product_y_q6 <= products(error_y_q5, return_q[5].y);
     end
   end
 
@@ -287,8 +263,8 @@ module fd_carrier_output_lane
     if (stage_valid[6]) begin
       out_error_x  <= returned(error_product_x_q6);
       out_error_y  <= returned(error_product_y_q6);
-      out_symbol_x <= symbol_x_q6;
-      out_symbol_y <= symbol_y_q6;
+      out_symbol_x <= symbol_q[6].x;
+      out_symbol_y <= symbol_q[6].y;
     end
   end
 

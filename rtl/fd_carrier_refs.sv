@@ -63,8 +63,8 @@ module fd_carrier_refs
   endfunction
 
   // Stage 1 products and history
-  logic valid_q1;
-  logic lock_q1;
+  logic [3:1] valid_q;
+  logic lock_q[1:3];
   logic [INDEX_W-1:0] index_q1;
   product_t [LANES-1:0] product_x;
   product_t [LANES-1:0] product_y;
@@ -97,14 +97,14 @@ module fd_carrier_refs
   assign stream_x = {product_x, history_x_q};
   assign stream_y = {product_y, history_y_q};
 
-  // Stage 1 valid
+  // Stage 1 to 3 valids
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_q1   <= 1'b0;
+      valid_q <= '0;
       history_x_q <= '0;
       history_y_q <= '0;
     end else begin
-      valid_q1 <= in_valid;
+      valid_q <= {valid_q[2:1], in_valid};
       if (in_valid) begin
         history_x_q <= stream_x[EXT-1-:HISTORY_LANES];
         history_y_q <= stream_y[EXT-1-:HISTORY_LANES];
@@ -115,7 +115,7 @@ module fd_carrier_refs
   // Stage 1 registers
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      lock_q1 <= in_lock;
+      lock_q[1] <= in_lock;
       index_q1 <= in_index;
       product_x_q1 <= product_x;
       product_y_q1 <= product_y;
@@ -128,8 +128,6 @@ module fd_carrier_refs
   end
 
   // Stage 2 window sums
-  logic valid_q2;
-  logic lock_q2;
   logic [INDEX_W-1:0] index_q2;
   product_t [EXT-1:0] ext_x;
   product_t [EXT-1:0] ext_y;
@@ -170,19 +168,9 @@ module fd_carrier_refs
     assign sum4_y[position] = window4(ext_y, position);
   end
 
-  // Stage 2 valid
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_q2 <= 1'b0;
-    end else begin
-      valid_q2 <= valid_q1;
-    end
-  end
-
   // Stage 2 registers
   always_ff @(posedge clk) begin
-    if (valid_q1) begin
-      lock_q2 <= lock_q1;
+    if (valid_q[1]) begin
       index_q2 <= index_q1;
       sum4_x_q2 <= sum4_x;
       sum4_y_q2 <= sum4_y;
@@ -195,8 +183,6 @@ module fd_carrier_refs
   end
 
   // Stage 3 group sums
-  logic valid_q3;
-  logic lock_q3;
   logic [LANES-1:0] ref_q3;
   ref_slot_t [LANES-1:0] slot_d3;
   ref_slot_t [LANES-1:0] slot_q3;
@@ -230,19 +216,18 @@ module fd_carrier_refs
     end
   end
 
-  // Stage 3 valid
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_q3 <= 1'b0;
-    end else begin
-      valid_q3 <= valid_q2;
+  // Lock delay
+  always_ff @(posedge clk) begin
+    for (int stage = 2; stage <= 3; stage++) begin
+      if (valid_q[stage-1]) begin
+        lock_q[stage] <= lock_q[stage-1];
+      end
     end
   end
 
   // Stage 3 registers
   always_ff @(posedge clk) begin
-    if (valid_q2) begin
-      lock_q3 <= lock_q2;
+    if (valid_q[2]) begin
       ref_q3  <= group_end_q2 | pilot_q2;
       slot_q3 <= slot_d3;
     end
@@ -263,7 +248,7 @@ module fd_carrier_refs
   ) u_compact (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (valid_q3),
+      .in_valid (valid_q[3]),
       .in_keep  (ref_q3),
       .in_data  (slot_q3),
       .out_valid(compact_valid),
@@ -277,12 +262,12 @@ module fd_carrier_refs
     if (!rst_n) begin
       lock_compact_q <= '0;
     end else begin
-      lock_compact_q <= {lock_compact_q[COMPACT_LAT-2:0], valid_q3 && lock_q3};
+      lock_compact_q <= {lock_compact_q[COMPACT_LAT-2:0], valid_q[3] && lock_q[3]};
     end
   end
 
   // Stage 7 reference stream
-  logic valid_q7;
+  logic [9:7] entry_valid_q;
   logic last_q7;
   logic [REF_COUNT_W-1:0] complete_q7;
   stream_entry_t [ENTRIES-1:0] entry_q7;
@@ -328,14 +313,14 @@ module fd_carrier_refs
     end
   end
 
-  // Stage 7 valid
+  // Stage 7 to 9 valids
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_q7 <= 1'b0;
+      entry_valid_q <= '0;
       history_q <= '0;
       lock_previous_q <= 1'b0;
     end else begin
-      valid_q7 <= compact_valid;
+      entry_valid_q <= {entry_valid_q[8:7], compact_valid};
       if (compact_valid) begin
         history_q <= history_d;
         lock_previous_q <= block_lock;
@@ -353,7 +338,6 @@ module fd_carrier_refs
   end
 
   // Stage 8 neighbour pairs
-  logic valid_q8;
   logic last_q8;
   logic [REF_COUNT_W-1:0] complete_q8;
   logic [REFS-1:0] slot_valid_q8;
@@ -377,18 +361,9 @@ module fd_carrier_refs
     add_refs.im = enable ? AVG_W'(left.im) + AVG_W'(right.im) : '0;
   endfunction
 
-  // Stage 8 valid
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_q8 <= 1'b0;
-    end else begin
-      valid_q8 <= valid_q7;
-    end
-  end
-
   // Stage 8 registers
   always_ff @(posedge clk) begin
-    if (valid_q7) begin
+    if (entry_valid_q[7]) begin
       last_q8 <= last_q7;
       complete_q8 <= complete_q7;
       for (int slot = 0; slot < REFS; slot++) begin
@@ -414,22 +389,12 @@ module fd_carrier_refs
   end
 
   // Stage 9: averages
-  logic valid_q9;
   average_t [REFS-1:0] average_x_q9;
   average_t [REFS-1:0] average_y_q9;
 
-  // Stage 9 valid
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_q9 <= 1'b0;
-    end else begin
-      valid_q9 <= valid_q8;
-    end
-  end
-
   // Stage 9 averages
   always_ff @(posedge clk) begin
-    if (valid_q8) begin
+    if (entry_valid_q[8]) begin
       for (int slot = 0; slot < REFS; slot++) begin
         average_x_q9[slot].re <= center_x_q8[slot].re + near_x_q8[slot].re + far_x_q8[slot].re;
         average_x_q9[slot].im <= center_x_q8[slot].im + near_x_q8[slot].im + far_x_q8[slot].im;
@@ -480,8 +445,8 @@ module fd_carrier_refs
       side_write_addr_q <= '0;
       side_read_addr_q <= '0;
     end else begin
-      side_pending_q <= {side_pending_q[CORDIC_LAT-2:0], valid_q8};
-      if (valid_q8) begin
+      side_pending_q <= {side_pending_q[CORDIC_LAT-2:0], entry_valid_q[8]};
+      if (entry_valid_q[8]) begin
         side_write_addr_q <= next_side(side_write_addr_q);
       end
       if (side_read) begin
@@ -496,7 +461,7 @@ module fd_carrier_refs
       .DEPTH(SIDE_DEPTH)
   ) u_side_line (
       .clk         (clk),
-      .write_enable(valid_q8),
+      .write_enable(entry_valid_q[8]),
       .write_addr  (side_write_addr_q),
       .write_data  (side_write),
       .read_enable (side_read),
@@ -526,7 +491,7 @@ module fd_carrier_refs
     ) u_cordic_x (
         .clk          (clk),
         .rst_n        (rst_n),
-        .in_valid     (valid_q9),
+        .in_valid     (entry_valid_q[9]),
         .in_x         (average_x_q9[slot].re),
         .in_y         (average_x_q9[slot].im),
         .out_valid    (cordic_valid_x[slot]),
@@ -539,7 +504,7 @@ module fd_carrier_refs
     ) u_cordic_y (
         .clk          (clk),
         .rst_n        (rst_n),
-        .in_valid     (valid_q9),
+        .in_valid     (entry_valid_q[9]),
         .in_x         (average_y_q9[slot].re),
         .in_y         (average_y_q9[slot].im),
         .out_valid    (cordic_valid_y[slot]),
