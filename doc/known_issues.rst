@@ -200,9 +200,10 @@ Coverage of ``make test``                 ``make coverage`` on a clean clone of 
                                           recovery's front were timed on their own with the valid copies
                                           of this tree (``--top fd_cdc`` and ``--top fd_carrier_front``):
                                           every timed module of the compensator is positive, the worst
-                                          fd_cdc_scan at +978 ps, and fd_carrier_front misses by 1,771 ps
-                                          on the lane-info shifters' valid (weakness "Carrier stages not
-                                          yet timed"). The scan and tone adder tree (N = 256) has no
+                                          fd_cdc_scan at +978 ps. fd_carrier_front missed by 1,771 ps on
+                                          the lane-info shifters' valid and, with the shifters split by
+                                          bit slice, times at +713 ps (weakness "Carrier stages not yet
+                                          timed"). The scan and tone adder tree (N = 256) has no
                                           result. The unit tops other than fd_cdc and the modules changed
                                           by centering, the slip threshold, the sequencer and the
                                           shared-logic changes have not been timed on this RTL. Timing is
@@ -304,25 +305,31 @@ Carrier loop delays grew                     The complete search and ML pipeline
                                              36 and 71 blocks to 7, 37 and 74 (LANES = 128, 16, 8).
                                              ``DELAY_EQ_LONG`` and ``DELAY_FREQ`` grew with them, which
                                              slows decision-directed LMS and frequency tracking.
-Carrier stages not yet timed                 The back end, now split into per-polarization record
-                                             windows with one module per record, times at +1,309 ps at
-                                             LANES = 128 (``make synth`` with ``--top
-                                             fd_carrier_back``), its record window at +1,600 ps and a
-                                             record at +1,703 ps. The phase stage gained the span sum
-                                             of the slip threshold and has not been timed since (+1,195
-                                             ps before). fd_carrier_front, timed with every child pin
-                                             loaded (``--top fd_carrier_front``), misses 2.99 ns on the
-                                             ``in_valid`` of its three lane-info shifters (−1,771,
-                                             −1,317 and −1,299 ps), each of which enables about 10,900
-                                             bits. Splitting them by bit slice, as the level shifter is
-                                             split, is the fix and is not made. In that run the windows
-                                             time at +643 ps (16 values) and +487 ps (2 values), the
-                                             window sums at +1,969 and +1,810 ps, the unwrapper at
-                                             +1,107 ps, the search lane at +1,392 ps and the search
-                                             count at +1,972 ps. At LANES = 8 the worst reference gap
-                                             of the tests (135 lanes) stays below the 143 that the back
-                                             look-ahead covers, so the look-ahead assertion has not
-                                             been driven to its limit.
+Carrier stages not yet timed                 The front's three lane-info shifters, which missed 2.99 ns
+                                             by up to 1,771 ps with about 10,900 bits behind one valid,
+                                             are split into four slices of 19 bits with a valid copy
+                                             each. In one ``make synth`` run at LANES = 128 with
+                                             ``--top fd_carrier --only`` over the front's modules, the
+                                             phase stage and the back, one module at a time and
+                                             children first, fd_carrier_front meets the clock at +713
+                                             ps (121,678 cells and 12,381 µm² of its own), worst path
+                                             from the valid copy of the offsets shifter of step 2 to
+                                             its ``in_valid``. Its lane-info module times at +1,336 ps,
+                                             a shifter slice at +2,118 ps, the anchor module at +1,891
+                                             ps, the unwrapper at +1,140 ps and the search lane at
+                                             +1,392 ps. The phase stage, with the span sum of the slip
+                                             threshold, times at +1,052 ps (257,686 cells, 30,077 µm²)
+                                             and the back at +1,159 ps (286,321 cells, 46,899 µm²),
+                                             its record window at +1,600 ps (without the pin loads of
+                                             its compaction) and a record at +1,703 ps. Both window sums have no result in that run, because the
+                                             machine ran out of memory while the first was timed, so
+                                             the windows (+2,177 ps) and through them the front are
+                                             timed without the window sums' pin loads and are
+                                             optimistic there. The unit top fd_carrier, now split into
+                                             frame, delay line and tag modules, has not been timed. At
+                                             LANES = 8 the worst reference gap of the tests (135 lanes)
+                                             stays below the 143 that the back look-ahead covers, so
+                                             the look-ahead assertion has not been driven to its limit.
 Frequency search accuracy                    The coarse trials test four angles and the fine trials 32,
                                              1/128 turn apart, on a capture of 128 symbols. The result
                                              must land within the pull-in range of the pilot tracking
@@ -370,9 +377,10 @@ Dispersion scan not synthesized              The scan engine (fd_cdc_scan) times
 Stage valid fanout into lane modules         The front end's correction and deskew modules (per pair of
                                              samples), the Farrow interpolator (per output), carrier
                                              recovery (lanes, the front's lane modules, window values,
-                                             level shifters and output lanes), the equalizer's filter
-                                             and guard lanes and the demapper keep a copy of the valid
-                                             pipeline per group of lanes, and every child input pin is
+                                             level shifters, lane-info slices and output lanes), the
+                                             equalizer's filter and guard lanes and the demapper keep a
+                                             copy of the valid pipeline per group of lanes or per slice,
+                                             and every child input pin is
                                              loaded in its parent's timing run, so the fanout shows in
                                              the slack. The gradient engine's lane valid is the OR of
                                              the two paths' eligibility, formed without a register in
