@@ -38,48 +38,72 @@ module fd_eq_error
     24'd25088
   };
 
-  // Stage registers
-  logic valid_q1;
-  logic valid_q2;
-  logic valid_q3;
-  logic valid_q4;
-  logic valid_q5;
+  // Stage valids and delay chains, each chain from the stage that forms its value
+  localparam int STAGES = 5;
+  localparam int SYMBOL_STAGES = 4;
+  localparam int CONTROL_STAGES = 2;
+  localparam int POWER_STAGES = 2;
 
-  // Stage 1 squares
+  typedef struct packed {
+    eq_mode_e mode;
+    format_e  format;
+  } control_t;
+
+  logic [STAGES-1:0] valid_q;
+  cplx_t [SYMBOL_STAGES-1:0] symbol_q;
+  control_t [CONTROL_STAGES-1:0] control_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[STAGES-2:0], in_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      symbol_q[0]  <= in_symbol;
+      control_q[0] <= '{mode: in_mode, format: in_format};
+    end
+    for (int stage = 1; stage < SYMBOL_STAGES; stage++) begin
+      if (valid_q[stage-1]) begin
+        symbol_q[stage] <= symbol_q[stage-1];
+      end
+    end
+    for (int stage = 1; stage < CONTROL_STAGES; stage++) begin
+      if (valid_q[stage-1]) begin
+        control_q[stage] <= control_q[stage-1];
+      end
+    end
+  end
+
+  // Squares
   logic [2*DATA_W-1:0] square_re_q1;
   logic [2*DATA_W-1:0] square_im_q1;
-  cplx_t symbol_q1;
-  eq_mode_e mode_q1;
-  format_e format_q1;
 
-  // Squares register
   always_ff @(posedge clk) begin
     if (in_valid) begin
       square_re_q1 <= (2 * DATA_W)'(in_symbol.re) * (2 * DATA_W)'(in_symbol.re);
       square_im_q1 <= (2 * DATA_W)'(in_symbol.im) * (2 * DATA_W)'(in_symbol.im);
-      symbol_q1 <= in_symbol;
-      mode_q1 <= in_mode;
-      format_q1 <= in_format;
     end
   end
 
-  // Stage 2 power
-  logic [POWER_SQ_W-1:0] power_q2;
-  cplx_t symbol_q2;
-  eq_mode_e mode_q2;
-  format_e format_q2;
+  // Power, kept to the distance stage
+  logic [POWER_STAGES-1:0][POWER_SQ_W-1:0] power_q;
 
-  // Power register
   always_ff @(posedge clk) begin
-    if (valid_q1) begin
-      power_q2  <= square_re_q1 + square_im_q1;
-      symbol_q2 <= symbol_q1;
-      mode_q2   <= mode_q1;
-      format_q2 <= format_q1;
+    if (valid_q[0]) begin
+      power_q[0] <= square_re_q1 + square_im_q1;
+    end
+    for (int stage = 1; stage < POWER_STAGES; stage++) begin
+      if (valid_q[stage]) begin
+        power_q[stage] <= power_q[stage-1];
+      end
     end
   end
 
-  assign out_power = power_q2;
+  assign out_power = power_q[0];
 
   // Radius selection, thresholds scaled to the measured power
   logic [POWER_SQ_W-1:0] radius_cma;
@@ -87,12 +111,10 @@ module fd_eq_error
   logic [POWER_SQ_W-1:0] radius_64qam;
   logic [POWER_SQ_W-1:0] radius_rde;
   logic [POWER_SQ_W-1:0] radius_q3;
-  logic [POWER_SQ_W-1:0] power_q3;
-  cplx_t symbol_q3;
 
   // Ring radius select
   always_comb begin
-    case (format_q2)
+    case (control_q[1].format)
       FMT_16QAM: radius_cma = CMA_16QAM;
       FMT_64QAM: radius_cma = CMA_64QAM;
       default:   radius_cma = CMA_QPSK;
@@ -100,19 +122,19 @@ module fd_eq_error
 
     radius_16qam = RING_16QAM[RINGS_16QAM-1];
     for (int ring = RINGS_16QAM - 2; ring >= 0; ring--) begin
-      if (THRESHOLD_W'(power_q2) <= in_thresholds.qam16[ring]) begin
+      if (THRESHOLD_W'(power_q[0]) <= in_thresholds.qam16[ring]) begin
         radius_16qam = RING_16QAM[ring];
       end
     end
 
     radius_64qam = RING_64QAM[RINGS_64QAM-1];
     for (int ring = RINGS_64QAM - 2; ring >= 0; ring--) begin
-      if (THRESHOLD_W'(power_q2) <= in_thresholds.qam64[ring]) begin
+      if (THRESHOLD_W'(power_q[0]) <= in_thresholds.qam64[ring]) begin
         radius_64qam = RING_64QAM[ring];
       end
     end
 
-    case (format_q2)
+    case (control_q[1].format)
       FMT_16QAM: radius_rde = radius_16qam;
       FMT_64QAM: radius_rde = radius_64qam;
       default:   radius_rde = CMA_QPSK;
@@ -121,22 +143,18 @@ module fd_eq_error
 
   // Radius register
   always_ff @(posedge clk) begin
-    if (valid_q2) begin
-      radius_q3 <= (mode_q2 == EQ_RDE) ? radius_rde : radius_cma;
-      power_q3  <= power_q2;
-      symbol_q3 <= symbol_q2;
+    if (valid_q[1]) begin
+      radius_q3 <= (control_q[1].mode == EQ_RDE) ? radius_rde : radius_cma;
     end
   end
 
   // Distance from the radius
   logic signed [RADIUS_W-1:0] distance_q4;
-  cplx_t symbol_q4;
 
   // Distance register
   always_ff @(posedge clk) begin
-    if (valid_q3) begin
-      distance_q4 <= $signed({1'b0, radius_q3}) - $signed({1'b0, power_q3});
-      symbol_q4   <= symbol_q3;
+    if (valid_q[2]) begin
+      distance_q4 <= $signed({1'b0, radius_q3}) - $signed({1'b0, power_q[1]});
     end
   end
 
@@ -146,9 +164,9 @@ module fd_eq_error
 
   // Product register
   always_ff @(posedge clk) begin
-    if (valid_q4) begin
-      product_re_q5 <= PRODUCT_W'(symbol_q4.re) * PRODUCT_W'(distance_q4);
-      product_im_q5 <= PRODUCT_W'(symbol_q4.im) * PRODUCT_W'(distance_q4);
+    if (valid_q[3]) begin
+      product_re_q5 <= PRODUCT_W'(symbol_q[3].re) * PRODUCT_W'(distance_q4);
+      product_im_q5 <= PRODUCT_W'(symbol_q[3].im) * PRODUCT_W'(distance_q4);
     end
   end
 
@@ -159,26 +177,9 @@ module fd_eq_error
 
   // Output register
   always_ff @(posedge clk) begin
-    if (valid_q5) begin
+    if (valid_q[4]) begin
       out_error.re <= round_saturate(product_re_q5);
       out_error.im <= round_saturate(product_im_q5);
-    end
-  end
-
-  // Valid pipeline
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_q1 <= 1'b0;
-      valid_q2 <= 1'b0;
-      valid_q3 <= 1'b0;
-      valid_q4 <= 1'b0;
-      valid_q5 <= 1'b0;
-    end else begin
-      valid_q1 <= in_valid;
-      valid_q2 <= valid_q1;
-      valid_q3 <= valid_q2;
-      valid_q4 <= valid_q3;
-      valid_q5 <= valid_q4;
     end
   end
 
