@@ -1,7 +1,8 @@
-// Block gradient of the 60 equalizer taps. Every lane forms the error times
-// the conjugate reduced sample for each filter and tap, and one adder tree per
-// tap component sums the lanes. The sum is rounded to the block mean, so its
-// scale does not depend on LANES.
+// Block gradient of the 60 equalizer taps. For every tap, each lane forms its
+// error times the conjugate reduced sample under the tap for the four filters,
+// and the tap's sum module adds the lanes and rounds to the block mean. The
+// engine is split by tap rather than by lane, because each tap's sums run
+// across every lane.
 module fd_eq_gradient
   import fd_pkg::*;
   import fd_equalizer_pkg::*;
@@ -17,34 +18,11 @@ module fd_eq_gradient
     output grad_set_t  out_gradient
 );
 
-  localparam int SUM_W = GRAD_TERM_W + LANE_W;
-  localparam int LANE_LATENCY = 2;
+  localparam int PRODUCT_LATENCY = 2;
   localparam int TREE_LATENCY = (LANE_W + 1) / 2;
-  localparam int TAG_LATENCY = LANE_LATENCY + TREE_LATENCY;
+  localparam int TAG_LATENCY = PRODUCT_LATENCY + TREE_LATENCY + 1;
 
-  // Lane products
-  logic [LANES-1:0][GRAD_COLUMNS-1:0][GRAD_TERM_W-1:0] lane_term;
-  logic [GRAD_COLUMNS-1:0][LANES-1:0][GRAD_TERM_W-1:0] column_term;
-
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    fd_eq_gradient_lane u_lane (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .in_valid    (in_valid),
-        .in_error_x  (in_error.x[lane]),
-        .in_error_y  (in_error.y[lane]),
-        .in_samples_x(in_samples.x[2*lane+:TAPS]),
-        .in_samples_y(in_samples.y[2*lane+:TAPS]),
-        .out_term    (lane_term[lane])
-    );
-
-    // Lane terms by column
-    for (genvar column = 0; column < GRAD_COLUMNS; column++) begin : g_column
-      assign column_term[column][lane] = lane_term[lane][column];
-    end
-  end
-
-  // Tag beside lanes and trees
+  // Tag beside products, trees and rounding
   logic [TAG_LATENCY-1:0] tag_valid_q;
   grad_tag_t [TAG_LATENCY-1:0] tag_q;
 
@@ -67,47 +45,46 @@ module fd_eq_gradient
     end
   end
 
-  // Lane sums per tap component
-  logic [GRAD_COLUMNS-1:0][SUM_W-1:0] sum;
-  logic [GRAD_COLUMNS-1:0] sum_valid;
+  assign out_valid = tag_valid_q[TAG_LATENCY-1];
+  assign out_tag   = tag_q[TAG_LATENCY-1];
 
-  for (genvar column = 0; column < GRAD_COLUMNS; column++) begin : g_tree
-    fd_adder_tree #(
-        .COLUMNS(1),
-        .N      (LANES),
-        .IN_W   (GRAD_TERM_W)
-    ) u_tree (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (tag_valid_q[LANE_LATENCY-1]),
-        .in_data  (column_term[column]),
-        .out_valid(sum_valid[column]),
-        .out_sum  (sum[column])
-    );
-  end
+  // Per-tap products and sums
+  for (genvar tap = 0; tap < TAPS; tap++) begin : g_tap
+    logic [LANES-1:0][FILTERS-1:0][GRAD_TERM_W-1:0] lane_term_re;
+    logic [LANES-1:0][FILTERS-1:0][GRAD_TERM_W-1:0] lane_term_im;
+    logic [GRAD_COLUMNS-1:0][LANES-1:0][GRAD_TERM_W-1:0] column_term;
+    grad_t [FILTERS-1:0] tap_gradient;
 
-  // Block mean
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_valid <= 1'b0;
-    end else begin
-      out_valid <= &sum_valid;
-    end
-  end
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      fd_eq_gradient_tap u_tap (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .in_valid   (in_valid),
+          .in_error_x (in_error.x[lane]),
+          .in_error_y (in_error.y[lane]),
+          .in_sample_x(in_samples.x[2*lane+tap]),
+          .in_sample_y(in_samples.y[2*lane+tap]),
+          .out_term_re(lane_term_re[lane]),
+          .out_term_im(lane_term_im[lane])
+      );
 
-  always_ff @(posedge clk) begin
-    if (&sum_valid) begin
-      for (int filter = 0; filter < FILTERS; filter++) begin
-        for (int tap = 0; tap < TAPS; tap++) begin
-          out_gradient[filter][tap].re <= GRAD_W'(fd_math_pkg::round_saturate(
-              $signed(sum[2*(filter*TAPS+tap)]), SUM_W, GRAD_W, LANE_W
-          ));
-          out_gradient[filter][tap].im <= GRAD_W'(fd_math_pkg::round_saturate(
-              $signed(sum[2*(filter*TAPS+tap)+1]), SUM_W, GRAD_W, LANE_W
-          ));
-        end
+      // Real then imaginary part of each filter
+      for (genvar filter = 0; filter < FILTERS; filter++) begin : g_filter
+        assign column_term[2*filter][lane]   = lane_term_re[lane][filter];
+        assign column_term[2*filter+1][lane] = lane_term_im[lane][filter];
       end
-      out_tag <= tag_q[TAG_LATENCY-1];
+    end
+
+    fd_eq_gradient_sum u_sum (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .in_valid    (tag_valid_q[PRODUCT_LATENCY-1]),
+        .in_term     (column_term),
+        .out_gradient(tap_gradient)
+    );
+
+    for (genvar filter = 0; filter < FILTERS; filter++) begin : g_gradient
+      assign out_gradient[filter][tap] = tap_gradient[filter];
     end
   end
 

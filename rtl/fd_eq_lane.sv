@@ -1,7 +1,7 @@
 // One equalizer lane: the butterfly output of one symbol time for both
-// polarizations. Each of the 60 complex products has its own stage, the
-// complex add takes the next one, and four adder trees sum the 30 terms of
-// each output component before the final rounding.
+// polarizations. Each tap module forms the four filters' products of its tap,
+// and the lane's sum module adds the 30 terms of each output component and
+// rounds them. The lane is split by tap so that every piece can be laid out.
 module fd_eq_lane
   import fd_pkg::*;
   import fd_equalizer_pkg::*;
@@ -16,75 +16,44 @@ module fd_eq_lane
     output cplx_t                out_y
 );
 
-  // Local widths
-  localparam int PROD_W = COEF_W + DATA_W;
-  typedef logic signed [PROD_W-1:0] product_t;
-  localparam int TERM_W = PROD_W + 1;
-  localparam int TERMS = 2 * TAPS;
-  localparam int SUM_W = TERM_W + $clog2(TERMS);
+  // Tap terms
+  logic [TAPS-1:0][FILTERS-1:0][FILTER_TERM_W-1:0] tap_term_re;
+  logic [TAPS-1:0][FILTERS-1:0][FILTER_TERM_W-1:0] tap_term_im;
+  logic [LANE_COLUMNS-1:0][FILTER_TERMS-1:0][FILTER_TERM_W-1:0] term;
 
-  // Round and saturate
-  function automatic comp_t round_saturate(logic signed [SUM_W-1:0] value);
-    return DATA_W'(fd_math_pkg::round_saturate(value, SUM_W, DATA_W, OUT_SHIFT));
-  endfunction
+  for (genvar tap = 0; tap < TAPS; tap++) begin : g_tap
+    coef_t [FILTERS-1:0] tap_coef;
 
-  // Real products
-  product_t [FILTERS-1:0][TAPS-1:0] product_rr_q1;
-  product_t [FILTERS-1:0][TAPS-1:0] product_ii_q1;
-  product_t [FILTERS-1:0][TAPS-1:0] product_ri_q1;
-  product_t [FILTERS-1:0][TAPS-1:0] product_ir_q1;
+    for (genvar filter = 0; filter < FILTERS; filter++) begin : g_filter
+      assign tap_coef[filter] = in_coef[filter][tap];
+    end
+
+    fd_eq_lane_tap u_tap (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .in_valid   (in_valid),
+        .in_x       (in_x[tap]),
+        .in_y       (in_y[tap]),
+        .in_coef    (tap_coef),
+        .out_term_re(tap_term_re[tap]),
+        .out_term_im(tap_term_im[tap])
+    );
+
+    // Terms by output component, the X or Y input filter first
+    assign term[LANE_COLUMN_X_RE][tap]      = tap_term_re[tap][FILTER_XX];
+    assign term[LANE_COLUMN_X_RE][TAPS+tap] = tap_term_re[tap][FILTER_XY];
+    assign term[LANE_COLUMN_X_IM][tap]      = tap_term_im[tap][FILTER_XX];
+    assign term[LANE_COLUMN_X_IM][TAPS+tap] = tap_term_im[tap][FILTER_XY];
+    assign term[LANE_COLUMN_Y_RE][tap]      = tap_term_re[tap][FILTER_YX];
+    assign term[LANE_COLUMN_Y_RE][TAPS+tap] = tap_term_re[tap][FILTER_YY];
+    assign term[LANE_COLUMN_Y_IM][tap]      = tap_term_im[tap][FILTER_YX];
+    assign term[LANE_COLUMN_Y_IM][TAPS+tap] = tap_term_im[tap][FILTER_YY];
+  end
+
+  // Term stage valids
   logic valid_q1;
-
-  // Samples under taps
-  cplx_t [FILTERS-1:0][TAPS-1:0] sample;
-
-  always_comb begin
-    for (int tap = 0; tap < TAPS; tap++) begin
-      sample[FILTER_XX][tap] = in_x[tap];
-      sample[FILTER_XY][tap] = in_y[tap];
-      sample[FILTER_YX][tap] = in_x[tap];
-      sample[FILTER_YY][tap] = in_y[tap];
-    end
-  end
-
-  // Products register
-  always_ff @(posedge clk) begin
-    if (in_valid) begin
-      for (int filter = 0; filter < FILTERS; filter++) begin
-        for (int tap = 0; tap < TAPS; tap++) begin
-          product_rr_q1[filter][tap] <= PROD_W'(in_coef[filter][tap].re)
-              * PROD_W'(sample[filter][tap].re);
-          product_ii_q1[filter][tap] <= PROD_W'(in_coef[filter][tap].im)
-              * PROD_W'(sample[filter][tap].im);
-          product_ri_q1[filter][tap] <= PROD_W'(in_coef[filter][tap].re)
-              * PROD_W'(sample[filter][tap].im);
-          product_ir_q1[filter][tap] <= PROD_W'(in_coef[filter][tap].im)
-              * PROD_W'(sample[filter][tap].re);
-        end
-      end
-    end
-  end
-
-  // Complex add
-  logic [FILTERS-1:0][TAPS-1:0][TERM_W-1:0] term_re_q2;
-  logic [FILTERS-1:0][TAPS-1:0][TERM_W-1:0] term_im_q2;
   logic valid_q2;
 
-  // Terms register
-  always_ff @(posedge clk) begin
-    if (valid_q1) begin
-      for (int filter = 0; filter < FILTERS; filter++) begin
-        for (int tap = 0; tap < TAPS; tap++) begin
-          term_re_q2[filter][tap] <= TERM_W'(product_rr_q1[filter][tap])
-              - TERM_W'(product_ii_q1[filter][tap]);
-          term_im_q2[filter][tap] <= TERM_W'(product_ri_q1[filter][tap])
-              + TERM_W'(product_ir_q1[filter][tap]);
-        end
-      end
-    end
-  end
-
-  // Stage valids
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q1 <= 1'b0;
@@ -95,47 +64,14 @@ module fd_eq_lane
     end
   end
 
-  // Output adder trees
-  localparam int COLUMN_X_RE = 0;
-  localparam int COLUMN_X_IM = 1;
-  localparam int COLUMN_Y_RE = 2;
-  localparam int COLUMN_Y_IM = 3;
-  localparam int COLUMNS = 4;
-
-  logic [COLUMNS-1:0][SUM_W-1:0] sum;
-  logic sum_valid;
-
-  // Adder tree
-  fd_adder_tree #(
-      .COLUMNS(COLUMNS),
-      .N      (TERMS),
-      .IN_W   (TERM_W)
-  ) u_tree (
-      .clk(clk),
-      .rst_n(rst_n),
+  // Output sums
+  fd_eq_lane_sum u_sum (
+      .clk     (clk),
+      .rst_n   (rst_n),
       .in_valid(valid_q2),
-      .in_data({
-        term_im_q2[FILTER_YY],
-        term_im_q2[FILTER_YX],
-        term_re_q2[FILTER_YY],
-        term_re_q2[FILTER_YX],
-        term_im_q2[FILTER_XY],
-        term_im_q2[FILTER_XX],
-        term_re_q2[FILTER_XY],
-        term_re_q2[FILTER_XX]
-      }),
-      .out_valid(sum_valid),
-      .out_sum(sum)
+      .in_term (term),
+      .out_x   (out_x),
+      .out_y   (out_y)
   );
-
-  // Rounding and saturation
-  always_ff @(posedge clk) begin
-    if (sum_valid) begin
-      out_x.re <= round_saturate($signed(sum[COLUMN_X_RE]));
-      out_x.im <= round_saturate($signed(sum[COLUMN_X_IM]));
-      out_y.re <= round_saturate($signed(sum[COLUMN_Y_RE]));
-      out_y.im <= round_saturate($signed(sum[COLUMN_Y_IM]));
-    end
-  end
 
 endmodule

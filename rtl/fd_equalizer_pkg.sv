@@ -47,8 +47,15 @@ package fd_equalizer_pkg;
   localparam int THRESHOLDS_16QAM = 2;
   localparam int THRESHOLDS_64QAM = 8;
 
-  // Gradient and guard tree terms
-  localparam int GRAD_COLUMNS = 2 * FILTERS * TAPS;
+  // Filter, gradient and guard tree terms
+  localparam int FILTER_TERM_W = COEF_W + DATA_W + 1;
+  localparam int FILTER_TERMS = 2 * TAPS;
+  localparam int LANE_COLUMN_X_RE = 0;
+  localparam int LANE_COLUMN_X_IM = 1;
+  localparam int LANE_COLUMN_Y_RE = 2;
+  localparam int LANE_COLUMN_Y_IM = 3;
+  localparam int LANE_COLUMNS = 4;
+  localparam int GRAD_COLUMNS = 2 * FILTERS;
   localparam int GRAD_TERM_W = ERR_W + RED_W + 1;
   localparam int GUARD_COLUMNS = 2 * GUARD_LAGS + 2;
   localparam int GUARD_POWER_X = 2 * GUARD_LAGS;
