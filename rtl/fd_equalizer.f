@@ -11,4 +11,6 @@ rtl/fd_eq_taps.sv
 rtl/fd_eq_centroid.sv
 rtl/fd_eq_guard_lane.sv
 rtl/fd_eq_guard.sv
+rtl/fd_eq_config.sv
+rtl/fd_eq_queues.sv
 rtl/fd_equalizer.sv

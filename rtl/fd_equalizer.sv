@@ -34,12 +34,9 @@ module fd_equalizer
 
   // Local widths
   localparam int RED_BLOCK_W = $bits(red_block_t);
-  localparam int GRAD_SET_W = $bits(grad_set_t);
   localparam int GRAD_TAG_W = $bits(grad_tag_t);
   // Two samples beyond the window history, for the block after a repeated symbol
   localparam int HISTORY_KEPT = HISTORY + 2;
-  localparam int AGE_W = $clog2(DELAY_EQ_LONG + 1);
-  localparam int AGE_MAX = (1 << AGE_W) - 1;
   localparam int SIGNED_MIRROR_W = MIRROR_W + 2;
 
   // Sideband and queue words
@@ -90,172 +87,84 @@ module fd_equalizer
     return reduced;
   endfunction
 
-  // Configuration copy
-  eq_cfg_t cfg_q;
+  // Block configuration
   eq_cfg_t block_cfg;
   logic in_marked;
+  logic signed [1:0] centre_step;
+  logic [BLOCK_AGE_W-1:0] centre_age;
+  logic signed [1:0] last_centre_step;
+  logic [BLOCK_AGE_W-1:0] dd_run;
+  logic shift_x_row;
+  logic [1:0][TAP_INDEX_W-1:0] read_main_tap;
 
   assign in_marked = tr_eq_valid && tr_eq_tag.commit;
-  assign block_cfg = in_marked ? ctrl_eq_cfg : cfg_q;
 
-  fd_cfg_copy #(
-      .WIDTH($bits(eq_cfg_t))
-  ) u_cfg_copy (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .load      (in_marked),
-      .load_index(1'b0),
-      .active_cfg(ctrl_eq_cfg),
-      .copy_cfg  (cfg_q)
+  fd_eq_config u_config (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .in_valid            (tr_eq_valid),
+      .in_marked           (in_marked),
+      .in_centre_step      (centre_step),
+      .in_active_cfg       (ctrl_eq_cfg),
+      .in_main_tap         (read_main_tap),
+      .out_cfg             (block_cfg),
+      .out_centre_age      (centre_age),
+      .out_last_centre_step(last_centre_step),
+      .out_dd_run          (dd_run),
+      .out_shift_x_row     (shift_x_row)
   );
 
-  // Gradient queue addresses and flags
-  logic [SHORT_ADDR_W-1:0] short_read_addr;
-  logic [LONG_ADDR_W-1:0] long_read_addr;
-  logic [SHORT_DEPTH-1:0] short_flag_q;
-  logic [SHORT_DEPTH-1:0] short_rde_q;
-  logic [LONG_DEPTH-1:0] long_flag_q;
-  logic [SHORT_DEPTH-1:0] reload_q;
-  logic [SHORT_DEPTH-1:0][MIRROR_W-1:0] mirror_q;
-  logic [SHORT_DEPTH-1:0][1:0][TAP_INDEX_W-1:0] main_tap_q;
+  // Gradient queues
   logic guard_valid;
   logic [SHORT_ADDR_W-1:0] guard_slot;
   logic guard_trigger;
   centroid_fb_t centroid;
-  logic centroid_valid;
   logic [MIRROR_W-1:0] centroid_mirror;
   logic [1:0][TAP_INDEX_W-1:0] centroid_main_tap;
-
-  // Engine output and queue write signals
   logic gradient_valid;
   grad_tag_t gradient_tag;
   grad_set_t gradient;
-  logic [SHORT_ADDR_W-1:0] own_slot;
-  logic short_write;
-  logic [SHORT_ADDR_W-1:0] short_write_addr;
-  grad_set_t short_write_gradient;
-  logic long_write;
-  logic [LONG_ADDR_W-1:0] long_write_addr;
-  grad_set_t long_write_gradient;
+  logic read_short_flag;
+  logic read_short_rde;
+  logic read_long_flag;
+  logic read_reload;
+  logic [MIRROR_W-1:0] read_mirror;
+  grad_set_t short_read_gradient;
+  grad_set_t long_read_gradient;
+  logic [SEQ_W-1:0] newest_seq;
 
-  // Both depths divide the seq range, so the low seq bits address a slot.
-  assign own_slot        = tr_eq_tag.seq[SHORT_ADDR_W-1:0];
-  assign short_read_addr = tr_eq_tag.seq[SHORT_ADDR_W-1:0] - SHORT_ADDR_W'(DELAY_EQ_SHORT);
-  assign long_read_addr  = tr_eq_tag.seq[LONG_ADDR_W-1:0] - LONG_ADDR_W'(DELAY_EQ_LONG);
+  fd_eq_queues u_queues (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .in_valid            (tr_eq_valid),
+      .in_seq              (tr_eq_tag.seq),
+      .in_reload           (in_marked && block_cfg.y_reload),
+      .in_guard_valid      (guard_valid),
+      .in_guard_slot       (guard_slot),
+      .in_guard_trigger    (guard_trigger),
+      .in_centroid_valid   (centroid.valid),
+      .in_centroid_slot    (centroid.seq[SHORT_ADDR_W-1:0]),
+      .in_centroid_mirror  (centroid_mirror),
+      .in_centroid_main_tap(centroid_main_tap),
+      .in_gradient_valid   (gradient_valid),
+      .in_gradient_tag     (gradient_tag),
+      .in_gradient         (gradient),
+      .out_short_flag      (read_short_flag),
+      .out_short_rde       (read_short_rde),
+      .out_long_flag       (read_long_flag),
+      .out_reload          (read_reload),
+      .out_mirror          (read_mirror),
+      .out_main_tap        (read_main_tap),
+      .out_short_gradient  (short_read_gradient),
+      .out_long_gradient   (long_read_gradient),
+      .out_newest_seq      (newest_seq)
+  );
 
-  // Queue flag registers
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      short_flag_q <= '0;
-      short_rde_q  <= '0;
-      long_flag_q  <= '0;
-      reload_q     <= '0;
-      mirror_q     <= '0;
-      main_tap_q   <= {(2 * SHORT_DEPTH) {TAP_INDEX_W'(CENTER_TAP)}};
-    end else begin
-      // A block's own slot is the one its update read frees, so a reload
-      // command is written over the cleared flag in the same cycle
-      if (tr_eq_valid) begin
-        short_flag_q[short_read_addr] <= 1'b0;
-        long_flag_q[long_read_addr]   <= 1'b0;
-        reload_q[short_read_addr]     <= 1'b0;
-        reload_q[own_slot]            <= in_marked && block_cfg.y_reload;
-      end
-      if (guard_valid && guard_trigger) begin
-        reload_q[guard_slot] <= 1'b1;
-      end
-      if (centroid_valid) begin
-        mirror_q[centroid.seq[SHORT_ADDR_W-1:0]] <= centroid_mirror;
-        main_tap_q[centroid.seq[SHORT_ADDR_W-1:0]] <= centroid_main_tap;
-      end
-      if (short_write) begin
-        short_flag_q[short_write_addr] <= gradient_tag.apply;
-        short_rde_q[short_write_addr]  <= gradient_tag.rde;
-      end
-      if (long_write) begin
-        long_flag_q[long_write_addr] <= 1'b1;
-      end
-    end
-  end
-
-  // Blocks since the last centering step, saturating. Gradients formed
-  // before a step are discarded, and a reload found before it moves with the X row.
-  logic signed [1:0] centre_step;
-  logic [AGE_W-1:0] centre_age_q;
-  logic [AGE_W-1:0] centre_age;
-  logic signed [1:0] last_centre_step_q;
-  logic signed [1:0] last_centre_step;
+  // A reload found before a centering step moves with the X row
   logic signed [SIGNED_MIRROR_W-1:0] mirror_adjusted;
 
-  assign centre_step = tr_eq_centre.step;
-  assign centre_age = (centre_step != '0) ? '0 : centre_age_q;
-  assign last_centre_step = (centre_step != '0) ? centre_step : last_centre_step_q;
-  assign mirror_adjusted = SIGNED_MIRROR_W'(mirror_q[short_read_addr])
-      + ((centre_age < AGE_W'(DELAY_EQ_SHORT)) ? SIGNED_MIRROR_W'(last_centre_step) * 4 : '0);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      centre_age_q       <= AGE_W'(AGE_MAX);
-      last_centre_step_q <= '0;
-    end else if (tr_eq_valid) begin
-      centre_age_q       <= (centre_age == AGE_W'(AGE_MAX)) ? centre_age : centre_age + 1'b1;
-      last_centre_step_q <= last_centre_step;
-    end
-  end
-
-  // Row moved by a Y-row shift. The Y row moves by 2s taps unless its main
-  // tap would leave the filter while the X row, moved by -2s instead, keeps
-  // its own. Either move gives the same distance between the outputs, and a
-  // row that already sits at an edge must not lose its main tap. The main
-  // taps are those of the block DELAY_EQ_SHORT earlier, moved with any
-  // centering step since.
-  localparam int LANDING_W = TAP_INDEX_W + 3;
-  localparam int LANDING_LOW = 0;
-  localparam int LANDING_HIGH = TAPS - 1;
-
-  logic signed [LANDING_W-1:0] main_tap_moved[2];
-  logic signed [LANDING_W-1:0] main_tap_x;
-  logic signed [LANDING_W-1:0] main_tap_y;
-  logic signed [LANDING_W-1:0] landing_x;
-  logic signed [LANDING_W-1:0] landing_y;
-  logic shift_x_row;
-
-  always_comb begin
-    for (int row = 0; row < 2; row++) begin
-      main_tap_moved[row] = $signed(LANDING_W'(main_tap_q[short_read_addr][row])) +
-          ((centre_age < AGE_W'(DELAY_EQ_SHORT)) ? LANDING_W'(2 * last_centre_step) : '0);
-    end
-    if (block_cfg.tap_init) begin
-      main_tap_x = LANDING_W'(CENTER_TAP);
-      main_tap_y = LANDING_W'(CENTER_TAP);
-    end else if (block_cfg.row_exchange) begin
-      main_tap_x = main_tap_moved[1];
-      main_tap_y = main_tap_moved[0];
-    end else begin
-      main_tap_x = main_tap_moved[0];
-      main_tap_y = main_tap_moved[1];
-    end
-    landing_x = main_tap_x - LANDING_W'(2 * block_cfg.y_shift);
-    landing_y = main_tap_y + LANDING_W'(2 * block_cfg.y_shift);
-    shift_x_row = (landing_y < LANDING_W'(LANDING_LOW) || landing_y > LANDING_W'(LANDING_HIGH))
-        && landing_x >= LANDING_W'(LANDING_LOW) && landing_x <= LANDING_W'(LANDING_HIGH);
-  end
-
-  // Consecutive DD blocks up to the newest, saturating. A DD gradient is used
-  // only if every block after its own, up to the one it lands on, is DD.
-  logic [AGE_W-1:0] dd_run_q;
-  logic [AGE_W-1:0] dd_run;
-
-  assign dd_run = !tr_eq_valid ? dd_run_q : (block_cfg.mode != EQ_DD) ? '0
-      : (dd_run_q == AGE_W'(AGE_MAX)) ? dd_run_q : dd_run_q + 1'b1;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dd_run_q <= '0;
-    end else if (tr_eq_valid) begin
-      dd_run_q <= dd_run;
-    end
-  end
+  assign mirror_adjusted = SIGNED_MIRROR_W'(read_mirror)
+      + ((centre_age < BLOCK_AGE_W'(DELAY_EQ_SHORT)) ? SIGNED_MIRROR_W'(last_centre_step) * 4 : '0);
 
   // Input window and block controls
   cplx_t [HISTORY_KEPT-1:0] history_x_q;
@@ -278,6 +187,8 @@ module fd_equalizer
   logic short_use_q1;
   logic short_rde_q1;
   logic long_use_q1;
+
+  assign centre_step = tr_eq_centre.step;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -316,16 +227,16 @@ module fd_equalizer
       freeze_q1 <= block_cfg.freeze;
       y_shift_q1 <= in_marked ? block_cfg.y_shift : '0;
       shift_x_row_q1 <= shift_x_row;
-      reload_q1 <= reload_q[short_read_addr];
+      reload_q1 <= read_reload;
       mirror_q1 <= mirror_adjusted;
       centre_step_q1 <= centre_step;
       mu_cma_q1 <= block_cfg.mu_shift_cma;
       mu_rde_q1 <= block_cfg.mu_shift_rde;
       mu_dd_q1 <= block_cfg.mu_shift_dd;
-      short_use_q1 <= short_flag_q[short_read_addr] && centre_age >= AGE_W'(DELAY_EQ_SHORT);
-      short_rde_q1 <= short_rde_q[short_read_addr];
-      long_use_q1 <= long_flag_q[long_read_addr] && centre_age >= AGE_W'(DELAY_EQ_LONG)
-          && dd_run >= AGE_W'(DELAY_EQ_LONG);
+      short_use_q1 <= read_short_flag && centre_age >= BLOCK_AGE_W'(DELAY_EQ_SHORT);
+      short_rde_q1 <= read_short_rde;
+      long_use_q1 <= read_long_flag && centre_age >= BLOCK_AGE_W'(DELAY_EQ_LONG)
+          && dd_run >= BLOCK_AGE_W'(DELAY_EQ_LONG);
     end
   end
 
@@ -360,38 +271,8 @@ module fd_equalizer
     end
   end
 
-  // Queued gradients and tap update
-  grad_set_t short_read_gradient;
-  grad_set_t long_read_gradient;
+  // Tap update
   coef_set_t coef;
-
-  // Short gradient queue
-  fd_ram_1r1w #(
-      .WIDTH(GRAD_SET_W),
-      .DEPTH(SHORT_DEPTH)
-  ) u_short_queue (
-      .clk         (clk),
-      .write_enable(short_write),
-      .write_addr  (short_write_addr),
-      .write_data  (short_write_gradient),
-      .read_enable (tr_eq_valid),
-      .read_addr   (short_read_addr),
-      .read_data   (short_read_gradient)
-  );
-
-  // Long gradient queue
-  fd_ram_1r1w #(
-      .WIDTH(GRAD_SET_W),
-      .DEPTH(LONG_DEPTH)
-  ) u_long_queue (
-      .clk         (clk),
-      .write_enable(long_write),
-      .write_addr  (long_write_addr),
-      .write_data  (long_write_gradient),
-      .read_enable (tr_eq_valid),
-      .read_addr   (long_read_addr),
-      .read_data   (long_read_gradient)
-  );
 
   // At most one step is due on a block, so one scaler serves both queues.
   logic step_use;
@@ -548,13 +429,6 @@ module fd_equalizer
       .read_data   (window_delay_read)
   );
 
-  // Newest block entered, including one entering now
-  logic [SEQ_W-1:0] last_seq_q;
-  logic seen_block_q;
-  logic [SEQ_W-1:0] newest_seq;
-
-  assign newest_seq = tr_eq_valid ? tr_eq_tag.seq : last_seq_q;
-
   // DD input delay line
   delay_line_word_t delay_line_read;
   logic dd_valid_q;
@@ -624,26 +498,6 @@ module fd_equalizer
       .out_gradient(gradient)
   );
 
-  // Short queue write
-  assign short_write          = gradient_valid && !gradient_tag.dd;
-  assign short_write_addr     = gradient_tag.seq[SHORT_ADDR_W-1:0];
-  assign short_write_gradient = gradient;
-
-  // A gradient whose update block has already entered is dropped, so that it
-  // cannot land on the block one queue depth later.
-  logic [SEQ_W-1:0] long_target_distance;
-  logic long_late;
-
-  // Long gradient age
-  assign long_target_distance = gradient_tag.seq + SEQ_W'(DELAY_EQ_LONG) - newest_seq;
-  assign long_late = (seen_block_q || tr_eq_valid)
-      && (long_target_distance == '0 || long_target_distance[SEQ_W-1]);
-
-  // Long queue write
-  assign long_write = gradient_valid && gradient_tag.dd && !long_late;
-  assign long_write_addr = gradient_tag.seq[LONG_ADDR_W-1:0];
-  assign long_write_gradient = gradient;
-
   // Tap centroids
   fd_eq_centroid u_centroid (
       .clk         (clk),
@@ -657,9 +511,7 @@ module fd_equalizer
       .out_main_tap(centroid_main_tap)
   );
 
-  // Centroid outputs
   assign eq_tr_centroid = centroid;
-  assign centroid_valid = centroid.valid;
 
   // Singularity guard
   fd_eq_guard u_guard (
@@ -704,8 +556,6 @@ module fd_equalizer
       error_valid_q <= '0;
       dd_valid_q <= 1'b0;
       cycle_q <= '0;
-      last_seq_q <= '0;
-      seen_block_q <= 1'b0;
     end else begin
       valid_q1 <= tr_eq_valid;
       valid_q2 <= valid_q1;
@@ -714,10 +564,6 @@ module fd_equalizer
       error_valid_q <= {error_valid_q[ERROR_LATENCY-2:0], eq_foe_valid};
       dd_valid_q <= cpr_eq_error.valid;
       cycle_q <= cycle_q + 1'b1;
-      if (tr_eq_valid) begin
-        last_seq_q   <= tr_eq_tag.seq;
-        seen_block_q <= 1'b1;
-      end
     end
   end
 

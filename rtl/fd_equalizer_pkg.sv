@@ -68,6 +68,8 @@ package fd_equalizer_pkg;
   localparam int SHORT_ADDR_W = $clog2(SHORT_DEPTH);
   localparam int LONG_ADDR_W = $clog2(LONG_DEPTH);
   localparam int WINDOW_DELAY_DEPTH = 16;
+  localparam int BLOCK_AGE_W = $clog2(DELAY_EQ_LONG + 1);
+  localparam int BLOCK_AGE_MAX = (1 << BLOCK_AGE_W) - 1;
   localparam int WINDOW_DELAY_ADDR_W = $clog2(WINDOW_DELAY_DEPTH);
 
   // Complex types

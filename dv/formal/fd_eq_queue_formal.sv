@@ -105,8 +105,8 @@ module fd_eq_queue_formal
   seq_t short_target;
   seq_t long_target;
 
-  assign short_read = tr_eq_valid && dut.short_read_addr == short_slot;
-  assign long_read = tr_eq_valid && dut.long_read_addr == long_slot;
+  assign short_read = tr_eq_valid && dut.u_queues.short_read_addr == short_slot;
+  assign long_read = tr_eq_valid && dut.u_queues.long_read_addr == long_slot;
   assign short_target = short_seq_q + seq_t'(DELAY_EQ_SHORT);
   assign long_target = long_seq_q + seq_t'(DELAY_EQ_LONG);
 
@@ -119,11 +119,11 @@ module fd_eq_queue_formal
     end else begin
       if (short_read) short_pending_q <= 1'b0;
       if (long_read) long_pending_q <= 1'b0;
-      if (dut.short_write && dut.short_write_addr == short_slot) begin
+      if (dut.u_queues.short_write && dut.u_queues.short_write_addr == short_slot) begin
         short_pending_q <= dut.gradient_tag.apply;
         short_seq_q <= dut.gradient_tag.seq;
       end
-      if (dut.long_write && dut.long_write_addr == long_slot) begin
+      if (dut.u_queues.long_write && dut.u_queues.long_write_addr == long_slot) begin
         long_pending_q <= 1'b1;
         long_seq_q <= dut.gradient_tag.seq;
       end
@@ -146,30 +146,31 @@ module fd_eq_queue_formal
       // The unit's own newest block is the harness's
       a_seq_start : assert (seen_q || next_seq_q == '0);
       a_seq_newest :
-      assert (seen_q == dut.seen_block_q && (!seen_q || dut.last_seq_q == next_seq_q - 1'b1));
+      assert (seen_q == dut.u_queues.seen_block_q
+          && (!seen_q || dut.u_queues.last_seq_q == next_seq_q - 1'b1));
       // The tracked gradient sits in the slot of its own block, its flag is
       // set exactly while it waits, its landing block has not entered, and
       // the block that reads it is the landing block
       if (SHORT_QUEUE) begin
         a_short_slot : assert (!short_pending_q || short_seq_q[SHORT_ADDR_W-1:0] == short_slot);
-        a_short_flag : assert (dut.short_flag_q[short_slot] == short_pending_q);
+        a_short_flag : assert (dut.u_queues.short_flag_q[short_slot] == short_pending_q);
         a_short_ahead :
         assert (!short_pending_q || (short_ahead != '0 && short_ahead <= seq_t'(DELAY_EQ_SHORT)));
         a_short_lands : assert (!(short_read && short_pending_q) || tr_eq_tag.seq == short_target);
         // Written before its landing block enters
         a_short_in_time :
-        assert (!dut.short_write || (write_ahead_short != '0
+        assert (!dut.u_queues.short_write || (write_ahead_short != '0
             && write_ahead_short <= seq_t'(DELAY_EQ_SHORT)));
       end
       if (LONG_QUEUE) begin
         a_long_slot : assert (!long_pending_q || long_seq_q[LONG_ADDR_W-1:0] == long_slot);
-        a_long_flag : assert (dut.long_flag_q[long_slot] == long_pending_q);
+        a_long_flag : assert (dut.u_queues.long_flag_q[long_slot] == long_pending_q);
         a_long_ahead :
         assert (!long_pending_q || (long_ahead != '0 && long_ahead <= seq_t'(DELAY_EQ_LONG)));
         a_long_lands : assert (!(long_read && long_pending_q) || tr_eq_tag.seq == long_target);
         // Dropped exactly when its landing block has already entered
         a_long_dropped_late :
-        assert (!(dut.gradient_valid && dut.gradient_tag.dd) || dut.long_write
+        assert (!(dut.gradient_valid && dut.gradient_tag.dd) || dut.u_queues.long_write
             == (write_ahead_long != '0 && write_ahead_long <= seq_t'(DELAY_EQ_LONG)));
       end
     end
