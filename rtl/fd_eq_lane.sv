@@ -2,6 +2,8 @@
 // polarizations. Each tap module forms the four filters' products of its tap,
 // and the lane's sum module adds the 30 terms of each output component and
 // rounds them. The lane is split by tap so that every piece can be laid out.
+// The valid arrives one cycle before the samples and coefficients, so that
+// each tap can take it from a copy of its own.
 module fd_eq_lane
   import fd_pkg::*;
   import fd_equalizer_pkg::*;
@@ -15,6 +17,19 @@ module fd_eq_lane
     output cplx_t                out_x,
     output cplx_t                out_y
 );
+
+  // Tap valid copies. Every tap has its own flop, because each tap registers
+  // 448 product bits on its valid. The synthesis flow keeps every *_replica_q
+  // flop apart.
+  logic [TAPS-1:0] tap_valid_replica_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tap_valid_replica_q <= '0;
+    end else begin
+      tap_valid_replica_q <= {TAPS{in_valid}};
+    end
+  end
 
   // Tap terms
   logic [TAPS-1:0][FILTERS-1:0][FILTER_TERM_W-1:0] tap_term_re;
@@ -31,7 +46,7 @@ module fd_eq_lane
     fd_eq_lane_tap u_tap (
         .clk        (clk),
         .rst_n      (rst_n),
-        .in_valid   (in_valid),
+        .in_valid   (tap_valid_replica_q[tap]),
         .in_x       (in_x[tap]),
         .in_y       (in_y[tap]),
         .in_coef    (tap_coef),
@@ -50,17 +65,16 @@ module fd_eq_lane
     assign term[LANE_COLUMN_Y_IM][TAPS+tap] = tap_term_im[tap][FILTER_YY];
   end
 
-  // Term stage valids
-  logic valid_q1;
-  logic valid_q2;
+  // Stage valids, from the tap copies to the terms
+  localparam int STAGES = 3;
+
+  logic [STAGES-1:0] valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_q1 <= 1'b0;
-      valid_q2 <= 1'b0;
+      valid_q <= '0;
     end else begin
-      valid_q1 <= in_valid;
-      valid_q2 <= valid_q1;
+      valid_q <= {valid_q[STAGES-2:0], in_valid};
     end
   end
 
@@ -68,7 +82,7 @@ module fd_eq_lane
   fd_eq_lane_sum u_sum (
       .clk     (clk),
       .rst_n   (rst_n),
-      .in_valid(valid_q2),
+      .in_valid(valid_q[STAGES-1]),
       .in_term (term),
       .out_x   (out_x),
       .out_y   (out_y)

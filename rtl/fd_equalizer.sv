@@ -303,8 +303,9 @@ module fd_equalizer
   );
 
   // Filter lane valid copies. Every group of eight lanes has its own flop,
-  // because each lane registers several thousand product bits on its valid.
-  // The synthesis flow keeps every *_replica_q flop apart.
+  // one cycle ahead of the window, and every lane then copies it once per
+  // tap, because each lane registers several thousand product bits on its
+  // valid. The synthesis flow keeps every *_replica_q flop apart.
   localparam int GROUP_LANES = 8;
   localparam int GROUPS = (LANES + GROUP_LANES - 1) / GROUP_LANES;
 
@@ -314,7 +315,7 @@ module fd_equalizer
     if (!rst_n) begin
       lane_valid_replica_q <= '0;
     end else begin
-      lane_valid_replica_q <= {GROUPS{valid_q2}};
+      lane_valid_replica_q <= {GROUPS{valid_q1}};
     end
   end
 
