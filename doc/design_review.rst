@@ -56,8 +56,8 @@ issues.
      - Lay out unit by unit, and the lane-level modules of units past 40,000
        cells, each with registered boundaries.
      - Not covered yet. ``make pnr`` lists every unit whole or by its lane,
-       sample and FFT stage modules, and the equalizer's lane (308,823 cells
-       at LANES = 8) and gradient lane wait for a split by tap in the RTL.
+       sample and FFT stage modules, and the equalizer by its tap and sum
+       modules (DR-16).
        Few of the runs have been through the flow (see the known issues).
    * - DR-5
      - One update delay for every equalizer mode makes CMA and RDE about
@@ -203,10 +203,16 @@ issues.
      - Low
      - 960 complex multiplies at LANES = 8 with one gradient engine, split by
        tap for layout.
-     - Not met. The gradient lane holds 60 complex products per lane, as the
-       filter lane does (308,823 cells), so a split by tap needs new modules
-       in the RTL. ``make pnr`` lists both lanes as unlaid, which fails its
-       table (known issues).
+     - Not covered yet. The filter lane and the gradient engine are split by
+       tap. At LANES = 8 (``scripts/pnr_cells.sh``) a filter tap
+       (``fd_eq_lane_tap``) has 19,437 cells, a lane's adder trees
+       (``fd_eq_lane_sum``) 17,359, a gradient tap of one lane
+       (``fd_eq_gradient_tap``) 8,365 and a tap's lane sums
+       (``fd_eq_gradient_sum``) 6,179. The ``make pnr`` runs for them are
+       ``fd_equalizer:fd_eq_lane_tap``, ``fd_equalizer:fd_eq_lane_sum``,
+       ``fd_equalizer:fd_eq_gradient_tap`` and
+       ``fd_equalizer:fd_eq_gradient_sum``. None of them has been laid out
+       yet (known issues).
    * - SR-1
      - The summed clock tone X·X* + Y·Y* vanishes at half a symbol of DGD at
        any rotation, so timing cannot lock and a drifting DGD flips the loop

@@ -205,8 +205,16 @@ Coverage of ``make test``                 ``make coverage`` on a clean clone of 
                                           yet timed"). The scan and tone adder tree (N = 256) has no
                                           result. The unit tops other than fd_cdc and the modules changed
                                           by centering, the slip threshold, the sequencer and the
-                                          shared-logic changes have not been timed on this RTL. Timing is
-                                          taken before placement with no wire parasitics.
+                                          shared-logic changes have not been timed on this RTL. The
+                                          equalizer's tap, sum, queue and configuration modules and their
+                                          parents fd_eq_lane, fd_eq_gradient and fd_equalizer were timed
+                                          on their own (``--top fd_equalizer`` with ``--only``), each
+                                          positive: worst +530 ps in fd_eq_gradient, +1,187 ps in
+                                          fd_eq_lane_tap and +1,472 ps in fd_eq_gradient_tap. The queue
+                                          and configuration modules and fd_equalizer were timed without
+                                          the pin loads of the RAM wrappers and of the children that were
+                                          not rerun. Timing is taken before placement with no wire
+                                          parasitics.
 ``make pnr`` at LANES = 8                 Not met. ``PNR_RUNS`` lists every unit, whole (control,
                                           performance monitor) or by its lane, sample and FFT stage or
                                           butterfly modules (27 runs, counted by
@@ -217,9 +225,11 @@ Coverage of ``make test``                 ``make coverage`` on a clean clone of 
                                           (``make pnr`` with ``PNR_RUNS=fd_freq:fd_freq_search_path``, 1
                                           h 56 min on a loaded machine). The control layout was made on
                                           RTL before the last control changes and was not rerun. The
-                                          equalizer's lane (308,823 cells) and gradient lane must be
-                                          split by tap in the RTL (design review case DR-16) and are
-                                          listed as unlaid, which fails the table. The parts of each unit
+                                          equalizer's filter lane and gradient engine are split by tap
+                                          into modules of 6,179 to 19,437 cells (design review case
+                                          DR-16). Their four runs are not yet in ``PNR_RUNS``, which
+                                          still lists the two old lanes as unlaid, so the table fails,
+                                          and none of them has been laid out. The parts of each unit
                                           outside its lane modules, for example the front end's loops
                                           (113,547 cells), are in no run.
 Gate-level test                           Not met. The equalizer and compensator netlists are not built,
@@ -374,9 +384,13 @@ Stage valid fanout into lane modules         The front end's correction and desk
                                              and guard lanes and the demapper keep a copy of the valid
                                              pipeline per group of lanes, and every child input pin is
                                              loaded in its parent's timing run, so the fanout shows in
-                                             the slack. The gradient engine's lane valid is the OR of
-                                             the two paths' eligibility, formed without a register in
-                                             fd_equalizer, and has no copies. The frequency estimator's
+                                             the slack. The gradient engine's product valid is the OR
+                                             of the two paths' eligibility, formed without a register
+                                             in fd_equalizer, and reaches every gradient tap module
+                                             (15 · LANES) with no copies. fd_eq_gradient still times
+                                             at +530 ps at LANES = 128 (``make synth``, equalizer
+                                             modules), its worst path on the tree valid. The
+                                             frequency estimator's
                                              and the frame synchronizer's lane valids (about 60 bits
                                              per lane) are unchanged.
 Same-header reload needs the guard off       ``top_e2e_reload`` reaches the same-header state only

@@ -681,7 +681,8 @@ commit is not, so that property is checked in simulation only.
 
 The gradient queue proofs read the whole equalizer and cut the parts that
 no flag or tag depends on: the filter lanes, the error and power modules,
-the gradient lanes, the taps, the centroid and the guard. The DD delay line
+the gradient engine's tap and sum modules, the taps, the centroid and the
+guard. The DD delay line
 is cut as well, so its DD bit is free and a DD gradient may be formed for
 any returned error, which covers every eligibility the unit can compute.
 Timing recovery numbers the blocks from 0 after reset, and carrier recovery

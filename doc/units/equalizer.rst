@@ -685,6 +685,40 @@ set when a gradient is written and cleared when its update block reads it.
 The reload flags, the mirror indices and the two main taps of every block
 (for the Y-row shift) sit in flops beside the short queue flags.
 
+Modules
+-------
+
+The filter lanes and the gradient engine hold almost all the multipliers of
+the unit. We split both by tap, so that each of their modules can be laid
+out on its own at LANES = 8 under 40,000 cells, with registered boundaries.
+A filter lane sums its own 30 terms per output component, so its adder trees
+sit in one module per lane. The gradient engine sums each tap across the
+lanes, so its adder trees sit in one module per tap, and the products of one
+lane at one tap form the other module.
+
+======================  ====================  =====================================================
+Module                  Instances             Contents
+======================  ====================  =====================================================
+``fd_eq_config``        1                     configuration copy, blocks since the last centering
+                                              step, run of DD blocks, row of a Y-row shift
+``fd_eq_queues``        1                     short and long gradient queues and their flags,
+                                              reload flags, mirror indices and main taps
+``fd_eq_taps``          1                     tap accumulators, commands and gradient steps
+``fd_eq_lane``          LANES                 one filter lane, with no logic of its own but its
+                                              stage valids
+``fd_eq_lane_tap``      15 per lane           the four filters' products of one tap
+``fd_eq_lane_sum``      1 per lane            four adder trees of 30 terms and the rounding
+``fd_eq_gradient``      1                     gradient engine and its tag pipeline
+``fd_eq_gradient_tap``  LANES per tap         one lane's conjugate products of one tap
+``fd_eq_gradient_sum``  1 per tap             eight adder trees across the lanes and the block
+                                              mean
+``fd_eq_error``         2 · LANES             CMA or RDE error of one output symbol
+``fd_eq_power``         1                     output power averages and ring thresholds
+``fd_eq_centroid``      1                     main lobes, centroids, mirror index and main taps
+``fd_eq_guard``         1                     singularity guard, with one ``fd_eq_guard_lane``
+                                              per lane
+======================  ====================  =====================================================
+
 Resets
 ------
 

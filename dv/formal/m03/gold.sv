@@ -1,4 +1,4 @@
-// Equivalence of deliberate test bug M03: the shared round and saturate functions at the widths of fd_eq_gradient, as drawn (gold)
+// Equivalence of deliberate test bug M03: the shared round and saturate functions at the widths of fd_eq_gradient_sum, as drawn (gold)
 module cone import fd_pkg::*; import fd_equalizer_pkg::*; (input logic signed [GRAD_TERM_W + LANE_W-1:0] value, output logic signed [GRAD_W-1:0] result);
   localparam int SUM_W = GRAD_TERM_W + LANE_W;
 
