@@ -2,8 +2,11 @@
 # Cell count of one module at LANES = 8 by the gate-level synthesis, for
 # choosing what make pnr lays out. Modules named after the top are left as
 # black boxes (one cell each), and NAME=VALUE arguments override the top's
-# parameters.
+# parameters. With --slice, every module of the slice is counted with its fd_
+# children as black boxes, and the table puts the runs (PNR_RUNS of the
+# Makefile unless given) against the slice and lists the cells in no run.
 # Usage: pnr_cells.sh BUILD_DIR MODULE [BLACK_BOX | NAME=VALUE ...]
+#        pnr_cells.sh BUILD_DIR --slice [UNIT:MODULE[:NAME=VALUE,...] ...]
 set -euo pipefail
 build=$(realpath -m "$1")
 module=$2
@@ -26,6 +29,16 @@ cp "$platform/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib" "$build/lib/cells
 for macro in "${macros[@]}"; do
   cp "$platform/lib/NLDM/$macro.lib" "$build/lib/macros/"
 done
+
+if [[ $module == --slice ]]; then
+  runs=("$@")
+  if ((${#runs[@]} == 0)); then
+    read -r -a runs <<<"$(make --no-print-directory -pn pnr | sed -n 's/^PNR_RUNS = //p')"
+  fi
+  python3 scripts/pnr_coverage.py "$build" "$build/lib" "${runs[@]}" --jobs "${JOBS:-2}" \
+    --memory-kb "${CELLS_MEMORY_KB:-4000000}" | tee "$build/coverage.md"
+  exit "${PIPESTATUS[0]}"
+fi
 
 name=$module
 for arg in "$@"; do
