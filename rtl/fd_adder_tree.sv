@@ -1,6 +1,6 @@
 // Pipelined adder trees, one per column, registered after every second level
-// and after the last. Every level widens its sums by one bit, with the sign or
-// a zero as SIGNED says, so the sum is exact.
+// and after the last, with exact sums. Each registered stage of each column is
+// a module of its own, so that a wide tree synthesizes and times in pieces.
 module fd_adder_tree #(
     parameter  int COLUMNS = 1,
     parameter  int N       = 16,
@@ -25,72 +25,58 @@ module fd_adder_tree #(
     return (N + (1 << level) - 1) >> level;
   endfunction
 
-  for (genvar level = 0; level <= LEVELS; level++) begin : g_level
-    localparam int NODE_W = IN_W + level;
-    localparam int NODES = node_count(level);
+  // Stage valids, one register per stage
+  localparam int STAGES = (LEVELS + 1) / 2;
 
-    logic [COLUMNS-1:0][NODES-1:0][NODE_W-1:0] node;
-    logic valid;
+  logic [STAGES:0] valid;
 
-    // Tree inputs
-    if (level == 0) begin : g_input
-      assign node  = in_data;
-      assign valid = in_valid;
-    end else begin : g_add
-      localparam int PREVIOUS_NODES = node_count(level - 1);
-      logic [COLUMNS-1:0][PREVIOUS_NODES-1:0][NODE_W-1:0] extended;
-      logic [COLUMNS-1:0][NODES-1:0][NODE_W-1:0] sum;
+  assign valid[0] = in_valid;
 
-      for (genvar column = 0; column < COLUMNS; column++) begin : g_column
-        // Sign or zero extension
-        for (genvar i = 0; i < PREVIOUS_NODES; i++) begin : g_extend
-          assign extended[column][i] = {
-            SIGNED && g_level[level-1].node[column][i][NODE_W-2], g_level[level-1].node[column][i]
-          };
-        end
+  for (genvar stage = 0; stage < STAGES; stage++) begin : g_valid
+    logic valid_q;
 
-        // Pair sums, an odd node passes
-        for (genvar i = 0; i < NODES; i++) begin : g_node
-          if (2 * i + 1 < PREVIOUS_NODES) begin : g_pair
-            assign sum[column][i] = extended[column][2*i] + extended[column][2*i+1];
-          end else begin : g_single
-            assign sum[column][i] = extended[column][2*i];
-          end
-        end
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        valid_q <= 1'b0;
+      end else begin
+        valid_q <= valid[stage];
       end
+    end
 
-      // Register every second level and the last
-      if (level % 2 == 0 || level == LEVELS) begin : g_register
-        logic [COLUMNS-1:0][NODES-1:0][NODE_W-1:0] node_q;
-        logic valid_q;
+    assign valid[stage+1] = valid_q;
+  end
 
-        always_ff @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
-            valid_q <= 1'b0;
-          end else begin
-            valid_q <= g_level[level-1].valid;
-          end
-        end
+  // Stages of two levels, the last of one when LEVELS is odd
+  for (genvar column = 0; column < COLUMNS; column++) begin : g_column
+    for (genvar stage = 0; stage <= STAGES; stage++) begin : g_stage
+      localparam int DONE = (2 * stage < LEVELS) ? 2 * stage : LEVELS;
+      localparam int NODE_W = IN_W + DONE;
+      localparam int NODES = node_count(DONE);
 
-        always_ff @(posedge clk) begin
-          if (g_level[level-1].valid) begin
-            node_q <= sum;
-          end
-        end
+      logic [NODES-1:0][NODE_W-1:0] node;
 
-        assign node  = node_q;
-        assign valid = valid_q;
-      end else begin : g_pass
-        assign node  = sum;
-        assign valid = g_level[level-1].valid;
+      if (stage == 0) begin : g_input
+        assign node = in_data[column];
+      end else begin : g_add
+        fd_adder_tree_stage #(
+            .N     (node_count(2 * stage - 2)),
+            .IN_W  (IN_W + 2 * stage - 2),
+            .SIGNED(SIGNED),
+            .LEVELS(DONE - 2 * stage + 2)
+        ) u_stage (
+            .clk     (clk),
+            .in_valid(valid[stage-1]),
+            .in_data (g_stage[stage-1].node),
+            .out_data(node)
+        );
       end
     end
   end
 
   // Column sums
-  assign out_valid = g_level[LEVELS].valid;
+  assign out_valid = valid[STAGES];
   for (genvar column = 0; column < COLUMNS; column++) begin : g_out
-    assign out_sum[column] = g_level[LEVELS].node[column];
+    assign out_sum[column] = g_column[column].g_stage[STAGES].node;
   end
 
 endmodule

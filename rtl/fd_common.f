@@ -3,6 +3,7 @@ rtl/fd_math_pkg.sv
 rtl/fd_cfg_copy.sv
 rtl/fd_event_counter.sv
 rtl/fd_compact_levels.sv
+rtl/fd_adder_tree_stage.sv
 rtl/fd_adder_tree.sv
 rtl/fd_trig_rom.sv
 rtl/fd_trig.sv

@@ -14,7 +14,7 @@ smtbmc bitwuzla
 # its DD bit is free and a long gradient may be formed on any error. The
 # window delay is read as its array and mapped to flops, so that only its tag
 # bits remain.
-read_slang -U SYNTHESIS -DFD_LANES=8 -DFD_FORMAL -G SHORT_QUEUE=0 --blackboxed-module fd_eq_lane --blackboxed-module fd_eq_error --blackboxed-module fd_eq_power --blackboxed-module fd_eq_gradient_lane --blackboxed-module fd_eq_taps --blackboxed-module fd_eq_centroid --blackboxed-module fd_eq_guard fd_pkg.sv fd_math_pkg.sv fd_adder_tree.sv fd_cfg_copy.sv fd_ram_pkg.sv fd_ram_1r1w.sv fd_equalizer_pkg.sv fd_eq_lane.sv fd_eq_error.sv fd_eq_power.sv fd_eq_gradient_lane.sv fd_eq_gradient.sv fd_eq_taps.sv fd_eq_centroid.sv fd_eq_guard_lane.sv fd_eq_guard.sv fd_equalizer.sv fd_macro_regfile_model.sv fakeregfile_128x64.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fd_eq_queue_formal.sv --top fd_eq_queue_formal
+read_slang -U SYNTHESIS -DFD_LANES=8 -DFD_FORMAL -G SHORT_QUEUE=0 --blackboxed-module fd_eq_lane --blackboxed-module fd_eq_error --blackboxed-module fd_eq_power --blackboxed-module fd_eq_gradient_lane --blackboxed-module fd_eq_taps --blackboxed-module fd_eq_centroid --blackboxed-module fd_eq_guard fd_pkg.sv fd_math_pkg.sv fd_adder_tree_stage.sv fd_adder_tree.sv fd_cfg_copy.sv fd_ram_pkg.sv fd_ram_1r1w.sv fd_equalizer_pkg.sv fd_eq_lane.sv fd_eq_error.sv fd_eq_power.sv fd_eq_gradient_lane.sv fd_eq_gradient.sv fd_eq_taps.sv fd_eq_centroid.sv fd_eq_guard_lane.sv fd_eq_guard.sv fd_equalizer.sv fd_macro_regfile_model.sv fakeregfile_128x64.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fd_eq_queue_formal.sv --top fd_eq_queue_formal
 prep -top fd_eq_queue_formal
 cutpoint -blackbox
 cutpoint fd_eq_queue_formal/dut.delay_line_read
@@ -29,6 +29,7 @@ opt_clean -purge
 [files]
 ../../rtl/fd_pkg.sv
 ../../rtl/fd_math_pkg.sv
+../../rtl/fd_adder_tree_stage.sv
 ../../rtl/fd_adder_tree.sv
 ../../rtl/fd_cfg_copy.sv
 ../../rtl/fd_ram_pkg.sv
