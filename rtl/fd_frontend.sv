@@ -232,57 +232,18 @@ module fd_frontend
   end
 
   // Raw input power
-  logic square_valid_q;
-  logic [0:0][POWER_N-1:0][SQUARE_W-1:0] square_q;
-  logic power_sum_valid;
-  logic [0:0][POWER_SUM_W-1:0] power_sum;
-  logic [POWER_PAD-1:0][POWER_SUM_W-1:0] power_delay_q;
+  logic [POWER_SUM_W-1:0] input_power;
 
-  // Power square valid
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      square_valid_q <= 1'b0;
-    end else begin
-      square_valid_q <= valid_q[0];
-    end
-  end
-
-  // Power squares
-  always_ff @(posedge clk) begin
-    if (valid_q[0]) begin
-      for (int t = 0; t < TRIBUTARIES; t++) begin
-        for (int n = 0; n < SPB; n++) begin
-          square_q[0][t*SPB+n] <= SQUARE_W'(samples_q[t][n]) * SQUARE_W'(samples_q[t][n]);
-        end
-      end
-    end
-  end
-
-  // Power sum tree
-  fd_adder_tree #(
-      .COLUMNS(1),
-      .N      (POWER_N),
-      .IN_W   (SQUARE_W)
-  ) u_power_sum (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (square_valid_q),
-      .in_data  (square_q),
-      .out_valid(power_sum_valid),
-      .out_sum  (power_sum)
+  fd_fe_input_power #(
+      .PAD(POWER_PAD)
+  ) u_input_power (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (valid_q[0]),
+      .in_samples (samples_q),
+      .delay_valid(valid_q[POWER_STAGES+POWER_PAD:POWER_STAGES+2]),
+      .power      (input_power)
   );
-
-  // Power delay to output
-  always_ff @(posedge clk) begin
-    if (power_sum_valid) begin
-      power_delay_q[0] <= power_sum[0];
-    end
-    for (int stage = 1; stage < POWER_PAD; stage++) begin
-      if (valid_q[POWER_STAGES+1+stage]) begin
-        power_delay_q[stage] <= power_delay_q[stage-1];
-      end
-    end
-  end
 
   // Output numbering and marker. Blocks leave in order after a fixed latency,
   // so the count of blocks entering the output register equals the input number
@@ -330,6 +291,6 @@ module fd_frontend
   assign fe_cdc_tag.commit    = tag_commit_q;
   assign fe_cdc_tag.drop      = 1'b0;
   assign fe_ctrl_status.valid = valid_q[LATENCY-1];
-  assign fe_ctrl_status.power = POWER_W'(power_delay_q[POWER_PAD-1]);
+  assign fe_ctrl_status.power = POWER_W'(input_power);
 
 endmodule
