@@ -51,43 +51,52 @@ module fd_timing
       .copy_cfg  (cfg_q)
   );
 
-  // Input register
+  // Input register and delay
   logic [LOOP_LAT:0] valid_q;
-  cplx_t [LOOP_LAT:0][EXTENDED-1:0] x_q;
-  cplx_t [LOOP_LAT:0][EXTENDED-1:0] y_q;
   logic [SEQ_W-1:0] seq_q;
-  cplx_t [HISTORY-1:0] x_tail_q;
-  cplx_t [HISTORY-1:0] y_tail_q;
+  cplx_t [EXTENDED-1:0] delayed_x;
+  cplx_t [EXTENDED-1:0] delayed_y;
 
   // Input register valids
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_q  <= '0;
-      x_tail_q <= '0;
-      y_tail_q <= '0;
+      valid_q <= '0;
     end else begin
       valid_q <= {valid_q[LOOP_LAT-1:0], cdc_tr_valid};
-      if (cdc_tr_valid) begin
-        x_tail_q <= cdc_tr_block.x[SPB-1-:HISTORY];
-        y_tail_q <= cdc_tr_block.y[SPB-1-:HISTORY];
-      end
     end
   end
 
-  // Input register
+  // Input sequence number
   always_ff @(posedge clk) begin
     if (cdc_tr_valid) begin
-      x_q[0] <= {cdc_tr_block.x, x_tail_q};
-      y_q[0] <= {cdc_tr_block.y, y_tail_q};
-      seq_q  <= cdc_tr_tag.seq;
-    end
-    for (int stage = 1; stage <= LOOP_LAT; stage++) begin
-      if (valid_q[stage-1]) begin
-        x_q[stage] <= x_q[stage-1];
-        y_q[stage] <= y_q[stage-1];
-      end
+      seq_q <= cdc_tr_tag.seq;
     end
   end
+
+  // Input delay per polarization
+  fd_tr_input_delay #(
+      .STAGES (LOOP_LAT + 1),
+      .HISTORY(HISTORY)
+  ) u_delay_x (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (cdc_tr_valid),
+      .in_samples (cdc_tr_block.x),
+      .stage_valid(valid_q[LOOP_LAT-1:0]),
+      .out_samples(delayed_x)
+  );
+
+  fd_tr_input_delay #(
+      .STAGES (LOOP_LAT + 1),
+      .HISTORY(HISTORY)
+  ) u_delay_y (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (cdc_tr_valid),
+      .in_samples (cdc_tr_block.y),
+      .stage_valid(valid_q[LOOP_LAT-1:0]),
+      .out_samples(delayed_y)
+  );
 
   // Interpolator outputs
   logic farrow_valid;
@@ -201,8 +210,8 @@ module fd_timing
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (valid_q[LOOP_LAT]),
-      .in_x     (x_q[LOOP_LAT]),
-      .in_y     (y_q[LOOP_LAT]),
+      .in_x     (delayed_x),
+      .in_y     (delayed_y),
       .in_sample(loop_sample),
       .in_mu    (loop_mu),
       .out_valid(farrow_valid),
