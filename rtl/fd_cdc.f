@@ -2,6 +2,8 @@ rtl/fd_twiddle_rom.sv
 rtl/fd_fft_butterfly.sv
 rtl/fd_fft_stage.sv
 rtl/fd_fft.sv
+rtl/fd_cdc_overlap.sv
+rtl/fd_cdc_output.sv
 rtl/fd_cdc_coeff_gen.sv
 rtl/fd_cdc_bin.sv
 rtl/fd_cdc_scan_pkg.sv

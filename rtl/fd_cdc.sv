@@ -32,7 +32,6 @@ module fd_cdc
   localparam int TAG_DEPTH = 64;
   localparam int TAG_ADDR_W = $clog2(TAG_DEPTH);
   localparam int ROWS = FFT_N / 4;
-  localparam int WIDE_W = FFT_W + 1;
 
   // Table ends T[255] and T[0] of the sine table, which fd_trig returns at
   // quarter turns. They make the reset banks equal to the table for beta = 0.
@@ -74,37 +73,31 @@ module fd_cdc
     logic [SEQ_W-1:0] seq;
   } forward_tag_t;
 
-  // Input scaling
-  function automatic value_t widen(input cplx_t source);
-    value_t value;
-    value.re = FFT_W'(source.re) <<< INPUT_SHIFT;
-    value.im = FFT_W'(source.im) <<< INPUT_SHIFT;
-    return value;
-  endfunction
-
-  // Overlap history
-  sample_block_t history_q;
+  // Overlap frames
   frame_t frame_x;
   frame_t frame_y;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int index = 0; index < SPB; index++) begin
-        history_q.x[index] <= '0;
-        history_q.y[index] <= '0;
-      end
-    end else if (fe_cdc_valid) begin
-      history_q <= fe_cdc_block;
-    end
-  end
+  fd_cdc_overlap #(
+      .FFT_W      (FFT_W),
+      .INPUT_SHIFT(INPUT_SHIFT)
+  ) u_overlap_x (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (fe_cdc_valid),
+      .in_samples(fe_cdc_block.x),
+      .out_frame (frame_x)
+  );
 
-  // Previous and current block
-  for (genvar index = 0; index < SPB; index++) begin : g_frame
-    assign frame_x[index] = widen(history_q.x[index]);
-    assign frame_x[SPB+index] = widen(fe_cdc_block.x[index]);
-    assign frame_y[index] = widen(history_q.y[index]);
-    assign frame_y[SPB+index] = widen(fe_cdc_block.y[index]);
-  end
+  fd_cdc_overlap #(
+      .FFT_W      (FFT_W),
+      .INPUT_SHIFT(INPUT_SHIFT)
+  ) u_overlap_y (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (fe_cdc_valid),
+      .in_samples(fe_cdc_block.y),
+      .out_frame (frame_y)
+  );
 
   // Bank toggled by marked block
   logic bank_active_q;
@@ -364,7 +357,7 @@ module fd_cdc
 
   // Output rounding
   logic output_valid_q;
-  sample_block_t output_block_q;
+  sample_block_t output_block;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -374,27 +367,28 @@ module fd_cdc
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (inverse_valid) begin
-      for (int index = 0; index < SPB; index++) begin
-        output_block_q.x[index].re <= DATA_W'(fd_math_pkg::round_saturate(
-            inverse_x[SPB+index].re, WIDE_W, DATA_W, OUTPUT_SHIFT
-        ));
-        output_block_q.x[index].im <= DATA_W'(fd_math_pkg::round_saturate(
-            inverse_x[SPB+index].im, WIDE_W, DATA_W, OUTPUT_SHIFT
-        ));
-        output_block_q.y[index].re <= DATA_W'(fd_math_pkg::round_saturate(
-            inverse_y[SPB+index].re, WIDE_W, DATA_W, OUTPUT_SHIFT
-        ));
-        output_block_q.y[index].im <= DATA_W'(fd_math_pkg::round_saturate(
-            inverse_y[SPB+index].im, WIDE_W, DATA_W, OUTPUT_SHIFT
-        ));
-      end
-    end
-  end
+  fd_cdc_output #(
+      .FFT_W       (FFT_W),
+      .OUTPUT_SHIFT(OUTPUT_SHIFT)
+  ) u_output_x (
+      .clk        (clk),
+      .in_valid   (inverse_valid),
+      .in_frame   (inverse_x[FFT_N-1:SPB]),
+      .out_samples(output_block.x)
+  );
+
+  fd_cdc_output #(
+      .FFT_W       (FFT_W),
+      .OUTPUT_SHIFT(OUTPUT_SHIFT)
+  ) u_output_y (
+      .clk        (clk),
+      .in_valid   (inverse_valid),
+      .in_frame   (inverse_y[FFT_N-1:SPB]),
+      .out_samples(output_block.y)
+  );
 
   assign cdc_tr_valid = output_valid_q;
-  assign cdc_tr_block = output_block_q;
+  assign cdc_tr_block = output_block;
 
   // Status outputs
   assign cdc_ctrl_status.bank_ready = bank_ready;
