@@ -137,6 +137,13 @@ model of the loops (not the RTL) is stable for DC and projection shifts of
 noisy, and shifts of 6 (DC), 8 (gain) and 7 (projection) settled a random
 test signal within 3,000 blocks with the output RMS within 1% of 512.
 
+The loops are split into modules that are small enough to be laid out on
+their own at LANES = 8. ``fd_fe_offset_sums`` forms the four offset sums and
+holds them until the power sums of the same block are ready, one
+``fd_fe_power_sums`` per polarization forms ``P_I``, ``P_Q`` and ``K``, and
+``fd_fe_loop_state`` steps the state from the buffered sums. The raw input
+power of the power report is formed in ``fd_fe_input_power``.
+
 Power report
 ------------
 
