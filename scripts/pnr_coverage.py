@@ -84,10 +84,10 @@ def own_cells(build, lib_dir, name, node, headers, memory_kb):
     design = json.loads(stats[0].read_text())["design"]
     types = design["num_cells_by_type"]
     children = sum(count for cell, count in types.items() if cell.lstrip("\\").startswith("fd_"))
-    if children != sum(node["children"].values()):
-        raise RuntimeError(f"{name}: {children} black boxes in the netlist, "
-                           f"{sum(node['children'].values())} children in the hierarchy")
-    cells = {"cells": design["num_cells"] - children, "area": design["area"]}
+    # A child whose outputs reach nothing is removed from the netlist but
+    # still counted in the hierarchy, so the table names the difference
+    cells = {"cells": design["num_cells"] - children, "area": design.get("area", 0.0),
+             "removed": sum(node["children"].values()) - children}
     result.write_text(json.dumps(cells))
     return cells
 
@@ -132,9 +132,15 @@ def main():
     order = sorted(nodes, key=lambda name: -nodes[name]["depth"])
     laid = {name: [run["text"] for run in runs if matches(run, node, module_defaults.get(node["module"], {}))]
             for name, node in nodes.items()}
+    # A run of the same module at other parameters stands for a node that no
+    # run lays out as it is, and is listed apart
+    standing = {name: [] if laid[name] else [run["text"] for run in runs if run["module"] == node["module"]]
+                for name, node in nodes.items()}
     unlaid = {name: {} for name in nodes}
     unlaid[TOP] = {} if laid[TOP] else {TOP: 1}
     for name in order:
+        if standing[name]:
+            continue
         for child, number in nodes[name]["children"].items():
             if laid[child]:
                 continue
@@ -165,20 +171,35 @@ def main():
           "counted once per run.\n")
 
     rows = []
+    stand_ins = []
     for name, node in nodes.items():
         for unit, count in unlaid[name].items():
-            if node["cells"] and count:
+            if standing[name] and count:
+                stand_ins.append((unit, -subtree[name] * count, label(node), subtree[name], count))
+            elif node["cells"] and count:
                 rows.append((unit, -node["cells"] * count, label(node), node["cells"], count))
     rows.sort()
+    stand_ins.sort()
+    represented = -sum(row[1] for row in stand_ins)
+    print("## Modules laid out only at other parameters (cells with children)\n")
+    print("| Unit | Module | Cells each | Instances | Cells |")
+    print("|---|---|---:|---:|---:|")
+    for unit, cells, text, each, count in stand_ins:
+        print(f"| {unit} | {text} | {each:,} | {count} | {-cells:,} |")
+    print(f"\nLaid out only at other parameters: {represented:,} cells ({100 * represented / total:.1f}%).\n")
+    for name, node in sorted(nodes.items()):
+        if node.get("removed"):
+            print(f"Note: {label(node)} has {node['removed']} child instances that synthesis removed, "
+                  "counted here as in the hierarchy.\n")
     outside = -sum(row[1] for row in rows)
     print("## Modules in no run (own cells, fd_ children excluded)\n")
     print("| Unit | Module | Own cells | Instances | Cells |")
     print("|---|---|---:|---:|---:|")
     for unit, cells, text, own, count in rows:
         print(f"| {unit} | {text} | {own:,} | {count} | {-cells:,} |")
-    print(f"\nIn no run: {outside:,} cells ({100 * outside / total:.1f}%). "
-          f"In runs: {total - outside:,} of {total:,}.")
-    return 1 if outside else 0
+    print(f"\nIn no run: {outside:,} cells ({100 * outside / total:.1f}%). In runs as they are: "
+          f"{total - outside - represented:,} of {total:,}.")
+    return 1 if outside or represented else 0
 
 
 if __name__ == "__main__":
