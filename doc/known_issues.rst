@@ -202,11 +202,19 @@ Coverage of ``make test``                 ``make coverage`` on a clean clone of 
                                           every timed module of the compensator is positive, the worst
                                           fd_cdc_scan at +978 ps, and fd_carrier_front misses by 1,771 ps
                                           on the lane-info shifters' valid (weakness "Carrier stages not
-                                          yet timed"). The scan and tone adder tree (N = 256) has no
-                                          result. The unit tops other than fd_cdc and the modules changed
-                                          by centering, the slip threshold, the sequencer and the
-                                          shared-logic changes have not been timed on this RTL. Timing is
-                                          taken before placement with no wire parasitics.
+                                          yet timed"). The scan and tone adder tree (COLUMNS = 8, IN_W =
+                                          32, N = 256) is built from one module per registered stage and
+                                          column, and its pieces were timed on their own (``make synth``
+                                          with ``--top fd_cdc_tone --only
+                                          fd_adder_tree_stage,fd_adder_tree``): 344,634 cells in all, the
+                                          first stage (N = 256, 31,777 cells per column) at +1,630 ps,
+                                          the other stages at +1,636 to +1,641 ps and the tree's valid
+                                          pipeline at +1,037 ps. The unit tops other than fd_cdc and the
+                                          modules changed by centering, the slip threshold, the sequencer
+                                          and the shared-logic changes have not been timed on this RTL,
+                                          and neither have the new front end, timing and compensator
+                                          modules. Timing is taken before placement with no wire
+                                          parasitics.
 ``make pnr`` at LANES = 8                 Not met. ``PNR_RUNS`` lists every unit, whole (control,
                                           performance monitor) or by its lane, sample and FFT stage or
                                           butterfly modules (27 runs, counted by
@@ -363,10 +371,13 @@ Dispersion scan not synthesized              The scan engine (fd_cdc_scan) times
                                              synth`` with ``--top fd_cdc``), worst path from
                                              ``ctrl_cdc_cfg`` to ``in_flags``. The adder tree of the
                                              scan and tone sums (COLUMNS = 8, IN_W = 32, N = 256,
-                                             344,614 cells) has no result, because its timing passed
-                                             the 600 s buffered and 1,800 s unbuffered limits, so
-                                             fd_cdc_tone (+1,554 ps) is timed without that tree's pin
-                                             loads.
+                                             344,614 cells) had no result as one module, because its
+                                             timing passed the 600 s buffered and 1,800 s unbuffered
+                                             limits. Split into one module per registered stage and
+                                             column it times (``make synth`` row above), but
+                                             fd_cdc_tone (+1,554 ps) and fd_cdc_scan were not timed
+                                             again with the pin loads of the pieces, and neither were
+                                             the compensator's new overlap and output modules.
 Stage valid fanout into lane modules         The front end's correction and deskew modules (per pair of
                                              samples), the Farrow interpolator (per output), carrier
                                              recovery (lanes, the front's lane modules, window values,

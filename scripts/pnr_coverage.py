@@ -41,7 +41,7 @@ def defaults(files):
     values = {}
     for path in files:
         text = re.sub(r"//[^\n]*|/\*.*?\*/", "", path.read_text(), flags=re.S)
-        for match in re.finditer(r"\bmodule\s+(\w+)\s*#\s*\((.*?)\)\s*\(", text, flags=re.S):
+        for match in re.finditer(r"\bmodule\s+(\w+)\s*(?:import[^;]*;\s*)*#\s*\((.*?)\)\s*\(", text, flags=re.S):
             module = values.setdefault(match.group(1), {})
             for name, value in re.findall(r"\bparameter\b[^=,;]*?\b(\w+)\s*=\s*([^,]+)", match.group(2)):
                 module[name] = literal(value)
@@ -120,7 +120,7 @@ def main():
     for text in args.runs:
         fields = text.split(":")
         params = dict(item.split("=", 1) for item in fields[2].split(",")) if len(fields) > 2 else {}
-        runs.append({"text": text, "module": fields[1], "params": params})
+        runs.append({"text": text, "unit": fields[0], "module": fields[1], "params": params})
 
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {name: pool.submit(own_cells, build, Path(args.lib_dir), name, node, flow.headers,
@@ -133,18 +133,21 @@ def main():
     laid = {name: [run["text"] for run in runs if matches(run, node, module_defaults.get(node["module"], {}))]
             for name, node in nodes.items()}
     # A run of the same module at other parameters stands for a node that no
-    # run lays out as it is, and is listed apart
-    standing = {name: [] if laid[name] else [run["text"] for run in runs if run["module"] == node["module"]]
-                for name, node in nodes.items()}
+    # run lays out as it is, when the run is
+    # of its own unit, and is listed apart
+    def standing(name, unit):
+        return not laid[name] and any(run["module"] == nodes[name]["module"] and run["unit"] == unit
+                                      for run in runs)
+
     unlaid = {name: {} for name in nodes}
     unlaid[TOP] = {} if laid[TOP] else {TOP: 1}
     for name in order:
-        if standing[name]:
-            continue
         for child, number in nodes[name]["children"].items():
             if laid[child]:
                 continue
             for unit, count in unlaid[name].items():
+                if standing(name, unit):
+                    continue
                 unit = child if name == TOP else unit
                 unlaid[child][unit] = unlaid[child].get(unit, 0) + count * number
 
@@ -174,7 +177,7 @@ def main():
     stand_ins = []
     for name, node in nodes.items():
         for unit, count in unlaid[name].items():
-            if standing[name] and count:
+            if standing(name, unit) and count:
                 stand_ins.append((unit, -subtree[name] * count, label(node), subtree[name], count))
             elif node["cells"] and count:
                 rows.append((unit, -node["cells"] * count, label(node), node["cells"], count))
