@@ -227,9 +227,27 @@ Coverage of ``make test``                 ``make coverage`` on a clean clone of 
                                           RTL before the last control changes and was not rerun. The
                                           equalizer's lane (308,823 cells) and gradient lane must be
                                           split by tap in the RTL (design review case DR-16) and are
-                                          listed as unlaid, which fails the table. The parts of each unit
-                                          outside its lane modules, for example the front end's loops
-                                          (113,547 cells), are in no run.
+                                          listed as unlaid, which fails the table. ``scripts/pnr_cells.sh
+                                          BUILD --slice`` counts every module's own cells at LANES = 8,
+                                          with its ``fd_`` children as black boxes, times its instances,
+                                          and puts the runs against the slice. On this tree the slice has
+                                          11,673,951 cells. The runs of ``PNR_RUNS`` hold 2,907,835 of
+                                          them as they are, 738,480 lie in modules that a run of the same
+                                          module lays out only at other parameters (the FFT stages 0 and
+                                          1, which go by a stand-in butterfly, and the compensator's four
+                                          bin parameter sets), and 8,027,636 are in no run, 4.1 million of
+                                          them the equalizer's and 3.5 million carrier recovery's. The
+                                          front end's loop sums, buffer and state, its raw input power,
+                                          timing recovery's input delay and the compensator's overlap
+                                          frames and output rounding are modules of their own. With runs
+                                          of these and of the timing tone, loop and repacker, the
+                                          compensator's coefficient generator, score, tree and tag RAMs,
+                                          and the configuration copies, the three units leave 38,050
+                                          cells in no run: the scan engine's own logic (18,435), the
+                                          Farrow interpolator's (9,344), the deskew filters' (4 × 1,793)
+                                          and small glue. The power sums of one polarization
+                                          (``fd_fe_power_sums``, 42,437 cells) are over the 40,000-cell
+                                          limit and must be split by product.
 Gate-level test                           Not met. The equalizer and compensator netlists are not built,
                                           so the slice netlist and ``top_end_to_end`` on gates have not
                                           run (weakness "Gate-level reset check").
