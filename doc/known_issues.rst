@@ -185,18 +185,27 @@ Coverage of ``make test``                 ``make coverage`` on a clean clone of 
                                           fd_cdc_scan at +978 ps. fd_carrier_front missed by 1,771 ps on
                                           the lane-info shifters' valid and, with the shifters split by
                                           bit slice, times at +713 ps (weakness "Carrier stages not yet
-                                          timed"). The scan and tone adder tree (N = 256) has no
-                                          result. The unit tops other than fd_cdc and the modules changed
-                                          by centering, the slip threshold, the sequencer and the
-                                          shared-logic changes have not been timed on this RTL. The
-                                          equalizer's tap, sum, queue and configuration modules and their
-                                          parents fd_eq_lane, fd_eq_gradient and fd_equalizer were timed
-                                          on their own (``--top fd_equalizer`` with ``--only``), each
-                                          positive: worst +530 ps in fd_eq_gradient, +1,187 ps in
-                                          fd_eq_lane_tap and +1,472 ps in fd_eq_gradient_tap. The queue
-                                          and configuration modules and fd_equalizer were timed without
-                                          the pin loads of the RAM wrappers and of the children that were
-                                          not rerun. Timing is taken before placement with no wire
+                                          timed"). The scan and tone adder tree (COLUMNS = 8, IN_W =
+                                          32, N = 256) is built from one module per registered stage and
+                                          column, and its pieces were timed on their own (``make synth``
+                                          with ``--top fd_cdc_tone --only
+                                          fd_adder_tree_stage,fd_adder_tree``): 344,634 cells in all, the
+                                          first stage (N = 256, 31,777 cells per column) at +1,630 ps,
+                                          the other stages at +1,636 to +1,641 ps and the tree's valid
+                                          pipeline at +1,037 ps. The equalizer's tap, sum, queue and
+                                          configuration modules and their parents fd_eq_lane,
+                                          fd_eq_gradient and fd_equalizer were timed on their own
+                                          (``--top fd_equalizer`` with ``--only``), each positive: worst
+                                          +530 ps in fd_eq_gradient, +1,187 ps in fd_eq_lane_tap and
+                                          +1,472 ps in fd_eq_gradient_tap. The queue and configuration
+                                          modules and fd_equalizer were timed without the pin loads of
+                                          the RAM wrappers and of the children that were not rerun. The
+                                          unit tops other than fd_cdc and fd_equalizer, the modules
+                                          changed by centering, the slip threshold, the sequencer and the
+                                          shared-logic changes, and the new front end, timing,
+                                          compensator, frequency, frame synchronizer and demapper modules
+                                          have not been timed on this RTL. Timing is taken before
+                                          placement with no wire
                                           parasitics.
 ``make pnr`` at LANES = 8                 Not met. ``PNR_RUNS`` lists every unit, whole (control,
                                           performance monitor) or by its lane, sample and FFT stage or
@@ -210,11 +219,29 @@ Coverage of ``make test``                 ``make coverage`` on a clean clone of 
                                           RTL before the last control changes and was not rerun. The
                                           equalizer's filter lane and gradient engine are split by tap
                                           into modules of 6,179 to 19,437 cells (design review case
-                                          DR-16). Their four runs are not yet in ``PNR_RUNS``, which
-                                          still lists the two old lanes as unlaid, so the table fails,
-                                          and none of them has been laid out. The parts of each unit
-                                          outside its lane modules, for example the front end's loops
-                                          (113,547 cells), are in no run.
+                                          DR-16), and none of them has been laid out. ``scripts/pnr_cells.sh
+                                          BUILD --slice`` counts every module's own cells at LANES = 8,
+                                          with its ``fd_`` children as black boxes, times its instances,
+                                          and puts the runs against the slice. On the tree before the
+                                          equalizer, carrier, frequency, frame synchronizer and demapper
+                                          splits the slice had 11,673,951 cells. The runs of the earlier
+                                          ``PNR_RUNS`` held 2,907,835 of them, 738,480 lay in modules
+                                          that a run of the same module lays out only at other
+                                          parameters (the FFT stages 0 and 1, which go by a stand-in
+                                          butterfly, and the compensator's four bin parameter sets), and
+                                          8,027,636 were in no run, 4.1 million of them the equalizer's
+                                          and 3.5 million carrier recovery's. ``PNR_RUNS`` now adds the
+                                          equalizer's tap and sum runs and the new modules of the front
+                                          end, timing, compensator, frequency estimator, frame
+                                          synchronizer and demapper; the accounting was not run again on
+                                          this tree. Measured before the merge, the front end,
+                                          compensator and timing leave 38,050 cells in no run: the scan
+                                          engine's own logic (18,435), the Farrow interpolator's (9,344),
+                                          the deskew filters' (4 × 1,793) and small glue. The power sums
+                                          of one polarization (``fd_fe_power_sums``, 42,437 cells) are
+                                          over the 40,000-cell limit and must be split by product. The
+                                          frequency search's own logic (22,404 cells beside its paths) and
+                                          carrier recovery's modules outside its lanes are in no run.
 Gate-level test                           Not met. The equalizer and compensator netlists are not built,
                                           so the slice netlist and ``top_end_to_end`` on gates have not
                                           run (weakness "Gate-level reset check").
@@ -365,10 +392,13 @@ Dispersion scan not synthesized              The scan engine (fd_cdc_scan) times
                                              synth`` with ``--top fd_cdc``), worst path from
                                              ``ctrl_cdc_cfg`` to ``in_flags``. The adder tree of the
                                              scan and tone sums (COLUMNS = 8, IN_W = 32, N = 256,
-                                             344,614 cells) has no result, because its timing passed
-                                             the 600 s buffered and 1,800 s unbuffered limits, so
-                                             fd_cdc_tone (+1,554 ps) is timed without that tree's pin
-                                             loads.
+                                             344,614 cells) had no result as one module, because its
+                                             timing passed the 600 s buffered and 1,800 s unbuffered
+                                             limits. Split into one module per registered stage and
+                                             column it times (``make synth`` row above), but
+                                             fd_cdc_tone (+1,554 ps) and fd_cdc_scan were not timed
+                                             again with the pin loads of the pieces, and neither were
+                                             the compensator's new overlap and output modules.
 Stage valid fanout into lane modules         The front end's correction and deskew modules (per pair of
                                              samples), the Farrow interpolator (per output), carrier
                                              recovery (lanes, the front's lane modules, window values,
