@@ -83,11 +83,13 @@ elab-128:
 	  echo "elab: fd_$$unit at LANES=128 clean"; \
 	done
 
-# Unit and top-level tests listed in dv/tests.txt. CI leaves out the unit
-# testbenches at LANES = 8, whose builds alone would take about twelve
-# minutes of a two-core run, and the tests below, and test-all runs them as
-# well. Each of these is named with its reason in the test plan.
-TEST_ALL_ONLY := top_search top_search_meet top_acq_8 top_acq_los top_acq_noise top_acq_freq_high \
+# Unit and top-level tests listed in dv/tests.txt. CI simulates at
+# LANES = 16 only, so it builds one top-level testbench, and leaves out the
+# long tests below. The layout size stays in CI through lint-8 and elab-8.
+# test-all runs every test at both sizes. The test plan gives the reason for
+# each test left out.
+TEST_SIZES := 16
+TEST_ALL_ONLY := top_search top_search_meet top_acq_los top_acq_noise top_acq_freq_high \
   top_acq_freq_low top_acq_cd_high top_acq_cd_low top_acq_cd_low_5 top_acq_swap top_acq_dgd_half top_acq_ppm_plus \
   top_acq_ppm_minus top_repacker_pilot top_reconfig top_capture_full \
   top_perfmon_saturation top_acq_soft_reset_scan top_acq_soft_reset_search top_acq_soft_reset_frame \
@@ -96,9 +98,9 @@ TEST_ALL_ONLY := top_search top_search_meet top_acq_8 top_acq_los top_acq_noise 
   carrier_16_slip_ml_s[0-9]+ \
   top_acq_blind_high top_acq_blind_low top_blind_drift top_reconfig_blind top_e2e_64qam_rde \
   top_centre_reset top_centre_late top_e2e_ppm_plus top_e2e_ppm_minus top_e2e_rotation top_e2e_rotation_dgd_half
-CI_EXCLUDE := ^((cdc|timing|equalizer|centering|carrier)_8(_.*)?|$(subst $(eval) ,|,$(strip $(TEST_ALL_ONLY))))$$
+CI_EXCLUDE := ^($(subst $(eval) ,|,$(strip $(TEST_ALL_ONLY))))$$
 test:
-	+EXCLUDE='$(CI_EXCLUDE)' scripts/run_tests.sh $(BUILD)
+	+SIZES='$(TEST_SIZES)' EXCLUDE='$(CI_EXCLUDE)' scripts/run_tests.sh $(BUILD)
 
 test-all:
 	+scripts/run_tests.sh $(BUILD)

@@ -180,9 +180,11 @@ rm -f "$model_dir/libfd_model.a"
 ar rcs "$model_dir/libfd_model.a" "${objects[@]}"
 
 # Tests selected by name
-# EXCLUDE, a pattern of names, leaves tests out
+# EXCLUDE, a pattern of names, leaves tests out, and SIZES, a list of LANES
+# values, keeps only the tests at those sizes
 mapfile -t tests < <(grep -v '^\s*#' dv/tests.txt |
-  awk -v p="$pattern" -v x="${EXCLUDE:-}" 'NF && $1 ~ p && (x == "" || $1 !~ x)')
+  awk -v p="$pattern" -v x="${EXCLUDE:-}" -v s=" ${SIZES:-} " \
+    'NF && $1 ~ p && (x == "" || $1 !~ x) && (s == "  " || index(s, " " $3 " "))')
 
 # Every testbench and size is built once. The top level goes first because it
 # takes longest, and each test starts as soon as its testbench is built.
