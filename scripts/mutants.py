@@ -106,10 +106,10 @@ def read_waivers():
     return waivers
 
 
-def read_table():
-    if not os.path.exists(TABLE):
+def read_table(table=TABLE):
+    if not os.path.exists(table):
         return []
-    with open(TABLE, encoding="utf-8") as handle:
+    with open(table, encoding="utf-8") as handle:
         return [line.rstrip("\n").split("\t") for line in handle if not line.startswith("#")]
 
 
@@ -135,9 +135,35 @@ def draw(args):
             handle.write("\t".join([f"M{index:02d}"] + row) + "\n")
 
 
+def read_tests():
+    """The tests of dv/tests.txt as (name, testbench, lanes), in list order."""
+    with open("dv/tests.txt", encoding="utf-8") as handle:
+        return [(fields[0], fields[1], int(fields[2])) for fields in (line.split() for line in handle)
+                if fields and not fields[0].startswith("#")]
+
+
+def selected_tests(column):
+    """The tests that a fault's test column names, in list order.
+
+    A name selects the test of that name and the tests named name_word, but
+    only those on the testbench and size of the first match, so that
+    equalizer_16 does not pull in the build of equalizer_16_lagged.
+    """
+    tests = read_tests()
+    chosen = set()
+    for name in column.split(","):
+        family = re.compile("^" + re.escape(name) + "(_[a-z]+)?$")
+        matches = [test for test in tests if family.match(test[0])]
+        exact = [test for test in matches if test[0] == name]
+        first = (exact or matches)[:1]
+        chosen |= {test for test in matches if first and test[1:] == first[0][1:]}
+    return [test for test in tests if test in chosen]
+
+
 def tests_of(column):
-    names = column.split(",")
-    return "^(" + "|".join(re.escape(name) for name in names) + ")(_[a-z]+)?$"
+    """Name pattern for the runner: exactly the selected tests."""
+    names = [test[0] for test in selected_tests(column)]
+    return "^(" + "|".join(re.escape(name) for name in names) + ")$"
 
 
 def prepare(row, build):
@@ -205,35 +231,44 @@ def compiled(ident, build):
     return f", {misses} of {len(blocks)} objects compiled"
 
 
-def test_count(row):
-    """How many tests of the list a fault's test column selects (a proof counts as one)."""
-    if row[7].startswith("eqy:"):
-        return 1
-    pattern = re.compile(tests_of(row[7]))
-    with open("dv/tests.txt", encoding="utf-8") as handle:
-        return sum(1 for line in handle
-                   if line.strip() and not line.startswith("#") and pattern.match(line.split()[0]))
+def cpu_seconds(row, build):
+    """User and system CPU seconds of a fault's copy or proof, or None if not measured."""
+    ident = row[0]
+    name = ident + "_eqy.cpu" if row[7].startswith("eqy:") else os.path.join(ident, "cpu.txt")
+    path = os.path.join(build, name)
+    if not os.path.exists(path):
+        return None
+    with open(path, encoding="utf-8") as handle:
+        fields = handle.read().split()
+    try:
+        return float(fields[-2]) + float(fields[-1])
+    except (IndexError, ValueError):
+        return None
 
 
 def builds_of(row):
     """The testbenches and sizes that a fault's tests need, as (testbench, lanes)."""
     if row[7].startswith("eqy:"):
         return set()
-    pattern = re.compile(tests_of(row[7]))
-    with open("dv/tests.txt", encoding="utf-8") as handle:
-        return {(fields[1], int(fields[2])) for fields in (line.split() for line in handle)
-                if fields and not fields[0].startswith("#") and pattern.match(fields[0])}
+    return {test[1:] for test in selected_tests(row[7])}
+
+
+# CPU seconds of one copy by testbench and size, measured with the object
+# cache of the main build: verilating the whole testbench again, the cache
+# lookups, the compile of the changed classes, the link and the test up to
+# its first failed check. Verilator is most of it, about 150 s of the top
+# level's 175 s at LANES = 16 and 60 s less at 8. An eqy proof costs about
+# a minute.
+COPY_COST = {("tb_top", 16): 180, ("tb_top", 8): 120}
+UNIT_COPY_COST = 90
+EQY_COST = 60
 
 
 def expected_cost(row):
     """Rough CPU seconds of a fault's copy, to start the longest first."""
-    # Measured on the development machine: verilating and linking the top
-    # level costs several times a unit testbench, and a killed fault's tests
-    # stop at their first failed check, so the builds dominate
-    cost = 60 if row[7].startswith("eqy:") else 0
-    for testbench, lanes in builds_of(row):
-        cost += (300 if lanes >= 16 else 200) if testbench == "tb_top" else 90
-    return cost + 10 * test_count(row)
+    if row[7].startswith("eqy:"):
+        return EQY_COST
+    return sum(COPY_COST.get(build, UNIT_COPY_COST) for build in builds_of(row))
 
 
 def rules(rows, build):
@@ -248,15 +283,18 @@ def rules(rows, build):
             config = test[len("eqy:"):]
             work = os.path.abspath(os.path.join(build, ident + "_eqy"))
             status = os.path.abspath(os.path.join(build, ident + "_eqy.status"))
+            cpu = os.path.abspath(os.path.join(build, ident + "_eqy.cpu"))
             recipe = (f"rm -rf {work}; cd {os.path.dirname(config)} && "
-                      f"{{ eqy -f {os.path.basename(config)} -d {work} >/dev/null 2>&1; echo $$? > {status}; }}")
+                      f"{{ /usr/bin/time -o {cpu} -f '%U %S' eqy -f {os.path.basename(config)} -d {work} "
+                      f">/dev/null 2>&1; echo $$? > {status}; }}")
         else:
             copy = os.path.abspath(os.path.join(build, ident))
             # The test list and runner of the copy are used, with the
             # object cache of the main build. The copy's build is removed
             # once its test has run, because the copies together need more
             # disk than a CI machine may have free, and only its logs are kept.
-            recipe = (f"+cd {copy} && CCACHE_STATSLOG={copy}/ccache.log STOP_ON_FAIL=1 "
+            recipe = (f"+cd {copy} && CCACHE_STATSLOG={copy}/ccache.log STOP_ON_FAIL=1 SIZES= EXCLUDE= "
+                      f"/usr/bin/time -o cpu.txt -f '%U %S' "
                       f"bash scripts/run_tests.sh build '{tests_of(test).replace('$', '$$')}' "
                       f"> mutant.log 2>&1; echo \"runner exit $$?\" >> mutant.log; "
                       f"find build -mindepth 1 -maxdepth 1 ! -name logs -exec rm -rf {{}} +")
@@ -266,14 +304,15 @@ def rules(rows, build):
 
 def run(args):
     enabled = set(args.units.split())
-    rows = [row for row in read_table() if row[1] in enabled]
+    rows = [row for row in read_table(args.table) if row[1] in enabled]
     os.makedirs(args.build, exist_ok=True)
     if "CCACHE_DIR" not in os.environ:
         os.environ["CCACHE_DIR"] = os.path.abspath(os.path.join(args.build, "ccache"))
     errors = {}
     for row in rows:
         if not row[7].startswith("eqy:"):
-            error = prepare(row, args.build)
+            error = None if selected_tests(row[7]) else "ERROR (names no test of the list)"
+            error = error or prepare(row, args.build)
             if error:
                 errors[row[0]] = error
     runnable = [row for row in rows if row[0] not in errors]
@@ -286,17 +325,22 @@ def run(args):
     subprocess.run(command, check=False)
     counts = {"killed": 0, "equivalent": 0, "waived": 0, "SURVIVED": 0, "ERROR": 0}
     waivers = read_waivers()
+    total_cpu = 0.0
     for row in rows:
         ident, unit, _, path, number, _, _, test = row
         verdict = errors.get(ident) or verdict_of(row, args.build)
         if verdict == "SURVIVED" and ident in waivers:
             verdict = f"waived (survived: {waivers[ident]})"
         counts[verdict.split()[0]] += 1
-        print(f"mutant {ident} ({unit}, {path}:{number}) against {test}: {verdict}{compiled(ident, args.build)}",
-              flush=True)
+        cpu = cpu_seconds(row, args.build)
+        total_cpu += cpu or 0.0
+        cost = "" if cpu is None else f", {cpu:.0f} s of CPU time"
+        print(f"mutant {ident} ({unit}, {path}:{number}) against {test}: {verdict}"
+              f"{compiled(ident, args.build)}{cost}", flush=True)
     print(f"mutants: {len(rows)} run for units {' '.join(sorted(enabled))}: "
           f"{counts['killed']} killed, {counts['equivalent']} proved equivalent, "
-          f"{counts['waived']} survived and waived, {counts['SURVIVED']} survived, {counts['ERROR']} errors")
+          f"{counts['waived']} survived and waived, {counts['SURVIVED']} survived, {counts['ERROR']} errors, "
+          f"{total_cpu:.0f} s of CPU time")
     ok = counts["SURVIVED"] == 0 and counts["ERROR"] == 0 and counts["waived"] <= MAX_WAIVED
     return 0 if rows and ok else 1
 
@@ -318,6 +362,7 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--units", required=True)
     run_parser.add_argument("--build", default="build/mutants")
+    run_parser.add_argument("--table", default=TABLE, help="rows to run, in the format of the table")
     run_parser.add_argument("--jobs", type=int, default=int(os.environ.get("JOBS", "0")) or default_jobs())
     args = parser.parse_args()
     if args.command == "draw":
