@@ -127,6 +127,15 @@ their test and the four proofs passed. M06 (read data driven high outside a
 read), M31 (interrupt status held in reset), M39 and M41 stop at a bound
 checker assertion before the testbench's own checks see them.
 
+Since then the thirteen rows that named a top-level test at LANES = 8 name
+the same test at 16, M22 names ``timing_16``, and the equalizer rows no
+longer build ``tb_equalizer_lagged``. With the mutant runner on a table of
+those rows, M01, M04, M05, M06, M09, M12, M13, M31, M37 and M40 were
+killed by their new tests (M06 and M31 at a bound checker assertion, as
+before), and M22 by ``timing_16_fixed``. M10, M15 and M41 on the top level
+and M02, M08, M11 and M14 against ``equalizer_16`` alone had not finished
+when this list was written.
+
 Targets not met or not measured
 -------------------------------
 
@@ -231,32 +240,26 @@ Elaboration and lint sizes in CI          ``make elab-128`` reads each unit on i
                                           Yosys check on the whole slice at LANES = 8 and lint at
                                           LANES = 128 and 8, the shipped sizes. ``elab-16`` and
                                           ``lint-16`` stay in the Makefile and are not run by CI.
-``.ci/run`` within 100 minutes on two     Not shown. On a clean clone of this tree, with an empty HOME,
-cores and 30 on eight                     the steps of ``.ci/run`` other than the package install and
-                                          lint at LANES = 128 passed on six cores (2-7) in 2,013 s for
-                                          10,872 s of CPU time, while a two-core run of the same tree
-                                          used cores 0 and 1. Lint at LANES = 128 adds about 730 s of CPU
-                                          time, so the whole run needs about 11,600 s, 97 minutes on two
-                                          cores with perfect packing: at the limit, with no margin. Not
-                                          met on the evidence of the two-core run of this tree (``taskset
-                                          -c 0,1``, the job count that ``.ci/run`` picks, empty HOME),
-                                          which ran beside the six-core run for its first 34 minutes:
-                                          lint at LANES = 128 passed, the top-level testbench was built
-                                          after 33 minutes, and 50 of the 70 tests of ``make test`` had
-                                          run after 77 minutes, with the coverage report and the
-                                          deliberate test bugs (about 3,600 s of CPU time on six cores)
-                                          still to come. That puts the whole run at about 110 to 120
-                                          minutes on two cores. It had not finished when this list was
-                                          written. Two earlier two-core runs of the previous tree were
-                                          stopped when the machine's other builds ran it out of memory.
-                                          The test runs take 2,527 s of the CPU time, the eight proofs
-                                          237 s, and the rest is Verilator and gcc: the two top-level
-                                          builds, the unit testbenches and one build of a testbench per
-                                          simulated deliberate test bug. The mutant runner now passes
-                                          ``+stop_on_fail`` and starts the longest copies first, which
-                                          ended the 470 s run of M12, and the mutant phase took about 600
-                                          s on six cores. The previous landing passed in 1,204 s on the
-                                          CI machine.
+``.ci/run`` within 100 minutes on two     Not shown on this tree. The last whole run, on the tree before
+cores and 30 on eight                     the changes named here, needed about 11,600 s of CPU time,
+                                          which a two-core run was estimated to finish in 110 to 120
+                                          minutes. ``make test`` now simulates at LANES = 16 only, so CI
+                                          no longer builds the top-level testbench at LANES = 8 (1,540 s
+                                          of CPU time from a clean build, 90 s in Verilator and 1,450 s
+                                          in gcc) or runs its nine tests, whose run time was not measured
+                                          on this tree. The thirteen deliberate test bugs that ran against
+                                          those tests now run against their counterparts at LANES = 16,
+                                          whose copies verilate about 60 s longer, so they cost about 800
+                                          s more, and M22 runs against ``timing_16``. By these figures the
+                                          whole run still needs about 10,000 s of CPU time, well over the
+                                          8,000 s that would let two cores finish in 75 to 85 minutes. A
+                                          copy of the top level costs 170 to 200 s, of which Verilator
+                                          takes about 150 s (test plan, Deliberate test bugs), so the
+                                          fourteen top-level rows take about 2,600 s. The whole run on two
+                                          cores has not been measured on this tree, and neither has
+                                          ``make coverage`` over the tests at LANES = 16 alone, which must
+                                          show that the moved tests leave every unit at 90% or more and
+                                          every cover point hit.
 ========================================  ===============================================================
 
 Weaknesses found by review
@@ -651,4 +654,9 @@ Acquisition in the whole-chain run           In the whole-chain 64QAM case of ``
                                              with no timeout, and every corner of the acquisition sweep
                                              locks within three quarters of 2^20. The cause of that
                                              timeout is not traced.
+Layout size simulated outside CI             CI lints and elaborates the slice at LANES = 8 but runs no
+                                             simulation there. A fault that shows only at that size,
+                                             such as a scan window of 4 bin pairs (weakness "Scan
+                                             accuracy at LANES = 8"), is found by ``make test-all``
+                                             and not by CI.
 ===========================================  ==========================================================

@@ -10,17 +10,25 @@ of traffic and random initial state, and compares every valid output block,
 tag and feedback output with the model at the exact latency the unit
 section gives. Every other unit is tested in the top-level testbench. Each
 test also makes checks that do not rely on the model. ``dv/tests.txt`` lists
-every test. ``make test``, which CI runs, leaves out the unit testbenches at
-LANES = 8, whose builds would take about twelve minutes of a two-core CI
-run, and ``make test-all`` runs them too. The top-level tests run at both
-sizes in CI, except the long ones in the table below, which only
-``make test-all`` runs. The Makefile lists them in ``TEST_ALL_ONLY``.
+every test. ``make test``, which CI runs, simulates at LANES = 16 only and
+leaves out the long tests of the table below, which the Makefile lists in
+``TEST_ALL_ONLY``. ``make test-all`` runs every test at both sizes. Each
+test at LANES = 8 has a counterpart at 16 in CI with another seed, and CI
+keeps the layout size through lint and the Yosys elaboration at LANES = 8,
+so CI builds each testbench once.
 
 ========================  =================================================================
 Test                      Why it runs outside CI
 ========================  =================================================================
+``*_8``                   Every test at LANES = 8. The top-level testbench at that size
+                          costs a second Verilator run and C++ compile of the whole slice,
+                          1,540 s of CPU time from a clean build, for tests whose
+                          counterparts at LANES = 16 run in CI. The unit testbenches at 8
+                          add about twelve minutes of a two-core run.
 top_search                The frequency search over ±4 GHz takes 425 s at LANES = 16 on
-                          a two-core run. ``top_search_8`` runs the same checks in CI.
+                          a two-core run. In CI the search runs inside ``top_acq`` and
+                          ``top_acq_write_copy``, where the sequencer starts it and every
+                          boundary of the frequency estimator is compared with the model.
 top_search_meet           Nine searches of 4360 blocks each at LANES = 16, about 50,000
                           cycles, which at the simulation speed of ``top_search`` is about
                           two and a half minutes.
@@ -234,12 +242,11 @@ top_perfmon_snr_128       S = 128), committed before lock. Every snapshot regist
 ========================  =================================================================
 
 The top-level tests run at LANES = 16. ``top_frontend``, ``top_freq``,
-``top_framesync``, ``top_demapper``, ``top_readbacks``, ``top_registers``
-and ``top_commit`` also run at LANES = 8 (names ending in ``_8``). That
-keeps the unit cases at the layout size, and the deliberate test bugs of
-these units and of control run against the LANES = 8 tests, whose build is
-smaller. The other top-level tests do not depend on the lane count beyond
-the block size and run at 16 only.
+``top_framesync``, ``top_demapper``, ``top_readbacks``, ``top_registers``,
+``top_commit``, ``top_search``, ``top_scan`` and ``top_acq`` also run at
+LANES = 8 in ``make test-all`` (names ending in ``_8``), which keeps the
+unit cases at the layout size. The other top-level tests do not depend on
+the lane count beyond the block size and run at 16 only.
 
 Unit tests
 ----------
@@ -761,11 +768,28 @@ row. The bound checkers stop a run at their first failed assertion in any
 case, and the cycle watchdog still ends a hang. Only the mutant runner
 passes the plusarg, so the tests of ``make test`` count every failure.
 
+A row's test column names tests of ``dv/tests.txt``. A name selects that
+test and the tests named with one more word (``timing_16`` selects every
+``timing_16_*`` case), but only on the testbench and size of the first of
+them, so ``equalizer_16`` does not build ``tb_equalizer_lagged`` as well.
+Each row runs against the smallest build that kills it, and every build it
+uses is one that ``make test`` makes, so its objects are in the cache. M22,
+a fault in the cubic Lagrange taps that the front end's deskew and the
+Farrow interpolator share, runs against ``timing_16`` for that reason. The
+rows of control, the front end, the frame synchronizer and the demapper
+need the top level, at LANES = 16.
+
 The copies compile through the object cache of the main build, so a copy
-compiles only the classes of its changed module and the testbench. The
-rows start in order of their expected cost, the top level at LANES = 16
-first, then at LANES = 8, then the unit testbenches and the eqy proofs, so
-that the job pool does not end on one long copy.
+verilates its testbench again but compiles only the classes of its changed
+module, and then links. The runner prints each copy's CPU time. Verilator
+is most of it: a copy of the top level at LANES = 16 took 170 to 206 s
+(ten rows, with the object cache of the main build, on the loaded
+development machine), of which about 150 s is the Verilator run. The rest
+is the cache lookups of its 461 objects, the compile of the two files of
+the changed class, the link and the test up to its first failed check (1
+to 6 s, and 103 s for M12). The rows start in order of their expected cost, the top level
+first, then the unit testbenches and the eqy proofs, so that the job pool
+does not end on one long copy.
 
 Gate-level tests
 ----------------
