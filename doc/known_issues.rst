@@ -130,11 +130,10 @@ checker assertion before the testbench's own checks see them.
 Since then the thirteen rows that named a top-level test at LANES = 8 name
 the same test at 16, M22 names ``timing_16``, and the equalizer rows no
 longer build ``tb_equalizer_lagged``. With the mutant runner on a table of
-those rows, M01, M04, M05, M06, M09, M12, M13, M31, M37 and M40 were
-killed by their new tests (M06 and M31 at a bound checker assertion, as
-before), and M22 by ``timing_16_fixed``. M10, M15 and M41 on the top level
-and M02, M08, M11 and M14 against ``equalizer_16`` alone had not finished
-when this list was written.
+those rows, all thirteen top-level rows were killed by their new tests
+(M06, M31 and M41 at a bound checker assertion, as before), and M22 by
+``timing_16_fixed``. M02, M08, M11 and M14 against ``equalizer_16`` alone
+had not finished when this list was written.
 
 Targets not met or not measured
 -------------------------------

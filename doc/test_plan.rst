@@ -782,12 +782,13 @@ need the top level, at LANES = 16.
 The copies compile through the object cache of the main build, so a copy
 verilates its testbench again but compiles only the classes of its changed
 module, and then links. The runner prints each copy's CPU time. Verilator
-is most of it: a copy of the top level at LANES = 16 took 170 to 206 s
-(ten rows, with the object cache of the main build, on the loaded
-development machine), of which about 150 s is the Verilator run. The rest
-is the cache lookups of its 461 objects, the compile of the two files of
-the changed class, the link and the test up to its first failed check (1
-to 6 s, and 103 s for M12). The rows start in order of their expected cost, the top level
+is most of it: a copy of the top level at LANES = 16 took 150 to 206 s
+(the thirteen rows of control, the front end, the frame synchronizer and
+the demapper, 2,385 s together, with the object cache of the main build,
+on the loaded development machine), of which about 150 s is the Verilator
+run. The rest is the cache lookups of its 461 objects, the compile of the
+two files of the changed class, the link and the test up to its first
+failed check (1 to 6 s, and 103 s for M12). The rows start in order of their expected cost, the top level
 first, then the unit testbenches and the eqy proofs, so that the job pool
 does not end on one long copy.
 
