@@ -132,8 +132,12 @@ the same test at 16, M22 names ``timing_16``, and the equalizer rows no
 longer build ``tb_equalizer_lagged``. With the mutant runner on a table of
 those rows, all thirteen top-level rows were killed by their new tests
 (M06, M31 and M41 at a bound checker assertion, as before), and M22 by
-``timing_16_fixed``. M02, M08, M11 and M14 against ``equalizer_16`` alone
-had not finished when this list was written.
+``timing_16_fixed``. M02, M08, M11 and M14 were killed by ``equalizer_16``
+alone. The copy of M02 compiled 236 of its 258 objects (456 s of CPU time
+against about 90 s for the others), most likely because the fault changes
+a class header, which the precompiled header holds, so every object
+misses the cache. A top-level row with such a fault would compile the
+whole slice again.
 
 Targets not met or not measured
 -------------------------------
