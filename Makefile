@@ -89,7 +89,7 @@ elab-128:
 # test-all runs every test at both sizes. The test plan gives the reason for
 # each test left out.
 TEST_SIZES := 16
-TEST_ALL_ONLY := top_search top_search_meet top_acq_los top_acq_noise top_acq_freq_high \
+TEST_ALL_ONLY := top_search top_search_meet top_search_16qam top_acq_los top_acq_noise top_acq_freq_high \
   top_acq_freq_low top_acq_cd_high top_acq_cd_low top_acq_cd_low_5 top_acq_swap top_acq_dgd_half top_acq_ppm_plus \
   top_acq_ppm_minus top_repacker_pilot top_reconfig top_capture_full \
   top_perfmon_saturation top_acq_soft_reset_scan top_acq_soft_reset_search top_acq_soft_reset_frame \
@@ -152,25 +152,35 @@ targets:
 # each) go by stage, with the stage and direction as parameters (stages 2
 # to 4: 33,699, 8,275 and 8,307 cells). Stages 0 and 1 (51,121 and 45,993)
 # go by butterfly, and the twiddle of 3/32 of a turn stands for every
-# butterfly whose twiddle has two non-trivial parts. The equalizer's lane
-# (308,823 cells) and gradient lane hold 60 complex products each and must
-# be split by tap in the RTL before they can be laid out, so they are
-# listed as unlaid.
-PNR_RUNS ?= fd_frontend:fd_fe_deskew_tap \
-  fd_cdc:fd_fft_butterfly:TWIDDLE_RE=13623,TWIDDLE_IM=-9102 \
-  fd_cdc:fd_fft_butterfly:TWIDDLE_RE=13623,TWIDDLE_IM=9102,SHIFT=0 \
-  fd_frontend:fd_fe_correct_sample fd_freq:fd_freq_search_path fd_equalizer:fd_eq_error \
-  fd_ctrl:fd_ctrl fd_cdc:fd_fft_stage:FFT_SIZE=32,STAGE=3 \
-  fd_cdc:fd_fft_stage:FFT_SIZE=32,STAGE=3,INVERSE=1,SHIFT=0 \
-  fd_cdc:fd_fft_stage:FFT_SIZE=32,STAGE=4 \
-  fd_cdc:fd_fft_stage:FFT_SIZE=32,STAGE=4,INVERSE=1,SHIFT=0 \
-  fd_freq:fd_freq_lane fd_timing:fd_tr_repacker_plane fd_demapper:fd_demapper_lane \
-  fd_cdc:fd_cdc_bin fd_carrier:fd_carrier_lane fd_carrier:fd_carrier_search_lane \
-  fd_timing:fd_tr_farrow_output fd_carrier:fd_carrier_back_records \
+# butterfly whose twiddle has two non-trivial parts. The pieces outside the
+# lane modules follow, smallest first: the equalizer's tap and sum modules,
+# its queues and configuration, and the loops, sums, delays and trees of the
+# other units. The front end's power sums (42,437 cells per polarization)
+# are over the limit until they are split by product, so they are listed as
+# unlaid.
+PNR_RUNS ?= fd_frontend:fd_fe_deskew_tap fd_cdc:fd_fft_butterfly:TWIDDLE_RE=13623,TWIDDLE_IM=-9102 \
+  fd_cdc:fd_fft_butterfly:TWIDDLE_RE=13623,TWIDDLE_IM=9102,SHIFT=0 fd_frontend:fd_fe_correct_sample \
+  fd_freq:fd_freq_search_path fd_equalizer:fd_eq_error fd_ctrl:fd_ctrl \
+  fd_cdc:fd_fft_stage:FFT_SIZE=32,STAGE=3 fd_cdc:fd_fft_stage:FFT_SIZE=32,STAGE=3,INVERSE=1,SHIFT=0 \
+  fd_cdc:fd_fft_stage:FFT_SIZE=32,STAGE=4 fd_cdc:fd_fft_stage:FFT_SIZE=32,STAGE=4,INVERSE=1,SHIFT=0 \
+  fd_freq:fd_freq_lane fd_demapper:fd_demapper_lane fd_cdc:fd_cdc_bin fd_carrier:fd_carrier_lane \
+  fd_carrier:fd_carrier_search_lane fd_timing:fd_tr_farrow_output fd_carrier:fd_carrier_back_records \
   fd_framesync:fd_framesync_offset fd_carrier:fd_carrier_output_lane fd_cdc:fd_cdc_scan_path \
   fd_cdc:fd_cdc_tone_bin fd_equalizer:fd_eq_guard_lane fd_perfmon:fd_perfmon \
-  fd_cdc:fd_fft_stage:FFT_SIZE=32,STAGE=2 fd_cdc:fd_fft_stage:FFT_SIZE=32,STAGE=2,INVERSE=1,SHIFT=0
-PNR_UNLAID ?= fd_equalizer:fd_eq_lane fd_equalizer:fd_eq_gradient_lane
+  fd_cdc:fd_fft_stage:FFT_SIZE=32,STAGE=2 fd_cdc:fd_fft_stage:FFT_SIZE=32,STAGE=2,INVERSE=1,SHIFT=0 \
+  fd_timing:fd_cfg_copy:WIDTH=23 fd_frontend:fd_cfg_copy:WIDTH=75 fd_equalizer:fd_eq_config \
+  fd_framesync:fd_framesync_flywheel fd_freq:fd_freq_feedback fd_cdc:fd_cdc_overlap \
+  fd_cdc:fd_cdc_output fd_cdc:fd_ram_1r1w:DEPTH=64,WIDTH=12 fd_cdc:fd_ram_1r1w:DEPTH=64,WIDTH=14 \
+  fd_framesync:fd_framesync_window fd_frontend:fd_fe_offset_sums fd_equalizer:fd_eq_gradient_sum \
+  fd_frontend:fd_fe_loop_state fd_equalizer:fd_eq_gradient_tap fd_cdc:fd_cdc_coeff_gen:FFT_SIZE=32 \
+  fd_freq:fd_freq_nco fd_timing:fd_tr_input_delay:STAGES=8,HISTORY=6 fd_demapper:fd_demapper_scale \
+  fd_equalizer:fd_eq_queues fd_demapper:fd_demapper_noise fd_equalizer:fd_eq_lane_sum \
+  fd_demapper:fd_demapper_align fd_frontend:fd_ram_1r1w:WIDTH=250,DEPTH=16 \
+  fd_cdc:fd_adder_tree:COLUMNS=8,IN_W=32,N=16 fd_equalizer:fd_eq_lane_tap \
+  fd_timing:fd_tr_loop:GAIN_SCALE=4 fd_frontend:fd_fe_input_power:PAD=4 \
+  fd_timing:fd_tr_tone:AVERAGE_SHIFT=4 fd_cdc:fd_cdc_scan_score fd_demapper:fd_demapper_output \
+  fd_timing:fd_tr_repacker
+PNR_UNLAID ?= fd_frontend:fd_fe_power_sums
 PNR_CPUS ?= 2-4
 pnr:
 	@mkdir -p $(BUILD)/pnr
