@@ -186,11 +186,22 @@ Coverage of ``make test``                 ``make coverage`` on a clean clone of 
                                           named in ``COVERAGE_KNOWN_POINTS``. The insert of a repacker
                                           block on a pilot cycle has no cover point, because the two
                                           events meet in different units.
-``make synth`` at LANES = 128             Fails, because no run has a result for every module. A full run
-                                          on this tree's base with two jobs timed 130 of its module runs
-                                          in about 90 minutes before it was stopped to free the machine
-                                          for the CI measurement, so at that rate a whole run takes
-                                          several hours on two jobs. The compensator's tree and carrier
+``make synth`` at LANES = 128             Fails. A full run with two jobs (``--resume``) on the tree before
+                                          the splits of this one timed 236 of its 243 module runs in about
+                                          two hours on a loaded machine before it was stopped for the CI
+                                          measurement. Carrier recovery's window sums (over 2.8 GB), and so
+                                          carrier recovery's front, its unit top and the slice, have no
+                                          result. Nine modules miss 2.99 ns, each on a valid that fans out
+                                          into a child: the compensator's tone tree valid (fd_cdc,
+                                          -44,128 ps, and fd_cdc_tone, -3,588 ps), the N = 256 tree timed
+                                          unbuffered (-21,609 ps, now split by stage, see below),
+                                          fd_timing into the Farrow interpolator (-1,906 ps), fd_demapper
+                                          into the packer (-1,527 ps), fd_carrier_refs into its
+                                          compaction (-1,379 ps), fd_fe_loops into its power sum
+                                          (-1,040 ps, now split), fd_equalizer into its lanes (-163 ps,
+                                          fixed on this tree) and the repacker's plane hold (-95 ps).
+                                          These need valid copies per child in the RTL and were not
+                                          fixed. The compensator's tree and carrier
                                           recovery's front were timed on their own with the valid copies
                                           of this tree (``--top fd_cdc`` and ``--top fd_carrier_front``):
                                           every timed module of the compensator is positive, the worst
@@ -221,13 +232,16 @@ Coverage of ``make test``                 ``make coverage`` on a clean clone of 
                                           parasitics.
 ``make pnr`` at LANES = 8                 Not met. ``PNR_RUNS`` lists every unit, whole (control,
                                           performance monitor) or by its lane, sample and FFT stage or
-                                          butterfly modules (27 runs, counted by
-                                          ``scripts/pnr_cells.sh``). Only the frequency estimator's
-                                          search path is laid out on this tree: 9,184 cells, 39.8%
-                                          utilization, every net routed, 0 router DRC violations, setup
-                                          +1,222 and +1,861 ps and hold +58 and +21 ps at WC and BC
-                                          (``make pnr`` with ``PNR_RUNS=fd_freq:fd_freq_search_path``, 1
-                                          h 56 min on a loaded machine). The control layout was made on
+                                          butterfly modules, and by the pieces outside the lanes (57
+                                          runs). One run was laid out on this tree's base and its module
+                                          is unchanged since: the front end's deskew tap, 3,673 cells,
+                                          40.9% utilization, every net routed, 0 router DRC violations,
+                                          setup +1,408 and +1,929 ps and hold +73 and +20 ps at WC and BC
+                                          (``make pnr`` with ``PNR_RUNS=fd_frontend:fd_fe_deskew_tap``).
+                                          The next two runs, the FFT butterflies, were stopped in detailed
+                                          routing for the CI measurement. The frequency estimator's search
+                                          path was laid out clean on an earlier tree (9,184 cells, setup
+                                          +1,222 and +1,861 ps, hold +58 and +21 ps). The control layout was made on
                                           RTL before the last control changes and was not rerun. The
                                           equalizer's filter lane and gradient engine are split by tap
                                           into modules of 6,179 to 19,437 cells (design review case
@@ -551,6 +565,12 @@ Repeated logic                               The indexed feedback buffer is writ
                                              reset task, since each clears its own state, and
                                              ``tb_cdc``, ``tb_timing`` and ``tb_equalizer`` each keep a
                                              function that shows the first differing sample or lane.
+                                             The split by tap repeats the equalizer's four-product stage
+                                             with its rounding in fd_eq_lane_tap, fd_eq_gradient_tap
+                                             and fd_eq_guard_lane, and the lane and gradient sum
+                                             modules share their tree and rounding (``duplicates`` on
+                                             this tree's change); one complex product module would
+                                             serve all three.
                                              The duplicate finder also shows two reference memory
                                              updates in the frame synchronizer model, the similar
                                              per-sample shells of the front-end and Farrow submodules,

@@ -63,8 +63,10 @@ stall:
 - Frequency offset estimator: 32-bit NCO with LANES phases per clock,
   derotation, a pilot-difference tracking integrator, a saturating frequency
   word, and a captured-block minimum-distance search over ±4 GHz, coarse
-  then fine with 4 and 32 test angles, that loads the NCO on a named block
-  and whose result control copies into the base register.
+  then fine with 4 and 32 test angles, on the grid of the frame's format
+  (for 16QAM and 64QAM scaled by the capture's mean magnitude), that loads
+  the NCO on a named block and whose result control copies into the base
+  register.
 - Frame synchronizer: header correlation at every lane offset on both
   polarizations, K-hit lock and M-miss unlock, swap, lane distance and
   quadrant reports, a same-header report, and the per-lane frame index and
@@ -128,9 +130,10 @@ make test
 It builds the C model, builds each testbench once per size with Verilator,
 runs the tests of `dv/tests.txt` in parallel and ends with a line
 `N passed, N failed`. Tests listed as `known` run and are reported but do
-not fail the target. `make test` leaves out the unit testbenches at
-LANES = 8 and the long top-level runs that the test plan lists, to keep CI
-inside its time on two cores, and `make test-all` runs every test. The test
+not fail the target. `make test` simulates at LANES = 16 only and leaves
+out the long top-level runs that the test plan lists, to keep CI inside its
+time on two cores, and `make test-all` runs every test, those at LANES = 8
+among them. The test
 builds carry Verilator's line and user coverage of the RTL, and
 `make coverage` tabulates it per unit together with the cover points of the
 bound checkers. `make lint` runs Verilator `-Wall` and slang at LANES = 128
@@ -202,13 +205,16 @@ run again on this tree's RTL.
 |---|---|---|
 | Verilator `-Wall` and slang, whole slice with checkers | `make lint` (`lint-128` and `lint-8` in CI) | clean at LANES = 128 and 8 |
 | Yosys elaboration (latches, loops, undriven, multiple drivers) | `make elab` (`elab-8` in CI) | clean for the whole slice at LANES = 8; at 128 each unit is read on its own outside CI |
-| Unit and top-level tests, bit-exact against the C model on every unit boundary | `make test` | every test passes except `top_reconfig_short`, a known failure of the held-configuration check (known issues, Tests that fail) |
-| Rows of `make test-all` | `make test-all` (the rows named in the known issues) | on the branches just before the last merge the blind acquisition at −3.97 and +3.97 GHz, tap centering from taps three symbols late, the search meeting test, `top_acq_cd_low_5` and `top_acq_cd_high` pass; `top_reconfig` is a known failure and was not run with the new reference; the other rows passed on the tree before this one |
+| Unit and top-level tests, bit-exact against the C model on every unit boundary | `make test` | see the `.ci/run` row |
+| Rows of `make test-all` | `make test-all` (the rows named in the known issues) | `top_reconfig` fails only on 10 bit errors in its 64QAM stretch with N = 3, a configuration that errs on its own (known issues); the unit tests at LANES = 8 of the equalizer, carrier recovery, compensator and timing pass on their branches; the other rows, the top-level tests at LANES = 8 among them, passed on earlier trees and were not run on this one |
+| Hitless reconfiguration, one commit of each kind at 36 dB with the lasers of the 64QAM target, every bit error outside the guards a hit | `make test` (`top_reconfig_short`) | no hit: 15 bit errors, all inside the guards of the blind-bit and slip commits; every boundary bit-exact; hitless dispersion step 5% stated and stepped both ways |
 | DP-16QAM at 16 dB through CMA, RDE and DD on the seeded channel at LANES = 16, against the AWGN theory at 1 dB less SNR | `make test` (`top_e2e_16qam`) | 3.62e-3 and 3.48e-3 against 4.5e-3, exact accounting, lock held |
 | DP-64QAM at 22 dB on the same channel, DD step shift 11 | `make test` (`top_e2e_64qam`) and `make test-all` (`top_e2e_64qam_rde`) | through RDE 4.10e-3 and 4.01e-3, from CMA straight to DD 4.05e-3 and 4.00e-3, against 4.185e-3 |
 | Tap centering through the slice, 12 dB, one symbol of DGD, 20 ppm | `make test` (`top_centre_early`) and `make test-all` (`top_centre_reset`, `top_centre_late`) | from taps three symbols early three steps (offset −79, −47, −15, 17); from taps three symbols late two steps (offset 95, 78, ends at 14); from reset with centering on no step, offset 16 throughout; lock held, exact accounting, bound met |
 | Monitor SNR from the snapshot against the channel's, QPSK at 12 dB, LANES = 16 | `make test` (`top_perfmon_snr_16`, `top_perfmon_snr_128`) | S = 16: 11.29 and 11.34 dB over 4,136 pilots (bound 10.65 to 12.33 dB); S = 128: 11.08 and 11.25 dB over 2,310 pilots (bound 10.52 to 12.43 dB); every snapshot register equal to the model |
-| Frequency search, 1,024 random captures of QPSK at 12 dB across ±4 GHz | `make targets` (search sweep) | every result within the pull-in range of 2^22: worst 2.38 fine steps (10.7 MHz), no wrong coarse trial; the search lands after 601 blocks at LANES = 128, 76,928 symbols with its capture |
+| Frequency search, 1,024 random captures of QPSK at 12 dB across ±4 GHz | `make targets` (search sweep, run with the driver alone) | every result within the pull-in range of 2^22: worst 2.38 fine steps (10.7 MHz), no wrong coarse trial; the search lands after 601 blocks at LANES = 128, 76,928 symbols with its capture |
+| Frequency search on 16QAM at 13.7 dB and 64QAM at 19.4 dB, 1,024 captures at gains 0.85, 1.0 and 1.15 | `make targets` (search sweep, run with the driver alone) | fails the sweep's rule: 6 to 8 and 42 to 45 captures outside the pull-in range, against 358 and 548 with the QPSK grid (known issues) |
+| 64QAM acquisition from reset on the whole-chain channel, seeds 1 to 5, C model at LANES = 128 | `make targets` (whole-chain case, acquisition part, run with the driver alone) | every seed leaves FRAME on lock at the first try, by 588,800 symbols, and reaches `ACQ_DONE` by 720,896; with the QPSK grid seeds 1 and 3 timed out and needed 1.32 million symbols |
 | Lock from reset or loss of signal within 2^20 symbols, 3 seeds at each of 12 corners, and no lock on noise alone | `make targets` (acquisition sweep) | every run ends FRAME on lock within three quarters of 2^20 with no timeout, worst 593,152 symbols (45°); 3 × 2^20 symbols of noise give no lock and no FEC word |
 | Acquisition through the slice at LANES = 16 | `make test` (`top_acq`) and `make test-all` (`top_acq_cd_low_5`, `top_acq_cd_high`) | lock after 444,556 to 448,408 symbols, every sequencer commit on the model's cycle, exact accounting |
 | DP-64QAM, two 100 kHz lasers, required SNR at BER 2e-2, carrier recovery and demapper on the symbol-rate channel (S = 32, M = 1, N = 15, two ML stages) | `make targets` | 18.69 dB: 0.27 dB above AWGN theory (18.43 dB, target 1.0 dB) and 0.06 dB above the floating-point model (18.64 dB, target 0.3 dB) |
@@ -220,8 +226,8 @@ run again on this tree's RTL.
 | Line and branch coverage of the RTL and the test plan's cover points over `make test` | `make coverage` | 98.6% of lines and 98.7% of branches, every unit at 95.9% or more; `c_restart_on_loss` is reached only in `make test-all` (known issues) |
 | SymbiYosys proofs at LANES = 8: control and sequencer checkers (depth 20), capture RAM (unbounded), repacker samples and accounting, demapper packing and frame mask (bounded, test plan), the equalizer's short and long gradient queues (k-induction, depth 24) | `make formal` | all eight pass, 237 s of CPU time in all |
 | Deliberate test bugs (one-line faults applied to copies, never to the product) | `make mutants` | 30 rows: 26 killed by their test, 4 proved equivalent with eqy, none waived |
-| Synthesis and setup timing at LANES = 128, ASAP7 slow corner, 2.99 ns, before placement | `make synth` | fails: no complete run on this tree; the compensator's tree times positive on its own (worst +978 ps) except the N = 256 adder tree, which has no result, and carrier recovery's front misses by 1,771 ps on its lane-info shifters' valid (known issues) |
-| Layout at LANES = 8, ASAP7, 2.99 ns, WC and BC | `make pnr` (`PNR_RUNS=fd_freq:fd_freq_search_path`) | fails: 1 of 27 runs laid out on this tree, `fd_freq_search_path` with 9,184 cells, 39.8% utilization, every net routed, 0 router DRC violations, setup +1,222 / +1,861 ps, hold +58 / +21 ps; the equalizer's two lane modules must be split by tap first (known issues) |
+| Synthesis and setup timing at LANES = 128, ASAP7 slow corner, 2.99 ns, before placement | `make synth` | fails: a run on the tree before this one's splits timed 236 of 243 module runs, 9 with negative slack, the worst the compensator's parent valid into its tone tree (−44,128 ps) and the unbuffered N = 256 tree; on this tree the new tree stages (+1,630 ps and up), carrier recovery's front (+713 ps, was −1,771 ps), phase and back, and the equalizer's tap, sum and parent modules (worst +530 ps) time positive on their own (known issues) |
+| Layout at LANES = 8, ASAP7, 2.99 ns, WC and BC | `make pnr` (`PNR_RUNS=fd_frontend:fd_fe_deskew_tap`) | fails: 1 of 57 runs laid out on this tree, `fd_fe_deskew_tap` with 3,673 cells, 40.9% utilization, every net routed, 0 router DRC violations, setup +1,408 / +1,929 ps, hold +73 / +20 ps; the front end's power sums are over 40,000 cells and some unit logic is still in no run (known issues) |
 | Gate-level reset from X at LANES = 8, unit by unit | `make gates` | control, frame synchronizer, frequency estimator, performance monitor and demapper pass; timing's check did not fit in memory; the other units and the top-level test on gates not run |
 | `.ci/run` on a clean clone, empty HOME | `.ci/run` | its steps but the package install and lint at LANES = 128 pass on six cores in 2,013 s for 10,872 s of CPU time; on two cores the run had 50 of its 70 tests done after 77 minutes, about 110 to 120 minutes in all, over the 100-minute limit (known issues) |
 
