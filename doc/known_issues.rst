@@ -277,26 +277,13 @@ Elaboration and lint sizes in CI          ``make elab-128`` reads each unit on i
                                           Yosys check on the whole slice at LANES = 8 and lint at
                                           LANES = 128 and 8, the shipped sizes. ``elab-16`` and
                                           ``lint-16`` stay in the Makefile and are not run by CI.
-``.ci/run`` within 100 minutes on two     Not shown on this tree. The last whole run, on the tree before
-cores and 30 on eight                     the changes named here, needed about 11,600 s of CPU time,
-                                          which a two-core run was estimated to finish in 110 to 120
-                                          minutes. ``make test`` now simulates at LANES = 16 only, so CI
-                                          no longer builds the top-level testbench at LANES = 8 (1,540 s
-                                          of CPU time from a clean build, 90 s in Verilator and 1,450 s
-                                          in gcc) or runs its nine tests, whose run time was not measured
-                                          on this tree. The thirteen deliberate test bugs that ran against
-                                          those tests now run against their counterparts at LANES = 16,
-                                          whose copies verilate about 60 s longer, so they cost about 800
-                                          s more, and M22 runs against ``timing_16``. By these figures the
-                                          whole run still needs about 10,000 s of CPU time, well over the
-                                          8,000 s that would let two cores finish in 75 to 85 minutes. A
-                                          copy of the top level costs 170 to 200 s, of which Verilator
-                                          takes about 150 s (test plan, Deliberate test bugs), so the
-                                          fourteen top-level rows take about 2,600 s. The whole run on two
-                                          cores has not been measured on this tree, and neither has
-                                          ``make coverage`` over the tests at LANES = 16 alone, which must
-                                          show that the moved tests leave every unit at 90% or more and
-                                          every cover point hit.
+``.ci/run`` within 30 minutes on eight    Not measured on this tree. The two-core limit of 100 minutes is
+cores                                     met: a clean clone with an empty HOME, pinned to two cores with
+                                          nothing else running, passed in 4,749 s (79 minutes) for 9,425
+                                          s of CPU time (README, Measured results). At that CPU time eight
+                                          cores would need at least 20 minutes with perfect packing; the
+                                          last eight-core figure, 2,013 s on six cores, is of an earlier
+                                          tree.
 ========================================  ===============================================================
 
 Weaknesses found by review

@@ -205,7 +205,7 @@ run again on this tree's RTL.
 |---|---|---|
 | Verilator `-Wall` and slang, whole slice with checkers | `make lint` (`lint-128` and `lint-8` in CI) | clean at LANES = 128 and 8 |
 | Yosys elaboration (latches, loops, undriven, multiple drivers) | `make elab` (`elab-8` in CI) | clean for the whole slice at LANES = 8; at 128 each unit is read on its own outside CI |
-| Unit and top-level tests, bit-exact against the C model on every unit boundary | `make test` | see the `.ci/run` row |
+| Unit and top-level tests, bit-exact against the C model on every unit boundary | `make test` | 62 passed, 0 failed, in the two-core `.ci/run` |
 | Rows of `make test-all` | `make test-all` (the rows named in the known issues) | `top_reconfig` fails only on 10 bit errors in its 64QAM stretch with N = 3, a configuration that errs on its own (known issues); the unit tests at LANES = 8 of the equalizer, carrier recovery, compensator and timing pass on their branches; the other rows, the top-level tests at LANES = 8 among them, passed on earlier trees and were not run on this one |
 | Hitless reconfiguration, one commit of each kind at 36 dB with the lasers of the 64QAM target, every bit error outside the guards a hit | `make test` (`top_reconfig_short`) | no hit: 15 bit errors, all inside the guards of the blind-bit and slip commits; every boundary bit-exact; hitless dispersion step 5% stated and stepped both ways |
 | DP-16QAM at 16 dB through CMA, RDE and DD on the seeded channel at LANES = 16, against the AWGN theory at 1 dB less SNR | `make test` (`top_e2e_16qam`) | 3.62e-3 and 3.48e-3 against 4.5e-3, exact accounting, lock held |
@@ -223,13 +223,13 @@ run again on this tree's RTL.
 | DP-16QAM, linewidth-symbol-time product 1e-4, through the whole slice, same | `make targets` (whole-chain case) | 13.38 dB: 0.67 dB above theory |
 | Slips over 2^22 symbols of DP-64QAM at 1 dB above the threshold | `make targets` (slip point) | 0 reported slips and 9 fold-crossing corrections, each at its next pilot, no quarter-turned run in the output |
 | DP-64QAM blind-mode differential-coding factor (target 1.43 ± 15%) | `make targets` and `make test` (`top_blind`) | 1.530 (±0.5% at 95%) in the C model; 1.596 (±3.2%) through the slice at LANES = 16 and 21 dB |
-| Line and branch coverage of the RTL and the test plan's cover points over `make test` | `make coverage` | 98.6% of lines and 98.7% of branches, every unit at 95.9% or more; `c_restart_on_loss` is reached only in `make test-all` (known issues) |
-| SymbiYosys proofs at LANES = 8: control and sequencer checkers (depth 20), capture RAM (unbounded), repacker samples and accounting, demapper packing and frame mask (bounded, test plan), the equalizer's short and long gradient queues (k-induction, depth 24) | `make formal` | all eight pass, 237 s of CPU time in all |
+| Line and branch coverage of the RTL and the test plan's cover points over `make test` | `make coverage` | 98.5% of lines and 98.7% of branches, every unit at 95.9% or more; `c_restart_on_loss` is reached only in `make test-all` (known issues) |
+| SymbiYosys proofs at LANES = 8: control and sequencer checkers (depth 20), capture RAM (unbounded), repacker samples and accounting, demapper packing and frame mask (bounded, test plan), the equalizer's short and long gradient queues (k-induction, depth 24) | `make formal` | all eight pass in the two-core `.ci/run` |
 | Deliberate test bugs (one-line faults applied to copies, never to the product) | `make mutants` | 30 rows: 26 killed by their test, 4 proved equivalent with eqy, none waived |
 | Synthesis and setup timing at LANES = 128, ASAP7 slow corner, 2.99 ns, before placement | `make synth` | fails: a run on the tree before this one's splits timed 236 of 243 module runs, 9 with negative slack, the worst the compensator's parent valid into its tone tree (−44,128 ps) and the unbuffered N = 256 tree; on this tree the new tree stages (+1,630 ps and up), carrier recovery's front (+713 ps, was −1,771 ps), phase and back, and the equalizer's tap, sum and parent modules (worst +530 ps) time positive on their own (known issues) |
 | Layout at LANES = 8, ASAP7, 2.99 ns, WC and BC | `make pnr` (`PNR_RUNS=fd_frontend:fd_fe_deskew_tap`) | fails: 1 of 57 runs laid out on this tree, `fd_fe_deskew_tap` with 3,673 cells, 40.9% utilization, every net routed, 0 router DRC violations, setup +1,408 / +1,929 ps, hold +73 / +20 ps; the front end's power sums are over 40,000 cells and some unit logic is still in no run (known issues) |
 | Gate-level reset from X at LANES = 8, unit by unit | `make gates` | control, frame synchronizer, frequency estimator, performance monitor and demapper pass; timing's check did not fit in memory; the other units and the top-level test on gates not run |
-| `.ci/run` on a clean clone, empty HOME | `.ci/run` | its steps but the package install and lint at LANES = 128 pass on six cores in 2,013 s for 10,872 s of CPU time; on two cores the run had 50 of its 70 tests done after 77 minutes, about 110 to 120 minutes in all, over the 100-minute limit (known issues) |
+| `.ci/run` on a clean clone, empty HOME, pinned to two cores (`taskset -c 0,1`) with nothing else running | `.ci/run` | passes in 4,749 s (79 minutes, limit 100) for 9,425 s of CPU time: lint at 128 and 8, `make test` 62 passed and 0 failed, elab-8, eight proofs, coverage 98.5% of lines and 98.7% of branches with every unit at 95.9% or more, 30 deliberate test bugs 26 killed and 4 proved equivalent (3,732 s of CPU); the aim of 30 minutes on eight cores was not measured on this tree |
 
 `.ci/run` runs lint, elaboration, the tests and the proofs under one job
 pool that it sizes from `nproc` and the free memory, so the testbenches
@@ -241,8 +241,12 @@ cached with ccache in the build folder under one fixed locale, so every
 mutant copy compiles only the files its fault changes. A fault's tests run
 one after another and stop at the first failure, each testbench ends a
 fault's test at its first failed check (`+stop_on_fail`), and its copy
-builds a second testbench only when the tests before it passed. Most of the CPU time
-goes to gcc. Carrier recovery's lane, window and CORDIC modules are kept as
+builds a second testbench only when the tests before it passed. CI
+simulates at LANES = 16 only, so it builds one top-level testbench, and
+every deliberate test bug runs against a test of that set. In the two-core
+run the steps before the coverage report took 2,850 s and the deliberate
+test bugs about 1,900 s, most of the latter Verilator on the top-level
+copies. Carrier recovery's lane, window and CORDIC modules are kept as
 classes of their own in the test builds, which halves their C++, and the
 unit testbenches other than carrier recovery's compile at -O0, because their
 tests run for seconds.
