@@ -143,8 +143,8 @@ issues.
        without ML stages and ``carrier_16_slip_ml`` with one and two. The
        checker asserts that every symbol's next reference has been checked
        when the back end reads its block. The complete pipeline needed more
-       than planned, so ``LAT_CPR`` and the look-ahead grew (carrier
-       section). One seed at LANES = 8 misses a flag (known issues).
+       than planned, so ``LAT_CPR`` and the look-ahead grew (known
+       issues). One seed at LANES = 8 misses a flag (known issues).
    * - DR-12
      - A repacker overflow sends frames with misplaced pilot masks out as
        valid.

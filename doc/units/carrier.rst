@@ -187,7 +187,8 @@ When only ``P`` exists the phase is ``Φ_P``, and ``n = 0``. When only ``F``
 exists it is ``Φ_F``. When neither exists (a reference interval without
 references) it is 0. A blind lane has ``φ = 0``. At a reference lane
 ``d = 0``, so the lane gets exactly that reference's phase. The distance
-``g`` is clamped only when references go missing around a dropped block.
+``g`` is clamped only when references go missing around a dropped block, and
+the section on the look-ahead says when such a lane follows these rules.
 
 Every reference ``Q`` carries the ``n`` of the interval that ends at it,
 ``n(Q)``, which is 0 for the first reference of a reference interval. Every
@@ -886,16 +887,27 @@ is the lag of the three window steps, after which a front block is
 complete. The back part holds every symbol until the reference after it
 has been checked, which is at most S + 15 symbols later.
 
-The three parts replace the (M + 2)·S + 3N symbols of the first landing,
-which assumed one read point. The complete pipeline needs two read points
-and more cycles than planned, so ``CPR_LOOKAHEAD_BLOCKS`` grew from 6, 36
-and 71 blocks and ``LAT_CPR`` from 48 to 128 cycles, and every loop delay
-through carrier recovery (``DELAY_CPR_PATH``, ``DELAY_EQ_LONG``,
-``DELAY_FREQ``) grew with them. The checker asserts that a block finds the
-reference after it in the phase queue when the front reads it, that no
-entry of a delay line is overwritten before it is read, and that the next
-reference of every symbol, or the end of its lock interval, has been
-written to the back when the back reads the symbol's block.
+The checker asserts that a block finds the reference after it in the phase
+queue when the front reads it, that no entry of a delay line is overwritten
+before it is read, and that the next reference of every symbol, or the end
+of its lock interval, has been written to the back when the back reads the
+symbol's block.
+
+The parts assume that no reference is missing. A drop that removes a
+reference can leave the next reference of a symbol, or the references its
+average needs, beyond the look-ahead (at LANES = 16 and 8 from about
+S = 104). The phase, slip correction and slip status of such a symbol are
+then not specified, and the checker's look-ahead assertions do not hold
+after the drop.
+
+At LANES = 128 this cannot happen. A drop removes a whole block, so every
+block the unit receives spans 128 consecutive frame indices and holds a
+reference, unless it falls in the gap of up to S + 15 symbols after the last
+pilot of a frame, which holds at most one block. So when the front reads a
+symbol's block, at least three of the four blocks after it hold references,
+enough for the next reference and the two more that the average needs at
+M = 2, and when the back reads it, one of the two blocks after it holds the
+next reference.
 
 Latency
 -------
