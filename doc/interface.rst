@@ -40,7 +40,7 @@ fec_llr            out    ``llr_block_t``      LLRs, X then Y, LANES symbols eac
 fec_lane_mask      out    LANES                lanes that hold a symbol
 fec_frame_start    out    1                    the word holds the first payload symbol of a frame
 fec_start_lane     out    log2(LANES)          lane of that symbol
-fec_damaged        out    1                    the word belongs to a frame damaged by a drop
+fec_damaged        out    1                    the word holds a symbol damaged by a drop
 irq                out    1                    level interrupt
 =================  =====  ===================  ==============================================
 
@@ -87,7 +87,9 @@ stall the slice.
 ``fec_frame_start`` marks the word that holds the first payload symbol of a
 frame (frame index 65, right after the header and the pilot at 64) and
 ``fec_start_lane`` gives its lane. ``fec_damaged`` is high on every word
-that holds a symbol of a frame in which the repacker dropped a block.
+that holds a symbol from a drop to the end of the frame in which the
+repacker dropped a block, or a symbol that was still in the packing buffer
+at the drop.
 
 Symbol accounting: over any span that starts and ends on frame boundaries,
 payload symbols out plus pilots plus header symbols equals symbols in, per
