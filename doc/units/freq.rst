@@ -127,8 +127,8 @@ has not yet been applied, and 0 otherwise. In particular the first
 never came. A result that arrives in the same cycle as its block is applied.
 
 The results wait in a buffer of ``FB_DEPTH = 2^⌈log2(DELAY_FREQ + 1)⌉``
-entries (128, 128 and 256 at LANES = 128, 16 and 8), addressed by the low
-bits of the target ``seq``. Each entry keeps the full target ``seq`` and a
+entries (256 at every build size), addressed by the low bits of the target
+``seq``. Each entry keeps the full target ``seq`` and a
 pending flag. A block reads its entry, uses it only when the flag is set
 and the stored ``seq`` equals its own, and clears the flag. A result must
 arrive no later than its target block, which ``DELAY_FREQ`` guarantees, and
