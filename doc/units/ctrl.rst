@@ -131,12 +131,12 @@ block that completes its window, 127 in carrier recovery after the block
 that completes its delay and 24 from ``cpr_dm_valid`` to ``commit_done``,
 and control adds one cycle for its register.
 
-A soft reset written in cycle w reaches the units in cycle w + 3, through
-the same two-flop synchronizer as its release. Status that a unit would send
-from cycle w + 3 on is therefore lost, ``fs_ctrl_status.lock`` is 0 from
-that cycle, and status sent up to cycle w + 2 still reaches control under
-the rules of the soft reset (the request flags stay 0, and a
-``commit_done`` in HOLD is ignored).
+A soft reset written in cycle w puts the units in reset at the edge that
+ends cycle w, and only its release goes through the two-flop synchronizer.
+Status that a unit would send from cycle w + 1 on is lost, and
+``fs_ctrl_status.lock`` is 0 from that cycle. Status sent in cycle w still
+reaches control, under the rules of the soft reset (the request flags stay
+0, and a ``commit_done`` in HOLD is ignored).
 
 Same-header reload
 ------------------
