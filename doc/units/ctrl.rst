@@ -577,4 +577,5 @@ flag as described above
 and clears ``FS_STATUS.HEADER_FOUND``. The
 other registers, the active copy, the interrupt state, the counters and
 loss-of-signal detection keep working, and the readbacks show the units'
-reset status.
+reset status, except ``FE_POWER``, which keeps the power of the last block
+reported before the reset.
