@@ -399,7 +399,8 @@ Register, field              Bits   Meaning
 ACQ_CONTROL.HOLD             0      sequencer held in step OFF, 0 after ``rst_n``
 ACQ_STATUS.STEP              3:0    0 OFF, 1 DETECT, 2 SCAN, 3 TIMING, 4 CMA,
                                     5 SEARCH, 6 FRAME, 7 PILOT, 8 RDE, 9 DD
-ACQ_STATUS.BLOCKS            31:8   blocks since the step began, saturating
+ACQ_STATUS.BLOCKS            31:8   blocks since the step began, saturating,
+                                    0 in OFF
 ACQ_RESTARTS.TIMEOUTS        15:0   restarts after a timeout
 ACQ_RESTARTS.LOS             31:16  restarts after loss of signal
 ACQ_LIMIT_DETECT             23:0   timeout of DETECT, 0 for none
