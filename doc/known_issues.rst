@@ -392,8 +392,13 @@ Dispersion scan resolution at small sizes    The scan window holds LANES/2 bin p
                                              results lie 1.0 to 6.7 fine steps from the dispersion of
                                              the stimulus, and in ``cdc_16_scan`` within 0.7 fine steps,
                                              well inside the specified target of 64 and 32 fine steps.
-                                             How far noise moves the result is not derived, and the
-                                             accuracy at LANES = 128 has not been measured.
+                                             How far noise moves the result is not derived. At
+                                             LANES = 16 and 8 the target is met at 20 dB with the reset
+                                             ``CDC_SCAN_BLOCKS`` and missed in about one scan in eight
+                                             at 12 dB (22,661,615 found as 10,354,688 at LANES = 16),
+                                             where acquisition relies on it (compensator section,
+                                             Accuracy). The accuracy at LANES = 128 has not been
+                                             measured.
 Dispersion scan not synthesized              The scan engine (fd_cdc_scan) times at +978 ps at LANES =
                                              128 in a run of the compensator's tree on its own (``make
                                              synth`` with ``--top fd_cdc``), worst path from

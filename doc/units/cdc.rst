@@ -353,9 +353,10 @@ samples of that spread::
    |R − β_channel| ≤ 2^33 / FFT_N²
 
 which is 32,768 at LANES = 128, 2,097,152 at 16 and 8,388,608 at 8, or 4,
-32 and 64 default fine steps. Four samples are well inside the 14-sample
-span of the equalizer's 15 half-symbol taps, which leaves room for the
-pulse and the DGD.
+32 and 64 default fine steps. The target holds at 20 dB and more with the
+reset ``CDC_SCAN_BLOCKS`` of 16 blocks. Below that no bound is given. Four
+samples are well inside the 14-sample span of the equalizer's 15
+half-symbol taps, which leaves room for the pulse and the DGD.
 
 The score peaks over a broad main lobe. At roll-off ρ the band-edge
 products cover about ``ρ·K`` bins, and the ramp turns once across them
@@ -368,6 +369,12 @@ sine table, so the grid and the table together place a clean tone's result
 within about one fine step of the dispersion. How far noise moves the peak
 inside the main lobe depends on the signal-to-noise ratio and ``N`` and is
 not derived here.
+
+Acquisition at 12 dB relies on the target all the same. The SCAN step
+applies the result without a check (control section, Steps), and the
+acquisition sweep acquires QPSK at 12 dB (test plan, Performance targets),
+so a result that leaves more dispersion than the taps can hold is caught
+only when a later step times out.
 
 Applying the result
 ~~~~~~~~~~~~~~~~~~~
