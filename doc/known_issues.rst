@@ -720,7 +720,7 @@ Gate-level reset check                       ``make gates`` synthesizes the unit
                                              carrier and equalizer netlists were not built (the
                                              equalizer's lane alone is 308,823 cells), and the slice
                                              netlist and ``top_end_to_end`` on it have not run.
-Frequency search in 16QAM and 64QAM         The search scored every format against the fixed QPSK grid,
+Frequency search in 16QAM and 64QAM          The search scored every format against the fixed QPSK grid,
 traffic                                      so on a 16QAM or 64QAM capture the wrong coarse trial often
                                              won. In the whole-chain 64QAM case of ``make targets``
                                              (LANES = 128, C model) that was the cause of the FRAME
