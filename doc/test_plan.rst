@@ -593,8 +593,8 @@ Cover point                           Checker
 ====================================  ==========================================================
 Every format, S at 16, 128 and        carrier recovery, sampled on locked input blocks with the
 between, N at 0 and 15, zero to two   configuration that control presents
-ML stages, 8 and 16 test angles, both
-window shapes, blind mode
+ML stages, 8 and 16 test angles,
+both window shapes, blind mode
 A reference on lane 0, on the last    carrier recovery, at the pilot stage's output
 lane, several in one block
 Phase across ±π between the last      carrier recovery, the pilot-stage phase of X
