@@ -40,7 +40,7 @@ fec_llr            out    ``llr_block_t``      LLRs, X then Y, LANES symbols eac
 fec_lane_mask      out    LANES                lanes that hold a symbol
 fec_frame_start    out    1                    the word holds the first payload symbol of a frame
 fec_start_lane     out    log2(LANES)          lane of that symbol
-fec_damaged        out    1                    the word belongs to a frame damaged by a drop
+fec_damaged        out    1                    the word holds a symbol damaged by a drop
 irq                out    1                    level interrupt
 =================  =====  ===================  ==============================================
 
@@ -87,7 +87,9 @@ stall the slice.
 ``fec_frame_start`` marks the word that holds the first payload symbol of a
 frame (frame index 65, right after the header and the pilot at 64) and
 ``fec_start_lane`` gives its lane. ``fec_damaged`` is high on every word
-that holds a symbol of a frame in which the repacker dropped a block.
+that holds a symbol from a drop to the end of the frame in which the
+repacker dropped a block, or a symbol that was still in the packing buffer
+at the drop.
 
 Symbol accounting: over any span that starts and ends on frame boundaries,
 payload symbols out plus pilots plus header symbols equals symbols in, per
@@ -397,7 +399,8 @@ Register, field              Bits   Meaning
 ACQ_CONTROL.HOLD             0      sequencer held in step OFF, 0 after ``rst_n``
 ACQ_STATUS.STEP              3:0    0 OFF, 1 DETECT, 2 SCAN, 3 TIMING, 4 CMA,
                                     5 SEARCH, 6 FRAME, 7 PILOT, 8 RDE, 9 DD
-ACQ_STATUS.BLOCKS            31:8   blocks since the step began, saturating
+ACQ_STATUS.BLOCKS            31:8   blocks since the step began, saturating,
+                                    0 in OFF
 ACQ_RESTARTS.TIMEOUTS        15:0   restarts after a timeout
 ACQ_RESTARTS.LOS             31:16  restarts after loss of signal
 ACQ_LIMIT_DETECT             23:0   timeout of DETECT, 0 for none
