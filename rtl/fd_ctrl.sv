@@ -134,6 +134,49 @@ module fd_ctrl
   event_count_t slip_count_x_q;
   event_count_t slip_count_y_q;
 
+  // Every valid and event bit of the unit status passes the soft reset gate before any
+  // flop here takes it. The readback values are registered as they come.
+  fe_status_t fe_status;
+  logic fe_marked;
+  cdc_status_t cdc_status;
+  tr_status_t tr_status;
+  eq_status_t eq_status;
+  foe_status_t foe_status;
+  fs_status_t fs_status;
+  cpr_status_t cpr_status;
+  logic dm_commit_done;
+  logic foe_search_busy;
+
+  always_comb begin
+    fe_status = fe_ctrl_status;
+    fe_status.valid = kept_update(ctrl_soft_reset, fe_ctrl_status.valid);
+    fe_marked = kept_update(ctrl_soft_reset, fe_ctrl_marked);
+
+    cdc_status = cdc_ctrl_status;
+    cdc_status.scan_done = kept_update(ctrl_soft_reset, cdc_ctrl_status.scan_done);
+
+    tr_status = tr_ctrl_status;
+    tr_status.overflow = kept_update(ctrl_soft_reset, tr_ctrl_status.overflow);
+
+    eq_status = eq_ctrl_status;
+    eq_status.singularity = kept_update(ctrl_soft_reset, eq_ctrl_status.singularity);
+
+    foe_status = foe_ctrl_status;
+    foe_status.search_done = kept_update(ctrl_soft_reset, foe_ctrl_status.search_done);
+    foe_search_busy = kept_update(ctrl_soft_reset, foe_ctrl_search_busy);
+
+    fs_status = fs_ctrl_status;
+    fs_status.same_header = kept_update(ctrl_soft_reset, fs_ctrl_status.same_header);
+    fs_status.locked_event = kept_update(ctrl_soft_reset, fs_ctrl_status.locked_event);
+    fs_status.unlocked_event = kept_update(ctrl_soft_reset, fs_ctrl_status.unlocked_event);
+    fs_status.header_found = kept_update(ctrl_soft_reset, fs_ctrl_status.header_found);
+
+    cpr_status.slip_x = kept_update(ctrl_soft_reset, cpr_ctrl_status.slip_x);
+    cpr_status.slip_y = kept_update(ctrl_soft_reset, cpr_ctrl_status.slip_y);
+
+    dm_commit_done = kept_update(ctrl_soft_reset, dm_ctrl_status.commit_done);
+  end
+
   // Unit status registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -148,16 +191,16 @@ module fd_ctrl
       dm_commit_done_q <= 1'b0;
       foe_search_busy_q <= 1'b0;
     end else begin
-      fe_status_q <= fe_ctrl_status;
-      fe_marked_q <= fe_ctrl_marked;
-      cdc_status_q <= cdc_ctrl_status;
-      tr_status_q <= tr_ctrl_status;
-      eq_status_q <= eq_ctrl_status;
-      foe_status_q <= foe_ctrl_status;
-      fs_status_q <= fs_ctrl_status;
-      cpr_status_q <= cpr_ctrl_status;
-      dm_commit_done_q <= dm_ctrl_status.commit_done;
-      foe_search_busy_q <= foe_ctrl_search_busy;
+      fe_status_q <= fe_status;
+      fe_marked_q <= fe_marked;
+      cdc_status_q <= cdc_status;
+      tr_status_q <= tr_status;
+      eq_status_q <= eq_status;
+      foe_status_q <= foe_status;
+      fs_status_q <= fs_status;
+      cpr_status_q <= cpr_status;
+      dm_commit_done_q <= dm_commit_done;
+      foe_search_busy_q <= foe_search_busy;
     end
   end
 
@@ -165,7 +208,7 @@ module fd_ctrl
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fe_power_q <= '0;
-    end else if (fe_ctrl_status.valid) begin
+    end else if (fe_status.valid) begin
       fe_power_q <= fe_ctrl_status.power;
     end
   end

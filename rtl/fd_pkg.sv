@@ -266,6 +266,13 @@ package fd_pkg;
     logic [3:0] llr_shift;
   } frame_cfg_t;
 
+  // Gate for a valid or event that a flop of control's reset domain takes from the datapath.
+  // The soft reset bit is a flop of control's own domain, so the gate drops the update from
+  // the first edge after the bit sets, whatever the delay of the datapath reset tree.
+  function automatic logic kept_update(logic soft_reset, logic update);
+    return update && !soft_reset;
+  endfunction
+
   // Unit status toward control
   typedef struct packed {
     logic valid;

@@ -131,12 +131,22 @@ block that completes its window, 127 in carrier recovery after the block
 that completes its delay and 24 from ``cpr_dm_valid`` to ``commit_done``,
 and control adds one cycle for its register.
 
-A soft reset written in cycle w reaches the units in cycle w + 3, through
-the same two-flop synchronizer as its release. Status that a unit would send
-from cycle w + 3 on is therefore lost, ``fs_ctrl_status.lock`` is 0 from
-that cycle, and status sent up to cycle w + 2 still reaches control under
-the rules of the soft reset (the request flags stay 0, and a
-``commit_done`` in HOLD is ignored).
+The soft reset bit in control's reset domain decides which unit status is
+kept. Control registers no valid or event bit of the unit status at the end
+of a cycle in which ``CONTROL.SOFT_RESET`` reads 1. These bits are the
+``valid`` of ``fe_ctrl_status``, ``fe_ctrl_marked``, ``scan_done``,
+``overflow``, ``singularity``, ``search_done``, ``foe_ctrl_search_busy``,
+``same_header``, ``locked_event``, ``unlocked_event``, ``header_found``,
+the two slip bits and ``commit_done``. For a write that sets the bit with
+its access phase in cycle w, an event that a unit sends in cycle w or
+earlier therefore reaches control under the rules of the soft reset (the
+request flags stay 0, and a ``commit_done`` in HOLD is ignored). Every
+later one is lost, so it adds to no counter, sets no interrupt or request
+flag and is no block for loss-of-signal detection. The datapath reset is asserted at the edge that sets the
+bit, so the units send only their reset status from cycle w + 1, but the
+boundary does not depend on how soon that reset reaches their flops. The
+other status fields are registered as they come, so the readbacks and
+``STATUS.FRAME_LOCK`` show the units' reset status from cycle w + 2.
 
 Same-header reload
 ------------------

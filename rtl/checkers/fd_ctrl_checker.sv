@@ -3,10 +3,14 @@
 module fd_ctrl_checker
   import fd_pkg::*;
   import fd_ctrl_pkg::*;
-(
+#(
+    parameter int STATUS_EVENTS = 14
+) (
     input logic          clk,
     input logic          rst_n,
     input logic          ctrl_soft_reset,
+    input logic [STATUS_EVENTS-1:0] status_events_q,
+    input logic [POWER_W-1:0]       fe_power_q,
     input logic          ctrl_cdc_prepare,
     input logic          ctrl_fe_commit,
     input logic          cdc_bank_ready_q,
@@ -55,6 +59,8 @@ module fd_ctrl_checker
   logic search_load_q;
   logic [31:0] search_freq_past_q;
   logic pending_in_soft_reset_q;
+  logic soft_reset_past_q;
+  logic [POWER_W-1:0] fe_power_past_q;
 
   // Assertion enable and history
   always_ff @(posedge clk or negedge rst_n) begin
@@ -78,6 +84,8 @@ module fd_ctrl_checker
       search_load_q <= 1'b0;
       search_freq_past_q <= '0;
       pending_in_soft_reset_q <= 1'b0;
+      soft_reset_past_q <= 1'b0;
+      fe_power_past_q <= '0;
     end else begin
       checking_q <= 1'b1;
       prepare_q <= ctrl_cdc_prepare;
@@ -104,6 +112,8 @@ module fd_ctrl_checker
       search_load_q <= search_load;
       search_freq_past_q <= search_freq;
       pending_in_soft_reset_q <= regs_commit_soft_reset_d & commit_regs_pending;
+      soft_reset_past_q <= ctrl_soft_reset;
+      fe_power_past_q <= fe_power_q;
     end
   end
 
@@ -207,6 +217,15 @@ module fd_ctrl_checker
   soft_reset_holds_sequencer :
   assert property (@(posedge clk) !checking_q || ctrl_soft_reset == (commit_state == COMMIT_HOLD));
 
+  // Unit status at the end of a cycle in which the soft reset bit reads 1: no valid or
+  // event is registered, so no count, interrupt, request or loss-of-signal step follows.
+  soft_reset_drops_unit_events :
+  assert property (@(posedge clk) !checking_q || !soft_reset_past_q || status_events_q == '0);
+
+  soft_reset_holds_power :
+  assert property (@(posedge clk) !checking_q || !soft_reset_past_q
+                   || fe_power_q == fe_power_past_q);
+
   // Interrupt checks
   irq_follows_status :
   assert property (@(posedge clk) !checking_q || irq == irq_expected_q);
@@ -237,6 +256,23 @@ bind fd_ctrl fd_ctrl_checker u_ctrl_checker (
     .clk                        (clk),
     .rst_n                      (rst_n),
     .ctrl_soft_reset            (ctrl_soft_reset),
+    .status_events_q            ({
+      fe_status_q.valid,
+      fe_marked_q,
+      cdc_status_q.scan_done,
+      tr_status_q.overflow,
+      eq_status_q.singularity,
+      foe_status_q.search_done,
+      foe_search_busy_q,
+      fs_status_q.same_header,
+      fs_status_q.locked_event,
+      fs_status_q.unlocked_event,
+      fs_status_q.header_found,
+      cpr_status_q.slip_x,
+      cpr_status_q.slip_y,
+      dm_commit_done_q
+    }),
+    .fe_power_q                 (fe_power_q),
     .ctrl_cdc_prepare           (ctrl_cdc_prepare),
     .ctrl_fe_commit             (ctrl_fe_commit),
     .cdc_bank_ready_q           (cdc_status_q.bank_ready),
