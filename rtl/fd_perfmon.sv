@@ -146,6 +146,7 @@ module fd_perfmon
   end
 
   // Live values and snapshot
+  logic live_valid;
   logic regs_snapshot;
   logic regs_clear;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -155,10 +156,14 @@ module fd_perfmon
   pm_counts_t snapshot_counts;
   pm_readbacks_t snapshot_readbacks;
 
+  // The valid also selects the block's sums and slip bits, so gating it keeps the whole
+  // update out of the live values while the soft reset bit is set.
+  assign live_valid = kept_update(ctrl_pm_soft_reset, pilot_x_valid);
+
   fd_perfmon_live u_live (
       .clk               (clk),
       .rst_n             (rst_n),
-      .pilot_valid       (pilot_x_valid),
+      .pilot_valid       (live_valid),
       .pilot_x           (pilot_x),
       .pilot_y           (pilot_y),
       .slip_x            (slip_x_q[PILOT_LAT-1]),

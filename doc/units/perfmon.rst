@@ -299,14 +299,22 @@ capture to IDLE. The RAM is not reset, and ``COUNT`` = 0 hides its content.
 The tap pipeline, from the input registers to the accumulator inputs, is
 in the datapath's reset domain, as the units whose output it takes. A soft
 reset clears its valids, so the blocks inside it are not counted and not
-captured. The datapath reset is asserted
-at the edge that sets ``CONTROL.SOFT_RESET``, the end of the write's access
-phase w. A block whose live update (end of cycle t + 7) or RAM write (end
-of cycle t + 1) falls at the end of cycle w or earlier is kept, and every
-later one is lost. A soft reset does not clear
-the live values, the snapshot or the capture RAM, and the monitor's APB
-registers keep working through it. Carrier recovery presents no block while
-it is in reset, so the tap accepts nothing then either.
+captured.
+
+The soft reset bit in control's reset domain decides which blocks are kept.
+The live values and the capture RAM take no block at the end of a cycle in
+which ``CONTROL.SOFT_RESET`` reads 1, and the bit is set at the end of the
+write's access phase w. A block whose live update (end of cycle t + 7) or
+RAM write (end of cycle t + 1) falls at the end of cycle w or earlier is
+therefore kept, and every later one is lost. The datapath reset is asserted
+at the same edge, but the boundary does not depend on how soon it reaches
+the tap's flops. A ``CLEAR`` or ``SNAPSHOT`` written while the bit is set
+still acts.
+
+A soft reset does not clear the live values, the snapshot or the capture
+RAM, and the monitor's APB registers keep working through it. Carrier
+recovery presents no block while it is in reset, so the tap accepts nothing
+then either.
 
 Pipeline
 --------

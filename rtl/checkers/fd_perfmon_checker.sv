@@ -6,6 +6,7 @@ module fd_perfmon_checker
     input logic                              clk,
     input logic                              rst_n,
     input logic                              datapath_rst_n,
+    input logic                              ctrl_soft_reset,
     input logic                              cpr_pm_valid,
     input logic           [     INDEX_W-1:0] frame_index,
     input logic           [       LANES-1:0] pilot,
@@ -131,6 +132,21 @@ module fd_perfmon_checker
       live_counts.y.pilots
   ));
 
+  // The soft reset bit, not the datapath reset, ends the blocks that count. A clear
+  // and a snapshot still act while it is set.
+  pm_counts_t live_without_block_q;
+
+  always_ff @(posedge clk) begin
+    live_without_block_q <= regs_clear ? '0 : live_counts;
+  end
+
+  a_live_held_in_soft_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctrl_soft_reset |=> live_counts == live_without_block_q);
+
+  a_no_capture_write_in_soft_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_soft_reset |-> !ram_write);
+
   a_errors_within_pilots :
   assert property (@(posedge clk) disable iff (!rst_n)
       live_counts.x.pilots == '1 || live_counts.x.decision_errors <= live_counts.x.pilots);
@@ -169,6 +185,7 @@ bind fd_perfmon fd_perfmon_checker u_fd_perfmon_checker (
     .clk            (clk),
     .rst_n          (rst_n),
     .datapath_rst_n (datapath_rst_n),
+    .ctrl_soft_reset(ctrl_pm_soft_reset),
     .cpr_pm_valid   (cpr_pm_valid),
     .frame_index    (cpr_pm_frame.index),
     .pilot          (cpr_pm_pilots.pilot),
