@@ -352,10 +352,7 @@ Carrier stages not yet timed                 The front's three lane-info shifter
                                              the windows (+2,177 ps) and through them the front are
                                              timed without the window sums' pin loads and are
                                              optimistic there. The unit top fd_carrier, now split into
-                                             frame, delay line and tag modules, has not been timed. At
-                                             LANES = 8 the worst reference gap of the tests (135 lanes)
-                                             stays below the 143 that the back look-ahead covers, so
-                                             the look-ahead assertion has not been driven to its limit.
+                                             frame, delay line and tag modules, has not been timed.
 Frequency search accuracy                    The coarse trials test four angles and the fine trials 32,
                                              1/128 turn apart, on a capture of 128 symbols. The result
                                              must land within the pull-in range of the pilot tracking
@@ -759,4 +756,26 @@ Layout size simulated outside CI             CI lints and elaborates the slice a
                                              such as a scan window of 4 bin pairs (weakness "Scan
                                              accuracy at LANES = 8"), is found by ``make test-all``
                                              and not by CI.
+Look-ahead after a drop that removes a       The carrier recovery section (Look-ahead) leaves a
+pilot                                        symbol's phase unspecified when a drop removes a reference
+                                             and its next reference falls beyond the look-ahead, seen
+                                             in simulation at LANES = 16 and 8 from about S = 104. A
+                                             count of the read points, not simulated, puts the back
+                                             part's limit lower: dropping the last pilot of a frame can
+                                             leave the next reference 2S − 2 stream symbols away,
+                                             beyond the back part from about S = 80 at those sizes. The
+                                             look-ahead assertions of the checker do not hold after
+                                             such a drop, which breaks the gearbox rule of the
+                                             interface specification.
+Readback values across a soft reset          Control gates every valid and event bit of the unit status
+                                             with the soft reset bit, but the value fields (block
+                                             power, scan result, clock offset, centroid, frequency
+                                             word, lock, swap, lane distance, quadrants) and the
+                                             monitor's readbacks are registered every cycle as they
+                                             come. In the first cycle after the edge that sets the bit
+                                             they sample flops that the datapath reset is clearing, so
+                                             an APB read or a monitor snapshot whose sample falls in
+                                             cycle w + 2 can show an undefined value. From cycle w + 3
+                                             they show the units' reset status. Gating them would
+                                             replace the reset values they are specified to show.
 ===========================================  ==========================================================
