@@ -183,6 +183,8 @@ uint32_t fd_ctrl_read(const fd_ctrl_state_t *state, uint32_t address, int *error
              (state->reload_pending ? 0x20u : 0u) | (state->search_busy ? 0x40u : 0u) |
              (state->scan_pending ? 0x80u : 0u) | ((uint32_t)state->acq_step << 8);
     case 0x084: return fd_ctrl_acq_status(state);
+    case 0x300: return state->fe_power;
+    case 0x324: return state->slip_count;
     case 0x088: return fd_ctrl_acq_restarts(state);
     default: break;
   }
@@ -761,6 +763,15 @@ void fd_ctrl_cycle(fd_ctrl_state_t *state, const fd_ctrl_inputs_t *in, fd_ctrl_o
     fd_ctrl_search_done(state, in->freq);
   }
   if (in->same_header) fd_ctrl_same_header(state);
+  if (in->block) state->fe_power = in->power;
+  if (in->locked_event) state->irq_status |= 1u << FD_IRQ_FRAME_LOCK;
+  if (in->unlocked_event) state->irq_status |= 1u << FD_IRQ_FRAME_UNLOCK;
+  if (in->slip_x || in->slip_y) {
+    uint32_t x = (state->slip_count + (uint32_t)(in->slip_x != 0)) & 0xFFFFu;
+    uint32_t y = ((state->slip_count >> 16) + (uint32_t)(in->slip_y != 0)) & 0xFFFFu;
+    state->slip_count = (y << 16) | x;
+    state->irq_status |= 1u << FD_IRQ_CPR_SLIP;
+  }
 
   /* Acquisition sequencer, whose writes come last */
   memset(&acq, 0, sizeof(acq));

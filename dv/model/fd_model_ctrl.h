@@ -87,6 +87,11 @@ typedef struct {
   int header_found;  /* fs_ctrl_status.header_found, with swap and lane_distance */
   int swap;
   int lane_distance;
+  uint32_t power;     /* fe_ctrl_status.power, with block */
+  int locked_event;   /* fs_ctrl_status.locked_event */
+  int unlocked_event; /* fs_ctrl_status.unlocked_event */
+  int slip_x;         /* cpr_ctrl_status.slip_x */
+  int slip_y;
 } fd_ctrl_inputs_t;
 
 /* What control does at the end of the cycle */
@@ -144,6 +149,10 @@ typedef struct {
   uint32_t write_address;
   uint32_t write_data;
   uint32_t write_strobe;
+
+  /* Readbacks and counters that control keeps itself, when modelled cycle by cycle */
+  uint32_t fe_power;
+  uint32_t slip_count; /* CPR_SLIP_COUNT, Y in 31:16 */
 } fd_ctrl_state_t;
 
 /* Register table, index by fd_reg_index */

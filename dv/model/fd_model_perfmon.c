@@ -330,7 +330,8 @@ void fd_pm_edge(int64_t cycle, int los) {
     now.scan_beta = readback_scan_beta;
   }
   if (pending.clear) memset(&live, 0, sizeof(live));
-  if (update_block != NULL) live_add(&update_block->increment);
+  /* The soft reset bit, not the datapath reset, decides which block the live values take */
+  if (update_block != NULL && !soft_reset) live_add(&update_block->increment);
 
   /* Estimator status, seen by control one cycle after the block leaves the estimator */
   for (i = 0; i < estimator_flight_count; i++) {
@@ -355,7 +356,7 @@ void fd_pm_edge(int64_t cycle, int los) {
   if (state_during != FD_PM_IDLE && ((pending.trigger_write && pending.abort) || soft_reset || los)) {
     now.state = FD_PM_IDLE;
     now.aborted = 1;
-  } else if (capture_block != NULL) {
+  } else if (capture_block != NULL && !soft_reset) {
     if (state_during == FD_PM_ARMED && trigger_met(capture_block)) now.state = FD_PM_RUNNING;
     if (now.state == FD_PM_RUNNING) capture_write(capture_block);
   }

@@ -180,7 +180,8 @@ enum {
   EVENT_SAME_HEADER,
   EVENT_HEADER,
   EVENT_LOCK,
-  EVENT_COMMIT_DONE
+  EVENT_COMMIT_DONE,
+  EVENT_SLIP
 };
 
 #define SEEN_BLOCK 1
@@ -188,6 +189,7 @@ enum {
 #define SEEN_SEARCH_BUSY (17 + 9 + 2)
 #define SEEN_SEARCH_DONE (17 + 9 + 9 + 1)
 #define SEEN_FRAMESYNC (17 + 9 + 9 + 10 + 1)
+#define SEEN_SLIP (17 + 9 + 9 + 10 + 127 + 1)
 #define SEEN_COMMIT_DONE (17 + 9 + 9 + 10 + 127 + 24 + 1)
 
 typedef struct {
@@ -205,6 +207,7 @@ static int cycle_mode;
 static int64_t now_cycle;
 static int64_t ctrl_first_cycle;
 static int64_t events_cut;
+static int64_t ctrl_last_cycle;
 static int frame_lock_seen;
 static int frame_lock_sent;
 static int swap_seen;
@@ -257,6 +260,23 @@ static void events_clear(void) {
   frame_lock_sent = 0;
 }
 
+/* STATUS.FRAME_LOCK and FE_POWER are the registers that take the unit status, so in cycle c they
+ * hold what control sees in c, while the control model has run up to cycle c - 1 */
+static uint32_t status_register(uint32_t address, uint32_t value) {
+  int lock = frame_lock_seen;
+  uint32_t power = fd_top_ctrl.fe_power;
+  int i;
+  for (i = 0; i < event_count; i++) {
+    const ctrl_event_t *event = &events[(event_head + i) % EVENT_DEPTH];
+    if (event->due > ctrl_last_cycle + 1) break;
+    if (event->kind == EVENT_LOCK) lock = (int)event->value;
+    if (event->kind == EVENT_BLOCK) power = event->value;
+  }
+  if (address == 0x040u) return (value & ~8u) | (lock ? 8u : 0u);
+  return power;
+}
+
+
 /* Reports that control saw before cycle 'before' set the request flag */
 static void same_header_catch_up(int64_t before) {
   if (cycle_mode) return;
@@ -272,6 +292,7 @@ void fd_top_ctrl_reset(void) {
   fd_ctrl_reset(&fd_top_ctrl);
   fd_pm_reset();
   events_clear();
+  ctrl_last_cycle = -1;
   frame_lock_seen = 0;
   swap_seen = 0;
   lane_distance_seen = 0;
@@ -461,7 +482,7 @@ static void symbol_chain(const fd_symbol_block_t *eq_out, const fd_tag_t *eq_tag
                  fs_state.status.lane_distance);
     if (fs_state.status.lock != frame_lock_sent) {
       frame_lock_sent = fs_state.status.lock;
-      event_push(SEEN_FRAMESYNC, EVENT_LOCK, (uint32_t)frame_lock_sent, 0);
+      event_push(SEEN_FRAMESYNC, EVENT_LOCK, (uint32_t)frame_lock_sent, 1);
     }
   } else if (fs_state.status.same_header) {
     if (same_header_by_slice) event_push(SEEN_FRAMESYNC, EVENT_SAME_HEADER, 0, 0);
@@ -502,6 +523,9 @@ static void symbol_chain(const fd_symbol_block_t *eq_out, const fd_tag_t *eq_tag
   }
   fd_pm_tap(&cpr_out, &cpr_tag, &cpr_frame, &cpr_state.pilots, cpr_state.status.slip_x,
             cpr_state.status.slip_y);
+  if (cycle_mode && (cpr_state.status.slip_x || cpr_state.status.slip_y))
+    event_push(SEEN_SLIP, EVENT_SLIP,
+               (uint32_t)(cpr_state.status.slip_x != 0) | (cpr_state.status.slip_y ? 2u : 0u), 0);
   words = expect_push(FD_TOP_CPR, cpr_tag.seq);
   lsb = put_tag(words, 0, &cpr_tag);
   lsb = put_frame(words, lsb, &cpr_frame);
@@ -567,10 +591,9 @@ void fd_top_adc_block(const fd_adc_block_t *block, int commit) {
       if (fd_top_ctrl.reload_pending) fd_ctrl_reload_copy(&fd_top_ctrl);
     }
   }
-  if (cycle_mode) event_push(SEEN_BLOCK, EVENT_BLOCK, 0, 0);
-
   fd_ctrl_fe_cfg(&fd_top_ctrl, &fe_cfg);
   fd_fe_block(&fe_state, &fe_cfg, block, commit, &fe_out, &fe_tag);
+  if (cycle_mode) event_push(SEEN_BLOCK, EVENT_BLOCK, fe_state.status.power, 0);
   words = expect_push(FD_TOP_FE, fe_tag.seq);
   lsb = put_tag(words, 0, &fe_tag);
   put_sample_block(words, lsb, &fe_out);
@@ -715,8 +738,12 @@ void fd_top_dpi_commit_done(void) {
 }
 
 int fd_top_dpi_read(int address, int *error) {
+  uint32_t value;
   same_header_catch_up(access_cycle);
-  return (int)fd_ctrl_read(&fd_top_ctrl, (uint32_t)address, error);
+  value = fd_ctrl_read(&fd_top_ctrl, (uint32_t)address, error);
+  if (cycle_mode && ((address & 0xFFC) == 0x040 || (address & 0xFFC) == 0x300))
+    value = status_register((uint32_t)address & 0xFFCu, value);
+  return (int)value;
 }
 
 /* The testbench reports a write after its access phase. Cycle by cycle the write waits for the
@@ -939,6 +966,7 @@ int fd_top_dpi_ctrl_cycle(long long cycle, int accepted, int los, int los_set) {
   int soft_before = (int)(fd_top_ctrl.shadow[fd_reg_index(0x008)] & 1u);
   int result = 0;
   if ((int64_t)cycle < ctrl_first_cycle) return 0;
+  ctrl_last_cycle = (int64_t)cycle;
   memset(&in, 0, sizeof(in));
   in.accepted = accepted;
   in.los = los;
@@ -948,7 +976,10 @@ int fd_top_dpi_ctrl_cycle(long long cycle, int accepted, int los, int los_set) {
     if (event->due < (int64_t)cycle)
       fd_model_error("top: control status of cycle %lld taken late", (long long)event->due);
     switch (event->kind) {
-      case EVENT_BLOCK: in.block = 1; break;
+      case EVENT_BLOCK:
+        in.block = 1;
+        in.power = event->value;
+        break;
       case EVENT_SCAN_DONE:
         in.scan_done = 1;
         in.scan_beta = event->value;
@@ -964,8 +995,16 @@ int fd_top_dpi_ctrl_cycle(long long cycle, int accepted, int los, int los_set) {
         swap_seen = (int)event->value;
         lane_distance_seen = event->extra;
         break;
-      case EVENT_LOCK: frame_lock_seen = (int)event->value; break;
+      case EVENT_LOCK:
+        frame_lock_seen = (int)event->value;
+        if (event->extra && event->value) in.locked_event = 1;
+        if (event->extra && !event->value) in.unlocked_event = 1;
+        break;
       case EVENT_COMMIT_DONE: in.commit_done = 1; break;
+      case EVENT_SLIP:
+        in.slip_x = (int)(event->value & 1u);
+        in.slip_y = (int)((event->value >> 1) & 1u);
+        break;
       default: break;
     }
     event_head = (event_head + 1) % EVENT_DEPTH;
@@ -978,24 +1017,29 @@ int fd_top_dpi_ctrl_cycle(long long cycle, int accepted, int los, int los_set) {
   fd_ctrl_cycle(&fd_top_ctrl, &in, &out);
   if (in.search_done) fd_freq_copy_seen(&foe_state);
 
-  /* A soft reset reaches the units three cycles after its write, so status they would send
-   * after that is lost */
+  /* Control registers no unit event at the end of a cycle in which SOFT_RESET reads 1, so of the
+   * status sent from the write's cycle w on only that of w itself, seen in w + 1, is kept. The
+   * units send their reset status from w + 1, and a lock still high then falls in w + 2 without
+   * an unlocked event. */
   if (!soft_before && (fd_top_ctrl.shadow[fd_reg_index(0x008)] & 1u)) {
-    int64_t cut = (int64_t)cycle + 3;
+    int64_t cut = (int64_t)cycle + 1;
     int kept = 0;
+    int lock_kept = frame_lock_seen;
     int i;
     for (i = 0; i < event_count; i++) {
       ctrl_event_t event = events[(event_head + i) % EVENT_DEPTH];
-      if (event.due <= cut) events[(event_head + kept++) % EVENT_DEPTH] = event;
+      if (event.due > cut) continue;
+      if (event.kind == EVENT_LOCK) lock_kept = (int)event.value;
+      events[(event_head + kept++) % EVENT_DEPTH] = event;
     }
     event_count = kept;
-    if (frame_lock_sent) {
+    if (lock_kept) {
       int64_t saved = now_cycle;
       now_cycle = cut;
       event_push(1, EVENT_LOCK, 0, 0);
       now_cycle = saved;
-      frame_lock_sent = 0;
     }
+    frame_lock_sent = 0;
     events_cut = cut;
   }
 
@@ -1010,6 +1054,18 @@ int fd_top_dpi_ctrl_cycle(long long cycle, int accepted, int los, int los_set) {
   }
   if (out.done) result |= 4;
   return result;
+}
+
+/* Cycle in which control sees the first queued status of a kind, with a given value unless
+ * value is negative, or -1 */
+long long fd_top_dpi_event_cycle(int kind, int value) {
+  int i;
+  for (i = 0; i < event_count; i++) {
+    const ctrl_event_t *event = &events[(event_head + i) % EVENT_DEPTH];
+    if (event->kind == kind && (value < 0 || event->value == (uint32_t)value))
+      return (long long)event->due;
+  }
+  return -1;
 }
 
 /* Whether the block accepted in a cycle is a marked block */
