@@ -621,6 +621,10 @@ void fd_ctrl_write_hold(fd_ctrl_state_t *state, uint32_t address, uint32_t data,
   /* A monitor write acts at the end of its access cycle, at the monitor's edge of that cycle.
    * The testbench steps that edge in the same time slot as control's cycle, so the write goes to
    * the monitor now, when the testbench reports it, and control never holds it. */
+  /* The soft reset bit reaches the monitor's edge of the same cycle for the same reason. Control
+   * passes the write on again when it acts, which changes nothing then. */
+  if (index >= 0 && fd_reg_table[index].offset == 0x008u && (strobe & 1u))
+    fd_pm_write(0x008u, data, 0xFFu, 0);
   if (index >= 0 && fd_reg_table[index].offset >= 0x400u) {
     (void)fd_ctrl_write(state, address, data, strobe);
     return;
