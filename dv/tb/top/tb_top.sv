@@ -1142,6 +1142,7 @@ module tb_top;
   `include "tb_top_reconfig.svh"
   `include "tb_top_blind.svh"
   `include "tb_top_perfmon.svh"
+  `include "tb_top_soft_reset.svh"
 
   // Front end, frequency estimator, frame synchronizer and demapper. These
   // tests drive ports inside the units, which the gate netlist does not keep.
@@ -1188,7 +1189,8 @@ module tb_top;
         test_name == "acq_noise" || test_name == "acq_soft_reset" || test_name == "acq_pin_reset" ||
         test_name == "acq_write_copy" || test_name == "acq_soft_reset_copy";
     // These tests compare every commit's start with control modelled cycle by cycle
-    ctrl_cycle_on = acq_model_on || (test_name == "e2e_reload" && !$test$plusargs("reload_by_go"));
+    ctrl_cycle_on = acq_model_on || (test_name == "e2e_reload" && !$test$plusargs("reload_by_go")) ||
+        test_name == "soft_reset_window";
     acq_hold_on_reset = !(acq_model_on || test_name == "registers" || test_name == "readbacks");
     void'($urandom(seed));
     lanes_ok = fd_top_dpi_init(LANES);
@@ -1227,6 +1229,7 @@ module tb_top;
         if (!known) reconfig_run(test_name, known);
         if (!known) blind_run(test_name, known);
         if (!known) perfmon_run(test_name, known);
+        if (!known) window_run(test_name, known);
         check(known, $sformatf("unknown test %s", test_name));
       end
     endcase
