@@ -153,6 +153,19 @@ top_acq_pin_reset_*       the sequencer is in SCAN, SEARCH or FRAME, a random nu
                           (DETECT, count 0, no wait state), no restart is counted, and the
                           slice then locks within 2^20 symbols of the release. The short
                           versions reset in two of the first steps and run to SEARCH.
+top_soft_reset_window     Eight soft resets in locked QPSK traffic at 12 dB, each placed
+                          around a unit event with control run in the model cycle by cycle.
+                          Half of them meet a frame header with pilot blocks in the
+                          monitor's pipeline, and the other half meet the locked event of
+                          the lock that follows the previous release. The write's access
+                          phase w is one cycle before, in, one and two cycles after the
+                          cycle in which the unit sends the event. ``STATUS`` is read in
+                          w + 1 or w + 2 and two cycles later, and ``IRQ_STATUS``, the three
+                          event counters, ``FE_POWER`` and ``ACQ_STATUS`` are read once the
+                          reset has settled, each against the model in the read's setup
+                          phase. The release is followed by a read in the next cycle and the
+                          monitor's snapshot. Blocks arrive in nearly every cycle, so loss of
+                          signal and ``FE_POWER`` see a block at the boundary every time.
 top_los                   Loss of signal set and cleared, compared cycle by cycle with the
                           rule, and a stopped input.
 top_commit                Marker placement under random idles, pending and merged commits,
