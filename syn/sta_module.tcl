@@ -30,12 +30,17 @@ if {[llength $inputs] > 0} {
 if {[llength $outputs] > 0} {
   set_output_delay -max [expr {$clk_period * 0.2}] -clock clk $outputs
 }
+
+# Only data pins are timed here. The reset nets stay unbuffered until
+# placement, so rst_n is a false path before it and the layout runs time its
+# release.
 set rst_port [get_ports -quiet rst_n]
 if {[llength $rst_port] > 0} {
   set_false_path -from $rst_port
 }
 
-# Clock and reset pins of black-box children, now ports, are not data
+# Clock pins of black-box children, now ports, are not data, and their reset
+# pins are left out for the same reason
 set child_pins [get_ports -quiet {*.clk *.rst_n}]
 if {[llength $child_pins] > 0} {
   set_false_path -to $child_pins
