@@ -6,7 +6,9 @@ Each RUN is UNIT:MODULE[:NAME=VALUE,...] as in the Makefile's PNR_RUNS.
 Runs after --unlaid are modules that must be laid out but are too large for
 one run, and each gives a failing row.
 Exits non-zero when a report, section or line is missing or cannot be read,
-or when a row misses sign-off (unrouted nets, router DRC, negative slack).
+or when a row misses sign-off (unrouted nets, router DRC, negative setup,
+hold, recovery or removal slack). The worst path of every missed check is
+listed below the table.
 """
 import json
 import re
@@ -14,6 +16,8 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold", "recovery", "removal")
+NUMBER = r"-?[\d.]+(?:e[-+]?\d+)?"
 
 
 class ReportError(Exception):
@@ -39,30 +43,51 @@ def metric(data, key, path):
 
 
 def read_corners(path):
+    """Slack per corner and check, worst paths, asynchronous pins and unrouted nets."""
     if not path.is_file():
         raise ReportError(f"missing {path}")
     slack = {}
+    worst = {}
+    async_pins = None
     unrouted = None
+    corner_line = re.compile(r"corner (\w+)" + "".join(rf" {check} ({NUMBER}|none)" for check in CHECKS))
     for line in path.read_text().splitlines():
         if not line.strip():
             continue
-        corner = re.fullmatch(r"corner (\w+) setup (-?[\d.]+(?:e[-+]?\d+)?) hold (-?[\d.]+(?:e[-+]?\d+)?)", line)
+        corner = corner_line.fullmatch(line)
+        worst_path = re.fullmatch(rf"path (\w+) (\w+) ({NUMBER}) (\S+) (\S+)", line)
+        pins = re.fullmatch(r"asynchronous pins (\d+)", line)
         nets = re.fullmatch(r"unrouted nets (\d+)", line)
         if corner:
-            slack[corner.group(1)] = (float(corner.group(2)), float(corner.group(3)))
+            slack[corner.group(1)] = {check: None if value == "none" else float(value)
+                                      for check, value in zip(CHECKS, corner.groups()[1:])}
+        elif worst_path:
+            worst[(worst_path.group(1), worst_path.group(2))] = (
+                float(worst_path.group(3)), worst_path.group(4), worst_path.group(5))
+        elif pins:
+            async_pins = int(pins.group(1))
         elif nets:
             unrouted = int(nets.group(1))
         else:
             raise ReportError(f"cannot parse line in {path}: {line!r}")
+    if async_pins is None:
+        raise ReportError(f"no asynchronous pin count in {path}")
     for corner in CORNERS:
         if corner not in slack:
             raise ReportError(f"no corner {corner} in {path}")
-        # OpenSTA gives a slack of about 1e30 when no path is constrained
-        if max(abs(value) for value in slack[corner]) > 1e9:
-            raise ReportError(f"no timed path at corner {corner} in {path}")
+        for check, value in slack[corner].items():
+            # A module without a timed asynchronous pin has no recovery or
+            # removal check, and any other figure must be there
+            if value is None:
+                if check in ("recovery", "removal") and async_pins == 0:
+                    continue
+                raise ReportError(f"no {check} figure at corner {corner} in {path}")
+            # OpenSTA gives a slack of about 1e30 when no path is constrained
+            if abs(value) > 1e9:
+                raise ReportError(f"no timed {check} path at corner {corner} in {path}")
     if unrouted is None:
         raise ReportError(f"no unrouted net count in {path}")
-    return slack, unrouted
+    return slack, worst, unrouted
 
 
 def row(build, name):
@@ -76,13 +101,22 @@ def row(build, name):
     area = metric(final, "finish__design__instance__area", path)
     utilization = metric(final, "finish__design__instance__utilization", path)
     drc = metric(route, "detailedroute__route__drc_errors", logs / "5_2_route.json")
-    slack, unrouted = read_corners(reports / "6_corners.rpt")
-    passed = unrouted == 0 and drc == 0 and all(min(pair) >= 0 for pair in slack.values())
+    slack, worst, unrouted = read_corners(reports / "6_corners.rpt")
+    missed = [(corner, check) for corner in CORNERS for check in CHECKS
+              if slack[corner][check] is not None and slack[corner][check] < 0]
+    passed = unrouted == 0 and drc == 0 and not missed
     cells_text = f"{cells:,}" + (f" + {macros} macros" if macros else "")
-    slack_text = " | ".join(f"{slack[corner][0]:+.0f} | {slack[corner][1]:+.0f}" for corner in CORNERS)
+    slack_text = " | ".join("none" if slack[corner][check] is None else f"{slack[corner][check]:+.0f}"
+                            for corner in CORNERS for check in CHECKS)
     line = (f"| `{name}` | {cells_text} | {area:,.0f} | {100 * utilization:.1f}% | {slack_text} "
             f"| {unrouted} | {drc} | {'pass' if passed else 'fail'} |")
-    return line, passed
+    misses = []
+    for corner, check in missed:
+        if (corner, check) not in worst:
+            raise ReportError(f"no worst {check} path at corner {corner} in {reports / '6_corners.rpt'}")
+        figure, start, end = worst[(corner, check)]
+        misses.append(f"{name}: {corner} {check} {figure:+.0f} ps from {start} to {end}")
+    return line, passed, misses
 
 
 def nickname(run):
@@ -107,16 +141,19 @@ def main():
     if "--unlaid" in runs:
         split = runs.index("--unlaid")
         runs, unlaid = runs[:split], runs[split + 1:]
-    header = ("| Module | Cells | Area (um2) | Utilization | WC setup (ps) | WC hold (ps) "
-              "| BC setup (ps) | BC hold (ps) | Unrouted nets | Router DRC | Result |")
+    slack_header = " | ".join(f"{corner} {check} (ps)" for corner in CORNERS for check in CHECKS)
+    header = (f"| Module | Cells | Area (um2) | Utilization | {slack_header} "
+              "| Unrouted nets | Router DRC | Result |")
     print(header)
     print("|---" * (header.count("|") - 1) + "|")
     failed = []
+    misses = []
     for run in runs:
         name = run
         try:
             name = nickname(run)
-            line, passed = row(build, name)
+            line, passed, row_misses = row(build, name)
+            misses += row_misses
         except ReportError as error:
             line, passed = f"| `{name}` | report error: {error} |", False
         print(line)
@@ -126,6 +163,13 @@ def main():
         name = run.split(":")[1] if ":" in run else run
         print(f"| `{name}` | not laid out: over 40,000 cells, to be split |")
         failed.append(name)
+    if misses:
+        print()
+        print("Worst path of each missed check:")
+        print()
+        for miss in misses:
+            print(f"- {miss}")
+        print()
     total = len(runs) + len(unlaid)
     if failed:
         print(f"pnr: {len(failed)} of {total} failed: {' '.join(failed)}")

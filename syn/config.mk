@@ -27,5 +27,6 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
 export SKIP_LAST_GASP = 1
 
-# Slack per corner and unrouted nets for the layout table
+# Setup, hold, recovery and removal slack per corner and unrouted nets for the
+# layout table
 export POST_FINAL_REPORT_TCL = $(FD_ROOT)/syn/pnr_corners.tcl
