@@ -27,6 +27,11 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
 export SKIP_LAST_GASP = 1
 
+# Hold is repaired on global-route parasitics, and the extraction after
+# detailed routing gave up to about 20 ps less hold slack at BC, so the repair
+# keeps 40 ps in hand
+export HOLD_SLACK_MARGIN = 40
+
 # Setup, hold, recovery and removal slack per corner and unrouted nets for the
 # layout table
 export POST_FINAL_REPORT_TCL = $(FD_ROOT)/syn/pnr_corners.tcl
