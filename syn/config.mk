@@ -31,6 +31,8 @@ export SKIP_LAST_GASP = 1
 # detailed routing gave up to about 20 ps less hold slack at BC, so the repair
 # keeps 40 ps in hand
 export HOLD_SLACK_MARGIN = 40
+export PRE_CTS_TCL = $(FD_ROOT)/syn/pnr_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(FD_ROOT)/syn/pnr_repair.tcl
 
 # Setup, hold, recovery and removal slack per corner and unrouted nets for the
 # layout table
