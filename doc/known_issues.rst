@@ -233,16 +233,23 @@ Coverage of ``make test``                 ``make coverage`` on a clean clone of 
 ``make pnr`` at LANES = 8                 Not met. ``PNR_RUNS`` lists every unit, whole (control,
                                           performance monitor) or by its lane, sample and FFT stage or
                                           butterfly modules, and by the pieces outside the lanes (57
-                                          runs). One run was laid out on this tree's base and its module
-                                          is unchanged since: the front end's deskew tap, 3,673 cells,
-                                          40.9% utilization, every net routed, 0 router DRC violations,
-                                          setup +1,408 and +1,929 ps and hold +73 and +20 ps at WC and BC
-                                          (``make pnr`` with ``PNR_RUNS=fd_frontend:fd_fe_deskew_tap``).
-                                          The next two runs, the FFT butterflies, were stopped in detailed
-                                          routing for the CI measurement. The frequency estimator's search
-                                          path was laid out clean on an earlier tree (9,184 cells, setup
-                                          +1,222 and +1,861 ps, hold +58 and +21 ps). The control layout was made on
-                                          RTL before the last control changes and was not rerun. The
+                                          runs). Four of them were laid out on this tree with the reset
+                                          release timed and the boundary hold budget, one at a time on
+                                          two cores (``make pnr`` with ``PNR_RUNS`` set to each run), and
+                                          each has every net routed, 0 router DRC violations and no
+                                          negative setup, hold, recovery or removal slack at WC or BC.
+                                          The front end's deskew tap has 3,901 cells (42.6% utilization,
+                                          349 s) and no asynchronous reset. Control has 16,840 cells
+                                          (57.1%, 1,642 s), of which 5,139 are hold buffers, because most
+                                          of its inputs go straight to flops behind a clock tree of about
+                                          170 ps at WC. Its 1,640 reset pins are reached through 46
+                                          buffers, at most 63 loads on one. The worst figures are hold
+                                          +19 ps at BC (a configuration output) and removal +74 ps at WC.
+                                          The frequency search path (9,685 cells, 837 s) and the
+                                          equalizer's error module (8,762 cells, 742 s) have at least +23
+                                          ps of hold and +59 ps of removal. The other 53 runs have not
+                                          been laid out with these constraints, and no run has a reset
+                                          net of the tens of thousands of sinks of a large unit. The
                                           equalizer's filter lane and gradient engine are split by tap
                                           into modules of 6,179 to 19,437 cells (design review case
                                           DR-16), and none of them has been laid out. ``scripts/pnr_cells.sh
@@ -715,7 +722,7 @@ Gate-level reset check                       ``make gates`` synthesizes the unit
                                              carrier and equalizer netlists were not built (the
                                              equalizer's lane alone is 308,823 cells), and the slice
                                              netlist and ``top_end_to_end`` on it have not run.
-Frequency search in 16QAM and 64QAM         The search scored every format against the fixed QPSK grid,
+Frequency search in 16QAM and 64QAM          The search scored every format against the fixed QPSK grid,
 traffic                                      so on a 16QAM or 64QAM capture the wrong coarse trial often
                                              won. In the whole-chain 64QAM case of ``make targets``
                                              (LANES = 128, C model) that was the cause of the FRAME
@@ -749,6 +756,14 @@ Configuration copies loaded during reset     The front end, timing recovery, equ
                                              units can change over once it is checked that none of them
                                              reads its copy in the first cycle after reset, when the
                                              copy still holds the reset values.
+Reset and slice ports outside the layouts    Every layout run assumes that its ``rst_n`` changes between
+                                             150 ps and 598 ps after the clock edge, as its other inputs
+                                             do, and checks recovery and removal against that window. The
+                                             driver, a flop of fd_reset_sync, and the reset nets from it
+                                             to every unit lie in fd_slice, which no run lays out, so no
+                                             run shows that the slice keeps the release inside the window
+                                             at every unit. The same holds for the slice's own ports (ADC,
+                                             APB and FEC), whose drivers and loads are outside the slice.
 Layout size simulated outside CI             CI lints and elaborates the slice at LANES = 8 but runs no
                                              simulation there. A fault that shows only at that size,
                                              such as a scan window of 4 bin pairs (weakness "Scan

@@ -164,7 +164,9 @@ so does every pin of a black-box child, since unit and lane boundaries are
 registered. Each child input pin also gets its own output port behind a
 buffer, loaded with the capacitance that the child's own cells put on it,
 so a valid that drives many lane modules shows its fanout after buffering.
-A parent is timed after its children. `rst_n` is a false path. RAM wrappers over 4,096 bits are built
+A parent is timed after its children. `rst_n` and the children's reset pins
+are false paths here, because the reset nets are unbuffered until placement,
+and the layout runs time the reset release. RAM wrappers over 4,096 bits are built
 from the PDK's register-file and single-port macros, and the macros' liberty
 timing is used.
 
@@ -193,6 +195,29 @@ read has no result, and neither has anything below it. `SYNTH_JOBS` and
 parallel runs, their memory limits and a restart that keeps finished
 modules. `SYNTH_RERUNS` names further run folders, whose rows replace the
 first run's and are marked with their run in the table.
+
+`make pnr` times each layout run after extraction at the slow and fast
+corners (WC and BC) with the clock, uncertainty and maximum port delays of
+`make synth`. Both sides of a unit boundary share one hold budget of 150
+ps. Every input has a minimum delay of 150 ps and every output one of −150
+ps, so the run that drives a boundary guarantees what the run that receives
+it assumes. The 30 ps of uncertainty count on both sides, so a driver is
+held to 180 ps. A BUFx2 drives every input and every output carries 2 fF, about four buffer
+inputs. `rst_n` is the output of a flop of the slice's reset synchronizer,
+so it has the delays of the other inputs, the flow buffers the reset nets
+like any other high-fanout net, and recovery and removal are checked at
+both corners. The one untimed reset path, from the chip pin to the
+synchronizers, lies in `fd_slice`, which no run lays out. The flow repairs
+hold on global-route parasitics and has no repair after detailed routing,
+so it repairs with 40 ps to spare, and it may add as many buffers as the
+module has instances, because the hold budget puts hold buffers on most
+boundary paths of a module with a deep clock tree. The table (`build/pnr/report.md`) has
+one row per run with its cells, area, utilization, setup, hold, recovery
+and removal slack at each corner, unrouted nets and router DRC violations,
+and lists the worst path of every missed check below. A module without an
+asynchronous reset shows none for recovery and removal. The target fails on
+a missing report or figure, an unrouted net, a DRC violation or a negative
+slack.
 
 ## Measured results
 
@@ -227,7 +252,7 @@ run again on this tree's RTL.
 | SymbiYosys proofs at LANES = 8: control and sequencer checkers (depth 20), capture RAM (unbounded), repacker samples and accounting, demapper packing and frame mask (bounded, test plan), the equalizer's short and long gradient queues (k-induction, depth 24) | `make formal` | all eight pass in the two-core `.ci/run` |
 | Deliberate test bugs (one-line faults applied to copies, never to the product) | `make mutants` | 30 rows: 26 killed by their test, 4 proved equivalent with eqy, none waived |
 | Synthesis and setup timing at LANES = 128, ASAP7 slow corner, 2.99 ns, before placement | `make synth` | fails: a run on the tree before this one's splits timed 236 of 243 module runs, 9 with negative slack, the worst the compensator's parent valid into its tone tree (−44,128 ps) and the unbuffered N = 256 tree; on this tree the new tree stages (+1,630 ps and up), carrier recovery's front (+713 ps, was −1,771 ps), phase and back, and the equalizer's tap, sum and parent modules (worst +530 ps) time positive on their own (known issues) |
-| Layout at LANES = 8, ASAP7, 2.99 ns, WC and BC | `make pnr` (`PNR_RUNS=fd_frontend:fd_fe_deskew_tap`) | fails: 1 of 57 runs laid out on this tree, `fd_fe_deskew_tap` with 3,673 cells, 40.9% utilization, every net routed, 0 router DRC violations, setup +1,408 / +1,929 ps, hold +73 / +20 ps; the front end's power sums are over 40,000 cells and some unit logic is still in no run (known issues) |
+| Layout at LANES = 8, ASAP7, 2.99 ns, WC and BC, with the reset release timed and the boundary hold budget | `make pnr` (`PNR_RUNS` set to `fd_frontend:fd_fe_deskew_tap`, `fd_ctrl:fd_ctrl`, `fd_freq:fd_freq_search_path` and `fd_equalizer:fd_eq_error` in turn) | fails: 4 of 57 runs laid out on this tree, each with every net routed, 0 router DRC violations and no negative slack. At WC / BC: the front end's deskew tap 3,901 cells, 42.6% utilization, setup +1,399 / +1,927 ps, hold +109 / +37 ps, no asynchronous reset; control 16,840 cells (5,139 of them hold buffers), 57.1%, setup +799 / +1,330 ps, hold +61 / +19 ps, recovery +1,690 / +2,057 ps, removal +74 / +82 ps; the frequency search path 9,685 cells, 41.5%, setup +1,249 / +1,874 ps, hold +59 / +24 ps, recovery +2,333 / +2,360 ps, removal +59 / +82 ps; the equalizer's error module 8,762 cells, 43.3%, setup +1,182 / +1,827 ps, hold +72 / +23 ps, recovery +2,368 / +2,375 ps, removal +71 / +84 ps. The other 53 runs have not been laid out with these constraints, the front end's power sums are over 40,000 cells and some unit logic is still in no run (known issues) |
 | Gate-level reset from X at LANES = 8, unit by unit | `make gates` | control, frame synchronizer, frequency estimator, performance monitor and demapper pass; timing's check did not fit in memory; the other units and the top-level test on gates not run |
 | `.ci/run` on a clean clone, empty HOME, pinned to two cores (`taskset -c 0,1`) with nothing else running | `.ci/run` | passes in 4,749 s (79 minutes, limit 100) for 9,425 s of CPU time: lint at 128 and 8, `make test` 62 passed and 0 failed, elab-8, eight proofs, coverage 98.5% of lines and 98.7% of branches with every unit at 95.9% or more, 30 deliberate test bugs 26 killed and 4 proved equivalent (3,732 s of CPU); the aim of 30 minutes on eight cores was not measured on this tree |
 
