@@ -153,6 +153,18 @@ top_acq_pin_reset_*       the sequencer is in SCAN, SEARCH or FRAME, a random nu
                           (DETECT, count 0, no wait state), no restart is counted, and the
                           slice then locks within 2^20 symbols of the release. The short
                           versions reset in two of the first steps and run to SEARCH.
+top_acq_los_scan          Loss of signal from the entry cycle of SCAN on, QPSK at 20 dB with
+                          a dispersion of up to 6 samples and ``ACQ_LIMIT_TIMING`` = 100,
+                          so the scan of SCAN's commit accumulates silence and still runs
+                          when the signal returns 0 to 60 cycles after the restart. When the
+                          next pass leaves SCAN, ``CDC_BETA`` must lie within the scan's
+                          accuracy target of the channel's dispersion. The run ends there.
+top_acq_los_search        Loss of signal 100 to 500 cycles into the search of SEARCH's
+                          commit, with ``ACQ_LIMIT_TIMING`` = 100, ``ACQ_LIMIT_CMA`` = 300
+                          and ``CDC_SCAN_BLOCKS`` = 2, so the next pass reaches SEARCH while
+                          that search runs. The signal returns 0 to 60 cycles after the
+                          restart on another carrier offset, and when SEARCH ends
+                          ``FOE_FREQ_BASE`` must lie within 2^22 of it. The run ends there.
 top_los                   Loss of signal set and cleared, compared cycle by cycle with the
                           rule, and a stopped input.
 top_commit                Marker placement under random idles, pending and merged commits,

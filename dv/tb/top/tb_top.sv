@@ -1139,6 +1139,7 @@ module tb_top;
   `include "tb_top_scan.svh"
   `include "tb_top_acq.svh"
   `include "tb_top_acq_resets.svh"
+  `include "tb_top_acq_restart.svh"
   `include "tb_top_reconfig.svh"
   `include "tb_top_blind.svh"
   `include "tb_top_perfmon.svh"
@@ -1186,7 +1187,8 @@ module tb_top;
     // acquisition tests let the sequencer run from reset
     acq_model_on = test_name == "acq" || test_name == "acq_los" || test_name == "acq_timeout" ||
         test_name == "acq_noise" || test_name == "acq_soft_reset" || test_name == "acq_pin_reset" ||
-        test_name == "acq_write_copy" || test_name == "acq_soft_reset_copy";
+        test_name == "acq_write_copy" || test_name == "acq_soft_reset_copy" ||
+        test_name == "acq_los_scan" || test_name == "acq_los_search";
     // These tests compare every commit's start with control modelled cycle by cycle
     ctrl_cycle_on = acq_model_on || (test_name == "e2e_reload" && !$test$plusargs("reload_by_go"));
     acq_hold_on_reset = !(acq_model_on || test_name == "registers" || test_name == "readbacks");
@@ -1224,6 +1226,7 @@ module tb_top;
         if (!known) centering_run(test_name, known);
         if (!known) acq_run(test_name, known);
         if (!known) acq_resets_run(test_name, known);
+        if (!known) acq_restart_run(test_name, known);
         if (!known) reconfig_run(test_name, known);
         if (!known) blind_run(test_name, known);
         if (!known) perfmon_run(test_name, known);

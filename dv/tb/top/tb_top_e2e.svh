@@ -63,6 +63,8 @@
 
   bit e2e_active;
   bit e2e_monitor;
+  // Zero samples in place of the channel's, on the channel's valid pattern
+  bit e2e_silent;
 
   // Lagged single source at the ADC for the reload test: X = (x + s·y) / n and Y = (x − s·y) / n
   // one symbol later, n = sqrt(1 + s²). The share s of the Y source ramps from 0 to 1, so CMA
@@ -127,6 +129,14 @@
       adc_block_t block;
       valid = fd_channel_next_block(xi, xq, yi, yq);
       if (valid != 0 && e2e_lagged) e2e_lagged_source(xi, xq, yi, yq);
+      if (e2e_silent) begin
+        for (int i = 0; i < SPB; i++) begin
+          xi[i] = 0;
+          xq[i] = 0;
+          yi[i] = 0;
+          yq[i] = 0;
+        end
+      end
       adc_valid = valid != 0;
       for (int i = 0; i < SPB; i++) begin
         block.xi[i] = adc_t'(xi[i]);
