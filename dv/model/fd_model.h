@@ -233,6 +233,7 @@ typedef struct {
 
 typedef struct {
   int bank_ready;
+  int scan_started;
   int scan_done;
   int32_t scan_beta;
 } fd_cdc_status_t;

@@ -319,6 +319,7 @@ void fd_cdc_scan_block(fd_cdc_state_t *state, const fd_cdc_cfg_t *cfg, const fd_
   fd_cdc_scan_t *scan = &state->scan;
 
   /* report on block N - 1 + SCAN_WAIT */
+  scan->started = 0;
   scan->done = 0;
   if (scan->running) {
     scan->block++;
@@ -330,9 +331,11 @@ void fd_cdc_scan_block(fd_cdc_state_t *state, const fd_cdc_cfg_t *cfg, const fd_
     }
   }
 
-  /* start, with the range kept from block 0 */
-  if (tag->commit && cfg->scan_start && !scan->running) {
+  /* start, with the range kept from block 0. A scan still running is abandoned and never
+   * reports. */
+  if (tag->commit && cfg->scan_start) {
     scan->running = 1;
+    scan->started = 1;
     scan->block = 0;
     scan->blocks = cfg->scan_blocks > 0 ? cfg->scan_blocks : 1;
     scan->low = cfg->scan_min;

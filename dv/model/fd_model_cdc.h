@@ -36,6 +36,7 @@ typedef struct {
   int32_t coarse_winner;
   int32_t result;
   /* status after the last block */
+  int started;
   int done;
   int32_t beta;
   int starts;

@@ -468,6 +468,10 @@ static void acq_enter(fd_ctrl_state_t *state, int step) {
   state->acq_requested = 0;
   state->acq_copied = 0;
   state->acq_finished = 1;
+  state->acq_scan_started = 0;
+  state->acq_scan_own = 0;
+  state->acq_scan_serving = 0;
+  state->acq_search_started = 0;
   state->acq_search_seen = 0;
   state->acq_correcting = 0;
   state->acq_done_pending = 0;
@@ -516,9 +520,15 @@ static void acq_entry_writes(fd_ctrl_state_t *state) {
   }
 }
 
+/* The first commit that serves the scan flag after the step's own result was seen applies it */
+static void acq_scan_serve(fd_ctrl_state_t *state, int scan) {
+  state->acq_scan_serving = scan && state->acq_scan_own;
+  if (state->acq_scan_serving) state->acq_scan_own = 0;
+}
+
 void fd_ctrl_acq_copy(fd_ctrl_state_t *state, int scan) {
   state->status &= ~2u;
-  state->acq_scan_serving = scan;
+  acq_scan_serve(state, scan);
   if (state->acq_requested) {
     state->acq_requested = 0;
     state->acq_copied = 1;
@@ -602,7 +612,12 @@ void fd_ctrl_acq_cycle(fd_ctrl_state_t *state, const fd_acq_inputs_t *in) {
     return;
   }
 
-  if (step == FD_ACQ_SEARCH && in->search_done) state->acq_search_seen = 1;
+  /* A result seen before the step's own start report, or with it, belongs to an earlier run */
+  if (step == FD_ACQ_SCAN && in->scan_done && state->acq_scan_started) state->acq_scan_own = 1;
+  if (step == FD_ACQ_SCAN && in->scan_started) state->acq_scan_started = 1;
+  if (step == FD_ACQ_SEARCH && in->search_done && state->acq_search_started)
+    state->acq_search_seen = 1;
+  if (step == FD_ACQ_SEARCH && in->search_started) state->acq_search_started = 1;
   if (step == FD_ACQ_FRAME) acq_correct(state, in);
   if (in->block && state->acq_blocks < 0xFFFFFFFFu) state->acq_blocks++;
 }
@@ -661,7 +676,7 @@ static void commit_start(fd_ctrl_state_t *state, int automatic, int shadows,
       state->acq_copied = 1;
     }
   }
-  state->acq_scan_serving = state->scan_pending;
+  acq_scan_serve(state, state->scan_pending);
   state->commit_state = FD_COMMIT_PREPARE;
   state->commit_count = 0;
 }
@@ -772,6 +787,9 @@ void fd_ctrl_cycle(fd_ctrl_state_t *state, const fd_ctrl_inputs_t *in, fd_ctrl_o
   acq.header_found = in->header_found;
   acq.swap = in->swap;
   acq.lane_distance = in->lane_distance;
+  acq.scan_started = in->scan_started;
+  acq.scan_done = in->scan_done;
+  acq.search_started = in->search_started;
   acq.search_done = in->search_done;
   fd_ctrl_acq_cycle(state, &acq);
 

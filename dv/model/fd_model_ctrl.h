@@ -57,6 +57,9 @@ typedef struct {
   int header_found;  /* fs_ctrl_status.header_found */
   int swap;          /* fs_ctrl_status.swap */
   int lane_distance; /* fs_ctrl_status.lane_distance, signed */
+  int scan_started;  /* cdc_ctrl_status.scan_started */
+  int scan_done;     /* cdc_ctrl_status.scan_done */
+  int search_started; /* foe_ctrl_status.search_started */
   int search_done;   /* foe_ctrl_status.search_done */
 } fd_acq_inputs_t;
 
@@ -77,9 +80,11 @@ typedef struct {
   int los;           /* STATUS.LOS in this cycle */
   int los_set;       /* LOS changes from 0 to 1 at the end of this cycle */
   int commit_done;   /* dm_ctrl_status.commit_done */
+  int scan_started;  /* cdc_ctrl_status.scan_started */
   int scan_done;     /* cdc_ctrl_status.scan_done, with scan_beta */
   uint32_t scan_beta;
   int search_busy;   /* foe_ctrl_search_busy */
+  int search_started; /* foe_ctrl_status.search_started */
   int search_done;   /* foe_ctrl_status.search_done, with freq */
   uint32_t freq;
   int same_header;   /* fs_ctrl_status.same_header */
@@ -130,8 +135,11 @@ typedef struct {
   int acq_requested;     /* the step's fields wait for a commit copy */
   int acq_copied;        /* the running commit carries the step's fields */
   int acq_finished;      /* the step's commit has finished, or it has none */
-  int acq_scan_serving;  /* the running commit serves the scan flag */
-  int acq_search_seen;   /* the search result has been copied in this step */
+  int acq_scan_started;  /* scan start flag, scan_started seen in this step */
+  int acq_scan_own;      /* the step's own scan result waits for the commit that applies it */
+  int acq_scan_serving;  /* the running commit applies the step's own scan result */
+  int acq_search_started; /* search start flag, search_started seen in this step */
+  int acq_search_seen;   /* the step's own search result has been copied in this step */
   int acq_correcting;    /* a FRAME correction commit is requested or running */
   int acq_done_pending;  /* DD's commit sets ACQ_DONE when it finishes */
   int acq_release;       /* a write released HOLD or the soft reset at the end of this cycle */
@@ -178,7 +186,8 @@ void fd_ctrl_scan_copy(fd_ctrl_state_t *state);
 /* Acquisition sequencer: one control cycle with its inputs, acting at the end of the cycle */
 void fd_ctrl_acq_cycle(fd_ctrl_state_t *state, const fd_acq_inputs_t *in);
 /* A commit copies at the end of this cycle, before the sequencer acts; scan tells whether it
- * serves the scan flag */
+ * serves the scan flag, and it applies the step's own scan result when that has been seen in an
+ * earlier cycle */
 void fd_ctrl_acq_copy(fd_ctrl_state_t *state, int scan);
 /* A commit ends in MARKED at the end of this cycle */
 void fd_ctrl_acq_commit_done(fd_ctrl_state_t *state);

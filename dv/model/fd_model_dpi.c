@@ -71,7 +71,8 @@ int fd_dpi_cdc_active_bank(void) { return cdc_state.active_bank; }
 void fd_dpi_cdc_cfg(const svBitVecVal *active_cfg) { fd_cdc_cfg_unpack(active_cfg, &cdc_cfg); }
 
 /* Scan status after the last block */
-void fd_dpi_cdc_scan(int *done, int *beta) {
+void fd_dpi_cdc_scan(int *started, int *done, int *beta) {
+  *started = cdc_state.scan.started;
   *done = cdc_state.scan.done;
   *beta = (int)cdc_state.scan.beta;
 }

@@ -337,7 +337,7 @@ void fdb_freq_block(const uint32_t *block_bits, int tag_bits, const uint32_t *cf
   fd_symbol_block_pack(&out, out_bits);
   fd_nco_tag_pack(&nco, nco_bits);
   status = fd_foe_status_pack(&freq_state.status);
-  fd_bits_put(status_bits, 0, FD_NCO_W + 1, status);
+  fd_bits_put(status_bits, 0, FD_NCO_W + 2, status);
 }
 
 /* Frame synchronizer */

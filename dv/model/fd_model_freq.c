@@ -140,6 +140,7 @@ void fd_freq_block(fd_freq_state_t *state, const fd_symbol_block_t *in, const fd
   int slot = (int)(tag->seq & (uint32_t)(state->fb_depth - 1));
   int64_t error = 0;
   int landing = 0;
+  int started = 0;
   uint32_t word;
   uint32_t start;
 
@@ -165,8 +166,9 @@ void fd_freq_block(fd_freq_state_t *state, const fd_symbol_block_t *in, const fd
     }
   }
 
-  /* search start and capture */
-  if (tag->commit && state->cfg.search_start && !state->search_running) {
+  /* search start and capture. A search still running is abandoned and never lands. */
+  if (tag->commit && state->cfg.search_start) {
+    started = 1;
     state->search_running = 1;
     state->search_block = 0;
     state->search_coarse = state->cfg.search_coarse & 0xFFFFFFu;
@@ -211,6 +213,7 @@ void fd_freq_block(fd_freq_state_t *state, const fd_symbol_block_t *in, const fd
 
   nco->phase = start >> 16;
   nco->freq = word;
+  state->status.search_started = started;
   state->status.search_done = landing;
   state->status.freq = word;
 }
@@ -220,5 +223,6 @@ void fd_freq_block(fd_freq_state_t *state, const fd_symbol_block_t *in, const fd
 void fd_freq_copy_seen(fd_freq_state_t *state) { state->result_pending = 0; }
 
 uint64_t fd_foe_status_pack(const fd_foe_status_t *status) {
-  return ((uint64_t)(status->search_done != 0) << FD_NCO_W) | (uint64_t)status->freq;
+  return ((uint64_t)(status->search_started != 0) << (FD_NCO_W + 1)) |
+         ((uint64_t)(status->search_done != 0) << FD_NCO_W) | (uint64_t)status->freq;
 }

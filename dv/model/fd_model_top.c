@@ -167,15 +167,17 @@ static int markers_in_flight;
 
 /* Control modelled cycle by cycle. The chain runs ahead of the slice, so each status it makes
  * waits here until the cycle in which control sees it. The delays are the units' latencies: the
- * front end's status and output come together, scan_done follows the compensator's input valid
- * by one cycle, and the symbol units count from the cycle in which timing recovery emits a block
- * (17 to its output, 9 each for the equalizer and the estimator, 10 for the frame synchronizer
- * after its window, 127 for carrier recovery after its delay and 24 to the demapper's
- * commit_done), plus the cycle in which control registers the status. */
+ * front end's status and output come together, scan_started and scan_done follow the
+ * compensator's input valid by one cycle, and the symbol units count from the cycle in which
+ * timing recovery emits a block (17 to its output, 9 each for the equalizer and the estimator, 10
+ * for the frame synchronizer after its window, 127 for carrier recovery after its delay and 24 to
+ * the demapper's commit_done), plus the cycle in which control registers the status. */
 enum {
   EVENT_BLOCK,
+  EVENT_SCAN_STARTED,
   EVENT_SCAN_DONE,
   EVENT_SEARCH_BUSY,
+  EVENT_SEARCH_STARTED,
   EVENT_SEARCH_DONE,
   EVENT_SAME_HEADER,
   EVENT_HEADER,
@@ -342,6 +344,9 @@ static int64_t inserts;
 static int64_t inserts_with_pilot;
 
 static struct {
+  int scan_started;
+  int scan_done;
+  int search_started;
   int search_done;
   int frame_lock;
   int header_found;
@@ -429,6 +434,10 @@ static void symbol_chain(const fd_symbol_block_t *eq_out, const fd_tag_t *eq_tag
       fd_freq_copy_seen(&foe_state);
     }
     seen.search_done = 1;
+  }
+  if (foe_state.status.search_started) {
+    if (cycle_mode) event_push(SEEN_SEARCH_DONE, EVENT_SEARCH_STARTED, 0, 0);
+    seen.search_started = 1;
   }
   if (foe_state.search_starts != starts) {
     if (cycle_mode) event_push(SEEN_SEARCH_BUSY, EVENT_SEARCH_BUSY, 0, 0);
@@ -585,7 +594,12 @@ void fd_top_adc_block(const fd_adc_block_t *block, int commit) {
   cdc_count++;
   fd_ctrl_cdc_cfg(&fd_top_ctrl, &cdc_cfg);
   fd_cdc_scan_block(&cdc_state, &cdc_cfg, &fe_tag, &bins);
+  if (cdc_state.scan.started) {
+    if (cycle_mode) event_push(SEEN_SCAN_DONE, EVENT_SCAN_STARTED, 0, 0);
+    seen.scan_started = 1;
+  }
   if (cdc_state.scan.done) {
+    seen.scan_done = 1;
     if (cycle_mode) event_push(SEEN_SCAN_DONE, EVENT_SCAN_DONE, (uint32_t)cdc_state.scan.beta, 0);
     else fd_ctrl_scan_done(&fd_top_ctrl, (uint32_t)cdc_state.scan.beta);
     fd_pm_scan_result((uint32_t)cdc_state.scan.beta);
@@ -949,11 +963,13 @@ int fd_top_dpi_ctrl_cycle(long long cycle, int accepted, int los, int los_set) {
       fd_model_error("top: control status of cycle %lld taken late", (long long)event->due);
     switch (event->kind) {
       case EVENT_BLOCK: in.block = 1; break;
+      case EVENT_SCAN_STARTED: in.scan_started = 1; break;
       case EVENT_SCAN_DONE:
         in.scan_done = 1;
         in.scan_beta = event->value;
         break;
       case EVENT_SEARCH_BUSY: in.search_busy = 1; break;
+      case EVENT_SEARCH_STARTED: in.search_started = 1; break;
       case EVENT_SEARCH_DONE:
         in.search_done = 1;
         in.freq = event->value;
@@ -1121,6 +1137,9 @@ void fd_top_standalone_cycle(const fd_adc_block_t *block, fd_top_standalone_t *o
   }
   if (standalone_prepare_left > 0) standalone_prepare_left--;
 
+  seen.scan_started = 0;
+  seen.scan_done = 0;
+  seen.search_started = 0;
   seen.search_done = 0;
   seen.header_found = 0;
   seen.commit_done = 0;
@@ -1147,6 +1166,9 @@ void fd_top_standalone_cycle(const fd_adc_block_t *block, fd_top_standalone_t *o
   in.header_found = seen.header_found;
   in.swap = seen.swap;
   in.lane_distance = seen.lane_distance;
+  in.scan_started = seen.scan_started;
+  in.scan_done = seen.scan_done;
+  in.search_started = seen.search_started;
   in.search_done = seen.search_done;
   fd_ctrl_acq_cycle(&fd_top_ctrl, &in);
   if (in.commit_done) {

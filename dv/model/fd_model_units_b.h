@@ -13,6 +13,7 @@ extern "C" {
 
 /* Status toward control, field for field as in fd_pkg */
 typedef struct {
+  int search_started;
   int search_done;
   uint32_t freq;
 } fd_foe_status_t;
