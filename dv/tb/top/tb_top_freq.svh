@@ -75,8 +75,8 @@
     cfg.freq_base = base;
     cfg.track_enable = track;
     cfg.ki_shift = 5'(ki_shift);
-    // Random search settings start searches that never land within this test,
-    // so the capture and engine run beside the tracking loop
+    // Random search settings start and restart searches that never land within
+    // this test, so the capture and engine run beside the tracking loop
     cfg.search_start = 1'($urandom_range(0, 1));
     cfg.search_coarse = 24'($urandom);
     cfg.search_fine = 24'($urandom);
@@ -212,6 +212,13 @@
         freq_last_phase = NCO_W'(nco.phase);
         freq_blocks_checked++;
       end
+    end else begin
+      // The start and done pulses come only with an output block, the word holds
+      foe_status_t held;
+      held = foe_status_t'(freq_status_expected);
+      held.search_started = 1'b0;
+      held.search_done = 1'b0;
+      freq_status_expected = FREQ_STATUS_W'(held);
     end
     if (dut.u_freq.foe_ctrl_status != foe_status_t'(freq_status_expected)) begin
       check(0, $sformatf("FOE status %h expected %h", dut.u_freq.foe_ctrl_status,

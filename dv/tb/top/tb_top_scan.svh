@@ -136,8 +136,10 @@
     applies = scan_applies;
     scan_done_count = -1;
 
-    apb_write(REG_SCAN_BLOCKS, 32'(blocks));
-    apb_write(REG_SCAN_MIN, 32'(low));
+    // With restart set, a long first scan on a range that misses the channel, which the second
+    // start abandons. A commit can take a frame of blocks at LANES = 8.
+    apb_write(REG_SCAN_BLOCKS, restart ? 32'd16384 : 32'(blocks));
+    apb_write(REG_SCAN_MIN, 32'(restart ? low + 8 * coarse : low));
     apb_write(REG_SCAN_MAX, 32'(high));
     apb_write(REG_SCAN_COARSE, 32'(coarse));
     apb_write(REG_SCAN_FINE, 32'(fine));
@@ -145,14 +147,16 @@
     scan_armed = 1'b1;
     scan_commit();
 
-    // A second start while the first runs is ignored, and so is its range. A commit can take a
-    // frame of blocks at LANES = 8, so this case runs a long scan.
+    // A second start while the first runs starts afresh with its own count and range
     if (restart) begin
-      apb_write(REG_SCAN_MIN, 32'(low + 8 * coarse));
-      apb_write(REG_SCAN_COMMAND, 32'h1);
-      scan_commit();
       scan_check(fd_top_dpi_scan_running() != 0 && scan_done_pulses == pulses, $sformatf(
-                 "%s: the scan still runs after the ignored start", name));
+                 "%s: the first scan runs at the second start", name));
+      apb_write(REG_SCAN_BLOCKS, 32'(blocks));
+      apb_write(REG_SCAN_MIN, 32'(low));
+      apb_write(REG_SCAN_COMMAND, 32'h1);
+      scan_counting = 1'b0;
+      scan_armed = 1'b1;
+      scan_commit();
     end
 
     raised = 1'b0;
@@ -234,7 +238,7 @@
 
     // Both ends of the range, near zero, a 45 degree rotation and half a symbol of DGD
     fine = SCAN_FINE_RESET;
-    scan_one("low end", SCAN_MIN_RESET + 3 * fine, 0.4, 0.0, 16384, SCAN_MIN_RESET, SCAN_MAX_RESET,
+    scan_one("low end", SCAN_MIN_RESET + 3 * fine, 0.4, 0.0, 16, SCAN_MIN_RESET, SCAN_MAX_RESET,
              SCAN_COARSE_RESET, fine, 1'b1, 1'b1);
     scan_one("high end", SCAN_MAX_RESET - 3 * fine, 0.4, 0.0, 16, SCAN_MIN_RESET, SCAN_MAX_RESET,
              SCAN_COARSE_RESET, fine, 1'b1, 1'b0);
@@ -257,7 +261,7 @@
     scan_commit();
     apb_idle(2 * SCAN_WAIT);
     scan_check(scan_done_pulses == markers, "no scan_done without SCAN_START");
-    scan_check(fd_top_dpi_scan_starts() == 7, $sformatf("model started %0d scans",
+    scan_check(fd_top_dpi_scan_starts() == 8, $sformatf("model started %0d scans",
                                                    fd_top_dpi_scan_starts()));
     scan_check(scan_held_errors == 0, $sformatf(
           "scan_beta held between results, %0d cycles differ", scan_held_errors));

@@ -99,7 +99,7 @@
           busy_count++;
           if (busy_count == SEARCH_BLOCKS) busy_expected = 1'b0;
         end
-        if (busy_armed && !busy_expected && dut.eq_foe_tag.commit === 1'b1) begin
+        if (busy_armed && dut.eq_foe_tag.commit === 1'b1) begin
           busy_armed = 1'b0;
           busy_expected = 1'b1;
           busy_count = 0;
@@ -199,6 +199,8 @@
     landings = fd_top_dpi_search_landings();
     apb_read(REG_SEARCH_FOE_FREQ_BASE, base);
 
+    // With restart set, a first search with a short fine step, which the second start abandons
+    if (restart) apb_write(REG_SEARCH_FOE_FINE, 32'h0001_0000);
     apb_write(REG_SEARCH_FOE_COMMAND, 32'h1);
     search_armed = 1'b1;
     busy_armed = 1'b1;
@@ -206,12 +208,14 @@
     apb_read(REG_STATUS, data);
     check(data[ST_SEARCH_BUSY], "STATUS.SEARCH_BUSY while the search runs");
 
-    // A second start while the first runs is ignored
+    // A second start while the first runs starts afresh with its own steps, and the blocks are
+    // counted from its block 0
     if (restart) begin
-      apb_write(REG_SEARCH_FOE_FINE, 32'h0001_0000);
-      apb_write(REG_SEARCH_FOE_COMMAND, 32'h1);
-      search_commit();
       apb_write(REG_SEARCH_FOE_FINE, 32'(SEARCH_FINE_STEP));
+      apb_write(REG_SEARCH_FOE_COMMAND, 32'h1);
+      search_counting = 1'b0;
+      search_armed = 1'b1;
+      busy_armed = 1'b1;
       search_commit();
     end
 
@@ -294,7 +298,7 @@
     search_commit();
 
     for (int i = 0; i < count; i++) search_one(offsets[i], i == 0);
-    check(fd_top_dpi_search_starts() == count, $sformatf(
+    check(fd_top_dpi_search_starts() == count + 1, $sformatf(
           "model started %0d searches", fd_top_dpi_search_starts()));
     check(busy_errors == 0 && busy_cycles > 0, $sformatf(
           "foe_ctrl_search_busy follows the search blocks, %0d of %0d cycles differ", busy_errors,
@@ -475,7 +479,8 @@
       base = 32'h0100_0000 * (k + 1);
       written = 32'h0280_0000 + 32'(k);
       apb_write(REG_SEARCH_FOE_FREQ_BASE, base);
-      apb_write(REG_SEARCH_FOE_COMMAND, 32'h1);
+      // A start before the landing block would abandon the search, so that commit carries none
+      if (cases[k].marker == 99 || cases[k].marker >= 0) apb_write(REG_SEARCH_FOE_COMMAND, 32'h1);
 
       // The commit, timed by its marked block or by its access phase
       markers = meet_markers;
@@ -534,8 +539,7 @@
       else
         check(data == result, $sformatf("case %0d: FOE_FREQ_BASE 0x%08x holds the result", k, data));
 
-      // The next search starts from this case's commit when its marked block came on or after the
-      // landing block, and from a commit of its own otherwise
+      // The next search starts from this case's commit unless that commit carried no start
       started = cases[k].marker == 99 || cases[k].marker >= 0;
       if (started) begin
         block0_cycle = marker_seen;

@@ -33,6 +33,7 @@ package fd_model_dpi_pkg;
   import "DPI-C" function int fd_dpi_cdc_active_bank();
   import "DPI-C" function void fd_dpi_cdc_cfg(input bit [$bits(cdc_cfg_t)-1:0] active_cfg);
   import "DPI-C" function void fd_dpi_cdc_scan(
+    output int started,
     output int done,
     output int beta
   );

@@ -61,6 +61,7 @@ module tb_cdc;
   expected_t expected_blocks[$];
   expected_t expected_tones[$];
   scan_report_t expected_reports[$];
+  longint expected_starts[$];
   int scan_beta_held;
   int reports_seen;
   sample_block_t last_sent;
@@ -111,6 +112,14 @@ module tb_cdc;
                 "tone latency %0d, expected %0d", cycle - expected.cycle, LATENCY_TONE));
           tones_out++;
         end
+      end
+      if (cdc_ctrl_status.scan_started === 1'b1) begin
+        check(expected_starts.size() != 0 && cycle - expected_starts[0] == 1,
+              "scan_started in the cycle after scan block 0");
+        if (expected_starts.size() != 0) void'(expected_starts.pop_front());
+      end else if (expected_starts.size() != 0 && cycle - expected_starts[0] >= 1) begin
+        check(1'b0, "scan_started missing after scan block 0");
+        void'(expected_starts.pop_front());
       end
       if (cdc_ctrl_status.scan_done === 1'b1) begin
         scan_report_t report;
@@ -175,6 +184,7 @@ module tb_cdc;
   task automatic send_block(input sample_block_t block, input bit commit);
     expected_t expected;
     bit [31:0] out_tag;
+    int scan_started;
     int scan_done;
     int scan_beta;
     @(negedge clk);
@@ -186,7 +196,8 @@ module tb_cdc;
     ctrl_cdc_prepare = 1'b0;
     fd_dpi_cdc_cfg(ctrl_cdc_cfg);
     fd_dpi_cdc_block(block, int'(fe_cdc_tag), expected.block, out_tag, expected.tone);
-    fd_dpi_cdc_scan(scan_done, scan_beta);
+    fd_dpi_cdc_scan(scan_started, scan_done, scan_beta);
+    if (scan_started != 0) expected_starts.push_back(cycle);
     if (scan_done != 0) expected_reports.push_back('{beta: scan_beta, cycle: cycle});
     expected.tag   = block_tag_t'(out_tag[$bits(block_tag_t)-1:0]);
     expected.cycle = cycle;
@@ -206,6 +217,7 @@ module tb_cdc;
     expected_blocks.delete();
     expected_tones.delete();
     expected_reports.delete();
+    expected_starts.delete();
     scan_beta_held = 0;
     last_sent = '0;
     marked_in_flight = 0;
@@ -404,7 +416,8 @@ module tb_cdc;
   endtask
 
   // One scan from its start to its report. A second marked start is sent restart_at blocks after
-  // block 0 when restart_at is positive, and counts as a new scan only on the reporting block.
+  // block 0 when restart_at is positive. It abandons the first scan, unless it comes on the
+  // reporting block, which still reports the first.
   task automatic scan_case(input string name, input int beta0, input bit crossed, input int noise,
                            input int tolerance, input int restart_at = 0);
     int first_block;
@@ -418,8 +431,8 @@ module tb_cdc;
     start_scan(beta0, crossed, noise);
     first_block = blocks_sent - 1;
     span = ((ctrl_cdc_cfg.scan_blocks == 0) ? 1 : int'(ctrl_cdc_cfg.scan_blocks)) - 1 + SCAN_WAIT;
-    reports_expected = (restart_at == span) ? 2 : 1;
-    if (restart_at == span) span = 2 * span;
+    reports_expected = (restart_at >= span) ? 2 : 1;
+    if (restart_at > 0) span = restart_at + span;
     while (blocks_sent - first_block <= span) begin
       if (blocks_sent - first_block == 2 || blocks_sent - first_block == restart_at + 2) begin
         ctrl_cdc_cfg.scan_start = 1'b0;
@@ -517,7 +530,7 @@ module tb_cdc;
     scan_settings(8, SCAN_LOW, SCAN_HIGH, SCAN_COARSE, SCAN_FINE);
     scan_case("crossed products", SCAN_LOW / 5 * 3, 1'b1, 20, close);
 
-    // A start while the scan runs is ignored, one on its reporting block starts a new scan
+    // A start while the scan runs abandons it, one on its reporting block starts a new scan
     scan_settings(4, SCAN_LOW, SCAN_HIGH, SCAN_COARSE, SCAN_FINE);
     scan_case("start while running", SCAN_HIGH / 3, 1'b0, 20, close, 200);
     scan_case("start on the reporting block", -SCAN_HIGH / 7, 1'b0, 20, close, 4 - 1 + SCAN_WAIT);
