@@ -452,7 +452,7 @@ Register, field              Bits   Meaning
 ===========================  =====  ==============================================
 CDC_BETA                     31:0   dispersion coefficient ``beta``, signed
 CDC_SCAN_BLOCKS              15:0   blocks accumulated per scan
-CDC_COMMAND.SCAN_START       0      one-shot, starts a dispersion scan
+CDC_COMMAND.SCAN_START       0      one-shot, starts a dispersion scan, abandoning one that runs
 CDC_SCAN_MIN                 31:0   lowest scan candidate, signed
 CDC_SCAN_MAX                 31:0   highest scan candidate, signed
 CDC_SCAN_COARSE              23:0   coarse scan step, unsigned
@@ -472,7 +472,9 @@ CDC_SCAN_FINE      2^22 / FFT_N          0x00002000  0x00010000  0x00020000
 =================  ====================  ==========  ==========  ==========
 
 When a scan finishes, control writes its result into ``CDC_BETA`` and
-applies it with a commit of its own (see Commits).
+applies it with a commit of its own (see Commits). A scan that a new start
+abandons reports nothing, so it sets no ``IRQ_STATUS.CDC_SCAN_DONE`` and
+leaves ``CDC_SCAN_BETA`` and ``CDC_BETA`` as they were.
 
 Timing recovery
 ~~~~~~~~~~~~~~~
@@ -528,7 +530,9 @@ best coarse one, as the frequency offset estimator section of the unit
 specification describes. Its result becomes the base frequency in use on
 the landing block, which ``FOE_FREQ`` shows, and control then writes it into
 ``FOE_FREQ_BASE`` as well, so a later commit keeps it. ``STATUS.SEARCH_BUSY``
-clears at the same edge.
+clears at the same edge. A search that a new start abandons loads no result
+and sets no ``IRQ_STATUS.FOE_SEARCH_DONE``, and ``STATUS.SEARCH_BUSY`` stays
+set until the new search's result is in ``FOE_FREQ_BASE``.
 
 ===========================  =====  ==============================================
 Register, field              Bits   Meaning
@@ -538,7 +542,7 @@ FOE_CONTROL.TRACK_ENABLE     0      frequency tracking loop on
 FOE_CONTROL.KI_SHIFT         12:8   tracking loop gain shift
 FOE_SEARCH_COARSE            23:0   coarse search step, unsigned word
 FOE_SEARCH_FINE              23:0   fine search step, unsigned word
-FOE_COMMAND.SEARCH_START     0      one-shot, starts a frequency search, ignored while one runs
+FOE_COMMAND.SEARCH_START     0      one-shot, starts a frequency search, abandoning one that runs
 ===========================  =====  ==============================================
 
 Frame synchronizer and frame configuration

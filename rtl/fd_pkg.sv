@@ -275,6 +275,7 @@ package fd_pkg;
   // Unit status
   typedef struct packed {
     logic bank_ready;
+    logic scan_started;
     logic scan_done;
     logic signed [31:0] scan_beta;
   } cdc_status_t;
@@ -290,6 +291,7 @@ package fd_pkg;
   } eq_status_t;
 
   typedef struct packed {
+    logic search_started;
     logic search_done;
     logic signed [NCO_W-1:0] freq;
   } foe_status_t;

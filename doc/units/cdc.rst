@@ -26,7 +26,7 @@ Port                                                Use
 ``ctrl_cdc_prepare``                                starts a fill of the idle coefficient bank
 ``cdc_tr_valid``, ``cdc_tr_block``, ``cdc_tr_tag``  filtered block, with the input tag unchanged
 ``cdc_tr_tone``                                     the four clock tone sums of the block
-``cdc_ctrl_status``                                 ``bank_ready``, ``scan_done`` and ``scan_beta``
+``cdc_ctrl_status``                                 ``bank_ready``, ``scan_started``, ``scan_done`` and ``scan_beta``
 ==================================================  ========================================================
 
 Formats
@@ -248,10 +248,12 @@ because rotation and DGD enter it only through a factor of magnitude 1.
 Start and accumulation
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A scan starts on a valid input block whose tag has ``commit`` set while
-``ctrl_cdc_cfg.scan_start`` is set, unless a scan is already running, in
-which case the start is ignored. That block is scan block 0, and every later
-valid input block counts one up. On block 0 the unit keeps ``scan_blocks``,
+A scan starts on every valid input block whose tag has ``commit`` set while
+``ctrl_cdc_cfg.scan_start`` is set. That block is scan block 0, and every
+later valid input block counts one up. A scan that is still running on that
+block is abandoned. It gives no report, no result and no ``scan_done``, on
+that block or later, and the new scan accumulates from its own block 0 as if
+no scan had run. On block 0 the unit keeps ``scan_blocks``,
 ``scan_min``, ``scan_max``, ``scan_coarse`` and ``scan_fine``, so a commit
 during the scan does not change it. The scan accumulates
 ``N = max(1, scan_blocks)`` blocks.
@@ -337,7 +339,8 @@ The result is reported on scan block ``N − 1 + SCAN_WAIT`` with
 valid, ``scan_done`` is high for exactly one cycle and ``scan_beta`` takes
 ``R``, which it holds until the next result. The scan is running from
 block 0 up to the block before this one. A start on the reporting block
-itself starts a new scan, whose block 0 is that block. Blocks arrive at
+itself starts a new scan, whose block 0 is that block, and the reporting
+block still reports the earlier scan. Blocks arrive at
 most one per cycle, and the engine below needs fewer than ``SCAN_WAIT``
 cycles after the last accumulated block enters, so the result is always
 ready when its block arrives, whatever the valid pattern.
@@ -409,8 +412,11 @@ The 64 coarse and 9 fine candidates at most take 292 cycles of issue. With
 the forward transform in front, the normalization and two passes through
 the pipeline, the result is ready at most 333, 338 and 349 cycles after the
 last accumulated block enters (LANES = 8, 16 and 128), inside
-``SCAN_WAIT``. The checker asserts that it is ready when the reporting block
-arrives.
+``SCAN_WAIT``. A start that abandons a scan also stops the engine, and the
+new scan issues its first candidate only after the abandoned scan's
+candidates have left the pipeline. That wait is shorter than the pipeline's
+depth, so the result is still ready within ``SCAN_WAIT``. The checker asserts that the result is
+ready when the reporting block arrives.
 
 Example
 ~~~~~~~
@@ -446,7 +452,11 @@ Sideband, status and latency
 
 ``cdc_tr_tag`` is the input tag unchanged (``seq``, ``commit`` and
 ``drop``). ``cdc_ctrl_status.scan_done`` and ``scan_beta`` follow the scan
-above and are registered.
+above and are registered. ``scan_started`` is high for exactly one cycle, the
+cycle after the input valid of scan block 0, so it has the latency of
+``scan_done`` and control sees the two in the order of their blocks. When a
+scan starts on its predecessor's reporting block, both are high in that
+cycle, and the ``scan_done`` belongs to the earlier scan.
 
 Latencies count cycles from the input valid to the output valid. A transform
 stage takes 3 cycles (sum and difference, twiddle products, final add),
@@ -470,5 +480,5 @@ Reset
 Reset clears every valid, zeroes the previous block, loads the flat table
 into both banks, makes bank 0 active, stops the generator and sets
 ``bank_ready``. A fill in progress is lost. It also stops a scan, clears
-``scan_done`` and sets ``scan_beta`` to 0. Data pipeline registers are not
+``scan_started`` and ``scan_done`` and sets ``scan_beta`` to 0. Data pipeline registers are not
 reset, because their valids are.

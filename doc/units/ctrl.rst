@@ -115,8 +115,10 @@ timing recovery emits a block, whose ``tr_eq_valid`` is then high in
 Status                                        Cycle in which control sees it
 ============================================  ==============================================
 ``fe_ctrl_status.valid``                      F + 1
+``cdc_ctrl_status.scan_started``              F + 2 for scan block 0
 ``cdc_ctrl_status.scan_done``                 F + 2 for the reporting block
 ``foe_ctrl_search_busy`` rising               E + 28 for the search's block 0
+``foe_ctrl_status.search_started``            E + 36 for the search's block 0
 ``foe_ctrl_status.search_done``               E + 36 for the landing block
 ``fs_ctrl_status`` (``lock``,                 E + 46 for block n + W − 1, which releases
 ``header_found``, ``same_header``)            block n from the synchronizer's window
@@ -203,8 +205,9 @@ where ``soft_reset`` is ``CONTROL.SOFT_RESET``. The flag therefore rises
 three cycles after block 0 enters and falls at the edge that copies the
 result into ``FOE_FREQ_BASE``, so software that sees it clear can read the
 result from either register. A search that starts on its predecessor's
-landing block keeps the flag set throughout. A soft reset aborts the search
-without a result, and the flag clears with it.
+landing block, or abandons a search that is still running, keeps the flag
+set throughout, and the flag then falls on the new search's result. A soft
+reset aborts the search without a result, and the flag clears with it.
 
 Dispersion scan result
 ----------------------
@@ -217,7 +220,8 @@ Control keeps a scan request flag, 0 after ``rst_n`` and shown as
 ``STATUS.SCAN_PENDING``, and a 32-bit request value. A
 ``cdc_ctrl_status.scan_done`` seen in cycle t sets the flag and loads the
 request value from ``cdc_ctrl_status.scan_beta`` at the end of cycle t. A
-later result that arrives before the flag is served replaces the value.
+later result that arrives before the flag is served replaces the value. An
+abandoned scan sends no ``scan_done``, so it requests nothing.
 
 The commit sequencer treats the flag like the reload flag. In IDLE a commit
 starts when a ``COMMIT.GO`` write completes, ``COMMIT_PENDING`` is set, the
@@ -274,13 +278,13 @@ Step   Name      Shadow fields written on entry, then a commit           Leaves 
 0      OFF       none, the sequencer is held                             ``HOLD`` clears             none
 1      DETECT    none                                                    ``STATUS.LOS`` is 0         timeout
 2      SCAN      ``CDC_COMMAND.SCAN_START`` = 1,                         the commit that applies     timeout
-                 ``TR_CONTROL.LOOP_ENABLE`` = 0,                         the scan result finishes
-                 ``FOE_CONTROL.TRACK_ENABLE`` = 0
+                 ``TR_CONTROL.LOOP_ENABLE`` = 0,                         the step's own scan result
+                 ``FOE_CONTROL.TRACK_ENABLE`` = 0                        finishes
 3      TIMING    ``TR_CONTROL.LOOP_ENABLE`` = 1, ``TRACK`` = 0,          limit reached               dwell
                  ``EQ_CONTROL.FREEZE`` = 1, ``EQ_COMMAND.TAP_INIT`` = 1
 4      CMA       ``EQ_CONTROL.MODE`` = CMA, ``FREEZE`` = 0               limit reached               dwell
-5      SEARCH    ``FOE_CONTROL.TRACK_ENABLE`` = 0,                       the search result is        timeout
-                 ``FOE_COMMAND.SEARCH_START`` = 1                        copied into
+5      SEARCH    ``FOE_CONTROL.TRACK_ENABLE`` = 0,                       the step's own search       timeout
+                 ``FOE_COMMAND.SEARCH_START`` = 1                        result is copied into
                                                                          ``FOE_FREQ_BASE``
 6      FRAME     none, corrections on header reports (below)             ``STATUS.FRAME_LOCK`` is 1  timeout
 7      PILOT     ``FOE_CONTROL.TRACK_ENABLE`` = 1                        limit reached               dwell
@@ -329,16 +333,45 @@ end of cycle c:
 Step     Exit condition in cycle c
 =======  ===============================================================
 DETECT   ``STATUS.LOS`` is 0
-SCAN     the commit that applies the scan result ends in cycle c, at the
-         edge that sets ``COMMIT_DONE``
-SEARCH   the result was copied into ``FOE_FREQ_BASE`` at the end of an
-         earlier cycle of the step
+SCAN     the commit that applies the step's own scan result ends in
+         cycle c, at the edge that sets ``COMMIT_DONE``
+SEARCH   the step's own search result was copied into ``FOE_FREQ_BASE``
+         at the end of an earlier cycle of the step
 FRAME    ``STATUS.FRAME_LOCK`` is 1
 dwell    the block count is at least the step's limit
 =======  ===============================================================
 
 In every step but DETECT the sequencer's own commits must also have
 finished, as described under Writes and commits.
+
+A scan or search that started before a restart can still be running when
+the next pass reaches SCAN or SEARCH. The step's commit starts a new one,
+which abandons the old run, but a result that the old run reported before
+that start can still reach control during the step. Control therefore keeps
+a scan start flag and a search start flag. Both clear at every step change,
+restarts included, so they are clear in the entry cycle of every step. The
+scan start flag is set at the end of a cycle of SCAN in which control sees
+``cdc_ctrl_status.scan_started``, and the search start flag at the end of a
+cycle of SEARCH in which it sees ``foe_ctrl_status.search_started``. The
+step's own result is then:
+
+* in SCAN, a ``scan_done`` that control sees while the scan start flag is
+  set. The commit that applies it is the first commit that serves the scan
+  request flag (Dispersion scan result above) and starts in a later cycle
+  of the step.
+* in SEARCH, a ``search_done`` that control sees while the search start
+  flag is set, whose result is copied into ``FOE_FREQ_BASE`` at the end of
+  that cycle.
+
+A ``scan_done`` or ``search_done`` seen before the start report, or in the
+same cycle, belongs to an earlier run. Control applies it or copies it as
+usual, but it does not end the step. For example, when a restart leaves a
+scan running and the next pass's SCAN commit marks its block before that
+scan reports, the old scan is abandoned on the marked block and reports
+nothing, and SCAN ends on the commit that applies the new scan's result.
+When the old scan reports first, its result is written into ``CDC_BETA``
+and applied by a commit of its own, and SCAN still waits for the new
+scan's result, which is applied after it.
 
 In FRAME, a header report (``fs_ctrl_status.header_found``) seen in a
 cycle c in which ``STATUS.FRAME_LOCK`` is 0 and no correction commit of
@@ -415,7 +448,9 @@ in any step after DETECT sends it to DETECT and adds one to
 that sets ``IRQ_STATUS.LOS_SET``. DETECT writes nothing, and the next pass through SCAN
 and TIMING scans the dispersion again and puts the taps back to their
 initial values. A restart does not cancel a commit that is already pending or
-running.
+running. Nor does it cancel a scan or search that is running. The next
+pass's start abandons it, and SCAN and SEARCH end only on the result of the
+run that their own commit started.
 
 Setting ``HOLD`` sends the sequencer to OFF at the end of the write, from
 any step, and clearing it sends it to DETECT. Setting

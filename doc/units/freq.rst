@@ -141,10 +141,14 @@ Frequency search
 Start and capture
 ~~~~~~~~~~~~~~~~~
 
-A search starts on a marked block whose loaded copy has ``search_start``
-set, unless a search is already running, in which case the start is
-ignored. The marked block is search block 0, and every later valid input
-block counts one up. The capture holds the X symbols of the first 128
+A search starts on every marked block whose loaded copy has
+``search_start`` set. The marked block is search block 0, and every later
+valid input block counts one up. A search that is still running on that
+block is abandoned. It has no landing block, so it loads no result into the
+NCO and gives no ``search_done``, on that block or later, and the new search
+captures and scores as if no search had run. A result that has already
+landed and waits for control's copy (Result and commits that meet, below)
+stays pending. The capture holds the X symbols of the first 128
 symbol slots from block 0 on, as received on ``eq_foe_block.x`` before
 derotation::
 
@@ -166,7 +170,7 @@ with ``|−2048| = 2048``, so ``A`` is below 2^20. It sets the grid of the
 
 A search is running from block 0 up to the block before its landing block.
 A ``search_start`` on the landing block itself starts a new search, whose
-block 0 is that landing block.
+block 0 is that landing block, and the earlier search still lands there.
 
 Trials
 ~~~~~~
@@ -422,8 +426,11 @@ Issue takes 134 · 512 / LANES cycles (536, 4288 and 8576), and the wait
 for ``A`` and each of the two waits for the pipeline add their depths, so
 the result is ready well
 within the ``SEARCH_BLOCKS − 128 / LANES`` blocks that the landing rule
-allows at every size. The checker asserts that the result is written
-before the landing block arrives.
+allows at every size. A start that abandons a search also stops the
+engine, and the new search issues its first pass only after the passes of
+the abandoned one have left the pipeline, which costs at most the
+pipeline's depth and keeps the result well within the bound. The checker asserts that the result is written before the
+landing block arrives.
 
 Example
 ~~~~~~~
@@ -451,6 +458,11 @@ tag unchanged. ``foe_fs_nco`` carries ``phase = φ0 >> 16`` and
 for exactly the cycle in which the landing block's output is valid, so it
 rises together with the first ``freq`` equal to ``R``, and it is 0
 otherwise. Control turns it into ``IRQ_STATUS.FOE_SEARCH_DONE``.
+``search_started`` is high for exactly the cycle in which the output of
+search block 0 is valid and 0 otherwise, so it has the latency of
+``search_done`` and control sees the two in the order of their blocks. When
+a search starts on its predecessor's landing block, both are high in that
+cycle, and the ``search_done`` belongs to the earlier search.
 
 Pipeline
 --------
