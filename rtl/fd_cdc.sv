@@ -228,6 +228,7 @@ module fd_cdc
   end
 
   // Dispersion scan
+  logic scan_started;
   logic scan_done;
   logic signed [SCAN_BETA_W-1:0] scan_beta;
 
@@ -244,6 +245,7 @@ module fd_cdc
       .forward_flags  (forward_tag.scan),
       .window_valid   (window_valid),
       .window_products(window_products),
+      .scan_started   (scan_started),
       .scan_done      (scan_done),
       .scan_beta      (scan_beta)
   );
@@ -392,6 +394,7 @@ module fd_cdc
 
   // Status outputs
   assign cdc_ctrl_status.bank_ready = bank_ready;
+  assign cdc_ctrl_status.scan_started = scan_started;
   assign cdc_ctrl_status.scan_done = scan_done;
   assign cdc_ctrl_status.scan_beta = scan_beta;
 

@@ -3,7 +3,8 @@
 // four rotating rows of flops. The engine then scores every candidate
 // dispersion against that sum, one row per beat and coarse before fine. The
 // winner is reported SCAN_WAIT blocks after the last summed block, so the
-// result lands on a block that the model can name.
+// result lands on a block that the model can name. A start while a scan runs
+// abandons it, and its engine work is flushed before the new one issues.
 module fd_cdc_scan
   import fd_pkg::*;
   import fd_cdc_scan_pkg::*;
@@ -23,6 +24,7 @@ module fd_cdc_scan
     input  scan_flags_t                         forward_flags,
     input  logic                                window_valid,
     input  scan_product_set_t [  SCAN_BINS-1:0] window_products,
+    output logic                                scan_started,
     output logic                                scan_done,
     output logic signed       [SCAN_BETA_W-1:0] scan_beta
 );
@@ -112,11 +114,13 @@ module fd_cdc_scan
   scan_range_t range_q;
   logic report_now;
   logic start_now;
+  logic abandon;
   logic [SCAN_COUNT_W-1:0] start_last_index;
   // Read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic pending_q;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic scan_started_q;
   logic scan_done_q;
   logic signed [SCAN_BETA_W-1:0] scan_beta_q;
   logic signed [SCAN_BETA_W-1:0] result_q;
@@ -124,7 +128,8 @@ module fd_cdc_scan
 
   // Start and report events
   assign report_now = in_valid && running_q && (count_q == report_index_q);
-  assign start_now = in_valid && in_commit && ctrl_cdc_cfg.scan_start && (!running_q || report_now);
+  assign start_now = in_valid && in_commit && ctrl_cdc_cfg.scan_start;
+  assign abandon = start_now && running_q && !report_now;
   assign start_last_index = (ctrl_cdc_cfg.scan_blocks == '0) ? '0
       : SCAN_COUNT_W'(ctrl_cdc_cfg.scan_blocks) - 1'b1;
 
@@ -149,9 +154,11 @@ module fd_cdc_scan
       last_index_q <= '0;
       report_index_q <= '0;
       pending_q <= 1'b0;
+      scan_started_q <= 1'b0;
       scan_done_q <= 1'b0;
       scan_beta_q <= '0;
     end else begin
+      scan_started_q <= start_now;
       scan_done_q <= report_now;
       if (report_now) begin
         scan_beta_q <= result_q;
@@ -185,6 +192,7 @@ module fd_cdc_scan
     end
   end
 
+  assign scan_started = scan_started_q;
   assign scan_done = scan_done_q;
   assign scan_beta = scan_beta_q;
 
@@ -217,6 +225,24 @@ module fd_cdc_scan
   logic issue;
 
   assign accumulate_now = window_valid && flags_q[1].accumulate;
+
+  // Abandoned scan. The flags of its last blocks can still be on their way to the rows, so
+  // until the new block 0 arrives only a first flag may set the engine going. The issue
+  // valids time every stage up to the score, so clearing them drops the candidates in flight.
+  logic first_due_q;
+  logic engine_begin;
+
+  assign engine_begin = accumulate_now && flags_q[1].last && (!first_due_q || flags_q[1].first);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_due_q <= 1'b0;
+    end else if (start_now) begin
+      first_due_q <= 1'b1;
+    end else if (accumulate_now && flags_q[1].first) begin
+      first_due_q <= 1'b0;
+    end
+  end
 
   // Row accumulation
   always_ff @(posedge clk) begin
@@ -280,10 +306,12 @@ module fd_cdc_scan
       coarse_index_q <= '0;
       fine_index_q <= '0;
       result_q <= '0;
+    end else if (abandon) begin
+      state_q <= ENGINE_IDLE;
     end else begin
       unique case (state_q)
         ENGINE_IDLE: begin
-          if (accumulate_now && flags_q[1].last) begin
+          if (engine_begin) begin
             state_q <= ENGINE_GATHER;
           end
         end
@@ -393,6 +421,8 @@ module fd_cdc_scan
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issue_valid_q <= '0;
+    end else if (abandon) begin
+      issue_valid_q <= '0;
     end else begin
       issue_valid_q <= {issue_valid_q[ISSUE_STAGES-2:0], issue};
     end
@@ -466,6 +496,7 @@ module fd_cdc_scan
   fd_cdc_scan_score u_score (
       .clk         (clk),
       .rst_n       (rst_n),
+      .clear       (abandon),
       .in_valid    (issue_valid_q[ISSUE_STAGES-1]),
       .in_beat     (issue_beat_q[ISSUE_STAGES-1]),
       .in_candidate(issue_candidate_q[ISSUE_STAGES-1]),

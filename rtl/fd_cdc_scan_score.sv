@@ -1,13 +1,15 @@
 // Score and ranking of the dispersion scan. The four beats of a candidate are
 // summed into its tone matrix, reduced to 17 bits, and the squared magnitude of
 // its determinant is the score. The greatest score of a pass wins, the earlier
-// candidate on a tie, and the last candidate closes the pass.
+// candidate on a tie, and the last candidate closes the pass. Clear drops the
+// candidates in flight and closes an open pass.
 module fd_cdc_scan_score
   import fd_pkg::*;
   import fd_cdc_scan_pkg::*;
 (
     input  logic                              clk,
     input  logic                              rst_n,
+    input  logic                              clear,
     input  logic                              in_valid,
     input  logic            [            1:0] in_beat,
     input  scan_candidate_t                   in_candidate,
@@ -117,6 +119,8 @@ module fd_cdc_scan_score
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
+    end else if (clear) begin
+      valid_q <= '0;
     end else begin
       valid_q <= {valid_q[STAGES-2:0], in_valid && (in_beat == 2'd3)};
     end
@@ -201,6 +205,9 @@ module fd_cdc_scan_score
   // Pass control
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      pass_open_q <= 1'b0;
+      pass_done_q <= 1'b0;
+    end else if (clear) begin
       pass_open_q <= 1'b0;
       pass_done_q <= 1'b0;
     end else begin

@@ -2,6 +2,8 @@
 // tracking, writes each step's fields into the shadows and asks for a commit.
 // It leaves a step on the step's event, or after its dwell once that commit has
 // finished, and timeouts and loss of signal send it back to signal detect.
+// SCAN and SEARCH end only on a result reported after their own start report,
+// because a scan or search from before a restart can still be running.
 module fd_ctrl_acq
   import fd_pkg::*;
   import fd_ctrl_pkg::*;
@@ -24,6 +26,9 @@ module fd_ctrl_acq
     input  logic                   fs_acq_header,
     input  logic                   fs_acq_swap,
     input  logic signed [LANE_W:0] fs_acq_distance,
+    input  logic                   cdc_acq_scan_started,
+    input  logic                   cdc_acq_scan_done,
+    input  logic                   foe_acq_search_started,
     input  logic                   foe_acq_search_done,
     input  logic                   commit_acq_copy,
     input  logic                   commit_acq_finish,
@@ -73,7 +78,10 @@ module fd_ctrl_acq
   logic wait_finish_q;
   logic entry_request;
   logic commit_idle;
+  logic scan_started_q;
+  logic scan_own_q;
   logic scan_applied_q;
+  logic search_started_q;
   logic search_seen_q;
   logic step_change;
 
@@ -290,19 +298,34 @@ module fd_ctrl_acq
     end
   end
 
-  // Step events
+  // Step events. A done in the cycle of the start report, or before it, is an earlier run's.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scan_applied_q <= 1'b0;
-      search_seen_q  <= 1'b0;
+      scan_started_q   <= 1'b0;
+      scan_own_q       <= 1'b0;
+      scan_applied_q   <= 1'b0;
+      search_started_q <= 1'b0;
+      search_seen_q    <= 1'b0;
     end else if (step_change) begin
-      scan_applied_q <= 1'b0;
-      search_seen_q  <= 1'b0;
+      scan_started_q   <= 1'b0;
+      scan_own_q       <= 1'b0;
+      scan_applied_q   <= 1'b0;
+      search_started_q <= 1'b0;
+      search_seen_q    <= 1'b0;
     end else begin
-      if ((step_q == ACQ_SCAN) && commit_acq_scan) begin
+      if ((step_q == ACQ_SCAN) && cdc_acq_scan_started) begin
+        scan_started_q <= 1'b1;
+      end
+      if ((step_q == ACQ_SCAN) && scan_started_q && cdc_acq_scan_done) begin
+        scan_own_q <= 1'b1;
+      end
+      if ((step_q == ACQ_SCAN) && scan_own_q && commit_acq_scan) begin
         scan_applied_q <= 1'b1;
       end
-      if ((step_q == ACQ_SEARCH) && foe_acq_search_done) begin
+      if ((step_q == ACQ_SEARCH) && foe_acq_search_started) begin
+        search_started_q <= 1'b1;
+      end
+      if ((step_q == ACQ_SEARCH) && search_started_q && foe_acq_search_done) begin
         search_seen_q <= 1'b1;
       end
     end

@@ -90,6 +90,7 @@ module fd_freq_nco
   logic [STAGES:1] valid_q;
   logic [STAGES:1] stage_load;
   logic [STAGES:1] land_q;
+  logic [STAGES:1] start_q;
   symbol_block_t [BLOCK_STAGES:1] block_q;
   block_tag_t [STAGES:1] tag_q;
 
@@ -160,13 +161,16 @@ module fd_freq_nco
     if (!rst_n) begin
       valid_q <= '0;
       land_q <= '0;
+      start_q <= '0;
       foe_fs_valid <= 1'b0;
     end else begin
       valid_q[1] <= eq_foe_valid;
       land_q[1]  <= search_land;
+      start_q[1] <= search_start;
       for (int stage = 2; stage <= STAGES; stage++) begin
         valid_q[stage] <= valid_q[stage-1];
         land_q[stage]  <= land_q[stage-1];
+        start_q[stage] <= start_q[stage-1];
       end
       foe_fs_valid <= valid_q[STAGES];
     end
@@ -335,6 +339,7 @@ module fd_freq_nco
         foe_ctrl_status.freq <= nco_q[STAGES].freq;
         foe_pm_integrator <= integrator_report_q[STAGES];
       end
+      foe_ctrl_status.search_started <= valid_q[STAGES] && start_q[STAGES];
       foe_ctrl_status.search_done <= valid_q[STAGES] && land_q[STAGES];
     end
   end

@@ -4,7 +4,8 @@
 // rows in each of eight columns, and the ranking picks the coarse winner,
 // centres the fine trials on it and keeps the fine winner. The result is
 // handed to the NCO on the landing block, a fixed number of blocks after the
-// start.
+// start. A start while a search runs abandons it and clears every valid of
+// the engine, so the new capture starts from an empty pipeline.
 module fd_freq_search
   import fd_pkg::*;
 (
@@ -42,6 +43,8 @@ module fd_freq_search
   localparam int MAGNITUDE_IN_W = DATA_W + 1;
   localparam int MAGNITUDE_TREE_W = MAGNITUDE_IN_W + $clog2(LANES);
   localparam int BLOCK_COUNT_W = $clog2(CAPTURE_BLOCKS + 1);
+  localparam int TREE_STAGES = ($clog2(ROWS) + 1) / 2;
+  localparam int MAGNITUDE_STAGES = ($clog2(LANES) + 1) / 2;
 
   typedef logic signed [NCO_W-1:0] word_t;
   typedef cplx_t [ROWS-1:0] row_t;
@@ -63,6 +66,7 @@ module fd_freq_search
   logic running_q;
   logic [COUNT_W-1:0] block_count_q;
   logic start_accept;
+  logic abandon;
   logic capture_shift;
   logic capture_full;
 
@@ -78,7 +82,13 @@ module fd_freq_search
   // Capture magnitudes and grid
   logic magnitude_valid_m1;
   logic [LANES-1:0][MAGNITUDE_IN_W-1:0] magnitude_m1;
+  logic [MAGNITUDE_STAGES:1] magnitude_valid_q;
   logic magnitude_tree_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The local valids time both trees
+  logic magnitude_tree_done;
+  logic tree_done;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [MAGNITUDE_TREE_W-1:0] magnitude_tree_sum;
   logic [BLOCK_COUNT_W-1:0] measured_blocks_q;
   logic [FOE_MAGNITUDE_W-1:0] magnitude_sum_q;
@@ -116,6 +126,7 @@ module fd_freq_search
   logic valid_e7;
   logic valid_e8;
   logic [COLUMNS-1:0][ROWS-1:0][FOE_DIST_W-1:0] distance_e8;
+  logic [TREE_STAGES:1] tree_valid_q;
   logic tree_valid;
   logic [COLUMNS-1:0][TREE_W-1:0] tree_sum;
 
@@ -128,7 +139,8 @@ module fd_freq_search
 
   // Start, block count and landing
   assign search_land = block_valid && running_q && (block_count_q == COUNT_W'(FOE_SEARCH_BLOCKS));
-  assign start_accept = block_valid && block_start && (!running_q || search_land);
+  assign start_accept = block_valid && block_start;
+  assign abandon = start_accept && running_q && !search_land;
   assign capture_shift = start_accept
       || (block_valid && running_q && !search_land && (block_count_q < COUNT_W'(CAPTURE_BLOCKS)));
   assign capture_full = block_count_q >= COUNT_W'(CAPTURE_BLOCKS);
@@ -204,6 +216,19 @@ module fd_freq_search
     end
   end
 
+  // Tree valids kept here as well, so that a start drops the blocks of an abandoned capture
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      magnitude_valid_q <= '0;
+    end else if (start_accept) begin
+      magnitude_valid_q <= '0;
+    end else begin
+      magnitude_valid_q <= MAGNITUDE_STAGES'({magnitude_valid_q, magnitude_valid_m1});
+    end
+  end
+
+  assign magnitude_tree_valid = magnitude_valid_q[MAGNITUDE_STAGES];
+
   always_ff @(posedge clk) begin
     if (capture_shift) begin
       for (int lane = 0; lane < LANES; lane++) begin
@@ -223,7 +248,7 @@ module fd_freq_search
       .rst_n    (rst_n),
       .in_valid (magnitude_valid_m1),
       .in_data  (magnitude_m1),
-      .out_valid(magnitude_tree_valid),
+      .out_valid(magnitude_tree_done),
       .out_sum  (magnitude_tree_sum)
   );
 
@@ -386,6 +411,15 @@ module fd_freq_search
       valid_e6 <= 1'b0;
       valid_e7 <= 1'b0;
       valid_e8 <= 1'b0;
+    end else if (abandon) begin
+      valid_e1 <= 1'b0;
+      valid_e2 <= 1'b0;
+      valid_e3 <= 1'b0;
+      valid_e4 <= 1'b0;
+      valid_e5 <= 1'b0;
+      valid_e6 <= 1'b0;
+      valid_e7 <= 1'b0;
+      valid_e8 <= 1'b0;
     end else begin
       valid_e1 <= issue_valid;
       valid_e2 <= valid_e1;
@@ -458,13 +492,29 @@ module fd_freq_search
       .rst_n    (rst_n),
       .in_valid (valid_e8),
       .in_data  (distance_e8),
-      .out_valid(tree_valid),
+      .out_valid(tree_done),
       .out_sum  (tree_sum)
   );
+
+  // Row tree valids
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tree_valid_q <= '0;
+    end else if (abandon) begin
+      tree_valid_q <= '0;
+    end else begin
+      tree_valid_q <= TREE_STAGES'({tree_valid_q, valid_e8});
+    end
+  end
+
+  assign tree_valid = tree_valid_q[TREE_STAGES];
 
   // Pass sums
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      sum_beat_q  <= '0;
+      pass_done_q <= 1'b0;
+    end else if (abandon) begin
       sum_beat_q  <= '0;
       pass_done_q <= 1'b0;
     end else begin
@@ -491,6 +541,7 @@ module fd_freq_search
   fd_freq_search_rank u_rank (
       .clk         (clk),
       .rst_n       (rst_n),
+      .clear       (abandon),
       .pass_valid  (pass_done_q),
       .pass_sums   (pass_sum_q),
       .coarse_begin(coarse_begin),

@@ -2,12 +2,14 @@
 // coarse pass holds two trials of four angles each and a fine pass a quarter
 // of one trial's 32 angles, so the least sums are taken per half or over the
 // fine trial's four passes before the trial meets the best so far. Every
-// comparison is strict, so the earlier trial keeps a tie.
+// comparison is strict, so the earlier trial keeps a tie. Clear drops the
+// passes in flight.
 module fd_freq_search_rank
   import fd_pkg::*;
 (
     input  logic                                            clk,
     input  logic                                            rst_n,
+    input  logic                                            clear,
     input  logic                                            pass_valid,
     input  logic        [FOE_COLUMNS-1:0][FOE_METRIC_W-1:0] pass_sums,
     input  logic                                            coarse_begin,
@@ -89,6 +91,10 @@ module fd_freq_search_rank
       valid_m1 <= 1'b0;
       valid_m2 <= 1'b0;
       valid_m3 <= 1'b0;
+    end else if (clear) begin
+      valid_m1 <= 1'b0;
+      valid_m2 <= 1'b0;
+      valid_m3 <= 1'b0;
     end else begin
       valid_m1 <= pass_valid;
       valid_m2 <= valid_m1;
@@ -151,6 +157,8 @@ module fd_freq_search_rank
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       candidate_valid_q <= 1'b0;
+    end else if (clear) begin
+      candidate_valid_q <= 1'b0;
     end else begin
       candidate_valid_q <= valid_m3 && (!fine_q || (pass_m3[FINE_PASS_SHIFT-1:0] == '1));
     end
@@ -173,6 +181,8 @@ module fd_freq_search_rank
   // Ranking
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      phase_done_q <= 1'b0;
+    end else if (clear) begin
       phase_done_q <= 1'b0;
     end else begin
       phase_done_q <= candidate_valid_q && candidate_last_q;

@@ -412,10 +412,8 @@ The 64 coarse and 9 fine candidates at most take 292 cycles of issue. With
 the forward transform in front, the normalization and two passes through
 the pipeline, the result is ready at most 333, 338 and 349 cycles after the
 last accumulated block enters (LANES = 8, 16 and 128), inside
-``SCAN_WAIT``. A start that abandons a scan also stops the engine, and the
-new scan issues its first candidate only after the abandoned scan's
-candidates have left the pipeline. That wait is shorter than the pipeline's
-depth, so the result is still ready within ``SCAN_WAIT``. The checker asserts that the result is
+``SCAN_WAIT``. A start that abandons a scan also stops the engine and drops
+the candidates in its pipeline, so the new scan runs on the timing above. The checker asserts that the result is
 ready when the reporting block arrives.
 
 Example

@@ -427,9 +427,8 @@ for ``A`` and each of the two waits for the pipeline add their depths, so
 the result is ready well
 within the ``SEARCH_BLOCKS − 128 / LANES`` blocks that the landing rule
 allows at every size. A start that abandons a search also stops the
-engine, and the new search issues its first pass only after the passes of
-the abandoned one have left the pipeline, which costs at most the
-pipeline's depth and keeps the result well within the bound. The checker asserts that the result is written before the
+engine and drops the passes and captured blocks in its pipeline, so the new
+search runs on the timing above. The checker asserts that the result is written before the
 landing block arrives.
 
 Example

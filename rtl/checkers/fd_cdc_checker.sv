@@ -1,11 +1,14 @@
 // Dispersion compensator assertions
 module fd_cdc_checker
   import fd_pkg::*;
+  import fd_cdc_scan_pkg::*;
 (
     input logic                        clk,
     input logic                        rst_n,
     input logic                        fe_cdc_valid,
     input block_tag_t                  fe_cdc_tag,
+    input logic                        cfg_scan_start,
+    input logic          [       15:0] cfg_scan_blocks,
     input logic                        ctrl_cdc_prepare,
     input logic                        cdc_tr_valid,
     input sample_block_t               cdc_tr_block,
@@ -19,6 +22,7 @@ module fd_cdc_checker
     input logic                        bank_active_q,
     input logic                        write_bank,
     input logic          [FFT_N/4-1:0] write_row,
+    input logic                        scan_start,
     input logic                        scan_report,
     input logic                        scan_pending,
     input logic                        scan_accumulate,
@@ -66,6 +70,41 @@ module fd_cdc_checker
   // Tag history
   always_ff @(posedge clk) begin
     tag_history_q <= {tag_history_q[UNIT_LAT-2:0], fe_cdc_tag};
+  end
+
+  // Own view of the scan. Every marked block with scan_start begins one, and the latest start
+  // alone can report, so an abandoned scan never reaches its reporting block.
+  logic start_block;
+  logic report_block;
+  logic own_running_q;
+  int   own_count_q;
+  int   own_report_q;
+  logic started_expected_q;
+  logic done_expected_q;
+
+  assign start_block  = fe_cdc_valid && fe_cdc_tag.commit && cfg_scan_start;
+  assign report_block = fe_cdc_valid && own_running_q && (own_count_q == own_report_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own_running_q <= 1'b0;
+      own_count_q <= 0;
+      own_report_q <= 0;
+      started_expected_q <= 1'b0;
+      done_expected_q <= 1'b0;
+    end else begin
+      started_expected_q <= start_block;
+      done_expected_q <= report_block;
+      if (start_block) begin
+        own_running_q <= 1'b1;
+        own_count_q   <= 1;
+        own_report_q  <= ((cfg_scan_blocks == '0) ? 0 : int'(cfg_scan_blocks) - 1) + SCAN_WAIT;
+      end else if (report_block) begin
+        own_running_q <= 1'b0;
+      end else if (fe_cdc_valid && own_running_q) begin
+        own_count_q <= own_count_q + 1;
+      end
+    end
   end
 
   // Mark only with full bank
@@ -120,6 +159,21 @@ module fd_cdc_checker
       cdc_tr_tone
   ));
 
+  // Start rule and reports
+  a_scan_start_taken :
+  assert property (@(posedge clk) disable iff (!checking_q) scan_start == start_block);
+
+  a_scan_report_own :
+  assert property (@(posedge clk) disable iff (!checking_q) scan_report == report_block);
+
+  a_scan_started_pulse :
+  assert property (@(posedge clk) disable iff (!checking_q)
+      cdc_ctrl_status.scan_started == started_expected_q);
+
+  a_scan_done_after_own_start :
+  assert property (@(posedge clk) disable iff (!checking_q)
+      cdc_ctrl_status.scan_done == done_expected_q);
+
   // Scan result in time
   a_scan_result_in_time :
   assert property (@(posedge clk) disable iff (!checking_q) !(scan_report && scan_pending));
@@ -143,7 +197,7 @@ module fd_cdc_checker
 
   a_scan_known :
   assert property (@(posedge clk) disable iff (!checking_q) !$isunknown(
-      cdc_ctrl_status.scan_done
+      {cdc_ctrl_status.scan_started, cdc_ctrl_status.scan_done}
   ) && (!cdc_ctrl_status.scan_done || !$isunknown(
       cdc_ctrl_status.scan_beta
   )));
@@ -156,6 +210,8 @@ bind fd_cdc fd_cdc_checker u_cdc_checker (
     .rst_n            (rst_n),
     .fe_cdc_valid     (fe_cdc_valid),
     .fe_cdc_tag       (fe_cdc_tag),
+    .cfg_scan_start   (ctrl_cdc_cfg.scan_start),
+    .cfg_scan_blocks  (ctrl_cdc_cfg.scan_blocks),
     .ctrl_cdc_prepare (ctrl_cdc_prepare),
     .cdc_tr_valid     (cdc_tr_valid),
     .cdc_tr_block     (cdc_tr_block),
@@ -169,6 +225,7 @@ bind fd_cdc fd_cdc_checker u_cdc_checker (
     .bank_active_q    (bank_active_q),
     .write_bank       (write_bank),
     .write_row        (write_row),
+    .scan_start       (u_scan.start_now),
     .scan_report      (u_scan.report_now),
     .scan_pending     (u_scan.pending_q),
     .scan_accumulate  (u_scan.accumulate_now),

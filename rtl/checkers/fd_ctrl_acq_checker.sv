@@ -13,6 +13,11 @@ module fd_ctrl_acq_checker
     input logic                           regs_acq_soft_reset_d,
     input logic                           los_acq_set,
     input logic                           fe_acq_block,
+    input logic                           scan_started,
+    input logic                           scan_done,
+    input logic                           search_started,
+    input logic                           search_done,
+    input logic                           commit_scan,
     input logic                           acq_cfg_write,
     input logic                           acq_commit_request,
     input logic                           acq_irq_timeout,
@@ -47,6 +52,15 @@ module fd_ctrl_acq_checker
   logic [ACQ_LIMIT_W-1:0] count_past_q;
   event_count_t timeout_count_past_q;
   event_count_t los_count_past_q;
+
+  // Own results of SCAN and SEARCH, from the start reports seen in the step
+  logic scan_start_seen_q;
+  logic scan_own_done_q;
+  logic scan_own_applied_q;
+  logic search_start_seen_q;
+  logic search_own_done_q;
+  logic in_scan;
+  logic in_search;
 
   // Own hold write and restarts
   assign hold_write = apb_acq_write && (apb_acq_addr == ADDR_ACQ_CONTROL) && apb_acq_hold_strobe;
@@ -89,6 +103,36 @@ module fd_ctrl_acq_checker
       los_count_past_q <= los_count_q;
     end
   end
+
+  // A step starts its own results afresh in its entry cycle.
+  assign in_scan   = (step_q == ACQ_SCAN) && !entered;
+  assign in_search = (step_q == ACQ_SEARCH) && !entered;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_start_seen_q <= 1'b0;
+      scan_own_done_q <= 1'b0;
+      scan_own_applied_q <= 1'b0;
+      search_start_seen_q <= 1'b0;
+      search_own_done_q <= 1'b0;
+    end else begin
+      scan_start_seen_q <= (in_scan && scan_start_seen_q) || ((step_q == ACQ_SCAN) && scan_started);
+      scan_own_done_q <= in_scan && (scan_own_done_q || (scan_start_seen_q && scan_done));
+      scan_own_applied_q <= in_scan && (scan_own_applied_q || (scan_own_done_q && commit_scan));
+      search_start_seen_q <= (in_search && search_start_seen_q)
+          || ((step_q == ACQ_SEARCH) && search_started);
+      search_own_done_q <= in_search && (search_own_done_q || (search_start_seen_q && search_done));
+    end
+  end
+
+  // SCAN and SEARCH end only on the result of a run that started in the step
+  scan_ends_on_own_result :
+  assert property (@(posedge clk) !checking_q || !advance || step_past_q != ACQ_SCAN
+                   || scan_own_applied_q);
+
+  search_ends_on_own_result :
+  assert property (@(posedge clk) !checking_q || !advance || step_past_q != ACQ_SEARCH
+                   || search_own_done_q);
 
   // Step order
   step_in_range :
@@ -170,6 +214,11 @@ bind fd_ctrl_acq fd_ctrl_acq_checker u_acq_checker (
     .regs_acq_soft_reset_d(regs_acq_soft_reset_d),
     .los_acq_set          (los_acq_set),
     .fe_acq_block         (fe_acq_block),
+    .scan_started         (cdc_acq_scan_started),
+    .scan_done            (cdc_acq_scan_done),
+    .search_started       (foe_acq_search_started),
+    .search_done          (foe_acq_search_done),
+    .commit_scan          (commit_acq_scan),
     .acq_cfg_write        (acq_cfg_write),
     .acq_commit_request   (acq_commit_request),
     .acq_irq_timeout      (acq_irq_timeout),

@@ -48,6 +48,10 @@ module fd_freq_checker
   logic [CAPTURE_COUNT_W-1:0] captured_q;
   logic [1:0] results_q;
   logic begin_search;
+  logic own_land;
+  int blocks_q;
+  logic [LATENCY-1:0] start_delay_q;
+  logic [LATENCY-1:0] land_delay_q;
   logic [PENDING_W-1:0] pending_cycles_q;
 
   // Latency and seen tracking
@@ -92,8 +96,10 @@ module fd_freq_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       !foe_ctrl_status.search_done || (foe_fs_valid && (foe_ctrl_status.freq == foe_fs_nco.freq)));
 
-  // Own view of the search. A start is taken when none runs or one lands.
-  assign begin_search = eq_foe_valid && search_start && (!running_q || search_land);
+  // Own view of the search. Every start is taken, and only the latest start can land, so an
+  // abandoned search never lands.
+  assign begin_search = eq_foe_valid && search_start;
+  assign own_land = eq_foe_valid && running_q && (blocks_q == FOE_SEARCH_BLOCKS);
 
   // Own search model
   always_ff @(posedge clk or negedge rst_n) begin
@@ -102,15 +108,19 @@ module fd_freq_checker
       running_q  <= 1'b0;
       captured_q <= '0;
       results_q  <= '0;
+      blocks_q   <= 0;
     end else begin
       if (begin_search) begin
         started_q  <= 1'b1;
         running_q  <= 1'b1;
         captured_q <= CAPTURE_COUNT_W'(1);
         results_q  <= '0;
+        blocks_q   <= 1;
       end else begin
-        if (search_land) begin
+        if (own_land) begin
           running_q <= 1'b0;
+        end else if (eq_foe_valid && running_q) begin
+          blocks_q <= blocks_q + 1;
         end
         if (capture_shift && (captured_q != '1)) begin
           captured_q <= captured_q + 1'b1;
@@ -121,6 +131,28 @@ module fd_freq_checker
       end
     end
   end
+
+  // Start and landing reports, with the latency of the blocks that cause them
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_delay_q <= '0;
+      land_delay_q  <= '0;
+    end else begin
+      start_delay_q <= {start_delay_q[LATENCY-2:0], begin_search};
+      land_delay_q  <= {land_delay_q[LATENCY-2:0], own_land};
+    end
+  end
+
+  a_land_own :
+  assert property (@(posedge clk) disable iff (!rst_n) search_land == own_land);
+
+  a_search_started_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      foe_ctrl_status.search_started == start_delay_q[LATENCY-1]);
+
+  a_search_done_after_own_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      foe_ctrl_status.search_done == land_delay_q[LATENCY-1]);
 
   // Capture count
   a_capture_start :
