@@ -413,8 +413,9 @@ the forward transform in front, the normalization and two passes through
 the pipeline, the result is ready at most 333, 338 and 349 cycles after the
 last accumulated block enters (LANES = 8, 16 and 128), inside
 ``SCAN_WAIT``. A start that abandons a scan also stops the engine and drops
-the candidates in its pipeline, so the new scan runs on the timing above. The checker asserts that the result is
-ready when the reporting block arrives.
+the candidates in its pipeline, so the new scan runs on the timing above.
+The checker asserts that the result is ready when the reporting block
+arrives.
 
 Example
 ~~~~~~~
@@ -478,5 +479,5 @@ Reset
 Reset clears every valid, zeroes the previous block, loads the flat table
 into both banks, makes bank 0 active, stops the generator and sets
 ``bank_ready``. A fill in progress is lost. It also stops a scan, clears
-``scan_started`` and ``scan_done`` and sets ``scan_beta`` to 0. Data pipeline registers are not
-reset, because their valids are.
+``scan_started`` and ``scan_done`` and sets ``scan_beta`` to 0. Data
+pipeline registers are not reset, because their valids are.

@@ -428,8 +428,8 @@ the result is ready well
 within the ``SEARCH_BLOCKS − 128 / LANES`` blocks that the landing rule
 allows at every size. A start that abandons a search also stops the
 engine and drops the passes and captured blocks in its pipeline, so the new
-search runs on the timing above. The checker asserts that the result is written before the
-landing block arrives.
+search runs on the timing above. The checker asserts that the result is
+written before the landing block arrives.
 
 Example
 ~~~~~~~
