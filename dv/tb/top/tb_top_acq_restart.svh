@@ -124,6 +124,15 @@
     e2e_active = 1'b0;
   endtask
 
+  // Cycle in which the next marked block, normally that of SEARCH's commit, enters the estimator
+  task automatic restart_search_block0(input longint limit);
+    int markers;
+    markers = meet_markers;
+    while (meet_markers == markers && cycle < limit) @(negedge clk);
+    check(meet_markers != markers, "SEARCH's commit marks a block at the estimator");
+    $display("acq: marked block at the frequency estimator in cycle %0d", meet_marker_cycle);
+  endtask
+
   // Loss of signal while the search of SEARCH's commit runs, and the signal back on another
   // carrier offset, so the next pass's SEARCH comes while that search still runs
   task automatic restart_search_test();
@@ -150,6 +159,7 @@
     // Silence 100 to 500 cycles into the search
     restart_wait_step(ACQ_SEARCH, watchdog_limit, reached);
     if (!reached) return;
+    restart_search_block0(watchdog_limit);
     while (dut.foe_ctrl_search_busy !== 1'b1 && cycle < watchdog_limit) @(negedge clk);
     check(dut.foe_ctrl_search_busy === 1'b1, "the search of SEARCH's commit starts");
     delay = int'($urandom_range(500, 100));
@@ -170,6 +180,7 @@
              delay, second_offset, first_offset);
     restart_wait_step(ACQ_SEARCH, watchdog_limit, reached);
     if (!reached) return;
+    restart_search_block0(watchdog_limit);
     restart_wait_change(ACQ_SEARCH, watchdog_limit, next);
     check(next == ACQ_FRAME, $sformatf("SEARCH leads to FRAME, not %s", acq_step_name[next]));
 
