@@ -166,9 +166,11 @@ module fd_freq_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       !search_land || (captured_q == CAPTURE_COUNT_W'(CAPTURE_BLOCKS)));
 
-  // Capture stable while read
+  // Capture stable while read. A start that abandons a search shifts in its block 0 in place of
+  // the rotation for the abandoned passes, which the start drops.
   a_capture_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) !(capture_shift && rotate));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(capture_shift && rotate) || (begin_search && running_q && !own_land));
 
   // No result without start
   a_no_land_without_start :
