@@ -34,8 +34,10 @@ top_search_meet           Eleven cases with a search of 4360 blocks each at LANE
 top_acq_*                 Each acquisition from reset took 270 to 410 s at LANES = 16 with
                           the search of 34,248 blocks, and ``top_acq`` takes 186 s with the
                           search of 4,360 blocks on a loaded machine. CI runs
-                          ``top_acq`` at the nominal channel, ``top_acq_timeout`` and
-                          ``top_acq_noise_short``. The corners, the loss-of-signal restart,
+                          ``top_acq`` at the nominal channel, ``top_acq_timeout``,
+                          ``top_acq_noise_short`` and the restarts in SCAN and SEARCH
+                          (``top_acq_los_scan``, ``top_acq_los_search``), which end once
+                          their step has ended. The corners, the loss-of-signal restart,
                           noise alone over 2^20 symbols (297 s) and the acquisition at
                           LANES = 8 (``top_acq_8``, 141 s) run outside CI.
 top_acq_*_reset_scan      The soft reset and ``rst_n`` tests, each a reset in one step and
@@ -278,7 +280,7 @@ tb_cdc         Impulses and tones through the FFT path, random blocks, the four 
                another range while a scan runs and one on the reporting block, a
                result clamped at the top of the range, the limit of 64 coarse
                candidates, a single candidate, noise alone and a reset during a
-               scan. Every report is
+               scan. Every report and every start pulse is
                compared with the model in value and cycle. Where the range holds
                the stimulus' dispersion at the default steps, the result must also
                meet the scan's accuracy target.
