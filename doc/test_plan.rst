@@ -34,8 +34,10 @@ top_search_meet           Eleven cases with a search of 4360 blocks each at LANE
 top_acq_*                 Each acquisition from reset took 270 to 410 s at LANES = 16 with
                           the search of 34,248 blocks, and ``top_acq`` takes 186 s with the
                           search of 4,360 blocks on a loaded machine. CI runs
-                          ``top_acq`` at the nominal channel, ``top_acq_timeout`` and
-                          ``top_acq_noise_short``. The corners, the loss-of-signal restart,
+                          ``top_acq`` at the nominal channel, ``top_acq_timeout``,
+                          ``top_acq_noise_short`` and the restarts in SCAN and SEARCH
+                          (``top_acq_los_scan``, ``top_acq_los_search``), which end once
+                          their step has ended. The corners, the loss-of-signal restart,
                           noise alone over 2^20 symbols (297 s) and the acquisition at
                           LANES = 8 (``top_acq_8``, 141 s) run outside CI.
 top_acq_*_reset_scan      The soft reset and ``rst_n`` tests, each a reset in one step and
@@ -153,6 +155,18 @@ top_acq_pin_reset_*       the sequencer is in SCAN, SEARCH or FRAME, a random nu
                           (DETECT, count 0, no wait state), no restart is counted, and the
                           slice then locks within 2^20 symbols of the release. The short
                           versions reset in two of the first steps and run to SEARCH.
+top_acq_los_scan          Loss of signal from the entry cycle of SCAN on, QPSK at 20 dB with
+                          a dispersion of up to 6 samples and ``ACQ_LIMIT_TIMING`` = 100,
+                          so the scan of SCAN's commit accumulates silence and still runs
+                          when the signal returns 0 to 60 cycles after the restart. When the
+                          next pass leaves SCAN, ``CDC_BETA`` must lie within the scan's
+                          accuracy target of the channel's dispersion. The run ends there.
+top_acq_los_search        Loss of signal 100 to 500 cycles into the search of SEARCH's
+                          commit, with ``ACQ_LIMIT_TIMING`` = 100, ``ACQ_LIMIT_CMA`` = 300
+                          and ``CDC_SCAN_BLOCKS`` = 2, so the next pass reaches SEARCH while
+                          that search runs. The signal returns 0 to 60 cycles after the
+                          restart on another carrier offset, and when SEARCH ends
+                          ``FOE_FREQ_BASE`` must lie within 2^22 of it. The run ends there.
 top_soft_reset_window     Eight soft resets in locked QPSK traffic at 12 dB, each placed
                           around a unit event with control run in the model cycle by cycle.
                           Half of them meet a frame header with pilot blocks in the
@@ -279,7 +293,7 @@ tb_cdc         Impulses and tones through the FFT path, random blocks, the four 
                another range while a scan runs and one on the reporting block, a
                result clamped at the top of the range, the limit of 64 coarse
                candidates, a single candidate, noise alone and a reset during a
-               scan. Every report is
+               scan. Every report and every start pulse is
                compared with the model in value and cycle. Where the range holds
                the stimulus' dispersion at the default steps, the result must also
                meet the scan's accuracy target.
