@@ -394,6 +394,11 @@ Dispersion scan resolution at small sizes    The scan window holds LANES/2 bin p
                                              well inside the specified target of 64 and 32 fine steps.
                                              How far noise moves the result is not derived, and the
                                              accuracy at LANES = 128 has not been measured.
+                                             With seed 4 (and 5), ``cdc_8_scan`` fails its top of the
+                                             range case: the result is the range's low end,
+                                             −33,554,432, for a dispersion of 32,374,784, with the RTL
+                                             and the model agreeing. Seeds 6 and 7 pass it (3 and 8
+                                             fine steps). The case is not yet explained.
 Dispersion scan not synthesized              The scan engine (fd_cdc_scan) times at +978 ps at LANES =
                                              128 in a run of the compensator's tree on its own (``make
                                              synth`` with ``--top fd_cdc``), worst path from
