@@ -43,6 +43,18 @@ top_reconfig                 22 commits in traffic on the reconfiguration channe
                              holds the same window (0x3131) and passed on this tree with no error
                              outside the guards, which it cannot be relied on to repeat with
                              another channel seed. Not resolved.
+cdc_8_scan                   The top of the range case of the compensator's unit test at LANES =
+                             8 (seeds 4 and 5) returns the range's low end, -33,554,432, for a
+                             dispersion of 32,374,784, with the RTL and the model agreeing. Seeds
+                             6 and 7 pass. The case's stimulus puts the tones of the even window
+                             bins on X and of the odd ones on Y, so each of A_xx and A_yy has an
+                             entry only every second bin, and the scan range spans almost exactly
+                             the residual ramp that is a whole turn between those entries. The
+                             low end then aliases onto the top with a score about 0.6% apart at
+                             four bin pairs, and the noise decides. The case began to fail when
+                             the restart cases before it started to send more blocks and so
+                             changed its random draw. A signal that fills every bin of both
+                             polarizations has no such alias. The stimulus has not been changed.
 ===========================  ====================================================================
 
 The tests were run on this tree as follows. ``make test`` ran whole on a
@@ -402,7 +414,8 @@ Dispersion scan resolution at small sizes    The scan window holds LANES/2 bin p
                                              at 12 dB (22,661,615 found as 10,354,688 at LANES = 16),
                                              where acquisition relies on it (compensator section,
                                              Accuracy). The accuracy at LANES = 128 has not been
-                                             measured.
+                                             measured. ``cdc_8_scan`` fails its top of the range case
+                                             (tests that fail, above).
 Dispersion scan not synthesized              The scan engine (fd_cdc_scan) times at +978 ps at LANES =
                                              128 in a run of the compensator's tree on its own (``make
                                              synth`` with ``--top fd_cdc``), worst path from
