@@ -198,50 +198,31 @@ Coverage of ``make test``                 ``make coverage`` on a clean clone of 
                                           named in ``COVERAGE_KNOWN_POINTS``. The insert of a repacker
                                           block on a pilot cycle has no cover point, because the two
                                           events meet in different units.
-``make synth`` at LANES = 128             Fails. A full run with two jobs (``--resume``) on the tree before
-                                          the splits of this one timed 236 of its 243 module runs in about
-                                          two hours on a loaded machine before it was stopped for the CI
-                                          measurement. Carrier recovery's window sums (over 2.8 GB), and so
-                                          carrier recovery's front, its unit top and the slice, have no
-                                          result. Nine modules miss 2.99 ns, each on a valid that fans out
-                                          into a child: the compensator's tone tree valid (fd_cdc,
-                                          -44,128 ps, and fd_cdc_tone, -3,588 ps), the N = 256 tree timed
-                                          unbuffered (-21,609 ps, now split by stage, see below),
-                                          fd_timing into the Farrow interpolator (-1,906 ps), fd_demapper
-                                          into the packer (-1,527 ps), fd_carrier_refs into its
-                                          compaction (-1,379 ps), fd_fe_loops into its power sum
-                                          (-1,040 ps, now split), fd_equalizer into its lanes (-163 ps,
-                                          fixed on this tree) and the repacker's plane hold (-95 ps).
-                                          These need valid copies per child in the RTL and were not
-                                          fixed. The compensator's tree and carrier
-                                          recovery's front were timed on their own with the valid copies
-                                          of this tree (``--top fd_cdc`` and ``--top fd_carrier_front``):
-                                          every timed module of the compensator is positive, the worst
-                                          fd_cdc_scan at +978 ps. fd_carrier_front missed by 1,771 ps on
-                                          the lane-info shifters' valid and, with the shifters split by
-                                          bit slice, times at +713 ps (weakness "Carrier stages not yet
-                                          timed"). The scan and tone adder tree (COLUMNS = 8, IN_W =
-                                          32, N = 256) is built from one module per registered stage and
-                                          column, and its pieces were timed on their own (``make synth``
-                                          with ``--top fd_cdc_tone --only
-                                          fd_adder_tree_stage,fd_adder_tree``): 344,634 cells in all, the
-                                          first stage (N = 256, 31,777 cells per column) at +1,630 ps,
-                                          the other stages at +1,636 to +1,641 ps and the tree's valid
-                                          pipeline at +1,037 ps. The equalizer's tap, sum, queue and
-                                          configuration modules and their parents fd_eq_lane,
-                                          fd_eq_gradient and fd_equalizer were timed on their own
-                                          (``--top fd_equalizer`` with ``--only``), each positive: worst
-                                          +530 ps in fd_eq_gradient, +1,187 ps in fd_eq_lane_tap and
-                                          +1,472 ps in fd_eq_gradient_tap. The queue and configuration
-                                          modules and fd_equalizer were timed without the pin loads of
-                                          the RAM wrappers and of the children that were not rerun. The
-                                          unit tops other than fd_cdc and fd_equalizer, the modules
-                                          changed by centering, the slip threshold, the sequencer and the
-                                          shared-logic changes, and the new front end, timing,
-                                          compensator, frequency, frame synchronizer and demapper modules
-                                          have not been timed on this RTL. Timing is taken before
-                                          placement with no wire
-                                          parasitics.
+``make synth`` at LANES = 128             Fails. A full run (``make synth`` with ``SYNTH_JOBS=2`` and
+                                          ``--memory 3 --big-memory 6 --read-memory 8``, 1 h 46 min on
+                                          two cores) on this tree before its scan, search and soft-reset
+                                          changes timed all 299 module runs. Carrier recovery's two
+                                          window sums, the front end's power sums and the slice top
+                                          needed a second run alone with 6 GB, so fd_carrier_window (both
+                                          sizes) and fd_fe_loops were timed without their pin loads. The
+                                          slice counts 175,686,962 cells and 23.2 mm² instance-weighted.
+                                          Eight modules miss 2.99 ns, each on a valid that fans out into
+                                          a child: fd_cdc into its tone tree (-44,128 ps), its forward
+                                          and inverse transforms (-3,556 and -3,097 ps) and its overlap
+                                          (-1,002 ps), fd_carrier from its output valid into its
+                                          realignment (-9,498 ps), fd_cdc_tone into its tree (-3,413 ps),
+                                          fd_frontend into its input power (-2,349 ps), fd_timing into
+                                          the Farrow interpolator (-1,906 ps), fd_carrier_refs into its
+                                          compaction (-1,379 ps), fd_carrier_frame from its alignment
+                                          register to its unchecked outputs (-197 ps) and the repacker's
+                                          plane hold (-95 ps). These need valid copies per child in the
+                                          RTL, which changes the units' latencies, and were not made.
+                                          Every other module is positive, among them fd_carrier_front
+                                          (+625 ps), the window sums (+1,810 ps and more), the power sums
+                                          (+667 ps), fd_cdc_scan (+978 ps), fd_equalizer (+568 ps) and
+                                          fd_eq_gradient (+408 ps). The scan, search, control and monitor
+                                          modules changed after that run and were not timed again. Timing
+                                          is taken before placement with no wire parasitics.
 ``make pnr`` at LANES = 8                 Not met. ``PNR_RUNS`` lists every unit, whole (control,
                                           performance monitor) or by its lane, sample and FFT stage or
                                           butterfly modules, and by the pieces outside the lanes (57
@@ -806,4 +787,22 @@ Readback values across a soft reset          Control gates every valid and event
                                              cycle w + 2 can show an undefined value. From cycle w + 3
                                              they show the units' reset status. Gating them would
                                              replace the reset values they are specified to show.
+Valid copies beside the search's trees       fd_freq_search keeps its own copies of the valid pipelines
+                                             of its two adder trees, so that a start that abandons a
+                                             search can clear the blocks in flight, and leaves the
+                                             trees' own output valids unused. The copies repeat the
+                                             trees' stage count. A synchronous clear on fd_adder_tree
+                                             would remove both copies; it was not made, because the
+                                             tree serves eight other units.
+SCAN timeout after a restart in SEARCH       A probe of seeds of the restart search test
+                                             (``+test=acq_los_search``), not in the test list, found
+                                             one run that misses: at LANES = 8, seed 33, the second
+                                             pass enters SCAN 107 cycles after the restart and its SCAN
+                                             times out 4,099 cycles later, so the sequencer goes back
+                                             to DETECT instead of reaching SEARCH. Every unit boundary
+                                             agrees with the model, so the run follows the
+                                             specification, but why SCAN's own scan does not end the
+                                             step there has not been traced. Seeds 29, 30 and 36 at
+                                             LANES = 8 and 27, 36, 38 and 40 at LANES = 16 reach SEARCH
+                                             and find the returned carrier.
 ===========================================  ==========================================================

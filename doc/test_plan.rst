@@ -162,9 +162,9 @@ top_acq_los_scan          Loss of signal from the entry cycle of SCAN on, QPSK a
                           next pass leaves SCAN, ``CDC_BETA`` must lie within the scan's
                           accuracy target of the channel's dispersion. The run ends there.
 top_acq_los_search        Loss of signal 100 to 500 cycles into the search of SEARCH's
-                          commit, with ``ACQ_LIMIT_TIMING`` = 100, ``ACQ_LIMIT_CMA`` = 300
-                          and ``CDC_SCAN_BLOCKS`` = 2, so the next pass reaches SEARCH while
-                          that search runs. The signal returns 0 to 60 cycles after the
+                          commit, with ``ACQ_LIMIT_TIMING`` = 100, a CMA dwell of 2^14
+                          symbols and ``CDC_SCAN_BLOCKS`` = 2, so the next pass reaches
+                          SEARCH while that search runs. The signal returns 0 to 60 cycles after the
                           restart on another carrier offset, and when SEARCH ends
                           ``FOE_FREQ_BASE`` must lie within 2^22 of it. The run ends there.
 top_soft_reset_window     Eight soft resets in locked QPSK traffic at 12 dB, each placed

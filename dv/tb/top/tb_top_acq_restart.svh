@@ -152,7 +152,9 @@
     offset_step = real'($urandom_range(5000, 1000)) / 100000.0;
     second_offset = first_offset > 0.0 ? first_offset - offset_step : first_offset + offset_step;
     apb_write(REG_RESTART_LIMIT_TIMING, 32'd100);
-    apb_write(REG_RESTART_LIMIT_CMA, 32'd300);
+    // A CMA dwell of 2^14 symbols at every size, short against the search, long enough that
+    // the search does not run on an unconverged equalizer
+    apb_write(REG_RESTART_LIMIT_CMA, 32'(16384 / LANES));
     apb_write(REG_RESTART_SCAN_BLOCKS, 32'd2);
     restart_start(beta, first_offset);
 

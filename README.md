@@ -91,8 +91,10 @@ stall:
   signal detect, dispersion scan, timing, CMA, frequency search, frame lock
   with row exchange and Y-row shift corrections, pilot carrier lock, RDE and
   decision-directed LMS, each step's fields landing through the commit path,
-  with a timeout or dwell per step, restart counts and interrupts. Software
-  can hold it and step acquisition itself.
+  with a timeout or dwell per step, restart counts and interrupts. A scan
+  or search start abandons one still running from before a restart, and
+  SCAN and SEARCH end only on the result of their own run. Software can hold
+  it and step acquisition itself.
 - Performance monitor: per polarization, the signal and error energy of
   the pilots, measured against the pilot flags and known bits that carrier
   recovery hands over with each symbol, pilot decision errors and slips in saturating counters that
@@ -251,8 +253,8 @@ run again on this tree's RTL.
 | Line and branch coverage of the RTL and the test plan's cover points over `make test` | `make coverage` | 98.5% of lines and 98.7% of branches, every unit at 95.9% or more; `c_restart_on_loss` is reached only in `make test-all` (known issues) |
 | SymbiYosys proofs at LANES = 8: control and sequencer checkers (depth 20), capture RAM (unbounded), repacker samples and accounting, demapper packing and frame mask (bounded, test plan), the equalizer's short and long gradient queues (k-induction, depth 24) | `make formal` | all eight pass in the two-core `.ci/run` |
 | Deliberate test bugs (one-line faults applied to copies, never to the product) | `make mutants` | 30 rows: 26 killed by their test, 4 proved equivalent with eqy, none waived |
-| Synthesis and setup timing at LANES = 128, ASAP7 slow corner, 2.99 ns, before placement | `make synth` | fails: a run on the tree before this one's splits timed 236 of 243 module runs, 9 with negative slack, the worst the compensator's parent valid into its tone tree (−44,128 ps) and the unbuffered N = 256 tree; on this tree the new tree stages (+1,630 ps and up), carrier recovery's front (+713 ps, was −1,771 ps), phase and back, and the equalizer's tap, sum and parent modules (worst +530 ps) time positive on their own (known issues) |
-| Layout at LANES = 8, ASAP7, 2.99 ns, WC and BC, with the reset release timed and the boundary hold budget | `make pnr` (`PNR_RUNS` set to `fd_frontend:fd_fe_deskew_tap`, `fd_ctrl:fd_ctrl`, `fd_freq:fd_freq_search_path` and `fd_equalizer:fd_eq_error` in turn) | fails: 4 of 57 runs laid out on this tree, each with every net routed, 0 router DRC violations and no negative slack. At WC / BC: the front end's deskew tap 3,901 cells, 42.6% utilization, setup +1,399 / +1,927 ps, hold +109 / +37 ps, no asynchronous reset; control 16,840 cells (5,139 of them hold buffers), 57.1%, setup +799 / +1,330 ps, hold +61 / +19 ps, recovery +1,690 / +2,057 ps, removal +74 / +82 ps; the frequency search path 9,685 cells, 41.5%, setup +1,249 / +1,874 ps, hold +59 / +24 ps, recovery +2,333 / +2,360 ps, removal +59 / +82 ps; the equalizer's error module 8,762 cells, 43.3%, setup +1,182 / +1,827 ps, hold +72 / +23 ps, recovery +2,368 / +2,375 ps, removal +71 / +84 ps. The other 53 runs have not been laid out with these constraints, the front end's power sums are over 40,000 cells and some unit logic is still in no run (known issues) |
+| Synthesis and setup timing at LANES = 128, ASAP7 slow corner, 2.99 ns, before placement | `make synth` (`SYNTH_JOBS=2`, `--read-memory 8`) | fails: a full run on this tree before its scan, search and soft-reset changes (1 h 46 min with two jobs) timed all 299 module runs, four of them alone with 6 GB, and three parents without the pin loads of a child that first ran out of memory; 175.7 million cells and 23.2 mm² instance-weighted; 8 modules miss, each on a parent valid that fans out into a child: the compensator into its tone tree (−44,128 ps) and its transforms (−3,556 ps), carrier recovery's output valid into its realignment (−9,498 ps), fd_cdc_tone (−3,413 ps), the front end into its input power (−2,349 ps), timing into the Farrow interpolator (−1,906 ps), fd_carrier_refs into its compaction (−1,379 ps), carrier recovery's frame module (−197 ps) and the repacker's plane hold (−95 ps) (known issues) |
+| Layout at LANES = 8, ASAP7, 2.99 ns, WC and BC, with the reset release timed and the boundary hold budget | `make pnr` (`PNR_RUNS` set to `fd_frontend:fd_fe_deskew_tap`, `fd_ctrl:fd_ctrl`, `fd_freq:fd_freq_search_path` and `fd_equalizer:fd_eq_error` in turn) | fails: 4 of 57 runs laid out on this tree (control on its RTL before the soft-reset gates and the sequencer's start flags), each with every net routed, 0 router DRC violations and no negative slack. At WC / BC: the front end's deskew tap 3,901 cells, 42.6% utilization, setup +1,399 / +1,927 ps, hold +109 / +37 ps, no asynchronous reset; control 16,840 cells (5,139 of them hold buffers), 57.1%, setup +799 / +1,330 ps, hold +61 / +19 ps, recovery +1,690 / +2,057 ps, removal +74 / +82 ps; the frequency search path 9,685 cells, 41.5%, setup +1,249 / +1,874 ps, hold +59 / +24 ps, recovery +2,333 / +2,360 ps, removal +59 / +82 ps; the equalizer's error module 8,762 cells, 43.3%, setup +1,182 / +1,827 ps, hold +72 / +23 ps, recovery +2,368 / +2,375 ps, removal +71 / +84 ps. The other 53 runs have not been laid out with these constraints, the front end's power sums are over 40,000 cells and some unit logic is still in no run (known issues) |
 | Gate-level reset from X at LANES = 8, unit by unit | `make gates` | control, frame synchronizer, frequency estimator, performance monitor and demapper pass; timing's check did not fit in memory; the other units and the top-level test on gates not run |
 | `.ci/run` on a clean clone, empty HOME, pinned to two cores (`taskset -c 0,1`) with nothing else running | `.ci/run` | passes in 4,749 s (79 minutes, limit 100) for 9,425 s of CPU time: lint at 128 and 8, `make test` 62 passed and 0 failed, elab-8, eight proofs, coverage 98.5% of lines and 98.7% of branches with every unit at 95.9% or more, 30 deliberate test bugs 26 killed and 4 proved equivalent (3,732 s of CPU); the aim of 30 minutes on eight cores was not measured on this tree |
 
