@@ -172,18 +172,19 @@ static int markers_in_flight;
  * timing recovery emits a block (17 to its output, 9 each for the equalizer and the estimator, 10
  * for the frame synchronizer after its window, 127 for carrier recovery after its delay and 24 to
  * the demapper's commit_done), plus the cycle in which control registers the status. */
+/* The testbench names kinds by number (fd_top_dpi_event_cycle), so new kinds go last */
 enum {
   EVENT_BLOCK,
-  EVENT_SCAN_STARTED,
   EVENT_SCAN_DONE,
   EVENT_SEARCH_BUSY,
-  EVENT_SEARCH_STARTED,
   EVENT_SEARCH_DONE,
   EVENT_SAME_HEADER,
   EVENT_HEADER,
   EVENT_LOCK,
   EVENT_COMMIT_DONE,
-  EVENT_SLIP
+  EVENT_SLIP,
+  EVENT_SCAN_STARTED,
+  EVENT_SEARCH_STARTED
 };
 
 #define SEEN_BLOCK 1
