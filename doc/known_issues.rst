@@ -277,13 +277,14 @@ Elaboration and lint sizes in CI          ``make elab-128`` reads each unit on i
                                           Yosys check on the whole slice at LANES = 8 and lint at
                                           LANES = 128 and 8, the shipped sizes. ``elab-16`` and
                                           ``lint-16`` stay in the Makefile and are not run by CI.
-``.ci/run`` within 30 minutes on eight    Not measured on this tree. The two-core limit of 100 minutes is
-cores                                     met: a clean clone with an empty HOME, pinned to two cores with
-                                          nothing else running, passed in 4,749 s (79 minutes) for 9,425
-                                          s of CPU time (README, Measured results). At that CPU time eight
-                                          cores would need at least 20 minutes with perfect packing; the
-                                          last eight-core figure, 2,013 s on six cores, is of an earlier
-                                          tree.
+``.ci/run`` within 30 minutes on eight    Not measured. The two-core limit of 100 minutes: a clean clone
+cores                                     with an empty HOME, pinned to two cores with nothing else
+                                          running, took 3,442 s (57 minutes) for 6,838 s of CPU time on
+                                          the tree just before the last model fix, where it exited 1 on
+                                          ``top_soft_reset_window`` (a testbench and model mismatch of
+                                          event numbers, fixed after). The final tree was not measured
+                                          again with ``.ci/run``. At that CPU time eight cores would need
+                                          at least 15 minutes with perfect packing.
 ========================================  ===============================================================
 
 Weaknesses found by review

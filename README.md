@@ -232,7 +232,7 @@ run again on this tree's RTL.
 |---|---|---|
 | Verilator `-Wall` and slang, whole slice with checkers | `make lint` (`lint-128` and `lint-8` in CI) | clean at LANES = 128 and 8 |
 | Yosys elaboration (latches, loops, undriven, multiple drivers) | `make elab` (`elab-8` in CI) | clean for the whole slice at LANES = 8; at 128 each unit is read on its own outside CI |
-| Unit and top-level tests, bit-exact against the C model on every unit boundary | `make test` | 62 passed, 0 failed, in the two-core `.ci/run` |
+| Unit and top-level tests, bit-exact against the C model on every unit boundary | `make test` | 65 tests; in the two-core `.ci/run` of the tree before the last model fix 64 passed and `top_soft_reset_window` failed on a testbench and model mismatch of event numbers, since fixed; that test and seven others through the changed units then passed at LANES = 16 |
 | Rows of `make test-all` | `make test-all` (the rows named in the known issues) | `top_reconfig` fails only on 10 bit errors in its 64QAM stretch with N = 3, a configuration that errs on its own (known issues); the unit tests at LANES = 8 of the equalizer, carrier recovery, compensator and timing pass on their branches; the other rows, the top-level tests at LANES = 8 among them, passed on earlier trees and were not run on this one |
 | Hitless reconfiguration, one commit of each kind at 36 dB with the lasers of the 64QAM target, every bit error outside the guards a hit | `make test` (`top_reconfig_short`) | no hit: 15 bit errors, all inside the guards of the blind-bit and slip commits; every boundary bit-exact; hitless dispersion step 5% stated and stepped both ways |
 | DP-16QAM at 16 dB through CMA, RDE and DD on the seeded channel at LANES = 16, against the AWGN theory at 1 dB less SNR | `make test` (`top_e2e_16qam`) | 3.62e-3 and 3.48e-3 against 4.5e-3, exact accounting, lock held |
@@ -256,7 +256,7 @@ run again on this tree's RTL.
 | Synthesis and setup timing at LANES = 128, ASAP7 slow corner, 2.99 ns, before placement | `make synth` (`SYNTH_JOBS=2`, `--read-memory 8`) | fails: a full run on this tree before its scan, search and soft-reset changes (1 h 46 min with two jobs) timed all 299 module runs, four of them alone with 6 GB, and three parents without the pin loads of a child that first ran out of memory; 175.7 million cells and 23.2 mm² instance-weighted; 8 modules miss, each on a parent valid that fans out into a child: the compensator into its tone tree (−44,128 ps) and its transforms (−3,556 ps), carrier recovery's output valid into its realignment (−9,498 ps), fd_cdc_tone (−3,413 ps), the front end into its input power (−2,349 ps), timing into the Farrow interpolator (−1,906 ps), fd_carrier_refs into its compaction (−1,379 ps), carrier recovery's frame module (−197 ps) and the repacker's plane hold (−95 ps) (known issues) |
 | Layout at LANES = 8, ASAP7, 2.99 ns, WC and BC, with the reset release timed and the boundary hold budget | `make pnr` (`PNR_RUNS` set to `fd_frontend:fd_fe_deskew_tap`, `fd_ctrl:fd_ctrl`, `fd_freq:fd_freq_search_path` and `fd_equalizer:fd_eq_error` in turn) | fails: 4 of 57 runs laid out on this tree (control on its RTL before the soft-reset gates and the sequencer's start flags), each with every net routed, 0 router DRC violations and no negative slack. At WC / BC: the front end's deskew tap 3,901 cells, 42.6% utilization, setup +1,399 / +1,927 ps, hold +109 / +37 ps, no asynchronous reset; control 16,840 cells (5,139 of them hold buffers), 57.1%, setup +799 / +1,330 ps, hold +61 / +19 ps, recovery +1,690 / +2,057 ps, removal +74 / +82 ps; the frequency search path 9,685 cells, 41.5%, setup +1,249 / +1,874 ps, hold +59 / +24 ps, recovery +2,333 / +2,360 ps, removal +59 / +82 ps; the equalizer's error module 8,762 cells, 43.3%, setup +1,182 / +1,827 ps, hold +72 / +23 ps, recovery +2,368 / +2,375 ps, removal +71 / +84 ps. The other 53 runs have not been laid out with these constraints, the front end's power sums are over 40,000 cells and some unit logic is still in no run (known issues) |
 | Gate-level reset from X at LANES = 8, unit by unit | `make gates` | control, frame synchronizer, frequency estimator, performance monitor and demapper pass; timing's check did not fit in memory; the other units and the top-level test on gates not run |
-| `.ci/run` on a clean clone, empty HOME, pinned to two cores (`taskset -c 0,1`) with nothing else running | `.ci/run` | passes in 4,749 s (79 minutes, limit 100) for 9,425 s of CPU time: lint at 128 and 8, `make test` 62 passed and 0 failed, elab-8, eight proofs, coverage 98.5% of lines and 98.7% of branches with every unit at 95.9% or more, 30 deliberate test bugs 26 killed and 4 proved equivalent (3,732 s of CPU); the aim of 30 minutes on eight cores was not measured on this tree |
+| `.ci/run` on a clean clone, empty HOME, pinned to two cores (`taskset -c 0,1`) with nothing else running | `.ci/run` | on the tree before the last model fix: 3,442 s (57 minutes, limit 100) for 6,838 s of CPU time, exit 1 on the one failed test above; lint at 128 and 8 clean, elab-8 clean, eight proofs pass, coverage passed with 98.6% of lines and 98.7% of branches, 30 deliberate test bugs 26 killed and 4 proved equivalent (2,457 s of CPU); the final tree differs by the model fix only and was not measured again; the aim of 30 minutes on eight cores was not measured |
 
 `.ci/run` runs lint, elaboration, the tests and the proofs under one job
 pool that it sizes from `nproc` and the free memory, so the testbenches
