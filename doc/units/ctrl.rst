@@ -148,9 +148,16 @@ flag and is no block for loss-of-signal detection. The datapath reset is
 asserted at the edge that ends cycle w, and only its release goes through
 the two-flop synchronizer, so the units send only their reset status from
 cycle w + 1 (``fs_ctrl_status.lock`` is 0 from that cycle). The boundary
-above does not depend on how soon that reset reaches their flops. The other
-status fields are registered as they come, so the readbacks and
-``STATUS.FRAME_LOCK`` show the units' reset status from cycle w + 2.
+above does not depend on how soon that reset reaches their flops. The value
+fields of the unit status, and the monitor's readbacks (performance monitor
+section, Frequency and dispersion readbacks), are registered as they come at the end of a cycle in which
+``CONTROL.SOFT_RESET`` reads 0, and at the end of a cycle in which it reads 1
+control registers the units' reset status in their place: every field 0
+except the compensator's ``bank_ready``, which is 1. The readbacks and
+``STATUS.FRAME_LOCK`` therefore show the units' reset status from cycle
+w + 2, whatever the delay of the datapath reset network, and no flop of
+control's reset domain takes a value from a flop that the soft reset clears
+while it reads 1.
 
 Same-header reload
 ------------------
@@ -281,7 +288,9 @@ Steps
 
 Each step has a limit register ``ACQ_LIMIT_<step>`` counted in blocks. In a
 step that waits for an event the limit is a timeout, and 0 means no
-timeout. A dwell step ends once its block count has reached the limit and
+timeout. A timeout is compared with the step's timeout count, which leaves
+out the blocks in which the step waits for a commit of its own (Restarts
+below). A dwell step ends once its block count has reached the limit and
 its commit has finished.
 
 =====  ========  ======================================================  ==========================  ========
@@ -446,13 +455,35 @@ commit is in progress from the write to the edge that sets ``COMMIT_DONE``,
 and it counts as finished from the next cycle on. A step that ends on an
 exit condition therefore leaves two cycles after its commit's
 ``commit_done`` reaches control at the earliest. Its block count runs
-during the commit, so a commit that waits long can use up a timeout.
+during the commit, and its timeout count does not (Restarts below). While
+the frame synchronizer is locked a commit ends only after the first frame
+start after its marker (interface specification, Commits), up to 16,384 /
+LANES blocks later, and SCAN can wait for three commits: one that a
+restart left running, its own and the one that applies its scan.
 
 Restarts
 ~~~~~~~~
 
-A step times out in the cycle in which its block count equals a non-zero
-timeout and its exit condition does not hold. The timeout sends the
+Beside its block count every step keeps a timeout count. It is 0 in the
+entry cycle e and adds one at the end of every cycle c ≥ e in which control
+sees a valid ``fe_ctrl_status`` and the step does not wait for a commit of
+its own. A step waits for a commit of its own in cycle c when
+
+* c is its entry cycle and the step writes fields on entry (every step but
+  OFF, DETECT and FRAME),
+* it wrote fields at the end of an earlier cycle of the step, on entry or as
+  a FRAME correction, and the commit that copies them has not finished: c
+  lies after the write and no later than the cycle at whose end that commit
+  sets ``COMMIT_DONE``, or
+* the step is SCAN and control saw the step's own ``scan_done`` in an
+  earlier cycle of the step, so that only the commit that applies it is
+  left.
+
+The timeout count saturates at 2^24 − 1 and is not readable. A step times
+out in a cycle in which it does not wait for a commit of its own, its
+timeout count equals a non-zero timeout and its exit condition does not
+hold. The time that a step's commits wait for a frame start therefore never
+uses up its timeout, at any build size. The timeout sends the
 sequencer to DETECT, adds one to ``ACQ_RESTARTS.TIMEOUTS`` and sets
 ``IRQ_STATUS.ACQ_TIMEOUT`` at the same edge. A change of ``LOS`` from 0 to 1
 in any step after DETECT sends it to DETECT and adds one to
@@ -500,7 +531,8 @@ for a step whose time is fixed by a block count (SCAN, SEARCH), and at
 least twice it for a step whose time varies with the channel (FRAME). A
 timeout only costs time once its step has failed, but then it costs a whole
 pass, so lock within the margin is reached only on a pass without a
-timeout, and the lock time is the sum of the step times below.
+timeout, and the lock time is the sum of the step times below. The times
+below include the waits for commits, which the timeout count leaves out.
 
 The table gives the symbols each step of the locking pass took at
 LANES = 128 in that sweep (C model, QPSK at 12 dB, three seeds at each of

@@ -174,7 +174,11 @@ Register               Source
 
 The estimator reports ``I`` with each output block, together with ``f``,
 and control and the monitor register both one cycle after the estimator, so
-``PM_FOE_FREQ`` equals the ``FOE_FREQ`` of the snapshot cycle.
+``PM_FOE_FREQ`` equals the ``FOE_FREQ`` of the snapshot cycle. Like
+control, the monitor registers ``f``, ``I`` and the scan result at the end of
+a cycle in which ``CONTROL.SOFT_RESET`` reads 0 and the units' reset status,
+0, at the end of a cycle in which it reads 1 (control section, Status
+timing).
 
 Capture buffer
 --------------
