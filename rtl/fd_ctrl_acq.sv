@@ -65,6 +65,7 @@ module fd_ctrl_acq
   acq_step_e step_d;
   logic entry_q;
   logic [COUNT_W-1:0] count_q;
+  logic [COUNT_W-1:0] time_count_q;
   acq_limit_t limit;
   logic limit_reached;
   logic timeout_step;
@@ -78,6 +79,7 @@ module fd_ctrl_acq
   logic wait_finish_q;
   logic entry_request;
   logic commit_idle;
+  logic waiting;
   logic scan_started_q;
   logic scan_own_q;
   logic scan_applied_q;
@@ -164,9 +166,15 @@ module fd_ctrl_acq
     endcase
   end
 
+  // A commit can wait up to a frame for a frame start while the synchronizer is locked, so
+  // the timeout counts no block in which the step waits for a commit of its own. In SCAN
+  // that includes the wait for the commit that applies its own scan.
+  assign waiting = !commit_idle || ((step_q == ACQ_SCAN) && scan_own_q);
+
   assign los_restart = los_acq_set && (step_q != ACQ_OFF) && (step_q != ACQ_DETECT);
   assign leave = exit_ready;
-  assign timeout = timeout_step && !exit_ready && (limit != '0) && (count_q == limit);
+  assign timeout = timeout_step && !waiting && !exit_ready && (limit != '0)
+      && (time_count_q == limit);
 
   // Soft reset register
   always_ff @(posedge clk or negedge rst_n) begin
@@ -201,16 +209,23 @@ module fd_ctrl_acq
   // Step state register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      step_q  <= ACQ_DETECT;
-      entry_q <= 1'b0;
-      count_q <= '0;
+      step_q       <= ACQ_DETECT;
+      entry_q      <= 1'b0;
+      count_q      <= '0;
+      time_count_q <= '0;
     end else begin
       step_q  <= step_d;
       entry_q <= (step_d != step_q) && !hold_d && !soft_reset_held;
       if (step_change || hold_d || soft_reset_held) begin
-        count_q <= '0;
-      end else if (fe_acq_block && (count_q != '1)) begin
-        count_q <= count_q + 1'b1;
+        count_q      <= '0;
+        time_count_q <= '0;
+      end else begin
+        if (fe_acq_block && (count_q != '1)) begin
+          count_q <= count_q + 1'b1;
+        end
+        if (fe_acq_block && !waiting && (time_count_q != '1)) begin
+          time_count_q <= time_count_q + 1'b1;
+        end
       end
     end
   end

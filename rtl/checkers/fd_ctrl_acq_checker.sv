@@ -18,12 +18,15 @@ module fd_ctrl_acq_checker
     input logic                           search_started,
     input logic                           search_done,
     input logic                           commit_scan,
+    input logic                           commit_copy,
+    input logic                           commit_finish,
     input logic                           acq_cfg_write,
     input logic                           acq_commit_request,
     input logic                           acq_irq_timeout,
     input logic                           hold_q,
     input acq_step_e                      step_q,
     input logic         [ACQ_LIMIT_W-1:0] count_q,
+    input logic         [ACQ_LIMIT_W-1:0] time_count_q,
     input acq_limit_t                     limit,
     input event_count_t                   timeout_count_q,
     input event_count_t                   los_count_q
@@ -50,6 +53,7 @@ module fd_ctrl_acq_checker
   logic block_q;
   acq_step_e step_past_q;
   logic [ACQ_LIMIT_W-1:0] count_past_q;
+  logic [ACQ_LIMIT_W-1:0] time_count_past_q;
   event_count_t timeout_count_past_q;
   event_count_t los_count_past_q;
 
@@ -61,6 +65,12 @@ module fd_ctrl_acq_checker
   logic search_own_done_q;
   logic in_scan;
   logic in_search;
+
+  // Own commit of the step, from its write to the edge that sets COMMIT_DONE
+  logic fields_waiting_q;
+  logic commit_running_q;
+  logic waiting;
+  logic waiting_q;
 
   // Own hold write and restarts
   assign hold_write = apb_acq_write && (apb_acq_addr == ADDR_ACQ_CONTROL) && apb_acq_hold_strobe;
@@ -87,6 +97,7 @@ module fd_ctrl_acq_checker
       block_q <= 1'b0;
       step_past_q <= ACQ_DETECT;
       count_past_q <= '0;
+      time_count_past_q <= '0;
       timeout_count_past_q <= '0;
       los_count_past_q <= '0;
     end else begin
@@ -99,6 +110,7 @@ module fd_ctrl_acq_checker
       block_q <= fe_acq_block;
       step_past_q <= step_q;
       count_past_q <= count_q;
+      time_count_past_q <= time_count_q;
       timeout_count_past_q <= timeout_count_q;
       los_count_past_q <= los_count_q;
     end
@@ -124,6 +136,24 @@ module fd_ctrl_acq_checker
       search_own_done_q <= in_search && (search_own_done_q || (search_start_seen_q && search_done));
     end
   end
+
+  // A write waits for the next copy, and a copy in the write cycle belongs to an earlier
+  // commit. Flags left from the step before do not count in an entry cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fields_waiting_q <= 1'b0;
+      commit_running_q <= 1'b0;
+      waiting_q <= 1'b0;
+    end else begin
+      fields_waiting_q <= acq_cfg_write || (!entered && fields_waiting_q && !commit_copy);
+      commit_running_q <= !acq_cfg_write && !entered
+          && ((fields_waiting_q && commit_copy) || (commit_running_q && !commit_finish));
+      waiting_q <= waiting;
+    end
+  end
+
+  assign waiting = (entered && writing_step) || (!entered && (fields_waiting_q || commit_running_q))
+      || ((step_q == ACQ_SCAN) && scan_own_done_q);
 
   // SCAN and SEARCH end only on the result of a run that started in the step
   scan_ends_on_own_result :
@@ -182,10 +212,26 @@ module fd_ctrl_acq_checker
                    || count_q == ((count_past_q == '1) ? count_past_q
                                                        : count_past_q + ACQ_LIMIT_W'(block_q)));
 
+  // Timeout count
+  time_count_zero_on_entry :
+  assert property (@(posedge clk) !checking_q || !entered || time_count_q == '0);
+
+  time_count_held_while_waiting :
+  assert property (@(posedge clk) !checking_q || !waiting_q || time_count_q <= time_count_past_q);
+
+  time_count_follows_blocks :
+  assert property (@(posedge clk) !checking_q || entered || timeout_q || hold_next_q
+                   || soft_reset_held_q
+                   || time_count_q == ((time_count_past_q == '1) ? time_count_past_q
+                       : time_count_past_q + ACQ_LIMIT_W'(block_q && !waiting_q)));
+
   // Restarts and their counters
+  no_timeout_while_waiting :
+  assert property (@(posedge clk) !checking_q || !acq_irq_timeout || !waiting);
+
   timeout_at_limit :
   assert property (@(posedge clk) !checking_q || !acq_irq_timeout
-                   || (timeout_step && limit != '0 && count_q == limit && !hold_d
+                   || (timeout_step && limit != '0 && time_count_q == limit && !hold_d
                        && !soft_reset_held && !los_event));
 
   timeout_restarts_detect :
@@ -219,12 +265,15 @@ bind fd_ctrl_acq fd_ctrl_acq_checker u_acq_checker (
     .search_started       (foe_acq_search_started),
     .search_done          (foe_acq_search_done),
     .commit_scan          (commit_acq_scan),
+    .commit_copy          (commit_acq_copy),
+    .commit_finish        (commit_acq_finish),
     .acq_cfg_write        (acq_cfg_write),
     .acq_commit_request   (acq_commit_request),
     .acq_irq_timeout      (acq_irq_timeout),
     .hold_q               (hold_q),
     .step_q               (step_q),
     .count_q              (count_q),
+    .time_count_q         (time_count_q),
     .limit                (limit),
     .timeout_count_q      (timeout_count_q),
     .los_count_q          (los_count_q)

@@ -10,7 +10,9 @@ module fd_ctrl_acq_cover_checker
     input logic      hold_q,
     input logic      los_acq_set,
     input logic      acq_irq_timeout,
-    input logic      acq_irq_done
+    input logic      acq_irq_done,
+    input logic [ACQ_LIMIT_W-1:0] count_q,
+    input logic [ACQ_LIMIT_W-1:0] time_count_q
 );
 
   // Every step
@@ -31,6 +33,11 @@ module fd_ctrl_acq_cover_checker
   cover property (@(posedge clk) disable iff (!rst_n) los_acq_set && !hold_q && step_q != ACQ_OFF
                   && step_q != ACQ_DETECT);
 
+  // A block counted while the step waits for a commit of its own
+  c_block_not_timed :
+  cover property (@(posedge clk) disable iff (!rst_n) count_q == $past(count_q) + 1'b1
+                  && time_count_q == $past(time_count_q));
+
 endmodule
 
 // Cover point binding
@@ -41,5 +48,7 @@ bind fd_ctrl_acq fd_ctrl_acq_cover_checker u_fd_ctrl_acq_cover_checker (
     .hold_q         (hold_q),
     .los_acq_set    (los_acq_set),
     .acq_irq_timeout(acq_irq_timeout),
-    .acq_irq_done   (acq_irq_done)
+    .acq_irq_done   (acq_irq_done),
+    .count_q        (count_q),
+    .time_count_q   (time_count_q)
 );
