@@ -134,8 +134,9 @@ module fd_ctrl
   event_count_t slip_count_x_q;
   event_count_t slip_count_y_q;
 
-  // Every valid and event bit of the unit status passes the soft reset gate before any
-  // flop here takes it. The readback values are registered as they come.
+  // Unit status past the soft reset gate. The soft reset bit is a flop of control's own
+  // domain, so while it reads 1 we register the units' reset status rather than anything
+  // that the datapath reset is clearing, whatever the delay of that reset tree.
   fe_status_t fe_status;
   logic fe_marked;
   cdc_status_t cdc_status;
@@ -148,46 +149,42 @@ module fd_ctrl
   logic foe_search_busy;
 
   always_comb begin
-    fe_status = fe_ctrl_status;
-    fe_status.valid = kept_update(ctrl_soft_reset, fe_ctrl_status.valid);
-    fe_marked = kept_update(ctrl_soft_reset, fe_ctrl_marked);
-
-    cdc_status = cdc_ctrl_status;
-    cdc_status.scan_done = kept_update(ctrl_soft_reset, cdc_ctrl_status.scan_done);
-
-    tr_status = tr_ctrl_status;
-    tr_status.overflow = kept_update(ctrl_soft_reset, tr_ctrl_status.overflow);
-
-    eq_status = eq_ctrl_status;
-    eq_status.singularity = kept_update(ctrl_soft_reset, eq_ctrl_status.singularity);
-
-    foe_status = foe_ctrl_status;
-    foe_status.search_done = kept_update(ctrl_soft_reset, foe_ctrl_status.search_done);
-    foe_search_busy = kept_update(ctrl_soft_reset, foe_ctrl_search_busy);
-
-    fs_status = fs_ctrl_status;
-    fs_status.same_header = kept_update(ctrl_soft_reset, fs_ctrl_status.same_header);
-    fs_status.locked_event = kept_update(ctrl_soft_reset, fs_ctrl_status.locked_event);
-    fs_status.unlocked_event = kept_update(ctrl_soft_reset, fs_ctrl_status.unlocked_event);
-    fs_status.header_found = kept_update(ctrl_soft_reset, fs_ctrl_status.header_found);
-
-    cpr_status.slip_x = kept_update(ctrl_soft_reset, cpr_ctrl_status.slip_x);
-    cpr_status.slip_y = kept_update(ctrl_soft_reset, cpr_ctrl_status.slip_y);
-
-    dm_commit_done = kept_update(ctrl_soft_reset, dm_ctrl_status.commit_done);
+    if (ctrl_soft_reset) begin
+      fe_status = FE_STATUS_RESET;
+      fe_marked = 1'b0;
+      cdc_status = CDC_STATUS_RESET;
+      tr_status = TR_STATUS_RESET;
+      eq_status = EQ_STATUS_RESET;
+      foe_status = FOE_STATUS_RESET;
+      foe_search_busy = 1'b0;
+      fs_status = FS_STATUS_RESET;
+      cpr_status = CPR_STATUS_RESET;
+      dm_commit_done = 1'b0;
+    end else begin
+      fe_status = fe_ctrl_status;
+      fe_marked = fe_ctrl_marked;
+      cdc_status = cdc_ctrl_status;
+      tr_status = tr_ctrl_status;
+      eq_status = eq_ctrl_status;
+      foe_status = foe_ctrl_status;
+      foe_search_busy = foe_ctrl_search_busy;
+      fs_status = fs_ctrl_status;
+      cpr_status = cpr_ctrl_status;
+      dm_commit_done = dm_ctrl_status.commit_done;
+    end
   end
 
   // Unit status registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fe_status_q <= '0;
+      fe_status_q <= FE_STATUS_RESET;
       fe_marked_q <= 1'b0;
-      cdc_status_q <= '0;
-      tr_status_q <= '0;
-      eq_status_q <= '0;
-      foe_status_q <= '0;
-      fs_status_q <= '0;
-      cpr_status_q <= '0;
+      cdc_status_q <= CDC_STATUS_RESET;
+      tr_status_q <= TR_STATUS_RESET;
+      eq_status_q <= EQ_STATUS_RESET;
+      foe_status_q <= FOE_STATUS_RESET;
+      fs_status_q <= FS_STATUS_RESET;
+      cpr_status_q <= CPR_STATUS_RESET;
       dm_commit_done_q <= 1'b0;
       foe_search_busy_q <= 1'b0;
     end else begin
@@ -204,12 +201,12 @@ module fd_ctrl
     end
   end
 
-  // Input power register
+  // FE_POWER keeps its last report through the soft reset.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fe_power_q <= '0;
     end else if (fe_status.valid) begin
-      fe_power_q <= fe_ctrl_status.power;
+      fe_power_q <= fe_status.power;
     end
   end
 

@@ -130,9 +130,13 @@ module fd_perfmon
   pm_readbacks_t readbacks_q;
   pm_readbacks_t readbacks;
 
+  // While the soft reset bit reads 1 we register the reset status, as control does, rather
+  // than values that the datapath reset is clearing.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      readbacks_q <= '0;
+      readbacks_q <= PM_READBACKS_RESET;
+    end else if (ctrl_pm_soft_reset) begin
+      readbacks_q <= PM_READBACKS_RESET;
     end else begin
       readbacks_q.foe_freq <= foe_pm_status.freq;
       readbacks_q.foe_integrator <= foe_pm_integrator;

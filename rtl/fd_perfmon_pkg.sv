@@ -86,6 +86,15 @@ package fd_perfmon_pkg;
     logic signed [31:0] cdc_scan_beta;
   } pm_readbacks_t;
 
+  // Readbacks of units in reset. The cdc_beta field is never registered, because the
+  // monitor shows control's active copy there.
+  localparam pm_readbacks_t PM_READBACKS_RESET = '{
+      foe_freq: FOE_STATUS_RESET.freq,
+      foe_integrator: FOE_INTEGRATOR_RESET,
+      cdc_beta: '0,
+      cdc_scan_beta: CDC_STATUS_RESET.scan_beta
+  };
+
   // Capture buffer
   localparam int CAPTURE_ENTRIES = 4096;
   localparam int CAPTURE_LANES = (LANES < 16) ? LANES : 16;

@@ -320,6 +320,21 @@ package fd_pkg;
     logic slip_y;
   } cpr_status_t;
 
+  // Unit status that the units send while in reset
+  localparam fe_status_t FE_STATUS_RESET = '0;
+  localparam cdc_status_t CDC_STATUS_RESET = '{
+      bank_ready: 1'b1,
+      scan_started: 1'b0,
+      scan_done: 1'b0,
+      scan_beta: '0
+  };
+  localparam tr_status_t TR_STATUS_RESET = '0;
+  localparam eq_status_t EQ_STATUS_RESET = '0;
+  localparam foe_status_t FOE_STATUS_RESET = '0;
+  localparam logic [NCO_W-1:0] FOE_INTEGRATOR_RESET = '0;
+  localparam fs_status_t FS_STATUS_RESET = '0;
+  localparam cpr_status_t CPR_STATUS_RESET = '0;
+
   // Pilot flags and known bits that come with each carrier recovery output block
   typedef struct packed {
     logic [LANES-1:0] pilot;

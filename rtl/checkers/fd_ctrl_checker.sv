@@ -11,6 +11,13 @@ module fd_ctrl_checker
     input logic          ctrl_soft_reset,
     input logic [STATUS_EVENTS-1:0] status_events_q,
     input logic [POWER_W-1:0]       fe_power_q,
+    input fe_status_t    fe_status_q,
+    input cdc_status_t   cdc_status_q,
+    input tr_status_t    tr_status_q,
+    input eq_status_t    eq_status_q,
+    input foe_status_t   foe_status_q,
+    input fs_status_t    fs_status_q,
+    input cpr_status_t   cpr_status_q,
     input logic          ctrl_cdc_prepare,
     input logic          ctrl_fe_commit,
     input logic          cdc_bank_ready_q,
@@ -218,9 +225,17 @@ module fd_ctrl_checker
   assert property (@(posedge clk) !checking_q || ctrl_soft_reset == (commit_state == COMMIT_HOLD));
 
   // Unit status at the end of a cycle in which the soft reset bit reads 1: no valid or
-  // event is registered, so no count, interrupt, request or loss-of-signal step follows.
+  // event is registered, so no count, interrupt, request or loss-of-signal step follows,
+  // and every value field takes the units' reset status.
   soft_reset_drops_unit_events :
   assert property (@(posedge clk) !checking_q || !soft_reset_past_q || status_events_q == '0);
+
+  soft_reset_registers_reset_status :
+  assert property (@(posedge clk) !checking_q || !soft_reset_past_q
+                   || (fe_status_q == FE_STATUS_RESET && cdc_status_q == CDC_STATUS_RESET
+                       && tr_status_q == TR_STATUS_RESET && eq_status_q == EQ_STATUS_RESET
+                       && foe_status_q == FOE_STATUS_RESET && fs_status_q == FS_STATUS_RESET
+                       && cpr_status_q == CPR_STATUS_RESET));
 
   soft_reset_holds_power :
   assert property (@(posedge clk) !checking_q || !soft_reset_past_q
@@ -273,6 +288,13 @@ bind fd_ctrl fd_ctrl_checker u_ctrl_checker (
       dm_commit_done_q
     }),
     .fe_power_q                 (fe_power_q),
+    .fe_status_q                (fe_status_q),
+    .cdc_status_q               (cdc_status_q),
+    .tr_status_q                (tr_status_q),
+    .eq_status_q                (eq_status_q),
+    .foe_status_q               (foe_status_q),
+    .fs_status_q                (fs_status_q),
+    .cpr_status_q               (cpr_status_q),
     .ctrl_cdc_prepare           (ctrl_cdc_prepare),
     .ctrl_fe_commit             (ctrl_fe_commit),
     .cdc_bank_ready_q           (cdc_status_q.bank_ready),

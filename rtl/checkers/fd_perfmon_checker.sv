@@ -26,6 +26,7 @@ module fd_perfmon_checker
     input logic                              regs_clear,
     input pm_counts_t                        live_counts,
     input pm_counts_t                        snapshot_counts,
+    input pm_readbacks_t                     readbacks_q,
     input pm_addr_t                          ctrl_pm_addr,
     input logic                              ctrl_pm_write,
     input logic                              read_hit,
@@ -144,6 +145,10 @@ module fd_perfmon_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       ctrl_soft_reset |=> live_counts == live_without_block_q);
 
+  a_readbacks_reset_in_soft_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctrl_soft_reset |=> readbacks_q == PM_READBACKS_RESET);
+
   a_no_capture_write_in_soft_reset :
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_soft_reset |-> !ram_write);
 
@@ -205,6 +210,7 @@ bind fd_perfmon fd_perfmon_checker u_fd_perfmon_checker (
     .regs_clear     (regs_clear),
     .live_counts    (live_counts),
     .snapshot_counts(snapshot_counts),
+    .readbacks_q    (readbacks_q),
     .ctrl_pm_addr   (ctrl_pm_addr),
     .ctrl_pm_write  (ctrl_pm_write),
     .read_hit       (pm_ctrl_read_hit),
