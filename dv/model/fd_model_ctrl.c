@@ -228,9 +228,11 @@ int fd_ctrl_write(fd_ctrl_state_t *state, uint32_t address, uint32_t data, uint3
     if (hold && state->acq_step != FD_ACQ_OFF) {
       state->acq_step = FD_ACQ_OFF;
       state->acq_blocks = 0;
+      state->acq_timeout_blocks = 0;
     } else if (!hold && held) {
       state->acq_step = FD_ACQ_DETECT;
       state->acq_blocks = 0;
+      state->acq_timeout_blocks = 0;
       state->acq_requested = 0;
       state->acq_copied = 0;
       state->acq_finished = 1;
@@ -467,12 +469,14 @@ static void acq_request(fd_ctrl_state_t *state) {
 static void acq_enter(fd_ctrl_state_t *state, int step) {
   state->acq_step = step;
   state->acq_blocks = 0;
+  state->acq_timeout_blocks = 0;
   state->acq_requested = 0;
   state->acq_copied = 0;
   state->acq_finished = 1;
   state->acq_scan_started = 0;
   state->acq_scan_own = 0;
   state->acq_scan_serving = 0;
+  state->acq_scan_reported = 0;
   state->acq_search_started = 0;
   state->acq_search_seen = 0;
   state->acq_correcting = 0;
@@ -567,6 +571,7 @@ void fd_ctrl_acq_cycle(fd_ctrl_state_t *state, const fd_acq_inputs_t *in) {
   int step = state->acq_step;
   uint32_t limit = acq_limit(state, step);
   int leave = 0;
+  int waiting;
 
   if (step == FD_ACQ_OFF) return;
   /* Held until the end of the write that releases HOLD or the soft reset */
@@ -576,7 +581,8 @@ void fd_ctrl_acq_cycle(fd_ctrl_state_t *state, const fd_acq_inputs_t *in) {
     return;
   }
   if (state->shadow[fd_reg_index(0x008)] & 1u) {
-    if (step != FD_ACQ_DETECT || state->acq_blocks != 0) acq_enter(state, FD_ACQ_DETECT);
+    if (step != FD_ACQ_DETECT || state->acq_blocks != 0 || state->acq_timeout_blocks != 0)
+      acq_enter(state, FD_ACQ_DETECT);
     return;
   }
   if (in->los_set && step > FD_ACQ_DETECT) {
@@ -585,6 +591,10 @@ void fd_ctrl_acq_cycle(fd_ctrl_state_t *state, const fd_acq_inputs_t *in) {
     return;
   }
   if (state->acq_entered) acq_entry_writes(state);
+
+  /* The step waits for a commit of its own from its entry write, or a FRAME correction, to the
+   * cycle in which that commit ends, and SCAN from the cycle after its own scan_done on */
+  waiting = !state->acq_finished || (step == FD_ACQ_SCAN && state->acq_scan_reported);
 
   switch (step) {
     case FD_ACQ_DETECT: leave = !in->los; break;
@@ -607,7 +617,7 @@ void fd_ctrl_acq_cycle(fd_ctrl_state_t *state, const fd_acq_inputs_t *in) {
   /* Timeout of a step that waits for an event */
   if ((step == FD_ACQ_DETECT || step == FD_ACQ_SCAN || step == FD_ACQ_SEARCH ||
        step == FD_ACQ_FRAME) &&
-      limit != 0 && state->acq_blocks == limit) {
+      limit != 0 && !waiting && state->acq_timeout_blocks == limit) {
     state->acq_timeouts = (state->acq_timeouts + 1u) & 0xFFFFu;
     state->irq_status |= 1u << FD_IRQ_ACQ_TIMEOUT;
     acq_enter(state, FD_ACQ_DETECT);
@@ -615,13 +625,17 @@ void fd_ctrl_acq_cycle(fd_ctrl_state_t *state, const fd_acq_inputs_t *in) {
   }
 
   /* A result seen before the step's own start report, or with it, belongs to an earlier run */
-  if (step == FD_ACQ_SCAN && in->scan_done && state->acq_scan_started) state->acq_scan_own = 1;
+  if (step == FD_ACQ_SCAN && in->scan_done && state->acq_scan_started) {
+    state->acq_scan_own = 1;
+    state->acq_scan_reported = 1;
+  }
   if (step == FD_ACQ_SCAN && in->scan_started) state->acq_scan_started = 1;
   if (step == FD_ACQ_SEARCH && in->search_done && state->acq_search_started)
     state->acq_search_seen = 1;
   if (step == FD_ACQ_SEARCH && in->search_started) state->acq_search_started = 1;
   if (step == FD_ACQ_FRAME) acq_correct(state, in);
   if (in->block && state->acq_blocks < 0xFFFFFFFFu) state->acq_blocks++;
+  if (in->block && !waiting && state->acq_timeout_blocks < ACQ_BLOCKS_MAX) state->acq_timeout_blocks++;
 }
 
 /* Control cycle by cycle ---------------------------------------------------- */

@@ -135,6 +135,7 @@ typedef struct {
   /* Acquisition sequencer */
   int acq_step;
   uint32_t acq_blocks;
+  uint32_t acq_timeout_blocks; /* blocks seen while the step waits for no commit of its own */
   uint32_t acq_timeouts;
   uint32_t acq_los_restarts;
   int acq_requested;     /* the step's fields wait for a commit copy */
@@ -143,6 +144,7 @@ typedef struct {
   int acq_scan_started;  /* scan start flag, scan_started seen in this step */
   int acq_scan_own;      /* the step's own scan result waits for the commit that applies it */
   int acq_scan_serving;  /* the running commit applies the step's own scan result */
+  int acq_scan_reported; /* the step's own scan_done was seen in an earlier cycle of the step */
   int acq_search_started; /* search start flag, search_started seen in this step */
   int acq_search_seen;   /* the step's own search result has been copied in this step */
   int acq_correcting;    /* a FRAME correction commit is requested or running */

@@ -134,7 +134,11 @@ static int soft_reset;
 static uint32_t readback_freq;
 static uint32_t readback_integrator;
 static uint32_t readback_scan_beta;
-static int64_t soft_reset_edge;
+
+/* Scan result on its way from the compensator's status register */
+static int scan_owed;
+static uint32_t scan_owed_beta;
+static int64_t scan_owed_cycle;
 
 /* Blocks presented by the slice and not yet through the tap pipeline */
 typedef struct {
@@ -186,13 +190,17 @@ void fd_pm_reset(void) {
   readback_freq = 0;
   readback_integrator = 0;
   readback_scan_beta = 0;
-  soft_reset_edge = -1;
+  scan_owed = 0;
   flight_head = 0;
   flight_count = 0;
   estimator_flight_count = 0;
 }
 
-void fd_pm_scan_result(uint32_t beta) { readback_scan_beta = beta; }
+void fd_pm_scan_result(uint32_t beta, int64_t cycle) {
+  scan_owed = 1;
+  scan_owed_beta = beta;
+  scan_owed_cycle = cycle;
+}
 
 void fd_pm_write(uint32_t offset, uint32_t data, uint32_t bytes, uint32_t active_beta) {
   uint32_t strobed = data & bytes;
@@ -345,8 +353,13 @@ void fd_pm_edge(int64_t cycle, int los) {
             sizeof(estimator_flight[0]) * (size_t)(estimator_flight_count - 1));
     estimator_flight_count--;
   }
-  /* The estimator's status is cleared with the datapath, and control registers it once */
-  if (soft_reset_edge >= 0 && cycle == soft_reset_edge + 1) {
+  if (scan_owed && scan_owed_cycle <= cycle) {
+    readback_scan_beta = scan_owed_beta;
+    scan_owed = 0;
+  }
+
+  /* The units' reset status while SOFT_RESET reads 1, whatever the datapath reset has cleared */
+  if (soft_reset) {
     readback_freq = 0;
     readback_integrator = 0;
     readback_scan_beta = 0;
@@ -378,7 +391,7 @@ void fd_pm_edge(int64_t cycle, int los) {
     if (pending.soft_reset_value && !soft_reset) {
       flight_count = 0;
       estimator_flight_count = 0;
-      soft_reset_edge = cycle;
+      scan_owed = 0;
     }
     soft_reset = pending.soft_reset_value;
   }

@@ -54,8 +54,8 @@ void fd_pm_measure(const fd_symbol_block_t *block, const fd_frame_tag_t *frame,
 void fd_pm_reset(void);
 /* Register write acting at the end of the current cycle (called by the control model) */
 void fd_pm_write(uint32_t offset, uint32_t data, uint32_t bytes, uint32_t active_beta);
-/* Scan result that CDC_SCAN_BETA shows */
-void fd_pm_scan_result(uint32_t beta);
+/* Scan result that CDC_SCAN_BETA shows, registered at the edge at the end of cycle c */
+void fd_pm_scan_result(uint32_t beta, int64_t cycle);
 /* The slice presented the next block on the carrier recovery output, or the estimator's next
  * output block, in cycle t; returns 1 when the chain holds none */
 int fd_pm_present(int64_t cycle);

@@ -626,7 +626,8 @@ void fd_top_adc_block(const fd_adc_block_t *block, int commit) {
     seen.scan_done = 1;
     if (cycle_mode) event_push(SEEN_SCAN_DONE, EVENT_SCAN_DONE, (uint32_t)cdc_state.scan.beta, 0);
     else fd_ctrl_scan_done(&fd_top_ctrl, (uint32_t)cdc_state.scan.beta);
-    fd_pm_scan_result((uint32_t)cdc_state.scan.beta);
+    /* The monitor registers scan_beta at the end of the cycle before control sees scan_done */
+    fd_pm_scan_result((uint32_t)cdc_state.scan.beta, now_cycle + SEEN_SCAN_DONE - 1);
   }
   words = expect_push(FD_TOP_CDC, cdc_tag[slot].seq);
   lsb = put_tag(words, 0, &cdc_tag[slot]);
@@ -956,6 +957,9 @@ void fd_top_dpi_acq_copy(int automatic) {
 int fd_top_dpi_acq_status(void) { return (int)fd_ctrl_acq_status(&fd_top_ctrl); }
 
 int fd_top_dpi_acq_restarts(void) { return (int)fd_ctrl_acq_restarts(&fd_top_ctrl); }
+
+/* The step's timeout count, which no register shows */
+int fd_top_dpi_acq_timeout_blocks(void) { return (int)fd_top_ctrl.acq_timeout_blocks; }
 
 int fd_top_dpi_shadow(int offset) { return (int)fd_top_ctrl.shadow[fd_reg_index((uint32_t)offset)]; }
 
