@@ -94,7 +94,8 @@ TEST_ALL_ONLY := top_search top_search_meet top_search_16qam top_acq_los top_acq
   top_acq_ppm_minus top_repacker_pilot top_reconfig top_capture_full \
   top_perfmon_saturation top_acq_soft_reset_scan top_acq_soft_reset_search top_acq_soft_reset_frame \
   top_acq_pin_reset_scan top_acq_pin_reset_search top_acq_pin_reset_frame top_e2e_reload_meet_same \
-  top_e2e_reload_meet_after top_acq_los_scan_8 top_acq_los_search_8 \
+  top_e2e_reload_meet_after top_acq_los_scan_8 top_acq_los_search_8 top_acq_los_locked_8 \
+  top_acq_los_locked_search_8 \
   carrier_16_slip_ml_s[0-9]+ \
   top_acq_blind_high top_acq_blind_low top_blind_drift top_reconfig_blind top_e2e_64qam_rde \
   top_centre_reset top_centre_late top_e2e_ppm_plus top_e2e_ppm_minus top_e2e_rotation top_e2e_rotation_dgd_half

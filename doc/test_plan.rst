@@ -35,11 +35,13 @@ top_acq_*                 Each acquisition from reset took 270 to 410 s at LANES
                           the search of 34,248 blocks, and ``top_acq`` takes 186 s with the
                           search of 4,360 blocks on a loaded machine. CI runs
                           ``top_acq`` at the nominal channel, ``top_acq_timeout``,
-                          ``top_acq_noise_short`` and the restarts in SCAN and SEARCH
+                          ``top_acq_noise_short``, the restarts in SCAN and SEARCH
                           (``top_acq_los_scan``, ``top_acq_los_search``), which end once
-                          their step has ended. The corners, the loss-of-signal restart,
-                          noise alone over 2^20 symbols (297 s) and the acquisition at
-                          LANES = 8 (``top_acq_8``, 141 s) run outside CI.
+                          their step has ended, and ``top_acq_los_locked_short_scan``,
+                          which ends once FRAME has been left after the restart. The
+                          corners, the loss-of-signal restart, noise alone over 2^20
+                          symbols (297 s) and the acquisition at LANES = 8
+                          (``top_acq_8``, 141 s) run outside CI.
 top_acq_*_reset_scan      The soft reset and ``rst_n`` tests, each a reset in one step and
 top_acq_*_reset_search    then a whole acquisition, so the runs in SEARCH and FRAME take up
 top_acq_*_reset_frame     to twice as long as ``top_acq``. Each step has its own test,
@@ -167,6 +169,26 @@ top_acq_los_search        Loss of signal 100 to 500 cycles into the search of SE
                           SEARCH while that search runs. The signal returns 0 to 60 cycles after the
                           restart on another carrier offset, and when SEARCH ends
                           ``FOE_FREQ_BASE`` must lie within 2^22 of it. The run ends there.
+top_acq_los_locked_*      Lock from reset on QPSK at 20 dB with a carrier offset within
+                          ±0.02 turn per symbol, a clock offset within ±10 ppm and
+                          ``ACQ_LIMIT_TIMING``, ``_CMA``, ``_PILOT`` and ``_RDE`` at 100,
+                          2,048, 120 and 150, then silence at a random point of a frame in DD
+                          until the sequencer is in DETECT, and the signal back 0 to 60
+                          cycles later. The silence is shorter than a frame, so the frame
+                          synchronizer keeps its lock and every commit of the next pass
+                          waits for a frame start. From the return the sequencer must leave
+                          FRAME on lock within 2^20 symbols with ``ACQ_RESTARTS.TIMEOUTS``
+                          unchanged, both read from the slice alone. ``_8`` runs at
+                          LANES = 8 with the reset ``ACQ_LIMIT_SCAN``. ``_search_8`` loses
+                          the signal up to 1,000 cycles into a SEARCH that was entered with
+                          the synchronizer locked, with ``CDC_SCAN_BLOCKS`` = 2 and an
+                          offset within ±0.005 turn per symbol. When the first pass reaches
+                          SEARCH unlocked, it runs on to DD and loses the signal there
+                          first, and the synchronizer then stays locked through the next
+                          pass's CMA.
+                          ``_short_scan`` runs in CI at LANES = 16 with ``ACQ_LIMIT_SCAN``
+                          = 768, which lies above the 400 blocks of SCAN's own scan and
+                          below the frame that its second commit waits for.
 top_soft_reset_window     Eight soft resets in locked QPSK traffic at 12 dB, each placed
                           around a unit event with control run in the model cycle by cycle.
                           Half of them meet a frame header with pilot blocks in the

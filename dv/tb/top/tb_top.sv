@@ -1189,7 +1189,9 @@ module tb_top;
     acq_model_on = test_name == "acq" || test_name == "acq_los" || test_name == "acq_timeout" ||
         test_name == "acq_noise" || test_name == "acq_soft_reset" || test_name == "acq_pin_reset" ||
         test_name == "acq_write_copy" || test_name == "acq_soft_reset_copy" ||
-        test_name == "acq_los_scan" || test_name == "acq_los_search";
+        test_name == "acq_los_scan" || test_name == "acq_los_search" ||
+        test_name == "acq_los_locked" || test_name == "acq_los_locked_search" ||
+        test_name == "acq_los_locked_short_scan";
     // These tests compare every commit's start with control modelled cycle by cycle
     ctrl_cycle_on = acq_model_on || (test_name == "e2e_reload" && !$test$plusargs("reload_by_go")) ||
         test_name == "soft_reset_window";
