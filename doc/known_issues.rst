@@ -766,17 +766,15 @@ Layout size simulated outside CI             CI lints and elaborates the slice a
                                              such as a scan window of 4 bin pairs (weakness "Scan
                                              accuracy at LANES = 8"), is found by ``make test-all``
                                              and not by CI.
-Look-ahead after a drop that removes a       The carrier recovery section (Look-ahead) leaves a
-pilot                                        symbol's phase unspecified when a drop removes a reference
-                                             and its next reference falls beyond the look-ahead, seen
-                                             in simulation at LANES = 16 and 8 from about S = 104. A
-                                             count of the read points, not simulated, puts the back
-                                             part's limit lower: dropping the last pilot of a frame can
-                                             leave the next reference 2S − 2 stream symbols away,
-                                             beyond the back part from about S = 80 at those sizes. The
-                                             look-ahead assertions of the checker do not hold after
-                                             such a drop, which breaks the gearbox rule of the
-                                             interface specification.
+Look-ahead after a drop that removes a       At LANES = 16 and 8 a drop that removes a reference leaves
+pilot                                        the symbols from 45 symbols before the third reference
+                                             before the removed one up to the reference after it not
+                                             specified, and with them everything computed from them then
+                                             or later, such as LLRs, the noise estimate, the errors fed
+                                             back and the slip counts (carrier recovery section, Look-
+                                             ahead). The look-ahead assertions of the checker do not
+                                             hold after such a drop. The drop breaks the gearbox rule of
+                                             the interface specification.
 Readback values across a soft reset          Control gates every valid and event bit of the unit status
                                              with the soft reset bit, but the value fields (block
                                              power, scan result, clock offset, centroid, frequency

@@ -893,12 +893,16 @@ before it is read, and that the next reference of every symbol, or the end
 of its lock interval, has been written to the back when the back reads the
 symbol's block.
 
-The parts assume that no reference is missing. A drop that removes a
-reference can leave the next reference of a symbol, or the references its
-average needs, beyond the look-ahead (at LANES = 16 and 8 from about
-S = 104). The phase, slip correction and slip status of such a symbol are
-then not specified, and the checker's look-ahead assertions do not hold
-after the drop.
+The parts assume that no reference is missing. At LANES = 16 and 8 a drop
+that removes a reference leaves the phase, slip correction and slip status
+of the symbols from 45 symbols before the third reference before the removed
+one up to the reference after it not specified, because the reference path
+pushes a reference's phase only once the second reference after it has
+arrived, whatever M. Nor is anything that is computed from those symbols,
+then or later: the demapper's noise estimate and LLRs, the decision and
+frequency errors fed back, the slip counts and interrupt, and the monitor's
+pilot sums. The checker's look-ahead assertions do not hold after such a
+drop.
 
 At LANES = 128 this cannot happen. A drop removes a whole block, so every
 block the unit receives spans 128 consecutive frame indices and holds a
