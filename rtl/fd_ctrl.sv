@@ -179,7 +179,8 @@ module fd_ctrl
     if (!rst_n) begin
       fe_status_q <= FE_STATUS_RESET;
       fe_marked_q <= 1'b0;
-      cdc_status_q <= CDC_STATUS_RESET;
+      // CDC_STATUS reads 0 after rst_n by the register map, bank_ready included
+      cdc_status_q <= '0;
       tr_status_q <= TR_STATUS_RESET;
       eq_status_q <= EQ_STATUS_RESET;
       foe_status_q <= FOE_STATUS_RESET;
