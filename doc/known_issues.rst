@@ -775,17 +775,6 @@ pilot                                        the symbols from 45 symbols before 
                                              ahead). The look-ahead assertions of the checker do not
                                              hold after such a drop. The drop breaks the gearbox rule of
                                              the interface specification.
-Readback values across a soft reset          Control gates every valid and event bit of the unit status
-                                             with the soft reset bit, but the value fields (block
-                                             power, scan result, clock offset, centroid, frequency
-                                             word, lock, swap, lane distance, quadrants) and the
-                                             monitor's readbacks are registered every cycle as they
-                                             come. In the first cycle after the edge that sets the bit
-                                             they sample flops that the datapath reset is clearing, so
-                                             an APB read or a monitor snapshot whose sample falls in
-                                             cycle w + 2 can show an undefined value. From cycle w + 3
-                                             they show the units' reset status. Gating them would
-                                             replace the reset values they are specified to show.
 Valid copies beside the search's trees       fd_freq_search keeps its own copies of the valid pipelines
                                              of its two adder trees, so that a start that abandons a
                                              search can clear the blocks in flight, and leaves the
@@ -793,15 +782,4 @@ Valid copies beside the search's trees       fd_freq_search keeps its own copies
                                              trees' stage count. A synchronous clear on fd_adder_tree
                                              would remove both copies; it was not made, because the
                                              tree serves eight other units.
-SCAN timeout after a restart in SEARCH       A probe of seeds of the restart search test
-                                             (``+test=acq_los_search``), not in the test list, found
-                                             one run that misses: at LANES = 8, seed 33, the second
-                                             pass enters SCAN 107 cycles after the restart and its SCAN
-                                             times out 4,099 cycles later, so the sequencer goes back
-                                             to DETECT instead of reaching SEARCH. Every unit boundary
-                                             agrees with the model, so the run follows the
-                                             specification, but why SCAN's own scan does not end the
-                                             step there has not been traced. Seeds 29, 30 and 36 at
-                                             LANES = 8 and 27, 36, 38 and 40 at LANES = 16 reach SEARCH
-                                             and find the returned carrier.
 ===========================================  ==========================================================

@@ -93,8 +93,10 @@ stall:
   decision-directed LMS, each step's fields landing through the commit path,
   with a timeout or dwell per step, restart counts and interrupts. A scan
   or search start abandons one still running from before a restart, and
-  SCAN and SEARCH end only on the result of their own run. Software can hold
-  it and step acquisition itself.
+  SCAN and SEARCH end only on the result of their own run. A step's timeout
+  counts no block in which it waits for a commit of its own, so commits that
+  wait for a frame start in lock never use it up. Software can hold it and
+  step acquisition itself.
 - Performance monitor: per polarization, the signal and error energy of
   the pilots, measured against the pilot flags and known bits that carrier
   recovery hands over with each symbol, pilot decision errors and slips in saturating counters that
