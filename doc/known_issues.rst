@@ -57,26 +57,18 @@ cdc_8_scan                   The top of the range case of the compensator's unit
                              polarizations has no such alias. The stimulus has not been changed.
 ===========================  ====================================================================
 
-The tests were run on this tree as follows. ``make test`` ran whole on a
-clean clone with an empty HOME on six cores, with the steps of ``.ci/run``
-other than lint at LANES = 128, which the two-core run of the same tree
-made: every test passed except the known ``top_reconfig_short`` (1 failed
-check of 289,667), the coverage target passed and the eight proofs passed.
-Of ``make test-all``, these rows passed on the branches just before the
-last merge: ``top_acq``, ``top_acq_cd_low_5``, ``top_acq_cd_high``,
-``top_acq_blind_low``, ``top_acq_blind_high``, ``top_search_meet``,
-``top_reconfig_blind``, ``top_centre_late`` and ``top_e2e_reload_meet``,
-and the carrier, equalizer and centering unit tests at LANES = 16 and 8.
-The other rows of ``make test-all`` passed on the tree before this one
-(every ``top_acq*`` corner, the reset-then-lock runs, loss of signal, noise
-alone, the rotation and ±100 ppm runs, tap centering from reset, 64QAM
-through RDE, the blind drift, ``top_repacker_pilot``, ``top_capture_full``
-and ``top_perfmon_saturation``) and were not run again on this one, and
-neither were the remaining unit tests at LANES = 8. After that run the
-reconfiguration tests changed to count every error outside the guards as a
-hit, and both then ran through the RTL at LANES = 16 on this tree:
-``top_reconfig_short`` passed (289,668 checks) and ``top_reconfig`` failed
-as the row above describes.
+The tests were run on this tree as follows. ``.ci/run`` on a clean clone
+with an empty HOME, pinned to two cores, ran every test of ``make test`` (66
+passed, 0 failed), the coverage report, the eight proofs and the deliberate
+test bugs. The rest of ``make test-all`` ran on the tree just before the
+control change, which differs only in control, the monitor and their model
+and tests: every unit-testbench row and top-level row at LANES = 8 and every
+LANES = 16 row outside ``make test`` but the acquisition ones passed, except
+``cdc_8_scan`` and ``top_reconfig`` as listed above. The 44 acquisition,
+soft reset, readback, monitor and capture rows at LANES = 16 and 8 then ran
+with the control change, on its RTL before the edit that returns
+``CDC_STATUS`` to 0 after ``rst_n``, and all passed, the three loss-of-
+signal tests in lock among them.
 
 The lagged singularity (45° rotation and one symbol of DGD through CMA
 with the guard, design review case SR-2) has its own testbench,
@@ -88,18 +80,20 @@ separates them.
 Deliberate test bugs
 --------------------
 
-The faults of ``dv/mutants.tsv`` were drawn with ``scripts/mutants.py
-draw`` across the units, 30 at first, and later draws added rows when RTL
-changes removed the lines that rows named. Rows leave the table only when
-their line is gone: seven after the demapper and timing loop rework, M07
-after the same-header report, M35 after the frequency error moved to the
-block output, M27 after the rounding of the butterfly's products moved into
-a shared function, and M33 and M34 after the frequency lane's rounding and
-the demapper's configuration copy moved into shared logic (M41 and M42 were
+The faults of ``dv/mutants.tsv`` were drawn with ``scripts/mutants.py draw``
+across the units, 30 at first, and later draws added rows when RTL changes
+removed the lines that rows named. Rows leave the table only when their line
+is gone: seven after the demapper and timing loop rework, M07 after the
+same-header report, M35 after the frequency error moved to the block output,
+M27 after the rounding of the butterfly's products moved into a shared
+function, and M33 and M34 after the frequency lane's rounding and the
+demapper's configuration copy moved into shared logic (M41 and M42 were
 drawn in their place). Rows whose line moved keep their text and name the
-new line. Thirty rows remain. The runner passes ``+stop_on_fail``, with
-which every testbench ends a fault's test at its first failed check. The
-cycle watchdog still ends a hang.
+new line. M43 was written by hand for the sequencer's timeout count: it
+turns the OR of the two wait terms into an AND, so a step's own commits use
+up its timeout again. 31 rows remain. The runner passes ``+stop_on_fail``,
+with which every testbench ends a fault's test at its first failed check.
+The cycle watchdog still ends a hang.
 
 Four rows are equivalent and are proved so with eqy on the logic around
 their line (``dv/formal/m03``, ``m16``, ``m19`` and ``m42``). M39 (the reset
@@ -114,9 +108,9 @@ same way, by the offset checker's assertion that each stage valid follows
 the one before it from the first edge after reset. M42 (the window fill
 counted down) is equivalent, because from reset both counts reach the last
 position after the same number of blocks at every window length, and its eqy
-proof (``dv/formal/m42``) is sequential. No row is waived. On a clean clone
-of this tree (the six-core run above) the 26 simulated rows were killed by
-their test and the four proofs passed. M06 (read data driven high outside a
+proof (``dv/formal/m42``) is sequential. No row is waived. In the two-core
+``.ci/run`` of this tree the 27 simulated rows were killed by their test and
+the four proofs passed. M06 (read data driven high outside a
 read), M31 (interrupt status held in reset), M39 and M41 stop at a bound
 checker assertion before the testbench's own checks see them.
 
@@ -189,8 +183,8 @@ Blind-mode BER factor within 15% of 1.43  Met with the C model at LANES = 128 on
                                           at 95%) for DP-64QAM at 18.68 dB. Through the slice
                                           ``top_blind`` (LANES = 16, 21 dB) gives 1.596 (±3.2%) at DD
                                           step shift 11.
-Coverage of ``make test``                 ``make coverage`` on a clean clone of this tree (the six-core
-                                          run above): 98.6% of lines and 98.7% of branches, every unit at
+Coverage of ``make test``                 ``make coverage`` in the two-core ``.ci/run`` of this tree:
+                                          98.6% of lines and 98.7% of branches, every unit at
                                           95.9% or more, after waiving the constant functions of
                                           ``fd_prbs_lanes`` and ``fd_adder_tree`` and the generated sine
                                           table (``dv/coverage_waivers.txt``). ``c_restart_on_loss`` is
@@ -226,23 +220,25 @@ Coverage of ``make test``                 ``make coverage`` on a clean clone of 
 ``make pnr`` at LANES = 8                 Not met. ``PNR_RUNS`` lists every unit, whole (control,
                                           performance monitor) or by its lane, sample and FFT stage or
                                           butterfly modules, and by the pieces outside the lanes (57
-                                          runs). Four of them were laid out on this tree with the reset
-                                          release timed and the boundary hold budget, one at a time on
-                                          two cores (``make pnr`` with ``PNR_RUNS`` set to each run), and
-                                          each has every net routed, 0 router DRC violations and no
-                                          negative setup, hold, recovery or removal slack at WC or BC.
-                                          The front end's deskew tap has 3,901 cells (42.6% utilization,
-                                          349 s) and no asynchronous reset. Control has 16,840 cells
-                                          (57.1%, 1,642 s), of which 5,139 are hold buffers, because most
-                                          of its inputs go straight to flops behind a clock tree of about
-                                          170 ps at WC. Its 1,640 reset pins are reached through 46
-                                          buffers, at most 63 loads on one. The worst figures are hold
-                                          +19 ps at BC (a configuration output) and removal +74 ps at WC.
-                                          The frequency search path (9,685 cells, 837 s) and the
-                                          equalizer's error module (8,762 cells, 742 s) have at least +23
-                                          ps of hold and +59 ps of removal. The other 53 runs have not
-                                          been laid out with these constraints, and no run has a reset
-                                          net of the tens of thousands of sinks of a large unit. The
+                                          runs). Sixteen of them have been laid out with the reset
+                                          release timed and the boundary hold budget, on RTL that this
+                                          tree still has (``make pnr`` with ``PNR_RUNS`` set to each
+                                          run, on two or three cores), and each has every net routed, 0
+                                          router DRC violations and no negative setup, hold, recovery or
+                                          removal slack at WC or BC (README, Measured results). Control
+                                          has 16,892 cells at 56.8% utilization, 5,056 of them hold
+                                          buffers, because most of its inputs go straight to flops
+                                          behind its clock tree, and its worst figures are hold +16 ps
+                                          at BC and removal +63 ps at WC. Across the sixteen the least
+                                          setup slack is +474 ps at WC (the demapper lane) and the least
+                                          hold slack +11 ps at BC (carrier recovery's search lane). The
+                                          performance monitor (whole, with its capture RAM macro) fails
+                                          in clock tree synthesis: the hold repair inserts 12,127
+                                          buffers at 40% utilization and 14,407 at 25%, and detailed
+                                          placement cannot place them all, so after these two attempts
+                                          it has no routed figure. The other 40 runs have not been laid
+                                          out with these constraints, and no run has a reset net of the
+                                          tens of thousands of sinks of a large unit. The
                                           equalizer's filter lane and gradient engine are split by tap
                                           into modules of 6,179 to 19,437 cells (design review case
                                           DR-16), and none of them has been laid out. ``scripts/pnr_cells.sh
@@ -277,14 +273,12 @@ Elaboration and lint sizes in CI          ``make elab-128`` reads each unit on i
                                           Yosys check on the whole slice at LANES = 8 and lint at
                                           LANES = 128 and 8, the shipped sizes. ``elab-16`` and
                                           ``lint-16`` stay in the Makefile and are not run by CI.
-``.ci/run`` within 30 minutes on eight    Not measured. The two-core limit of 100 minutes: a clean clone
-cores                                     with an empty HOME, pinned to two cores with nothing else
-                                          running, took 3,442 s (57 minutes) for 6,838 s of CPU time on
-                                          the tree just before the last model fix, where it exited 1 on
-                                          ``top_soft_reset_window`` (a testbench and model mismatch of
-                                          event numbers, fixed after). The final tree was not measured
-                                          again with ``.ci/run``. At that CPU time eight cores would need
-                                          at least 15 minutes with perfect packing.
+``.ci/run`` within 30 minutes on eight    Not measured here. The two-core limit of 100 minutes: a clean
+cores                                     clone of this tree with an empty HOME, pinned to two cores
+                                          with nothing else running, took 4,431 s (74 minutes) for 8,795
+                                          s of CPU time and passed. At that CPU time eight cores would
+                                          need at least 19 minutes with perfect packing; lint at LANES =
+                                          128 alone takes 664 s on one core.
 ========================================  ===============================================================
 
 Weaknesses found by review

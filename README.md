@@ -234,8 +234,8 @@ run again on this tree's RTL.
 |---|---|---|
 | Verilator `-Wall` and slang, whole slice with checkers | `make lint` (`lint-128` and `lint-8` in CI) | clean at LANES = 128 and 8 |
 | Yosys elaboration (latches, loops, undriven, multiple drivers) | `make elab` (`elab-8` in CI) | clean for the whole slice at LANES = 8; at 128 each unit is read on its own outside CI |
-| Unit and top-level tests, bit-exact against the C model on every unit boundary | `make test` | 65 tests; in the two-core `.ci/run` of the tree before the last model fix 64 passed and `top_soft_reset_window` failed on a testbench and model mismatch of event numbers, since fixed; that test and seven others through the changed units then passed at LANES = 16 |
-| Rows of `make test-all` | `make test-all` (the rows named in the known issues) | `top_reconfig` fails only on 10 bit errors in its 64QAM stretch with N = 3, a configuration that errs on its own (known issues); the unit tests at LANES = 8 of the equalizer, carrier recovery, compensator and timing pass on their branches; the other rows, the top-level tests at LANES = 8 among them, passed on earlier trees and were not run on this one |
+| Unit and top-level tests, bit-exact against the C model on every unit boundary | `make test` | 66 tests, all passed in the two-core `.ci/run` of this tree |
+| Rows of `make test-all` | `make test-all`, run in parts with `scripts/run_tests.sh` | on this tree before the control change: all 41 unit-testbench rows and 12 top-level rows at LANES = 8 and the 38 rows at 16 outside `make test` other than the acquisition ones pass, but for `cdc_8_scan` and `top_reconfig`, which fail as the known issues say (`top_reconfig` on 10 bit errors in its 64QAM stretch with N = 3, a configuration that errs on its own). With the control change, on its RTL before the one-line edit that returns `CDC_STATUS` to 0 after `rst_n`: the 44 acquisition, soft reset, readback, monitor and capture rows at 16 and 8 pass, the three loss-of-signal tests in lock among them |
 | Hitless reconfiguration, one commit of each kind at 36 dB with the lasers of the 64QAM target, every bit error outside the guards a hit | `make test` (`top_reconfig_short`) | no hit: 15 bit errors, all inside the guards of the blind-bit and slip commits; every boundary bit-exact; hitless dispersion step 5% stated and stepped both ways |
 | DP-16QAM at 16 dB through CMA, RDE and DD on the seeded channel at LANES = 16, against the AWGN theory at 1 dB less SNR | `make test` (`top_e2e_16qam`) | 3.62e-3 and 3.48e-3 against 4.5e-3, exact accounting, lock held |
 | DP-64QAM at 22 dB on the same channel, DD step shift 11 | `make test` (`top_e2e_64qam`) and `make test-all` (`top_e2e_64qam_rde`) | through RDE 4.10e-3 and 4.01e-3, from CMA straight to DD 4.05e-3 and 4.00e-3, against 4.185e-3 |
@@ -244,21 +244,21 @@ run again on this tree's RTL.
 | Frequency search, 1,024 random captures of QPSK at 12 dB across ±4 GHz | `make targets` (search sweep, run with the driver alone) | every result within the pull-in range of 2^22: worst 2.38 fine steps (10.7 MHz), no wrong coarse trial; the search lands after 601 blocks at LANES = 128, 76,928 symbols with its capture |
 | Frequency search on 16QAM at 13.7 dB and 64QAM at 19.4 dB, 1,024 captures at gains 0.85, 1.0 and 1.15 | `make targets` (search sweep, run with the driver alone) | fails the sweep's rule: 6 to 8 and 42 to 45 captures outside the pull-in range, against 358 and 548 with the QPSK grid (known issues) |
 | 64QAM acquisition from reset on the whole-chain channel, seeds 1 to 5, C model at LANES = 128 | `make targets` (whole-chain case, acquisition part, run with the driver alone) | every seed leaves FRAME on lock at the first try, by 588,800 symbols, and reaches `ACQ_DONE` by 720,896; with the QPSK grid seeds 1 and 3 timed out and needed 1.32 million symbols |
-| Lock from reset or loss of signal within 2^20 symbols, 3 seeds at each of 12 corners, and no lock on noise alone | `make targets` (acquisition sweep) | every run ends FRAME on lock within three quarters of 2^20 with no timeout, worst 593,152 symbols (45°); 3 × 2^20 symbols of noise give no lock and no FEC word |
+| Lock from reset or loss of signal within 2^20 symbols, 3 seeds at each of 12 corners, and no lock on noise alone | `make targets` (acquisition sweep) | every run ends FRAME on lock within three quarters of 2^20 with no timeout, worst 593,152 symbols (45°); 3 × 2^20 symbols of noise give no lock and no FEC word. No run timed out, so the timeout count of this tree, which only delays a timeout, leaves them as they were (not run again) |
 | Acquisition through the slice at LANES = 16 | `make test` (`top_acq`) and `make test-all` (`top_acq_cd_low_5`, `top_acq_cd_high`) | lock after 444,556 to 448,408 symbols, every sequencer commit on the model's cycle, exact accounting |
 | DP-64QAM, two 100 kHz lasers, required SNR at BER 2e-2, carrier recovery and demapper on the symbol-rate channel (S = 32, M = 1, N = 15, two ML stages) | `make targets` | 18.69 dB: 0.27 dB above AWGN theory (18.43 dB, target 1.0 dB) and 0.06 dB above the floating-point model (18.64 dB, target 0.3 dB) |
 | DP-16QAM, linewidth-symbol-time product 1e-4, same (S = 32, M = 1, N = 10, one ML stage) | `make targets` | 13.13 dB: 0.42 dB above theory (12.71 dB) and 0.05 dB above the floating-point model (13.08 dB) |
-| DP-64QAM, two 100 kHz lasers, through the whole slice (sequencer from reset on the seeded channel with dispersion, rotation and DGD, lane skew, ADC, 20 ppm, 64 frames of settling) | `make targets` (whole-chain case) | 19.28 dB: 0.85 dB above theory (target 1.0 dB); its acquisition timed out once and reached `ACQ_DONE` at 1,327,104 symbols (known issues) |
+| DP-64QAM, two 100 kHz lasers, through the whole slice (sequencer from reset on the seeded channel with dispersion, rotation and DGD, lane skew, ADC, 20 ppm, 64 frames of settling) | `make targets` (whole-chain case) | 19.28 dB: 0.85 dB above theory (target 1.0 dB); its acquisition timed out once and reached `ACQ_DONE` at 1,327,104 symbols on an earlier tree, whose sequencer counted the waits for commits in a timeout (known issues; not run again) |
 | DP-16QAM, linewidth-symbol-time product 1e-4, through the whole slice, same | `make targets` (whole-chain case) | 13.38 dB: 0.67 dB above theory |
 | Slips over 2^22 symbols of DP-64QAM at 1 dB above the threshold | `make targets` (slip point) | 0 reported slips and 9 fold-crossing corrections, each at its next pilot, no quarter-turned run in the output |
 | DP-64QAM blind-mode differential-coding factor (target 1.43 ± 15%) | `make targets` and `make test` (`top_blind`) | 1.530 (±0.5% at 95%) in the C model; 1.596 (±3.2%) through the slice at LANES = 16 and 21 dB |
-| Line and branch coverage of the RTL and the test plan's cover points over `make test` | `make coverage` | 98.5% of lines and 98.7% of branches, every unit at 95.9% or more; `c_restart_on_loss` is reached only in `make test-all` (known issues) |
+| Line and branch coverage of the RTL and the test plan's cover points over `make test` | `make coverage` | 98.6% of lines and 98.7% of branches, every unit at 95.9% or more; `c_restart_on_loss` is reached only in `make test-all` (known issues) |
 | SymbiYosys proofs at LANES = 8: control and sequencer checkers (depth 20), capture RAM (unbounded), repacker samples and accounting, demapper packing and frame mask (bounded, test plan), the equalizer's short and long gradient queues (k-induction, depth 24) | `make formal` | all eight pass in the two-core `.ci/run` |
-| Deliberate test bugs (one-line faults applied to copies, never to the product) | `make mutants` | 30 rows: 26 killed by their test, 4 proved equivalent with eqy, none waived |
+| Deliberate test bugs (one-line faults applied to copies, never to the product) | `make mutants` | 31 rows: 27 killed by their test, 4 proved equivalent with eqy, none waived |
 | Synthesis and setup timing at LANES = 128, ASAP7 slow corner, 2.99 ns, before placement | `make synth` (`SYNTH_JOBS=2`, `--read-memory 8`) | fails: a full run on this tree before its scan, search and soft-reset changes (1 h 46 min with two jobs) timed all 299 module runs, four of them alone with 6 GB, and three parents without the pin loads of a child that first ran out of memory; 175.7 million cells and 23.2 mm² instance-weighted; 8 modules miss, each on a parent valid that fans out into a child: the compensator into its tone tree (−44,128 ps) and its transforms (−3,556 ps), carrier recovery's output valid into its realignment (−9,498 ps), fd_cdc_tone (−3,413 ps), the front end into its input power (−2,349 ps), timing into the Farrow interpolator (−1,906 ps), fd_carrier_refs into its compaction (−1,379 ps), carrier recovery's frame module (−197 ps) and the repacker's plane hold (−95 ps) (known issues) |
-| Layout at LANES = 8, ASAP7, 2.99 ns, WC and BC, with the reset release timed and the boundary hold budget | `make pnr` (`PNR_RUNS` set to `fd_frontend:fd_fe_deskew_tap`, `fd_ctrl:fd_ctrl`, `fd_freq:fd_freq_search_path` and `fd_equalizer:fd_eq_error` in turn) | fails: 4 of 57 runs laid out on this tree (control on its RTL before the soft-reset gates and the sequencer's start flags), each with every net routed, 0 router DRC violations and no negative slack. At WC / BC: the front end's deskew tap 3,901 cells, 42.6% utilization, setup +1,399 / +1,927 ps, hold +109 / +37 ps, no asynchronous reset; control 16,840 cells (5,139 of them hold buffers), 57.1%, setup +799 / +1,330 ps, hold +61 / +19 ps, recovery +1,690 / +2,057 ps, removal +74 / +82 ps; the frequency search path 9,685 cells, 41.5%, setup +1,249 / +1,874 ps, hold +59 / +24 ps, recovery +2,333 / +2,360 ps, removal +59 / +82 ps; the equalizer's error module 8,762 cells, 43.3%, setup +1,182 / +1,827 ps, hold +72 / +23 ps, recovery +2,368 / +2,375 ps, removal +71 / +84 ps. The other 53 runs have not been laid out with these constraints, the front end's power sums are over 40,000 cells and some unit logic is still in no run (known issues) |
-| Gate-level reset from X at LANES = 8, unit by unit | `make gates` | control, frame synchronizer, frequency estimator, performance monitor and demapper pass; timing's check did not fit in memory; the other units and the top-level test on gates not run |
-| `.ci/run` on a clean clone, empty HOME, pinned to two cores (`taskset -c 0,1`) with nothing else running | `.ci/run` | on the tree before the last model fix: 3,442 s (57 minutes, limit 100) for 6,838 s of CPU time, exit 1 on the one failed test above; lint at 128 and 8 clean, elab-8 clean, eight proofs pass, coverage passed with 98.6% of lines and 98.7% of branches, 30 deliberate test bugs 26 killed and 4 proved equivalent (2,457 s of CPU); the final tree differs by the model fix only and was not measured again; the aim of 30 minutes on eight cores was not measured |
+| Layout at LANES = 8, ASAP7, 2.99 ns, WC and BC, with the reset release timed and the boundary hold budget | `make pnr` (`PNR_RUNS` set to each run in turn) | fails: 16 of 57 runs laid out on RTL that this tree still has (the deskew tap, the search path and the error module on an earlier tree), each with every net routed, 0 router DRC violations and no negative setup, hold, recovery or removal slack at WC or BC. Cells, setup slack at WC and hold slack at BC: control 16,892 cells, +814 / +16 ps; the front end's deskew tap 3,901 cells, +1,399 / +37 ps; its correction sample 6,052 cells, +1,176 / +24 ps; the compensator's stand-in butterflies 6,454 and 6,448 cells, +1,492 and +1,552 / +27 and +25 ps; FFT stage 3 forward and inverse 19,214 and 17,136 cells, +1,745 and +1,555 / +17 and +18 ps; FFT stage 4 forward and inverse 18,531 and 16,781 cells, +1,718 and +1,712 / +17 and +16 ps; the compensator's bin 13,927 cells, +679 / +18 ps; the frequency lane 12,534 cells, +1,226 / +19 ps; the frequency search path 9,685 cells, +1,249 / +24 ps; the equalizer's error module 8,762 cells, +1,182 / +23 ps; the demapper lane 17,485 cells, +474 / +19 ps; carrier recovery's lane 21,446 cells, +1,294 / +17 ps; its search lane 27,836 cells, +1,400 / +11 ps. Where a module has an asynchronous reset, recovery is at least +1,782 ps and removal at least +59 ps. The performance monitor fails in clock tree synthesis, where detailed placement cannot place its hold buffers at 40% or 25% utilization. The other 40 runs have not been laid out with these constraints, the front end's power sums are over 40,000 cells and some unit logic is still in no run (known issues) |
+| Gate-level reset from X at LANES = 8, unit by unit | `make gates` | control and the performance monitor pass on this tree (the script's reset check with its unit list cut to those two); the frame synchronizer, frequency estimator and demapper passed on an earlier tree; timing's check did not fit in memory; the other units and the top-level test on gates not run |
+| `.ci/run` on a clean clone, empty HOME, pinned to two cores (`taskset -c 0,1`) with nothing else running | `.ci/run` | passed in 4,431 s (74 minutes, limit 100) for 8,795 s of CPU time: lint at 128 and 8 clean (lint at 128 alone 664 s), elab-8 clean, 66 tests passed, eight proofs pass, coverage passed, 31 deliberate test bugs 27 killed and 4 proved equivalent (3,320 s of CPU); the tree measured differs from this one in documentation only; the aim of 30 minutes on eight cores was not measured here |
 
 `.ci/run` runs lint, elaboration, the tests and the proofs under one job
 pool that it sizes from `nproc` and the free memory, so the testbenches
@@ -273,8 +273,8 @@ fault's test at its first failed check (`+stop_on_fail`), and its copy
 builds a second testbench only when the tests before it passed. CI
 simulates at LANES = 16 only, so it builds one top-level testbench, and
 every deliberate test bug runs against a test of that set. In the two-core
-run the steps before the coverage report took 2,850 s and the deliberate
-test bugs about 1,900 s, most of the latter Verilator on the top-level
+run the steps before the coverage report took 2,742 s and the deliberate
+test bugs about 1,690 s, most of the latter Verilator on the top-level
 copies. Carrier recovery's lane, window and CORDIC modules are kept as
 classes of their own in the test builds, which halves their C++, and the
 unit testbenches other than carrier recovery's compile at -O0, because their
