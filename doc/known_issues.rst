@@ -776,4 +776,13 @@ Valid copies beside the search's trees       fd_freq_search keeps its own copies
                                              trees' stage count. A synchronous clear on fd_adder_tree
                                              would remove both copies; it was not made, because the
                                              tree serves eight other units.
+Unit readbacks in the control model          The control model answers reads of the unit readbacks
+                                             (CDC_STATUS, CDC_SCAN_BETA, TR_CLOCK_OFFSET, EQ_CENTROID,
+                                             FOE_FREQ, FS_STATUS) with their register-map reset values
+                                             instead of modelling them cycle by cycle, so no test
+                                             compares them with the model, across a soft reset or
+                                             otherwise. The model would read CDC_STATUS.BANK_READY as 0
+                                             from cycle w + 2 of a soft reset, where the specification
+                                             and the RTL give 1. The bound checker asserts the reset
+                                             status in the RTL.
 ===========================================  ==========================================================
