@@ -192,31 +192,35 @@ Coverage of ``make test``                 ``make coverage`` in the two-core ``.c
                                           named in ``COVERAGE_KNOWN_POINTS``. The insert of a repacker
                                           block on a pilot cycle has no cover point, because the two
                                           events meet in different units.
-``make synth`` at LANES = 128             Fails. A full run (``make synth`` with ``SYNTH_JOBS=2`` and
-                                          ``--memory 3 --big-memory 6 --read-memory 8``, 1 h 46 min on
-                                          two cores) on this tree before its scan, search and soft-reset
-                                          changes timed all 299 module runs. Carrier recovery's two
-                                          window sums, the front end's power sums and the slice top
-                                          needed a second run alone with 6 GB, so fd_carrier_window (both
-                                          sizes) and fd_fe_loops were timed without their pin loads. The
-                                          slice counts 175,686,962 cells and 23.2 mm² instance-weighted.
-                                          Eight modules miss 2.99 ns, each on a valid that fans out into
-                                          a child: fd_cdc into its tone tree (-44,128 ps), its forward
-                                          and inverse transforms (-3,556 and -3,097 ps) and its overlap
-                                          (-1,002 ps), fd_carrier from its output valid into its
-                                          realignment (-9,498 ps), fd_cdc_tone into its tree (-3,413 ps),
-                                          fd_frontend into its input power (-2,349 ps), fd_timing into
-                                          the Farrow interpolator (-1,906 ps), fd_carrier_refs into its
-                                          compaction (-1,379 ps), fd_carrier_frame from its alignment
-                                          register to its unchecked outputs (-197 ps) and the repacker's
-                                          plane hold (-95 ps). These need valid copies per child in the
-                                          RTL, which changes the units' latencies, and were not made.
-                                          Every other module is positive, among them fd_carrier_front
-                                          (+625 ps), the window sums (+1,810 ps and more), the power sums
-                                          (+667 ps), fd_cdc_scan (+978 ps), fd_equalizer (+568 ps) and
-                                          fd_eq_gradient (+408 ps). The scan, search, control and monitor
-                                          modules changed after that run and were not timed again. Timing
-                                          is taken before placement with no wire parasitics.
+``make synth`` at LANES = 128             Fails. A full run (``make synth`` with ``SYNTH_JOBS=1`` and
+                                          ``--memory 4 --big-memory 6 --read-memory 8``, one core beside
+                                          other work) on this tree's RTL before the control change timed
+                                          every module run. A carrier window sum and the slice top
+                                          needed a second run alone with 6 GB, and carrier recovery's
+                                          back part one after its first run, held stopped, ran past its
+                                          time limit, so fd_carrier_window and fd_carrier were timed
+                                          without their pin loads. fd_fe_loops and fd_freq hold no cells
+                                          of their own and have no path. The slice counts 175.7 million
+                                          cells and 23.2 mm² instance-weighted. Eight modules miss 2.99
+                                          ns, each on a valid that fans out into a child: fd_cdc into
+                                          its tone tree (-44,128 ps), its forward and inverse transforms
+                                          (-3,556 and -3,097 ps) and its overlap (-1,002 ps), fd_carrier
+                                          from its output valid into its realignment (-9,498 ps),
+                                          fd_cdc_tone into its tree (-3,413 ps), fd_frontend into its
+                                          input power (-2,349 ps), fd_timing into the Farrow
+                                          interpolator (-1,906 ps), fd_carrier_refs into its compaction
+                                          (-1,379 ps), fd_carrier_frame from its alignment register to
+                                          its unchecked outputs (-197 ps) and the repacker's plane hold
+                                          (-95 ps), the same as on the tree before. These need valid
+                                          copies per child in the RTL, which changes the units'
+                                          latencies, and were not made. Every other module is positive,
+                                          among them fd_carrier_front (+625 ps), the window sums (+1,810
+                                          ps and more), the power sums (+667 ps), fd_cdc_scan (+941 ps),
+                                          fd_freq_search (+1,477 ps), fd_equalizer (+568 ps) and
+                                          fd_eq_gradient (+408 ps). The sequencer, control and the
+                                          monitor were run again on this tree (``SYNTH_RERUNS``),
+                                          without their children's pin loads: +1,393, +2,165 and +1,661
+                                          ps. Timing is taken before placement with no wire parasitics.
 ``make pnr`` at LANES = 8                 Not met. ``PNR_RUNS`` lists every unit, whole (control,
                                           performance monitor) or by its lane, sample and FFT stage or
                                           butterfly modules, and by the pieces outside the lanes (57
