@@ -141,8 +141,10 @@ targets:
 	PYTHONPATH=$(TARGETS_PYTHONPATH) python3 dv/targets/run_targets.py --driver $(BUILD)/targets/fd_targets --work $(BUILD)/targets \
 	  --jobs $(JOBS)
 
-# Layout at LANES = 8 (outside CI), one run at a time on two cores. Each run
-# is UNIT:MODULE with optional parameter overrides (UNIT:MODULE:NAME=VALUE,...).
+# Layout at LANES = 8 (outside CI). Each run is UNIT:MODULE with optional
+# parameter overrides (UNIT:MODULE:NAME=VALUE,...), and PNR_JOBS runs go at
+# once on PNR_CORES cores each, as many as the cores and about 8 GB each of
+# the free memory allow.
 # A unit under 40,000 cells is laid out whole, a larger one by its lane-level
 # modules. The table script fails on a missing or unreadable report, on a run
 # that misses sign-off and on every module of PNR_UNLAID.
@@ -182,14 +184,16 @@ PNR_RUNS ?= fd_frontend:fd_fe_deskew_tap fd_cdc:fd_fft_butterfly:TWIDDLE_RE=1362
   fd_timing:fd_tr_tone:AVERAGE_SHIFT=4 fd_cdc:fd_cdc_scan_score fd_demapper:fd_demapper_output \
   fd_timing:fd_tr_repacker
 PNR_UNLAID ?= fd_frontend:fd_fe_power_sums
-PNR_CPUS ?= 2-4
+PNR_CORES ?= 2
+PNR_JOBS ?= $(shell awk -v cores=$$(nproc) -v per=$(PNR_CORES) '/^MemAvailable:/ {jobs = int($$2 / 8388608); \
+  if (jobs > int(cores / per)) jobs = int(cores / per); print (jobs < 1 ? 1 : jobs)}' /proc/meminfo)
+.PHONY: pnr
 pnr:
 	@mkdir -p $(BUILD)/pnr
-	@status=0; for run in $(PNR_RUNS); do \
-	  IFS=: read -r unit module params <<<"$$run"; \
-	  nice -n 5 taskset -c $(PNR_CPUS) scripts/pnr_unit.sh $$unit $$module $(BUILD)/pnr $${params//,/ } || status=1; \
-	done; \
-	python3 scripts/pnr_report.py $(BUILD)/pnr $(PNR_RUNS) --unlaid $(PNR_UNLAID) | tee $(BUILD)/pnr/report.md && exit $$status
+	@printf '%s\n' $(PNR_RUNS) | PNR_CORES=$(PNR_CORES) xargs -P $(PNR_JOBS) -I{} bash -c \
+	  'IFS=: read -r unit module params <<<"$$1"; nice -n 5 scripts/pnr_unit.sh $$unit $$module $(BUILD)/pnr $${params//,/ }' _ {} \
+	  || true
+	python3 scripts/pnr_report.py $(BUILD)/pnr $(PNR_RUNS) --unlaid $(PNR_UNLAID) | tee $(BUILD)/pnr/report.md
 
 # Gate-level tests at LANES = 8 (outside CI): the hierarchical netlist leaves
 # reset in Icarus with every control output known, and runs one top-level

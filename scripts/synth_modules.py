@@ -18,6 +18,8 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 PLATFORM = Path(os.environ.get("FLOW_HOME", "/opt/orfs/flow")) / "platforms" / "asap7"
 CELL_GROUPS = ["AO", "OA", "SIMPLE", "INVBUF"]
+# Cell-less nets timed per module, the most loaded first
+WIRE_PATHS = 64
 SEQ_LIB = "asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
 MACROS = ["fakeregfile_128x64", "fakeregfile_64x64", "fakeregfile_32x46",
           "fakeram7_256x256", "fakeram7_64x256", "fakeram7_128x64", "fakeram7_2048x39"]
@@ -408,13 +410,21 @@ class Flow:
         cells on that pin, so every pin is an endpoint behind its own load."""
         own, pins, unloaded = self.child_pins(folder, node["module"])
         kept = set(netlist_ports(folder / "timing.v"))
+        drivers = self.child_outputs(folder, node["module"])
+        for bit, names in own.items():
+            for name, direction in names:
+                if direction == "input" and name not in ("clk", "rst_n"):
+                    drivers.setdefault(bit, name)
         names = []
         declarations = []
         loads = []
+        wires = []
         for bit, bit_pins in sorted(pins.items()):
             candidates = [name for name, _ in bit_pins] + [name for name, _ in own.get(bit, [])]
             target = next((name for name in candidates if name in kept), None)
             if target is None:
+                if bit in drivers:
+                    wires += [(load, pin, drivers[bit]) for pin, load in bit_pins]
                 continue
             for pin, load in bit_pins:
                 number = len(loads)
@@ -423,14 +433,43 @@ class Flow:
                                     f"  BUFx2_ASAP7_75t_R synth_pin_buffer_{number} "
                                     f"(.A(\\{target} ), .Y(synth_pin_{number}));\n")
                 loads.append(f"port synth_pin_{number} {load:.4f} {pin}\n")
+        # A net that only joins a child output or a module input to child
+        # pins has no cell, so the timing netlist drops it. Its path is the
+        # same on every such bit (an input port, the pin buffer and the pin's
+        # load), and its slack falls as the load grows, so the most loaded
+        # bits stand for all of them behind an input port of their own.
+        wires.sort(key=lambda wire: (-wire[0], wire[1]))
+        for count, (load, pin, driver) in enumerate(wires[:WIRE_PATHS]):
+            number = len(loads)
+            names += [f"synth_wire_{count}", f"synth_pin_{number}"]
+            declarations.append(f"  input synth_wire_{count};\n"
+                                f"  output synth_pin_{number};\n"
+                                f"  BUFx2_ASAP7_75t_R synth_pin_buffer_{number} "
+                                f"(.A(synth_wire_{count}), .Y(synth_pin_{number}));\n")
+            loads.append(f"port synth_pin_{number} {load:.4f} {pin}\n"
+                         f"wire synth_wire_{count} 0 {driver}\n")
         text = (folder / "timing.v").read_text()
         header = text.index(");", text.index("module "))
         end = text.rindex("endmodule")
-        text = (text[:header] + "".join(f", {name}" for name in names) + text[header:end]
+        separator = "" if text[:header].rstrip().endswith("(") else ", "
+        text = (text[:header] + separator + ", ".join(names) + text[header:end]
                 + "".join(declarations) + text[end:])
         (folder / "timing_loaded.v").write_text(text)
         (folder / "pin_loads.txt").write_text("".join(loads))
         return sorted(unloaded)
+
+    def child_outputs(self, folder, module):
+        """Net bits driven by a child output pin, with the pin's name."""
+        data = json.loads((folder / "children.json").read_text())["modules"][module]
+        drivers = {}
+        for cell_name, cell in data["cells"].items():
+            for port, bits in cell["connections"].items():
+                if cell.get("port_directions", {}).get(port) != "output":
+                    continue
+                for index, bit in enumerate(bits):
+                    if isinstance(bit, int):
+                        drivers.setdefault(bit, f"{cell_name}.{port}" if len(bits) == 1 else f"{cell_name}.{port}[{index}]")
+        return drivers
 
     def name_pins(self, folder):
         """Child pin names for the added ports in the path summary."""
