@@ -23,6 +23,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
+# A configuration copy is a row of flops between its ports, and the hold
+# budget of its outputs adds about four buffers per flop, so it starts with
+# room for them
+ifeq ($(DESIGN_NAME),fd_cfg_copy)
+export CORE_UTILIZATION = 10
+endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
 export SKIP_LAST_GASP = 1
