@@ -150,7 +150,8 @@ elab, coverage, formal and mutants. Outside CI, `make targets` runs the
 accuracy, slip and acquisition sweeps (it needs NumPy and SciPy),
 `make synth` synthesizes and times the slice, `make pnr` lays out units
 and lane-level modules at LANES = 8 (`PNR_RUNS`, a unit under 40,000 cells
-whole and a larger one by its lane-level modules) and tabulates them with
+whole and a larger one module by module, `PNR_JOBS` runs at once on
+`PNR_CORES` cores each) and tabulates them with
 `scripts/pnr_report.py`, and `make gates` synthesizes the units at
 LANES = 8 and starts each netlist from X in Icarus.
 
@@ -188,16 +189,21 @@ wire parasitics or clock skew, so it is optimistic by the wire delay.
 Gain buffering is given ten minutes per module. A module that needs longer
 is timed unbuffered and marked so in the table, and its slack is then
 pessimistic, because every load of a high-fanout net sits on one driver.
-Ports of the timing netlist that reach no cell, such as a bus passed from
-one child to the next, are dropped, since they hold no logic. Flops named
+A net with no cell, such as a valid passed from one child to the next or
+from a port to a child, is timed from an input port of its own through the
+pin buffer to the pin's load. Its path is the same on every bit but for
+the load, so the 64 most loaded such pins of a module are timed, and a
+module that only connects its children (the FFT's stage chain, the
+frequency estimator) still has a timed result. Flops named
 `*_replica_q` are copies made to split a fanout (the valids of the demapper,
 the front end, the Farrow interpolator, carrier recovery's lanes, front and
 window, and the equalizer's filter and guard lanes), and
 the flow keeps them apart instead of merging them. A module that cannot be
-read has no result, and neither has anything below it. `SYNTH_JOBS` and
-`SYNTH_FLAGS` (for example `--memory 2.8 --big-memory 5.5 --resume`) set the
-parallel runs, their memory limits and a restart that keeps finished
-modules. `SYNTH_RERUNS` names further run folders, whose rows replace the
+read has no result, and neither has anything below it. `SYNTH_JOBS` (3) and
+`SYNTH_FLAGS` (for example `--memory 4 --big-memory 8 --resume`) set the
+parallel runs, their memory limits (by default 5 GB each, 10 GB for a
+module run again alone and 8 GB to read the slice) and a restart that keeps
+finished modules. `SYNTH_RERUNS` names further run folders, whose rows replace the
 first run's and are marked with their run in the table.
 
 `make pnr` times each layout run after extraction at the slow and fast
