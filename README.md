@@ -219,9 +219,12 @@ like any other high-fanout net, and recovery and removal are checked at
 both corners. The one untimed reset path, from the chip pin to the
 synchronizers, lies in `fd_slice`, which no run lays out. The flow repairs
 hold on global-route parasitics and has no repair after detailed routing,
-so it repairs with 40 ps to spare, and it may add as many buffers as the
-module has instances, because the hold budget puts hold buffers on most
-boundary paths of a module with a deep clock tree. The table (`build/pnr/report.md`) has
+so it repairs with 40 ps to spare. The hold budget puts hold buffers on
+most boundary paths of a module with a deep clock tree, and about four on
+every output of a module whose flops drive its ports, so each repair call
+may add as many buffers as the module has instances and is called again
+while it stops on that cap, and the configuration copy starts at 10%
+utilization to make room for them. The table (`build/pnr/report.md`) has
 one row per run with its cells, area, utilization, setup, hold, recovery
 and removal slack at each corner, unrouted nets and router DRC violations,
 and lists the worst path of every missed check below. A module without an
