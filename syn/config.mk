@@ -23,7 +23,23 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
+# The performance monitor's capture RAM is 24 macros, over two thirds of its
+# area, so it has a floorplan of its own (its macro and pin files)
+ifeq ($(DESIGN_NAME),fd_perfmon)
+export DIE_AREA = 0 0 130 158
+export CORE_AREA = 1.08 1.08 128.92 156.92
+export MACRO_PLACEMENT_TCL = $(FD_ROOT)/syn/fd_perfmon_macros.tcl
+export IO_CONSTRAINTS = $(FD_ROOT)/syn/fd_perfmon_pins.tcl
+export PLACE_PINS_ARGS = -exclude top:* -exclude left:58-158 -exclude right:58-158
+# Larger leaf clusters and longer unbuffered segments take a level out of the
+# register tree. Each 10 to 20 ps of latency there costs a hold buffer on
+# most of the 700 input bits.
+export CTS_CLUSTER_SIZE = 50
+export CTS_CLUSTER_DIAMETER = 80
+export CTS_BUF_DISTANCE = 100
+else
 export CORE_UTILIZATION ?= 40
+endif
 export PLACE_DENSITY ?= 0.55
 export SKIP_LAST_GASP = 1
 
