@@ -224,7 +224,7 @@ Coverage of ``make test``                 ``make coverage`` in the two-core ``.c
 ``make pnr`` at LANES = 8                 Not met. ``PNR_RUNS`` lists every unit, whole (control,
                                           performance monitor) or by its lane, sample and FFT stage or
                                           butterfly modules, and by the pieces outside the lanes (57
-                                          runs). Sixteen of them have been laid out with the reset
+                                          runs). Seventeen of them have been laid out with the reset
                                           release timed and the boundary hold budget, on RTL that this
                                           tree still has (``make pnr`` with ``PNR_RUNS`` set to each
                                           run, on two or three cores), and each has every net routed, 0
@@ -233,14 +233,18 @@ Coverage of ``make test``                 ``make coverage`` in the two-core ``.c
                                           has 16,892 cells at 56.8% utilization, 5,056 of them hold
                                           buffers, because most of its inputs go straight to flops
                                           behind its clock tree, and its worst figures are hold +16 ps
-                                          at BC and removal +63 ps at WC. Across the sixteen the least
+                                          at BC and removal +63 ps at WC. Across the seventeen the least
                                           setup slack is +474 ps at WC (the demapper lane) and the least
                                           hold slack +11 ps at BC (carrier recovery's search lane). The
-                                          performance monitor (whole, with its capture RAM macro) fails
-                                          in clock tree synthesis: the hold repair inserts 12,127
-                                          buffers at 40% utilization and 14,407 at 25%, and detailed
-                                          placement cannot place them all, so after these two attempts
-                                          it has no routed figure. The other 40 runs have not been laid
+                                          performance monitor (whole, with the 24 macros of its capture
+                                          RAM) is laid out on a floorplan of its own (README,
+                                          Synthesis). It has 35,485 cells at 61.8% utilization, 3,923
+                                          of them hold buffers, and its worst figures are hold +17 ps
+                                          at BC (the capture read valid to its output) and removal +81
+                                          ps at BC. On the flow's default floorplan the hold repair had
+                                          inserted 12,127 buffers at 40% utilization and 14,407 at 25%,
+                                          more than detailed placement could place. Its detailed
+                                          routing took 113 minutes on two cores and 9.4 GB. The other 40 runs have not been laid
                                           out with these constraints, and no run has a reset net of the
                                           tens of thousands of sinks of a large unit. The
                                           equalizer's filter lane and gradient engine are split by tap

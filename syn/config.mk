@@ -31,9 +31,8 @@ export CORE_AREA = 1.08 1.08 128.92 156.92
 export MACRO_PLACEMENT_TCL = $(FD_ROOT)/syn/fd_perfmon_macros.tcl
 export IO_CONSTRAINTS = $(FD_ROOT)/syn/fd_perfmon_pins.tcl
 export PLACE_PINS_ARGS = -exclude top:* -exclude left:58-158 -exclude right:58-158
-# Larger leaf clusters and longer unbuffered segments take a level out of the
-# register tree. Each 10 to 20 ps of latency there costs a hold buffer on
-# most of the 700 input bits.
+# Larger leaf clusters take a level out of the register tree. Each 10 to
+# 20 ps of latency there costs a hold buffer on most of the 650 input bits.
 export CTS_CLUSTER_SIZE = 50
 export CTS_CLUSTER_DIAMETER = 80
 export CTS_BUF_DISTANCE = 100

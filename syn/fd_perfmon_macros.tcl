@@ -3,8 +3,9 @@
 # a 2 x 2 cluster, and the six clusters fill the top of the die above the
 # standard cells. Each cluster is mirrored so that its four clock pins meet at
 # its centre and its signal pins face the channel between its two columns.
-# One short leaf net then clocks a cluster, where the macro placer's spread
-# gave leaf nets of up to 70 um that made the whole clock tree deeper.
+# One short leaf net then clocks a cluster. With the macro placer's spread
+# the macro tree averaged 285 um of wire to a macro, and the register tree,
+# balanced to it, clocked the input flops far too late for their hold budget.
 set macro_width 16.72
 set macro_height 21.6
 set pin_channel 6.0

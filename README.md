@@ -223,6 +223,29 @@ asynchronous reset shows none for recovery and removal. The target fails on
 a missing report or figure, an unrouted net, a DRC violation or a negative
 slack.
 
+The performance monitor has a floorplan of its own, set for its design
+name in `syn/config.mk`, because the 24 macros of its capture RAM take two
+thirds of its area. On the flow's default floorplan the macro placer
+spread them along the edges and the clock pin landed near a corner. The
+macro tree then averaged 285 µm of wire from its root to each macro, and
+the clock tree synthesis balanced the register tree to it with a delay
+buffer of 93 ps at BC, so the clock reached the flops that take the inputs
+250 to 275 ps after the edge at BC and 365 to 395 ps at WC (estimated on
+placement parasitics). Most input paths then needed 100 to 240 ps of hold
+buffers, more than 12,000 in all, and detailed placement could not place
+them. The die is now 130 by 158 µm. The macros sit in six clusters at the
+top, each holding the four banks of one RAM column and mirrored so that
+their clock pins meet at its centre and their signal pins face the channel
+between its columns (`syn/fd_perfmon_macros.tcl`). The standard cells fill
+the 58 µm below them, with the pins on the bottom edge and the lower sides
+and the clock pin in the middle of the bottom edge
+(`syn/fd_perfmon_pins.tcl`). The register tree takes leaf clusters of up
+to 50 sinks within 80 µm, which saves it a level, and places its buffers
+at least 100 µm apart. The latency at the input flops falls to 140 to 180
+ps at BC and 220 to 260 ps at WC on the same estimate (105 to 130 ps and
+185 to 210 ps after extraction), and the repair leaves 3,923 hold buffers.
+Every other run keeps the flow's floorplan and clock tree settings.
+
 ## Measured results
 
 Each figure names the target that measured it. The accuracy figures are
@@ -256,7 +279,7 @@ run again on this tree's RTL.
 | SymbiYosys proofs at LANES = 8: control and sequencer checkers (depth 20), capture RAM (unbounded), repacker samples and accounting, demapper packing and frame mask (bounded, test plan), the equalizer's short and long gradient queues (k-induction, depth 24) | `make formal` | all eight pass in the two-core `.ci/run` |
 | Deliberate test bugs (one-line faults applied to copies, never to the product) | `make mutants` | 31 rows: 27 killed by their test, 4 proved equivalent with eqy, none waived |
 | Synthesis and setup timing at LANES = 128, ASAP7 slow corner, 2.99 ns, before placement | `make synth` (`SYNTH_JOBS=1`, `--memory 4 --big-memory 6 --read-memory 8`, then `SYNTH_RERUNS` for control) | fails: a full run on this tree's RTL before the control change timed every module run, three of them in a second run alone with 6 GB, and two parents without the pin loads of a child that first ran out of memory; fd_fe_loops and fd_freq hold no cells of their own and have no path. 175.7 million cells and 23.2 mm² instance-weighted. The same 8 modules miss as before, each on a parent valid that fans out into a child: the compensator into its tone tree (−44,128 ps) and its transforms (−3,556 ps), carrier recovery's output valid into its realignment (−9,498 ps), fd_cdc_tone (−3,413 ps), the front end into its input power (−2,349 ps), timing into the Farrow interpolator (−1,906 ps), fd_carrier_refs into its compaction (−1,379 ps), carrier recovery's frame module (−197 ps) and the repacker's plane hold (−95 ps). The sequencer, control and the monitor, run again on this tree without their children's pin loads, have +1,393, +2,165 and +1,661 ps (known issues) |
-| Layout at LANES = 8, ASAP7, 2.99 ns, WC and BC, with the reset release timed and the boundary hold budget | `make pnr` (`PNR_RUNS` set to each run in turn) | fails: 16 of 57 runs laid out on RTL that this tree still has (the deskew tap, the search path and the error module on an earlier tree), each with every net routed, 0 router DRC violations and no negative setup, hold, recovery or removal slack at WC or BC. Cells, setup slack at WC and hold slack at BC: control 16,892 cells, +814 / +16 ps; the front end's deskew tap 3,901 cells, +1,399 / +37 ps; its correction sample 6,052 cells, +1,176 / +24 ps; the compensator's stand-in butterflies 6,454 and 6,448 cells, +1,492 and +1,552 / +27 and +25 ps; FFT stage 3 forward and inverse 19,214 and 17,136 cells, +1,745 and +1,555 / +17 and +18 ps; FFT stage 4 forward and inverse 18,531 and 16,781 cells, +1,718 and +1,712 / +17 and +16 ps; the compensator's bin 13,927 cells, +679 / +18 ps; the frequency lane 12,534 cells, +1,226 / +19 ps; the frequency search path 9,685 cells, +1,249 / +24 ps; the equalizer's error module 8,762 cells, +1,182 / +23 ps; the demapper lane 17,485 cells, +474 / +19 ps; carrier recovery's lane 21,446 cells, +1,294 / +17 ps; its search lane 27,836 cells, +1,400 / +11 ps. Where a module has an asynchronous reset, recovery is at least +1,782 ps and removal at least +59 ps. The performance monitor fails in clock tree synthesis, where detailed placement cannot place its hold buffers at 40% or 25% utilization. The other 40 runs have not been laid out with these constraints, the front end's power sums are over 40,000 cells and some unit logic is still in no run (known issues) |
+| Layout at LANES = 8, ASAP7, 2.99 ns, WC and BC, with the reset release timed and the boundary hold budget | `make pnr` (`PNR_RUNS` set to each run in turn) | fails: 17 of 57 runs laid out on RTL that this tree still has (the deskew tap, the search path and the error module on an earlier tree), each with every net routed, 0 router DRC violations and no negative setup, hold, recovery or removal slack at WC or BC. Cells, setup slack at WC and hold slack at BC: control 16,892 cells, +814 / +16 ps; the front end's deskew tap 3,901 cells, +1,399 / +37 ps; its correction sample 6,052 cells, +1,176 / +24 ps; the compensator's stand-in butterflies 6,454 and 6,448 cells, +1,492 and +1,552 / +27 and +25 ps; FFT stage 3 forward and inverse 19,214 and 17,136 cells, +1,745 and +1,555 / +17 and +18 ps; FFT stage 4 forward and inverse 18,531 and 16,781 cells, +1,718 and +1,712 / +17 and +16 ps; the compensator's bin 13,927 cells, +679 / +18 ps; the frequency lane 12,534 cells, +1,226 / +19 ps; the frequency search path 9,685 cells, +1,249 / +24 ps; the equalizer's error module 8,762 cells, +1,182 / +23 ps; the demapper lane 17,485 cells, +474 / +19 ps; carrier recovery's lane 21,446 cells, +1,294 / +17 ps; its search lane 27,836 cells, +1,400 / +11 ps; the performance monitor on its own floorplan 35,485 cells and 24 macros, +1,014 / +17 ps. Where a module has an asynchronous reset, recovery is at least +1,782 ps and removal at least +59 ps. The other 40 runs have not been laid out with these constraints, the front end's power sums are over 40,000 cells and some unit logic is still in no run (known issues) |
 | Gate-level reset from X at LANES = 8, unit by unit | `make gates` | control and the performance monitor pass on this tree (the script's reset check with its unit list cut to those two); the frame synchronizer, frequency estimator and demapper passed on an earlier tree; timing's check did not fit in memory; the other units and the top-level test on gates not run |
 | `.ci/run` on a clean clone, empty HOME, pinned to two cores (`taskset -c 0,1`) with nothing else running | `.ci/run` | passed in 4,431 s (74 minutes, limit 100) for 8,795 s of CPU time: lint at 128 and 8 clean (lint at 128 alone 664 s), elab-8 clean, 66 tests passed, eight proofs pass, coverage passed, 31 deliberate test bugs 27 killed and 4 proved equivalent (3,320 s of CPU); the tree measured differs from this one in documentation only; the aim of 30 minutes on eight cores was not measured here |
 
