@@ -227,14 +227,34 @@ class Flow:
     def node(self, name):
         return json.loads((self.build / "modules" / name / "node.json").read_text())
 
+    def source_stamp(self, module):
+        """Hash of the file that defines a module and of the packages it names."""
+        if not hasattr(self, "texts"):
+            self.texts = {path.stem: path.read_text() for path in self.files}
+        texts = self.texts
+        own = next((stem for stem, text in texts.items()
+                    if re.search(rf"^\s*module\s+{module}\b", text, flags=re.M)), None)
+        if own is None:
+            return ""
+        digest = hashlib.sha1(texts[own].encode())
+        for package in sorted(set(re.findall(r"\b(\w+_pkg)::", texts[own]))):
+            digest.update(texts.get(package, "").encode())
+        return digest.hexdigest()
+
     def read_module(self, name, module, overrides):
         folder = self.build / "modules" / name
         folder.mkdir(parents=True, exist_ok=True)
         self.settings(folder, module, overrides)
         (folder / "node.json").write_text(json.dumps({"module": module, "overrides": overrides,
                                                        "folder": str(folder)}))
+        # The hierarchy read is kept for a restart only while the module's
+        # own file and the packages are unchanged
+        stamp = self.source_stamp(module)
+        if not (folder / "read.stamp").exists() or (folder / "read.stamp").read_text() != stamp:
+            (folder / "children.il").unlink(missing_ok=True)
         if not (folder / "children.il").exists():
             status = self.yosys(folder, module, True, self.args.read_memory, self.args.timeout)
+            (folder / "read.stamp").write_text(stamp)
             if status != 0:
                 # The module and everything below it stay without a result,
                 # which the report counts as a failure
