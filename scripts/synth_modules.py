@@ -471,7 +471,7 @@ class Flow:
         text = (folder / "timing.v").read_text()
         header = text.index(");", text.index("module "))
         end = text.rindex("endmodule")
-        separator = "" if text[:header].rstrip().endswith("(") else ", "
+        separator = "" if text[:header].rstrip().endswith("(") or not names else ", "
         text = (text[:header] + separator + ", ".join(names) + text[header:end]
                 + "".join(declarations) + text[end:])
         (folder / "timing_loaded.v").write_text(text)
