@@ -108,12 +108,15 @@ test-all:
 
 # Line, branch and cover-point coverage of the RTL over the tests of make
 # test, read from the data files that those instrumented runs leave behind.
+# The target clears the data of earlier runs first.
 # Units below 90% that the known issues list are named here and reported
 # without failing.
 COVERAGE_KNOWN ?=
 COVERAGE_KNOWN_POINTS ?= c_restart_on_loss
 .PHONY: coverage coverage-report
-coverage: test
+coverage:
+	rm -rf $(BUILD)/coverage
+	$(MAKE) test
 	$(MAKE) coverage-report
 
 coverage-report:
@@ -147,7 +150,8 @@ targets:
 # the free memory allow.
 # A unit under 40,000 cells is laid out whole, a larger one by its lane-level
 # modules. The table script fails on a missing or unreadable report, on a run
-# that misses sign-off and on every module of PNR_UNLAID.
+# that misses sign-off and on every module of PNR_UNLAID, and the target also
+# fails when a run's flow fails.
 # Smallest first, by the cells of scripts/pnr_cells.sh at LANES = 8. Control
 # (7,626) and the performance monitor (32,571 with its macros) go whole.
 # The other units are far past 40,000 cells, so their lane and sample
@@ -190,10 +194,11 @@ PNR_JOBS ?= $(shell awk -v cores=$$(nproc) -v per=$(PNR_CORES) '/^MemAvailable:/
 .PHONY: pnr
 pnr:
 	@mkdir -p $(BUILD)/pnr
-	@printf '%s\n' $(PNR_RUNS) | PNR_CORES=$(PNR_CORES) xargs -P $(PNR_JOBS) -I{} bash -c \
+	@runs=0; printf '%s\n' $(PNR_RUNS) | PNR_CORES=$(PNR_CORES) xargs -P $(PNR_JOBS) -I{} bash -c \
 	  'IFS=: read -r unit module params <<<"$$1"; nice -n 5 scripts/pnr_unit.sh $$unit $$module $(BUILD)/pnr $${params//,/ }' _ {} \
-	  || true
-	python3 scripts/pnr_report.py $(BUILD)/pnr $(PNR_RUNS) --unlaid $(PNR_UNLAID) | tee $(BUILD)/pnr/report.md
+	  || runs=$$?; \
+	python3 scripts/pnr_report.py $(BUILD)/pnr $(PNR_RUNS) --unlaid $(PNR_UNLAID) | tee $(BUILD)/pnr/report.md; \
+	if ((runs)); then echo "pnr: a layout flow failed"; exit 1; fi
 
 # Gate-level tests at LANES = 8 (outside CI): the hierarchical netlist leaves
 # reset in Icarus with every control output known, and runs one top-level

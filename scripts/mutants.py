@@ -316,6 +316,12 @@ def run(args):
             if error:
                 errors[row[0]] = error
     runnable = [row for row in rows if row[0] not in errors]
+    # A proof that does not start must not leave an earlier run's verdict
+    for row in runnable:
+        for suffix in ("_eqy.status", "_eqy.cpu"):
+            path = os.path.join(args.build, row[0] + suffix)
+            if os.path.exists(path):
+                os.remove(path)
     makefile = os.path.join(args.build, "mutants.mk")
     with open(makefile, "w", encoding="utf-8") as handle:
         handle.write(rules(runnable, args.build))

@@ -16,6 +16,9 @@ done
 nickname="${nickname,,}_l8"
 work=$(realpath -m "$build/$nickname")
 root=$(pwd)
+# A failed stage leaves the later stages' reports of an earlier run in place,
+# so they are removed before the flow starts
+rm -rf "$work"/{logs,objects,reports,results} "$work/flow.log"
 mkdir -p "$work"
 files=$( (cat rtl/fd_common.f "rtl/$unit.f") | grep -v '^-f' | sed "s#^#$root/#" | tr '\n' ' ')
 echo "pnr $nickname: flow log in $work/flow.log"

@@ -107,6 +107,7 @@ if [[ "${1:-}" == --step ]]; then
       binary="$build/${tb}_$lanes/V$tb"
       start=$SECONDS
       rc=125
+      rm -f "$build/coverage/$name.dat"
       if [[ -f "$build/stop" ]]; then
         rc=200
         echo "not run: an earlier test of this run failed" >"$build/logs/$name.log"

@@ -312,7 +312,25 @@ class Flow:
         for name, node in nodes.items():
             node.update(instances=counts[name], depth=depth[name], children=edges[name],
                         unread=name in unread)
+        # A timed result stands for a restart only while the sources of the
+        # module and of every module below it, and the timing scripts, are
+        # unchanged
+        flow_text = "".join((ROOT / "syn" / name).read_text()
+                            for name in ("synth_module.tcl", "sta_module.tcl", "constraint.sdc"))
+        for name in order:
+            digest = hashlib.sha1((flow_text + self.source_stamp(nodes[name]["module"])
+                                   + json.dumps(nodes[name]["overrides"])).encode())
+            for child in sorted(edges[name]):
+                digest.update(nodes[child]["tree_stamp"].encode())
+            nodes[name]["tree_stamp"] = digest.hexdigest()
         return nodes
+
+    def timed(self, node):
+        """Whether a restart can keep the module's earlier result."""
+        folder = Path(node["folder"])
+        return ((folder / "status").exists() and (folder / "timed.stamp").exists()
+                and (folder / "status").read_text(errors="replace").startswith("ok")
+                and (folder / "timed.stamp").read_text() == node["tree_stamp"])
 
     def choose(self, nodes):
         """Past max_sets parameter sets (constant twiddles), the sets with the
@@ -344,7 +362,7 @@ class Flow:
     def synthesize(self, name, node, memory_gb, timeout):
         folder = Path(node["folder"])
         started = time.time()
-        stale_files = ["status", "paths.txt", "timing.rpt", "pin_loads.txt", "cell_loads.txt", "loads.txt"]
+        stale_files = ["status", "timed.stamp", "paths.txt", "timing.rpt", "pin_loads.txt", "cell_loads.txt", "loads.txt"]
         if not self.args.sta_only:
             stale_files.append("stat.txt")
         for stale in stale_files:
@@ -385,6 +403,7 @@ class Flow:
         if status == 0 and unloaded:
             result += " without child loads (" + ", ".join(sorted(unloaded)) + ")"
         (folder / "status").write_text(f"{result}\n{time.time() - started:.0f}\n")
+        (folder / "timed.stamp").write_text(node["tree_stamp"])
         return result
 
     def child_pins(self, folder, module):
@@ -526,8 +545,7 @@ class Flow:
 
     def synthesize_all(self, nodes):
         todo = [name for name, node in nodes.items() if node["synthesized"] and not node["unread"]
-                and not (self.args.resume and (Path(node["folder"]) / "status").read_text(errors="replace").startswith("ok")
-                         if (Path(node["folder"]) / "status").exists() else False)]
+                and not (self.args.resume and self.timed(node))]
         todo.sort(key=lambda name: (nodes[name]["depth"], name))
         if self.args.only:
             only = self.args.only.split(",")
@@ -581,7 +599,7 @@ def main():
     parser.add_argument("--first-timeout", type=int, default=900, help="seconds per step in parallel")
     parser.add_argument("--only", default="", help="comma-separated modules to synthesize, in this order")
     parser.add_argument("--sta-only", action="store_true", help="time the netlists already written")
-    parser.add_argument("--resume", action="store_true", help="skip modules already timed")
+    parser.add_argument("--resume", action="store_true", help="skip modules already timed on unchanged sources")
     parser.add_argument("--yosys", default="yosys")
     parser.add_argument("--openroad", default="openroad")
     args = parser.parse_args()

@@ -203,7 +203,8 @@ read has no result, and neither has anything below it. `SYNTH_JOBS` (3) and
 `SYNTH_FLAGS` (for example `--memory 4 --big-memory 8 --resume`) set the
 parallel runs, their memory limits (by default 5 GB each, 10 GB for a
 module run again alone and 8 GB to read the slice) and a restart that keeps
-finished modules. `SYNTH_RERUNS` names further run folders, whose rows replace the
+finished modules whose sources, the sources below them and the timing
+scripts are unchanged. `SYNTH_RERUNS` names further run folders, whose rows replace the
 first run's and are marked with their run in the table.
 
 `make pnr` times each layout run after extraction at the slow and fast
@@ -228,8 +229,9 @@ utilization to make room for them. The table (`build/pnr/report.md`) has
 one row per run with its cells, area, utilization, setup, hold, recovery
 and removal slack at each corner, unrouted nets and router DRC violations,
 and lists the worst path of every missed check below. A module without an
-asynchronous reset shows none for recovery and removal. The target fails on
-a missing report or figure, an unrouted net, a DRC violation or a negative
+asynchronous reset shows none for recovery and removal. Each run starts
+from an empty run folder, and the target fails on a flow that stops, a
+missing report or figure, an unrouted net, a DRC violation or a negative
 slack.
 
 The performance monitor has a floorplan of its own, set for its design
