@@ -29,6 +29,16 @@ export GDS_ALLOW_EMPTY = fake.*
 ifeq ($(DESIGN_NAME),fd_cfg_copy)
 export CORE_UTILIZATION = 10
 endif
+# The equalizer's lane sums have 3,531 ports, more than the pin slots
+# around a die at 40%
+ifeq ($(DESIGN_NAME),fd_eq_lane_sum)
+export CORE_UTILIZATION = 30
+endif
+# The queues' hold repair adds about 18,000 buffers to 35,000 cells, more
+# than detailed placement could place at 40%
+ifeq ($(DESIGN_NAME),fd_eq_queues)
+export CORE_UTILIZATION = 30
+endif
 # The performance monitor's capture RAM is 24 macros, over two thirds of its
 # area, so it has a floorplan of its own (its macro and pin files)
 ifeq ($(DESIGN_NAME),fd_perfmon)
